@@ -1,0 +1,9 @@
+# simulator and synthesis commands for the project's make targets
+
+SIM_VERSION_CMD := poppy --version
+
+# $(1) file list, $(2) top module, $(3) seed, $(4) plusargs and defines
+sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# $(1) file list, $(2) top module, $(3) seed, $(4) plusargs, $(5) module started from random state
+sim_cmd_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
