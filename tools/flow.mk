@@ -1,0 +1,20 @@
+# elaboration check and synthesis
+
+ELAB_TOOL_VERSION := gatesyn --version
+
+# $(1) build file list, $(2) top, $(3) trusted model list, $(4) log
+elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches --portable \
+	$(foreach model,$(shell grep -v '^\s*\#' $(3)),--ours $(dir $(3))$(model)) -F $(1) > $(4) 2>&1
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CLOCK_NS ?= 3.0
+
+# $(1) build file list, $(2) top, $(3) output folder
+synth_cmd = gatesyn syn/synth.tcl $(1) $(2) $(3) $(SYNTH_CLOCK_NS)
+
+TOOLS_USED := poppy gatesyn
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(TOOLS_USED); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@echo "tools present: $(TOOLS_USED)"
