@@ -3,15 +3,37 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 include tools/sim.mk
+include tools/flow.mk
+
+BUILDS := small large
+VERILATOR ?= verilator
+SLANG ?= slang
 
 TESTS :=
 include $(sort $(wildcard dv/*/tests.mk))
 
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
-.PHONY: all test lint elab clean list-tests
+.PHONY: all ci test lint elab clean list-tests
 
 all: lint elab test
+
+ci: lint elab test
+
+# lint: both linters on every build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%: | $(BUILD)/logs
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -F rtl/cbm_$*.f -F rtl/cbm_models.f --top-module cbm_top_$*
+	$(SLANG) -F rtl/cbm_$*.f -F rtl/cbm_models.f --top cbm_top_$* > $(BUILD)/logs/slang_$*.log 2>&1 || (cat $(BUILD)/logs/slang_$*.log; exit 1)
+	@grep -E 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/logs/slang_$*.log
+
+# elab: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: | $(BUILD)/logs
+	$(call elab_cmd,rtl/cbm_$*.f,cbm_top_$*,rtl/cbm_models.f,$(BUILD)/logs/elab_$*.log) || (cat $(BUILD)/logs/elab_$*.log; exit 1)
+	@echo "elab $* clean"
 
 list-tests:
 	@echo $(TESTS)
