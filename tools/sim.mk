@@ -7,3 +7,6 @@ sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
 
 # $(1) file list, $(2) top module, $(3) seed, $(4) plusargs, $(5) module started from random state
 sim_cmd_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
+
+# compile and elaborate only; the same words as sim_cmd
+sim_build_check = $(subst poppy sim ,poppy elab ,$(1))
