@@ -61,3 +61,11 @@ test-%:
 
 clean:
 	rm -rf $(BUILD)
+
+build-check-%:
+	$(call sim_build_check,$($*_CMD))
+
+# mutants: deliberate one-line faults applied to copies of the tree
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)

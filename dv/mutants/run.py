@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Apply each drawn fault to a copy of the tree and run the test named for it."""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+
+def read_list(path):
+    entries = {}
+    file = pathlib.Path(path)
+    if not file.exists():
+        return entries
+    for line in file.read_text().splitlines():
+        body, _, reason = line.partition("#")
+        body = body.strip()
+        if body:
+            entries[body.split()[0]] = reason.strip()
+    return entries
+
+
+def copy_tree(root, target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in ["Makefile", "rtl", "dv", "tools", "sw", "syn"]:
+        source = root / name
+        if source.is_dir():
+            shutil.copytree(source, target / name, ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, target / name)
+
+
+def run_one(root, build, row):
+    work = build / row["id"]
+    copy_tree(root, work)
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row["id"], "line gone", ""
+    original = lines[number - 1]
+    indent = original[: len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    logs = work / "build"
+    test = row["test"]
+    check = subprocess.run(
+        ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"build-check-{test}"],
+        capture_output=True,
+        text=True,
+    )
+    if check.returncode != 0:
+        return row["id"], "does not build", check.stdout[-400:] + check.stderr[-400:]
+    result = subprocess.run(
+        ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"test-{test}"],
+        capture_output=True,
+        text=True,
+    )
+    return row["id"], ("killed" if result.returncode != 0 else "survived"), ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled_units.txt")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    root = pathlib.Path(".").resolve()
+    build = pathlib.Path(args.build).resolve()
+    enabled = read_list(args.enabled)
+    waivers = read_list(args.waivers)
+    if len(waivers) > 2:
+        print("more than two waived survivors")
+        return 1
+    with open(args.table) as handle:
+        rows = [row for row in csv.DictReader(handle) if row["unit"] in enabled]
+    if not rows:
+        print("no mutant rows for the enabled units")
+        return 1
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(root, build, row), rows))
+
+    failed = 0
+    killed = 0
+    for (identifier, outcome, detail), row in zip(outcomes, rows):
+        note = ""
+        if outcome == "survived" and identifier in waivers:
+            note = f" waived: {waivers[identifier]}"
+        elif outcome in ("survived", "line gone", "does not build"):
+            failed += 1
+        if outcome == "killed":
+            killed += 1
+        print(f"{identifier} {row['unit']:12s} {row['file']}:{row['line']} {outcome}{note}")
+        if detail:
+            print("   " + detail.replace("\n", "\n   "))
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
