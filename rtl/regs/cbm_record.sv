@@ -1,0 +1,109 @@
+module cbm_record
+  import cbm_pkg::*;
+#(
+    parameter int unsigned Depth = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input epoch_record_t record_i,
+    input logic record_valid_i,
+
+    output logic [AxisDataW-1:0] tdata_o,
+    output logic tvalid_o,
+    input logic tready_i,
+    output logic tlast_o,
+
+    output logic drop_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned RecordW = RecordBeats * AxisDataW;
+  localparam int unsigned StatusKeepW = 7;
+
+  logic [RecordW-1:0] packed_record;
+  logic [RecordW-1:0] head;
+  logic full;
+  logic empty;
+  logic push;
+  logic pop;
+  logic beat_q;
+  logic drop_q;
+  logic [$clog2(Depth+1)-1:0] level;
+
+  // beat 0 carries the header and timecode, beat 1 the time of arrival
+  always_comb begin
+    packed_record = '0;
+    packed_record[2:0] = record_i.channel;
+    packed_record[6:3] = record_i.gen;
+    packed_record[7] = record_i.crc_ok;
+    packed_record[8] = record_i.polarity;
+    packed_record[9] = record_i.slip;
+    packed_record[10] = record_i.car_lock;
+    packed_record[11] = record_i.sym_lock;
+    packed_record[12] = record_i.frame_lock;
+    packed_record[28:13] = record_i.esn0;
+    packed_record[44:29] = record_i.crc_rx;
+    packed_record[51:45] = record_i.timecode.status[StatusKeepW-1:0];
+    packed_record[53:52] = record_i.timecode.leap;
+    packed_record[69:54] = record_i.timecode.ref_id;
+    packed_record[79:70] = record_i.timecode.index;
+    packed_record[127:80] = record_i.timecode.sec;
+    packed_record[143:128] = record_i.toa.frac;
+    packed_record[173:144] = record_i.toa.ns;
+    packed_record[221:174] = record_i.toa.sec;
+    packed_record[253:222] = record_i.epoch_count;
+    packed_record[254] = record_i.toa_valid;
+  end
+
+  // a record enters whole or not at all
+  assign push = record_valid_i && !full;
+  assign pop  = tvalid_o && tready_i && beat_q;
+
+  cbm_fifo #(
+      .Depth(Depth),
+      .Width(RecordW)
+  ) u_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(push),
+      .push_data_i(packed_record),
+      .full_o(full),
+      .pop_i(pop),
+      .pop_data_o(head),
+      .empty_o(empty),
+      .count_o(level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else begin
+      if (tvalid_o && tready_i) begin
+        beat_q <= !beat_q;
+      end
+      drop_q <= record_valid_i && full;
+    end
+  end
+
+  assign tvalid_o = !empty;
+  assign tlast_o  = beat_q;
+  assign tdata_o  = beat_q ? head[RecordW-1:AxisDataW] : head[AxisDataW-1:0];
+  assign drop_o   = drop_q;
+
+  // status bits above the kept ones are zero in the signal format and have no room in the beats
+  logic unused_bits;
+  assign unused_bits = ^{record_i.timecode.status[TcStatusW-1:StatusKeepW], level};
+
+  `CBM_ASSERT(a_tvalid_hold, tvalid_o && !tready_i |=> tvalid_o, clk_i, rst_ni)
+  `CBM_ASSERT(a_tdata_hold, tvalid_o && !tready_i |=> $stable(tdata_o) && $stable(tlast_o), clk_i,
+              rst_ni)
+  `CBM_ASSERT_NEVER(a_mid_record_empty, beat_q && empty, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_tvalid_known, tvalid_o, clk_i, rst_ni)
+  `CBM_ASSERT(a_drop_when_full, record_valid_i && full |=> drop_o, clk_i, rst_ni)
+  `CBM_COVER(c_drop, drop_o, clk_i, rst_ni)
+  `CBM_COVER(c_backpressure, tvalid_o && !tready_i, clk_i, rst_ni)
+
+endmodule
