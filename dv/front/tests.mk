@@ -1,2 +1,7 @@
 TESTS += front_seq
 front_seq_CMD = $(call sim_cmd,dv/front/seq_tb.f,tb_seq,1,+seed=1)
+
+TESTS += front_sfdr
+front_sfdr_CMD = mkdir -p $(BUILD)/front && \
+  $(call sim_cmd,dv/front/sfdr_tb.f,tb_sfdr,1,+dump=$(BUILD)/front/sfdr.txt) && \
+  $(PYTHON) dv/front/sfdr_check.py $(BUILD)/front/sfdr.txt
