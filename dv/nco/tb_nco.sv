@@ -1,0 +1,467 @@
+`timescale 1ns / 1ps
+
+module tb_nco;
+  import cbm_pkg::*;
+  import cbm_nco_pkg::*;
+
+  localparam longint unsigned Second = 64'd1_000_000_000;
+  localparam int unsigned FracUnit = 48;
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam logic [IncW-1:0] NominalInc = IncW'(3) << NsFracW;
+  localparam logic [31:0] NominalScale = 32'h5555_5555;
+  localparam int unsigned IncLatency = 8;
+
+  logic clk;
+  logic rst_n;
+  nco_cfg_t cfg;
+  logic signed [FreqW-1:0] freq;
+  logic jam;
+  time_step_t jam_step;
+  logic load;
+  local_time_t load_time;
+  logic valid_clear;
+  frame_t frame;
+  logic [3:0] frame_phase;
+
+  local_time_t time_value;
+  logic [IncW-1:0] increment;
+  logic [EpochCountW-1:0] epoch_count;
+  logic [JamCountW-1:0] jam_count;
+  frame_stamp_t frame_stamp;
+  logic frame_stamp_valid;
+  edge_out_t edges[NumEdges];
+  logic time_valid;
+  logic loaded;
+
+  // a new period reaches the published cycles after the generator latency
+  localparam int unsigned EdgeLatency = 5;
+  logic [PeriodW-1:0] prog_history[EdgeLatency+1];
+  logic [PeriodW-1:0] prog_in_force;
+
+  int passed;
+  int failed;
+  longint unsigned cycle;
+  int pps_before;
+
+  cbm_nco dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .freq_i             (freq),
+      .jam_i              (jam),
+      .jam_step_i         (jam_step),
+      .load_i             (load),
+      .load_time_i        (load_time),
+      .valid_clear_i      (valid_clear),
+      .frame_i            (frame),
+      .frame_phase_i      (frame_phase),
+      .time_o             (time_value),
+      .increment_o        (increment),
+      .epoch_count_o      (epoch_count),
+      .jam_count_o        (jam_count),
+      .frame_stamp_o      (frame_stamp),
+      .frame_stamp_valid_o(frame_stamp_valid),
+      .edges_o            (edges),
+      .time_valid_o       (time_valid),
+      .loaded_o           (loaded)
+  );
+
+  initial clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // time as one number of 2^-48 ns, seconds included
+  function automatic logic [127:0] flat(input local_time_t t);
+    return ((128'(t.sec) * Second + 128'(t.ns)) << FracUnit) + 128'(t.frac);
+  endfunction
+
+  function automatic local_time_t unflat(input logic [127:0] v);
+    local_time_t t;
+    logic [127:0] whole;
+    whole  = v >> FracUnit;
+    t.frac = v[FracUnit-1:0];
+    t.sec  = SecW'(whole / Second);
+    t.ns   = NsW'(whole % Second);
+    return t;
+  endfunction
+
+  function automatic logic [IncW-1:0] expected_increment(input logic [IncW-1:0] nominal,
+                                                         input logic signed [FreqW-1:0] word);
+    longint sum;
+    sum = longint'(nominal) + longint'(word);
+    if (sum <= 0) return IncW'(1);
+    if (sum >= (longint'(1) << IncW)) return '1;
+    return IncW'(sum);
+  endfunction
+
+  function automatic longint unsigned period_of(input int g);
+    case (g)
+      EdgePps:  return Second;
+      Edge10M:  return 64'd100;
+      EdgeProg: return 64'(prog_in_force);
+      default:  return 64'(cfg.epoch_period);
+    endcase
+  endfunction
+
+  // code from the distance to the edge, in 2^-48 ns
+  function automatic logic [16:0] code_of(input logic [63:0] distance, input logic [31:0] scale);
+    logic [127:0] product;
+    product = 128'(distance >> 28) * 128'(scale);
+    product = (product + (128'(1) << 35)) >> 36;
+    if (product > 128'hFFFF) return 17'h1FFFF;
+    return 17'(product);
+  endfunction
+
+  // monitor state
+  local_time_t previous_time;
+  logic [IncW-1:0] previous_increment;
+  logic [JamCountW-1:0] previous_jam_count;
+  logic previous_valid;
+  logic [127:0] edge_floor[NumEdges];
+  logic [127:0] pending_step;
+  logic pending_step_valid;
+  logic pending_load_valid;
+  local_time_t pending_load_time;
+  logic [IncW-1:0] increment_history[IncLatency+1];
+  int strobes_seen[NumEdges];
+  int saturated_seen;
+  int steps_seen;
+  logic expect_valid_after_pps;
+  logic previous_pps;
+  logic [EpochCountW-1:0] previous_epoch_count;
+  edge_out_t previous_edges[NumEdges];
+  logic [3:0] previous_phase;
+  local_time_t stamp_time;
+  logic [IncW-1:0] stamp_increment;
+  frame_t stamp_frame;
+  logic [JamCountW-1:0] stamp_jam_count;
+  logic [EpochCountW-1:0] stamp_epoch_count;
+  logic stamp_due;
+
+  task automatic reset_monitor();
+    previous_valid = 1'b0;
+    for (int g = 0; g < NumEdges; g++) edge_floor[g] = '0;
+    pending_step_valid = 1'b0;
+    pending_load_valid = 1'b0;
+    expect_valid_after_pps = 1'b0;
+    previous_pps = 1'b0;
+    for (int g = 0; g < NumEdges; g++) previous_edges[g] = '0;
+    previous_epoch_count = '0;
+    stamp_due = 1'b0;
+    for (int i = 0; i <= EdgeLatency; i++) prog_history[i] = cfg.prog_period;
+    prog_in_force = cfg.prog_period;
+    for (int i = 0; i <= IncLatency; i++) increment_history[i] = NominalInc;
+  endtask
+
+  // a discontinuity restarts every generator at the next whole second
+  task automatic raise_floors(input local_time_t t);
+    for (int g = 0; g < NumEdges; g++) edge_floor[g] = 128'(t.sec + 1) * Second << FracUnit;
+  endtask
+
+  // strobes of the previous cycle, judged once its successor shows whether it was a step
+  task automatic judge_edges(input logic [127:0] start, input logic [IncW-1:0] length,
+                             input edge_out_t seen[NumEdges], input bit step);
+    for (int g = 0; g < NumEdges; g++) begin
+      logic [127:0] unit;
+      logic [127:0] candidate;
+      logic [127:0] distance;
+      bit expected;
+      unit = 128'(period_of(g)) << FracUnit;
+      candidate = ((start + unit - 1) / unit) * unit;
+      if (candidate < edge_floor[g]) candidate = edge_floor[g];
+      distance = candidate - start;
+      expected = (distance < 128'(length)) && !step;
+      if (seen[g].strobe) strobes_seen[g]++;
+      check(seen[g].strobe == expected, $sformatf("edge %0d strobe, expected %0d", g, expected));
+      if (seen[g].strobe && expected) begin
+        logic [16:0] code;
+        real step_ns;
+        real rebuilt;
+        real exact;
+        code = code_of(64'(distance), cfg.code_scale);
+        if (code == 17'h1FFFF) begin
+          saturated_seen++;
+          check(seen[g].code == 16'hFFFF, "code saturates");
+        end else begin
+          check(seen[g].code == code[15:0], $sformatf(
+                "edge %0d code %h, expected %h", g, seen[g].code, code[15:0]));
+          // converter model: edge = cycle time + code / scale
+          step_ns = 65536.0 / real'(cfg.code_scale);
+          rebuilt = real'(seen[g].code) * step_ns;
+          exact   = real'(distance) / (2.0 ** 48);
+          check((rebuilt - exact) <= step_ns && (exact - rebuilt) <= step_ns, $sformatf(
+                "edge %0d rebuilt %.9f ns, exact %.9f ns, more than one code step apart",
+                g,
+                rebuilt,
+                exact
+                ));
+        end
+        edge_floor[g] = candidate + 1;
+      end
+    end
+  endtask
+
+  task automatic monitor_cycle();
+    logic [127:0] now;
+    logic [127:0] expected_next;
+    logic live;
+    logic discontinuity;
+    now  = flat(time_value);
+    live = (increment != '0);
+
+    // published increment follows the loop word
+    for (int i = IncLatency; i > 0; i--) increment_history[i] = increment_history[i-1];
+    increment_history[0] = expected_increment(cfg.nominal_inc, freq);
+    if (live && previous_valid) begin
+      check(increment == increment_history[IncLatency], "increment follows nominal plus word");
+    end
+
+    discontinuity = 1'b0;
+    if (live && previous_valid) begin
+      logic [PeriodW-1:0] prog_now;
+      expected_next = flat(previous_time) + 128'(previous_increment);
+      if (now != expected_next) begin
+        discontinuity = 1'b1;
+        steps_seen++;
+        check(jam_count == previous_jam_count + 1'b1, "discontinuity counted as a jam");
+        if (pending_load_valid) begin
+          check(time_value == pending_load_time, "software load value");
+          pending_load_valid = 1'b0;
+        end else begin
+          check(pending_step_valid, "discontinuity without a request");
+          check(now == expected_next + pending_step, "jam step value");
+          pending_step_valid = 1'b0;
+        end
+      end else begin
+        check(now > flat(previous_time), "local time monotonic");
+        check(jam_count == previous_jam_count, "jam count steady");
+      end
+      judge_edges(flat(previous_time), previous_increment, previous_edges, discontinuity);
+      if (discontinuity) raise_floors(time_value);
+      for (int i = EdgeLatency; i > 0; i--) prog_history[i] = prog_history[i-1];
+      prog_history[0] = cfg.prog_period;
+      prog_now = prog_history[EdgeLatency];
+      if (prog_now != prog_in_force) begin
+        edge_floor[EdgeProg] = 128'(time_value.sec + 1) * Second << FracUnit;
+        prog_in_force = prog_now;
+      end
+    end else begin
+      for (int g = 0; g < NumEdges; g++) begin
+        check(!edges[g].strobe || live, "no strobe before time runs");
+      end
+    end
+
+    // time valid rises the cycle after the first second past a loop jam
+    if (previous_pps && expect_valid_after_pps) begin
+      check(time_valid, "time valid after the second");
+      expect_valid_after_pps = 1'b0;
+    end
+    previous_pps = edges[EdgePps].strobe;
+
+    // epoch count
+    if (previous_valid) begin
+      if (previous_edges[EdgeEpoch].strobe) begin
+        check(epoch_count == previous_epoch_count + 1'b1, "epoch count steps");
+      end else begin
+        check(epoch_count == previous_epoch_count, "epoch count steady");
+      end
+    end
+    previous_epoch_count = epoch_count;
+
+    // frame stamp from the step cycle
+    if (stamp_due) begin
+      check(frame_stamp_valid, "frame stamp valid");
+      check(
+          frame_stamp.frame == stamp_frame && frame_stamp.time_stamp == stamp_time
+            && frame_stamp.increment == stamp_increment
+            && frame_stamp.jam_count == stamp_jam_count
+            && frame_stamp.epoch_count == stamp_epoch_count,
+          "frame stamp contents");
+    end else begin
+      check(!frame_stamp_valid, "frame stamp only at the step");
+    end
+    stamp_due = (frame_phase == 0);
+    stamp_time = time_value;
+    stamp_increment = increment;
+    stamp_frame = frame;
+    stamp_jam_count = jam_count;
+    stamp_epoch_count = epoch_count;
+
+    previous_time = time_value;
+    previous_increment = increment;
+    previous_jam_count = jam_count;
+    previous_edges = edges;
+    previous_valid = live;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+      monitor_cycle();
+      frame_phase <= frame_phase + 1'b1;
+      if (frame_phase == 4'hF) frame <= frame + 1'b1;
+    end
+  end
+
+  task automatic run(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic request_load(input local_time_t value);
+    @(negedge clk);
+    load = 1'b1;
+    load_time = value;
+    pending_load_valid = 1'b1;
+    pending_load_time = value;
+    @(negedge clk);
+    load = 1'b0;
+  endtask
+
+  task automatic request_jam(input longint signed seconds, input longint unsigned ns,
+                             input logic [NsFracW-1:0] fraction);
+    @(negedge clk);
+    jam = 1'b1;
+    jam_step.sec = SecW'(seconds);
+    jam_step.ns = NsW'(ns);
+    jam_step.frac = fraction;
+    pending_step = ((128'(seconds) * Second + 128'(ns)) << FracUnit) + 128'(fraction);
+    pending_step_valid = 1'b1;
+    @(negedge clk);
+    jam = 1'b0;
+  endtask
+
+  // load so that a cycle starts exactly before the next second by the given distance
+  function automatic local_time_t before_second(input longint unsigned seconds, input int cycles,
+                                                input logic [63:0] distance,
+                                                input logic [IncW-1:0] step);
+    logic [127:0] target;
+    target = (128'(seconds + 1) * Second << FracUnit) - 128'(distance) - 128'(cycles) * 128'(step);
+    return unflat(target);
+  endfunction
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    run(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_monitor();
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    saturated_seen = 0;
+    steps_seen = 0;
+    for (int g = 0; g < NumEdges; g++) strobes_seen[g] = 0;
+    cfg.nominal_inc = NominalInc;
+    cfg.code_scale = NominalScale;
+    cfg.prog_period = PeriodW'(1000);
+    cfg.epoch_period = PeriodW'(10_000);
+    freq = '0;
+    jam = 1'b0;
+    jam_step = '0;
+    load = 1'b0;
+    load_time = '0;
+    valid_clear = 1'b0;
+    frame = '0;
+    frame_phase = '0;
+    rst_n = 1'b0;
+    reset_monitor();
+    run(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // nominal run from reset
+    run(12_000);
+    check(strobes_seen[Edge10M] >= 350, "10 MHz strobes from reset");
+    check(strobes_seen[EdgeEpoch] >= 3, "epoch ticks from reset");
+
+    // seconds rollover with the word slightly positive
+    freq = 40'sd1 <<< 28;
+    run(20);
+    pps_before = strobes_seen[EdgePps];
+    request_load(before_second(64'd41, 200, 64'd12345 << 30, expected_increment(NominalInc, freq)));
+    run(400);
+    check(time_value.sec == 42, "seconds rolled over");
+    check(strobes_seen[EdgePps] == pps_before + 1, "one pps at the rollover");
+
+    // word above nominal with the edge in the last femtoseconds of its cycle
+    freq = 40'sd1 <<< 30;
+    run(20);
+    begin
+      logic [IncW-1:0] step;
+      step = expected_increment(NominalInc, freq);
+      request_load(before_second(64'd99, 100, 64'(step) - 64'd64, step));
+    end
+    run(300);
+    check(saturated_seen >= 3, "codes saturated at the second");
+
+    // nominal increment, edge half a code step before the cycle end rounds up to the clip
+    freq = '0;
+    run(20);
+    request_load(before_second(64'd120, 100, 64'd1 << 30, NominalInc));
+    run(300);
+
+    // negative word and a programmable period change
+    freq = -(40'sd1 <<< 33);
+    cfg.prog_period = PeriodW'(250);
+    run(2000);
+
+    // loop jam forward, then to just before a second
+    freq = 40'sd12345;
+    request_load(before_second(64'd7, 2000, 64'd0, expected_increment(NominalInc, freq)));
+    run(50);
+    check(!time_valid, "software load leaves time valid clear");
+    request_jam(64'sd1_700_000_000, 64'd1000, 48'h8000_0000_0001);
+    expect_valid_after_pps = 1'b1;
+    run(3000);
+    check(time_valid, "time valid set by the jam's second");
+    check(expect_valid_after_pps == 1'b0, "pps seen after the jam");
+
+    // backward jam keeps time valid until the next load
+    request_jam(-64'sd3, 64'd999_999_000, 48'h0);
+    run(2000);
+    check(time_valid, "time valid kept across a later jam");
+    request_load(before_second(64'd1_000, 500, 64'd0, expected_increment(NominalInc, freq)));
+    run(100);
+    check(!time_valid, "software load clears time valid");
+
+    // clear from the loop
+    request_jam(64'sd0, 64'd100, 48'h0);
+    expect_valid_after_pps = 1'b1;
+    run(3000);
+    check(time_valid, "time valid after second jam");
+    @(negedge clk);
+    valid_clear = 1'b1;
+    @(negedge clk);
+    valid_clear = 1'b0;
+    run(2);
+    check(!time_valid, "loop clear drops time valid");
+
+    // reset in mid-traffic
+    run(137);
+    apply_reset();
+    run(5);
+    check(!(edges[EdgePps].strobe && time_value.sec != 0), "no stale strobe after reset");
+    run(4000);
+
+    check(steps_seen == 8, $sformatf("eight discontinuities seen (%0d)", steps_seen));
+    $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d",
+             strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
+             strobes_seen[EdgeEpoch], saturated_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "nco bench failed");
+    $finish;
+  end
+
+endmodule

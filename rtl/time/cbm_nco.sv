@@ -1,0 +1,371 @@
+module cbm_nco
+  import cbm_pkg::*;
+  import cbm_nco_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input nco_cfg_t cfg_i,
+    input logic signed [FreqW-1:0] freq_i,
+
+    input logic jam_i,
+    input time_step_t jam_step_i,
+    input logic load_i,
+    input local_time_t load_time_i,
+    input logic valid_clear_i,
+
+    input frame_t frame_i,
+    input logic [3:0] frame_phase_i,
+
+    output local_time_t time_o,
+    output logic [IncW-1:0] increment_o,
+    output logic [EpochCountW-1:0] epoch_count_o,
+    output logic [JamCountW-1:0] jam_count_o,
+    output frame_stamp_t frame_stamp_o,
+    output logic frame_stamp_valid_o,
+    output edge_out_t edges_o[NumEdges],
+    output logic time_valid_o,
+    output logic loaded_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned EdgeLatency = 5;
+  localparam int unsigned SumW = IncW + 1;
+  localparam int unsigned WrapW = NsW + 2;
+  localparam logic [PeriodW-1:0] PpsPeriod = PeriodW'(NsPerSecond);
+  localparam logic [PeriodW-1:0] TenMegPeriod = PeriodW'(100);
+  localparam logic signed [WrapW-1:0] SecondNs = WrapW'(NsPerSecond);
+  localparam logic [IncW-1:0] IncMax = '1;
+  localparam logic [IncW-1:0] ResetInc = IncW'(3) << NsFracW;
+
+  typedef struct packed {
+    local_time_t time_value;
+    logic [IncW-1:0] increment;
+    logic step;
+    logic loop_jam;
+    logic load;
+    logic live;
+  } time_slot_t;
+
+  // increment in force
+  logic signed [SumW:0] inc_sum;
+  logic [IncW-1:0] inc_q;
+
+  // jam pipeline
+  logic jam0_q;
+  time_step_t step0_q;
+  logic jam1_q;
+  logic signed [SecW-1:0] jam1_sec_q;
+  logic [NsW:0] jam1_ns_q;
+  logic [NsFracW-1:0] jam1_frac_q;
+  logic jam2_q;
+  logic signed [SecW-1:0] jam2_sec_q;
+  logic [NsW-1:0] jam2_ns_q;
+  logic [NsFracW-1:0] jam2_frac_q;
+  logic [NsFracW:0] jam_frac_sum;
+  logic signed [WrapW-1:0] jam_ns_wrap;
+
+  // accumulator operands
+  logic add_step_q;
+  logic add_loop_jam_q;
+  logic add_load_q;
+  logic [NsW-1:0] add_load_ns_q;
+  logic [NsFracW-1:0] add_load_frac_q;
+  logic [NsW-1:0] add_ns_q;
+  logic signed [WrapW-1:0] add_ns_wrap_q;
+  logic [NsFracW-1:0] add_frac_q;
+  logic signed [SecW-1:0] add_sec_q;
+  logic [IncW-1:0] add_inc_q;
+
+  // accumulator
+  logic [NsW-1:0] acc_ns_q;
+  logic [NsFracW-1:0] acc_frac_q;
+  logic wrap_q;
+  logic [SecW-1:0] sec_add_q;
+  logic sec_load_q;
+  logic [SecW-1:0] sec_q;
+  logic [NsFracW:0] frac_sum;
+  logic [NsW-1:0] ns_carry0;
+  logic [NsW-1:0] ns_carry1;
+  logic signed [WrapW-1:0] ns_wrap0;
+  logic signed [WrapW-1:0] ns_wrap1;
+  logic [NsW-1:0] acc_ns_d;
+  logic wrap_d;
+
+  // aligned time and its delay line
+  time_slot_t aligned_q;
+  time_slot_t published_q[EdgeLatency];
+  time_slot_t published;
+
+  logic [EpochCountW-1:0] epoch_count_q;
+  logic [JamCountW-1:0] jam_count_q;
+  logic valid_pending_q;
+  logic time_valid_q;
+  frame_stamp_t frame_stamp_q;
+  logic frame_stamp_valid_q;
+  logic [PeriodW-1:0] edge_period[NumEdges];
+  logic time_o_live;
+  logic time_o_step;
+  logic time_o_loop_jam;
+  logic time_o_load;
+
+  // nominal plus loop word, kept above zero
+  assign inc_sum = $signed({2'b00, cfg_i.nominal_inc}) + (SumW + 1)'(freq_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_q <= ResetInc;
+    end else if (inc_sum <= 0) begin
+      inc_q <= IncW'(1);
+    end else if (inc_sum[SumW:IncW] != '0) begin
+      inc_q <= IncMax;
+    end else begin
+      inc_q <= inc_sum[IncW-1:0];
+    end
+  end
+
+  // jam step plus one increment, normalized
+  assign jam_frac_sum = {1'b0, step0_q.frac} + {1'b0, inc_q[NsFracW-1:0]};
+  assign jam_ns_wrap  = $signed({1'b0, jam1_ns_q}) - SecondNs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jam0_q <= 1'b0;
+      step0_q <= '0;
+      jam1_q <= 1'b0;
+      jam1_sec_q <= '0;
+      jam1_ns_q <= '0;
+      jam1_frac_q <= '0;
+      jam2_q <= 1'b0;
+      jam2_sec_q <= '0;
+      jam2_ns_q <= '0;
+      jam2_frac_q <= '0;
+    end else begin
+      jam0_q <= jam_i && !load_i;
+      if (jam_i) begin
+        step0_q <= jam_step_i;
+      end
+      jam1_q <= jam0_q && !load_i;
+      jam1_sec_q <= step0_q.sec;
+      jam1_ns_q <= (NsW + 1)'(step0_q.ns) + (NsW + 1)'(inc_q[IncW-1:NsFracW])
+                 + (NsW + 1)'(jam_frac_sum[NsFracW]);
+      jam1_frac_q <= jam_frac_sum[NsFracW-1:0];
+      jam2_q <= jam1_q && !load_i;
+      if (jam_ns_wrap >= 0) begin
+        jam2_sec_q <= jam1_sec_q + 1'b1;
+        jam2_ns_q  <= jam_ns_wrap[NsW-1:0];
+      end else begin
+        jam2_sec_q <= jam1_sec_q;
+        jam2_ns_q  <= jam1_ns_q[NsW-1:0];
+      end
+      jam2_frac_q <= jam1_frac_q;
+    end
+  end
+
+  // operands for the next accumulator step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_step_q <= 1'b0;
+      add_loop_jam_q <= 1'b0;
+      add_load_q <= 1'b0;
+      add_load_ns_q <= '0;
+      add_load_frac_q <= '0;
+      add_ns_q <= NsW'(ResetInc[IncW-1:NsFracW]);
+      add_ns_wrap_q <= $signed(WrapW'(ResetInc[IncW-1:NsFracW])) - SecondNs;
+      add_frac_q <= '0;
+      add_sec_q <= '0;
+      add_inc_q <= ResetInc;
+    end else begin
+      add_load_q <= load_i;
+      add_load_ns_q <= load_time_i.ns;
+      add_load_frac_q <= load_time_i.frac;
+      add_inc_q <= inc_q;
+      if (load_i) begin
+        add_step_q <= 1'b1;
+        add_loop_jam_q <= 1'b0;
+        add_ns_q <= '0;
+        add_ns_wrap_q <= -SecondNs;
+        add_frac_q <= '0;
+        add_sec_q <= load_time_i.sec;
+      end else if (jam2_q) begin
+        add_step_q <= 1'b1;
+        add_loop_jam_q <= 1'b1;
+        add_ns_q <= jam2_ns_q;
+        add_ns_wrap_q <= $signed({2'b00, jam2_ns_q}) - SecondNs;
+        add_frac_q <= jam2_frac_q;
+        add_sec_q <= jam2_sec_q;
+      end else begin
+        add_step_q <= 1'b0;
+        add_loop_jam_q <= 1'b0;
+        add_ns_q <= NsW'(inc_q[IncW-1:NsFracW]);
+        add_ns_wrap_q <= $signed(WrapW'(inc_q[IncW-1:NsFracW])) - SecondNs;
+        add_frac_q <= inc_q[NsFracW-1:0];
+        add_sec_q <= '0;
+      end
+    end
+  end
+
+  // carry-select step: both carries and both wraps beside the fraction add
+  assign frac_sum  = {1'b0, acc_frac_q} + {1'b0, add_frac_q};
+  assign ns_carry0 = acc_ns_q + add_ns_q;
+  assign ns_carry1 = acc_ns_q + add_ns_q + 1'b1;
+  assign ns_wrap0  = $signed({2'b00, acc_ns_q}) + add_ns_wrap_q;
+  assign ns_wrap1  = $signed({2'b00, acc_ns_q}) + add_ns_wrap_q + 1'b1;
+
+  always_comb begin
+    if (frac_sum[NsFracW]) begin
+      wrap_d   = (ns_wrap1 >= 0);
+      acc_ns_d = wrap_d ? ns_wrap1[NsW-1:0] : ns_carry1;
+    end else begin
+      wrap_d   = (ns_wrap0 >= 0);
+      acc_ns_d = wrap_d ? ns_wrap0[NsW-1:0] : ns_carry0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_ns_q <= '0;
+      acc_frac_q <= '0;
+      wrap_q <= 1'b0;
+      sec_add_q <= '0;
+      sec_load_q <= 1'b0;
+      sec_q <= '0;
+    end else begin
+      if (add_load_q) begin
+        acc_ns_q <= add_load_ns_q;
+        acc_frac_q <= add_load_frac_q;
+        wrap_q <= 1'b0;
+      end else begin
+        acc_ns_q <= acc_ns_d;
+        acc_frac_q <= frac_sum[NsFracW-1:0];
+        wrap_q <= wrap_d;
+      end
+      sec_add_q <= add_sec_q;
+      sec_load_q <= add_load_q;
+      sec_q <= (sec_load_q ? '0 : sec_q) + sec_add_q + SecW'(wrap_q);
+    end
+  end
+
+  // seconds land one cycle after their nanoseconds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aligned_q <= '0;
+    end else begin
+      aligned_q.time_value.ns <= acc_ns_q;
+      aligned_q.time_value.frac <= acc_frac_q;
+      aligned_q.increment <= add_inc_q;
+      aligned_q.step <= add_step_q;
+      aligned_q.loop_jam <= add_loop_jam_q;
+      aligned_q.load <= add_load_q;
+      aligned_q.live <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    published = aligned_q;
+    published.time_value.sec = sec_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < EdgeLatency; i++) begin
+        published_q[i] <= '0;
+      end
+    end else begin
+      published_q[0] <= published;
+      for (int i = 1; i < EdgeLatency; i++) begin
+        published_q[i] <= published_q[i-1];
+      end
+    end
+  end
+
+  // edge generators
+  assign edge_period[EdgePps]   = PpsPeriod;
+  assign edge_period[Edge10M]   = TenMegPeriod;
+  assign edge_period[EdgeProg]  = cfg_i.prog_period;
+  assign edge_period[EdgeEpoch] = cfg_i.epoch_period;
+
+  for (genvar g = 0; g < NumEdges; g++) begin : g_edge
+    cbm_edge u_edge (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .time_i      (published.time_value),
+        .increment_i (published.increment),
+        .step_i      (published.step),
+        .period_i    (edge_period[g]),
+        .code_scale_i(cfg_i.code_scale),
+        .edge_o      (edges_o[g])
+    );
+  end
+
+  // counters and time valid
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_count_q <= '0;
+      jam_count_q <= '0;
+      valid_pending_q <= 1'b0;
+      time_valid_q <= 1'b0;
+    end else begin
+      if (edges_o[EdgeEpoch].strobe) begin
+        epoch_count_q <= epoch_count_q + 1'b1;
+      end
+      if (time_o_step) begin
+        jam_count_q <= jam_count_q + 1'b1;
+      end
+      if (valid_clear_i || time_o_load) begin
+        valid_pending_q <= 1'b0;
+        time_valid_q <= 1'b0;
+      end else if (time_o_loop_jam) begin
+        valid_pending_q <= 1'b1;
+      end else if (valid_pending_q && edges_o[EdgePps].strobe) begin
+        valid_pending_q <= 1'b0;
+        time_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign time_o = published_q[EdgeLatency-1].time_value;
+  assign increment_o = published_q[EdgeLatency-1].increment;
+  assign time_o_live = published_q[EdgeLatency-1].live;
+  assign time_o_step = published_q[EdgeLatency-1].step;
+  assign time_o_loop_jam = published_q[EdgeLatency-1].loop_jam;
+  assign time_o_load = published_q[EdgeLatency-1].load;
+  assign epoch_count_o = epoch_count_q;
+  assign jam_count_o = jam_count_q;
+  assign time_valid_o = time_valid_q;
+  assign loaded_o = time_o_load;
+
+  // frame stamps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_stamp_q <= '0;
+      frame_stamp_valid_q <= 1'b0;
+    end else begin
+      frame_stamp_valid_q <= (frame_phase_i == '0);
+      if (frame_phase_i == '0) begin
+        frame_stamp_q.frame <= frame_i;
+        frame_stamp_q.time_stamp <= time_o;
+        frame_stamp_q.increment <= increment_o;
+        frame_stamp_q.epoch_count <= epoch_count_q;
+        frame_stamp_q.jam_count <= jam_count_q;
+      end
+    end
+  end
+
+  assign frame_stamp_o = frame_stamp_q;
+  assign frame_stamp_valid_o = frame_stamp_valid_q;
+
+  `CBM_ASSERT(increment_positive, inc_q != '0, clk_i, rst_ni)
+  `CBM_ASSERT(ns_in_second, acc_ns_q < NsW'(NsPerSecond), clk_i, rst_ni)
+  `CBM_ASSERT(time_monotonic, (time_o_live && !time_o_step) |=> (time_o > $past(time_o)), clk_i,
+              rst_ni)
+  `CBM_ASSERT_NEVER(
+      strobe_in_step,
+      time_o_step && (edges_o[EdgePps].strobe || edges_o[Edge10M].strobe || edges_o[EdgeProg].strobe || edges_o[EdgeEpoch].strobe),
+      clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(time_known, time_o, clk_i, rst_ni)
+  `CBM_COVER(loop_jam_seen, time_o_loop_jam, clk_i, rst_ni)
+  `CBM_COVER(second_wrap, wrap_q, clk_i, rst_ni)
+
+endmodule
