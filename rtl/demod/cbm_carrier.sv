@@ -1,0 +1,479 @@
+module cbm_carrier
+  import cbm_pkg::*;
+#(
+    parameter int unsigned NumChannels = MaxChannels
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input chan_cfg_t cfg_i[NumChannels],
+
+    input interp_token_t interp_i,
+
+    output symbol_token_t symbol_o,
+    output carrier_corr_t corr_o[NumChannels],
+    output logic [NumChannels-1:0] lock_loss_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned SampleW = DemodW;
+  localparam int unsigned SquareW = 2 * SampleW;
+  localparam int unsigned SumW = SquareW + 1;
+  localparam int unsigned MetricW = SumW + 2;
+  localparam int unsigned AvgFracW = 4;
+  localparam int unsigned PowerAvgW = SumW + AvgFracW;
+  localparam int unsigned ExpW = 6;
+  localparam int unsigned NormW = 16;
+  localparam int unsigned NormFracW = 12;
+  localparam int unsigned MantW = 11;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned GainProductW = NormW + MantW + 1;
+  localparam int unsigned LockFracW = 5;
+  localparam int unsigned LockAvgW = NormW + LockFracW + 1;
+  localparam int unsigned LoopW = 48;
+  localparam int unsigned PhaseAccW = 40;
+  localparam int unsigned SoftShift = SampleW - SoftW;
+  localparam int unsigned PowerShift = 12;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic signed [LoopW-1:0] loop_t;
+
+  function automatic logic active(input logic slot, input channel_t channel);
+    return slot && (32'(channel) < NumChannels);
+  endfunction
+
+  function automatic logic signed [NormW-1:0] sat_norm(input logic signed [63:0] v);
+    if (v > 64'sd32767) return 16'sh7fff;
+    if (v < -64'sd32768) return 16'sh8000;
+    return v[NormW-1:0];
+  endfunction
+
+  function automatic loop_t sat_loop(input logic signed [63:0] v);
+    if (v > 64'sd140737488355327) return {1'b0, {(LoopW - 1) {1'b1}}};
+    if (v < -64'sd140737488355328) return {1'b1, {(LoopW - 1) {1'b0}}};
+    return v[LoopW-1:0];
+  endfunction
+
+  function automatic logic [ExpW-1:0] floor_log2(input logic [PowerAvgW-1:0] v);
+    logic [ExpW-1:0] result;
+    result = '0;
+    for (int unsigned i = AvgFracW; i < PowerAvgW; i++) begin
+      if (v[i]) result = ExpW'(i - AvgFracW);
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [NormW-1:0] normalize(input logic signed [MetricW-1:0] v,
+                                                        input logic [ExpW-1:0] exponent);
+    logic signed [63:0] wide;
+    wide = 64'(v) <<< NormFracW;
+    return sat_norm(wide >>> exponent);
+  endfunction
+
+  function automatic loop_t apply_gain(input logic signed [GainProductW-1:0] v,
+                                       input logic [ShiftW-1:0] shift);
+    return sat_loop(64'(v) <<< shift);
+  endfunction
+
+  function automatic logic signed [GainProductW-1:0] times_mantissa(
+      input logic signed [NormW-1:0] v, input logic [MantW-1:0] mantissa);
+    return GainProductW'(v) * GainProductW'($signed({1'b0, mantissa}));
+  endfunction
+
+  // per-channel state
+  demod_sample_t last_on_q[NumChannels];
+  logic [PowerAvgW-1:0] power_avg_q[NumChannels];
+  logic primed_q[NumChannels];
+  logic last_car_lock_q[NumChannels];
+  logic last_sym_lock_q[NumChannels];
+  logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
+  logic car_lock_q[NumChannels];
+  loop_t drift_q[NumChannels];
+  loop_t freq_q[NumChannels];
+  logic [PhaseAccW-1:0] phase_q[NumChannels];
+
+  // pipeline registers, cN valid N cycles after interp_i
+  interp_token_t token_q[1:9];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 1; g <= 9; g++) token_q[g] <= '0;
+    end else begin
+      token_q[1] <= interp_i;
+      for (int g = 2; g <= 9; g++) token_q[g] <= token_q[g-1];
+    end
+  end
+
+  logic   active_c [1:9];
+  logic   reset_c  [1:9];
+  logic   on_time_c[1:9];
+  index_t index_c  [1:9];
+
+  for (genvar g = 1; g <= 9; g++) begin : gen_stage_flags
+    assign active_c[g]  = active(token_q[g].slot, token_q[g].channel);
+    assign reset_c[g]   = active_c[g] && token_q[g].channel_reset;
+    assign on_time_c[g] = active_c[g] && token_q[g].strobe && token_q[g].on_time;
+    assign index_c[g]   = index_t'(token_q[g].channel);
+  end
+
+  // previous on-time symbol
+  demod_sample_t c1_last_on;
+
+  assign c1_last_on = reset_c[1] ? '0 : last_on_q[index_c[1]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) last_on_q[c] <= '0;
+    end else if (active_c[1]) begin
+      last_on_q[index_c[1]] <= on_time_c[1] ? token_q[1].sample : c1_last_on;
+    end
+  end
+
+  demod_sample_t c2_last_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) c2_last_on_q <= '0;
+    else c2_last_on_q <= c1_last_on;
+  end
+
+  // products
+  logic signed [SquareW-1:0] c3_ii_q;
+  logic signed [SquareW-1:0] c3_qq_q;
+  logic signed [SquareW-1:0] c3_iq_q;
+  logic signed [SquareW-1:0] c3_dot_re_q;
+  logic signed [SquareW-1:0] c3_dot_im_q;
+  logic signed [SquareW-1:0] c3_cross_a_q;
+  logic signed [SquareW-1:0] c3_cross_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c3_ii_q <= '0;
+      c3_qq_q <= '0;
+      c3_iq_q <= '0;
+      c3_dot_re_q <= '0;
+      c3_dot_im_q <= '0;
+      c3_cross_a_q <= '0;
+      c3_cross_b_q <= '0;
+    end else begin
+      c3_ii_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.re);
+      c3_qq_q <= SquareW'(token_q[2].sample.im) * SquareW'(token_q[2].sample.im);
+      c3_iq_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.im);
+      c3_dot_re_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.re);
+      c3_dot_im_q <= SquareW'(c2_last_on_q.im) * SquareW'(token_q[2].sample.im);
+      c3_cross_a_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.im);
+      c3_cross_b_q <= SquareW'(c2_last_on_q.im) * SquareW'(token_q[2].sample.re);
+    end
+  end
+
+  // sums
+  logic [SumW-1:0] c4_power_q;
+  logic signed [MetricW-1:0] c4_balance_q;
+  logic signed [MetricW-1:0] c4_iq_q;
+  logic signed [MetricW-1:0] c4_dot_q;
+  logic signed [MetricW-1:0] c4_cross_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c4_power_q <= '0;
+      c4_balance_q <= '0;
+      c4_iq_q <= '0;
+      c4_dot_q <= '0;
+      c4_cross_q <= '0;
+    end else begin
+      c4_power_q <= SumW'(unsigned'(c3_ii_q)) + SumW'(unsigned'(c3_qq_q));
+      c4_balance_q <= MetricW'(c3_ii_q) - MetricW'(c3_qq_q);
+      c4_iq_q <= MetricW'(c3_iq_q);
+      c4_dot_q <= MetricW'(c3_dot_re_q) + MetricW'(c3_dot_im_q);
+      c4_cross_q <= MetricW'(c3_cross_a_q) - MetricW'(c3_cross_b_q);
+    end
+  end
+
+  // power average, output token and lock-loss events
+  logic [PowerAvgW-1:0] c4_power_avg;
+  logic c4_primed;
+  logic [PowerAvgW-1:0] c4_power_avg_next;
+  logic c4_car_lock;
+  logic c4_sym_lock;
+  logic signed [SampleW:0] c4_soft_wide;
+  logic [SumW:0] c4_power_wide;
+  symbol_token_t c4_symbol;
+  logic c4_lost;
+
+  assign c4_power_avg = reset_c[4] ? '0 : power_avg_q[index_c[4]];
+  assign c4_primed = !reset_c[4] && primed_q[index_c[4]];
+  assign c4_power_avg_next = c4_primed
+      ? c4_power_avg + PowerAvgW'(c4_power_q) - (c4_power_avg >> AvgFracW)
+      : PowerAvgW'(c4_power_q) << AvgFracW;
+  assign c4_car_lock = active_c[4] && !reset_c[4] && car_lock_q[index_c[4]];
+  assign c4_sym_lock = token_q[4].sym_lock;
+  assign c4_soft_wide = ((SampleW + 1)'(token_q[4].sample.re) + (SampleW + 1)'(1 <<< (SoftShift - 1)))
+      >>> SoftShift;
+  assign c4_power_wide = ((SumW + 1)'(c4_power_q) + (SumW + 1)'(1 << (PowerShift - 1))) >> PowerShift;
+  assign c4_lost = active_c[4] && !reset_c[4]
+      && ((last_car_lock_q[index_c[4]] && !c4_car_lock)
+          || (last_sym_lock_q[index_c[4]] && !c4_sym_lock));
+
+  always_comb begin
+    c4_symbol = '0;
+    c4_symbol.slot = token_q[4].slot;
+    c4_symbol.channel = token_q[4].channel;
+    c4_symbol.channel_reset = token_q[4].channel_reset;
+    c4_symbol.gen = token_q[4].gen;
+    c4_symbol.strobe = on_time_c[4];
+    c4_symbol.position = token_q[4].position;
+    c4_symbol.car_lock = c4_car_lock;
+    c4_symbol.sym_lock = c4_sym_lock;
+    if (on_time_c[4]) begin
+      if (c4_soft_wide > (SampleW + 1)'((1 <<< (SoftW - 1)) - 1))
+        c4_symbol.soft_symbol = {1'b0, {(SoftW - 1) {1'b1}}};
+      else if (c4_soft_wide < -(SampleW + 1)'(1 <<< (SoftW - 1)))
+        c4_symbol.soft_symbol = {1'b1, {(SoftW - 1) {1'b0}}};
+      else c4_symbol.soft_symbol = c4_soft_wide[SoftW-1:0];
+      c4_symbol.power = (c4_power_wide >= (SumW + 1)'(1 << PowerW)) ? '1 : c4_power_wide[PowerW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        power_avg_q[c] <= '0;
+        primed_q[c] <= 1'b0;
+        last_car_lock_q[c] <= 1'b0;
+        last_sym_lock_q[c] <= 1'b0;
+      end
+    end else if (active_c[4]) begin
+      power_avg_q[index_c[4]] <= on_time_c[4] ? c4_power_avg_next : c4_power_avg;
+      primed_q[index_c[4]] <= c4_primed || on_time_c[4];
+      last_car_lock_q[index_c[4]] <= c4_car_lock;
+      last_sym_lock_q[index_c[4]] <= c4_sym_lock;
+    end
+  end
+
+  symbol_token_t c5_symbol_q;
+  logic [NumChannels-1:0] c5_lost_q;
+  logic c5_update_q;
+  logic [ExpW-1:0] c5_exp_q;
+  logic signed [MetricW-1:0] c5_iq_q;
+  logic signed [MetricW-1:0] c5_freq_error_q;
+  logic signed [MetricW-1:0] c5_balance_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c5_symbol_q <= '0;
+      c5_lost_q <= '0;
+      c5_update_q <= 1'b0;
+      c5_exp_q <= '0;
+      c5_iq_q <= '0;
+      c5_freq_error_q <= '0;
+      c5_balance_q <= '0;
+    end else begin
+      c5_symbol_q <= c4_symbol;
+      c5_lost_q   <= '0;
+      if (c4_lost) c5_lost_q[index_c[4]] <= 1'b1;
+      c5_update_q <= on_time_c[4] && c4_primed;
+      c5_exp_q <= floor_log2(c4_power_avg);
+      c5_iq_q <= c4_iq_q;
+      c5_freq_error_q <= c4_dot_q[MetricW-1] ? -c4_cross_q : c4_cross_q;
+      c5_balance_q <= c4_balance_q;
+    end
+  end
+
+  assign symbol_o = c5_symbol_q;
+  assign lock_loss_o = c5_lost_q;
+
+  // normalize by the power exponent
+  logic c6_update_q;
+  logic signed [NormW-1:0] c6_phase_error_q;
+  logic signed [NormW-1:0] c6_freq_error_q;
+  logic signed [NormW-1:0] c6_balance_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c6_update_q <= 1'b0;
+      c6_phase_error_q <= '0;
+      c6_freq_error_q <= '0;
+      c6_balance_q <= '0;
+    end else begin
+      c6_update_q <= c5_update_q;
+      c6_phase_error_q <= normalize(c5_iq_q, c5_exp_q);
+      c6_freq_error_q <= normalize(c5_freq_error_q, c5_exp_q);
+      c6_balance_q <= normalize(c5_balance_q, c5_exp_q);
+    end
+  end
+
+  // loop gains and lock average
+  logic signed [LockAvgW-1:0] c6_lock_avg;
+  logic signed [LockAvgW-1:0] c6_lock_avg_next;
+
+  assign c6_lock_avg = reset_c[6] ? '0 : lock_avg_q[index_c[6]];
+  assign c6_lock_avg_next = c6_update_q
+      ? c6_lock_avg + LockAvgW'(c6_balance_q) - (c6_lock_avg >>> LockFracW)
+      : c6_lock_avg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
+    end else if (active_c[6]) begin
+      lock_avg_q[index_c[6]] <= c6_lock_avg_next;
+    end
+  end
+
+  logic c7_update_q;
+  logic signed [GainProductW-1:0] c7_prop_q;
+  logic signed [GainProductW-1:0] c7_integ_q;
+  logic signed [GainProductW-1:0] c7_fll_q;
+  logic signed [GainProductW-1:0] c7_drift_q;
+  logic signed [LockAvgW-1:0] c7_lock_avg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c7_update_q <= 1'b0;
+      c7_prop_q <= '0;
+      c7_integ_q <= '0;
+      c7_fll_q <= '0;
+      c7_drift_q <= '0;
+      c7_lock_avg_q <= '0;
+    end else begin
+      c7_update_q <= c6_update_q;
+      c7_prop_q <= times_mantissa(c6_phase_error_q, cfg_i[index_c[6]].cr_kp[MantW-1:0]);
+      c7_integ_q <= times_mantissa(c6_phase_error_q, cfg_i[index_c[6]].cr_ki[MantW-1:0]);
+      c7_fll_q <= times_mantissa(c6_freq_error_q, cfg_i[index_c[6]].cr_kf[MantW-1:0]);
+      c7_drift_q <= times_mantissa(c6_phase_error_q, cfg_i[index_c[6]].cr_k3[MantW-1:0]);
+      c7_lock_avg_q <= c6_lock_avg_next;
+    end
+  end
+
+  // carrier lock with hysteresis
+  logic signed [LockAvgW-LockFracW-1:0] c7_lock_level;
+  logic c7_car_lock;
+  logic c7_car_lock_next;
+
+  assign c7_lock_level = (LockAvgW - LockFracW)'(c7_lock_avg_q >>> LockFracW);
+  assign c7_car_lock   = !reset_c[7] && car_lock_q[index_c[7]];
+
+  always_comb begin
+    c7_car_lock_next = c7_car_lock;
+    if (c7_update_q) begin
+      if (!c7_car_lock && c7_lock_level > $signed({1'b0, cfg_i[index_c[7]].car_lock_on}))
+        c7_car_lock_next = 1'b1;
+      else if (c7_car_lock && c7_lock_level < $signed({1'b0, cfg_i[index_c[7]].car_lock_off}))
+        c7_car_lock_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) car_lock_q[c] <= 1'b0;
+    end else if (active_c[7]) begin
+      car_lock_q[index_c[7]] <= c7_car_lock_next;
+    end
+  end
+
+  logic c8_update_q;
+  logic [PhaseAccW-1:0] c8_prop_q;
+  loop_t c8_integ_q;
+  loop_t c8_fll_q;
+  loop_t c8_drift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c8_update_q <= 1'b0;
+      c8_prop_q <= '0;
+      c8_integ_q <= '0;
+      c8_fll_q <= '0;
+      c8_drift_q <= '0;
+    end else begin
+      c8_update_q <= c7_update_q;
+      c8_prop_q <= PhaseAccW'(apply_gain(c7_prop_q, cfg_i[index_c[7]].cr_kp[GainW-1-:ShiftW]));
+      c8_integ_q <= apply_gain(c7_integ_q, cfg_i[index_c[7]].cr_ki[GainW-1-:ShiftW]);
+      c8_fll_q <= cfg_i[index_c[7]].fll_enable ? apply_gain(
+          c7_fll_q, cfg_i[index_c[7]].cr_kf[GainW-1-:ShiftW]
+      ) : '0;
+      c8_drift_q <= apply_gain(c7_drift_q, cfg_i[index_c[7]].cr_k3[GainW-1-:ShiftW]);
+    end
+  end
+
+  // drift integrator
+  loop_t c8_drift;
+  loop_t c8_drift_next;
+  logic  c8_third;
+
+  assign c8_third = cfg_i[index_c[8]].third_enable;
+  assign c8_drift = (reset_c[8] || !c8_third) ? '0 : drift_q[index_c[8]];
+  assign c8_drift_next = (c8_update_q && c8_third) ? sat_loop(
+      64'(c8_drift) + 64'(c8_drift_q)
+  ) : c8_drift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
+    end else if (active_c[8]) begin
+      drift_q[index_c[8]] <= c8_drift_next;
+    end
+  end
+
+  logic c9_update_q;
+  logic [PhaseAccW-1:0] c9_prop_q;
+  loop_t c9_integ_q;
+  loop_t c9_fll_q;
+  loop_t c9_drift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c9_update_q <= 1'b0;
+      c9_prop_q <= '0;
+      c9_integ_q <= '0;
+      c9_fll_q <= '0;
+      c9_drift_q <= '0;
+    end else begin
+      c9_update_q <= c8_update_q;
+      c9_prop_q <= c8_prop_q;
+      c9_integ_q <= c8_integ_q;
+      c9_fll_q <= c8_fll_q;
+      c9_drift_q <= c8_drift_next;
+    end
+  end
+
+  // frequency and phase corrections
+  loop_t c9_freq;
+  logic [PhaseAccW-1:0] c9_phase;
+
+  assign c9_freq  = reset_c[9] ? '0 : freq_q[index_c[9]];
+  assign c9_phase = reset_c[9] ? '0 : phase_q[index_c[9]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        freq_q[c]  <= '0;
+        phase_q[c] <= '0;
+      end
+    end else if (active_c[9]) begin
+      if (c9_update_q) begin
+        freq_q[index_c[9]] <= sat_loop(
+            64'(c9_freq) + 64'(c9_integ_q) + 64'(c9_fll_q) + 64'(c9_drift_q)
+        );
+        phase_q[index_c[9]] <= c9_phase + c9_prop_q;
+      end else begin
+        freq_q[index_c[9]]  <= c9_freq;
+        phase_q[index_c[9]] <= c9_phase;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_corr
+    assign corr_o[c].freq  = freq_q[c][LoopW-1-:PhaseW];
+    assign corr_o[c].phase = phase_q[c][PhaseAccW-1-:CarrierPhaseW];
+  end
+
+  // assertions
+  `CBM_ASSERT_KNOWN(a_symbol_known, symbol_o, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_lock_loss_known, lock_loss_o, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_strobe_without_slot, symbol_o.strobe && !symbol_o.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_lock_loss_onehot, $onehot0(lock_loss_o), clk_i, rst_ni)
+  `CBM_ASSERT(a_power_from_strobe, symbol_o.strobe || symbol_o.power == '0, clk_i, rst_ni)
+  `CBM_COVER(c_car_lock, symbol_o.car_lock, clk_i, rst_ni)
+  `CBM_COVER(c_lock_loss, |lock_loss_o, clk_i, rst_ni)
+
+endmodule

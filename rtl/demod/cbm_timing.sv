@@ -1,0 +1,718 @@
+module cbm_timing
+  import cbm_pkg::*;
+#(
+    parameter int unsigned NumChannels = MaxChannels
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input chan_cfg_t cfg_i[NumChannels],
+
+    input mf_token_t mf_i,
+
+    output interp_token_t interp_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned SampleW = DemodW;
+  localparam int unsigned CountW = 5;
+  localparam int unsigned StepW = IntervalW + 1;
+  localparam logic [StepW-1:0] StepMin = StepW'(1) << MuW;
+  localparam logic [StepW-1:0] StepMax = StepW'(17) << MuW;
+  localparam int unsigned CorrW = 42;
+  localparam int unsigned CorrFracW = 40;
+  localparam logic signed [63:0] CorrLimit = 64'sd1 <<< CorrFracW;
+  localparam int unsigned CoefW = 23;
+  localparam int unsigned GuardW = 4;
+  localparam int unsigned HornerW = CoefW + GuardW + 1;
+  localparam int unsigned MuSignedW = MuW + 1;
+  localparam int unsigned ProductW = HornerW + MuSignedW;
+  localparam int unsigned SixthW = 18;
+  localparam logic signed [SixthW-1:0] Sixth = 18'sd43691;
+  localparam int unsigned SixthShift = 18 + GuardW;
+  localparam int unsigned SixthProductW = HornerW + SixthW;
+  localparam int unsigned DiffW = SampleW + 1;
+  localparam int unsigned SquareW = 2 * SampleW;
+  localparam int unsigned CrossW = DiffW + SampleW;
+  localparam int unsigned MetricW = CrossW + 2;
+  localparam int unsigned PowerSumW = SquareW + 1;
+  localparam int unsigned AvgFracW = 4;
+  localparam int unsigned PowerAvgW = PowerSumW + AvgFracW;
+  localparam int unsigned ExpW = 6;
+  localparam int unsigned NormW = 16;
+  localparam int unsigned NormFracW = 12;
+  localparam int unsigned MantW = 11;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned GainProductW = NormW + MantW + 1;
+  localparam int unsigned LockFracW = 5;
+  localparam int unsigned LockAvgW = NormW + LockFracW + 1;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic signed [SampleW-1:0] sample_t;
+
+  typedef struct packed {
+    logic slot;
+    channel_t channel;
+    logic channel_reset;
+    gen_t gen;
+    logic data_valid;
+    frame_t frame;
+  } header_t;
+
+  function automatic logic signed [NormW-1:0] sat_norm(input logic signed [63:0] v);
+    if (v > 64'sd32767) return 16'sh7fff;
+    if (v < -64'sd32768) return 16'sh8000;
+    return v[NormW-1:0];
+  endfunction
+
+  function automatic logic signed [CorrW-1:0] sat_corr(input logic signed [63:0] v);
+    if (v > 64'sd2199023255551) return {1'b0, {(CorrW - 1) {1'b1}}};
+    if (v < -64'sd2199023255552) return {1'b1, {(CorrW - 1) {1'b0}}};
+    return v[CorrW-1:0];
+  endfunction
+
+  function automatic sample_t sat_sample(input logic signed [63:0] v);
+    if (v > 64'sd131071) return 18'sh1ffff;
+    if (v < -64'sd131072) return 18'sh20000;
+    return v[SampleW-1:0];
+  endfunction
+
+  function automatic logic [ExpW-1:0] floor_log2(input logic [PowerAvgW-1:0] v);
+    logic [ExpW-1:0] result;
+    result = '0;
+    for (int unsigned i = AvgFracW; i < PowerAvgW; i++) begin
+      if (v[i]) result = ExpW'(i - AvgFracW);
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [NormW-1:0] normalize(input logic signed [MetricW-1:0] v,
+                                                        input logic [ExpW-1:0] exponent);
+    logic signed [63:0] wide;
+    wide = 64'(v) <<< NormFracW;
+    return sat_norm(wide >>> exponent);
+  endfunction
+
+  function automatic logic signed [CorrW-1:0] apply_gain(input logic signed [GainProductW-1:0] v,
+                                                         input logic [ShiftW-1:0] shift);
+    return sat_corr(64'(v) <<< shift);
+  endfunction
+
+
+  // per-channel state
+  logic [CountW-1:0] count_q[NumChannels];
+  logic [MuW-1:0] mu_q[NumChannels];
+  logic on_time_next_q[NumChannels];
+  demod_sample_t [2:0] history_q[NumChannels];
+  gen_t gen_q[NumChannels];
+  logic signed [CorrW-1:0] corr_q[NumChannels];
+  logic signed [CorrW-1:0] integ_q[NumChannels];
+  demod_sample_t last_on_q[NumChannels];
+  demod_sample_t last_mid_q[NumChannels];
+  logic [PowerSumW-1:0] mid_power_q[NumChannels];
+  logic [PowerAvgW-1:0] power_avg_q[NumChannels];
+  logic primed_q[NumChannels];
+  logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
+  logic sym_lock_q[NumChannels];
+
+  // pipeline registers, sN valid N cycles after mf_i
+  header_t header_q[1:19];
+  logic strobe_q[3:19];
+  logic on_time_q[3:19];
+  logic [MuW-1:0] mu_pipe_q[3:10];
+
+  demod_sample_t s1_sample_q;
+  logic [StepW-1:0] s2_step_q;
+  demod_sample_t s2_sample_q;
+  demod_sample_t [3:0] s3_window_q;
+  logic signed [CoefW-1:0] s4_c1_q[2];
+  logic signed [CoefW-1:0] s4_c2_q[2];
+  logic signed [CoefW-1:0] s4_c3_q[2];
+  sample_t s4_x0_q[2];
+  logic signed [CoefW-1:0] s5_c1_q[2];
+  logic signed [CoefW-1:0] s5_c2_q[2];
+  logic signed [ProductW-1:0] s5_m3_q[2];
+  sample_t s5_x0_q[2];
+  logic signed [CoefW-1:0] s6_c1_q[2];
+  logic signed [HornerW-1:0] s6_h2_q[2];
+  sample_t s6_x0_q[2];
+  logic signed [CoefW-1:0] s7_c1_q[2];
+  logic signed [ProductW-1:0] s7_m2_q[2];
+  sample_t s7_x0_q[2];
+  logic signed [HornerW-1:0] s8_h1_q[2];
+  sample_t s8_x0_q[2];
+  logic signed [ProductW-1:0] s9_m1_q[2];
+  sample_t s9_x0_q[2];
+  logic signed [SixthProductW-1:0] s10_scaled_q[2];
+  sample_t s10_x0_q[2];
+  interp_token_t s11_q;
+  demod_sample_t s12_value_q;
+  logic signed [DiffW-1:0] s12_diff_q[2];
+  demod_sample_t s12_mid_q;
+  logic [SquareW-1:0] s13_square_q[2];
+  logic signed [CrossW-1:0] s13_cross_q[2];
+  logic [PowerSumW-1:0] s14_power_q;
+  logic signed [MetricW-1:0] s14_error_q;
+  logic s15_update_q;
+  logic signed [MetricW-1:0] s15_error_q;
+  logic signed [MetricW-1:0] s15_eye_q;
+  logic [ExpW-1:0] s15_exp_q;
+  logic s16_update_q;
+  logic signed [NormW-1:0] s16_error_q;
+  logic signed [NormW-1:0] s16_eye_q;
+  logic s17_update_q;
+  logic signed [GainProductW-1:0] s17_prop_q;
+  logic signed [GainProductW-1:0] s17_integ_q;
+  logic signed [LockAvgW-1:0] s17_lock_avg_q;
+  logic s18_update_q;
+  logic signed [CorrW-1:0] s18_prop_q;
+  logic signed [CorrW-1:0] s18_integ_q;
+  logic s19_update_q;
+  logic signed [CorrW-1:0] s19_prop_q;
+  logic signed [CorrW-1:0] s19_integ_q;
+
+  function automatic logic active(input logic slot, input channel_t channel);
+    return slot && (32'(channel) < NumChannels);
+  endfunction
+
+  // input register
+  header_t mf_header;
+  assign mf_header = '{
+          slot: mf_i.slot,
+          channel: mf_i.channel,
+          channel_reset: mf_i.channel_reset,
+          gen: mf_i.gen,
+          data_valid: mf_i.data_valid,
+          frame: mf_i.frame
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_sample_q <= '0;
+    else s1_sample_q <= mf_i.sample;
+  end
+
+  // step from nominal interval and loop correction
+  logic s1_active;
+  logic s1_reset;
+  index_t s1_index;
+  logic signed [CorrW-1:0] s1_corr;
+  logic signed [StepW+1:0] s1_step_raw;
+  logic [StepW-1:0] s1_step;
+
+  assign s1_active = active(header_q[1].slot, header_q[1].channel);
+  assign s1_reset = s1_active && header_q[1].channel_reset;
+  assign s1_index = index_t'(header_q[1].channel);
+  assign s1_corr = s1_reset ? '0 : corr_q[s1_index];
+  assign s1_step_raw = (StepW + 2)'($signed(
+      {1'b0, cfg_i[s1_index].interval}
+  )) + (StepW + 2)'(s1_corr >>> (CorrFracW - MuW));
+
+  always_comb begin
+    if (s1_step_raw < $signed({2'b0, StepMin})) s1_step = StepMin;
+    else if (s1_step_raw > $signed({2'b0, StepMax})) s1_step = StepMax;
+    else s1_step = s1_step_raw[StepW-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_step_q   <= '0;
+      s2_sample_q <= '0;
+    end else begin
+      s2_step_q   <= s1_step;
+      s2_sample_q <= s1_sample_q;
+    end
+  end
+
+  // interpolant schedule
+  logic s2_active;
+  logic s2_reset;
+  logic s2_data;
+  index_t s2_index;
+  logic [CountW-1:0] s2_count;
+  logic [MuW-1:0] s2_mu;
+  logic s2_on_time;
+  demod_sample_t [2:0] s2_history;
+  logic s2_strobe;
+  logic [StepW:0] s2_sum;
+
+  assign s2_active = active(header_q[2].slot, header_q[2].channel);
+  assign s2_reset = s2_active && header_q[2].channel_reset;
+  assign s2_index = index_t'(header_q[2].channel);
+  assign s2_data = s2_active && header_q[2].data_valid && cfg_i[s2_index].enable;
+  assign s2_count = s2_reset ? '0 : count_q[s2_index];
+  assign s2_mu = s2_reset ? '0 : mu_q[s2_index];
+  assign s2_on_time = s2_reset ? 1'b1 : on_time_next_q[s2_index];
+  assign s2_history = s2_reset ? '0 : history_q[s2_index];
+  assign s2_strobe = s2_data && (s2_count == '0);
+  assign s2_sum = (StepW + 1)'(s2_mu) + (StepW + 1)'(s2_step_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        count_q[c] <= '0;
+        mu_q[c] <= '0;
+        on_time_next_q[c] <= 1'b1;
+        history_q[c] <= '0;
+      end
+    end else if (s2_active) begin
+      if (s2_strobe) begin
+        count_q[s2_index] <= CountW'(s2_sum[StepW:MuW] - 1'b1);
+        mu_q[s2_index] <= s2_sum[MuW-1:0];
+        on_time_next_q[s2_index] <= !s2_on_time;
+      end else begin
+        count_q[s2_index] <= (s2_data && !s2_reset) ? s2_count - 1'b1 : s2_count;
+        mu_q[s2_index] <= s2_mu;
+        on_time_next_q[s2_index] <= s2_on_time;
+      end
+      if (s2_data) history_q[s2_index] <= {s2_history[1:0], s2_sample_q};
+      else history_q[s2_index] <= s2_history;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_window_q <= '0;
+    end else begin
+      s3_window_q <= {s2_history, s2_sample_q};
+    end
+  end
+
+  // farrow coefficients, scaled by six
+  sample_t s3_x[2][4];
+  logic signed [CoefW-1:0] s3_c1[2];
+  logic signed [CoefW-1:0] s3_c2[2];
+  logic signed [CoefW-1:0] s3_c3[2];
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      s3_x[0][k] = s3_window_q[3-k].re;
+      s3_x[1][k] = s3_window_q[3-k].im;
+    end
+    for (int p = 0; p < 2; p++) begin
+      s3_c3[p] = -CoefW'(s3_x[p][0]) + CoefW'(3) * CoefW'(s3_x[p][1]) - CoefW'(3) * CoefW'(s3_x[p][2])
+          + CoefW'(s3_x[p][3]);
+      s3_c2[p] = CoefW'(3) * CoefW'(s3_x[p][0]) - CoefW'(6) * CoefW'(s3_x[p][1]) + CoefW'(3) * CoefW'(s3_x[p][2]);
+      s3_c1[p] = -CoefW'(2) * CoefW'(s3_x[p][0]) - CoefW'(3) * CoefW'(s3_x[p][1]) + CoefW'(6) * CoefW'(s3_x[p][2])
+          - CoefW'(s3_x[p][3]);
+    end
+  end
+
+  // horner steps in mu, each product alone in its cycle
+  logic signed [MuSignedW-1:0] s4_mu;
+  logic signed [MuSignedW-1:0] s6_mu;
+  logic signed [MuSignedW-1:0] s8_mu;
+
+  assign s4_mu = $signed({1'b0, mu_pipe_q[4]});
+  assign s6_mu = $signed({1'b0, mu_pipe_q[6]});
+  assign s8_mu = $signed({1'b0, mu_pipe_q[8]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < 2; p++) begin
+        s4_c1_q[p] <= '0;
+        s4_c2_q[p] <= '0;
+        s4_c3_q[p] <= '0;
+        s4_x0_q[p] <= '0;
+        s5_c1_q[p] <= '0;
+        s5_c2_q[p] <= '0;
+        s5_m3_q[p] <= '0;
+        s5_x0_q[p] <= '0;
+        s6_c1_q[p] <= '0;
+        s6_h2_q[p] <= '0;
+        s6_x0_q[p] <= '0;
+        s7_c1_q[p] <= '0;
+        s7_m2_q[p] <= '0;
+        s7_x0_q[p] <= '0;
+        s8_h1_q[p] <= '0;
+        s8_x0_q[p] <= '0;
+        s9_m1_q[p] <= '0;
+        s9_x0_q[p] <= '0;
+        s10_scaled_q[p] <= '0;
+        s10_x0_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        s4_c1_q[p] <= s3_c1[p];
+        s4_c2_q[p] <= s3_c2[p];
+        s4_c3_q[p] <= s3_c3[p];
+        s4_x0_q[p] <= s3_x[p][1];
+
+        s5_c1_q[p] <= s4_c1_q[p];
+        s5_c2_q[p] <= s4_c2_q[p];
+        s5_m3_q[p] <= ProductW'(s4_c3_q[p]) * ProductW'(s4_mu);
+        s5_x0_q[p] <= s4_x0_q[p];
+
+        s6_c1_q[p] <= s5_c1_q[p];
+        s6_h2_q[p] <= (HornerW'(s5_c2_q[p]) <<< GuardW) + HornerW'(s5_m3_q[p] >>> (MuW - GuardW));
+        s6_x0_q[p] <= s5_x0_q[p];
+
+        s7_c1_q[p] <= s6_c1_q[p];
+        s7_m2_q[p] <= ProductW'(s6_h2_q[p]) * ProductW'(s6_mu);
+        s7_x0_q[p] <= s6_x0_q[p];
+
+        s8_h1_q[p] <= (HornerW'(s7_c1_q[p]) <<< GuardW) + HornerW'(s7_m2_q[p] >>> MuW);
+        s8_x0_q[p] <= s7_x0_q[p];
+
+        s9_m1_q[p] <= ProductW'(s8_h1_q[p]) * ProductW'(s8_mu);
+        s9_x0_q[p] <= s8_x0_q[p];
+
+        s10_scaled_q[p] <= SixthProductW'(HornerW'(s9_m1_q[p] >>> MuW)) * SixthProductW'(Sixth);
+        s10_x0_q[p] <= s9_x0_q[p];
+      end
+    end
+  end
+
+  // token header and schedule pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 1; g <= 19; g++) header_q[g] <= '0;
+      for (int g = 3; g <= 19; g++) begin
+        strobe_q[g]  <= 1'b0;
+        on_time_q[g] <= 1'b0;
+      end
+      for (int g = 3; g <= 10; g++) mu_pipe_q[g] <= '0;
+    end else begin
+      header_q[1] <= mf_header;
+      for (int g = 2; g <= 19; g++) header_q[g] <= header_q[g-1];
+      strobe_q[3]  <= s2_strobe;
+      on_time_q[3] <= s2_on_time;
+      mu_pipe_q[3] <= s2_mu;
+      for (int g = 4; g <= 19; g++) begin
+        strobe_q[g]  <= strobe_q[g-1];
+        on_time_q[g] <= on_time_q[g-1];
+      end
+      for (int g = 4; g <= 10; g++) mu_pipe_q[g] <= mu_pipe_q[g-1];
+    end
+  end
+
+  // interpolant and output token
+  sample_t s10_value[2];
+  logic s10_active;
+  logic s10_reset;
+  index_t s10_index;
+  interp_token_t s10_token;
+
+  for (genvar p = 0; p < 2; p++) begin : gen_round
+    assign s10_value[p] = sat_sample(
+        64'(s10_x0_q[p]) + ((64'(s10_scaled_q[p]) + (64'sd1 <<< (SixthShift - 1))) >>> SixthShift)
+    );
+  end
+
+  assign s10_active = active(header_q[10].slot, header_q[10].channel);
+  assign s10_reset  = s10_active && header_q[10].channel_reset;
+  assign s10_index  = index_t'(header_q[10].channel);
+
+  always_comb begin
+    s10_token = '0;
+    s10_token.slot = header_q[10].slot;
+    s10_token.channel = header_q[10].channel;
+    s10_token.channel_reset = header_q[10].channel_reset;
+    s10_token.gen = header_q[10].gen;
+    s10_token.strobe = strobe_q[10];
+    s10_token.on_time = strobe_q[10] && on_time_q[10];
+    s10_token.position.frame = header_q[10].frame - frame_t'(2);
+    s10_token.position.frac = strobe_q[10] ? mu_pipe_q[10] : '0;
+    if (strobe_q[10]) begin
+      s10_token.sample.re = s10_value[0];
+      s10_token.sample.im = s10_value[1];
+    end
+    s10_token.sym_lock = s10_active && !s10_reset && sym_lock_q[s10_index];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s11_q <= '0;
+    else s11_q <= s10_token;
+  end
+
+  assign interp_o = s11_q;
+
+  // gardner operands
+  logic s11_active;
+  logic s11_reset;
+  index_t s11_index;
+  demod_sample_t s11_last_on;
+  demod_sample_t s11_last_mid;
+
+  assign s11_active = active(header_q[11].slot, header_q[11].channel);
+  assign s11_reset = s11_active && header_q[11].channel_reset;
+  assign s11_index = index_t'(header_q[11].channel);
+  assign s11_last_on = s11_reset ? '0 : last_on_q[s11_index];
+  assign s11_last_mid = s11_reset ? '0 : last_mid_q[s11_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        last_on_q[c]  <= '0;
+        last_mid_q[c] <= '0;
+      end
+    end else if (s11_active) begin
+      last_on_q[s11_index]  <= (strobe_q[11] && on_time_q[11]) ? s11_q.sample : s11_last_on;
+      last_mid_q[s11_index] <= (strobe_q[11] && !on_time_q[11]) ? s11_q.sample : s11_last_mid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s12_value_q <= '0;
+      s12_diff_q[0] <= '0;
+      s12_diff_q[1] <= '0;
+      s12_mid_q <= '0;
+    end else begin
+      s12_value_q <= s11_q.sample;
+      s12_diff_q[0] <= DiffW'(s11_last_on.re) - DiffW'(s11_q.sample.re);
+      s12_diff_q[1] <= DiffW'(s11_last_on.im) - DiffW'(s11_q.sample.im);
+      s12_mid_q <= s11_last_mid;
+    end
+  end
+
+  // detector products
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s13_square_q[0] <= '0;
+      s13_square_q[1] <= '0;
+      s13_cross_q[0]  <= '0;
+      s13_cross_q[1]  <= '0;
+    end else begin
+      s13_square_q[0] <= SquareW'(s12_value_q.re) * SquareW'(s12_value_q.re);
+      s13_square_q[1] <= SquareW'(s12_value_q.im) * SquareW'(s12_value_q.im);
+      s13_cross_q[0]  <= CrossW'(s12_diff_q[0]) * CrossW'(s12_mid_q.re);
+      s13_cross_q[1]  <= CrossW'(s12_diff_q[1]) * CrossW'(s12_mid_q.im);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s14_power_q <= '0;
+      s14_error_q <= '0;
+    end else begin
+      s14_power_q <= PowerSumW'(s13_square_q[0]) + PowerSumW'(s13_square_q[1]);
+      s14_error_q <= MetricW'(s13_cross_q[0]) + MetricW'(s13_cross_q[1]);
+    end
+  end
+
+  // power average and eye metric
+  logic s14_active;
+  logic s14_reset;
+  index_t s14_index;
+  logic s14_on_time;
+  logic s14_mid;
+  logic [PowerAvgW-1:0] s14_power_avg;
+  logic s14_primed;
+  logic [PowerSumW-1:0] s14_mid_power;
+  logic [PowerAvgW-1:0] s14_power_avg_next;
+
+  assign s14_active = active(header_q[14].slot, header_q[14].channel);
+  assign s14_reset = s14_active && header_q[14].channel_reset;
+  assign s14_index = index_t'(header_q[14].channel);
+  assign s14_on_time = s14_active && strobe_q[14] && on_time_q[14];
+  assign s14_mid = s14_active && strobe_q[14] && !on_time_q[14];
+  assign s14_power_avg = s14_reset ? '0 : power_avg_q[s14_index];
+  assign s14_primed = !s14_reset && primed_q[s14_index];
+  assign s14_mid_power = s14_reset ? '0 : mid_power_q[s14_index];
+  assign s14_power_avg_next = s14_primed
+      ? s14_power_avg + PowerAvgW'(s14_power_q) - (s14_power_avg >> AvgFracW)
+      : PowerAvgW'(s14_power_q) << AvgFracW;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        power_avg_q[c] <= '0;
+        primed_q[c] <= 1'b0;
+        mid_power_q[c] <= '0;
+      end
+    end else if (s14_active) begin
+      power_avg_q[s14_index] <= s14_on_time ? s14_power_avg_next : s14_power_avg;
+      primed_q[s14_index] <= s14_primed || s14_on_time;
+      mid_power_q[s14_index] <= s14_mid ? s14_power_q : s14_mid_power;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s15_update_q <= 1'b0;
+      s15_error_q <= '0;
+      s15_eye_q <= '0;
+      s15_exp_q <= '0;
+    end else begin
+      s15_update_q <= s14_on_time && s14_primed;
+      s15_error_q <= s14_error_q;
+      s15_eye_q <= MetricW'(s14_power_q) - MetricW'(s14_mid_power);
+      s15_exp_q <= floor_log2(s14_power_avg);
+    end
+  end
+
+  // normalize by the power exponent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s16_update_q <= 1'b0;
+      s16_error_q <= '0;
+      s16_eye_q <= '0;
+    end else begin
+      s16_update_q <= s15_update_q;
+      s16_error_q <= normalize(s15_error_q, s15_exp_q);
+      s16_eye_q <= normalize(s15_eye_q, s15_exp_q);
+    end
+  end
+
+  // loop gains and lock average
+  logic s16_active;
+  logic s16_reset;
+  index_t s16_index;
+  logic signed [LockAvgW-1:0] s16_lock_avg;
+  logic signed [LockAvgW-1:0] s16_lock_avg_next;
+
+  assign s16_active = active(header_q[16].slot, header_q[16].channel);
+  assign s16_reset = s16_active && header_q[16].channel_reset;
+  assign s16_index = index_t'(header_q[16].channel);
+  assign s16_lock_avg = s16_reset ? '0 : lock_avg_q[s16_index];
+  assign s16_lock_avg_next = s16_update_q
+      ? s16_lock_avg + LockAvgW'(s16_eye_q) - (s16_lock_avg >>> LockFracW)
+      : s16_lock_avg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
+    end else if (s16_active) begin
+      lock_avg_q[s16_index] <= s16_lock_avg_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s17_update_q <= 1'b0;
+      s17_prop_q <= '0;
+      s17_integ_q <= '0;
+      s17_lock_avg_q <= '0;
+    end else begin
+      s17_update_q <= s16_update_q;
+      s17_prop_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
+          {1'b0, cfg_i[s16_index].tr_kp[MantW-1:0]}
+      ));
+      s17_integ_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
+          {1'b0, cfg_i[s16_index].tr_ki[MantW-1:0]}
+      ));
+      s17_lock_avg_q <= s16_lock_avg_next;
+    end
+  end
+
+  // symbol lock with hysteresis
+  logic s17_active;
+  logic s17_reset;
+  index_t s17_index;
+  logic signed [LockAvgW-LockFracW-1:0] s17_lock_level;
+  logic s17_sym_lock;
+  logic s17_sym_lock_next;
+
+  assign s17_active = active(header_q[17].slot, header_q[17].channel);
+  assign s17_reset = s17_active && header_q[17].channel_reset;
+  assign s17_index = index_t'(header_q[17].channel);
+  assign s17_lock_level = (LockAvgW - LockFracW)'(s17_lock_avg_q >>> LockFracW);
+  assign s17_sym_lock = !s17_reset && sym_lock_q[s17_index];
+
+  always_comb begin
+    s17_sym_lock_next = s17_sym_lock;
+    if (s17_update_q) begin
+      if (!s17_sym_lock && s17_lock_level > $signed({1'b0, cfg_i[s17_index].sym_lock_on}))
+        s17_sym_lock_next = 1'b1;
+      else if (s17_sym_lock && s17_lock_level < $signed({1'b0, cfg_i[s17_index].sym_lock_off}))
+        s17_sym_lock_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) sym_lock_q[c] <= 1'b0;
+    end else if (s17_active) begin
+      sym_lock_q[s17_index] <= s17_sym_lock_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s18_update_q <= 1'b0;
+      s18_prop_q   <= '0;
+      s18_integ_q  <= '0;
+    end else begin
+      s18_update_q <= s17_update_q;
+      s18_prop_q   <= apply_gain(s17_prop_q, cfg_i[s17_index].tr_kp[GainW-1-:ShiftW]);
+      s18_integ_q  <= apply_gain(s17_integ_q, cfg_i[s17_index].tr_ki[GainW-1-:ShiftW]);
+    end
+  end
+
+  // integrator
+  logic s18_active;
+  logic s18_reset;
+  index_t s18_index;
+  logic signed [CorrW-1:0] s18_integ;
+  logic signed [CorrW-1:0] s18_integ_next;
+
+  assign s18_active = active(header_q[18].slot, header_q[18].channel);
+  assign s18_reset = s18_active && header_q[18].channel_reset;
+  assign s18_index = index_t'(header_q[18].channel);
+  assign s18_integ = s18_reset ? '0 : integ_q[s18_index];
+  assign s18_integ_next = s18_update_q ? sat_corr(64'(s18_integ) + 64'(s18_integ_q)) : s18_integ;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) integ_q[c] <= '0;
+    end else if (s18_active) begin
+      integ_q[s18_index] <= s18_integ_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s19_update_q <= 1'b0;
+      s19_prop_q   <= '0;
+      s19_integ_q  <= '0;
+    end else begin
+      s19_update_q <= s18_update_q;
+      s19_prop_q   <= s18_prop_q;
+      s19_integ_q  <= s18_integ_next;
+    end
+  end
+
+  // correction, read back by the step stage
+  logic s19_active;
+  index_t s19_index;
+  logic signed [63:0] s19_corr_sum;
+  logic signed [CorrW-1:0] s19_corr;
+  logic s19_current;
+
+  assign s19_active = active(header_q[19].slot, header_q[19].channel);
+  assign s19_index = index_t'(header_q[19].channel);
+  assign s19_corr_sum = 64'(s19_prop_q) + 64'(s19_integ_q);
+  assign s19_corr = (s19_corr_sum > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
+      : (s19_corr_sum < -CorrLimit) ? CorrW'(-CorrLimit) : s19_corr_sum[CorrW-1:0];
+
+  // a write from the generation before a reset would land after the reset
+  // cleared the correction, so it is dropped
+  assign s19_current = s19_active && (header_q[19].gen == gen_q[s19_index]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        corr_q[c] <= '0;
+        gen_q[c]  <= '0;
+      end
+    end else begin
+      if (s19_current && s19_update_q) corr_q[s19_index] <= s19_corr;
+      if (s1_active) gen_q[s1_index] <= header_q[1].gen;
+      if (s1_reset) corr_q[s1_index] <= '0;
+    end
+  end
+
+  // assertions
+  `CBM_ASSERT_KNOWN(a_interp_known, interp_o, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_strobe_without_slot, interp_o.strobe && !interp_o.slot, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_on_time_without_strobe, interp_o.on_time && !interp_o.strobe, clk_i, rst_ni)
+  `CBM_ASSERT(a_step_range, s2_step_q >= StepMin && s2_step_q <= StepMax, clk_i, rst_ni)
+  `CBM_ASSERT(a_count_range, !s2_strobe || s2_sum[StepW:MuW] >= 1, clk_i, rst_ni)
+  `CBM_COVER(c_strobe_on_time, interp_o.strobe && interp_o.on_time, clk_i, rst_ni)
+  `CBM_COVER(c_strobe_mid, interp_o.strobe && !interp_o.on_time, clk_i, rst_ni)
+  `CBM_COVER(c_strobe_adjacent, s2_strobe && s2_sum[StepW:MuW] == 1, clk_i, rst_ni)
+  `CBM_COVER(c_sym_lock, interp_o.sym_lock, clk_i, rst_ni)
+
+endmodule
