@@ -1,0 +1,16 @@
+TESTS += dpll_target
+dpll_target_CMD = $(call sim_cmd,dv/dpll/dpll_tb.f,tb_dpll,1,+test=target)
+
+TESTS += dpll_functions
+dpll_functions_CMD = $(call sim_cmd,dv/dpll/dpll_tb.f,tb_dpll,1,+test=functions)
+
+# the discipline loop's three steady-state figures against their limit
+.PHONY: dpll-report
+dpll-report:
+	@mkdir -p $(BUILD)/dpll
+	@( $(call sim_cmd,dv/dpll/dpll_tb.f,tb_dpll,1,+test=target) ) > $(BUILD)/dpll/target.log 2>&1; \
+	rc=$$?; grep '^dpll_target' $(BUILD)/dpll/target.log; \
+	lines=$$(grep -c '^dpll_target' $(BUILD)/dpll/target.log); \
+	if [ $$rc -ne 0 ] || [ $$lines -ne 3 ]; then \
+	  echo "dpll-report: FAIL (exit $$rc, $$lines of 3 figures)"; exit 1; \
+	fi; echo "dpll-report: all three within limit"
