@@ -2,7 +2,8 @@ module cbm_mixer
   import cbm_pkg::*;
   import cbm_sincos_pkg::*;
 #(
-    parameter int unsigned NumChannels = 8
+    parameter int unsigned NumChannels = 8,
+    parameter int unsigned CorrHoldTokens = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +19,7 @@ module cbm_mixer
 
   localparam int unsigned SinLatency = 4;
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned HoldW = $clog2(CorrHoldTokens + 1);
   localparam int unsigned ProductW = BinSampleW + SinW;
   localparam int unsigned SumW = ProductW + 1;
   // sine amplitude is 2^17 and the output keeps the top DemodW bits of the bin sample
@@ -47,6 +49,8 @@ module cbm_mixer
       };
 
   // channel context read
+  logic [HoldW-1:0] hold_q[NumChannels];
+  logic corr_hold;
   logic in_range;
   logic [IndexW-1:0] index;
   logic [PhaseW-1:0] acc_q[NumChannels];
@@ -58,7 +62,26 @@ module cbm_mixer
   assign index     = token_i.channel[IndexW-1:0];
   assign acc_read  = in_range ? acc_q[index] : '0;
   assign tune_read = in_range ? chan_cfg_i[index].tune : '0;
-  assign corr_read = in_range ? corr_i[index] : '0;
+  assign corr_read = (in_range && !corr_hold) ? corr_i[index] : '0;
+
+  // The carrier loop clears its corrections only when the reset token
+  // reaches it, so the corrections are ignored until then to keep the old
+  // lock out of the new channel.
+  assign corr_hold = token_i.channel_reset || (in_range && (hold_q[index] != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        hold_q[c] <= '0;
+      end
+    end else if (token_i.slot && in_range) begin
+      if (token_i.channel_reset) begin
+        hold_q[index] <= HoldW'(CorrHoldTokens - 1);
+      end else if (hold_q[index] != '0) begin
+        hold_q[index] <= hold_q[index] - 1'b1;
+      end
+    end
+  end
 
   header_t header_q1;
   bin_sample_t sample_q1;
