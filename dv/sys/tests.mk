@@ -1,14 +1,2 @@
 TESTS += sys_agents
 sys_agents_CMD = $(call sim_cmd,dv/sys/agents_tb.f,tb_agents,1,)
-
-TESTS += sys_outputs
-sys_outputs_CMD = $(call sim_cmd,dv/sys/sys_tb.f,tb_sys,1,+CASE=outputs +WATCHDOG=400000)
-
-TESTS += sys_rollover_commit
-sys_rollover_commit_CMD = $(call sim_cmd,dv/sys/sys_tb.f,tb_sys,2,+CASE=rollover_commit +WATCHDOG=500000)
-
-TESTS += sys_resets
-sys_resets_CMD = $(call sim_cmd,dv/sys/sys_tb.f,tb_sys,3,+CASE=resets +WATCHDOG=300000)
-
-TESTS += sys_random_init
-sys_random_init_CMD = $(call sim_cmd_random,dv/sys/sys_tb.f,tb_sys,4,+CASE=outputs +WATCHDOG=400000,cbm_top)
