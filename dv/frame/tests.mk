@@ -1,0 +1,5 @@
+TESTS += frame_chain
+frame_chain_CMD = $(call sim_cmd,dv/frame/frame_tb.f,tb_frame,1,+seed=1)
+
+TESTS += frame_chain_random
+frame_chain_random_CMD = $(call sim_cmd_random,dv/frame/frame_tb.f,tb_frame,2,+seed=2,cbm_framesync)

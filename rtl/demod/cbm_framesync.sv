@@ -1,0 +1,398 @@
+module cbm_framesync
+  import cbm_pkg::*;
+#(
+    parameter int unsigned NumChannels = MaxChannels
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // the strobe position is used by the ToA estimator, not here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input symbol_token_t sym_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input chan_cfg_t cfg_i[NumChannels],
+
+    output frame_event_t event_o,
+    output chan_events_t chan_events_o[NumChannels],
+    output logic [NumChannels-1:0] frame_lock_o,
+    output logic [NumChannels-1:0] polarity_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned FillW = $clog2(SyncLen + 1);
+  localparam int unsigned GroupW = SoftW + 2;
+  localparam int unsigned QuadW = SoftW + 4;
+  localparam int unsigned CorrW = SoftW + 6;
+  localparam int unsigned SinceW = EpochLenW + 1;
+  localparam int unsigned BitIndexW = $clog2(TimecodeW + CrcW);
+  localparam int unsigned MissW = 4;
+  localparam int unsigned SquareW = 2 * PowerW;
+  localparam int unsigned LastBit = TimecodeW + CrcW - 1;
+
+  // one's complement stands in for negation, so each inverted term is one short
+  localparam int signed SyncOnes = $countones(SyncWord);
+
+  typedef logic [IndexW-1:0] index_t;
+
+  typedef struct packed {
+    logic valid;
+    channel_t channel;
+    gen_t gen;
+    logic channel_reset;
+    logic strobe;
+    logic signed [SoftW-1:0] soft_symbol;
+    logic [PowerW-1:0] power;
+    logic car_lock;
+    logic sym_lock;
+    logic full;
+  } stage_t;
+
+  typedef struct packed {
+    logic locked;
+    logic polarity;
+    logic collecting;
+    logic slip;
+    logic car_held;
+    logic sym_held;
+    logic car_prev;
+    logic sym_prev;
+    logic [SinceW-1:0] since;
+    logic [MissW-1:0] misses;
+    logic [BitIndexW-1:0] bit_index;
+    timecode_t timecode;
+    logic [CrcW-1:0] crc_rx;
+    logic [CrcW-1:0] crc;
+    moments_t moments;
+  } chan_state_t;
+
+  function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] crc, input logic data);
+    logic feedback;
+    feedback = crc[CrcW-1] ^ data;
+    return {crc[CrcW-2:0], 1'b0} ^ (feedback ? CrcPoly : '0);
+  endfunction
+
+  // input register
+  stage_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q <= '0;
+    end else begin
+      in_q.valid <= sym_i.slot && (int'(sym_i.channel) < int'(NumChannels));
+      if (sym_i.slot) begin
+        in_q.channel <= sym_i.channel;
+        in_q.gen <= sym_i.gen;
+        in_q.channel_reset <= sym_i.channel_reset;
+        in_q.strobe <= sym_i.strobe;
+        in_q.soft_symbol <= sym_i.soft_symbol;
+        in_q.power <= sym_i.power;
+        in_q.car_lock <= sym_i.car_lock;
+        in_q.sym_lock <= sym_i.sym_lock;
+      end
+    end
+  end
+
+  // symbol history
+  index_t in_index;
+  logic [SyncLen-1:0][SoftW-1:0] history_q[NumChannels];
+  logic [FillW-1:0] fill_q[NumChannels];
+  logic [FillW-1:0] fill_next;
+  stage_t s1_q;
+
+  assign in_index = index_t'(in_q.channel);
+
+  always_comb begin
+    fill_next = in_q.channel_reset ? '0 : fill_q[in_index];
+    if (in_q.strobe && fill_next != FillW'(SyncLen)) begin
+      fill_next = fill_next + 1'b1;
+    end
+  end
+
+  // the history needs no clear because a hit needs 64 symbols since the reset
+  always_ff @(posedge clk_i) begin
+    if (in_q.valid && in_q.strobe) begin
+      history_q[in_index] <= {history_q[in_index][SyncLen-2:0], in_q.soft_symbol};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        fill_q[c] <= '0;
+      end
+      s1_q <= '0;
+    end else begin
+      if (in_q.valid) begin
+        fill_q[in_index] <= fill_next;
+      end
+      s1_q <= in_q;
+      s1_q.full <= (fill_next == FillW'(SyncLen));
+    end
+  end
+
+  // correlator, groups of four
+  logic [SyncLen-1:0][SoftW-1:0] window;
+  logic signed [GroupW-1:0] group_sum[SyncLen/4];
+  logic signed [GroupW-1:0] group_q[SyncLen/4];
+  logic [SquareW-1:0] square_q;
+  stage_t s2_q;
+
+  assign window = history_q[index_t'(s1_q.channel)];
+
+  always_comb begin
+    for (int g = 0; g < SyncLen / 4; g++) begin
+      group_sum[g] = '0;
+      for (int k = 0; k < 4; k++) begin
+        group_sum[g] = group_sum[g] + GroupW'($signed(window[4*g+k] ^ {SoftW{SyncWord[4*g+k]}}));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 0; g < SyncLen / 4; g++) begin
+        group_q[g] <= '0;
+      end
+      square_q <= '0;
+      s2_q <= '0;
+    end else begin
+      for (int g = 0; g < SyncLen / 4; g++) begin
+        group_q[g] <= group_sum[g];
+      end
+      square_q <= s1_q.power * s1_q.power;
+      s2_q <= s1_q;
+    end
+  end
+
+  // correlator, sixteen to four
+  logic signed [QuadW-1:0] quad_sum[4];
+  logic signed [QuadW-1:0] quad_q[4];
+  logic [SquareW-1:0] square2_q;
+  stage_t s3_q;
+
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      quad_sum[q] = QuadW'(group_q[4*q]) + QuadW'(group_q[4*q+1])
+                  + QuadW'(group_q[4*q+2]) + QuadW'(group_q[4*q+3]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < 4; q++) begin
+        quad_q[q] <= '0;
+      end
+      square2_q <= '0;
+      s3_q <= '0;
+    end else begin
+      for (int q = 0; q < 4; q++) begin
+        quad_q[q] <= quad_sum[q];
+      end
+      square2_q <= square_q;
+      s3_q <= s2_q;
+    end
+  end
+
+  // correlation and channel limits
+  logic signed [CorrW-1:0] corr_sum;
+  logic signed [CorrW-1:0] corr_q;
+  index_t cfg_index;
+  logic [SinceW-1:0] epoch_len3;
+  logic [SinceW-1:0] fly_window3;
+  logic [SinceW-1:0] window_low;
+  logic [SinceW-1:0] window_high;
+  logic signed [CorrW:0] thresh_pos3;
+  logic [SquareW-1:0] square3_q;
+  logic signed [CorrW:0] thresh_pos_q;
+  logic signed [CorrW:0] thresh_neg_q;
+  logic [SinceW-1:0] epoch_len_q;
+  logic [SinceW-1:0] window_low_q;
+  logic [SinceW-1:0] window_high_q;
+  logic [MissW-1:0] miss_limit_q;
+  stage_t s4_q;
+
+  assign corr_sum = CorrW'(quad_q[0]) + CorrW'(quad_q[1]) + CorrW'(quad_q[2])
+                  + CorrW'(quad_q[3]) + CorrW'(SyncOnes);
+  assign cfg_index = index_t'(s3_q.channel);
+  assign epoch_len3 = SinceW'(cfg_i[cfg_index].epoch_len);
+  assign fly_window3 = SinceW'(cfg_i[cfg_index].fly_window);
+  assign window_high = epoch_len3 + fly_window3;
+  assign window_low = (epoch_len3 > fly_window3) ? epoch_len3 - fly_window3 : '0;
+  assign thresh_pos3 = $signed({2'b00, cfg_i[cfg_index].sync_thresh, 1'b0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_q <= '0;
+      square3_q <= '0;
+      thresh_pos_q <= '0;
+      thresh_neg_q <= '0;
+      epoch_len_q <= '0;
+      window_low_q <= '0;
+      window_high_q <= '0;
+      miss_limit_q <= '0;
+      s4_q <= '0;
+    end else begin
+      corr_q <= corr_sum;
+      square3_q <= square2_q;
+      thresh_pos_q <= thresh_pos3;
+      thresh_neg_q <= -thresh_pos3;
+      epoch_len_q <= epoch_len3;
+      window_low_q <= window_low;
+      window_high_q <= window_high;
+      miss_limit_q <= cfg_i[cfg_index].miss_limit;
+      s4_q <= s3_q;
+    end
+  end
+
+  // sync decision and frame collection
+  index_t state_index;
+  chan_state_t state_q[NumChannels];
+  chan_state_t state_cur;
+  chan_state_t state_next;
+  frame_event_t event_next;
+  chan_events_t chan_next;
+  logic negative;
+  logic signed [CorrW:0] corr_wide;
+  logic hit;
+  logic in_window;
+  logic hard_bit;
+  logic [SinceW-1:0] since_next;
+  logic [MissW-1:0] misses_next;
+  logic [CrcW-1:0] crc_rx_next;
+
+  assign state_index = index_t'(s4_q.channel);
+  assign negative = corr_q[CorrW-1];
+  assign corr_wide = (CorrW + 1)'(corr_q);
+  assign hit = s4_q.full && (negative ? (corr_wide <= thresh_neg_q) : (corr_wide >= thresh_pos_q));
+
+  always_comb begin
+    state_cur = s4_q.channel_reset ? '0 : state_q[state_index];
+    state_next = state_cur;
+    event_next = '0;
+    chan_next = '0;
+    since_next = (state_cur.since == '1) ? state_cur.since : state_cur.since + 1'b1;
+    misses_next = state_cur.misses + 1'b1;
+    in_window = (since_next >= window_low_q) && (since_next <= window_high_q);
+    hard_bit = s4_q.soft_symbol[SoftW-1] ^ state_cur.polarity;
+    crc_rx_next = {state_cur.crc_rx[CrcW-2:0], hard_bit};
+
+    event_next.channel = s4_q.channel;
+    event_next.gen = s4_q.gen;
+
+    if (s4_q.valid) begin
+      // lock loss
+      if ((state_cur.car_prev && !s4_q.car_lock) || (state_cur.sym_prev && !s4_q.sym_lock)) begin
+        chan_next.lock_loss = 1'b1;
+      end
+      state_next.car_prev = s4_q.car_lock;
+      state_next.sym_prev = s4_q.sym_lock;
+
+      if (s4_q.strobe) begin
+        state_next.since = since_next;
+
+        // moments, held once the count is full
+        if (state_cur.moments.count != '1) begin
+          state_next.moments.m2 = state_cur.moments.m2 + M2W'(s4_q.power);
+          state_next.moments.m4 = state_cur.moments.m4 + M4W'(square3_q);
+          state_next.moments.count = state_cur.moments.count + 1'b1;
+        end
+
+        if (state_cur.collecting) begin
+          state_next.car_held  = state_cur.car_held && s4_q.car_lock;
+          state_next.sym_held  = state_cur.sym_held && s4_q.sym_lock;
+          state_next.bit_index = state_cur.bit_index + 1'b1;
+          if (int'(state_cur.bit_index) < TimecodeW) begin
+            state_next.timecode = {state_cur.timecode[TimecodeW-2:0], hard_bit};
+            state_next.crc = crc_step(state_cur.crc, hard_bit);
+          end else begin
+            state_next.crc_rx = crc_rx_next;
+          end
+
+          if (int'(state_cur.bit_index) == LastBit) begin
+            state_next.collecting = 1'b0;
+            event_next.complete = 1'b1;
+            event_next.polarity = state_cur.polarity;
+            event_next.slip = state_cur.slip;
+            event_next.timecode = state_cur.timecode;
+            event_next.crc_rx = crc_rx_next;
+            event_next.crc_ok = (state_cur.crc == crc_rx_next);
+            event_next.car_lock = state_next.car_held;
+            event_next.sym_lock = state_next.sym_held;
+            event_next.frame_lock = state_cur.locked;
+            event_next.moments = state_next.moments;
+            chan_next.crc_error = (state_cur.crc != crc_rx_next);
+            state_next.moments = '0;
+          end
+        end else if (hit && (!state_cur.locked || in_window)) begin
+          // sync word found
+          state_next.locked = 1'b1;
+          state_next.polarity = negative;
+          state_next.slip = state_cur.locked && (negative != state_cur.polarity);
+          state_next.collecting = 1'b1;
+          state_next.since = '0;
+          state_next.misses = '0;
+          state_next.bit_index = '0;
+          state_next.crc = CrcInit;
+          state_next.crc_rx = '0;
+          state_next.timecode = '0;
+          state_next.car_held = s4_q.car_lock;
+          state_next.sym_held = s4_q.sym_lock;
+          event_next.detect = 1'b1;
+          event_next.polarity = negative;
+          event_next.slip = state_next.slip;
+          event_next.car_lock = s4_q.car_lock;
+          event_next.sym_lock = s4_q.sym_lock;
+          event_next.frame_lock = 1'b1;
+          chan_next.cycle_slip = state_next.slip;
+        end else if (state_cur.locked && since_next >= window_high_q) begin
+          // flywheel miss
+          chan_next.sync_miss = 1'b1;
+          state_next.since = since_next - epoch_len_q;
+          if (misses_next >= miss_limit_q) begin
+            state_next.locked = 1'b0;
+            state_next.misses = '0;
+            chan_next.frame_lock_loss = 1'b1;
+          end else begin
+            state_next.misses = misses_next;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        state_q[c] <= '0;
+        chan_events_o[c] <= '0;
+      end
+      event_o <= '0;
+    end else begin
+      if (s4_q.valid) begin
+        state_q[state_index] <= state_next;
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        chan_events_o[c] <= (s4_q.valid && int'(state_index) == c) ? chan_next : '0;
+      end
+      event_o <= event_next;
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_status
+    assign frame_lock_o[c] = state_q[c].locked;
+    assign polarity_o[c]   = state_q[c].polarity;
+  end
+
+  `CBM_ASSERT_NEVER(a_slot_spacing, sym_i.slot && $past(sym_i.slot), clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_detect_and_complete, event_o.detect && event_o.complete, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_event_known, {event_o.detect, event_o.complete}, clk_i, rst_ni)
+  `CBM_ASSERT(a_hit_known, !(s4_q.valid && s4_q.strobe && s4_q.full) || !$isunknown(corr_q), clk_i,
+              rst_ni)
+  `CBM_ASSERT(a_detect_locked, event_o.detect |-> event_o.frame_lock, clk_i, rst_ni)
+  `CBM_COVER(c_detect, event_o.detect, clk_i, rst_ni)
+  `CBM_COVER(c_slip, event_o.detect && event_o.slip, clk_i, rst_ni)
+  `CBM_COVER(c_crc_error, event_o.complete && !event_o.crc_ok, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,413 @@
+module cbm_epoch_arith
+  import cbm_pkg::*;
+#(
+    localparam int unsigned SumW = 48,
+    localparam int unsigned PosW = FrameW + MuW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic start_i,
+    input logic [SumW-1:0] sum0_i,
+    input logic [SumW-1:0] sum1_i,
+    input logic [PosW-1:0] newest_i,
+    input frame_t stamp_frame_i,
+    input local_time_t stamp_time_i,
+    input logic [IncW-1:0] increment_i,
+    input logic signed [GroupDelayW-1:0] group_delay_i,
+    input moments_t moments_i,
+
+    output logic busy_o,
+    output logic done_o,
+    output toa_time_t toa_o,
+    output logic toa_range_ok_o,
+    output logic [EsN0W-1:0] esn0_o
+);
+
+  `include "cbm_assert.svh"
+
+  // iterative engines
+  localparam int unsigned MulAW = 64;
+  localparam int unsigned MulBW = 40;
+  localparam int unsigned DivNW = 64;
+  localparam int unsigned DivDW = 42;
+  localparam int unsigned SqrtInW = 82;
+  localparam int unsigned SqrtOutW = SqrtInW / 2;
+  localparam int unsigned RemW = SqrtOutW + 2;
+  localparam int unsigned CountW = 7;
+
+  // fixed-point formats
+  localparam int unsigned NumW = SumW + 10;
+  localparam int unsigned DeltaW = 40;
+  localparam int unsigned OffsetW = 80;
+  localparam int unsigned TimeW = 48;
+  localparam int unsigned EsN0FracW = 8;
+  localparam logic [DivDW-1:0] IcptDivisor = DivDW'(260);
+  localparam logic [DivNW-1:0] IcptHalf = DivNW'(130);
+  localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
+
+  typedef enum logic [4:0] {
+    StIdle,
+    StRelative,
+    StRelative2,
+    StNumerator,
+    StNumerator2,
+    StIcptDivide,
+    StDelta,
+    StConvMultiply,
+    StOffset,
+    StOffset2,
+    StTimeSum,
+    StTimeStore,
+    StTimeWrap,
+    StSquareM2,
+    StScaleM4,
+    StDifference,
+    StSqrt,
+    StRatio,
+    StRatioDivide,
+    StRatioRound,
+    StDone
+  } state_e;
+
+  state_e state_q;
+  logic [CountW-1:0] count_q;
+
+  // operands
+  logic [SumW-1:0] sum0_q;
+  logic [SumW-1:0] sum1_q;
+  logic [PosW-1:0] newest_q;
+  frame_t stamp_frame_q;
+  local_time_t stamp_time_q;
+  logic [IncW-1:0] increment_q;
+  logic signed [GroupDelayW-1:0] group_delay_q;
+  moments_t moments_q;
+
+  // intermediates
+  logic signed [SumW-1:0] rel0_q;
+  logic signed [SumW-1:0] rel1_q;
+  logic signed [NumW-1:0] part_q;
+  logic signed [NumW-1:0] num_q;
+  logic signed [PosW-1:0] delta_q;
+  logic signed [DeltaW-1:0] conv_q;
+  logic signed [OffsetW-1:0] offset_q;
+  logic signed [TimeW-1:0] time_q;
+  logic [SecW-1:0] sec_q;
+  logic [2*MulBW-1:0] m2_square_q;
+  logic signed [SqrtInW-1:0] diff_q;
+
+  // shift-add multiplier
+  logic [MulAW-1:0] mul_a_q;
+  logic [MulAW-1:0] mul_hi_q;
+  logic [MulBW-1:0] mul_b_q;
+  logic [MulAW:0] mul_sum;
+  logic [MulAW+MulBW-1:0] mul_product;
+
+  assign mul_sum = {1'b0, mul_hi_q} + (mul_b_q[0] ? {1'b0, mul_a_q} : '0);
+  assign mul_product = {mul_hi_q, mul_b_q};
+
+  // restoring divider, quotient shifts into the dividend register
+  logic [DivNW-1:0] div_n_q;
+  logic [DivDW-1:0] div_d_q;
+  logic [DivDW-1:0] div_rem_q;
+  logic [  DivDW:0] div_shifted;
+  logic [DivDW+1:0] div_trial;
+
+  assign div_shifted = {div_rem_q, div_n_q[DivNW-1]};
+  assign div_trial   = {1'b0, div_shifted} - {2'b00, div_d_q};
+
+  // restoring square root
+  logic [SqrtInW-1:0] sqrt_x_q;
+  logic [SqrtOutW-1:0] sqrt_root_q;
+  logic [RemW-3:0] sqrt_rem_q;
+  logic [RemW-1:0] sqrt_shifted;
+  logic [RemW:0] sqrt_trial;
+
+  // the remainder stays below 2^41 until the last step, whose remainder is not kept
+  assign sqrt_shifted = {sqrt_rem_q, sqrt_x_q[SqrtInW-1-:2]};
+  assign sqrt_trial   = {1'b0, sqrt_shifted} - {1'b0, sqrt_root_q, 2'b01};
+
+  // intercept and conversion helpers
+  logic [NumW-1:0] num_abs;
+  logic signed [DeltaW-1:0] icpt;
+  logic signed [PosW+4:0] delta_full;
+  logic [OffsetW-1:0] conv_scaled;
+  logic signed [TimeW-1:0] time_rounded;
+  logic signed [OffsetW-1:0] time_sum;
+  logic signed [MulBW+1:0] ratio_den;
+  logic [DivNW:0] ratio_rounded;
+
+  assign num_abs = num_q[NumW-1] ? NumW'(-num_q) : NumW'(num_q);
+  assign icpt = num_q[NumW-1] ? -DeltaW'(div_n_q) : DeltaW'(div_n_q);
+  assign delta_full = (PosW + 5)'(delta_q) * 16 + (PosW + 5)'(icpt);
+  assign conv_scaled = mul_product[MuW+:OffsetW];
+  assign time_sum = OffsetW'({stamp_time_q.ns, stamp_time_q.frac}) + offset_q;
+  assign time_rounded = TimeW'((time_sum + (OffsetW'(1) <<< (NsFracW - ToaFracW - 1)))
+                        >>> (NsFracW - ToaFracW));
+  assign ratio_den = (MulBW + 2)'(moments_q.m2) - (MulBW + 2)'(sqrt_root_q);
+  assign ratio_rounded = ({1'b0, div_n_q} + 1'b1) >> 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      count_q <= '0;
+      sum0_q <= '0;
+      sum1_q <= '0;
+      newest_q <= '0;
+      stamp_frame_q <= '0;
+      stamp_time_q <= '0;
+      increment_q <= '0;
+      group_delay_q <= '0;
+      moments_q <= '0;
+      rel0_q <= '0;
+      rel1_q <= '0;
+      part_q <= '0;
+      num_q <= '0;
+      delta_q <= '0;
+      conv_q <= '0;
+      offset_q <= '0;
+      time_q <= '0;
+      sec_q <= '0;
+      m2_square_q <= '0;
+      diff_q <= '0;
+      mul_a_q <= '0;
+      mul_hi_q <= '0;
+      mul_b_q <= '0;
+      div_n_q <= '0;
+      div_d_q <= '0;
+      div_rem_q <= '0;
+      sqrt_x_q <= '0;
+      sqrt_root_q <= '0;
+      sqrt_rem_q <= '0;
+      toa_o <= '0;
+      toa_range_ok_o <= 1'b0;
+      esn0_o <= '0;
+      done_o <= 1'b0;
+    end else begin
+      done_o  <= 1'b0;
+      count_q <= count_q + 1'b1;
+
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            sum0_q <= sum0_i;
+            sum1_q <= sum1_i;
+            newest_q <= newest_i;
+            stamp_frame_q <= stamp_frame_i;
+            stamp_time_q <= stamp_time_i;
+            increment_q <= increment_i;
+            group_delay_q <= group_delay_i;
+            moments_q <= moments_i;
+            state_q <= StRelative;
+          end
+        end
+
+        // sums relative to the newest position: S0 - 64 p, S1 - 2016 p
+        StRelative: begin
+          rel0_q  <= sum0_q - (SumW'(newest_q) << 6);
+          rel1_q  <= sum1_q - (SumW'(newest_q) << 11);
+          delta_q <= newest_q - {stamp_frame_q, MuW'(0)};
+          state_q <= StRelative2;
+        end
+
+        StRelative2: begin
+          rel1_q  <= rel1_q + (SumW'(newest_q) << 5);
+          state_q <= StNumerator;
+        end
+
+        // 254 S0 - 6 S1
+        StNumerator: begin
+          num_q   <= (NumW'(rel0_q) <<< 8) - (NumW'(rel0_q) <<< 1);
+          part_q  <= (NumW'(rel1_q) <<< 2) + (NumW'(rel1_q) <<< 1);
+          state_q <= StNumerator2;
+        end
+
+        StNumerator2: begin
+          num_q <= num_q - part_q;
+          state_q <= StIcptDivide;
+          count_q <= '0;
+          div_rem_q <= '0;
+          div_d_q <= IcptDivisor;
+        end
+
+        // round half away from zero: (|num| + 130) / 260
+        StIcptDivide: begin
+          if (count_q == '0) begin
+            div_n_q <= DivNW'(num_abs) + IcptHalf;
+          end else begin
+            div_n_q   <= {div_n_q[DivNW-2:0], !div_trial[DivDW+1]};
+            div_rem_q <= div_trial[DivDW+1] ? div_shifted[DivDW-1:0] : div_trial[DivDW-1:0];
+            if (count_q == CountW'(DivNW)) begin
+              state_q <= StDelta;
+            end
+          end
+        end
+
+        StDelta: begin
+          conv_q <= DeltaW'(delta_full);
+          toa_range_ok_o <= (delta_full[PosW+4:DeltaW-1] == '0)
+                         || (delta_full[PosW+4:DeltaW-1] == '1);
+          state_q <= StConvMultiply;
+          count_q <= '0;
+        end
+
+        // |D| times the increment
+        StConvMultiply: begin
+          if (count_q == '0) begin
+            mul_a_q  <= MulAW'(increment_q);
+            mul_b_q  <= conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
+            mul_hi_q <= '0;
+          end else begin
+            {mul_hi_q, mul_b_q} <= {mul_sum, mul_b_q[MulBW-1:1]};
+            if (count_q == CountW'(MulBW)) begin
+              state_q <= StOffset;
+            end
+          end
+        end
+
+        StOffset: begin
+          offset_q <= conv_q[DeltaW-1] ? -OffsetW'(conv_scaled) : OffsetW'(conv_scaled);
+          state_q  <= StOffset2;
+        end
+
+        // group delay is in 2^-16 ns, the offset in 2^-48 ns
+        StOffset2: begin
+          offset_q <= offset_q - (OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW));
+          state_q  <= StTimeSum;
+        end
+
+        StTimeSum: begin
+          time_q  <= time_rounded;
+          state_q <= StTimeWrap;
+        end
+
+        StTimeWrap: begin
+          if (time_q < 0) begin
+            time_q <= time_q + SecondUnits;
+            sec_q  <= stamp_time_q.sec - 1'b1;
+          end else if (time_q >= SecondUnits) begin
+            time_q <= time_q - SecondUnits;
+            sec_q  <= stamp_time_q.sec + 1'b1;
+          end else begin
+            sec_q <= stamp_time_q.sec;
+          end
+          state_q <= StTimeStore;
+        end
+
+        StTimeStore: begin
+          toa_o.sec <= sec_q;
+          toa_o.ns <= time_q[ToaFracW+:NsW];
+          toa_o.frac <= time_q[ToaFracW-1:0];
+          state_q <= StSquareM2;
+          count_q <= '0;
+        end
+
+        // m2 squared
+        StSquareM2: begin
+          if (count_q == '0) begin
+            mul_a_q  <= MulAW'(moments_q.m2);
+            mul_b_q  <= MulBW'(moments_q.m2);
+            mul_hi_q <= '0;
+          end else begin
+            {mul_hi_q, mul_b_q} <= {mul_sum, mul_b_q[MulBW-1:1]};
+            if (count_q == CountW'(MulBW)) begin
+              state_q <= StScaleM4;
+              count_q <= '0;
+            end
+          end
+        end
+
+        // count times m4
+        StScaleM4: begin
+          if (count_q == '0) begin
+            m2_square_q <= mul_product[2*MulBW-1:0];
+            mul_a_q <= MulAW'(moments_q.m4);
+            mul_b_q <= MulBW'(moments_q.count);
+            mul_hi_q <= '0;
+          end else begin
+            {mul_hi_q, mul_b_q} <= {mul_sum, mul_b_q[MulBW-1:1]};
+            if (count_q == CountW'(MulBW)) begin
+              state_q <= StDifference;
+            end
+          end
+        end
+
+        // 2 m2^2 - n m4
+        StDifference: begin
+          diff_q  <= (SqrtInW'(m2_square_q) <<< 1) - SqrtInW'(mul_product);
+          state_q <= StSqrt;
+          count_q <= '0;
+        end
+
+        StSqrt: begin
+          if (count_q == '0) begin
+            if (diff_q <= 0) begin
+              esn0_o  <= '0;
+              state_q <= StDone;
+            end
+            sqrt_x_q <= diff_q;
+            sqrt_root_q <= '0;
+            sqrt_rem_q <= '0;
+          end else begin
+            sqrt_x_q <= sqrt_x_q << 2;
+            sqrt_root_q <= {sqrt_root_q[SqrtOutW-2:0], !sqrt_trial[RemW]};
+            sqrt_rem_q <= sqrt_trial[RemW] ? sqrt_shifted[RemW-3:0] : sqrt_trial[RemW-3:0];
+            if (count_q == CountW'(SqrtOutW)) begin
+              state_q <= StRatio;
+            end
+          end
+        end
+
+        // Es/N0 = R / (m2 - R) with R = sqrt(2 m2^2 - n m4), one extra bit for rounding
+        StRatio: begin
+          if (ratio_den <= 0) begin
+            esn0_o  <= '1;
+            state_q <= StDone;
+          end else begin
+            div_d_q <= DivDW'(ratio_den);
+            state_q <= StRatioDivide;
+          end
+          count_q   <= '0;
+          div_rem_q <= '0;
+        end
+
+        StRatioDivide: begin
+          if (count_q == '0) begin
+            div_n_q <= DivNW'(sqrt_root_q) << (EsN0FracW + 1);
+          end else begin
+            div_n_q   <= {div_n_q[DivNW-2:0], !div_trial[DivDW+1]};
+            div_rem_q <= div_trial[DivDW+1] ? div_shifted[DivDW-1:0] : div_trial[DivDW-1:0];
+            if (count_q == CountW'(DivNW)) begin
+              state_q <= StRatioRound;
+            end
+          end
+        end
+
+        StRatioRound: begin
+          esn0_o  <= (ratio_rounded > (DivNW + 1)'({EsN0W{1'b1}})) ? '1 : EsN0W'(ratio_rounded);
+          state_q <= StDone;
+        end
+
+        StDone: begin
+          done_o  <= 1'b1;
+          state_q <= StIdle;
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign busy_o = (state_q != StIdle);
+
+  `CBM_ASSERT_NEVER(a_start_busy, start_i && busy_o, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_divisor_zero,
+                    (state_q == StIcptDivide || state_q == StRatioDivide) && div_d_q == '0, clk_i,
+                    rst_ni)
+  `CBM_ASSERT_NEVER(a_offset_range,
+                    state_q == StOffset && mul_product[MulAW+MulBW-1:MuW+OffsetW] != '0, clk_i,
+                    rst_ni)
+  `CBM_COVER(c_saturated, done_o && esn0_o == '1, clk_i, rst_ni)
+
+endmodule
