@@ -1,0 +1,43 @@
+package cbm_chz_pkg;
+
+  import cbm_pkg::*;
+
+  // stage numbering of the event vectors
+  localparam int unsigned StageDc = 0;
+  localparam int unsigned StageWindow = 1;
+  localparam int unsigned StageFft1 = 2;
+
+  // dc removal
+  localparam int unsigned DcFracW = 24;
+  localparam int unsigned DcAccW = 40;
+
+  // window products and branch sums
+  localparam int unsigned WinTapsPerBranch = ProtoTaps / NumBins;
+  localparam int unsigned WinPorts = 2 * WinTapsPerBranch;
+  localparam int unsigned WinProductW = WinCoefW + HistW;
+  localparam int unsigned WinProdDrop = 6;
+  localparam int unsigned WinOutShift = 15;
+  localparam int unsigned WinOutW = 22;
+
+  // fft
+  localparam int unsigned FftW = 26;
+  localparam int unsigned TwW = 22;
+  localparam int unsigned TwFracW = TwW - 2;
+  localparam int unsigned FftGuardW = FftW - BinSampleW;
+  localparam int unsigned FftIndexW = 4;
+
+  // coefficient store: one word per read cycle, one coefficient per port
+  localparam int unsigned CoefWords = FrameCycles;
+  localparam int unsigned CoefWordW = WinPorts * WinCoefW;
+
+  typedef struct packed {
+    logic signed [FftW-1:0] re;
+    logic signed [FftW-1:0] im;
+  } fft_sample_t;
+
+  typedef struct packed {
+    logic signed [TwW-1:0] re;
+    logic signed [TwW-1:0] im;
+  } twiddle_t;
+
+endpackage
