@@ -60,6 +60,7 @@ module cbm_mf
   // coefficient access decode
   logic access;
   logic access_ok;
+  logic access_absent;
   logic [TapAddrW-1:0] access_tap;
   channel_t access_channel;
   logic [RamAddrW-TapAddrW-ChannelW-1:0] access_high;
@@ -115,7 +116,9 @@ module cbm_mf
     assign enabled[c]   = chan_cfg_i[c].enable;
   end
 
-  // coefficient port, open only while the channel is disabled
+  // coefficient port, open only while the channel is disabled; the windows
+  // of absent channels read as zero and ignore writes
+  assign access_absent = (access_high == '0) && (int'(access_channel) >= NumChannels);
   assign access_ok = (access_high == '0) && (int'(access_channel) < NumChannels) &&
       (int'(access_tap) < MfUnique) && !enabled[access_channel[IndexW-1:0]];
 
@@ -129,7 +132,7 @@ module cbm_mf
       rsp_q <= '0;
     end else begin
       rsp_q.ack   <= access;
-      rsp_q.err   <= access && !access_ok;
+      rsp_q.err   <= access && !access_ok && !access_absent;
       rsp_q.rdata <= '0;
       if (access && access_ok && !ram_req_i.we) begin
         rsp_q.rdata <= ApbDataW'(signed'(coef_read[access_channel[IndexW-1:0]]));
