@@ -5,3 +5,7 @@ TESTS += front_sfdr
 front_sfdr_CMD = mkdir -p $(BUILD)/front && \
   $(call sim_cmd,dv/front/sfdr_tb.f,tb_sfdr,1,+dump=$(BUILD)/front/sfdr.txt) && \
   $(PYTHON) dv/front/sfdr_check.py $(BUILD)/front/sfdr.txt
+
+.PHONY: front-sweep
+front-sweep:
+	$(PYTHON) dv/front/sweep_front.py
