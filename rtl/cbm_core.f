@@ -1,6 +1,39 @@
 +incdir+common
 common/cbm_pkg.sv
+chz/cbm_chz_pkg.sv
+chz/cbm_chz_twiddle_pkg.sv
+demod/cbm_sincos_pkg.sv
+time/cbm_nco_pkg.sv
+regs/cbm_regs_map_pkg.sv
 common/cbm_rst_sync.sv
 common/cbm_fifo.sv
 common/cbm_ram_sp.sv
 common/cbm_ram_macro.sv
+chz/cbm_chz_frame.sv
+chz/cbm_chz_round.sv
+chz/cbm_chz_input.sv
+chz/cbm_chz_hist.sv
+chz/cbm_chz_coef.sv
+chz/cbm_chz_window.sv
+chz/cbm_chz_cmul.sv
+chz/cbm_chz_sdf.sv
+chz/cbm_chz_fft.sv
+chz/cbm_chz.sv
+demod/cbm_seq.sv
+demod/cbm_sincos.sv
+demod/cbm_mixer.sv
+demod/cbm_mf.sv
+demod/cbm_timing.sv
+demod/cbm_carrier.sv
+demod/cbm_framesync.sv
+time/cbm_toa.sv
+time/cbm_epoch_arith.sv
+time/cbm_epoch.sv
+time/cbm_edge.sv
+time/cbm_nco.sv
+time/cbm_refsel.sv
+time/cbm_dpll.sv
+regs/cbm_regs_counter.sv
+regs/cbm_regs.sv
+regs/cbm_record.sv
+top/cbm_top.sv

@@ -21,7 +21,10 @@ module cbm_ram_macro #(
 
   logic [MacroAddrW-1:0] macro_addr;
   logic [PaddedW-1:0] wdata_padded;
+  // the last tile's spare columns are written as zero and never read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PaddedW-1:0] rdata_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign macro_addr = MacroAddrW'(addr_i);
   assign wdata_padded = PaddedW'(wdata_i);

@@ -12,7 +12,8 @@ module cbm_seq
     input chan_cfg_t chan_cfg_i[NumChannels],
     input logic [NumChannels-1:0] chan_reset_i,
 
-    output token_t token_o
+    output token_t token_o,
+    output gen_t   gen_o  [NumChannels]
 );
 
   `include "cbm_assert.svh"
@@ -36,7 +37,10 @@ module cbm_seq
     end
   end
 
-  // input frame tracking
+  // input frame tracking on whichever input runs; a disabled channelizer
+  // holds its valid low
+  logic in_valid;
+  frame_t in_frame;
   frame_t in_frame_q;
   logic in_frame_seen_q;
   logic [PhaseCountW-1:0] pair_count_q;
@@ -44,17 +48,28 @@ module cbm_seq
   logic [PhaseCountW-1:0] pair_index;
   logic frame_done;
 
-  assign new_frame  = bins_q[0].valid && (!in_frame_seen_q || (bins_q[0].frame != in_frame_q));
+  always_comb begin
+    in_valid = 1'b0;
+    in_frame = bins_q[0].frame;
+    for (int i = NumInputs - 1; i >= 0; i--) begin
+      if (bins_q[i].valid) begin
+        in_valid = 1'b1;
+        in_frame = bins_q[i].frame;
+      end
+    end
+  end
+
+  assign new_frame  = in_valid && (!in_frame_seen_q || (in_frame != in_frame_q));
   assign pair_index = new_frame ? '0 : pair_count_q + 1'b1;
-  assign frame_done = bins_q[0].valid && (pair_index == LastPhase);
+  assign frame_done = in_valid && (pair_index == LastPhase);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_frame_q <= '0;
       in_frame_seen_q <= 1'b0;
       pair_count_q <= '0;
-    end else if (bins_q[0].valid) begin
-      in_frame_q <= bins_q[0].frame;
+    end else if (in_valid) begin
+      in_frame_q <= in_frame;
       in_frame_seen_q <= 1'b1;
       pair_count_q <= pair_index;
     end
@@ -84,14 +99,16 @@ module cbm_seq
     end
   end
 
-  // issued frame number
+  // issued frame number, counting on through frames that never arrived
   frame_t issue_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_frame_q <= '0;
     end else if (frame_done) begin
-      issue_frame_q <= bins_q[0].frame;
+      issue_frame_q <= in_frame;
+    end else if (out_wrap) begin
+      issue_frame_q <= issue_frame_q + 1'b1;
     end
   end
 
@@ -210,6 +227,7 @@ module cbm_seq
       assign slot_pending[c] = pending_q;
       assign slot_sample[c] = issue_q;
       assign slot_gen[c] = gen_q;
+      assign gen_o[c] = gen_q;
 
       `CBM_COVER(c_reset_issued, issue_now && pending_q && !reset_q, clk_i, rst_ni)
     end else begin : g_idle
@@ -247,12 +265,11 @@ module cbm_seq
 
   assign token_o = token_q;
 
-  // inputs run in lockstep
+  // running inputs are in lockstep
   for (genvar i = 1; i < NumInputs; i++) begin : g_lockstep
-    `CBM_ASSERT(a_lockstep_valid, bins_i[i].valid == bins_i[0].valid, clk_i, rst_ni)
-    `CBM_ASSERT(a_lockstep_frame,
-                !bins_i[0].valid || (bins_i[i].frame == bins_i[0].frame) &&
-                (bins_i[i].bin_even == bins_i[0].bin_even),
+    `CBM_ASSERT(a_lockstep,
+                bins_i[i].valid && bins_i[0].valid |-> (bins_i[i].frame == bins_i[0].frame)
+                && (bins_i[i].bin_even == bins_i[0].bin_even),
                 clk_i, rst_ni)
   end
 

@@ -1,0 +1,2 @@
+-F cbm_core.f
+top/cbm_top_large.sv
