@@ -66,10 +66,10 @@ Channel sequencer
      - token stream
 
 A pair carries bin ``bin_even`` in ``sample_even`` and bin ``bin_even`` + 1 in
-``sample_odd``. The order of the pairs within a frame is free. The inputs must present
-the same ``valid``, ``frame`` and ``bin_even`` in every cycle, and an assertion checks it.
-A frame is complete when the sixteenth pair with the same frame number has been presented
-on input 0.
+``sample_odd``. The order of the pairs within a frame is free. A disabled channelizer holds
+``valid`` low, and inputs that are both valid must present the same ``frame`` and
+``bin_even``, which an assertion checks. A frame is complete when the sixteenth pair with
+the same frame number has been presented on any running input.
 
 A pair presented in cycle t is routed by the ``enable``, ``input_sel`` and ``bin``
 presented in the same cycle. Channel c takes its bin if it is enabled, ``input_sel`` names
@@ -80,9 +80,11 @@ channel c for frame m leaves ``token_o`` exactly 18 + 2c cycles after the first 
 frame m was presented. This latency is the same for every bin and input.
 
 The output frame runs freely from reset, and the first completed frame realigns it. That
-realignment can cut one output frame short. Before it, and in any output frame that ends
-without a completed input frame, every token carries ``data_valid`` = 0. After it, the
-grid never moves while the inputs keep their frame rate, and an assertion checks this.
+realignment can cut one output frame short. Before it, and in any output frame that
+follows no completed input frame, every token carries ``data_valid`` = 0 and the frame
+number counts on by one per output frame. After the realignment the grid never moves,
+because the channelizers follow the shared frame counter, and an assertion checks this.
+A channel routed to a disabled channelizer receives tokens with ``data_valid`` = 0.
 
 Reset and retune
 """"""""""""""""

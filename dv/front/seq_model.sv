@@ -48,6 +48,7 @@ module seq_model
 
   token_t prev_token;
   bit prev_checked = 0;
+  frame_t last_out_frame;
   int valid_tokens = 0;
 
   initial begin
@@ -83,17 +84,29 @@ module seq_model
 
   always @(negedge clk_i) begin
     if (active_i) begin
-      // frame starts
-      if (bins_i[0].valid && (!seen_frame || bins_i[0].frame != last_frame)) begin
-        frame_start[bins_i[0].frame%Frames] = cycle_i;
-        frame_tag[bins_i[0].frame%Frames]   = bins_i[0].frame;
-        if (first_start < 0) begin
-          first_start = cycle_i;
+      // frame starts, seen on any running input
+      begin
+        bit any_valid;
+        frame_t frame_now;
+        any_valid = 0;
+        frame_now = '0;
+        for (int i = NumInputs - 1; i >= 0; i--) begin
+          if (bins_i[i].valid) begin
+            any_valid = 1;
+            frame_now = bins_i[i].frame;
+          end
         end
-      end
-      if (bins_i[0].valid) begin
-        last_frame = bins_i[0].frame;
-        seen_frame = 1;
+        if (any_valid && (!seen_frame || frame_now != last_frame)) begin
+          frame_start[frame_now%Frames] = cycle_i;
+          frame_tag[frame_now%Frames]   = frame_now;
+          if (first_start < 0) begin
+            first_start = cycle_i;
+          end
+        end
+        if (any_valid) begin
+          last_frame = frame_now;
+          seen_frame = 1;
+        end
       end
 
       // captures under the configuration presented with the pair
@@ -130,24 +143,35 @@ module seq_model
           bit expect_valid;
           bit expect_reset;
           int gen;
+          bit presented;
           c = int'(token_i.channel);
           f = token_i.frame % Frames;
-          check(frame_tag[f] == token_i.frame, "token frame was never presented");
+          presented = frame_tag[f] == token_i.frame;
           expected_cycle = frame_start[f] + Latency + 2 * c;
-          check(cycle_i == expected_cycle, $sformatf(
-                "channel %0d frame %0d left at %0d, expected %0d",
-                c,
-                token_i.frame,
-                cycle_i,
-                expected_cycle
-                ));
+          if (presented) begin
+            check(cycle_i == expected_cycle, $sformatf(
+                  "channel %0d frame %0d left at %0d, expected %0d",
+                  c,
+                  token_i.frame,
+                  cycle_i,
+                  expected_cycle
+                  ));
+          end else begin
+            check(!token_i.data_valid, "data in a frame that was never presented");
+          end
+          if (c == 0 && prev_checked) begin
+            check(token_i.frame == last_out_frame + 1, "output frame numbers do not count on");
+          end
+          if (c == 0) begin
+            last_out_frame = token_i.frame;
+          end
           if (c >= NumChannels) begin
             check(
                 !token_i.data_valid && !token_i.channel_reset && token_i.gen == '0 &&
                       token_i.sample == '0,
                 "idle slot carries data");
           end else begin
-            expect_valid = capture_valid[c][f] && capture_tag[c][f] == token_i.frame &&
+            expect_valid = presented && capture_valid[c][f] && capture_tag[c][f] == token_i.frame &&
                 resets_in(c, capture_cycle[c][f], cycle_i - ResetDelay) == 0;
             expect_reset =
                 resets_in(c, last_token_cycle[c] - ResetDelay + 1, cycle_i - ResetDelay) != 0;

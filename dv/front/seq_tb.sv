@@ -134,6 +134,13 @@ module tb_seq
   endfunction
 
   frame_t frame = 32'd5;
+
+  // whole frames in which a channelizer is disabled, one input, the other, then both
+  function automatic bit stopped(int input_index, frame_t at);
+    if (at >= 900 && at < 1000) return input_index == 0;
+    if (at >= 1100 && at < 1150) return input_index == 1;
+    return at >= 1200 && at < 1210;
+  endfunction
   int position = 0;
 
   task automatic drive_bins(int next_cycle);
@@ -144,7 +151,7 @@ module tb_seq
     end else begin
       for (int i = 0; i < 2; i++) begin
         bin_pair_t pair;
-        pair.valid = 1'b1;
+        pair.valid = !stopped(i, frame);
         pair.frame = frame;
         pair.bin_even = BinW'(pair_bin(position));
         pair.sample_even = encode(i, frame, pair_bin(position));
