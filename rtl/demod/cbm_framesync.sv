@@ -96,7 +96,7 @@ module cbm_framesync
 
   // symbol history
   index_t in_index;
-  logic [SyncLen-1:0][SoftW-1:0] history_q[NumChannels];
+  logic [SyncLen-1:0][SoftW-1:0] history[NumChannels];
   logic [FillW-1:0] fill_q[NumChannels];
   logic [FillW-1:0] fill_next;
   stage_t s1_q;
@@ -110,11 +110,18 @@ module cbm_framesync
     end
   end
 
-  // the history needs no clear because a hit needs 64 symbols since the reset
-  always_ff @(posedge clk_i) begin
-    if (in_q.valid && in_q.strobe) begin
-      history_q[in_index] <= {history_q[in_index][SyncLen-2:0], in_q.soft_symbol};
+  // one register per channel; the history needs no clear because a hit needs 64 symbols
+  // since the reset
+  for (genvar c = 0; c < NumChannels; c++) begin : g_history
+    logic [SyncLen-1:0][SoftW-1:0] symbols_q;
+
+    always_ff @(posedge clk_i) begin
+      if (in_q.valid && in_q.strobe && int'(in_index) == c) begin
+        symbols_q <= {symbols_q[SyncLen-2:0], in_q.soft_symbol};
+      end
     end
+
+    assign history[c] = symbols_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,7 +146,7 @@ module cbm_framesync
   logic [SquareW-1:0] square_q;
   stage_t s2_q;
 
-  assign window = history_q[index_t'(s1_q.channel)];
+  assign window = history[index_t'(s1_q.channel)];
 
   always_comb begin
     for (int g = 0; g < SyncLen / 4; g++) begin
