@@ -101,6 +101,7 @@ module cbm_dpll
   logic signed [LoopIntegW-1:0] hold_freq_source;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [GainMantW-1:0] mantissa;
+  logic [(1<<MantCountW)-1:0] mantissa_wide;
   logic [GainShiftW-1:0] shift;
   logic signed [ProductW-1:0] addend;
   logic signed [LiftedW-1:0] lifted;
@@ -131,7 +132,8 @@ module cbm_dpll
   assign gain = (calc_q == CalcProp || calc_q == CalcPropShift) ? kp_q : ki_q;
   assign mantissa = gain[GainMantW-1:0];
   assign shift = gain[GainMantW+:GainShiftW];
-  assign addend = mantissa[bit_q] ? ProductW'(error_q) : '0;
+  assign mantissa_wide = {{((1 << MantCountW) - GainMantW) {1'b0}}, mantissa};
+  assign addend = mantissa_wide[bit_q] ? ProductW'(error_q) : '0;
   assign lifted = LiftedW'(product_q) <<< GainLift;
   assign shifted = lifted >>> shift;
 

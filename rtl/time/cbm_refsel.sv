@@ -153,6 +153,7 @@ module cbm_refsel
   logic signed [PhaseErrW:0] average_step;
   logic signed [PhaseErrW:0] ramped;
   logic [EpochIndexW-1:0] index_next;
+  logic [(1<<IndexCountW)-1:0] index_wide;
 
   assign period_work = chan_cfg_i[chan_q].epoch_period;
   assign half_period = WideW'(period_work >> 1);
@@ -193,6 +194,7 @@ module cbm_refsel
   assign offset_ns = WideW'(work_q.toa.ns) - $signed(base_q);
   assign phase_ns = toa_rel - $signed(base_q);
   assign index_next = last_index_q[chan_q] + 1'b1;
+  assign index_wide = {{((1 << IndexCountW) - EpochIndexW) {1'b0}}, work_q.timecode.index};
   assign pair_next_second = (work_q.toa.sec == last_toa_q[chan_q].sec + 1'b1);
   assign pair_ns = (pair_next_second ? SecondNs : '0) + WideW'(work_q.toa.ns)
                  - WideW'(last_toa_q[chan_q].ns);
@@ -369,7 +371,7 @@ module cbm_refsel
 
         // index times period, one index bit per cycle
         SelProduct: begin
-          base_q  <= (base_q << 1) + (work_q.timecode.index[count_q] ? WideW'(period_work) : '0);
+          base_q  <= (base_q << 1) + (index_wide[count_q] ? WideW'(period_work) : '0);
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
             state_q <= SelAlign;
