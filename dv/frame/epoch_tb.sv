@@ -58,6 +58,7 @@ module tb_epoch
   expected_t expected[$];
   int overruns = 0;
   int overrun_expected = 0;
+  longint burst_start;
 
   // one request; the channel's entry is busy if a record is still owed
   task automatic send(input int channel, input logic [95:0] timecode, input bit dropped);
@@ -115,13 +116,17 @@ module tb_epoch
     repeat (3) @(posedge clk);
 
     // every channel completes within sixteen cycles, the worst queue wait
+    burst_start = cycle;
     for (int c = NumChannels - 1; c >= 0; c--) begin
       send(c, 96'(c + 100), 1'b0);
       @(posedge clk);
     end
+    while (u_epoch.done_q != '1 && cycle < burst_start + Latency) @(posedge clk);
+    check(u_epoch.done_q == '1, "burst served before its records are due");
+    $display("burst of %0d requests served in %0d cycles", NumChannels, cycle - burst_start);
 
     // a second request while pending is dropped and the first record is kept
-    repeat (100) @(posedge clk);
+    @(posedge clk);
     send(3, 96'hDEAD, 1'b1);
 
     // a request in the cycle its channel's record leaves takes the freed entry
