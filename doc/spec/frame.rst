@@ -311,7 +311,7 @@ the channel's next request, because an epoch lasts at least 16,667 cycles.
 
    N = 254 S0r - 6 S1r,
 
-   a = sign(N) x floor((|N| + 130) / 260),
+   a = sign(N) x floor((abs(N) + 130) / 260),
 
 which is the least-squares intercept (254 S0 - 6 S1) / 4160 at the first sync symbol,
 relative to P, in units of 2^-24 bin samples, rounded half away from zero.
@@ -322,7 +322,7 @@ stepped to frame F, plus (p - F) x 16 increments:
 
    D = ((P - F x 2^20) mod 2^52, read as signed) x 16 + a, in units of 2^-20 cycles,
 
-   O = sign(D) x floor(|D| x I / 2^20) - G x 2^32, in units of 2^-48 ns,
+   O = sign(D) x floor(abs(D) x I / 2^20) - G x 2^32, in units of 2^-48 ns,
 
    R = floor((ns x 2^48 + frac + O + 2^31) / 2^32), in units of 2^-16 ns,
 
