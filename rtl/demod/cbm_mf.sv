@@ -112,7 +112,7 @@ module cbm_mf
 
     assign line_read[c] = line_q;
     assign coef_of[c]   = coef_q;
-    assign coef_read[c] = coef_q[access_tap];
+    assign coef_read[c] = (int'(access_tap) < MfUnique) ? coef_q[access_tap] : '0;
     assign enabled[c]   = chan_cfg_i[c].enable;
   end
 
