@@ -30,7 +30,7 @@ sample.
    * - ``frame``
      - frame m whose bins the token carries
    * - ``data_valid``
-     - the sample is channel data; otherwise the sample is zero
+     - the sample is channel data, and it is zero when this is 0
    * - ``channel_reset``
      - first token of the channel after a reset or retune
    * - ``gen``
@@ -64,6 +64,10 @@ Channel sequencer
      - out
      - ``token_t``
      - token stream
+   * - ``gen_o[NumChannels]``
+     - out
+     - ``gen_t``
+     - each channel's generation count, one cycle ahead of the tokens
 
 A pair carries bin ``bin_even`` in ``sample_even`` and bin ``bin_even`` + 1 in
 ``sample_odd``. The order of the pairs within a frame is free. A disabled channelizer holds
@@ -89,17 +93,18 @@ A channel routed to a disabled channelizer receives tokens with ``data_valid`` =
 Reset and retune
 """"""""""""""""
 
-A pulse on ``chan_reset_i[c]`` in cycle r acts on channel c alone:
+A pulse on ``chan_reset_i[c]`` in cycle r acts on channel c alone, in three ways:
 
-* every sample of channel c taken from a pair presented in cycle r or earlier that has not
-  yet left is dropped, so tokens carry ``data_valid`` = 0 until a sample taken after the
-  pulse is issued;
-* ``gen`` of channel c increments, and tokens leaving from cycle r + 3 carry the new value;
-* the first token of channel c leaving in cycle r + 3 or later carries
-  ``channel_reset`` = 1, and further pulses before that token leaves share it.
+* Every sample of channel c taken from a pair presented in cycle r or earlier that has not
+  yet left is dropped. Tokens carry ``data_valid`` = 0 until a sample taken after the
+  pulse is issued.
+* ``gen`` of channel c increments. ``gen_o[c]`` shows the new value from cycle r + 2, and
+  tokens leaving from cycle r + 3 carry it.
+* The first token of channel c leaving in cycle r + 3 or later carries
+  ``channel_reset`` = 1. Further pulses before that token leaves share it.
 
-The new routing must be presented no later than the pulse, because a pair taken between a
-routing change and a later pulse would be dropped as well. ``enable`` = 0 stops new
+The new routing must be presented no later than the pulse. A pair taken under the old
+routing after the pulse would otherwise be issued as data of the retuned channel. ``enable`` = 0 stops new
 captures, and a sample already taken still leaves with ``data_valid`` = 1. The testbench
 ``front_seq`` checks these rules for every bin of both inputs and checks that the other
 channels' tokens are bit-identical to those of a sequencer that received no reset.
@@ -251,6 +256,14 @@ c * 32 + k, where k is the tap. Word 16 is the center tap.
 ``ack`` is asserted for one cycle, in the cycle after ``req`` is first seen, together
 with ``err`` and ``rdata``. A request still held in the ``ack`` cycle is not taken again.
 Coefficient reads and writes never wait for the token stream.
+
+Reset
+^^^^^
+
+``rst_ni`` clears every channel's context, phase accumulator, delay line and
+coefficients, and the generation counts restart at zero. Tokens then carry
+``data_valid`` = 0 until the first input frame completes. A coefficient access may start
+in the first cycle after reset.
 
 Latencies
 ^^^^^^^^^
