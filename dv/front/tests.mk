@@ -1,5 +1,6 @@
-TESTS += front_seq
+TESTS += front_seq front_seq_random
 front_seq_CMD = $(call sim_cmd,dv/front/seq_tb.f,tb_seq,1,+seed=1)
+front_seq_random_CMD = $(call sim_cmd_random,dv/front/seq_tb.f,tb_seq,3,+seed=3,cbm_seq)
 
 TESTS += front_sfdr
 front_sfdr_CMD = mkdir -p $(BUILD)/front && \
