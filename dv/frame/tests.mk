@@ -6,3 +6,6 @@ frame_chain_random_CMD = $(call sim_cmd_random,dv/frame/frame_tb.f,tb_frame,2,+s
 
 TESTS += frame_epoch_queue
 frame_epoch_queue_CMD = $(call sim_cmd,dv/frame/epoch_tb.f,tb_epoch,1,)
+
+TESTS += frame_sweep
+frame_sweep_CMD = $(PYTHON) dv/frame/sweep_frame.py --cases 400 --seed 1

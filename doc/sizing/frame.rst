@@ -1,0 +1,102 @@
+Epoch arithmetic word lengths
+=============================
+
+The epoch unit has three multiplications whose word lengths set its accuracy: the
+intercept's constant multipliers, the time conversion (the offset D times the increment)
+and the Es/N0 chain (the squared power in frame sync, then m2 squared, n times m4, a square
+root and a division). Each was swept against a double-precision model and scored by the
+maximum and RMS error of the result. The sweep is ``dv/frame/sweep_frame.py``, run by
+``make test-frame_sweep`` with 400 ToA cases and 100 Es/N0 cases from seed 1. The test
+fails if the chosen widths give a maximum error above one LSB of either result.
+
+The model follows the formulas of the specification, with one difference: it rounds the
+ToA offset alone, where the design rounds the sum of the offset and the stamp's local time.
+Both are one rounding to 2^-16 ns, so the error statistics are the same.
+
+Time of arrival
+---------------
+
+ToA cases draw 64 strobe positions at 4.17 to 16.67 bin samples per symbol with 0.001 to
+0.2 samples of jitter, a stamp up to three frames after the newest strobe, an increment
+within 100 ppm of 3 ns and a group delay anywhere in its 32-bit range. The reference is the
+double-precision least-squares fit converted with the same stamp. Errors are in units of
+2^-16 ns, the ToA's LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Intercept fraction bits below the position LSB
+     - Increment fraction bits
+     - Maximum error
+     - RMS error
+   * - 0
+     - 48
+     - 1.916
+     - 0.997
+   * - 2
+     - 48
+     - 0.800
+     - 0.355
+   * - 4
+     - 48
+     - 0.578
+     - 0.294
+   * - 6
+     - 48
+     - 0.499
+     - 0.288
+   * - 4
+     - 40
+     - 0.569
+     - 0.292
+   * - 4
+     - 32
+     - 0.709
+     - 0.309
+   * - 4
+     - 24
+     - 63.019
+     - 24.882
+
+The design keeps four intercept fraction bits (2^-24 bin samples) and the stamp's full
+48-bit increment fraction. Its RMS error of 0.294 LSB is the rounding to 2^-16 ns itself
+(0.289 LSB for a uniform error), about 4.5 fs. The intercept's constants (254 and 6) and its divisor (260) are exact, so
+only the rounding of the quotient enters. The conversion product is exact before 20 bits
+are dropped, and 40 increment fraction bits would give the same accuracy.
+
+Es/N0
+-----
+
+Es/N0 cases draw BPSK symbols with complex Gaussian noise at 0 to 30 dB, 250 to 10,000
+symbols and a symbol amplitude of 200 to 1,400, so the power spans about 2^15 to 2^21.
+The reference is S / (M2 - S) in double precision from the full 24-bit powers. The sweep
+keeps only the top bits of each 24-bit power before the moments are formed, which is the
+operand width of frame sync's squaring multiplier. Errors are in Q8.8 LSB (1/256).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Power bits kept
+     - Maximum error
+     - RMS error
+   * - 24
+     - 0.497
+     - 0.269
+   * - 20
+     - 7.024
+     - 1.141
+   * - 16
+     - 114.024
+     - 18.980
+   * - 12
+     - 2418.000
+     - 429.926
+   * - 8
+     - 65535.000
+     - 11601.635
+
+The design squares the full 24-bit power into a 48-bit product and accumulates it without
+truncation in the 64-bit m4. The integer square root and division that follow are exact
+to their floor, and the extra quotient bit makes the final rounding half up, so the error
+at full width is the output rounding alone. The table does not cover the carrier loop's
+choice of power scale.
