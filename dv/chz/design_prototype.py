@@ -13,11 +13,16 @@ COEF_W = 18
 BETA = 7.8
 
 
-def prototype():
+def prototype_float():
+    """Unrounded prototype, scaled so that its peak is the largest 18-bit code."""
     cutoff = 1.0 / BINS
     taps = signal.firwin(TAPS, 2 * cutoff, window=("kaiser", BETA), scale=False)
     peak = (1 << (COEF_W - 1)) - 1
-    return np.round(taps / np.max(np.abs(taps)) * peak).astype(np.int64)
+    return taps / np.max(np.abs(taps)) * peak
+
+
+def prototype():
+    return np.round(prototype_float()).astype(np.int64)
 
 
 def main():

@@ -90,6 +90,7 @@ module tb_chz;
   int sweep_count = 0;
   int sweep_tone_start_frame = 0;
   int sweep_fd = 0;
+  int bit_fd = 0;
 
   // event bookkeeping
   int invalid_driven = 0;
@@ -159,6 +160,14 @@ module tb_chz;
         $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
       end
       if (soft_rst) model.reset();
+      if (bit_fd != 0) begin
+        $fdisplay(bit_fd, "s %0d %0d", adc_valid ? driven_value : 0, cycle - 1);
+        if (bin_pair.valid) begin
+          $fdisplay(bit_fd, "b %0d %0d %0d %0d %0d %0d", bin_pair.frame, bin_pair.bin_even,
+                    bin_pair.sample_even.re, bin_pair.sample_even.im, bin_pair.sample_odd.re,
+                    bin_pair.sample_odd.im);
+        end
+      end
       model.push(adc_valid ? driven_value : 0, longint'(frame), int'(frame_phase));
       sample_index++;
       if (!adc_valid) invalid_driven++;
@@ -248,14 +257,16 @@ module tb_chz;
 
   // ram access through the register block's request, held until ack
   task automatic ram_access(input bit write, input int addr, input int data, output int rdata,
-                            output bit err);
+                            output bit err, input bit at_once = 1'b0);
     int wait_cycles = 0;
+    // drive and sample away from the rising edge so that every simulator sees the same order
+    if (!at_once) @(negedge clk);
     ram_req.req <= 1'b1;
     ram_req.we <= write;
     ram_req.addr <= RamAddrW'(addr);
     ram_req.wdata <= ApbDataW'(data);
     do begin
-      @(posedge clk);
+      @(negedge clk);
       wait_cycles++;
     end while (!ram_rsp.ack && wait_cycles < 100);
     rdata = int'(ram_rsp.rdata);
@@ -329,7 +340,12 @@ module tb_chz;
   endfunction
 
   task automatic accuracy_case(string label);
+    string path;
     load_prototype();
+    if ($value$plusargs("BINDUMP=%s", path)) begin
+      bit_fd = $fopen(path, "w");
+      if (bit_fd == 0) $fatal(1, "cannot open %s", path);
+    end
     start(1'b1, 10);
     write_coefficients(prototype);
     cfg.enable <= 1'b1;
@@ -338,6 +354,8 @@ module tb_chz;
     check(frames_checked >= 300, $sformatf("%s: %0d frames compared", label, frames_checked));
     check(gross_errors == 0, $sformatf("%s: no bin off by more than %.0f lsb", label, gross_limit));
     check(report_accuracy(label), $sformatf("%s: every used bin meets the 12 dB limit", label));
+    if (bit_fd != 0) $fclose(bit_fd);
+    bit_fd = 0;
   endtask
 
   task automatic sweep_case();
@@ -447,7 +465,7 @@ module tb_chz;
     load_prototype();
     start(1'b1, 10);
     // first cycle after reset
-    ram_access(1'b1, 7, 12345, rdata, err);
+    ram_access(1'b1, 7, 12345, rdata, err, 1'b1);
     check(!err, "write in the first cycle after reset is accepted");
     ram_access(1'b0, 7, 0, rdata, err);
     check(!err && rdata == 12345, "read back after reset");
@@ -484,7 +502,7 @@ module tb_chz;
     soft_rst <= 1'b1;
     @(negedge clk);
     soft_rst <= 1'b0;
-    ram_access(1'b1, 3, 99, rdata, err);
+    ram_access(1'b1, 3, 99, rdata, err, 1'b1);
     check(err, "write in the first cycle after soft reset while running ends with err");
     cfg.enable <= 1'b0;
     cycles(2);

@@ -6,8 +6,11 @@ chz_tone_fs_CMD = $(call chz_sim,1,tone_fs)
 TESTS += chz_tone_m40
 chz_tone_m40_CMD = $(call chz_sim,2,tone_m40)
 
+# the noise run is also replayed through the bit-level model used by the word-length sweep
 TESTS += chz_noise
-chz_noise_CMD = $(call chz_sim,3,noise)
+chz_noise_CMD = mkdir -p $(BUILD)/chz && \
+  $(call chz_sim,3,noise,+BINDUMP=$(BUILD)/chz/noise_bits.txt) && \
+  $(PYTHON) dv/chz/check_bitexact.py --dump $(BUILD)/chz/noise_bits.txt --coef dv/chz/cases/prototype.hex
 
 TESTS += chz_sweep
 chz_sweep_CMD = mkdir -p $(BUILD)/chz && \

@@ -15,13 +15,13 @@ package cbm_chz_pkg;
   localparam int unsigned WinTapsPerBranch = ProtoTaps / NumBins;
   localparam int unsigned WinPorts = 2 * WinTapsPerBranch;
   localparam int unsigned WinProductW = WinCoefW + HistW;
-  localparam int unsigned WinProdDrop = 6;
+  localparam int unsigned WinProdDrop = 10;
   localparam int unsigned WinOutShift = 15;
   localparam int unsigned WinOutW = 22;
 
   // fft
   localparam int unsigned FftW = 26;
-  localparam int unsigned TwW = 22;
+  localparam int unsigned TwW = 20;
   localparam int unsigned TwFracW = TwW - 2;
   localparam int unsigned FftGuardW = FftW - BinSampleW;
   localparam int unsigned FftIndexW = 4;
