@@ -23,6 +23,8 @@ module cbm_carrier
   localparam int unsigned SumW = SquareW + 1;
   localparam int unsigned MetricW = SumW + 2;
   localparam int unsigned AvgFracW = 4;
+  localparam int unsigned WarmupStrobes = 16;
+  localparam int unsigned WarmupW = 5;
   localparam int unsigned PowerAvgW = SumW + AvgFracW;
   localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
@@ -85,7 +87,7 @@ module cbm_carrier
   // per-channel state
   demod_sample_t last_on_q[NumChannels];
   logic [PowerAvgW-1:0] power_avg_q[NumChannels];
-  logic primed_q[NumChannels];
+  logic [WarmupW-1:0] warmup_q[NumChannels];
   logic last_car_lock_q[NumChannels];
   logic last_sym_lock_q[NumChannels];
   logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
@@ -192,7 +194,9 @@ module cbm_carrier
 
   // power average, output token and lock-loss events
   logic [PowerAvgW-1:0] c4_power_avg;
+  logic [WarmupW-1:0] c4_warmup;
   logic c4_primed;
+  logic c4_ready;
   logic [PowerAvgW-1:0] c4_power_avg_next;
   logic c4_car_lock;
   logic c4_sym_lock;
@@ -202,7 +206,9 @@ module cbm_carrier
   logic c4_lost;
 
   assign c4_power_avg = reset_c[4] ? '0 : power_avg_q[index_c[4]];
-  assign c4_primed = !reset_c[4] && primed_q[index_c[4]];
+  assign c4_warmup = reset_c[4] ? '0 : warmup_q[index_c[4]];
+  assign c4_primed = (c4_warmup != '0);
+  assign c4_ready = (c4_warmup == WarmupW'(WarmupStrobes));
   assign c4_power_avg_next = c4_primed
       ? c4_power_avg + PowerAvgW'(c4_power_q) - (c4_power_avg >> AvgFracW)
       : PowerAvgW'(c4_power_q) << AvgFracW;
@@ -239,13 +245,13 @@ module cbm_carrier
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         power_avg_q[c] <= '0;
-        primed_q[c] <= 1'b0;
+        warmup_q[c] <= '0;
         last_car_lock_q[c] <= 1'b0;
         last_sym_lock_q[c] <= 1'b0;
       end
     end else if (active_c[4]) begin
       power_avg_q[index_c[4]] <= on_time_c[4] ? c4_power_avg_next : c4_power_avg;
-      primed_q[index_c[4]] <= c4_primed || on_time_c[4];
+      warmup_q[index_c[4]] <= (on_time_c[4] && !c4_ready) ? c4_warmup + 1'b1 : c4_warmup;
       last_car_lock_q[index_c[4]] <= c4_car_lock;
       last_sym_lock_q[index_c[4]] <= c4_sym_lock;
     end
@@ -272,7 +278,7 @@ module cbm_carrier
       c5_symbol_q <= c4_symbol;
       c5_lost_q   <= '0;
       if (c4_lost) c5_lost_q[index_c[4]] <= 1'b1;
-      c5_update_q <= on_time_c[4] && c4_primed;
+      c5_update_q <= on_time_c[4] && c4_ready;
       c5_exp_q <= floor_log2(c4_power_avg);
       c5_iq_q <= c4_iq_q;
       c5_freq_error_q <= c4_dot_q[MetricW-1] ? -c4_cross_q : c4_cross_q;
@@ -388,7 +394,7 @@ module cbm_carrier
       c8_update_q <= c7_update_q;
       c8_prop_q <= PhaseAccW'(apply_gain(c7_prop_q, cfg_i[index_c[7]].cr_kp[GainW-1-:ShiftW]));
       c8_integ_q <= apply_gain(c7_integ_q, cfg_i[index_c[7]].cr_ki[GainW-1-:ShiftW]);
-      c8_fll_q <= cfg_i[index_c[7]].fll_enable ? apply_gain(
+      c8_fll_q <= (cfg_i[index_c[7]].fll_enable && !c7_car_lock) ? apply_gain(
           c7_fll_q, cfg_i[index_c[7]].cr_kf[GainW-1-:ShiftW]
       ) : '0;
       c8_drift_q <= apply_gain(c7_drift_q, cfg_i[index_c[7]].cr_k3[GainW-1-:ShiftW]);

@@ -24,6 +24,7 @@ module cbm_timing
   localparam int unsigned CorrW = 42;
   localparam int unsigned CorrFracW = 40;
   localparam logic signed [63:0] CorrLimit = 64'sd1 <<< CorrFracW;
+  localparam logic signed [63:0] IntegLimit = 64'sd1 <<< (CorrFracW - 12);
   localparam int unsigned CoefW = 23;
   localparam int unsigned GuardW = 4;
   localparam int unsigned HornerW = CoefW + GuardW + 1;
@@ -39,6 +40,8 @@ module cbm_timing
   localparam int unsigned MetricW = CrossW + 2;
   localparam int unsigned PowerSumW = SquareW + 1;
   localparam int unsigned AvgFracW = 4;
+  localparam int unsigned WarmupStrobes = 16;
+  localparam int unsigned WarmupW = 5;
   localparam int unsigned PowerAvgW = PowerSumW + AvgFracW;
   localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
@@ -47,6 +50,8 @@ module cbm_timing
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
   localparam int unsigned LockFracW = 5;
+  localparam int unsigned AcqPropBoost = 1;
+  localparam int unsigned AcqIntegBoost = 2;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
 
   typedef logic [IndexW-1:0] index_t;
@@ -113,7 +118,7 @@ module cbm_timing
   demod_sample_t last_mid_q[NumChannels];
   logic [PowerSumW-1:0] mid_power_q[NumChannels];
   logic [PowerAvgW-1:0] power_avg_q[NumChannels];
-  logic primed_q[NumChannels];
+  logic [WarmupW-1:0] warmup_q[NumChannels];
   logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
   logic sym_lock_q[NumChannels];
 
@@ -151,6 +156,13 @@ module cbm_timing
   demod_sample_t s12_value_q;
   logic signed [DiffW-1:0] s12_diff_q[2];
   demod_sample_t s12_mid_q;
+  demod_sample_t s12_last_on_q;
+  logic signed [SquareW-1:0] s13_dot_q[2];
+  logic signed [MetricW-1:0] s14_dot_q;
+  logic s15_eye_update_q;
+  logic s16_eye_update_q;
+  logic s17_eye_update_q;
+  logic [PowerSumW-1:0] last_on_power_q[NumChannels];
   logic [SquareW-1:0] s13_square_q[2];
   logic signed [CrossW-1:0] s13_cross_q[2];
   logic [PowerSumW-1:0] s14_power_q;
@@ -217,7 +229,7 @@ module cbm_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_step_q   <= '0;
+      s2_step_q   <= StepMin;
       s2_sample_q <= '0;
     end else begin
       s2_step_q   <= s1_step;
@@ -459,11 +471,13 @@ module cbm_timing
       s12_diff_q[0] <= '0;
       s12_diff_q[1] <= '0;
       s12_mid_q <= '0;
+      s12_last_on_q <= '0;
     end else begin
       s12_value_q <= s11_q.sample;
       s12_diff_q[0] <= DiffW'(s11_last_on.re) - DiffW'(s11_q.sample.re);
       s12_diff_q[1] <= DiffW'(s11_last_on.im) - DiffW'(s11_q.sample.im);
       s12_mid_q <= s11_last_mid;
+      s12_last_on_q <= s11_last_on;
     end
   end
 
@@ -472,13 +486,17 @@ module cbm_timing
     if (!rst_ni) begin
       s13_square_q[0] <= '0;
       s13_square_q[1] <= '0;
-      s13_cross_q[0]  <= '0;
-      s13_cross_q[1]  <= '0;
+      s13_cross_q[0] <= '0;
+      s13_cross_q[1] <= '0;
+      s13_dot_q[0] <= '0;
+      s13_dot_q[1] <= '0;
     end else begin
       s13_square_q[0] <= SquareW'(s12_value_q.re) * SquareW'(s12_value_q.re);
       s13_square_q[1] <= SquareW'(s12_value_q.im) * SquareW'(s12_value_q.im);
-      s13_cross_q[0]  <= CrossW'(s12_diff_q[0]) * CrossW'(s12_mid_q.re);
-      s13_cross_q[1]  <= CrossW'(s12_diff_q[1]) * CrossW'(s12_mid_q.im);
+      s13_cross_q[0] <= CrossW'(s12_diff_q[0]) * CrossW'(s12_mid_q.re);
+      s13_cross_q[1] <= CrossW'(s12_diff_q[1]) * CrossW'(s12_mid_q.im);
+      s13_dot_q[0] <= SquareW'(s12_last_on_q.re) * SquareW'(s12_value_q.re);
+      s13_dot_q[1] <= SquareW'(s12_last_on_q.im) * SquareW'(s12_value_q.im);
     end
   end
 
@@ -486,9 +504,11 @@ module cbm_timing
     if (!rst_ni) begin
       s14_power_q <= '0;
       s14_error_q <= '0;
+      s14_dot_q   <= '0;
     end else begin
       s14_power_q <= PowerSumW'(s13_square_q[0]) + PowerSumW'(s13_square_q[1]);
       s14_error_q <= MetricW'(s13_cross_q[0]) + MetricW'(s13_cross_q[1]);
+      s14_dot_q   <= MetricW'(s13_dot_q[0]) + MetricW'(s13_dot_q[1]);
     end
   end
 
@@ -499,8 +519,12 @@ module cbm_timing
   logic s14_on_time;
   logic s14_mid;
   logic [PowerAvgW-1:0] s14_power_avg;
+  logic [WarmupW-1:0] s14_warmup;
   logic s14_primed;
+  logic s14_ready;
   logic [PowerSumW-1:0] s14_mid_power;
+  logic [PowerSumW-1:0] s14_last_on_power;
+  logic [PowerSumW:0] s14_on_power_sum;
   logic [PowerAvgW-1:0] s14_power_avg_next;
 
   assign s14_active = active(header_q[14].slot, header_q[14].channel);
@@ -509,8 +533,12 @@ module cbm_timing
   assign s14_on_time = s14_active && strobe_q[14] && on_time_q[14];
   assign s14_mid = s14_active && strobe_q[14] && !on_time_q[14];
   assign s14_power_avg = s14_reset ? '0 : power_avg_q[s14_index];
-  assign s14_primed = !s14_reset && primed_q[s14_index];
+  assign s14_warmup = s14_reset ? '0 : warmup_q[s14_index];
+  assign s14_primed = (s14_warmup != '0);
+  assign s14_ready = (s14_warmup == WarmupW'(WarmupStrobes));
   assign s14_mid_power = s14_reset ? '0 : mid_power_q[s14_index];
+  assign s14_last_on_power = s14_reset ? '0 : last_on_power_q[s14_index];
+  assign s14_on_power_sum = (PowerSumW + 1)'(s14_last_on_power) + (PowerSumW + 1)'(s14_power_q);
   assign s14_power_avg_next = s14_primed
       ? s14_power_avg + PowerAvgW'(s14_power_q) - (s14_power_avg >> AvgFracW)
       : PowerAvgW'(s14_power_q) << AvgFracW;
@@ -519,26 +547,30 @@ module cbm_timing
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         power_avg_q[c] <= '0;
-        primed_q[c] <= 1'b0;
+        warmup_q[c] <= '0;
         mid_power_q[c] <= '0;
+        last_on_power_q[c] <= '0;
       end
     end else if (s14_active) begin
       power_avg_q[s14_index] <= s14_on_time ? s14_power_avg_next : s14_power_avg;
-      primed_q[s14_index] <= s14_primed || s14_on_time;
+      warmup_q[s14_index] <= (s14_on_time && !s14_ready) ? s14_warmup + 1'b1 : s14_warmup;
       mid_power_q[s14_index] <= s14_mid ? s14_power_q : s14_mid_power;
+      last_on_power_q[s14_index] <= s14_on_time ? s14_power_q : s14_last_on_power;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s15_update_q <= 1'b0;
+      s15_eye_update_q <= 1'b0;
       s15_error_q <= '0;
       s15_eye_q <= '0;
       s15_exp_q <= '0;
     end else begin
-      s15_update_q <= s14_on_time && s14_primed;
+      s15_update_q <= s14_on_time && s14_ready;
       s15_error_q <= s14_error_q;
-      s15_eye_q <= MetricW'(s14_power_q) - MetricW'(s14_mid_power);
+      s15_eye_update_q <= s14_on_time && s14_ready && s14_dot_q[MetricW-1];
+      s15_eye_q <= MetricW'(s14_on_power_sum >> 1) - MetricW'(s14_mid_power);
       s15_exp_q <= floor_log2(s14_power_avg);
     end
   end
@@ -547,10 +579,12 @@ module cbm_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s16_update_q <= 1'b0;
+      s16_eye_update_q <= 1'b0;
       s16_error_q <= '0;
       s16_eye_q <= '0;
     end else begin
       s16_update_q <= s15_update_q;
+      s16_eye_update_q <= s15_eye_update_q;
       s16_error_q <= normalize(s15_error_q, s15_exp_q);
       s16_eye_q <= normalize(s15_eye_q, s15_exp_q);
     end
@@ -567,7 +601,7 @@ module cbm_timing
   assign s16_reset = s16_active && header_q[16].channel_reset;
   assign s16_index = index_t'(header_q[16].channel);
   assign s16_lock_avg = s16_reset ? '0 : lock_avg_q[s16_index];
-  assign s16_lock_avg_next = s16_update_q
+  assign s16_lock_avg_next = s16_eye_update_q
       ? s16_lock_avg + LockAvgW'(s16_eye_q) - (s16_lock_avg >>> LockFracW)
       : s16_lock_avg;
 
@@ -582,11 +616,13 @@ module cbm_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s17_update_q <= 1'b0;
+      s17_eye_update_q <= 1'b0;
       s17_prop_q <= '0;
       s17_integ_q <= '0;
       s17_lock_avg_q <= '0;
     end else begin
       s17_update_q <= s16_update_q;
+      s17_eye_update_q <= s16_eye_update_q;
       s17_prop_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
           {1'b0, cfg_i[s16_index].tr_kp[MantW-1:0]}
       ));
@@ -613,7 +649,7 @@ module cbm_timing
 
   always_comb begin
     s17_sym_lock_next = s17_sym_lock;
-    if (s17_update_q) begin
+    if (s17_eye_update_q) begin
       if (!s17_sym_lock && s17_lock_level > $signed({1'b0, cfg_i[s17_index].sym_lock_on}))
         s17_sym_lock_next = 1'b1;
       else if (s17_sym_lock && s17_lock_level < $signed({1'b0, cfg_i[s17_index].sym_lock_off}))
@@ -629,6 +665,19 @@ module cbm_timing
     end
   end
 
+  // wider loop until symbol lock
+  logic [  ShiftW:0] s17_prop_boost;
+  logic [  ShiftW:0] s17_integ_boost;
+  logic [ShiftW-1:0] s17_prop_shift;
+  logic [ShiftW-1:0] s17_integ_shift;
+
+  assign s17_prop_boost = (ShiftW + 1)'(cfg_i[s17_index].tr_kp[GainW-1-:ShiftW])
+      + (s17_sym_lock ? '0 : (ShiftW + 1)'(AcqPropBoost));
+  assign s17_integ_boost = (ShiftW + 1)'(cfg_i[s17_index].tr_ki[GainW-1-:ShiftW])
+      + (s17_sym_lock ? '0 : (ShiftW + 1)'(AcqIntegBoost));
+  assign s17_prop_shift = s17_prop_boost[ShiftW] ? '1 : s17_prop_boost[ShiftW-1:0];
+  assign s17_integ_shift = s17_integ_boost[ShiftW] ? '1 : s17_integ_boost[ShiftW-1:0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s18_update_q <= 1'b0;
@@ -636,8 +685,8 @@ module cbm_timing
       s18_integ_q  <= '0;
     end else begin
       s18_update_q <= s17_update_q;
-      s18_prop_q   <= apply_gain(s17_prop_q, cfg_i[s17_index].tr_kp[GainW-1-:ShiftW]);
-      s18_integ_q  <= apply_gain(s17_integ_q, cfg_i[s17_index].tr_ki[GainW-1-:ShiftW]);
+      s18_prop_q   <= apply_gain(s17_prop_q, s17_prop_shift);
+      s18_integ_q  <= apply_gain(s17_integ_q, s17_integ_shift);
     end
   end
 
@@ -647,12 +696,24 @@ module cbm_timing
   index_t s18_index;
   logic signed [CorrW-1:0] s18_integ;
   logic signed [CorrW-1:0] s18_integ_next;
+  logic signed [63:0] s18_integ_sum;
 
   assign s18_active = active(header_q[18].slot, header_q[18].channel);
   assign s18_reset = s18_active && header_q[18].channel_reset;
   assign s18_index = index_t'(header_q[18].channel);
   assign s18_integ = s18_reset ? '0 : integ_q[s18_index];
-  assign s18_integ_next = s18_update_q ? sat_corr(64'(s18_integ) + 64'(s18_integ_q)) : s18_integ;
+  assign s18_integ_sum = 64'(s18_integ) + 64'(s18_integ_q);
+
+  // the integrator only has to carry the symbol-rate offset, so it is held
+  // to a small range to keep acquisition transients from winding it up
+  always_comb begin
+    s18_integ_next = s18_integ;
+    if (s18_update_q) begin
+      if (s18_integ_sum > IntegLimit) s18_integ_next = CorrW'(IntegLimit);
+      else if (s18_integ_sum < -IntegLimit) s18_integ_next = CorrW'(-IntegLimit);
+      else s18_integ_next = s18_integ_sum[CorrW-1:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/demod/cbm_timing.sv
+rtl/demod/cbm_carrier.sv
+dv/loops/loops_channel.sv
+dv/loops/tb_loops.sv

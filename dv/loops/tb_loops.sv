@@ -1,0 +1,412 @@
+module tb_loops;
+  import cbm_pkg::*;
+
+  localparam int NumChannels = 8;
+  localparam int RunFrames = 24000;
+  localparam int ResetChannel = 6;
+  localparam int ResetFrame = 8000;
+  localparam int IdleChannel = 7;
+  localparam int LockLimit = 600;
+  localparam int StatStart = 700;
+  localparam real PhaseRmsLimitDeg = 10.0;
+  localparam real TimingRmsLimit = 0.05;
+  localparam real EsN0Db = 6.0;
+  localparam int WatchdogCycles = RunFrames * 16 + 1000;
+  localparam int TimingLatency = 11;
+  localparam int CarrierLatency = 5;
+  localparam int CorrLatency = 10;
+  localparam real FreqErrorLimitHz = 3000.0;
+
+  logic clk;
+  logic rst_n;
+  chan_cfg_t cfg[NumChannels];
+  mf_token_t mf;
+  interp_token_t interp;
+  symbol_token_t symbol;
+  carrier_corr_t corr[NumChannels];
+  logic [NumChannels-1:0] lock_loss;
+
+  cbm_timing #(
+      .NumChannels(NumChannels)
+  ) u_timing (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .mf_i(mf),
+      .interp_o(interp)
+  );
+
+  cbm_carrier #(
+      .NumChannels(NumChannels)
+  ) u_carrier (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .interp_i(interp),
+      .symbol_o(symbol),
+      .corr_o(corr),
+      .lock_loss_o(lock_loss)
+  );
+
+  initial clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  loops_channel model[NumChannels];
+  real rates[NumChannels] = '{1.25e6, 1.25e6, 2.5e6, 2.5e6, 5.0e6, 5.0e6, 2.5e6, 2.5e6};
+  real ppms[NumChannels] = '{5.0, -5.0, 5.0, -5.0, 5.0, -5.0, 5.0, 0.0};
+  real offsets[NumChannels] = '{
+      200.0e3,
+      -200.0e3,
+      -200.0e3,
+      200.0e3,
+      200.0e3,
+      -200.0e3,
+      150.0e3,
+      0.0
+  };
+  real alphas[NumChannels] = '{0.35, 0.25, 0.35, 0.25, 0.35, 0.25, 0.35, 0.35};
+
+  // recommended settings per symbol rate
+  function automatic logic [GainW-1:0] gain_word(int shift, int mant);
+    return GainW'((shift << 11) | mant);
+  endfunction
+
+  function automatic chan_cfg_t channel_cfg(real rate, bit enable);
+    chan_cfg_t c;
+    int step;
+    c = '0;
+    c.enable = enable;
+    c.interval = IntervalW'($rtoi($floor(1.0e9 / 3.0 / 16.0 / rate / 2.0 * 1048576.0 + 0.5)));
+    step = (rate < 2.0e6) ? 1 : (rate < 4.0e6) ? 0 : -1;
+    c.tr_kp = gain_word(12 + step, 1819);
+    c.tr_ki = gain_word(4 + step, 1571);
+    c.cr_kp = gain_word(11, 1853);
+    c.cr_ki = gain_word(12 - step, 1517);
+    c.cr_kf = gain_word(14 - step, 1335);
+    c.cr_k3 = '0;
+    c.fll_enable = 1'b1;
+    c.third_enable = 1'b0;
+    c.sym_lock_on = 16'd2048;
+    c.sym_lock_off = 16'd1024;
+    c.car_lock_on = 16'd2048;
+    c.car_lock_off = 16'd1229;
+    return c;
+  endfunction
+
+  // per-channel measurements
+  int start_frame[NumChannels];
+  int symbol_count[NumChannels];
+  int lock_symbol[NumChannels];
+  int loss_count[NumChannels];
+  int loss_pulses[NumChannels];
+  bit locked[NumChannels];
+  int strobe_count[NumChannels];
+  real phase_sum_sq[NumChannels];
+  real timing_sum_sq[NumChannels];
+  real freq_sum[NumChannels];
+  int stat_count[NumChannels];
+  int spacing_errors[NumChannels];
+  real last_position[NumChannels];
+  gen_t gen[NumChannels];
+  bit reset_pending[NumChannels];
+  carrier_corr_t corr_used[NumChannels];
+  carrier_corr_t corr_used_last[NumChannels];
+  real sent_re[NumChannels][$];
+  real sent_im[NumChannels][$];
+  int sent_frame[NumChannels][$];
+  mf_token_t mf_history[32];
+  interp_token_t interp_history[32];
+  int latency_errors;
+  int reset_pulses;
+  int interp_errors;
+  int interp_checked;
+  int idle_strobes;
+  int passed;
+  int failed;
+  int cycle;
+
+  // cubic lagrange through the four samples around the interpolant
+  function automatic real lagrange(real xm1, real x0, real x1, real x2, real mu);
+    return -mu * (mu - 1.0) * (mu - 2.0) / 6.0 * xm1 + (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0 * x0
+        - (mu + 1.0) * mu * (mu - 2.0) / 2.0 * x1 + (mu + 1.0) * mu * (mu - 1.0) / 6.0 * x2;
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  // token source, one slot per channel every 16 cycles
+  always @(posedge clk) begin
+    int  frame;
+    int  slot_index;
+    real out_re;
+    real out_im;
+    if (rst_n) begin
+      frame = cycle / 16;
+      slot_index = (cycle % 16) / 2;
+      mf <= '0;
+      if (cycle % 2 == 0) begin
+        mf.slot <= 1'b1;
+        mf.channel <= channel_t'(slot_index);
+        mf.frame <= frame_t'(frame);
+        mf.gen <= gen[slot_index];
+        if (slot_index == ResetChannel && frame == ResetFrame) begin
+          gen[slot_index] = gen[slot_index] + 1'b1;
+          reset_pending[slot_index] = 1'b1;
+          model[slot_index].offset_hz = -180.0e3;
+          sent_re[slot_index].delete();
+          sent_im[slot_index].delete();
+          sent_frame[slot_index].delete();
+          for (int k = 3; k > 0; k--) begin
+            sent_re[slot_index].push_back(0.0);
+            sent_im[slot_index].push_back(0.0);
+            sent_frame[slot_index].push_back(frame - k);
+          end
+          model[slot_index].restart();
+          start_frame[slot_index] = frame;
+          symbol_count[slot_index] = 0;
+          locked[slot_index] = 0;
+          lock_symbol[slot_index] = -1;
+          stat_count[slot_index] = 0;
+          phase_sum_sq[slot_index] = 0.0;
+          timing_sum_sq[slot_index] = 0.0;
+          freq_sum[slot_index] = 0.0;
+          last_position[slot_index] = -1.0;
+          mf.gen <= gen[slot_index];
+        end
+        mf.channel_reset <= reset_pending[slot_index];
+        reset_pending[slot_index] = 1'b0;
+        if (slot_index != IdleChannel) begin
+          model[slot_index].next_sample(corr_used[slot_index].freq, corr_used[slot_index].phase,
+                                        out_re, out_im);
+          mf.data_valid <= 1'b1;
+          mf.sample.re  <= loops_channel::quantize(out_re);
+          mf.sample.im  <= loops_channel::quantize(out_im);
+          sent_re[slot_index].push_back(real'(loops_channel::quantize(out_re)));
+          sent_im[slot_index].push_back(real'(loops_channel::quantize(out_im)));
+          sent_frame[slot_index].push_back(frame);
+          if (sent_re[slot_index].size() > 8) begin
+            void'(sent_re[slot_index].pop_front());
+            void'(sent_im[slot_index].pop_front());
+            void'(sent_frame[slot_index].pop_front());
+          end
+        end
+        // the mixer sees a correction one token late, as the front-end pipeline would
+        corr_used[slot_index] = corr[slot_index];
+      end else begin
+        mf.slot <= 1'b0;
+        mf.channel <= channel_t'(slot_index);
+      end
+      cycle++;
+    end
+  end
+
+  // fixed latencies of both units and of the correction registers
+  always @(posedge clk) begin
+    interp_token_t source;
+    mf_token_t token;
+    if (rst_n && cycle > 64) begin
+      token = mf_history[(cycle-TimingLatency)%32];
+      if (interp.slot != token.slot || (token.slot && (interp.channel != token.channel
+          || interp.gen != token.gen || interp.position.frame != token.frame - 2)))
+        latency_errors++;
+      source = interp_history[(cycle-CarrierLatency)%32];
+      if (symbol.slot != source.slot || symbol.channel != source.channel
+          || symbol.strobe != (source.strobe && source.on_time)
+          || symbol.position != source.position)
+        latency_errors++;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (corr[c] != corr_used_last[c]) begin
+          source = interp_history[(cycle-CorrLatency)%32];
+          if (!(source.slot && int'(source.channel) == c
+                && ((source.strobe && source.on_time) || source.channel_reset)))
+            latency_errors++;
+        end
+      end
+      if (cycle >= ResetFrame * 16 && cycle < ResetFrame * 16 + 64 && lock_loss[ResetChannel])
+        reset_pulses++;
+    end
+    if (rst_n) begin
+      mf_history[cycle%32] = mf;
+      interp_history[cycle%32] = interp;
+      corr_used_last = corr;
+    end
+  end
+
+  // timing and phase error of every on-time interpolant
+  always @(posedge clk) begin
+    int  c;
+    real position;
+    real symbol_phase;
+    real timing_error;
+    real phase_error;
+    if (rst_n && interp.slot) begin
+      c = int'(interp.channel);
+      if (c == IdleChannel && interp.strobe) idle_strobes++;
+      if (interp.strobe) strobe_count[c]++;
+      if (interp.strobe && interp.gen == gen[c]) begin
+        int  base;
+        real mu;
+        real expect_re;
+        real expect_im;
+        base = -1;
+        for (int k = 1; k + 2 < sent_frame[c].size(); k++) begin
+          if (sent_frame[c][k] == int'(interp.position.frame)) base = k;
+        end
+        if (base >= 0) begin
+          mu = real'(interp.position.frac) / 1048576.0;
+          expect_re = lagrange(sent_re[c][base-1], sent_re[c][base], sent_re[c][base+1],
+                               sent_re[c][base+2], mu);
+          expect_im = lagrange(sent_im[c][base-1], sent_im[c][base], sent_im[c][base+1],
+                               sent_im[c][base+2], mu);
+          if (expect_re > 131071.0) expect_re = 131071.0;
+          if (expect_re < -131072.0) expect_re = -131072.0;
+          if (expect_im > 131071.0) expect_im = 131071.0;
+          if (expect_im < -131072.0) expect_im = -131072.0;
+          interp_checked++;
+          if (loops_channel::magnitude(
+                  expect_re - real'(interp.sample.re)
+              ) > 2.0 || loops_channel::magnitude(
+                  expect_im - real'(interp.sample.im)
+              ) > 2.0) begin
+            interp_errors++;
+            if (interp_errors < 10)
+              $display(
+                  "interpolant mismatch channel %0d frame %0d mu %f: %0d %0d expected %f %f",
+                  c,
+                  interp.position.frame,
+                  mu,
+                  interp.sample.re,
+                  interp.sample.im,
+                  expect_re,
+                  expect_im
+              );
+          end
+        end
+      end
+      if (interp.strobe && interp.on_time && interp.gen == gen[c]) begin
+        position = real'(int'(interp.position.frame) - start_frame[c])
+            + real'(interp.position.frac) / 1048576.0;
+        symbol_phase = model[c].symbol_phase(position);
+        timing_error = symbol_phase - $floor(symbol_phase + 0.5);
+        phase_error = model[c].residual_phase(position);
+        if (symbol_count[c] >= StatStart) begin
+          phase_sum_sq[c] += phase_error * phase_error;
+          timing_sum_sq[c] += timing_error * timing_error;
+          freq_sum[c] += real'(corr[c].freq);
+          stat_count[c]++;
+          if (last_position[c] >= 0.0) begin
+            if (loops_channel::magnitude(
+                    position - last_position[c] - model[c].samples_per_symbol
+                ) > 0.2 * model[c].samples_per_symbol)
+              spacing_errors[c]++;
+          end
+        end
+        last_position[c] = position;
+      end
+    end
+  end
+
+  // lock state and lock-loss pulses
+  always @(posedge clk) begin
+    int c;
+    if (rst_n) begin
+      for (int k = 0; k < NumChannels; k++) begin
+        if (lock_loss[k] && locked[k]) loss_pulses[k]++;
+      end
+      if (symbol.slot && symbol.gen == gen[int'(symbol.channel)]) begin
+        c = int'(symbol.channel);
+        if (symbol.strobe) symbol_count[c]++;
+        if (symbol.car_lock && symbol.sym_lock) begin
+          if (!locked[c]) begin
+            locked[c] = 1;
+            lock_symbol[c] = symbol_count[c];
+          end
+        end else if (locked[c] && !symbol.channel_reset) begin
+          loss_count[c]++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    real esn0;
+    int  model_seed;
+    if (!$value$plusargs("model_seed=%d", model_seed)) model_seed = 0;
+    if (!$value$plusargs("esn0=%f", esn0)) esn0 = EsN0Db;
+    for (int c = 0; c < NumChannels; c++) begin
+      model[c] =
+          new(rates[c], ppms[c], offsets[c], alphas[c], esn0, longint'(c + 1 + 16 * model_seed));
+      cfg[c] = channel_cfg(rates[c], c != IdleChannel);
+      start_frame[c] = 0;
+      lock_symbol[c] = -1;
+      last_position[c] = -1.0;
+      gen[c] = '0;
+      reset_pending[c] = 1'b1;
+      corr_used[c] = '0;
+      corr_used_last[c] = '0;
+    end
+    passed = 0;
+    failed = 0;
+    interp_errors = 0;
+    latency_errors = 0;
+    reset_pulses = 0;
+    interp_checked = 0;
+    idle_strobes = 0;
+
+    cycle = 0;
+    mf = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (cycle >= RunFrames * 16);
+    repeat (40) @(posedge clk);
+
+    for (int c = 0; c < NumChannels; c++) begin
+      real phase_rms;
+      real timing_rms;
+      real freq_error;
+      if (c == IdleChannel) begin
+        check(idle_strobes == 0 && strobe_count[c] == 0, "idle channel produced strobes");
+        continue;
+      end
+      phase_rms = (stat_count[c] > 0) ?
+          $sqrt(phase_sum_sq[c] / stat_count[c]) * 180.0 / 3.14159265 : 180.0;
+      timing_rms = (stat_count[c] > 0) ? $sqrt(timing_sum_sq[c] / stat_count[c]) : 1.0;
+      freq_error = ((stat_count[c] > 0) ? freq_sum[c] / stat_count[c] : 0.0)
+          / 4294967296.0 * loops_channel::SampleRate - model[c].offset_hz;
+      $display(
+          "channel %0d rate %0.2f MBd offset %0.0f Hz: frequency error %0.0f Hz, lock at symbol %0d, %0d symbols measured, phase rms %0.2f deg, timing rms %0.4f symbol, losses %0d, lock-loss pulses %0d, spacing errors %0d",
+          c, rates[c] / 1.0e6, model[c].offset_hz, freq_error, lock_symbol[c], stat_count[c],
+          phase_rms, timing_rms, loss_count[c], loss_pulses[c], spacing_errors[c]);
+      check(locked[c] && lock_symbol[c] <= LockLimit, $sformatf(
+            "channel %0d not locked within %0d symbols", c, LockLimit));
+      check(stat_count[c] >= 300, $sformatf("channel %0d too few measured symbols", c));
+      check(phase_rms < PhaseRmsLimitDeg, $sformatf("channel %0d phase rms %0.2f deg", c, phase_rms
+            ));
+      check(timing_rms < TimingRmsLimit, $sformatf("channel %0d timing rms %0.4f", c, timing_rms));
+      check(loss_count[c] == 0 && loss_pulses[c] == 0, $sformatf(
+            "channel %0d lost lock after acquiring it", c));
+      check(spacing_errors[c] == 0, $sformatf("channel %0d strobe spacing errors", c));
+      check(loops_channel::magnitude(freq_error) < FreqErrorLimitHz, $sformatf(
+            "channel %0d mean frequency correction off by %0.0f Hz", c, freq_error));
+    end
+    $display("interpolants checked %0d, mismatches %0d", interp_checked, interp_errors);
+    check(latency_errors == 0, $sformatf("%0d latency mismatches", latency_errors));
+    check(reset_pulses == 0, "lock loss reported for a channel reset");
+    check(interp_checked > 10000 && interp_errors == 0, "interpolant mismatches");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "loop acquisition test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: run did not finish");
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+LOOPS_SEEDS := 0 1 2 3 4 5 6 7
+
+TESTS += $(addprefix loops_acq_,$(LOOPS_SEEDS))
+$(foreach seed,$(LOOPS_SEEDS),$(eval loops_acq_$(seed)_CMD = \
+  $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=$(seed))))
+
+TESTS += loops_acq_random_timing
+loops_acq_random_timing_CMD = $(call sim_cmd_random,dv/loops/tb_loops.f,tb_loops,3,+model_seed=8,cbm_timing)
+
+TESTS += loops_acq_random_carrier
+loops_acq_random_carrier_CMD = $(call sim_cmd_random,dv/loops/tb_loops.f,tb_loops,4,+model_seed=9,cbm_carrier)
