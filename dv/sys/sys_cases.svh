@@ -16,7 +16,8 @@ task automatic case_outputs();
 
   apply_reset(8);
 
-  // first cycle after the release
+  // first cycle after the synchronized release
+  wait_reset_sync();
   reg_expect(RegId, IdValue, "ID in the first cycle after reset");
   check(u_apb.last_wait_cycles <= 4, $sformatf(
         "first access after reset waits %0d cycles, at most 4", u_apb.last_wait_cycles));
@@ -63,10 +64,7 @@ task automatic case_outputs();
   wait_model(second, sub_of(5_000));
   check(u_pps.edge_count - pps_start == 1, $sformatf(
         "one PPS edge across the second, %0d seen", u_pps.edge_count - pps_start));
-  if (u_pps.edge_count > pps_start) begin
-    check(u_pps.edges[$].sec == longint'(second) && u_pps.edges[$].ns <= 1.01 * code_step_ns,
-          $sformatf("PPS at %0d s %.6f ns", u_pps.edges[$].sec, u_pps.edges[$].ns));
-  end
+  if (u_pps.edge_count > pps_start) check_second_edge("PPS", load_latency, second);
   check(time_valid === 1'b0, "TIME_VALID low after a software load");
 
   // increment above nominal by 3e-5 ns, the design review's case
@@ -94,9 +92,32 @@ task automatic case_outputs();
   check(u_prog.saturated_count > 0, "a programmable code saturated");
   wait_cycles(20_000);
   check(time_valid === 1'b0, "TIME_VALID still low");
+  $display("edges: %0d PPS, %0d 10 MHz, %0d programmable; saturated codes %0d, %0d, %0d",
+           u_pps.edge_count, u_ten.edge_count, u_prog.edge_count, u_pps.saturated_count,
+           u_ten.saturated_count, u_prog.saturated_count);
+  $display("largest spacing error: 10 MHz %.3g ns, programmable %.3g ns, code step %.3g ns",
+           u_ten.max_spacing_error_ns, u_prog.max_spacing_error_ns, code_step_ns);
 endtask
 
 // seconds rollover on an epoch tick with a shadow write near the commit cycle
+
+// programmable edges of the first 30 us of a second sit on the active period's grid
+task automatic check_prog_grid(input logic [SecW-1:0] sec, input logic [31:0] period);
+  int unsigned count;
+  bit on_grid;
+  count = 0;
+  on_grid = 1'b1;
+  foreach (u_prog.edges[i]) begin
+    if (u_prog.edges[i].sec == longint'(sec) && u_prog.edges[i].ns < 30_000.0) begin
+      real remainder;
+      remainder = u_prog.edges[i].ns - real'(period) * $floor(u_prog.edges[i].ns / real'(period) + 0.5);
+      if (magnitude(remainder) > 1.01 * code_step_ns) on_grid = 1'b0;
+      count++;
+    end
+  end
+  check(on_grid && count >= 30_000 / period, $sformatf(
+        "second %0d: %0d programmable edges on the %0d ns grid", sec, count, period));
+endtask
 
 task automatic case_rollover_commit();
   int offset;
@@ -124,13 +145,13 @@ task automatic case_rollover_commit();
 
   // where the PPS strobe falls after a load
   second = 48'd2000;
+  pps_start = u_pps.edge_count;
   load_time(second - 1, SubPerSecond - sub_of(20_000));
   align_model("after the load", load_latency);
   load_latency_known = 1'b1;
   captures_on(1000.0, 1.01 * code_step_ns);
   u_prog.period_ns = 0.0;
   u_prog.align_ns = 0.0;
-  pps_start = u_pps.edge_count;
   wait_model(second, sub_of(3_000));
   check(u_pps.edge_count == pps_start + 1, "PPS at the first rollover");
   pps_latency = last_pps_cycle - load_done_cycle;
@@ -163,6 +184,7 @@ task automatic case_rollover_commit();
           "write %0d cycles from the tick: active 0x%0h is the new or the old value",
           done - predicted, active));
     landed[int'(done-predicted)] = (active == period);
+    check_prog_grid(second, active);
     $display("write %0d cycles from the PPS strobe: %s", done - predicted,
              active == period ? "committed at the tick" : "waits for the next commit");
 
@@ -212,7 +234,7 @@ task automatic case_resets();
   captures_off();
   align_model("after reset", offset);
   captures_on(1000.0, 1.01 * code_step_ns);
-  start_receiver(1'b0);
+  start_receiver(1'b1);
   wait_cycles(20_000);
 
   soft_reset_probe(32'h1, "channelizer 0 soft reset");
@@ -226,6 +248,7 @@ task automatic case_resets();
   u_sink.ready_percent = 70;
   wait_cycles(3_000);
   apply_reset(5);
+  wait_reset_sync();
   reg_expect(RegId, IdValue, "ID in the first cycle after the global reset");
   check(u_apb.last_wait_cycles <= 4, $sformatf(
         "first access after the global reset waits %0d cycles", u_apb.last_wait_cycles));

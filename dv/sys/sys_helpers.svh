@@ -1,3 +1,7 @@
+int load_latency = 0;
+bit load_latency_known = 1'b0;
+longint load_done_cycle = 0;
+
 function automatic real magnitude(real value);
   return value < 0.0 ? -value : value;
 endfunction
@@ -35,9 +39,11 @@ endtask
 // reset, asserted between edges and released at an edge
 
 task automatic apply_reset(input int unsigned cycles);
-  @(posedge clk);
-  #0.7;
-  rst_n = 1'b0;
+  if (rst_n) begin
+    @(posedge clk);
+    #0.7;
+    rst_n = 1'b0;
+  end
   model_running = 1'b0;
   repeat (cycles) @(posedge clk);
   rst_n <= 1'b1;
@@ -47,14 +53,21 @@ task automatic apply_reset(input int unsigned cycles);
   model_sub = '0;
   model_inc = NominalInc;
   model_running = 1'b1;
-  u_pps.restart();
-  u_ten.restart();
-  u_prog.restart();
+  captures_off();
   u_sink.flush();
+  wait_reset_sync();
+endtask
+
+// the first edge at which the synchronized reset is released, so an access
+// started there is in the first cycle after it
+task automatic wait_reset_sync();
+  while (cycle < release_cycle + ResetSyncCycles) @(posedge clk);
 endtask
 
 // captures check spacing and the grid once the model is aligned
 `define SYS_CAPTURE_OFF(capture) \
+  capture.use_local_time = 1'b1; \
+  capture.code_scale = real'(NcoCodeScaleReset) / 65536.0; \
   capture.period_ns = 0.0; \
   capture.align_ns = 0.0; \
   capture.restart();
@@ -85,6 +98,24 @@ task automatic captures_on(input real prog_period_ns, input real tolerance_ns);
   `SYS_CAPTURE_ON(u_prog, tolerance_ns)
 endtask
 
+// an edge captured before the last model shift, at a whole second
+task automatic check_second_edge(input string what, input int offset, input logic [SecW-1:0] sec);
+  real ns;
+  longint edge_sec;
+  edge_sec = longint'(sec);
+  ns = 0.0;
+  if (what == "PPS") begin
+    ns = u_pps.edges[$].ns - real'(offset) * inc_ns(model_inc);
+    edge_sec = u_pps.edges[$].sec;
+  end
+  if (ns >= 1.0e9 - 1000.0) begin
+    ns -= 1.0e9;
+    edge_sec++;
+  end
+  check(edge_sec == longint'(sec) && magnitude(ns) <= 1.01 * code_step_ns, $sformatf(
+        "%s at %0d s %.6f ns, %0d s expected", what, edge_sec, ns, sec));
+endtask
+
 function automatic real inc_ns(logic [IncW-1:0] inc);
   return real'(inc) / (2.0 ** NsFracW);
 endfunction
@@ -110,14 +141,12 @@ task automatic align_model(input string what, output int offset);
         $sformatf("%s: 10 MHz edge on the cycle grid (%.6f ns left)", what,
                   residual - real'(offset) * step));
   shift_model(-offset);
-  $display("%s: model moved by %0d cycles", what, -offset);
+  $display("%s: 10 MHz edge %0d cycles after the last load, code 0x%04h, model moved by %0d cycles",
+           what, last_ten_cycle - load_done_cycle, u_ten.edges[$].code, -offset);
 endtask
 
 // software time load; the model follows at the write's last edge and is then
 // moved by the load latency found earlier
-int load_latency = 0;
-bit load_latency_known = 1'b0;
-longint load_done_cycle = 0;
 
 task automatic load_time(input logic [SecW-1:0] sec, input logic [79:0] sub);
   logic [NsW-1:0] ns;
@@ -134,6 +163,9 @@ task automatic load_time(input logic [SecW-1:0] sec, input logic [79:0] sub);
   @(negedge clk);
   model_sec = sec;
   model_sub = sub;
+  u_pps.restart();
+  u_ten.restart();
+  u_prog.restart();
   if (load_latency_known) shift_model(-load_latency);
 endtask
 

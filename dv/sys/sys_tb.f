@@ -1,4 +1,5 @@
 -F rtl/cbm_small.f
+-F rtl/cbm_models.f
 +incdir+rtl/common
 +incdir+dv/sys
 dv/common/cbm_tx_format.sv

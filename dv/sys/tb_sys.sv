@@ -13,8 +13,9 @@ module tb_sys;
   localparam logic [IncW-1:0] NominalInc = IncW'(3) << NsFracW;
   localparam logic [79:0] SubPerSecond = 80'(cbm_pkg::NsPerSecond) << NsFracW;
   localparam int unsigned MaxLoadLatency = 16;
-  // integrator bits above the frequency word
-  localparam int unsigned IntegFreqShift = 0;
+  localparam int unsigned ResetSyncCycles = 2;
+  // integrator bits below the frequency word
+  localparam int unsigned IntegFreqShift = 24;
 
   // clock, reset and cycle count
   logic clk = 1'b0;
@@ -253,6 +254,8 @@ module tb_sys;
   `include "sys_cases.svh"
 
   initial begin
+    // reset asserted before the first edge, so no state is ever unknown at an edge
+    #0.2 rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "outputs";
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     tx = new(64'd7);
