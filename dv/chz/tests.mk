@@ -29,6 +29,13 @@ chz_ram_CMD = $(call chz_sim,7,ram)
 TESTS += chz_soft_reset
 chz_soft_reset_CMD = $(call chz_sim,8,soft_reset)
 
+# same cases with every register of the channelizer started from random values
+TESTS += chz_ram_random_start
+chz_ram_random_start_CMD = $(call sim_cmd_random,dv/chz/chz_tb.f,tb_chz,9,+CASE=ram,cbm_chz)
+
+TESTS += chz_soft_reset_random_start
+chz_soft_reset_random_start_CMD = $(call sim_cmd_random,dv/chz/chz_tb.f,tb_chz,10,+CASE=soft_reset,cbm_chz)
+
 CHZ_ACCURACY := chz_tone_fs chz_tone_m40 chz_noise
 
 # per-bin added error against the adc quantization noise
