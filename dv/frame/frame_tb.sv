@@ -1,9 +1,12 @@
 module tb_frame
   import cbm_pkg::*;
-();
+#(
+    parameter int NumChannels = 8,
+    parameter int Active = 5
+) ();
 
-  localparam int NumChannels = 8;
-  localparam int Active = 5;
+  // scenarios exist for five channels; the first Active of them are driven
+  localparam int Scenarios = 5;
   localparam int EpochLen = 250;
   localparam int Epochs = 9;
   localparam int Lead = 37;
@@ -65,34 +68,34 @@ module tb_frame
   endfunction
 
   // per-channel streams
-  bit            sym_bit           [Active] [MaxSymbols];
-  bit            sym_lockbit       [Active] [MaxSymbols];
-  bit            sym_invert        [Active] [MaxSymbols];
-  longint        sym_pos           [Active] [MaxSymbols];
-  int            sym_soft          [Active] [MaxSymbols];
-  int            sym_power         [Active] [MaxSymbols];
-  int            sync_end          [Active] [    Epochs];
-  logic   [95:0] tc_sent           [Active] [    Epochs];
-  logic   [15:0] crc_sent          [Active] [    Epochs];
-  int            num_symbols       [Active];
-  int            reset_symbol      [Active];
-  real           sps               [Active];
-  int            group_delay       [Active];
+  bit            sym_bit           [Scenarios] [MaxSymbols];
+  bit            sym_lockbit       [Scenarios] [MaxSymbols];
+  bit            sym_invert        [Scenarios] [MaxSymbols];
+  longint        sym_pos           [Scenarios] [MaxSymbols];
+  int            sym_soft          [Scenarios] [MaxSymbols];
+  int            sym_power         [Scenarios] [MaxSymbols];
+  int            sync_end          [Scenarios] [    Epochs];
+  logic   [95:0] tc_sent           [Scenarios] [    Epochs];
+  logic   [15:0] crc_sent          [Scenarios] [    Epochs];
+  int            num_symbols       [Scenarios];
+  int            reset_symbol      [Scenarios];
+  real           sps               [Scenarios];
+  int            group_delay       [Scenarios];
 
   // scenario expectations
-  bit            expect_detect     [Active] [    Epochs];
-  bit            expect_slip       [Active] [    Epochs];
-  bit            expect_crc_ok     [Active] [    Epochs];
-  int            expect_misses     [Active];
-  int            expect_losses     [Active];
-  int            expect_lock_losses[Active];
-  int            glitch_after      [Active];
+  bit            expect_detect     [Scenarios] [    Epochs];
+  bit            expect_slip       [Scenarios] [    Epochs];
+  bit            expect_crc_ok     [Scenarios] [    Epochs];
+  int            expect_misses     [Scenarios];
+  int            expect_losses     [Scenarios];
+  int            expect_lock_losses[Scenarios];
+  int            glitch_after      [Scenarios];
 
   task automatic build_streams();
     logic [8:0] pn;
     int n;
     int extra;
-    for (int c = 0; c < Active; c++) begin
+    for (int c = 0; c < Scenarios; c++) begin
       n = 0;
       sps[c] = 4.3 + 0.9 * c + 0.000005 * c;
       group_delay[c] = (c % 2 == 0) ? 1234567 * (c + 1) : -765432 * c;
@@ -181,7 +184,7 @@ module tb_frame
     real y_re;
     real y_im;
     int  soft_value;
-    for (int c = 0; c < Active; c++) begin
+    for (int c = 0; c < Scenarios; c++) begin
       t = 40.0 + 1.37 * c;
       // channel 1 detects epoch 6 about 200 frames after channel 0 detects epoch 8
       if (c == 1)
@@ -283,24 +286,24 @@ module tb_frame
   endfunction
 
   // stream state
-  int next_sym[Active];
-  int gen[Active];
-  longint strobe_cycle[Active];
-  int strobe_index[Active];
-  int detect_index[Active][$];
-  longint detect_cycle[Active][$];
-  frame_stamp_t detect_stamp[Active][$];
-  int complete_seen[Active];
-  int misses_seen[Active];
-  int losses_seen[Active];
-  int slips_seen[Active];
-  int crc_errors_seen[Active];
-  int lock_losses_seen[Active];
-  bit lock_now[Active];
-  longint m2_acc[Active];
-  longint m4_acc[Active];
-  int count_acc[Active];
-  logic [JamCountW-1:0] jam_at_symbol[Active][MaxSymbols];
+  int next_sym[Scenarios];
+  int gen[Scenarios];
+  longint strobe_cycle[Scenarios];
+  int strobe_index[Scenarios];
+  int detect_index[Scenarios][$];
+  longint detect_cycle[Scenarios][$];
+  frame_stamp_t detect_stamp[Scenarios][$];
+  int complete_seen[Scenarios];
+  int misses_seen[Scenarios];
+  int losses_seen[Scenarios];
+  int slips_seen[Scenarios];
+  int crc_errors_seen[Scenarios];
+  int lock_losses_seen[Scenarios];
+  bit lock_now[Scenarios];
+  longint m2_acc[Scenarios];
+  longint m4_acc[Scenarios];
+  int count_acc[Scenarios];
+  logic [JamCountW-1:0] jam_at_symbol[Scenarios][MaxSymbols];
 
   typedef struct {
     longint due;
@@ -552,9 +555,9 @@ module tb_frame
       cfg[c].sync_thresh = 16'(Thresh);
       cfg[c].fly_window = 8'(FlyWindow);
       cfg[c].miss_limit = 4'(MissLimit);
-      cfg[c].group_delay = (c < Active) ? GroupDelayW'(group_delay[c]) : '0;
+      cfg[c].group_delay = (c < Scenarios) ? GroupDelayW'(group_delay[c]) : '0;
     end
-    for (int c = 0; c < Active; c++) begin
+    for (int c = 0; c < Scenarios; c++) begin
       next_sym[c] = 0;
       gen[c] = 0;
       complete_seen[c] = 0;
@@ -601,11 +604,13 @@ module tb_frame
     end
     check(wraps_forward > 0 && wraps_back > 0, $sformatf(
           "second wraps %0d forward, %0d back", wraps_forward, wraps_back));
-    check(esn0_saturated > 0 && esn0_zero > 0, $sformatf(
-          "Es/N0 %0d saturated, %0d zero", esn0_saturated, esn0_zero));
+    if (Active == Scenarios) begin
+      check(esn0_saturated > 0 && esn0_zero > 0, $sformatf(
+            "Es/N0 %0d saturated, %0d zero", esn0_saturated, esn0_zero));
+    end
     check(overruns_seen == 0, $sformatf("%0d request overruns", overruns_seen));
     check(records.size() == 0, $sformatf("%0d records not delivered", records.size()));
-    check(records_seen > 30, $sformatf("only %0d records", records_seen));
+    check(records_seen > 6 * Active, $sformatf("only %0d records", records_seen));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "frame test failed");

@@ -4,6 +4,9 @@ frame_chain_CMD = $(call sim_cmd,dv/frame/frame_tb.f,tb_frame,1,+seed=1)
 TESTS += frame_chain_random
 frame_chain_random_CMD = $(call sim_cmd_random,dv/frame/frame_tb.f,tb_frame,2,+seed=2,cbm_framesync)
 
+TESTS += frame_chain_small
+frame_chain_small_CMD = $(call sim_cmd,dv/frame/frame_small_tb.f,tb_frame_small,3,+seed=3)
+
 TESTS += frame_epoch_queue
 frame_epoch_queue_CMD = $(call sim_cmd,dv/frame/epoch_tb.f,tb_epoch,1,)
 
