@@ -424,6 +424,43 @@ module tb_dpll;
     check(128'(integ) == hold, "integrator resumes from the holdover frequency");
     idle(DpllLatency);
 
+    // the new word lands exactly 65 cycles after the update
+    begin
+      logic signed [FreqW-1:0] word_before;
+      word_before = freq;
+      pulse_update(PhaseErrW'(40'sd5_000_000), 1'b0, '0);
+      repeat (DpllLatency - 1) @(negedge clk);
+      check(freq == word_before, "word unchanged before the fixed latency");
+      @(negedge clk);
+      check(freq != word_before, "word changed at the fixed latency");
+      idle(4);
+    end
+
+    // soft reset in the middle of an update drops it
+    pulse_update(PhaseErrW'(40'sd7_000_000), 1'b0, '0);
+    idle(20);
+    pulse(soft_rst);
+    idle(DpllLatency + 4);
+    check(freq == '0 && integ == '0, "update dropped by the soft reset");
+    pulse_update('0, 1'b1, '0);
+    idle(6);
+    check(jammed, "jam in the first update after the soft reset");
+
+    // reset in mid-update, then an update in the first cycle after it
+    pulse_update(PhaseErrW'(40'sd7_000_000), 1'b0, '0);
+    idle(10);
+    rst_n = 1'b0;
+    idle(2);
+    check(freq == '0 && !jam && state == LoopIdle, "outputs cleared in reset");
+    rst_n = 1'b1;
+    update = '0;
+    update.valid = 1'b1;
+    update.jam_ok = 1'b1;
+    @(negedge clk);
+    update = '0;
+    idle(4);
+    check(state == LoopAcquire && jammed, "update taken in the first cycle after reset");
+
     // soft reset
     @(negedge clk);
     soft_rst = 1'b1;

@@ -37,6 +37,8 @@ module tb_nco;
   localparam int unsigned EdgeLatency = 5;
   logic [PeriodW-1:0] prog_history[EdgeLatency+1];
   logic [PeriodW-1:0] prog_in_force;
+  logic [PeriodW-1:0] epoch_history[EdgeLatency+1];
+  logic [PeriodW-1:0] epoch_in_force;
 
   int passed;
   int failed;
@@ -107,7 +109,7 @@ module tb_nco;
       EdgePps:  return Second;
       Edge10M:  return 64'd100;
       EdgeProg: return 64'(prog_in_force);
-      default:  return 64'(cfg.epoch_period);
+      default:  return 64'(epoch_in_force);
     endcase
   endfunction
 
@@ -158,6 +160,8 @@ module tb_nco;
     stamp_due = 1'b0;
     for (int i = 0; i <= EdgeLatency; i++) prog_history[i] = cfg.prog_period;
     prog_in_force = cfg.prog_period;
+    for (int i = 0; i <= EdgeLatency; i++) epoch_history[i] = cfg.epoch_period;
+    epoch_in_force = cfg.epoch_period;
     for (int i = 0; i <= IncLatency; i++) increment_history[i] = NominalInc;
   endtask
 
@@ -252,6 +256,12 @@ module tb_nco;
       if (prog_now != prog_in_force) begin
         edge_floor[EdgeProg] = 128'(time_value.sec + 1) * Second << FracUnit;
         prog_in_force = prog_now;
+      end
+      for (int i = EdgeLatency; i > 0; i--) epoch_history[i] = epoch_history[i-1];
+      epoch_history[0] = cfg.epoch_period;
+      if (epoch_history[EdgeLatency] != epoch_in_force) begin
+        edge_floor[EdgeEpoch] = 128'(time_value.sec + 1) * Second << FracUnit;
+        epoch_in_force = epoch_history[EdgeLatency];
       end
     end else begin
       for (int g = 0; g < NumEdges; g++) begin
@@ -348,6 +358,37 @@ module tb_nco;
     return unflat(target);
   endfunction
 
+  // random words, loads near seconds, jams and period changes
+  task automatic run_random();
+    int unsigned prog_choices[8] = '{16, 20, 40, 64, 100, 125, 250, 1000};
+    int unsigned epoch_choices[4] = '{10_000, 20_000, 50_000, 100_000};
+    int actions;
+    actions = 0;
+    while (cycle < 150_000) begin
+      int unsigned pick;
+      run(20 + ($urandom % 400));
+      pick = $urandom % 10;
+      actions++;
+      case (pick)
+        0, 1, 2, 3: freq = FreqW'($signed($urandom) >>> ($urandom % 8));
+        4:
+        request_load(before_second(
+                     64'($urandom % 1000),
+                     20 + ($urandom % 300),
+                     64'($urandom) << ($urandom % 17),
+                     expected_increment(
+                         cfg.nominal_inc, freq)
+                     ));
+        5: request_jam(64'($urandom % 5), 64'($urandom % 1_000_000_000), 48'($urandom));
+        6: request_jam(-64'sd1, 64'd999_999_000 + 64'($urandom % 1000), 48'($urandom));
+        7: cfg.prog_period = PeriodW'(prog_choices[$urandom%8]);
+        8: cfg.epoch_period = PeriodW'(epoch_choices[$urandom%4]);
+        default: run(1);
+      endcase
+    end
+    check(actions > 300, "random actions issued");
+  endtask
+
   task automatic apply_reset();
     rst_n = 1'b0;
     run(3);
@@ -380,6 +421,16 @@ module tb_nco;
     run(4);
     @(negedge clk);
     rst_n = 1'b1;
+
+    if ($test$plusargs("random")) begin
+      run_random();
+      $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d, steps %0d",
+               strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
+               strobes_seen[EdgeEpoch], saturated_seen, steps_seen);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "nco bench failed");
+      $finish;
+    end
 
     // nominal run from reset
     run(12_000);

@@ -1,2 +1,8 @@
 TESTS += nco_edges
 nco_edges_CMD = $(call sim_cmd,dv/nco/nco_tb.f,tb_nco,1,)
+
+TESTS += nco_random_2
+nco_random_2_CMD = $(call sim_cmd,dv/nco/nco_tb.f,tb_nco,2,+random)
+
+TESTS += nco_random_3
+nco_random_3_CMD = $(call sim_cmd,dv/nco/nco_tb.f,tb_nco,3,+random)

@@ -305,7 +305,7 @@ module cbm_dpll
         end
 
         // jam on an agreeing pair
-        if (state_q == LoopAcquire && !jammed_q && !time_load_i && update_i.valid
+        if ((state_q == LoopAcquire || state_q == LoopIdle) && !jammed_q && !time_load_i && update_i.valid
             && update_i.jam_ok) begin
           jam_q <= 1'b1;
           jammed_q <= 1'b1;
