@@ -1,0 +1,168 @@
+package cbm_rx_pkg;
+
+  import cbm_tx_model_pkg::cbm_tx_carrier;
+  import cbm_tx_model_pkg::cbm_tx_rng;
+
+  localparam real ClockNs = 3.0;
+  localparam real SampleRate = 1.0e9 / ClockNs;
+  localparam real BinRate = SampleRate / 16.0;
+  localparam real BinSpacing = SampleRate / 32.0;
+  localparam real TwoPi = 6.28318530717958647692;
+
+  // a record completes at the last crc symbol, 176 symbols after the on-time point
+  localparam real RecordLeadSymbols = 170.0;
+
+  typedef struct {
+    int unsigned channel;
+    int unsigned gen;
+    logic [95:0] timecode;
+    logic [15:0] crc_rx;
+    bit crc_ok;
+    bit polarity;
+    bit slip;
+    bit car_lock;
+    bit sym_lock;
+    bit frame_lock;
+    bit toa_valid;
+    int unsigned esn0;
+    longint unsigned toa_sec;
+    int unsigned toa_ns;
+    int unsigned toa_frac;
+    longint unsigned epoch_count;
+    logic [255:0] raw;
+    real arrival_ns;
+    longint epoch;
+  } rx_record_t;
+
+  // record layout as two beats, beat 0 in bits 127:0
+  function automatic rx_record_t decode_record(logic [255:0] raw);
+    rx_record_t record;
+    record = '{default: 0};
+    record.raw = raw;
+    record.timecode = raw[95:0];
+    record.crc_rx = raw[111:96];
+    record.channel = int'(raw[114:112]);
+    record.gen = int'(raw[119:116]);
+    record.crc_ok = raw[120];
+    record.polarity = raw[121];
+    record.slip = raw[122];
+    record.car_lock = raw[123];
+    record.sym_lock = raw[124];
+    record.frame_lock = raw[125];
+    record.toa_valid = raw[126];
+    record.toa_frac = int'(raw[143:128]);
+    record.toa_ns = int'(raw[173:144]);
+    record.toa_sec = longint'(raw[223:176]);
+    record.esn0 = int'(raw[239:224]);
+    record.epoch_count = longint'(raw[255:240]);
+    return record;
+  endfunction
+
+  function automatic real toa_local_ns(rx_record_t record);
+    return real'(record.toa_sec) * 1.0e9 + real'(record.toa_ns) + real'(record.toa_frac) / 65536.0;
+  endfunction
+
+  // carriers, channel plan and run length of one case
+  class rx_scenario;
+    int unsigned seed;
+    int unsigned num_inputs;
+    int unsigned num_channels;
+    real esn0_db = 15.0;
+    real symbol_rate = 2.5e6;
+    real alpha = 0.25;
+    int unsigned epoch_len = 250;
+    int unsigned epochs = 8;
+    int unsigned measure_epochs = 0;
+    real offset_hz = 200.0e3;
+    real rate_ppm = 5.0;
+    real echo_gain = 0.05;
+    real echo_delay_ns = 40.0;
+    real noise_sigma = 0.05;
+    bit verbose = 0;
+    string out_file = "";
+    cbm_tx_carrier carriers[$];
+    int unsigned carrier_input[$];
+    cbm_tx_carrier carrier_of[];
+    int unsigned bin_of[];
+    int unsigned input_of[];
+    cbm_tx_rng rng;
+
+    function new(int unsigned run_seed, int unsigned inputs, int unsigned channels);
+      seed = run_seed;
+      num_inputs = inputs;
+      num_channels = channels;
+      carrier_of = new[channels];
+      bin_of = new[channels];
+      input_of = new[channels];
+      rng = new(64'(run_seed) * 7919 + 3);
+    endfunction
+
+    function void parse();
+      void'($value$plusargs("esn0=%f", esn0_db));
+      void'($value$plusargs("rate=%f", symbol_rate));
+      void'($value$plusargs("alpha=%f", alpha));
+      void'($value$plusargs("epoch_len=%d", epoch_len));
+      void'($value$plusargs("epochs=%d", epochs));
+      void'($value$plusargs("measure=%d", measure_epochs));
+      void'($value$plusargs("offset=%f", offset_hz));
+      void'($value$plusargs("ppm=%f", rate_ppm));
+      void'($value$plusargs("echo=%f", echo_gain));
+      void'($value$plusargs("out=%s", out_file));
+      verbose = $test$plusargs("verbose");
+    endfunction
+
+    function real symbol_ns();
+      return 1.0e9 / symbol_rate;
+    endfunction
+
+    function real period_ns();
+      return real'(epoch_len) * symbol_ns();
+    endfunction
+
+    function real samples_per_symbol();
+      return BinRate / symbol_rate;
+    endfunction
+
+    // a carrier in a bin whose signal starts 0.5 to 2.5 epochs after earliest_ns
+    function cbm_tx_carrier add_carrier(int unsigned input_index, int unsigned bin, real offset,
+                                        real ppm, real earliest_ns, int unsigned ref_id);
+      cbm_tx_carrier carrier;
+      carrier = new();
+      carrier.symbol_rate = symbol_rate;
+      carrier.alpha = alpha;
+      carrier.epoch_len = epoch_len;
+      carrier.rate_ppm = ppm;
+      carrier.carrier_hz = real'(bin) * BinSpacing + offset;
+      carrier.carrier_phase = TwoPi * rng.uniform();
+      carrier.delay_ns = 50.0 + 100.0 * rng.uniform();
+      carrier.delay_drift_ppm = 0.2 * (rng.uniform() - 0.5);
+      carrier.echo_delay_ns = echo_delay_ns;
+      carrier.echo_gain = echo_gain;
+      carrier.ref_id = ref_id;
+      carrier.start_seconds = 64'd1_800_000_000 + rng.next64() % 1000;
+      carrier.start_n = 64 + rng.next64() % 1000;
+
+      // master epoch 0 lands 1.5 to 2.5 epochs after onset, so the signal starts mid-epoch
+      carrier.master_offset_ns = -(1.5 + rng.uniform()) * period_ns() - earliest_ns;
+      carrier.first_symbol = -longint'(epoch_len) - 1 + longint'(rng.next64() % epoch_len);
+      carrier.set_esn0(esn0_db, noise_sigma);
+      carrier.prepare();
+      carriers.push_back(carrier);
+      carrier_input.push_back(input_index);
+      return carrier;
+    endfunction
+
+    function void map_channel(int unsigned channel, cbm_tx_carrier carrier,
+                              int unsigned input_index, int unsigned bin);
+      carrier_of[channel] = carrier;
+      bin_of[channel] = bin;
+      input_of[channel] = input_index;
+    endfunction
+
+    // testbench time of the centre of the first transmitted symbol
+    function real onset_tb_ns(cbm_tx_carrier carrier);
+      return carrier.on_time_tb_ns(0) + real'(carrier.first_symbol) * symbol_ns();
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,50 @@
+RX_TB := dv/rx/rx_tb.f
+RX_TOA_SEEDS := 1 2 3 4 5 6 7 8
+RX_TOA_POINTS := 10 20
+RX_TOA_EPOCHS := 25
+RX_TOA_RUNS := $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),rx_toa_$(p)db_s$(s)))
+
+TESTS += rx_model
+rx_model_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=15 +epochs=8)
+
+TESTS += rx_frames
+rx_frames_CMD = $(call sim_cmd,$(RX_TB),tb_rx,1,+CASE=frames +seed=1 +esn0=15 +epochs=8)
+
+TESTS += rx_acq_1m25
+rx_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx,2,+CASE=frames +seed=2 +esn0=6 +rate=1250000 +epochs=6)
+
+TESTS += rx_acq_2m5
+rx_acq_2m5_CMD = $(call sim_cmd,$(RX_TB),tb_rx,3,+CASE=frames +seed=3 +esn0=6 +rate=2500000 +epochs=6)
+
+TESTS += rx_acq_5m
+rx_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,4,+CASE=frames +seed=4 +esn0=6 +rate=5000000 +epochs=6)
+
+# each run acquires on its own and measures RX_TOA_EPOCHS epochs on both channels
+define rx_toa_run
+TESTS += rx_toa_$(1)db_s$(2)
+rx_toa_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +measure=$$(RX_TOA_EPOCHS) +out=$$(BUILD)/rx/toa_$(1)db_s$(2).txt)
+endef
+$(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_run,$(p),$(s)))))
+
+TESTS += rx_toa_target
+rx_toa_target_CMD = $(PYTHON) dv/rx/toa_target.py --epochs 200 --ratio 1.25 --report $(BUILD)/rx/toa_target.txt \
+  $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(BUILD)/rx/toa_$(p)db_s$(s).txt))
+$(BUILD)/logs/rx_toa_target.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_RUNS)))
+
+TESTS += rx_slip
+rx_slip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,5,+CASE=slip +seed=5 +esn0=12)
+
+TESTS += rx_wrap_5m
+rx_wrap_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16)
+
+TESTS += rx_chreset
+rx_chreset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,7,+CASE=chreset +seed=7 +esn0=12)
+
+TESTS += rx_retune
+rx_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx,8,+CASE=retune +seed=8 +esn0=12)
+
+TESTS += rx_isolation
+rx_isolation_CMD = $(call sim_cmd,$(RX_TB),tb_rx_twin,9,+CASE=isolation +seed=9 +esn0=12 +epochs=8)
+
+TESTS += rx_large
+rx_large_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,10,+CASE=frames +seed=10 +esn0=15 +epochs=6)
