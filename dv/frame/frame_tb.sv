@@ -2,7 +2,9 @@ module tb_frame
   import cbm_pkg::*;
 #(
     parameter int NumChannels = 8,
-    parameter int Active = 5
+    parameter int Active = 5,
+    parameter bit Impair = 1'b1,
+    parameter int ResetSymbol = -1
 ) ();
 
   // scenarios exist for five channels; the first Active of them are driven
@@ -112,9 +114,9 @@ module tb_frame
       for (int e = 0; e < Epochs; e++) begin
         // flywheel edges: channel 2 at the window's late and early limits, channel 4 past it
         extra = 0;
-        if (c == 2 && e == 7) extra = FlyWindow;
-        if (c == 2 && e == 8) extra = -FlyWindow;
-        if (c == 4 && e == 6) extra = FlyWindow + 1;
+        if (Impair && c == 2 && e == 7) extra = FlyWindow;
+        if (Impair && c == 2 && e == 8) extra = -FlyWindow;
+        if (Impair && c == 4 && e == 6) extra = FlyWindow + 1;
         if (extra > 0) begin
           for (int k = 0; k < extra; k++) sym_bit[c][n++] = next_rand() % 2;
         end else begin
@@ -143,40 +145,42 @@ module tb_frame
       end
     end
 
-    // channel 1: carrier slip in the fill of epoch 3
-    for (int k = sync_end[1][3] + 150; k < num_symbols[1]; k++) sym_invert[1][k] = 1'b1;
-    expect_slip[1][4] = 1'b1;
+    if (Impair) begin
+      // channel 1: carrier slip in the fill of epoch 3
+      for (int k = sync_end[1][3] + 150; k < num_symbols[1]; k++) sym_invert[1][k] = 1'b1;
+      expect_slip[1][4] = 1'b1;
 
-    // channel 2: sync words of epochs 2, 3 and 4 lost, lock drops after two misses
-    for (int e = 2; e <= 4; e++) begin
-      for (int k = sync_end[2][e] - 63; k <= sync_end[2][e] - 40; k++)
-      sym_bit[2][k] = !sym_bit[2][k];
-      expect_detect[2][e] = 1'b0;
+      // channel 2: sync words of epochs 2, 3 and 4 lost, lock drops after two misses
+      for (int e = 2; e <= 4; e++) begin
+        for (int k = sync_end[2][e] - 63; k <= sync_end[2][e] - 40; k++)
+        sym_bit[2][k] = !sym_bit[2][k];
+        expect_detect[2][e] = 1'b0;
+      end
+      expect_misses[2] = 2;
+      expect_losses[2] = 1;
+
+      // channel 3: a timecode bit error in epoch 1 and a reset inside the sync word of epoch 4
+      sym_bit[3][sync_end[3][1]+20] = !sym_bit[3][sync_end[3][1]+20];
+      tc_sent[3][1][76] = !tc_sent[3][1][76];
+      expect_crc_ok[3][1] = 1'b0;
+      reset_symbol[3] = sync_end[3][4] - 53;
+      expect_detect[3][4] = 1'b0;
+
+      // channel 4: symbol lock drops inside the sync word of epoch 2
+      for (int k = sync_end[4][2] - 30; k < sync_end[4][2] - 25; k++) sym_lockbit[4][k] = 1'b0;
+      expect_lock_losses[4] = 1;
+
+      // channel 4: epoch 6 arrives one symbol past the window and misses. Epoch 7 misses the
+      // flywheel too, which drops lock one symbol before that sync word ends, so hunt finds it.
+      expect_detect[4][6] = 1'b0;
+      expect_misses[4] = 2;
+      expect_losses[4] = 1;
+
+      // channel 0: lock low only between two strobes in epoch 6, only on one strobe in epoch 7
+      glitch_after[0] = sync_end[0][6] - 20;
+      sym_lockbit[0][sync_end[0][7]-20] = 1'b0;
+      expect_lock_losses[0] = 2;
     end
-    expect_misses[2] = 2;
-    expect_losses[2] = 1;
-
-    // channel 3: a timecode bit error in epoch 1 and a reset inside the sync word of epoch 4
-    sym_bit[3][sync_end[3][1]+20] = !sym_bit[3][sync_end[3][1]+20];
-    tc_sent[3][1][76] = !tc_sent[3][1][76];
-    expect_crc_ok[3][1] = 1'b0;
-    reset_symbol[3] = sync_end[3][4] - 53;
-    expect_detect[3][4] = 1'b0;
-
-    // channel 4: symbol lock drops inside the sync word of epoch 2
-    for (int k = sync_end[4][2] - 30; k < sync_end[4][2] - 25; k++) sym_lockbit[4][k] = 1'b0;
-    expect_lock_losses[4] = 1;
-
-    // channel 4: epoch 6 arrives one symbol past the window and misses. Epoch 7 misses the
-    // flywheel too, which drops lock one symbol before that sync word ends, so hunt finds it.
-    expect_detect[4][6] = 1'b0;
-    expect_misses[4] = 2;
-    expect_losses[4] = 1;
-
-    // channel 0: lock low only between two strobes in epoch 6, only on one strobe in epoch 7
-    glitch_after[0] = sync_end[0][6] - 20;
-    sym_lockbit[0][sync_end[0][7]-20] = 1'b0;
-    expect_lock_losses[0] = 2;
   endtask
 
   task automatic build_samples();
@@ -196,16 +200,16 @@ module tb_frame
              + 100.0 * gauss();
         y_im = 100.0 * gauss();
         // channel 3 is noise free, so Es/N0 saturates
-        if (c == 3)
+        if (Impair && c == 3)
           y_re = (sym_bit[c][k] ? -1.0 : 1.0) * Amplitude * (sym_invert[c][k] ? -1.0 : 1.0);
-        if (c == 3) y_im = 0.0;
+        if (Impair && c == 3) y_im = 0.0;
         soft_value = int'(y_re);
         if (soft_value > 2047) soft_value = 2047;
         if (soft_value < -2048) soft_value = -2048;
         sym_soft[c][k]  = soft_value;
         sym_power[c][k] = int'((y_re * y_re + y_im * y_im) / 16.0);
         // channel 4 has a heavy-tailed power, so 2 M2^2 < M4 and Es/N0 reads zero
-        if (c == 4) sym_power[c][k] = (k % 10 == 0) ? 200000 : 100;
+        if (Impair && c == 4) sym_power[c][k] = (k % 10 == 0) ? 200000 : 100;
       end
     end
   endtask
@@ -326,6 +330,26 @@ module tb_frame
   int esn0_saturated = 0;
   int esn0_zero = 0;
 
+  int reset_hold = 0;
+  bit reset_done = 1'b0;
+
+  // what the reset discards: frames in collection, queued records, moments and sync words
+  // that began before it
+  task automatic flush_after_reset();
+    for (int c = 0; c < Scenarios; c++) begin
+      detect_index[c].delete();
+      detect_cycle[c].delete();
+      detect_stamp[c].delete();
+      m2_acc[c] = 0;
+      m4_acc[c] = 0;
+      count_acc[c] = 0;
+      for (int e = 0; e < Epochs; e++) begin
+        if (expect_detect[c][e] && sync_end[c][e] - 63 < next_sym[c]) expect_detect[c][e] = 1'b0;
+      end
+    end
+    records.delete();
+  endtask
+
   function automatic int epoch_of(input int c, input int k);
     for (int e = 0; e < Epochs; e++) if (sync_end[c][e] == k) return e;
     return -1;
@@ -362,9 +386,16 @@ module tb_frame
     end
     time_units <= time_units + 128'(Inc);
 
+    // block reset in mid-traffic, released for five cycles
+    if (reset_hold > 0) begin
+      reset_hold--;
+      if (reset_hold == 3) flush_after_reset();
+      if (reset_hold == 0) rst_n <= 1'b1;
+    end
+
     // tokens
     sym <= '0;
-    if (rst_n && phase % 2 == 0) begin
+    if (rst_n && reset_hold == 0 && phase % 2 == 0) begin
       c = phase / 2;
       sym.slot <= 1'b1;
       sym.channel <= channel_t'(c);
@@ -373,7 +404,13 @@ module tb_frame
         sym.gen <= gen_t'(gen[c]);
         sym.car_lock <= 1'b1;
         sym.sym_lock <= lock_now[c];
-        if (k < num_symbols[c] && sym_pos[c][k] / 1048576 + DeliverFrames == cycle / 16) begin
+        if (c == 0 && k == ResetSymbol && !reset_done) begin
+          reset_done = 1'b1;
+          reset_hold = 5;
+          $display("block reset at cycle %0d", cycle);
+          rst_n <= 1'b0;
+        end else if (k < num_symbols[c] && sym_pos[c][k] / 1048576 + DeliverFrames == cycle / 16)
+        begin
           sym.strobe <= 1'b1;
           sym.position <= position_t'(sym_pos[c][k]);
           sym.soft_symbol <= SoftW'(sym_soft[c][k]);
@@ -596,15 +633,16 @@ module tb_frame
             "ch%0d misses %0d expected %0d", c, misses_seen[c], expect_misses[c]));
       check(losses_seen[c] == expect_losses[c], $sformatf(
             "ch%0d frame lock losses %0d", c, losses_seen[c]));
-      check(slips_seen[c] == (c == 1 ? 1 : 0), $sformatf("ch%0d slips %0d", c, slips_seen[c]));
-      check(crc_errors_seen[c] == (c == 3 ? 1 : 0), $sformatf(
+      check(slips_seen[c] == ((Impair && c == 1) ? 1 : 0), $sformatf(
+            "ch%0d slips %0d", c, slips_seen[c]));
+      check(crc_errors_seen[c] == ((Impair && c == 3) ? 1 : 0), $sformatf(
             "ch%0d crc errors %0d", c, crc_errors_seen[c]));
       check(lock_losses_seen[c] == expect_lock_losses[c], $sformatf(
             "ch%0d lock losses %0d", c, lock_losses_seen[c]));
     end
     check(wraps_forward > 0 && wraps_back > 0, $sformatf(
           "second wraps %0d forward, %0d back", wraps_forward, wraps_back));
-    if (Active == Scenarios) begin
+    if (Impair && Active == Scenarios) begin
       check(esn0_saturated > 0 && esn0_zero > 0, $sformatf(
             "Es/N0 %0d saturated, %0d zero", esn0_saturated, esn0_zero));
     end

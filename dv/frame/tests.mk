@@ -7,6 +7,9 @@ frame_chain_random_CMD = $(call sim_cmd_random,dv/frame/frame_tb.f,tb_frame,2,+s
 TESTS += frame_chain_small
 frame_chain_small_CMD = $(call sim_cmd,dv/frame/frame_small_tb.f,tb_frame_small,3,+seed=3)
 
+TESTS += frame_chain_reset
+frame_chain_reset_CMD = $(call sim_cmd,dv/frame/frame_reset_tb.f,tb_frame_reset,4,+seed=4)
+
 TESTS += frame_epoch_queue
 frame_epoch_queue_CMD = $(call sim_cmd,dv/frame/epoch_tb.f,tb_epoch,1,)
 
