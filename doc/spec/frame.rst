@@ -350,6 +350,14 @@ m2 / n, M4 = m4 / n and S = sqrt(2 M2^2 - M4), as unsigned Q8.8 rounded half up.
 ``epoch_count`` from the snapshot's stamp, and ``esn0``, ``toa`` and ``toa_valid`` from
 the arithmetic above.
 
+Block reset
+^^^^^^^^^^^
+
+``rst_ni`` clears every channel's frame sync state, the ToA sums and snapshots, and the
+epoch queue. Frames in collection and records still queued are discarded. After the
+release each channel hunts again, so only sync words whose first symbol arrives after the
+release can be detected. The units accept a token in the first cycle after the release.
+
 Fixed latencies
 ^^^^^^^^^^^^^^^
 
