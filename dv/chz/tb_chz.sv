@@ -83,6 +83,9 @@ module tb_chz;
   bit compare_enable = 1'b1;
   real gross_limit = 64.0;
   int gross_errors = 0;
+  longint first_frame_after = -1;
+  int arm_countdown = 0;
+  int valid_while_disabled = 0;
 
   // swept-tone accumulation
   real sweep_sum[NumBins];
@@ -184,6 +187,8 @@ module tb_chz;
         if (events.overflow[stage]) overflow_seen[stage]++;
       end
       if (bin_pair.valid) take_bins();
+      if (bin_pair.valid && !cfg.enable) valid_while_disabled++;
+      if (arm_countdown > 0) arm_countdown--;
     end
   end
 
@@ -197,6 +202,7 @@ module tb_chz;
     int pair = reverse4(even / 2);
     real rtl[4];
     real ref_value[4];
+    if (pair == 0 && arm_countdown == 0 && first_frame_after < 0) first_frame_after = m;
     if (pair == 0) begin
       expect_frame = m;
     end else if (m != expect_frame || pair != expect_pair) begin
@@ -524,7 +530,8 @@ module tb_chz;
   task automatic soft_reset_case();
     int reset_cycle;
     longint lost_frames;
-    longint first_after;
+    longint reset_frame;
+    longint enable_position;
     load_prototype();
     start(1'b1, 6);
     write_coefficients(prototype);
@@ -540,6 +547,9 @@ module tb_chz;
       cycles(reset_cycle);
       @(negedge clk);
       soft_rst <= 1'b1;
+      first_frame_after = -1;
+      arm_countdown = 1;
+      reset_frame = longint'(frame);
       $display("soft reset in cycle %0d, frame %0d phase %0d", cycle + 1, frame, frame_phase);
       @(negedge clk);
       soft_rst <= 1'b0;
@@ -548,6 +558,11 @@ module tb_chz;
       $display("soft reset at phase %0d: %0d whole frames in 45, %0d lost", reset_cycle,
                frames_checked - frames_before, lost_frames);
       check(lost_frames <= 4, "output resumes within four frames of a soft reset");
+      check(first_frame_after == reset_frame, $sformatf(
+            "first frame after the soft reset is %0d, the one holding the reset cycle's sample (%0d)",
+            first_frame_after,
+            reset_frame
+            ));
       check(gross_errors == gross_before,
             "output after soft reset equals the model restarted there");
     end
@@ -561,10 +576,19 @@ module tb_chz;
       frames_before = frames_checked;
       @(negedge clk);
       cfg.enable <= 1'b1;
+      first_frame_after = -1;
+      arm_countdown = 1;
+      enable_position = 16 * longint'(frame) + longint'(frame_phase);
       cycles(20 * FrameCycles);
       check(frames_checked - frames_before >= 16, "frames resume after enable");
+      check(first_frame_after == (enable_position - 4) / 16, $sformatf(
+            "first frame after enable is %0d, the first ending at most four samples before it (%0d)",
+            first_frame_after,
+            (enable_position - 4) / 16
+            ));
     end
     check(gross_errors == 0, "enable toggles never give a wrong bin");
+    check(valid_while_disabled == 0, "no bins while disabled");
     check(report_accuracy("soft-reset"), "accuracy holds across soft resets");
   endtask
 
