@@ -331,6 +331,7 @@ module tb_frame
   int esn0_zero = 0;
 
   int reset_hold = 0;
+  int first_after_reset = 0;
   bit reset_done = 1'b0;
 
   // what the reset discards: frames in collection, queued records, moments and sync words
@@ -372,8 +373,16 @@ module tb_frame
     int phase;
     int c;
     int k;
-    if (rst_n) cycle <= cycle + 1;
+    bit starting;
+    bit releasing;
     phase = int'(cycle % 16);
+    // the reset starts in the frame that delivers channel 0's symbol ResetSymbol, which then
+    // arrives in the first cycle after the release
+    starting = rst_n && reset_hold == 0 && !reset_done && phase == 0 && ResetSymbol >= 0
+             && next_sym[0] == ResetSymbol
+             && sym_pos[0][ResetSymbol] / 1048576 + DeliverFrames == cycle / 16;
+    releasing = (reset_hold == 1);
+    if ((rst_n && !starting) || releasing) cycle <= cycle + 1;
 
     // frame stamp at every frame step
     if (phase == 0) begin
@@ -386,16 +395,22 @@ module tb_frame
     end
     time_units <= time_units + 128'(Inc);
 
-    // block reset in mid-traffic, released for five cycles
+    // block reset in mid-traffic for five cycles, with a token in the first cycle after it
     if (reset_hold > 0) begin
       reset_hold--;
       if (reset_hold == 3) flush_after_reset();
       if (reset_hold == 0) rst_n <= 1'b1;
     end
+    if (starting) begin
+      reset_done = 1'b1;
+      reset_hold = 5;
+      rst_n <= 1'b0;
+      $display("block reset at cycle %0d", cycle);
+    end
 
     // tokens
     sym <= '0;
-    if (rst_n && reset_hold == 0 && phase % 2 == 0) begin
+    if ((rst_n || releasing) && !starting && reset_hold == 0 && phase % 2 == 0) begin
       c = phase / 2;
       sym.slot <= 1'b1;
       sym.channel <= channel_t'(c);
@@ -404,13 +419,8 @@ module tb_frame
         sym.gen <= gen_t'(gen[c]);
         sym.car_lock <= 1'b1;
         sym.sym_lock <= lock_now[c];
-        if (c == 0 && k == ResetSymbol && !reset_done) begin
-          reset_done = 1'b1;
-          reset_hold = 5;
-          $display("block reset at cycle %0d", cycle);
-          rst_n <= 1'b0;
-        end else if (k < num_symbols[c] && sym_pos[c][k] / 1048576 + DeliverFrames == cycle / 16)
-        begin
+        if (k < num_symbols[c] && sym_pos[c][k] / 1048576 + DeliverFrames == cycle / 16) begin
+          if (releasing) first_after_reset++;
           sym.strobe <= 1'b1;
           sym.position <= position_t'(sym_pos[c][k]);
           sym.soft_symbol <= SoftW'(sym_soft[c][k]);
@@ -646,6 +656,7 @@ module tb_frame
       check(esn0_saturated > 0 && esn0_zero > 0, $sformatf(
             "Es/N0 %0d saturated, %0d zero", esn0_saturated, esn0_zero));
     end
+    if (ResetSymbol >= 0) check(first_after_reset == 1, "strobe in the first cycle after reset");
     check(overruns_seen == 0, $sformatf("%0d request overruns", overruns_seen));
     check(records.size() == 0, $sformatf("%0d records not delivered", records.size()));
     check(records_seen > 6 * Active, $sformatf("only %0d records", records_seen));
