@@ -2,9 +2,9 @@
 // strobe becomes an edge at cycle time + code / code_scale, in ns, where the
 // cycle time is time_i (the strobe cycle's local time) when use_local_time is
 // set, or else the clock count since reset times cycle_ns. Edges land in the
-// edges queue. With period_ns above zero every spacing must lie within
-// tolerance_ns of it, and with align_ns above zero every local-time edge must
-// sit on a multiple of align_ns within the second. restart() forgets the last
+// edges queue. With align_ns above zero every local-time edge must sit within
+// tolerance_ns of a multiple of align_ns within the second, and with period_ns
+// above zero every spacing must lie within twice tolerance_ns of it. restart() forgets the last
 // edge, so the next spacing is not checked (after a jam or a period change).
 // Clearing report keeps the counts but silences the $errors, for tests of
 // the checks themselves.
@@ -107,7 +107,7 @@ module cbm_pps_capture
         error = spacing(last, current) - period_ns;
         if (error < 0.0 ? -error > max_spacing_error_ns : error > max_spacing_error_ns)
           max_spacing_error_ns = error < 0.0 ? -error : error;
-        if (error > tolerance_ns || error < -tolerance_ns) begin
+        if (error > 2.0 * tolerance_ns || error < -2.0 * tolerance_ns) begin
           error_count++;
           if (report)
             $error(

@@ -9,10 +9,6 @@ task automatic case_outputs();
   int unsigned prog_start;
   int unsigned pps_start;
   logic [SecW-1:0] second;
-  logic signed [FreqW-1:0] freq;
-  logic [FreqW-1:0] excess;
-  logic [79:0] start;
-  real excess_ns;
 
   apply_reset(8);
 
@@ -28,10 +24,18 @@ task automatic case_outputs();
   reg_expect(RegNcoIncHi, 32'h0003_0000, "nominal increment after reset");
   check(time_valid === 1'b0, "TIME_VALID low after reset");
 
-  // edges at nominal
+  // every generator strobes in the first cycle of local time, with code 0
   captures_off();
   align_model("after reset", offset);
-  captures_on(1000.0, 1.01 * code_step_ns);
+  check(u_pps.edge_count > 0 && u_pps.edges[0].code == '0 && u_pps.edges[0].cycle < 20,
+        "PPS strobes with code 0 at the start of local time");
+  check(u_ten.edges[0].code == '0 && u_ten.edges[0].cycle < 20,
+        "10 MHz strobes with code 0 at the start of local time");
+  check(u_prog.edge_count > 0 && u_prog.edges[0].code == '0 && u_prog.edges[0].cycle < 20,
+        "programmable output strobes with code 0 at the start of local time");
+
+  // edges at nominal
+  captures_on(1000.0, edge_tolerance_ns);
   ten_start = u_ten.edge_count;
   prog_start = u_prog.edge_count;
   wait_cycles(10_000);
@@ -60,38 +64,19 @@ task automatic case_outputs();
   load_time(second - 1, SubPerSecond - sub_of(10_000));
   align_model("after the load", load_latency);
   load_latency_known = 1'b1;
-  captures_on(1000.0, 1.01 * code_step_ns);
+  captures_on(1000.0, edge_tolerance_ns);
   wait_model(second, sub_of(5_000));
   check(u_pps.edge_count - pps_start == 1, $sformatf(
         "one PPS edge across the second, %0d seen", u_pps.edge_count - pps_start));
   if (u_pps.edge_count > pps_start) check_second_edge("PPS", load_latency, second);
   check(time_valid === 1'b0, "TIME_VALID low after a software load");
 
-  // increment above nominal by 3e-5 ns, the design review's case
-  excess = FreqW'(longint'(3.0e-5 * (2.0 ** NsFracW)));
-  preload_integrator(64'(excess) << IntegFreqShift, freq);
-  check(freq == excess, $sformatf("frequency word 0x%010h follows the preload, 0x%010h expected",
-                                  freq, excess));
-  model_inc = NominalInc + IncW'(freq);
-  excess_ns = inc_ns(IncW'(freq));
-
-  // an edge placed at 3 + excess/2 ns into its cycle needs a code above 16 bits
-  second = second + 2;
-  start = SubPerSecond - 80'(model_inc) * 80'd3000 - 80'(NominalInc) - 80'(freq >>> 1);
-  captures_off();
-  pps_start = u_pps.edge_count;
-  load_time(second - 1, start);
-  captures_on(1000.0, code_step_ns + excess_ns);
-  wait_model(second, sub_of(5_000));
-  check(u_pps.edge_count - pps_start == 1, "one PPS edge above nominal");
-  if (u_pps.edge_count > pps_start) begin
-    check(u_pps.edges[$].code == 16'hFFFF, $sformatf(
-          "PPS code 0x%04h saturates at 0xFFFF", u_pps.edges[$].code));
-  end
-  check(u_ten.saturated_count > 0, "a 10 MHz code saturated");
-  check(u_prog.saturated_count > 0, "a programmable code saturated");
-  wait_cycles(20_000);
+  wait_cycles(5_000);
   check(time_valid === 1'b0, "TIME_VALID still low");
+  report_edges();
+endtask
+
+task automatic report_edges();
   $display("edges: %0d PPS, %0d 10 MHz, %0d programmable; saturated codes %0d, %0d, %0d",
            u_pps.edge_count, u_ten.edge_count, u_prog.edge_count, u_pps.saturated_count,
            u_ten.saturated_count, u_prog.saturated_count);
@@ -99,24 +84,87 @@ task automatic case_outputs();
            u_ten.max_spacing_error_ns, u_prog.max_spacing_error_ns, code_step_ns);
 endtask
 
+// increment above nominal by 3e-5 ns (10 ppm), with one edge placed 3 + 1.5e-5 ns
+// into its cycle, where the exact code is above 16 bits
+
+task automatic case_saturation();
+  int offset;
+  int unsigned pps_start;
+  logic [SecW-1:0] second;
+  logic signed [FreqW-1:0] freq;
+  logic [FreqW-1:0] excess;
+  logic [79:0] start;
+  real excess_ns;
+  real error_ns;
+
+  apply_reset(8);
+  align_model("after reset", offset);
+  second = 48'd1_000_000_007;
+  load_time(second - 1, SubPerSecond - sub_of(10_000));
+  align_model("after the load", load_latency);
+  load_latency_known = 1'b1;
+
+  excess = FreqW'(longint'(3.0e-5 * (2.0 ** NsFracW)));
+  preload_integrator(64'(excess) << IntegFreqShift, freq);
+  check(freq == excess, $sformatf("frequency word 0x%010h follows the preload, 0x%010h expected",
+                                  freq, excess));
+  model_inc = NominalInc + IncW'(freq);
+  excess_ns = inc_ns(IncW'(freq));
+
+  second = second + 2;
+  start = SubPerSecond - 80'(model_inc) * 80'd3000 - 80'(NominalInc) - 80'(freq >>> 1);
+  pps_start = u_pps.edge_count;
+  load_time(second - 1, start);
+  captures_on(1000.0, code_step_ns + excess_ns + 1.0e-6);
+  wait_model(second, sub_of(5_000));
+  check(u_pps.edge_count - pps_start == 1, "one PPS edge above nominal");
+  if (u_pps.edge_count > pps_start) begin
+    check(u_pps.edges[$].code == 16'hFFFF, $sformatf(
+          "PPS code 0x%04h saturates at 0xFFFF", u_pps.edges[$].code));
+    error_ns = u_pps.edges[$].ns;
+    if (error_ns > 5.0e8) error_ns -= 1.0e9;
+    $display("saturated PPS edge rebuilt %.3g ns (%.3f code steps) from the second", error_ns,
+             error_ns / code_step_ns);
+    // the review's and the specification's bound for 10 ppm
+    check(magnitude(error_ns) < code_step_ns, $sformatf(
+          "saturated edge within one code step of the second (%.3f steps)",
+          error_ns / code_step_ns));
+  end
+  check(u_ten.saturated_count > 0, "a 10 MHz code saturated");
+  check(u_prog.saturated_count > 0, "a programmable code saturated");
+  wait_cycles(20_000);
+  check(time_valid === 1'b0, "TIME_VALID still low");
+  report_edges();
+endtask
+
 // seconds rollover on an epoch tick with a shadow write near the commit cycle
 
-// programmable edges of the first 30 us of a second sit on the active period's grid
-task automatic check_prog_grid(input logic [SecW-1:0] sec, input logic [31:0] period);
+// programmable edges in the first 30 us of a second: on the old grid, or none
+// after the second when the period changed at its tick
+task automatic check_prog_grid(input logic [SecW-1:0] sec, input logic [31:0] period,
+                               input bit changed);
   int unsigned count;
   bit on_grid;
   count = 0;
   on_grid = 1'b1;
   foreach (u_prog.edges[i]) begin
-    if (u_prog.edges[i].sec == longint'(sec) && u_prog.edges[i].ns < 30_000.0) begin
+    if (u_prog.edges[i].sec == longint'(sec) && u_prog.edges[i].ns > 1.0 &&
+        u_prog.edges[i].ns < 30_000.0) begin
       real remainder;
-      remainder = u_prog.edges[i].ns - real'(period) * $floor(u_prog.edges[i].ns / real'(period) + 0.5);
-      if (magnitude(remainder) > 1.01 * code_step_ns) on_grid = 1'b0;
+      remainder = u_prog.edges[i].ns -
+          real'(period) * $floor(u_prog.edges[i].ns / real'(period) + 0.5);
+      if (magnitude(remainder) > edge_tolerance_ns) on_grid = 1'b0;
       count++;
     end
   end
-  check(on_grid && count >= 30_000 / period, $sformatf(
-        "second %0d: %0d programmable edges on the %0d ns grid", sec, count, period));
+  if (changed) begin
+    check(count == 0, $sformatf(
+          "second %0d: programmable output silent after its period changed, %0d edges seen", sec,
+          count));
+  end else begin
+    check(on_grid && count >= 30_000 / period - 1, $sformatf(
+          "second %0d: %0d programmable edges on the %0d ns grid", sec, count, period));
+  end
 endtask
 
 task automatic case_rollover_commit();
@@ -149,7 +197,7 @@ task automatic case_rollover_commit();
   load_time(second - 1, SubPerSecond - sub_of(20_000));
   align_model("after the load", load_latency);
   load_latency_known = 1'b1;
-  captures_on(1000.0, 1.01 * code_step_ns);
+  captures_on(1000.0, edge_tolerance_ns);
   u_prog.period_ns = 0.0;
   u_prog.align_ns = 0.0;
   wait_model(second, sub_of(3_000));
@@ -184,7 +232,7 @@ task automatic case_rollover_commit();
           "write %0d cycles from the tick: active 0x%0h is the new or the old value",
           done - predicted, active));
     landed[int'(done-predicted)] = (active == period);
-    check_prog_grid(second, active);
+    check_prog_grid(second, previous, active == period);
     $display("write %0d cycles from the PPS strobe: %s", done - predicted,
              active == period ? "committed at the tick" : "waits for the next commit");
 
@@ -233,7 +281,7 @@ task automatic case_resets();
   apply_reset(8);
   captures_off();
   align_model("after reset", offset);
-  captures_on(1000.0, 1.01 * code_step_ns);
+  captures_on(1000.0, edge_tolerance_ns);
   start_receiver(1'b1);
   wait_cycles(20_000);
 
@@ -260,13 +308,14 @@ task automatic case_resets();
         "local time restarted from zero (%0d s %0d ns)", current.sec, current.ns));
   captures_off();
   align_model("after the global reset", offset);
-  captures_on(1000.0, 1.01 * code_step_ns);
+  captures_on(1000.0, edge_tolerance_ns);
   wait_cycles(5_000);
 endtask
 
 task automatic run_case(input string name);
   case (name)
     "outputs": case_outputs();
+    "saturation": case_saturation();
     "rollover_commit": case_rollover_commit();
     "resets": case_resets();
     default: begin

@@ -78,13 +78,29 @@ endtask
   capture.tolerance_ns = tolerance; \
   capture.restart();
 
+`define SYS_CAPTURE_HOLD(capture) \
+  held_period[`"capture`"] = capture.period_ns; \
+  held_align[`"capture`"] = capture.align_ns; \
+  capture.period_ns = 0.0; \
+  capture.align_ns = 0.0;
+
+`define SYS_CAPTURE_RESUME(capture) \
+  capture.period_ns = held_period[`"capture`"]; \
+  capture.align_ns = held_align[`"capture`"]; \
+  capture.restart();
+
+real held_period[string];
+real held_align[string];
+
 task automatic captures_off();
   `SYS_CAPTURE_OFF(u_pps)
   `SYS_CAPTURE_OFF(u_ten)
   `SYS_CAPTURE_OFF(u_prog)
 endtask
 
+// the code is rounded, so a rebuilt edge is within half a step
 real code_step_ns = 65536.0 / real'(NcoCodeScaleReset);
+real edge_tolerance_ns = 0.5 * code_step_ns + 1.0e-6;
 
 task automatic captures_on(input real prog_period_ns, input real tolerance_ns);
   u_pps.period_ns = 1.0e9;
@@ -112,7 +128,7 @@ task automatic check_second_edge(input string what, input int offset, input logi
     ns -= 1.0e9;
     edge_sec++;
   end
-  check(edge_sec == longint'(sec) && magnitude(ns) <= 1.01 * code_step_ns, $sformatf(
+  check(edge_sec == longint'(sec) && magnitude(ns) <= edge_tolerance_ns, $sformatf(
         "%s at %0d s %.6f ns, %0d s expected", what, edge_sec, ns, sec));
 endtask
 
@@ -163,10 +179,16 @@ task automatic load_time(input logic [SecW-1:0] sec, input logic [79:0] sub);
   @(negedge clk);
   model_sec = sec;
   model_sub = sub;
-  u_pps.restart();
-  u_ten.restart();
-  u_prog.restart();
   if (load_latency_known) shift_model(-load_latency);
+
+  // edges of the old time scale can still leave until the step cycle
+  `SYS_CAPTURE_HOLD(u_pps)
+  `SYS_CAPTURE_HOLD(u_ten)
+  `SYS_CAPTURE_HOLD(u_prog)
+  wait_cycles(MaxLoadLatency);
+  `SYS_CAPTURE_RESUME(u_pps)
+  `SYS_CAPTURE_RESUME(u_ten)
+  `SYS_CAPTURE_RESUME(u_prog)
 endtask
 
 // local time over APB; reading the nanoseconds latches the other words, and

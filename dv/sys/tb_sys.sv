@@ -31,6 +31,15 @@ module tb_sys;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // reset as the checkers see it: from the first edge inside the reset, so a
+  // simulator that starts flops at random values gets one edge to clear them
+  logic check_rst_n;
+
+  always @(posedge clk or posedge rst_n) begin
+    if (rst_n) check_rst_n <= 1'b1;
+    else check_rst_n <= 1'b0;
+  end
+
   task automatic check(input bit condition, input string what);
     if (condition) begin
       passed++;
@@ -68,63 +77,63 @@ module tb_sys;
   logic irq;
 
   cbm_top #(
-    .NumInputs(NumInputs),
-    .NumChannels(NumChannels)
+      .NumInputs  (NumInputs),
+      .NumChannels(NumChannels)
   ) u_dut (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .adc_data_i(adc_data),
-    .adc_valid_i(adc_valid),
-    .adc_overrange_i(adc_overrange),
-    .psel_i(psel),
-    .penable_i(penable),
-    .pwrite_i(pwrite),
-    .paddr_i(paddr),
-    .pwdata_i(pwdata),
-    .pstrb_i(pstrb),
-    .pprot_i(pprot),
-    .prdata_o(prdata),
-    .pready_o(pready),
-    .pslverr_o(pslverr),
-    .rec_tdata_o(rec_tdata),
-    .rec_tvalid_o(rec_tvalid),
-    .rec_tready_i(rec_tready),
-    .rec_tlast_o(rec_tlast),
-    .pps_strobe_o(pps_strobe),
-    .pps_code_o(pps_code),
-    .ref10m_strobe_o(ref10m_strobe),
-    .ref10m_code_o(ref10m_code),
-    .prog_strobe_o(prog_strobe),
-    .prog_code_o(prog_code),
-    .time_valid_o(time_valid),
-    .irq_o(irq)
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .adc_data_i(adc_data),
+      .adc_valid_i(adc_valid),
+      .adc_overrange_i(adc_overrange),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .rec_tdata_o(rec_tdata),
+      .rec_tvalid_o(rec_tvalid),
+      .rec_tready_i(rec_tready),
+      .rec_tlast_o(rec_tlast),
+      .pps_strobe_o(pps_strobe),
+      .pps_code_o(pps_code),
+      .ref10m_strobe_o(ref10m_strobe),
+      .ref10m_code_o(ref10m_code),
+      .prog_strobe_o(prog_strobe),
+      .prog_code_o(prog_code),
+      .time_valid_o(time_valid),
+      .irq_o(irq)
   );
 
   // agents
   cbm_apb_master u_apb (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .psel_o(psel),
-    .penable_o(penable),
-    .pwrite_o(pwrite),
-    .paddr_o(paddr),
-    .pwdata_o(pwdata),
-    .pstrb_o(pstrb),
-    .pprot_o(pprot),
-    .prdata_i(prdata),
-    .pready_i(pready),
-    .pslverr_i(pslverr)
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .psel_o(psel),
+      .penable_o(penable),
+      .pwrite_o(pwrite),
+      .paddr_o(paddr),
+      .pwdata_o(pwdata),
+      .pstrb_o(pstrb),
+      .pprot_o(pprot),
+      .prdata_i(prdata),
+      .pready_i(pready),
+      .pslverr_i(pslverr)
   );
 
   cbm_axis_sink #(
-    .Seed(11)
+      .Seed(11)
   ) u_sink (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .tdata_i(rec_tdata),
-    .tvalid_i(rec_tvalid),
-    .tlast_i(rec_tlast),
-    .tready_o(rec_tready)
+      .clk_i(clk),
+      .rst_ni(check_rst_n),
+      .tdata_i(rec_tdata),
+      .tvalid_i(rec_tvalid),
+      .tlast_i(rec_tlast),
+      .tready_o(rec_tready)
   );
 
   // local time as the testbench expects it, in 2^-48 ns below the second
@@ -134,8 +143,8 @@ module tb_sys;
   bit model_running = 1'b0;
   local_time_t model_time;
 
-  assign model_time.sec = model_sec;
-  assign model_time.ns = model_sub[NsFracW+:NsW];
+  assign model_time.sec  = model_sec;
+  assign model_time.ns   = model_sub[NsFracW+:NsW];
   assign model_time.frac = model_sub[NsFracW-1:0];
 
   always @(posedge clk) begin
@@ -172,33 +181,33 @@ module tb_sys;
   endtask
 
   cbm_pps_capture #(
-    .Name("pps")
+      .Name("pps")
   ) u_pps (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .strobe_i(pps_strobe),
-    .code_i(pps_code),
-    .time_i(model_time)
+      .clk_i(clk),
+      .rst_ni(check_rst_n),
+      .strobe_i(pps_strobe),
+      .code_i(pps_code),
+      .time_i(model_time)
   );
 
   cbm_pps_capture #(
-    .Name("ref10m")
+      .Name("ref10m")
   ) u_ten (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .strobe_i(ref10m_strobe),
-    .code_i(ref10m_code),
-    .time_i(model_time)
+      .clk_i(clk),
+      .rst_ni(check_rst_n),
+      .strobe_i(ref10m_strobe),
+      .code_i(ref10m_code),
+      .time_i(model_time)
   );
 
   cbm_pps_capture #(
-    .Name("prog")
+      .Name("prog")
   ) u_prog (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .strobe_i(prog_strobe),
-    .code_i(prog_code),
-    .time_i(model_time)
+      .clk_i(clk),
+      .rst_ni(check_rst_n),
+      .strobe_i(prog_strobe),
+      .code_i(prog_code),
+      .time_i(model_time)
   );
 
   // received signal
@@ -223,7 +232,7 @@ module tb_sys;
 
   // ports that must hold still in reset
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!check_rst_n) begin
       if (pready !== 1'b0) begin
         failed++;
         $error("PREADY is %b during reset", pready);
@@ -258,7 +267,7 @@ module tb_sys;
     #0.2 rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "outputs";
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
-    tx = new(64'd7);
+    tx  = new(64'd7);
     adc = new();
     for (int c = 0; c < NumChannels; c++) begin
       carrier[c] = new();

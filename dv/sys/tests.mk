@@ -1,2 +1,19 @@
+SYS_TB := dv/sys/sys_tb.f
+
 TESTS += sys_agents
 sys_agents_CMD = $(call sim_cmd,dv/sys/agents_tb.f,tb_agents,1,)
+
+TESTS += sys_outputs
+sys_outputs_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,1,+CASE=outputs +WATCHDOG=200000)
+
+TESTS += sys_saturation
+sys_saturation_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,2,+CASE=saturation +WATCHDOG=200000)
+
+TESTS += sys_rollover_commit
+sys_rollover_commit_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,3,+CASE=rollover_commit +WATCHDOG=500000)
+
+TESTS += sys_resets
+sys_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,4,+CASE=resets +WATCHDOG=300000)
+
+TESTS += sys_random_init
+sys_random_init_CMD = $(call sim_cmd_random,$(SYS_TB),tb_sys,5,+CASE=outputs +WATCHDOG=200000,cbm_top)
