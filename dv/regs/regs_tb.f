@@ -1,0 +1,8 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/common/cbm_fifo.sv
+rtl/regs/cbm_regs_map_pkg.sv
+rtl/regs/cbm_regs_counter.sv
+rtl/regs/cbm_regs.sv
+rtl/regs/cbm_record.sv
+dv/regs/tb_regs.sv

@@ -1,0 +1,1218 @@
+module tb_regs
+  import cbm_pkg::*;
+();
+
+  timeunit 1ns; timeprecision 10ps;
+
+`ifdef LARGE
+  localparam int unsigned NumInputs = 2;
+  localparam int unsigned NumChannels = 8;
+`else
+  localparam int unsigned NumInputs = 1;
+  localparam int unsigned NumChannels = 2;
+`endif
+  localparam int unsigned FifoRecords = 8;
+  localparam int unsigned WatchdogCycles = 400_000;
+
+  typedef struct {
+    string name;
+    int unsigned window;
+    logic [31:0] offset;
+    int unsigned access;
+    logic [31:0] reset;
+    bit has_reset;
+    logic [31:0] mask;
+  } reg_entry_t;
+
+  localparam int unsigned AccessRw = 0;
+  localparam int unsigned AccessSh = 1;
+  localparam int unsigned AccessRo = 2;
+  localparam int unsigned AccessW1c = 3;
+  localparam int unsigned AccessWc = 4;
+  localparam int unsigned AccessW1p = 5;
+
+  `include "regmap.svh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+    end
+  end
+
+  // apb
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // configuration and pulses
+  chz_cfg_t chz_cfg[NumInputs];
+  chan_cfg_t chan_cfg[NumChannels];
+  sel_cfg_t sel_cfg;
+  dpll_cfg_t dpll_cfg;
+  nco_cfg_t nco_cfg;
+  logic epoch_tick = 1'b0;
+  logic [NumInputs-1:0] chz_reset;
+  logic [NumChannels-1:0] chan_reset;
+  logic [NumChannels-1:0] chan_retune;
+  logic dpll_reset;
+  logic time_load;
+  local_time_t time_load_value;
+  logic integ_preload;
+  logic [LoopIntegW-1:0] integ_preload_value;
+
+  // coefficient RAM ports
+  ram_req_t chz_ram_req[NumInputs];
+  ram_rsp_t chz_ram_rsp[NumInputs];
+  ram_req_t mf_ram_req;
+  ram_rsp_t mf_ram_rsp;
+
+  // events and status
+  chz_events_t chz_events[NumInputs];
+  chan_events_t chan_events[NumChannels];
+  time_events_t time_events = '0;
+  loop_state_e loop_state = LoopIdle;
+  logic ref_valid = 1'b0;
+  channel_t ref_channel = '0;
+  logic time_valid = 1'b0;
+  logic [NumChannels-1:0] car_lock = '0;
+  logic [NumChannels-1:0] sym_lock = '0;
+  logic [NumChannels-1:0] frame_lock = '0;
+  local_time_t local_time;
+  frame_t frame = '0;
+  logic [FreqW-1:0] freq_word = '0;
+  logic [LoopIntegW-1:0] integ = '0;
+  logic irq;
+
+  // record stream
+  epoch_record_t record = '0;
+  logic record_valid = 1'b0;
+  logic [AxisDataW-1:0] tdata;
+  logic tvalid;
+  logic tready = 1'b0;
+  logic tlast;
+  logic record_drop;
+
+  initial begin
+    for (int n = 0; n < NumInputs; n++) chz_events[n] = '0;
+    for (int c = 0; c < NumChannels; c++) chan_events[c] = '0;
+  end
+
+  cbm_regs #(
+      .NumInputs  (NumInputs),
+      .NumChannels(NumChannels)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(3'b000),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .chz_cfg_o(chz_cfg),
+      .chan_cfg_o(chan_cfg),
+      .sel_cfg_o(sel_cfg),
+      .dpll_cfg_o(dpll_cfg),
+      .nco_cfg_o(nco_cfg),
+      .epoch_tick_i(epoch_tick),
+      .chz_reset_o(chz_reset),
+      .chan_reset_o(chan_reset),
+      .chan_retune_o(chan_retune),
+      .dpll_reset_o(dpll_reset),
+      .time_load_o(time_load),
+      .time_load_value_o(time_load_value),
+      .integ_preload_o(integ_preload),
+      .integ_preload_value_o(integ_preload_value),
+      .chz_ram_req_o(chz_ram_req),
+      .chz_ram_rsp_i(chz_ram_rsp),
+      .mf_ram_req_o(mf_ram_req),
+      .mf_ram_rsp_i(mf_ram_rsp),
+      .chz_events_i(chz_events),
+      .chan_events_i(chan_events),
+      .time_events_i(time_events),
+      .record_drop_i(record_drop),
+      .loop_state_i(loop_state),
+      .ref_valid_i(ref_valid),
+      .ref_channel_i(ref_channel),
+      .time_valid_i(time_valid),
+      .car_lock_i(car_lock),
+      .sym_lock_i(sym_lock),
+      .frame_lock_i(frame_lock),
+      .local_time_i(local_time),
+      .frame_i(frame),
+      .freq_word_i(freq_word),
+      .integ_i(integ),
+      .irq_o(irq)
+  );
+
+  cbm_record #(
+      .Depth(FifoRecords)
+  ) u_record (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .record_i(record),
+      .record_valid_i(record_valid),
+      .tdata_o(tdata),
+      .tvalid_o(tvalid),
+      .tready_i(tready),
+      .tlast_o(tlast),
+      .drop_o(record_drop)
+  );
+
+  // local time moves every cycle, with every part derived from one count
+  always_comb begin
+    local_time.ns   = NsW'(cycle * 3);
+    local_time.sec  = SecW'(cycle) * 48'd5 + 48'h1234_0000_0000;
+    local_time.frac = NsFracW'(cycle) * 48'd7 + 48'h0000_8000_0000;
+  end
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", message);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- ram models
+  logic [31:0] chz_mem[NumInputs][512];
+  logic [31:0] mf_mem[256];
+  bit ram_forbid = 1'b0;
+  int unsigned ram_delay = 3;
+  int unsigned ram_requests = 0;
+  logic [RamAddrW-1:0] last_ram_addr;
+
+  initial begin
+    for (int n = 0; n < NumInputs; n++) chz_ram_rsp[n] = '0;
+    mf_ram_rsp = '0;
+  end
+
+  for (genvar n = 0; n < NumInputs; n++) begin : g_chz_ram
+    int unsigned wait_count = 0;
+    always @(posedge clk) begin
+      chz_ram_rsp[n] <= '0;
+      if (chz_ram_req[n].req && !chz_ram_rsp[n].ack) begin
+        if (wait_count == ram_delay) begin
+          wait_count <= 0;
+          ram_requests <= ram_requests + 1;
+          last_ram_addr <= chz_ram_req[n].addr;
+          chz_ram_rsp[n].ack <= 1'b1;
+          chz_ram_rsp[n].err <= ram_forbid;
+          if (!ram_forbid && chz_ram_req[n].we) begin
+            chz_mem[n][chz_ram_req[n].addr[8:0]] <= chz_ram_req[n].wdata;
+          end
+          chz_ram_rsp[n].rdata <= ram_forbid ? 32'hDEAD_BEEF : chz_mem[n][chz_ram_req[n].addr[8:0]];
+        end else begin
+          wait_count <= wait_count + 1;
+        end
+      end else begin
+        wait_count <= 0;
+      end
+    end
+  end
+
+  int unsigned mf_wait = 0;
+  always @(posedge clk) begin
+    mf_ram_rsp <= '0;
+    if (mf_ram_req.req && !mf_ram_rsp.ack) begin
+      if (mf_wait == ram_delay) begin
+        mf_wait <= 0;
+        ram_requests <= ram_requests + 1;
+        last_ram_addr <= mf_ram_req.addr;
+        mf_ram_rsp.ack <= 1'b1;
+        mf_ram_rsp.err <= ram_forbid;
+        if (!ram_forbid && mf_ram_req.we) mf_mem[mf_ram_req.addr[7:0]] <= mf_ram_req.wdata;
+        mf_ram_rsp.rdata <= ram_forbid ? 32'hDEAD_BEEF : mf_mem[mf_ram_req.addr[7:0]];
+      end else begin
+        mf_wait <= mf_wait + 1;
+      end
+    end else begin
+      mf_wait <= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------- pulse monitors
+  int unsigned chz_reset_pulses[NumInputs];
+  int unsigned chan_reset_pulses[NumChannels];
+  int unsigned chan_retune_pulses[NumChannels];
+  int unsigned dpll_reset_pulses = 0;
+  int unsigned time_load_pulses = 0;
+  int unsigned preload_pulses = 0;
+  int unsigned retune_cycle = 0;
+
+  initial begin
+    for (int n = 0; n < NumInputs; n++) chz_reset_pulses[n] = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_reset_pulses[c]  = 0;
+      chan_retune_pulses[c] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < NumInputs; n++) if (chz_reset[n]) chz_reset_pulses[n]++;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (chan_reset[c]) chan_reset_pulses[c]++;
+        if (chan_retune[c]) begin
+          chan_retune_pulses[c]++;
+          retune_cycle = cycle;
+        end
+      end
+      if (dpll_reset) dpll_reset_pulses++;
+      if (time_load) time_load_pulses++;
+      if (integ_preload) preload_pulses++;
+    end
+  end
+
+  // ---------------------------------------------------------------- apb tasks
+  // stimulus is driven at falling edges, so the next rising edge is the setup edge
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int unsigned waited;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? strb : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    waited  = 0;
+    while (!pready && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!pready) $fatal(1, "no PREADY for 0x%04h", addr);
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, unused, err);
+    check(!err, $sformatf("write 0x%04h gave PSLVERR", addr));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    check(!err, $sformatf("read 0x%04h gave PSLVERR", addr));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected, string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data === expected, $sformatf(
+          "%s: 0x%04h read 0x%08h, expected 0x%08h", what, addr, data, expected));
+  endtask
+
+  task automatic expect_error(input bit write, input logic [15:0] addr, input logic [3:0] strb,
+                              string what);
+    logic [31:0] data;
+    bit err;
+    apb(write, addr, 32'hA5A5_5A5A, strb, data, err);
+    check(err, $sformatf(
+          "%s: %s 0x%04h completed without PSLVERR", what, write ? "write" : "read", addr));
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------- addresses
+  function automatic logic [15:0] window_base(int unsigned window, int unsigned index);
+    case (window)
+      0: return 16'h0000;
+      1: return 16'h0100 + 16'(index) * 16'h80;
+      2: return 16'h0400 + 16'(index) * 16'h80;
+      3: return 16'h0800;
+      4: return 16'h0900;
+      5: return 16'h0A00;
+      default: return 16'h0B00;
+    endcase
+  endfunction
+
+  function automatic int unsigned window_count(int unsigned window);
+    if (window == 1) return NumInputs;
+    if (window == 2) return NumChannels;
+    return 1;
+  endfunction
+
+  localparam logic [15:0] AddrCommit = 16'h0008;
+  localparam logic [15:0] AddrCfgView = 16'h000C;
+  localparam logic [15:0] AddrSoftReset = 16'h0010;
+  localparam logic [15:0] AddrIntStatus = 16'h0014;
+  localparam logic [15:0] AddrIntEnable = 16'h0018;
+  localparam logic [15:0] AddrNcoTimeNs = 16'h0A20;
+  localparam logic [15:0] AddrRecDrop = 16'h0B00;
+
+  function automatic logic [15:0] chan_addr(int unsigned c, logic [7:0] offset);
+    return 16'h0400 + 16'(c) * 16'h80 + 16'(offset);
+  endfunction
+
+  // ---------------------------------------------------------------- tests
+  reg_entry_t map[$];
+
+  task automatic test_reset_values();
+    foreach (map[i]) begin
+      for (int unsigned k = 0; k < window_count(map[i].window); k++) begin
+        logic [15:0] addr;
+        logic [31:0] data;
+        addr = window_base(map[i].window, k) + 16'(map[i].offset);
+        rd(addr, data);
+        if (map[i].has_reset) begin
+          check(data === map[i].reset, $sformatf(
+                "reset of %s[%0d] read 0x%08h, expected 0x%08h", map[i].name, k, data, map[i].reset
+                ));
+        end
+      end
+    end
+  endtask
+
+  // every register behaves as its access type says
+  task automatic test_access_types();
+    chan_cfg_t cfg_before;
+    nco_cfg_t  nco_before;
+    sel_cfg_t  sel_before;
+    dpll_cfg_t dpll_before;
+    cfg_before  = chan_cfg[0];
+    nco_before  = nco_cfg;
+    sel_before  = sel_cfg;
+    dpll_before = dpll_cfg;
+    foreach (map[i]) begin
+      for (int unsigned k = 0; k < window_count(map[i].window); k++) begin
+        logic [15:0] addr;
+        logic [31:0] data;
+        logic [31:0] pattern;
+        bit err;
+        addr = window_base(map[i].window, k) + 16'(map[i].offset);
+        pattern = $urandom();
+        case (map[i].access)
+          AccessRw, AccessSh: begin
+            wr(addr, pattern);
+            expect_read(addr, pattern & map[i].mask, {map[i].name, " write"});
+            wr(addr, ~pattern);
+            expect_read(addr, ~pattern & map[i].mask, {map[i].name, " write"});
+            wr(addr, map[i].reset);
+            expect_read(addr, map[i].reset, {map[i].name, " restore"});
+          end
+          AccessRo: begin
+            apb(1'b1, addr, pattern, 4'hF, data, err);
+            check(err, $sformatf("%s: write to a read-only register gave no PSLVERR", map[i].name));
+            if (map[i].has_reset) expect_read(addr, map[i].reset, {map[i].name, " after write"});
+          end
+          AccessW1c, AccessWc: begin
+            wr(addr, 32'hFFFF_FFFF);
+            expect_read(addr, 32'h0, {map[i].name, " after clear"});
+          end
+          default: begin
+            wr(addr, 32'h0);
+            expect_read(addr, map[i].reset, {map[i].name, " after zero write"});
+          end
+        endcase
+      end
+    end
+    check(chan_cfg[0] == cfg_before,
+          "shadow writes changed the channel configuration without a commit");
+    check(nco_cfg == nco_before,
+          "shadow writes changed the time NCO configuration without a commit");
+    check(sel_cfg == sel_before,
+          "shadow writes changed the selector configuration without a commit");
+    check(dpll_cfg == dpll_before, "shadow writes changed the loop configuration without a commit");
+  endtask
+
+  task automatic test_strobes();
+    logic [31:0] data;
+    bit err;
+    wr(chan_addr(0, 8'h08), 32'h1122_3344);
+    apb(1'b1, chan_addr(0, 8'h08), 32'hAABB_CCDD, 4'b0101, data, err);
+    check(!err, "partial write gave PSLVERR");
+    expect_read(chan_addr(0, 8'h08), 32'h11BB_33DD, "byte strobes");
+    apb(1'b1, chan_addr(0, 8'h08), 32'h0, 4'b0000, data, err);
+    expect_read(chan_addr(0, 8'h08), 32'h11BB_33DD, "empty strobe");
+    wr(chan_addr(0, 8'h08), 32'h0);
+  endtask
+
+  task automatic test_errors();
+    logic [15:0] unmapped[$];
+    logic [31:0] data;
+    bit err;
+    int unsigned requests;
+    unmapped = '{
+        16'h0024,
+        16'h00FC,
+        16'h0110,
+        16'h0438,
+        16'h0460,
+        16'h047C,
+        16'h0810,
+        16'h091C,
+        16'h094C,
+        16'h096C,
+        16'h0A14,
+        16'h0A34,
+        16'h0A58,
+        16'h0B04,
+        16'h0C00,
+        16'h1000,
+        16'h2044,
+        16'h207C,
+        16'h3000,
+        16'h6000,
+        16'h8000,
+        16'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      expect_error(1'b0, unmapped[i], 4'h0, "unmapped");
+      expect_error(1'b1, unmapped[i], 4'hF, "unmapped");
+    end
+
+    // partial writes never reach a coefficient RAM
+    requests = ram_requests;
+    expect_error(1'b1, 16'h2000, 4'b0011, "partial RAM write");
+    expect_error(1'b1, 16'h4000, 4'b1110, "partial RAM write");
+    idle(10);
+    check(ram_requests == requests, "a partial RAM write reached the RAM");
+
+    // absent channels and channelizers read zero and ignore writes
+    if (NumChannels < MaxChannels) begin
+      apb(1'b1, chan_addr(NumChannels, 8'h04), 32'hFFFF_FFFF, 4'hF, data, err);
+      check(!err, "write to an absent channel gave PSLVERR");
+      expect_read(chan_addr(NumChannels, 8'h04), 32'h0, "absent channel");
+      apb(1'b1, 16'h2000 + 16'(NumChannels) * 16'h80, 32'h1, 4'hF, data, err);
+      check(!err, "write to an absent channel's coefficients gave PSLVERR");
+    end
+    if (NumInputs < MaxInputs) begin
+      expect_read(16'h0180, 32'h0, "absent channelizer");
+      apb(1'b1, 16'h4800, 32'h1, 4'hF, data, err);
+      check(!err, "write to an absent channelizer's coefficients gave PSLVERR");
+      idle(10);
+      check(ram_requests == requests, "an absent window reached a RAM");
+    end
+  endtask
+
+  task automatic test_ram();
+    logic [31:0] data;
+    logic [31:0] expected[$];
+    logic [15:0] addresses[$];
+    bit err;
+
+    for (int n = 0; n < NumInputs; n++) begin
+      for (int t = 0; t < 6; t++) begin
+        int unsigned tap;
+        tap = (t == 5) ? 511 : $urandom_range(0, 511);
+        ram_delay = $urandom_range(0, 6);
+        addresses.push_back(16'h4000 + 16'(n) * 16'h800 + 16'(tap) * 4);
+        expected.push_back($urandom());
+        wr(addresses[$], expected[$]);
+        check(last_ram_addr == RamAddrW'(tap), $sformatf(
+              "window RAM %0d tap %0d went to 0x%0h", n, tap, last_ram_addr));
+      end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int t = 0; t < MfUnique; t += 8) begin
+        ram_delay = $urandom_range(0, 6);
+        addresses.push_back(16'h2000 + 16'(c) * 16'h80 + 16'(t) * 4);
+        expected.push_back($urandom());
+        wr(addresses[$], expected[$]);
+        check(last_ram_addr == RamAddrW'(c * 32 + t), $sformatf(
+              "matched filter %0d tap %0d went to 0x%0h", c, t, last_ram_addr));
+      end
+    end
+    foreach (addresses[i]) expect_read(addresses[i], expected[i], "coefficient read back");
+
+    // a forbidden access ends in PSLVERR and changes nothing
+    ram_forbid = 1'b1;
+    apb(1'b1, addresses[0], 32'h0BAD_0BAD, 4'hF, data, err);
+    check(err, "forbidden RAM write gave no PSLVERR");
+    apb(1'b0, addresses[0], '0, 4'h0, data, err);
+    check(err, "forbidden RAM read gave no PSLVERR");
+    ram_forbid = 1'b0;
+    expect_read(addresses[0], expected[0], "RAM after a forbidden write");
+    ram_delay = 3;
+  endtask
+
+  // shadow registers, commit, retune
+  task automatic test_commit();
+    // commit now applies in the cycle after the write
+    wr(chan_addr(0, 8'h04), 32'h0001_0700);
+    wr(chan_addr(0, 8'h08), 32'h1234_5678);
+    wr(16'h0A08, 32'd500_000);
+    wr(16'h0800, 32'h0001_2345);
+    wr(16'h0904, 32'h0000_0777);
+    wr(16'h0900, 32'h0000_0301);
+    check(chan_cfg[0].bin == 5'd1, "bin changed before the commit");
+    check(sel_cfg.outlier_thresh == 32'h000A_0000 && dpll_cfg.kp == 0 && !dpll_cfg.enable,
+          "selector or loop configuration changed before the commit");
+    fork
+      wr(AddrCommit, 32'h2);
+      begin
+        @(negedge clk);
+        check(chan_cfg[0].bin == 5'd1, "commit now landed at the write's own edge");
+        @(negedge clk);
+        check(chan_cfg[0].bin == 5'd7, "commit now did not land in the next cycle");
+        check(chan_cfg[0].tune == 32'h1234_5678, "tune not committed");
+        check(nco_cfg.epoch_period == 30'd500_000, "NCO epoch period not committed");
+        check(sel_cfg.outlier_thresh == 32'h0001_2345, "selector threshold not committed");
+        check(dpll_cfg.kp == 32'h777 && dpll_cfg.enable && dpll_cfg.hold_avg_shift == 4'd3,
+              "loop configuration not committed");
+        check(chan_retune[0] === 1'b1, "no retune pulse with the new configuration");
+      end
+    join
+    idle(2);
+    check(chan_retune_pulses[0] == 1, "retune pulses on channel 0 != 1");
+    if (NumChannels > 1) check(chan_retune_pulses[1] == 0, "retune on an unchanged channel");
+
+    // gains alone give no retune
+    wr(chan_addr(0, 8'h18), 32'h0010_0020);
+    wr(AddrCommit, 32'h2);
+    idle(3);
+    check(chan_cfg[0].tr_kp == 16'h0020 && chan_cfg[0].tr_ki == 16'h0010, "gains not committed");
+    check(chan_retune_pulses[0] == 1, "retune pulse for a gain change");
+
+    // armed commit waits for the tick
+    wr(chan_addr(0, 8'h04), 32'h0001_0900);
+    wr(AddrCommit, 32'h1);
+    expect_read(AddrCommit, 32'h1, "armed flag");
+    idle(20);
+    check(chan_cfg[0].bin == 5'd7, "armed commit landed without a tick");
+
+    // a jam with no tick leaves the commit armed
+    @(negedge clk);
+    time_events.jam = 1'b1;
+    @(negedge clk);
+    time_events.jam = 1'b0;
+    idle(20);
+    check(chan_cfg[0].bin == 5'd7, "armed commit landed at a jam");
+    expect_read(AddrCommit, 32'h1, "armed across a jam");
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+
+    @(negedge clk);
+    epoch_tick = 1'b1;
+    @(negedge clk);
+    epoch_tick = 1'b0;
+    @(negedge clk);
+    check(chan_cfg[0].bin == 5'd9, "armed commit did not land at the tick");
+    expect_read(AddrCommit, 32'h0, "armed flag after the commit");
+    expect_read(AddrIntStatus, 32'h0000_0080, "commit interrupt");
+    check(chan_retune_pulses[0] == 2, "no retune at the tick commit");
+
+    // a shadow write in the commit cycle lands after the copy
+    wr(chan_addr(0, 8'h08), 32'hAAAA_0001);
+    wr(AddrCommit, 32'h1);
+    fork
+      wr(chan_addr(0, 8'h08), 32'hBBBB_0002);
+      begin
+        epoch_tick = 1'b1;
+        @(negedge clk);
+        epoch_tick = 1'b0;
+      end
+    join
+    idle(2);
+    check(chan_cfg[0].tune == 32'hAAAA_0001, $sformatf(
+          "commit-cycle write: active tune 0x%08h, expected the older shadow", chan_cfg[0].tune));
+    expect_read(chan_addr(0, 8'h08), 32'hBBBB_0002, "commit-cycle write kept in the shadow");
+    wr(AddrCfgView, 32'h1);
+    expect_read(chan_addr(0, 8'h08), 32'hAAAA_0001, "active view");
+    wr(AddrCfgView, 32'h0);
+    wr(AddrCommit, 32'h1);
+    @(negedge clk);
+    epoch_tick = 1'b1;
+    @(negedge clk);
+    epoch_tick = 1'b0;
+    idle(2);
+    check(chan_cfg[0].tune == 32'hBBBB_0002, "commit-cycle write not applied at the next commit");
+
+    // arming in the tick's cycle waits for the next tick
+    wr(chan_addr(0, 8'h08), 32'hCCCC_0003);
+    fork
+      wr(AddrCommit, 32'h1);
+      begin
+        epoch_tick = 1'b1;
+        @(negedge clk);
+        epoch_tick = 1'b0;
+      end
+    join
+    idle(2);
+    check(chan_cfg[0].tune == 32'hBBBB_0002, "commit landed at a tick in the arming cycle");
+    expect_read(AddrCommit, 32'h1, "still armed");
+    wr(AddrCommit, 32'h2);
+    idle(2);
+    check(chan_cfg[0].tune == 32'hCCCC_0003, "commit now did not land");
+    expect_read(AddrCommit, 32'h0, "commit now disarms");
+
+    // enable acts at once
+    wr(chan_addr(0, 8'h00), 32'h1);
+    idle(1);
+    check(chan_cfg[0].enable === 1'b1, "channel enable not immediate");
+    wr(chan_addr(0, 8'h00), 32'h0);
+    wr(16'h0100, 32'h0000_0A01);
+    idle(1);
+    check(chz_cfg[0].enable && !chz_cfg[0].dc_enable && chz_cfg[0].dc_shift == 5'd10,
+          "channelizer control not immediate");
+    wr(16'h0100, 32'h0000_1002);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_soft_resets();
+    int unsigned before_chz;
+    int unsigned before_chan;
+    int unsigned before_dpll;
+    before_chz  = chz_reset_pulses[0];
+    before_chan = chan_reset_pulses[NumChannels-1];
+    before_dpll = dpll_reset_pulses;
+    wr(AddrSoftReset, 32'h0001_0000 | (32'h1 << (8 + NumChannels - 1)) | 32'h1);
+    idle(3);
+    check(chz_reset_pulses[0] == before_chz + 1, "channelizer soft reset is not one pulse");
+    check(chan_reset_pulses[NumChannels-1] == before_chan + 1,
+          "channel soft reset is not one pulse");
+    check(dpll_reset_pulses == before_dpll + 1, "loop soft reset is not one pulse");
+    if (NumChannels > 1) check(chan_reset_pulses[0] == 0, "soft reset reached another channel");
+  endtask
+
+  task automatic pulse_chan_event(int unsigned c, int unsigned which);
+    chan_events_t event_bits;
+    event_bits = '0;
+    event_bits[7-which] = 1'b1;
+    chan_events[c] = event_bits;
+    @(negedge clk);
+    chan_events[c] = '0;
+  endtask
+
+  task automatic test_counters();
+    logic [15:0] addr;
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int k = 0; k < 8; k++) begin
+        repeat (k + c + 1) pulse_chan_event(c, k);
+      end
+    end
+    @(negedge clk);
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int k = 0; k < 8; k++) begin
+        expect_read(chan_addr(c, 8'h40 + 8'(4 * k)), 32'(k + c + 1), $sformatf(
+                    "counter %0d of channel %0d", k, c));
+      end
+    end
+
+    // a clear in the cycle of an increment reads one
+    addr = chan_addr(0, 8'h40);
+    fork
+      wr(addr, 32'h0);
+      pulse_chan_event(0, 0);
+    join
+    expect_read(addr, 32'h1, "counter cleared during an increment");
+    wr(addr, 32'h0);
+    expect_read(addr, 32'h0, "counter cleared");
+
+    // saturation
+    chan_events[0] = 8'h80;
+    repeat (70_000) @(negedge clk);
+    chan_events[0] = '0;
+    @(negedge clk);
+    expect_read(addr, 32'h0000_FFFF, "saturated counter");
+    wr(addr, 32'h0);
+
+    // channelizer counters
+    chz_events[0] = '{
+        sample_invalid: 1'b1,
+        overrange: 1'b1,
+        saturation: 7'h04,
+        overflow: 7'h40
+    };
+    repeat (5) @(negedge clk);
+    chz_events[0] = '0;
+    @(negedge clk);
+    expect_read(16'h0108, 32'd5, "invalid sample count");
+    expect_read(16'h010C, 32'd5, "overrange count");
+    expect_read(16'h0104, 32'h0040_0401, "channelizer sticky flags");
+    fork
+      wr(16'h0104, 32'h0000_0400);
+      begin
+        chz_events[0] = '{
+            sample_invalid: 1'b0,
+            overrange: 1'b0,
+            saturation: 7'h04,
+            overflow: 7'h0
+        };
+        @(negedge clk);
+        chz_events[0] = '0;
+      end
+    join
+    expect_read(16'h0104, 32'h0040_0401, "sticky flag set again in its clear cycle");
+    wr(16'h0104, 32'hFFFF_FFFF);
+    expect_read(16'h0104, 32'h0, "sticky flags cleared");
+    wr(16'h0108, 32'h0);
+    wr(16'h010C, 32'h0);
+    expect_read(16'h0108, 32'h0, "invalid count cleared");
+  endtask
+
+  task automatic test_interrupts();
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expect_read(AddrIntStatus, 32'h0, "status clear");
+    check(irq === 1'b0, "irq with nothing pending");
+
+    @(negedge clk);
+    time_events.ref_lost = 1'b1;
+    chan_events[NumChannels-1].lock_loss = 1'b1;
+    @(negedge clk);
+    time_events.ref_lost = 1'b0;
+    chan_events[NumChannels-1] = '0;
+    idle(3);
+    check(irq === 1'b0, "irq with the sources disabled");
+    expect_read(AddrIntStatus, 32'h2 | (32'h1 << (16 + NumChannels - 1)), "status bits");
+    wr(AddrIntEnable, 32'h0000_0002);
+    idle(2);
+    check(irq === 1'b1, "irq not raised for an enabled bit");
+
+    // an event in the cycle of its clear keeps the bit
+    fork
+      wr(AddrIntStatus, 32'h0000_0002);
+      begin
+        time_events.ref_lost = 1'b1;
+        @(negedge clk);
+        time_events.ref_lost = 1'b0;
+      end
+    join
+    expect_read(AddrIntStatus, 32'h2 | (32'h1 << (16 + NumChannels - 1)), "W1C meeting an event");
+    wr(AddrIntStatus, 32'h0000_0002);
+    expect_read(AddrIntStatus, 32'h1 << (16 + NumChannels - 1), "W1C of one bit");
+    idle(2);
+    check(irq === 1'b0, "irq not released after the clear");
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    wr(AddrIntEnable, 32'h0);
+  endtask
+
+  task automatic test_wide_reads();
+    logic [31:0] ns;
+    logic [31:0] sec_lo;
+    logic [31:0] sec_hi;
+    logic [31:0] frac_lo;
+    logic [31:0] frac_hi;
+    longint unsigned at;
+    rd(AddrNcoTimeNs, ns);
+    idle(7);
+    rd(16'h0A24, sec_lo);
+    rd(16'h0A28, sec_hi);
+    rd(16'h0A2C, frac_lo);
+    rd(16'h0A30, frac_hi);
+    at = longint'(ns) / 3;
+    check(
+        {sec_hi[15:0], sec_lo} == 48'(at) * 48'd5 + 48'h1234_0000_0000 &&
+          {frac_hi[15:0], frac_lo} == 48'(at) * 48'd7 + 48'h0000_8000_0000,
+        "local time words are not from one cycle");
+
+    freq_word = 40'h80_1234_5678;
+    integ = 64'h0123_4567_89AB_CDEF;
+    expect_read(16'h0950, 32'h1234_5678, "frequency low word");
+    freq_word = 40'h00_0000_0000;
+    expect_read(16'h0954, 32'hFFFF_FF80, "frequency high word latched and sign extended");
+    expect_read(16'h0958, 32'h89AB_CDEF, "integrator low word");
+    integ = '0;
+    expect_read(16'h095C, 32'h0123_4567, "integrator high word latched");
+  endtask
+
+  task automatic test_loads();
+    int unsigned loads;
+    int unsigned preloads;
+    loads = time_load_pulses;
+    preloads = preload_pulses;
+    wr(16'h0A40, 32'd123_456_789);
+    wr(16'h0A44, 32'h89AB_CDEF);
+    wr(16'h0A48, 32'h0000_4567);
+    wr(16'h0A4C, 32'h1111_2222);
+    wr(16'h0A50, 32'h0000_3333);
+    check(time_load_pulses == loads, "time load without its bit");
+    wr(16'h0A54, 32'h1);
+    idle(2);
+    check(time_load_pulses == loads + 1, "time load is not one pulse");
+    check(
+        time_load_value.sec == 48'h4567_89AB_CDEF && time_load_value.ns == 30'd123_456_789 &&
+          time_load_value.frac == 48'h3333_1111_2222,
+        "time load value");
+    wr(16'h0960, 32'hDDDD_EEEE);
+    wr(16'h0964, 32'h8000_0001);
+    wr(16'h0968, 32'h1);
+    idle(2);
+    check(preload_pulses == preloads + 1, "preload is not one pulse");
+    check(integ_preload_value == 64'h8000_0001_DDDD_EEEE, "preload value");
+  endtask
+
+  // ---------------------------------------------------------------- record stream
+  logic [2*AxisDataW-1:0] expected_records[$];
+  int unsigned model_level = 0;
+  int unsigned expected_drops = 0;
+  int unsigned received = 0;
+  int unsigned beat = 0;
+  logic [AxisDataW-1:0] first_beat;
+  bit stream_check = 1'b1;
+
+  // the beat layout of the specification, written out field by field
+  function automatic logic [2*AxisDataW-1:0] pack(epoch_record_t r);
+    logic [2*AxisDataW-1:0] bits;
+    bits = '0;
+    bits[2:0] = r.channel;
+    bits[6:3] = r.gen;
+    bits[7] = r.crc_ok;
+    bits[8] = r.polarity;
+    bits[9] = r.slip;
+    bits[10] = r.car_lock;
+    bits[11] = r.sym_lock;
+    bits[12] = r.frame_lock;
+    bits[28:13] = r.esn0;
+    bits[44:29] = r.crc_rx;
+    bits[51:45] = r.timecode.status[6:0];
+    bits[53:52] = r.timecode.leap;
+    bits[69:54] = r.timecode.ref_id;
+    bits[79:70] = r.timecode.index;
+    bits[127:80] = r.timecode.sec;
+    bits[143:128] = r.toa.frac;
+    bits[173:144] = r.toa.ns;
+    bits[221:174] = r.toa.sec;
+    bits[253:222] = r.epoch_count;
+    bits[254] = r.toa_valid;
+    return bits;
+  endfunction
+
+  function automatic epoch_record_t random_record();
+    epoch_record_t r;
+    logic [32*9-1:0] raw;
+    for (int i = 0; i < 9; i++) raw[32*i+:32] = $urandom();
+    r = raw[$bits(epoch_record_t)-1:0];
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_level <= 0;
+      beat <= 0;
+    end else if (stream_check) begin
+      int unsigned level;
+      level = model_level;
+      if (record_valid) begin
+        if (level < FifoRecords) begin
+          expected_records.push_back(pack(record));
+          level++;
+        end else begin
+          expected_drops++;
+        end
+      end
+      if (tvalid && tready) begin
+        if (beat == 0) begin
+          if (tlast !== 1'b0) begin
+            failed++;
+            $error("TLAST on the first beat");
+          end
+          first_beat = tdata;
+          beat <= 1;
+        end else begin
+          if (tlast !== 1'b1) begin
+            failed++;
+            $error("no TLAST on the second beat");
+          end
+          beat <= 0;
+          level--;
+          received++;
+          if (expected_records.size() == 0) begin
+            failed++;
+            $error("record with none expected");
+          end else begin
+            logic [2*AxisDataW-1:0] expected;
+            expected = expected_records.pop_front();
+            if ({tdata, first_beat} !== expected) begin
+              failed++;
+              $error("record %0d: got %h, expected %h", received, {tdata, first_beat}, expected);
+            end else begin
+              passed++;
+            end
+          end
+        end
+      end
+      model_level <= level;
+    end
+  end
+
+  // tready and tdata hold rules checked by the sink as well as by the block's assertions
+  logic [AxisDataW-1:0] held_data;
+  logic held_last;
+  logic held = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+    end else begin
+      if (held && (!tvalid || tdata !== held_data || tlast !== held_last)) begin
+        failed++;
+        $error("stream changed while waiting for TREADY");
+      end
+      held <= tvalid && !tready;
+      held_data <= tdata;
+      held_last <= tlast;
+    end
+  end
+
+  task automatic test_stream_random(int unsigned count, int unsigned ready_percent,
+                                    int unsigned gap);
+    int unsigned target;
+    target = received + expected_drops + expected_records.size() + count;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          record = random_record();
+          record_valid = 1'b1;
+          @(negedge clk);
+          record_valid = 1'b0;
+          if (gap > 0) repeat ($urandom_range(0, gap)) @(negedge clk);
+        end
+      end
+      begin
+        while (received + expected_drops < target) begin
+          tready = ($urandom_range(1, 100) <= ready_percent);
+          @(negedge clk);
+        end
+        tready = 1'b0;
+      end
+    join
+  endtask
+
+  task automatic test_stream_full();
+    logic [31:0] drops_before;
+    int unsigned expected_before;
+    rd(AddrRecDrop, drops_before);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expected_before = expected_drops;
+    tready = 1'b0;
+    for (int i = 0; i < FifoRecords + 3; i++) begin
+      record = random_record();
+      record_valid = 1'b1;
+      @(negedge clk);
+    end
+    record_valid = 1'b0;
+    idle(3);
+    check(expected_drops == expected_before + 3, "model disagrees on the drop count");
+    expect_read(AddrRecDrop, drops_before + 3, "drop counter after a full FIFO");
+    expect_read(AddrIntStatus, 32'h0000_0040, "drop interrupt");
+    check(tvalid === 1'b1 && tlast === 1'b0, "full FIFO not offering its first beat");
+    tready = 1'b1;
+    repeat (2 * FifoRecords + 2) @(negedge clk);
+    tready = 1'b0;
+    check(expected_records.size() == 0, "records left after draining a full FIFO");
+    check(tvalid === 1'b0, "stream still valid after draining");
+    wr(AddrRecDrop, 32'h0);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+  endtask
+
+  // ---------------------------------------------------------------- reset in mid-traffic
+  task automatic test_reset_mid_traffic();
+    logic [31:0] data;
+    bit err;
+    int unsigned received_before;
+
+    // registers away from reset, records queued, a RAM access waiting
+    wr(chan_addr(0, 8'h04), 32'h0000_1F00);
+    wr(AddrIntEnable, 32'hFFFF_FFFF);
+    tready = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      record = random_record();
+      record_valid = 1'b1;
+      @(negedge clk);
+    end
+    record_valid = 1'b0;
+    ram_delay = 50;
+    fork
+      begin
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b0;
+        paddr = 16'h4000;
+        @(negedge clk);
+        penable = 1'b1;
+      end
+    join
+    idle(5);
+    check(pready === 1'b0, "RAM access completed too early");
+
+    // reset asserted between edges, held for a few cycles
+    #0.5;
+    rst_n = 1'b0;
+    #0.1;
+    check(pready === 1'b0 && tvalid === 1'b0 && irq === 1'b0, "outputs not quiet at once in reset");
+    psel = 1'b0;
+    penable = 1'b0;
+    tready = 1'b1;
+    expected_records.delete();
+    received_before = received;
+    repeat (4) begin
+      @(negedge clk);
+      check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
+    end
+    ram_delay = 2;
+
+    // release at a rising edge, as the reset synchronizer does, then act in the first cycle
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    fork
+      apb(1'b0, 16'h0000, '0, 4'h0, data, err);
+      begin
+        record = random_record();
+        record_valid = 1'b1;
+        @(negedge clk);
+        record_valid = 1'b0;
+      end
+    join
+    check(!err && data == 32'h4342_4D01, "first access after reset");
+    // pushed at the first edge out of reset, its beats leave at the next two edges
+    @(negedge clk);
+    check(received == received_before + 1 && expected_records.size() == 0,
+          "record pushed in the first cycle after reset not delivered two cycles later");
+    expect_read(chan_addr(0, 8'h04), 32'h0001_0100, "register back at its reset value");
+    expect_read(AddrIntEnable, 32'h0, "interrupt enable back at reset");
+    check(chan_cfg[0].bin == 5'd1, "configuration output not reset");
+    tready = 1'b0;
+  endtask
+
+  // one process per test keeps each compiled unit small
+  int unsigned stage = 0;
+
+  initial begin
+    wait (stage == 1);
+    test_reset_values();
+    stage = 2;
+  end
+
+  initial begin
+    wait (stage == 2);
+    test_access_types();
+    stage = 3;
+  end
+
+  initial begin
+    wait (stage == 3);
+    test_strobes();
+    stage = 4;
+  end
+
+  initial begin
+    wait (stage == 4);
+    test_errors();
+    stage = 5;
+  end
+
+  initial begin
+    wait (stage == 5);
+    test_ram();
+    stage = 6;
+  end
+
+  initial begin
+    wait (stage == 6);
+    test_commit();
+    stage = 7;
+  end
+
+  initial begin
+    wait (stage == 7);
+    test_soft_resets();
+    stage = 8;
+  end
+
+  initial begin
+    wait (stage == 8);
+    test_counters();
+    stage = 9;
+  end
+
+  initial begin
+    wait (stage == 9);
+    test_interrupts();
+    stage = 10;
+  end
+
+  initial begin
+    wait (stage == 10);
+    test_wide_reads();
+    stage = 11;
+  end
+
+  initial begin
+    wait (stage == 11);
+    test_loads();
+    stage = 12;
+  end
+
+  initial begin
+    wait (stage == 12);
+    test_stream_random(40, 100, 0);
+    stage = 13;
+  end
+
+  initial begin
+    wait (stage == 13);
+    test_stream_random(60, 30, 3);
+    stage = 14;
+  end
+
+  initial begin
+    wait (stage == 14);
+    test_stream_random(30, 70, 40);
+    stage = 15;
+  end
+
+  initial begin
+    wait (stage == 15);
+    test_stream_full();
+    stage = 16;
+  end
+
+  initial begin
+    wait (stage == 16);
+    test_reset_mid_traffic();
+    stage = 17;
+  end
+
+  initial begin
+    load_register_map(map);
+    for (int n = 0; n < NumInputs; n++) begin
+      for (int t = 0; t < 512; t++) chz_mem[n][t] = '0;
+    end
+    foreach (mf_mem[t]) mf_mem[t] = '0;
+
+    repeat (3) @(negedge clk);
+    check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    stage = 1;
+    wait (stage == 17);
+    idle(5);
+    $display("register map: %0d registers from the header", map.size());
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "register block test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+# register block and record stream, on the block's own testbench
+REGS_MAP = $(BUILD)/regs/$(1)/regmap.svh
+regs_map_cmd = mkdir -p $(BUILD)/regs/$(1) && \
+  $(PYTHON) dv/regs/regmap.py --header sw/cbm_regs.h --build $(1) --out $(call REGS_MAP,$(1))
+
+TESTS += regs_unit_small
+regs_unit_small_CMD = $(call regs_map_cmd,small) && \
+  $(call sim_cmd,dv/regs/regs_tb.f,tb_regs,1,+incdir+$(BUILD)/regs/small)
+
+TESTS += regs_unit_large
+regs_unit_large_CMD = $(call regs_map_cmd,large) && \
+  $(call sim_cmd,dv/regs/regs_tb.f,tb_regs,2,+incdir+$(BUILD)/regs/large +define+LARGE)
