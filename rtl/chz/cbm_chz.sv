@@ -61,7 +61,7 @@ module cbm_chz
   logic [ChzStages-StageFft1-1:0] fft_saturation;
   logic [ChzStages-StageFft1-1:0] fft_overflow;
 
-  logic [PositionW-1:0] out_position;
+  logic [PositionW-1:0] out_position_q;
 
   // a disabled channelizer keeps its history but drops everything in flight
   assign flush = soft_rst_i || !cfg_i.enable;
@@ -122,13 +122,19 @@ module cbm_chz
       .overflow_o  (fft_overflow)
   );
 
-  // the pipeline is fixed, so the frame number follows from the shared frame counter
-  assign out_position = {frame_i, frame_phase_i} - PositionOffset;
+  // the pipeline is fixed, so the frame number follows from the shared frame counter, one cycle ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_position_q <= '0;
+    end else begin
+      out_position_q <= {frame_i, frame_phase_i} - (PositionOffset - 1'b1);
+    end
+  end
 
   // bins 2j and 2j+1 leave together, j in four-bit reversed order
   always_comb begin
     bins_o.valid = bin_valid && cfg_i.enable;
-    bins_o.frame = out_position[PositionW-1:FftIndexW];
+    bins_o.frame = out_position_q[PositionW-1:FftIndexW];
     bins_o.bin_even = {reverse(bin_index), 1'b0};
     bins_o.sample_even = bin_even;
     bins_o.sample_odd = bin_odd;
@@ -145,7 +151,7 @@ module cbm_chz
     events_o.overflow[ChzStages-1:StageFft1] = fft_overflow;
   end
 
-  `CBM_ASSERT(OutputIndexOnGrid, bin_valid |-> (bin_index == out_position[FftIndexW-1:0]), clk_i,
+  `CBM_ASSERT(OutputIndexOnGrid, bin_valid |-> (bin_index == out_position_q[FftIndexW-1:0]), clk_i,
               rst_ni)
   `CBM_ASSERT(FrameStartsWhole, $rose(bins_o.valid) |-> (bin_index == '0), clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(BinsValidKnown, bins_o.valid, clk_i, rst_ni)

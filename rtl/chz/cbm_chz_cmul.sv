@@ -3,13 +3,12 @@
 module cbm_chz_cmul
   import cbm_pkg::*;
   import cbm_chz_pkg::*;
-  import cbm_chz_twiddle_pkg::*;
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        flush_i,
     input  fft_sample_t                 data_i,
-    input  logic        [FftIndexW-1:0] twiddle_i,
+    input  twiddle_t                    twiddle_i,
     input  logic        [FftIndexW-1:0] index_i,
     input  logic                        valid_i,
     output fft_sample_t                 data_o,
@@ -21,23 +20,6 @@ module cbm_chz_cmul
 
   localparam int unsigned ProductW = FftW + TwW;
   localparam int unsigned SumW = ProductW + 1;
-  localparam int unsigned TableShift = TableFracW - TwFracW;
-  localparam int unsigned Twiddles = NumBins / 2;
-
-  function automatic logic signed [TwW-1:0] round_entry(logic signed [TableW-1:0] entry);
-    logic signed [TableW:0] wide;
-    wide = (TableW + 1)'(entry) + (TableW + 1)'(1 << (TableShift - 1));
-    return TwW'(wide >>> TableShift);
-  endfunction
-
-  function automatic twiddle_t table_entry(logic [FftIndexW-1:0] position);
-    twiddle_t entry;
-    entry.re = round_entry(TwiddleCos[position]);
-    entry.im = round_entry(TwiddleSin[position]);
-    return entry;
-  endfunction
-
-  twiddle_t twiddle;
   logic signed [ProductW-1:0] product_q[4];
   logic [FftIndexW-1:0] index_q[2];
   logic [1:0] valid_q;
@@ -51,23 +33,14 @@ module cbm_chz_cmul
   logic saturation_q;
   logic overflow_q;
 
-  always_comb begin
-    twiddle = '0;
-    for (int position = 0; position < Twiddles; position++) begin
-      if (twiddle_i == FftIndexW'(position)) begin
-        twiddle = table_entry(FftIndexW'(position));
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_q <= '{default: '0};
     end else begin
-      product_q[0] <= ProductW'(data_i.re) * ProductW'(twiddle.re);
-      product_q[1] <= ProductW'(data_i.im) * ProductW'(twiddle.im);
-      product_q[2] <= ProductW'(data_i.re) * ProductW'(twiddle.im);
-      product_q[3] <= ProductW'(data_i.im) * ProductW'(twiddle.re);
+      product_q[0] <= ProductW'(data_i.re) * ProductW'(twiddle_i.re);
+      product_q[1] <= ProductW'(data_i.im) * ProductW'(twiddle_i.im);
+      product_q[2] <= ProductW'(data_i.re) * ProductW'(twiddle_i.im);
+      product_q[3] <= ProductW'(data_i.im) * ProductW'(twiddle_i.re);
     end
   end
 

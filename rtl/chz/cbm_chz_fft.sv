@@ -26,6 +26,8 @@ module cbm_chz_fft
   logic signed [SplitW-1:0] sum_q;
   logic signed [SplitW-1:0] diff_q;
   logic [FftIndexW-1:0] split_index_q;
+  twiddle_t split_twiddle;
+  twiddle_t split_twiddle_q;
   logic split_valid_q;
   fft_sample_t sum_delay_q[2];
   fft_sample_t diff_sample;
@@ -48,18 +50,25 @@ module cbm_chz_fft
   logic out_saturation_q;
   logic out_overflow_q;
 
+  cbm_chz_twiddle u_split_twiddle (
+      .index_i  (index_i),
+      .twiddle_o(split_twiddle)
+  );
+
   // first stage splits even bins (sum) from odd bins (difference times w^t)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q <= '0;
       diff_q <= '0;
       split_index_q <= '0;
+      split_twiddle_q <= '0;
       split_valid_q <= 1'b0;
       sum_delay_q <= '{default: '0};
     end else begin
       sum_q <= SplitW'(branch_i[0]) + SplitW'(branch_i[1]);
       diff_q <= SplitW'(branch_i[0]) - SplitW'(branch_i[1]);
       split_index_q <= index_i;
+      split_twiddle_q <= split_twiddle;
       split_valid_q <= valid_i && !flush_i;
       sum_delay_q[0].re <= FftW'(sum_q);
       sum_delay_q[0].im <= '0;
@@ -75,7 +84,7 @@ module cbm_chz_fft
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .data_i      (diff_sample),
-      .twiddle_i   (split_index_q),
+      .twiddle_i   (split_twiddle_q),
       .index_i     (split_index_q),
       .valid_i     (split_valid_q),
       .data_o      (lane_data[1][0]),

@@ -117,10 +117,17 @@ module cbm_chz_sdf
     logic mul_saturation;
     logic mul_overflow;
     logic [FftIndexW-1:0] twiddle;
-    logic [FftIndexW-1:0] twiddle_q;
+    twiddle_t twiddle_value;
+    twiddle_t twiddle_q;
 
     // stored differences take w^(step j), sums pass with w^0
     assign twiddle = upper ? '0 : FftIndexW'(TwiddleStep) * (index_i & FftIndexW'(Delay - 1));
+
+    // look the twiddle up before the register so that the multiplier starts from flops
+    cbm_chz_twiddle u_twiddle (
+        .index_i  (twiddle),
+        .twiddle_o(twiddle_value)
+    );
 
     cbm_chz_cmul u_cmul (
         .clk_i       (clk_i),
@@ -143,7 +150,7 @@ module cbm_chz_sdf
         twiddle_q <= '0;
       end else begin
         bfly_saturation_delay_q <= bfly_saturation_q;
-        twiddle_q <= twiddle;
+        twiddle_q <= twiddle_value;
       end
     end
 
