@@ -281,6 +281,12 @@ module tb_seq
     end
   end
 
+  // the formal isolation property, run here on the same stimulus
+  a_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_a.channel != channel_t'(IsolatedChannel)) |-> (token_a == token_b))
+  else $error("isolation property failed");
+
   // summary
   initial begin
     int passed;

@@ -10,3 +10,9 @@ front_sfdr_CMD = mkdir -p $(BUILD)/front && \
 .PHONY: front-sweep
 front-sweep:
 	$(PYTHON) dv/front/sweep_front.py
+
+# isolation of one channel's reset and retune, proved on two sequencers side by side
+.PHONY: front-formal
+front-formal:
+	mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/seq_iso dv/front/formal/seq_iso.sby small large
