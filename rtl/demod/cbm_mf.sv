@@ -116,8 +116,8 @@ module cbm_mf
     assign enabled[c]   = chan_cfg_i[c].enable;
   end
 
-  // coefficient port, open only while the channel is disabled; the windows
-  // of absent channels read as zero and ignore writes
+  // coefficient port, open only while the channel is disabled, with the
+  // windows of absent channels reading as zero and ignoring writes
   assign access_absent = (access_high == '0) && (int'(access_channel) >= NumChannels);
   assign access_ok = (access_high == '0) && (int'(access_channel) < NumChannels) &&
       (int'(access_tap) < MfUnique) && !enabled[access_channel[IndexW-1:0]];
@@ -243,7 +243,7 @@ module cbm_mf
     end
   end
 
-  // saturate; the real part waits one cycle for the imaginary part
+  // saturation, the real part waiting one cycle for the imaginary part
   logic signed [WideW-1:0] wide;
   logic clip;
   logic signed [DemodW-1:0] limited;

@@ -64,9 +64,9 @@ module cbm_mixer
   assign tune_read = in_range ? chan_cfg_i[index].tune : '0;
   assign corr_read = (in_range && !corr_hold) ? corr_i[index] : '0;
 
-  // The carrier loop clears its corrections only when the reset token
-  // reaches it, so the corrections are ignored until then to keep the old
-  // lock out of the new channel.
+  // corrections are ignored for the first tokens after a reset, because the
+  // carrier loop clears them only when the reset token reaches it and the old
+  // lock must not reach the new channel
   assign corr_hold = token_i.channel_reset || (in_range && (hold_q[index] != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

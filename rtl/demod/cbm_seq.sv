@@ -37,8 +37,8 @@ module cbm_seq
     end
   end
 
-  // input frame tracking on whichever input runs; a disabled channelizer
-  // holds its valid low
+  // input frame tracking on any running input, because a disabled
+  // channelizer holds its valid low
   logic in_valid;
   frame_t in_frame;
   frame_t in_frame_q;
