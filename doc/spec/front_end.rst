@@ -108,6 +108,8 @@ routing after the pulse would otherwise be issued as data of the retuned channel
 captures, and a sample already taken still leaves with ``data_valid`` = 1. The testbench
 ``front_seq`` checks these rules for every bin of both inputs and checks that the other
 channels' tokens are bit-identical to those of a sequencer that received no reset.
+``make front-formal`` proves the same isolation without a depth bound for two channels on
+one input and on two inputs.
 
 Fine mixer
 ^^^^^^^^^^
