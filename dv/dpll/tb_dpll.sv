@@ -256,8 +256,10 @@ module tb_dpll;
     rms_design = $sqrt(sum_design / span);
     rms_model = $sqrt(sum_model / span);
     ratio = rms_design / rms_model;
-    $display("dpll_target %5.2f Hz: rms time error %.3f ps, model %.3f ps, ratio %.4f, limit %.2f",
-             bandwidth, rms_design * 1.0e3, rms_model * 1.0e3, ratio, 1.0 + TargetLimit);
+    $display(
+        "dpll_target %5.2f Hz: kp %h ki %h rms %.3f ps model %.3f ps ratio %.4f limit %.2f-%.2f",
+        bandwidth, cfg.kp, cfg.ki, rms_design * 1.0e3, rms_model * 1.0e3, ratio, 1.0 - TargetLimit,
+        1.0 + TargetLimit);
     check(ratio <= 1.0 + TargetLimit && ratio >= 1.0 - TargetLimit, $sformatf(
           "rms time error at %0.2f Hz within %0.0f%% of the model", bandwidth, TargetLimit * 100));
   endtask
@@ -268,8 +270,8 @@ module tb_dpll;
     scale = 1;
     void'($value$plusargs("span_scale=%d", scale));
     measure_bandwidth(10.0, 1000, 20000 / scale, ratio);
-    measure_bandwidth(1.0, 8000, 20000 / scale, ratio);
-    measure_bandwidth(0.1, 60000 / scale, 20000 / scale, ratio);
+    measure_bandwidth(1.0, 8000, 50000 / scale, ratio);
+    measure_bandwidth(0.1, 100000 / scale, 100000 / scale, ratio);
   endtask
 
   // exact arithmetic of each update against the loop equations

@@ -14,3 +14,9 @@ dpll-report:
 	if [ $$rc -ne 0 ] || [ $$lines -ne 3 ]; then \
 	  echo "dpll-report: FAIL (exit $$rc, $$lines of 3 figures)"; exit 1; \
 	fi; echo "dpll-report: all three within limit"
+
+# word-length sweeps of the loop gains, the integrator fraction and the edge code
+.PHONY: time-sweep
+time-sweep:
+	$(PYTHON) dv/nco/code_sweep.py
+	$(PYTHON) dv/dpll/gain_sweep.py
