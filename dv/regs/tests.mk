@@ -10,3 +10,7 @@ regs_unit_small_CMD = $(call regs_map_cmd,small) && \
 TESTS += regs_unit_large
 regs_unit_large_CMD = $(call regs_map_cmd,large) && \
   $(call sim_cmd,dv/regs/regs_tb.f,tb_regs,2,+incdir+$(BUILD)/regs/large +define+LARGE)
+
+# the header against the register tables of the specification
+TESTS += regs_header_doc
+regs_header_doc_CMD = $(PYTHON) dv/regs/regmap.py --header sw/cbm_regs.h --doc doc/spec/registers.rst
