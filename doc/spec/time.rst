@@ -232,8 +232,9 @@ The loop has four states (``loop_state_e``).
    * - State
      - Behavior
    * - ``LoopIdle``
-     - ``enable`` is low. No update is taken and the frequency word follows the
-       integrator.
+     - ``enable`` is low, or the loop has just left reset. No loop update is taken and the
+       frequency word follows the integrator. With ``enable`` high the loop moves to
+       ``LoopAcquire`` after one cycle, and a jam update in that cycle is taken.
    * - ``LoopAcquire``
      - Before the jam, waits for an update with ``jam_ok``. After it, applies updates with
        the gains of the acquisition table.
