@@ -20,3 +20,6 @@ dpll-report:
 time-sweep:
 	$(PYTHON) dv/nco/code_sweep.py
 	$(PYTHON) dv/dpll/gain_sweep.py
+
+TESTS += dpll_random_state
+dpll_random_state_CMD = $(call sim_cmd_random,dv/dpll/dpll_tb.f,tb_dpll,4,+test=functions,cbm_dpll)

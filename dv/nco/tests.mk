@@ -6,3 +6,6 @@ nco_random_2_CMD = $(call sim_cmd,dv/nco/nco_tb.f,tb_nco,2,+random)
 
 TESTS += nco_random_3
 nco_random_3_CMD = $(call sim_cmd,dv/nco/nco_tb.f,tb_nco,3,+random)
+
+TESTS += nco_random_state
+nco_random_state_CMD = $(call sim_cmd_random,dv/nco/nco_tb.f,tb_nco,4,,cbm_nco)
