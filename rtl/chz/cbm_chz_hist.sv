@@ -32,9 +32,13 @@ module cbm_chz_hist
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_q <= '{default: '{default: '0}};
+      for (int bank = 0; bank < Banks; bank++) begin
+        bank_q[bank] <= '{default: '0};
+      end
     end else if (clear_i) begin
-      bank_q <= '{default: '{default: '0}};
+      for (int bank = 0; bank < Banks; bank++) begin
+        bank_q[bank] <= '{default: '0};
+      end
     end else begin
       bank_q[0][phase_i] <= sample_i;
       if (phase_i == LastPhase) begin

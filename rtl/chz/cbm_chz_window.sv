@@ -107,8 +107,10 @@ module cbm_chz_window
   // branch t on even ports, branch t+16 on odd ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_q <= '{default: '{default: '0}};
-      sum_q  <= '{default: '0};
+      for (int lane = 0; lane < 2; lane++) begin
+        part_q[lane] <= '{default: '0};
+      end
+      sum_q <= '{default: '0};
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         for (int group = 0; group < Groups; group++) begin
