@@ -239,7 +239,9 @@ FFT stages 1 to 4 have the full growth of a branch sum clipped to 22 bits (at mo
 after four stages), so they can reach their limit only through the rounding of a twiddle
 product at the very edge of the range, and no test has made them do so. With every
 coefficient at 131071 and a full-scale constant input, the window saturates, FFT stage 5
-saturates, and the output rounding of the clipped bin raises the stage 5 overflow.
+saturates, and the output rounding of the clipped bin raises the stage 5 overflow. The
+DC stage cannot overflow either, and the window overflows only for a branch sum that lies
+within half an LSB of its limit.
 
 Enable and soft reset
 ^^^^^^^^^^^^^^^^^^^^^
@@ -365,8 +367,9 @@ Other tests
    * - Test
      - Checks
    * - ``chz_saturation``
-     - the saturation and overflow pulses listed under Events, and no others, and that
-       they stop when the input is quiet
+     - the saturation and overflow pulses listed under Events, and no others, that they
+       stop when the input is quiet, and a window overflow alone from a coefficient set
+       whose branch sum rounds past its limit
    * - ``chz_events``
      - one ``sample_invalid`` and one ``overrange`` pulse per event, one cycle after the
        port, with 1% of samples invalid and 1% overrange, and invalid samples entering as

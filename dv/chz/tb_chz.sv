@@ -432,6 +432,28 @@ module tb_chz;
     cycles(8 * FrameCycles);
     check(saturation_seen[1] == 0 && saturation_seen[6] == 0,
           "saturation pulses stop once the input is quiet");
+    // branch 0 alone lands exactly 24/32 of an lsb below the branch-sum limit, so rounding overflows
+    cfg.enable <= 1'b0;
+    for (int j = 0; j < ProtoTaps; j++) all_max[j] = 0;
+    for (int l = 0; l < 15; l++) all_max[32*l] = 32769;
+    all_max[32*15] = 32817;
+    write_coefficients(all_max);
+    signal_kind = SigConstant;
+    cfg.enable <= 1'b1;
+    cycles(40 * FrameCycles);
+    for (int stage = 0; stage < ChzStages; stage++) begin
+      saturation_seen[stage] = 0;
+      overflow_seen[stage]   = 0;
+    end
+    cycles(8 * FrameCycles);
+    for (int stage = 0; stage < ChzStages; stage++) begin
+      $display("crafted branch: stage %0d saturation pulses %0d overflow pulses %0d", stage,
+               saturation_seen[stage], overflow_seen[stage]);
+    end
+    check(overflow_seen[1] > 0 && saturation_seen[1] == 0,
+          "a branch sum that rounds past its limit raises the window overflow only");
+    check(overflow_seen[0] == 0 && overflow_seen[2] == 0 && overflow_seen[6] == 0,
+          "no other stage overflows on the crafted branch");
   endtask
 
   task automatic events_case();
