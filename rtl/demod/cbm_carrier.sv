@@ -40,6 +40,17 @@ module cbm_carrier
   localparam int unsigned PowerShift = 12;
 
   typedef logic [IndexW-1:0] index_t;
+
+  typedef struct packed {
+    logic [GainW-1:0] kp;
+    logic [GainW-1:0] ki;
+    logic [GainW-1:0] kf;
+    logic [GainW-1:0] k3;
+    logic fll_enable;
+    logic third_enable;
+    logic [LockThreshW-1:0] lock_on;
+    logic [LockThreshW-1:0] lock_off;
+  } loop_cfg_t;
   typedef logic signed [LoopW-1:0] loop_t;
 
   function automatic logic active(input logic slot, input channel_t channel);
@@ -289,6 +300,32 @@ module cbm_carrier
   assign symbol_o = c5_symbol_q;
   assign lock_loss_o = c5_lost_q;
 
+  // loop settings of the channel, read a stage ahead of use
+  loop_cfg_t c6_cfg_q;
+  loop_cfg_t c7_cfg_q;
+  logic c8_third_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c6_cfg_q   <= '0;
+      c7_cfg_q   <= '0;
+      c8_third_q <= 1'b0;
+    end else begin
+      c6_cfg_q <= '{
+          kp: cfg_i[index_c[5]].cr_kp,
+          ki: cfg_i[index_c[5]].cr_ki,
+          kf: cfg_i[index_c[5]].cr_kf,
+          k3: cfg_i[index_c[5]].cr_k3,
+          fll_enable: cfg_i[index_c[5]].fll_enable,
+          third_enable: cfg_i[index_c[5]].third_enable,
+          lock_on: cfg_i[index_c[5]].car_lock_on,
+          lock_off: cfg_i[index_c[5]].car_lock_off
+      };
+      c7_cfg_q <= c6_cfg_q;
+      c8_third_q <= c7_cfg_q.third_enable;
+    end
+  end
+
   // normalize by the power exponent
   logic c6_update_q;
   logic signed [NormW-1:0] c6_phase_error_q;
@@ -343,10 +380,10 @@ module cbm_carrier
       c7_lock_avg_q <= '0;
     end else begin
       c7_update_q <= c6_update_q;
-      c7_prop_q <= times_mantissa(c6_phase_error_q, cfg_i[index_c[6]].cr_kp[MantW-1:0]);
-      c7_integ_q <= times_mantissa(c6_phase_error_q, cfg_i[index_c[6]].cr_ki[MantW-1:0]);
-      c7_fll_q <= times_mantissa(c6_freq_error_q, cfg_i[index_c[6]].cr_kf[MantW-1:0]);
-      c7_drift_q <= times_mantissa(c6_phase_error_q, cfg_i[index_c[6]].cr_k3[MantW-1:0]);
+      c7_prop_q <= times_mantissa(c6_phase_error_q, c6_cfg_q.kp[MantW-1:0]);
+      c7_integ_q <= times_mantissa(c6_phase_error_q, c6_cfg_q.ki[MantW-1:0]);
+      c7_fll_q <= times_mantissa(c6_freq_error_q, c6_cfg_q.kf[MantW-1:0]);
+      c7_drift_q <= times_mantissa(c6_phase_error_q, c6_cfg_q.k3[MantW-1:0]);
       c7_lock_avg_q <= c6_lock_avg_next;
     end
   end
@@ -362,9 +399,9 @@ module cbm_carrier
   always_comb begin
     c7_car_lock_next = c7_car_lock;
     if (c7_update_q) begin
-      if (!c7_car_lock && c7_lock_level > $signed({1'b0, cfg_i[index_c[7]].car_lock_on}))
+      if (!c7_car_lock && c7_lock_level > $signed({1'b0, c7_cfg_q.lock_on}))
         c7_car_lock_next = 1'b1;
-      else if (c7_car_lock && c7_lock_level < $signed({1'b0, cfg_i[index_c[7]].car_lock_off}))
+      else if (c7_car_lock && c7_lock_level < $signed({1'b0, c7_cfg_q.lock_off}))
         c7_car_lock_next = 1'b0;
     end
   end
@@ -392,12 +429,12 @@ module cbm_carrier
       c8_drift_q <= '0;
     end else begin
       c8_update_q <= c7_update_q;
-      c8_prop_q <= PhaseAccW'(apply_gain(c7_prop_q, cfg_i[index_c[7]].cr_kp[GainW-1-:ShiftW]));
-      c8_integ_q <= apply_gain(c7_integ_q, cfg_i[index_c[7]].cr_ki[GainW-1-:ShiftW]);
-      c8_fll_q <= (cfg_i[index_c[7]].fll_enable && !c7_car_lock) ? apply_gain(
-          c7_fll_q, cfg_i[index_c[7]].cr_kf[GainW-1-:ShiftW]
+      c8_prop_q <= PhaseAccW'(apply_gain(c7_prop_q, c7_cfg_q.kp[GainW-1-:ShiftW]));
+      c8_integ_q <= apply_gain(c7_integ_q, c7_cfg_q.ki[GainW-1-:ShiftW]);
+      c8_fll_q <= (c7_cfg_q.fll_enable && !c7_car_lock) ? apply_gain(
+          c7_fll_q, c7_cfg_q.kf[GainW-1-:ShiftW]
       ) : '0;
-      c8_drift_q <= apply_gain(c7_drift_q, cfg_i[index_c[7]].cr_k3[GainW-1-:ShiftW]);
+      c8_drift_q <= apply_gain(c7_drift_q, c7_cfg_q.k3[GainW-1-:ShiftW]);
     end
   end
 
@@ -406,7 +443,7 @@ module cbm_carrier
   loop_t c8_drift_next;
   logic  c8_third;
 
-  assign c8_third = cfg_i[index_c[8]].third_enable;
+  assign c8_third = c8_third_q;
   assign c8_drift = (reset_c[8] || !c8_third) ? '0 : drift_q[index_c[8]];
   assign c8_drift_next = (c8_update_q && c8_third) ? sat_loop(
       64'(c8_drift) + 64'(c8_drift_q)

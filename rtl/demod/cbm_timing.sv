@@ -55,6 +55,13 @@ module cbm_timing
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
 
   typedef logic [IndexW-1:0] index_t;
+
+  typedef struct packed {
+    logic [GainW-1:0] kp;
+    logic [GainW-1:0] ki;
+    logic [LockThreshW-1:0] lock_on;
+    logic [LockThreshW-1:0] lock_off;
+  } loop_cfg_t;
   typedef logic signed [SampleW-1:0] sample_t;
 
   typedef struct packed {
@@ -575,6 +582,28 @@ module cbm_timing
     end
   end
 
+  // loop settings of the channel, read a stage ahead of use
+  index_t s15_index;
+  loop_cfg_t s16_cfg_q;
+  loop_cfg_t s17_cfg_q;
+
+  assign s15_index = index_t'(header_q[15].channel);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s16_cfg_q <= '0;
+      s17_cfg_q <= '0;
+    end else begin
+      s16_cfg_q <= '{
+          kp: cfg_i[s15_index].tr_kp,
+          ki: cfg_i[s15_index].tr_ki,
+          lock_on: cfg_i[s15_index].sym_lock_on,
+          lock_off: cfg_i[s15_index].sym_lock_off
+      };
+      s17_cfg_q <= s16_cfg_q;
+    end
+  end
+
   // normalize by the power exponent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -624,10 +653,10 @@ module cbm_timing
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
       s17_prop_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
-          {1'b0, cfg_i[s16_index].tr_kp[MantW-1:0]}
+          {1'b0, s16_cfg_q.kp[MantW-1:0]}
       ));
       s17_integ_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
-          {1'b0, cfg_i[s16_index].tr_ki[MantW-1:0]}
+          {1'b0, s16_cfg_q.ki[MantW-1:0]}
       ));
       s17_lock_avg_q <= s16_lock_avg_next;
     end
@@ -650,9 +679,9 @@ module cbm_timing
   always_comb begin
     s17_sym_lock_next = s17_sym_lock;
     if (s17_eye_update_q) begin
-      if (!s17_sym_lock && s17_lock_level > $signed({1'b0, cfg_i[s17_index].sym_lock_on}))
+      if (!s17_sym_lock && s17_lock_level > $signed({1'b0, s17_cfg_q.lock_on}))
         s17_sym_lock_next = 1'b1;
-      else if (s17_sym_lock && s17_lock_level < $signed({1'b0, cfg_i[s17_index].sym_lock_off}))
+      else if (s17_sym_lock && s17_lock_level < $signed({1'b0, s17_cfg_q.lock_off}))
         s17_sym_lock_next = 1'b0;
     end
   end
@@ -671,9 +700,9 @@ module cbm_timing
   logic [ShiftW-1:0] s17_prop_shift;
   logic [ShiftW-1:0] s17_integ_shift;
 
-  assign s17_prop_boost = (ShiftW + 1)'(cfg_i[s17_index].tr_kp[GainW-1-:ShiftW])
+  assign s17_prop_boost = (ShiftW + 1)'(s17_cfg_q.kp[GainW-1-:ShiftW])
       + (s17_sym_lock ? '0 : (ShiftW + 1)'(AcqPropBoost));
-  assign s17_integ_boost = (ShiftW + 1)'(cfg_i[s17_index].tr_ki[GainW-1-:ShiftW])
+  assign s17_integ_boost = (ShiftW + 1)'(s17_cfg_q.ki[GainW-1-:ShiftW])
       + (s17_sym_lock ? '0 : (ShiftW + 1)'(AcqIntegBoost));
   assign s17_prop_shift = s17_prop_boost[ShiftW] ? '1 : s17_prop_boost[ShiftW-1:0];
   assign s17_integ_shift = s17_integ_boost[ShiftW] ? '1 : s17_integ_boost[ShiftW-1:0];
