@@ -29,8 +29,8 @@ Stage budget
 ------------
 
 The history format is fixed at 20 bits with four fraction bits, and the DC stage has no
-multiplier. Its rounding to four fraction bits is the largest single error, as the
-architecture expected.
+multiplier. Its rounding to four fraction bits is the largest single error, and two fraction
+bits would spend the whole budget on it alone.
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,3 @@
-// double-precision model of the analysis bank, written from the filter bank equations
 package chz_model_pkg;
 
   localparam int Taps = 512;

@@ -27,7 +27,7 @@ module cbm_chz_window
   localparam int unsigned Groups = WinTapsPerBranch / GroupSize;
   localparam int unsigned PartW = ProdW + $clog2(GroupSize);
   localparam int unsigned SumW = PartW + $clog2(Groups) + 1;
-  // floored products lose half an lsb each on average; put it back once per branch
+  // floored products lose half an lsb each on average, which is added back once per branch
   localparam logic signed [SumW-1:0] FloorBias = (WinProdDrop > 0) ? SumW'(WinTapsPerBranch / 2) : '0;
 
   logic signed [HistW-1:0] taps[WinPorts];
