@@ -11,6 +11,7 @@ common/cbm_ram_sp.sv
 common/cbm_ram_macro.sv
 chz/cbm_chz_frame.sv
 chz/cbm_chz_round.sv
+chz/cbm_chz_twiddle.sv
 chz/cbm_chz_input.sv
 chz/cbm_chz_hist.sv
 chz/cbm_chz_coef.sv
