@@ -14,3 +14,8 @@ regs_unit_large_CMD = $(call regs_map_cmd,large) && \
 # the header against the register tables of the specification
 TESTS += regs_header_doc
 regs_header_doc_CMD = $(PYTHON) dv/regs/regmap.py --header sw/cbm_regs.h --doc doc/spec/registers.rst
+
+# register map, errors, commit, stream and block reset at the small build's top
+TESTS += regs_top
+regs_top_CMD = $(call regs_map_cmd,small) && \
+  $(call sim_cmd,dv/regs/regs_top_tb.f,tb_regs_top,3,+incdir+$(BUILD)/regs/small)

@@ -1,0 +1,6 @@
+-F rtl/cbm_small.f
+-F rtl/cbm_models.f
++incdir+rtl/common
+dv/common/cbm_apb_master.sv
+dv/common/cbm_axis_sink.sv
+dv/regs/tb_regs_top.sv
