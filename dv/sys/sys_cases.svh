@@ -256,6 +256,15 @@ task automatic case_rollover_commit();
   end
   check(last_early < first_late, "one boundary between writes that land and writes that wait");
   check(last_early > -100 && first_late < 100, "both outcomes seen around the commit cycle");
+
+  // the commit edge is the edge that samples the tick, taken to be the PPS strobe's
+  // edge at a rollover; a write lands when its setup edge, one before its last edge,
+  // comes before it
+  foreach (landed[offset_key]) begin
+    check(landed[offset_key] == (offset_key - 1 < 0), $sformatf(
+          "write with its setup edge %0d from the tick edge %s", offset_key - 1,
+          landed[offset_key] ? "landed at the tick" : "waited for the next commit"));
+  end
 endtask
 
 // each reset alone with traffic, and an access in the first cycle after it
@@ -318,6 +327,10 @@ task automatic run_case(input string name);
     "saturation": case_saturation();
     "rollover_commit": case_rollover_commit();
     "resets": case_resets();
+    "jam": case_jam();
+    "switch": case_switch();
+    "crc_bad": case_crc_bad();
+    "reset_stream": case_reset_stream();
     default: begin
       failed++;
       $error("unknown case %s", name);

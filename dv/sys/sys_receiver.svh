@@ -1,22 +1,40 @@
 // receiver set-up for the small build: one input, channel 0 on bin 3 and
-// channel 1 on bin 5, 250-symbol epochs at 5 MBd (50 us)
+// channel 1 on bin 5, both carrying the same master
 
 localparam logic [31:0] chz_ctrl_running = 32'h0000_1003;
-localparam int unsigned EpochLen = 250;
-localparam real SymbolRate = 5.0e6;
-localparam logic [31:0] EpochPeriodNs = 32'd50_000;
 localparam int unsigned ChannelBin[2] = '{3, 5};
 localparam real BinSpacingHz = 333.333333e6 / 32.0;
+localparam real BinRate = 333.333333e6 / 16.0;
+localparam longint unsigned MasterSeconds = 64'd1_700_000_000;
+localparam real CableDelayNs[2] = '{200.0, 240.0};
+localparam int unsigned SyncThresh = 11520;
+localparam int unsigned FlyWindow = 4;
+localparam int unsigned MissLimit = 3;
 
+real symbol_rate = 5.0e6;
+int unsigned epoch_len = 250;
 logic [WinCoefW-1:0] prototype[ProtoTaps];
+
+function automatic logic [31:0] period_ns_value();
+  return 32'(longint'(real'(epoch_len) * 1.0e9 / symbol_rate));
+endfunction
 
 function automatic logic [31:0] chan_route_value(int unsigned c);
   return (32'(c == 0 ? 2 : 1) << 24) | 32'h0001_0000 | (32'(ChannelBin[c]) << 8);
 endfunction
 
 // half-symbol interval in bin samples, unsigned Q4.20
-function automatic logic [31:0] interval_value(real symbol_rate);
-  return 32'(longint'((333.333333e6 / 16.0) / symbol_rate / 2.0 * (2.0 ** MuW) + 0.5));
+function automatic logic [31:0] interval_value();
+  return 32'(longint'(BinRate / symbol_rate / 2.0 * (2.0 ** MuW)));
+endfunction
+
+// loop gain words (shift in 15:11, mantissa in 10:0), a step per octave of symbol rate
+function automatic logic [15:0] loop_gain(int shift, int mantissa);
+  return 16'((shift << 11) | mantissa);
+endfunction
+
+function automatic int rate_step();
+  return (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
 endfunction
 
 task automatic load_window(input int unsigned n);
@@ -26,59 +44,68 @@ task automatic load_window(input int unsigned n);
   end
 endtask
 
-// carriers from one master on both bins, then the channelizer and channels
-task automatic start_receiver(input bit configure_channels);
-  for (int c = 0; c < NumChannels; c++) begin
-    carrier[c].symbol_rate = SymbolRate;
-    carrier[c].epoch_len = EpochLen;
-    carrier[c].carrier_hz = BinSpacingHz * ChannelBin[c];
-    carrier[c].start_seconds = 64'd1_700_000_000;
-    carrier[c].start_n = 64'd19_990;
-    carrier[c].delay_ns = 200.0 + 40.0 * c;
-    carrier[c].set_esn0(20.0, tx.noise_sigma);
-  end
-  signal_on = 1'b1;
-
-  load_window(0);
-  reg_write(chz_reg(0, ChzCtrl), chz_ctrl_running);
-
-  if (configure_channels) configure_receiver();
-endtask
-
-// matched filter, 17 unique taps of a unit-energy RRC at the channel's rate
-task automatic load_matched_filter(input int unsigned c, input real samples_per_symbol,
-                                   input real roll_off);
+// matched filter, 17 unique taps of a unit-energy RRC, gain one at 65536
+task automatic load_matched_filter(input int unsigned c, input real roll_off);
   real taps[MfTaps];
   real energy;
-  real peak;
+  real samples_per_symbol;
+  samples_per_symbol = BinRate / symbol_rate;
   energy = 0.0;
-  peak = 0.0;
   for (int i = 0; i < MfTaps; i++) begin
     taps[i] = cbm_tx_carrier::rrc((real'(i) - real'(MfUnique - 1)) / samples_per_symbol,
                                   roll_off);
     energy += taps[i] * taps[i];
   end
-  foreach (taps[i]) begin
-    taps[i] = taps[i] / $sqrt(energy);
-    if (magnitude(taps[i]) > peak) peak = magnitude(taps[i]);
-  end
   for (int i = 0; i < MfUnique; i++) begin
-    longint value;
-    value = longint'(taps[i] / peak * real'((1 << (MfCoefW - 1)) - 1));
-    reg_write(mf_coef_reg(c, i), 32'(value));
+    reg_write(mf_coef_reg(c, i), 32'(longint'(taps[i] / $sqrt(energy) * 65536.0)));
   end
 endtask
 
-task automatic configure_receiver();
+// carriers of one master on both bins, started at the epoch the master numbers start_n
+task automatic start_signal(input longint unsigned start_n, input real rate_ppm);
+  for (int c = 0; c < NumChannels; c++) begin
+    carrier[c].symbol_rate = symbol_rate;
+    carrier[c].epoch_len = epoch_len;
+    carrier[c].alpha = 0.25;
+    carrier[c].carrier_hz = BinSpacingHz * ChannelBin[c];
+    carrier[c].start_seconds = MasterSeconds;
+    carrier[c].start_n = start_n;
+    carrier[c].rate_ppm = rate_ppm;
+    carrier[c].delay_ns = CableDelayNs[c];
+    carrier[c].set_esn0(20.0, tx.noise_sigma);
+  end
+  signal_on = 1'b1;
+endtask
+
+task automatic start_receiver(input bit configure_channels);
+  if (!signal_on) start_signal(0, 0.0);
+  load_window(0);
+  reg_write(chz_reg(0, ChzCtrl), chz_ctrl_running);
+  if (configure_channels) configure_receiver(1'b0);
+endtask
+
+task automatic configure_receiver(input bit match_delays);
+  int step;
+  step = rate_step();
   for (int c = 0; c < NumChannels; c++) begin
     reg_write(chan_reg(c, ChanRoute), chan_route_value(c));
     reg_write(chan_reg(c, ChanTune), 32'h0);
-    reg_write(chan_reg(c, ChanInterval), interval_value(SymbolRate));
-    reg_write(chan_reg(c, ChanEpochLen), 32'(EpochLen));
-    reg_write(chan_reg(c, ChanEpochPeriod), EpochPeriodNs);
-    load_matched_filter(c, (333.333333e6 / 16.0) / SymbolRate, 0.25);
+    reg_write(chan_reg(c, ChanInterval), interval_value());
+    reg_write(chan_reg(c, ChanEpochLen), 32'(epoch_len));
+    reg_write(chan_reg(c, ChanEpochPeriod), period_ns_value());
+    reg_write(chan_reg(c, ChanTrGain), {loop_gain(4 + step, 1571), loop_gain(12 + step, 1819)});
+    reg_write(chan_reg(c, ChanCrGain), {loop_gain(12 - step, 1517), loop_gain(11, 1853)});
+    reg_write(chan_reg(c, ChanCrAid), {16'h0, loop_gain(14 - step, 1335)});
+    reg_write(chan_reg(c, ChanCarLock), {16'd1229, 16'd2048});
+    reg_write(chan_reg(c, ChanSymLock), {16'd1024, 16'd2048});
+    reg_write(chan_reg(c, ChanSync), {4'h0, 4'(MissLimit), 8'(FlyWindow), 16'(SyncThresh)});
+    // the second channel's extra cable delay taken out, so both offsets agree
+    reg_write(chan_reg(c, ChanGroupDelay), (match_delays && c == 1) ?
+              32'(longint'((CableDelayNs[1] - CableDelayNs[0]) * 65536.0)) : 32'h0);
+    load_matched_filter(c, 0.25);
   end
-  reg_write(RegNcoEpochPeriod, EpochPeriodNs);
+  reg_write(RegNcoEpochPeriod, period_ns_value());
+  reg_write(RegNcoProgPeriod, period_ns_value());
   commit_now();
   for (int c = 0; c < NumChannels; c++) reg_write(chan_reg(c, ChanCtrl), 32'h1);
 endtask

@@ -5,6 +5,7 @@ module tb_sys;
   import cbm_tx_format_pkg::*;
   import cbm_tx_model_pkg::*;
   import cbm_adc_model_pkg::*;
+  import cbm_sys_tx_pkg::*;
   import cbm_sys_regs_pkg::*;
 
   localparam int unsigned NumInputs = 1;
@@ -212,14 +213,17 @@ module tb_sys;
 
   // received signal
   cbm_tx_model tx;
-  cbm_tx_carrier carrier[NumChannels];
+  cbm_sys_carrier carrier[NumChannels];
   cbm_adc_model adc;
   bit signal_on = 1'b0;
 
   always @(posedge clk) begin
     adc_word_t word;
     if (signal_on) begin
-      word = adc.convert(cycle, tx.sample(cycle));
+      real value;
+      value = tx.noise_sigma * tx.rng.normal();
+      for (int c = 0; c < NumChannels; c++) value += carrier[c].sample(cycle);
+      word = adc.convert(cycle, value);
       adc_data[0] <= word.data;
       adc_valid[0] <= word.valid;
       adc_overrange[0] <= word.overrange;
@@ -258,9 +262,20 @@ module tb_sys;
     if (prog_strobe === 1'b1) last_prog_cycle <= cycle;
   end
 
+  // TIME_VALID rising
+  longint time_valid_rise_cycle = -1;
+  logic time_valid_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (time_valid === 1'b1 && time_valid_last !== 1'b1) time_valid_rise_cycle <= cycle;
+    time_valid_last <= time_valid;
+  end
+
   `include "sys_helpers.svh"
   `include "sys_receiver.svh"
+  `include "sys_loop.svh"
   `include "sys_cases.svh"
+  `include "sys_time_cases.svh"
 
   initial begin
     // reset asserted before the first edge, so no state is ever unknown at an edge
@@ -271,7 +286,6 @@ module tb_sys;
     adc = new();
     for (int c = 0; c < NumChannels; c++) begin
       carrier[c] = new();
-      tx.add(carrier[c]);
       carrier[c].amplitude = 0.0;
     end
 

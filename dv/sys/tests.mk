@@ -17,3 +17,15 @@ sys_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,4,+CASE=resets +WATCHDOG=300000
 
 TESTS += sys_random_init
 sys_random_init_CMD = $(call sim_cmd_random,$(SYS_TB),tb_sys,5,+CASE=outputs +WATCHDOG=200000,cbm_top)
+
+TESTS += sys_jam
+sys_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,6,+CASE=jam +WATCHDOG=4000000)
+
+TESTS += sys_switch
+sys_switch_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,7,+CASE=switch +WATCHDOG=700000)
+
+TESTS += sys_crc_bad
+sys_crc_bad_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,8,+CASE=crc_bad +WATCHDOG=800000)
+
+TESTS += sys_reset_stream
+sys_reset_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,9,+CASE=reset_stream +WATCHDOG=1200000)

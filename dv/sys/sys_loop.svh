@@ -1,0 +1,160 @@
+// discipline loop and selector set-up, local time against the master
+
+// gain word for a gain in frequency-word LSBs per ns: m x 2^(4 - s), with the
+// largest shift that keeps the mantissa in 24 bits
+function automatic logic [31:0] dpll_gain_word(real gain);
+  int shift;
+  real mantissa;
+  shift = 4;
+  while (shift < 63 && gain * (2.0 ** (shift + 1 - 4)) < 16777215.0) shift++;
+  mantissa = gain * (2.0 ** (shift - 4));
+  return (32'(shift) << 24) | 32'(longint'(mantissa));
+endfunction
+
+// second-order loop of natural frequency wn (rad/s) and damping one at the epoch rate
+task automatic configure_loop(input real natural_rad, input bit enable);
+  real period_s;
+  real scale;
+  real kp;
+  real ki;
+  period_s = real'(period_ns_value()) * 1.0e-9;
+  scale = NominalNs * (2.0 ** NsFracW) / real'(period_ns_value());
+  kp = 2.0 * natural_rad * period_s * scale;
+  ki = (natural_rad * period_s) * (natural_rad * period_s) * scale;
+  reg_write(RegDpllKp, dpll_gain_word(kp));
+  reg_write(RegDpllKi, dpll_gain_word(ki));
+  for (int step = 0; step < 4; step++) begin
+    reg_write(dpll_acq_reg(step, 'h0), dpll_gain_word(kp));
+    reg_write(dpll_acq_reg(step, 'h4), dpll_gain_word(ki));
+    reg_write(dpll_acq_reg(step, 'h8), 32'h0);
+  end
+  reg_write(RegDpllCtrl, 32'h0000_0400 | 32'(enable));
+  commit_now();
+endtask
+
+// integrator preload for a frequency offset of the master in ppm
+task automatic preload_ppm(input real ppm);
+  logic signed [FreqW-1:0] freq;
+  logic signed [FreqW-1:0] wanted;
+  wanted = FreqW'(longint'(ppm * 1.0e-6 * NominalNs * (2.0 ** NsFracW)));
+  preload_integrator(64'(signed'(wanted)) <<< IntegFreqShift, freq);
+  check(freq == wanted, $sformatf("frequency word 0x%010h after the preload, 0x%010h expected",
+                                  freq, wanted));
+  model_inc = NominalInc + IncW'(wanted);
+endtask
+
+// master time at a cycle, in whole seconds and ns, before the cable
+function automatic void master_time(input int unsigned c, input longint at_cycle,
+                                    output longint sec, output real ns);
+  real total;
+  longint whole;
+  total = real'(carrier[c].start_n) * real'(period_ns_value()) +
+      carrier[c].master_now_ns(real'(at_cycle) * NominalNs);
+  whole = longint'($floor(total / 1.0e9));
+  sec = longint'(carrier[c].start_seconds) + whole;
+  ns = total - real'(whole) * 1.0e9;
+endfunction
+
+// local time less master time, read over APB; read_offset_cycles is the
+// latch point of the time read before the access ends
+int read_offset_cycles = 0;
+local_time_t last_local_read;
+bit have_local_read = 1'b0;
+
+task automatic local_error(output real error_ns);
+  local_time_t value;
+  local_time_t expected;
+  longint sec;
+  real ns;
+  read_time(value, expected);
+  master_time(0, cycle - read_offset_cycles, sec, ns);
+  error_ns = real'(longint'(value.sec) - sec) * 1.0e9 + real'(value.ns) +
+      real'(value.frac) / (2.0 ** NsFracW) - ns;
+  if (have_local_read) begin
+    check(time_diff_ns(last_local_read, value) > 0.0, "local time read later than the last");
+  end
+  last_local_read = value;
+  have_local_read = 1'b1;
+endtask
+
+// how many cycles before the end of a time read the value was latched,
+// measured while the model is exact
+task automatic measure_read_offset();
+  local_time_t value;
+  local_time_t expected;
+  real difference;
+  read_time(value, expected);
+  difference = time_diff_ns(value, expected);
+  read_offset_cycles = int'($floor(difference / inc_ns(model_inc) + 0.5));
+  check(magnitude(difference - real'(read_offset_cycles) * inc_ns(model_inc)) < 1.0e-6, $sformatf(
+        "time read on the cycle grid of the model (%.6f ns)", difference));
+  $display("time read latched %0d cycles before the access ends", read_offset_cycles);
+endtask
+
+// anchors the model on a time read after a jam, with the increment in force
+task automatic anchor_model_on_read();
+  local_time_t value;
+  local_time_t expected;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic signed [FreqW-1:0] freq;
+  logic [79:0] sub;
+  reg_read(RegDpllFreqLo, low);
+  reg_read(RegDpllFreqHi, high);
+  freq = {high[FreqW-33:0], low};
+  model_inc = NominalInc + IncW'(freq);
+  read_time(value, expected);
+  @(negedge clk);
+  sub = (80'(value.ns) << NsFracW) + 80'(value.frac) +
+      80'(model_inc) * 80'(read_offset_cycles + 1);
+  model_sec = value.sec;
+  model_sub = sub;
+  if (model_sub >= SubPerSecond) begin
+    model_sub = model_sub - SubPerSecond;
+    model_sec = model_sec + 1;
+  end
+endtask
+
+// interrupt status, cleared as read
+task automatic take_interrupts(output logic [31:0] status);
+  reg_read(RegIntStatus, status);
+  if (status != 0) reg_write(RegIntStatus, status);
+endtask
+
+task automatic wait_tb_ns(input real tb_ns);
+  while (real'(cycle) * NominalNs < tb_ns) @(posedge clk);
+endtask
+
+task automatic read_status(output int unsigned state, output bit ref_valid,
+                           output int unsigned ref_channel, output bit valid);
+  logic [31:0] data;
+  reg_read(RegStatus, data);
+  valid = data[0];
+  state = (data >> StatusLoopShift) & 3;
+  ref_valid = (data & StatusRefValid) != 0;
+  ref_channel = (data >> StatusRefChannelShift) & 7;
+endtask
+
+// receiver, loop and local time set up for a run; local time is loaded just
+// before a second so the epoch tick runs on the new period
+task automatic setup_time_run(input real rate, input int unsigned length,
+                              input longint unsigned start_n, input real ppm,
+                              input bit match_delays, input real natural_rad,
+                              input bit loop_enable);
+  int offset;
+  symbol_rate = rate;
+  epoch_len = length;
+  apply_reset(8);
+  align_model("after reset", offset);
+  start_signal(start_n, ppm);
+  load_window(0);
+  reg_write(chz_reg(0, ChzCtrl), chz_ctrl_running);
+  configure_receiver(match_delays);
+  configure_loop(natural_rad, loop_enable);
+  if (ppm != 0.0) preload_ppm(ppm);
+  load_time(48'd4, SubPerSecond - sub_of(20_000));
+  align_model("after the load", load_latency);
+  load_latency_known = 1'b1;
+  captures_on(real'(period_ns_value()), edge_tolerance_ns);
+  measure_read_offset();
+endtask
