@@ -10,8 +10,14 @@ package cbm_refmodel_pkg;
   localparam int unsigned MfCenter = 16;
   localparam int unsigned History = 1024;
   localparam int unsigned SyncSymbols = 64;
+  localparam real MaxSpacing = 32.0;
+  localparam real MixerGain = 1.0 / 64.0;
   localparam real SamplePeriodNs = 3.0;
   localparam int unsigned FllBlock = 32;
+
+  // matched-filter centre and prototype centre, from an adc sample to the position grid
+  localparam real NominalDelayNs = (Decimation * MfCenter + (PrototypeTaps - 1) / 2.0 -
+                                    (Decimation - 1)) * SamplePeriodNs;
   localparam real TimingDamping = 1.0;
   localparam real GardnerGain = 0.73;
   localparam real FreqLimit = 0.016;
@@ -111,10 +117,11 @@ package cbm_refmodel_pkg;
     real car_lock_off = 0.4;
     real sym_lock_on = 0.6;
     real sym_lock_off = 0.4;
-    real sync_thresh = 0.6;
+    real sync_thresh = 19.2;
+    bit normalize_soft = 1;
     int unsigned fly_window = 2;
     int unsigned miss_limit = 3;
-    real group_delay_ns = 0.0;
+    real group_delay_ns = NominalDelayNs;
 
     // matched filter taps for a symbol rate, unit gain at the symbol peak
     function void set_rrc(real samples_per_symbol, real roll_off);
@@ -187,12 +194,14 @@ package cbm_refmodel_pkg;
     // frame sync
     real soft_window[SyncSymbols];
     real positions[SyncSymbols];
-    bit locked_window[SyncSymbols];
     longint symbol_count;
+    int run_count;
     bit frame_lock;
     bit polarity;
-    longint expected_sync;
+    longint fly_count;
     int misses;
+    bit frame_car_lock;
+    bit frame_sym_lock;
     bit collecting;
     int collect_count;
     logic [111:0] collect_bits;
@@ -244,12 +253,14 @@ package cbm_refmodel_pkg;
       car_lock = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
       foreach (positions[i]) positions[i] = 0.0;
-      foreach (locked_window[i]) locked_window[i] = 0;
       symbol_count = 0;
+      run_count = 0;
       frame_lock = 0;
       polarity = 0;
-      expected_sync = 0;
+      fly_count = 0;
       misses = 0;
+      frame_car_lock = 0;
+      frame_sym_lock = 0;
       collecting = 0;
       collect_count = 0;
       moment2 = 0.0;
@@ -268,7 +279,7 @@ package cbm_refmodel_pkg;
       complex_t acc;
 
       // mixer
-      mixed = cmul(bin_sample, cexp(-2.0 * Pi * (mixer_cycles + phase_corr)));
+      mixed = cscale(cmul(bin_sample, cexp(-2.0 * Pi * (mixer_cycles + phase_corr))), MixerGain);
       mixer_cycles = wrap_half(mixer_cycles + real'(cfg.tune) / 4294967296.0 + freq_corr);
 
       // matched filter, output index equals the frame
@@ -402,44 +413,37 @@ package cbm_refmodel_pkg;
 
     function void frame_step(real s, real position, longint frame);
       real corr;
-      real magnitude;
-      bit  found;
+      bit  hit;
       bit  in_window;
 
-      for (int i = 0; i < SyncSymbols - 1; i++) begin
-        soft_window[i] = soft_window[i+1];
-        positions[i] = positions[i+1];
-        locked_window[i] = locked_window[i+1];
-      end
+      // soft symbols, newest last
+      for (int i = 0; i < SyncSymbols - 1; i++) soft_window[i] = soft_window[i+1];
       soft_window[SyncSymbols-1] = s;
-      positions[SyncSymbols-1] = position;
-      locked_window[SyncSymbols-1] = sym_lock;
       symbol_count++;
+      toa_step(position);
 
-      // timecode and crc collection
       if (collecting) begin
+        fly_count++;
+        frame_car_lock &= car_lock;
+        frame_sym_lock &= sym_lock;
         collect_bits = {collect_bits[110:0], (s < 0.0) ^ polarity};
         collect_count++;
         if (collect_count == 112) begin
           collecting = 0;
           complete(frame);
         end
+        return;
       end
-
-      if (symbol_count < SyncSymbols) return;
+      if (frame_lock) fly_count++;
 
       corr = 0.0;
-      magnitude = 0.0;
-      for (int j = 0; j < SyncSymbols; j++) begin
-        corr += SyncWord[63-j] ? -soft_window[j] : soft_window[j];
-        magnitude += (soft_window[j] < 0.0) ? -soft_window[j] : soft_window[j];
-      end
-      found = magnitude > 0.0 && ((corr < 0.0) ? -corr : corr) >= cfg.sync_thresh * magnitude;
+      for (int j = 0; j < SyncSymbols; j++)
+      corr += SyncWord[63-j] ? -soft_window[j] : soft_window[j];
+      hit = symbol_count >= SyncSymbols && (corr >= 2.0 * cfg.sync_thresh || corr <= -2.0 * cfg.sync_thresh);
+      in_window = !frame_lock || (fly_count >= longint'(cfg.epoch_len) - cfg.fly_window &&
+                                  fly_count <= longint'(cfg.epoch_len) + cfg.fly_window);
 
-      in_window = !frame_lock ||
-          (symbol_count >= expected_sync - cfg.fly_window && symbol_count <= expected_sync + cfg.fly_window);
-
-      if (found && in_window && !collecting) begin
+      if (hit && in_window) begin
         bit inverted;
         inverted = corr < 0.0;
         pending = '{default: 0};
@@ -451,17 +455,35 @@ package cbm_refmodel_pkg;
         pending.polarity = inverted;
         frame_lock = 1;
         misses = 0;
-        expected_sync = symbol_count + cfg.epoch_len;
+        fly_count = 0;
         pending.detect_frame = frame;
         toa_fit();
+        frame_car_lock = car_lock;
+        frame_sym_lock = sym_lock;
         collecting = 1;
         collect_count = 0;
         collect_bits = '0;
         detect_count++;
-      end else if (frame_lock && !collecting && symbol_count == expected_sync + cfg.fly_window) begin
+      end else if (frame_lock && fly_count == longint'(cfg.epoch_len) + cfg.fly_window) begin
         misses++;
-        expected_sync += cfg.epoch_len;
-        if (misses >= cfg.miss_limit) frame_lock = 0;
+        fly_count -= cfg.epoch_len;
+        if (misses >= ((cfg.miss_limit == 0) ? 1 : cfg.miss_limit)) frame_lock = 0;
+      end
+    endfunction
+
+    // sliding window of strobe positions; a restart fills it with copies of one position
+    function void toa_step(real position);
+      bit restart;
+      restart = symbol_count == 1 || position - positions[SyncSymbols-1] < 0.0 ||
+          position - positions[SyncSymbols-1] > MaxSpacing;
+      if (restart) begin
+        foreach (positions[k]) positions[k] = position;
+        run_count = sym_lock ? 1 : 0;
+      end else begin
+        for (int k = 0; k < SyncSymbols - 1; k++) positions[k] = positions[k+1];
+        positions[SyncSymbols-1] = position;
+        if (!sym_lock) run_count = 0;
+        else if (run_count < SyncSymbols) run_count++;
       end
     endfunction
 
@@ -470,27 +492,21 @@ package cbm_refmodel_pkg;
       real sum0;
       real sum1;
       real reference;
-      bit  valid;
       reference = positions[SyncSymbols-1];
       sum0 = 0.0;
       sum1 = 0.0;
-      valid = 1;
       for (int k = 0; k < SyncSymbols; k++) begin
         sum0 += positions[k] - reference;
         sum1 += real'(k) * (positions[k] - reference);
-        valid &= locked_window[k];
       end
       pending.toa_position = reference + (254.0 * sum0 - 6.0 * sum1) / 4160.0;
-      pending.toa_valid = valid && symbol_count >= SyncSymbols;
+      pending.toa_valid = run_count == SyncSymbols;
       pending.toa_tb_ns = position_to_tb_ns(pending.toa_position) - cfg.group_delay_ns;
     endfunction
 
-    // a matched-filter output position as the time of the adc sample it stands for
+    // a position maps to the cycle in which the frame counter passes it, as the block's ToA does
     function real position_to_tb_ns(real position);
-      real bin_index;
-      bin_index = position - real'(MfCenter);
-      return (real'(first_sample) + real'(Decimation) * bin_index + real'(Decimation - 1) -
-              (PrototypeTaps - 1) / 2.0) * SamplePeriodNs;
+      return (real'(first_sample) + real'(Decimation) * position) * SamplePeriodNs;
     endfunction
 
     function void complete(longint frame);
@@ -503,8 +519,9 @@ package cbm_refmodel_pkg;
       crc = crc16_bits(pending.timecode);
       pending.crc_ok = crc == pending.crc_rx;
       if (!pending.crc_ok) crc_error_count++;
-      pending.car_lock = car_lock;
-      pending.sym_lock = sym_lock;
+      pending.car_lock = frame_car_lock;
+      pending.sym_lock = frame_sym_lock;
+      pending.toa_valid &= pending.crc_ok;
       pending.frame_lock = frame_lock;
       pending.complete_frame = frame;
       m2 = (moment_count > 0) ? moment2 / moment_count : 0.0;
@@ -525,8 +542,8 @@ package cbm_refmodel_pkg;
     real history[History];
     longint sample_index;
     real dc;
-    bit dc_enable = 0;
-    int unsigned dc_shift = 12;
+    bit dc_enable = 1;
+    int unsigned dc_shift = 16;
     real branch[Bins];
 
     function new();

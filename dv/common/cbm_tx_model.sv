@@ -168,7 +168,7 @@ package cbm_tx_model_pkg;
       info.crc = crc16_bits(info.timecode);
       info.master_ns = real'(info.n) * period_ns();
       info.tb_ns = on_time_tb_ns(epoch);
-      info.inverted = longint'(epoch) * epoch_len >= flip_symbol;
+      info.inverted = epoch * longint'(epoch_len) >= flip_symbol;
       return info;
     endfunction
 
@@ -207,7 +207,7 @@ package cbm_tx_model_pkg;
         epoch_bits(info.timecode, epoch_len, bits);
         bits_epoch = epoch;
       end
-      value = bits[k-epoch*epoch_len] ? -1 : 1;
+      value = bits[k-epoch*longint'(epoch_len)] ? -1 : 1;
       if (k >= flip_symbol) value = -value;
       ring_tag[slot]   = k;
       ring_value[slot] = value;

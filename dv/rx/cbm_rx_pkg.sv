@@ -34,27 +34,34 @@ package cbm_rx_pkg;
     longint epoch;
   } rx_record_t;
 
-  // record layout as two beats, beat 0 in bits 127:0
+  // beat 0 (bits 127:0) carries the header and timecode, beat 1 the time of arrival
   function automatic rx_record_t decode_record(logic [255:0] raw);
     rx_record_t record;
+    logic [127:0] header;
+    logic [127:0] arrival;
     record = '{default: 0};
     record.raw = raw;
-    record.timecode = raw[95:0];
-    record.crc_rx = raw[111:96];
-    record.channel = int'(raw[114:112]);
-    record.gen = int'(raw[119:116]);
-    record.crc_ok = raw[120];
-    record.polarity = raw[121];
-    record.slip = raw[122];
-    record.car_lock = raw[123];
-    record.sym_lock = raw[124];
-    record.frame_lock = raw[125];
-    record.toa_valid = raw[126];
-    record.toa_frac = int'(raw[143:128]);
-    record.toa_ns = int'(raw[173:144]);
-    record.toa_sec = longint'(raw[223:176]);
-    record.esn0 = int'(raw[239:224]);
-    record.epoch_count = longint'(raw[255:240]);
+    header = raw[127:0];
+    arrival = raw[255:128];
+    record.channel = int'(header[2:0]);
+    record.gen = int'(header[6:3]);
+    record.crc_ok = header[7];
+    record.polarity = header[8];
+    record.slip = header[9];
+    record.car_lock = header[10];
+    record.sym_lock = header[11];
+    record.frame_lock = header[12];
+    record.esn0 = int'(header[28:13]);
+    record.crc_rx = header[44:29];
+    record.timecode = {
+      header[127:80], header[79:70], header[69:54], header[53:52], 13'd0, header[51:45]
+    };
+    record.toa_frac = int'(arrival[15:0]);
+    record.toa_ns = int'(arrival[45:16]);
+    record.toa_sec = longint'(arrival[93:46]);
+    record.epoch_count = longint'(arrival[125:94]);
+    record.toa_valid = arrival[126];
+    if (arrival[127] !== 1'b0) $error("record beat 1 bit 127 is %b", arrival[127]);
     return record;
   endfunction
 

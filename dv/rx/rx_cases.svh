@@ -1,3 +1,5 @@
+  localparam longint NoEpoch = -(64'sd1 <<< 40);
+
   real local_zero_tb_ns[2];
   int unsigned measured[NumChannels];
   int out_handle = 0;
@@ -46,10 +48,20 @@
     run_until_ns(scenario.carrier_of[channel].on_time_tb_ns(epoch + 1));
   endtask
 
+  // every edge generator strobes in the first cycle of local time; the register read agrees
+  // only to within the read's own latency
   task automatic calibrate_local_time(input int unsigned dut);
     logic [31:0] value;
+    real read_zero;
     reg_read(dut, NcoTimeNs, value);
-    local_zero_tb_ns[dut] = real'(sample_count) * ClockNs - real'(value);
+    read_zero = real'(sample_count) * ClockNs - real'(value);
+    check(local_zero_sample[dut] >= 0, $sformatf("dut %0d: no pps strobe after reset", dut));
+    $display("dut %0d: local time zero with sample %0d, frame 0 with sample %0d", dut,
+             local_zero_sample[dut], model_start);
+    local_zero_tb_ns[dut] = real'(local_zero_sample[dut]) * ClockNs;
+    check(read_zero - local_zero_tb_ns[dut] < 100.0 && read_zero - local_zero_tb_ns[dut] > -100.0,
+          $sformatf("dut %0d: local time read 0x%08h is %.1f ns off the frame grid", dut, value,
+                    read_zero - local_zero_tb_ns[dut]));
   endtask
 
   task automatic start_case();
@@ -86,7 +98,7 @@
     for (longint e = from_epoch; e <= to_epoch; e++) begin
       if (rtl_records[dut][channel].exists(e) && good(rtl_records[dut][channel][e])) return e;
     end
-    return -64'sd1;
+    return NoEpoch;
   endfunction
 
   function automatic longint first_model_good(int unsigned channel, longint from_epoch,
@@ -94,75 +106,98 @@
     for (longint e = from_epoch; e <= to_epoch; e++) begin
       if (model_records[channel].exists(e) && model_good(model_records[channel][e])) return e;
     end
-    return -64'sd1;
+    return NoEpoch;
   endfunction
 
-  // block records against the model and the transmitted frames
-  task automatic compare_channel(input int unsigned channel, input longint from_epoch,
-                                 input longint to_epoch, input bit expect_all);
+  // block records against the transmitted frames: every epoch present and good, polarity
+  // steady except at a reported slip
+  task automatic check_block(input int unsigned channel, input longint from_epoch,
+                             input longint to_epoch);
     cbm_tx_carrier carrier;
     carrier = scenario.carrier_of[channel];
     for (longint e = from_epoch; e <= to_epoch; e++) begin
-      tx_epoch_t info;
+      rx_record_t r;
+      if (!rtl_records[0][channel].exists(e)) begin
+        check(1'b0, $sformatf("channel %0d epoch %0d: no record", channel, e));
+        continue;
+      end
+      r = rtl_records[0][channel][e];
+      check(good(r) && r.toa_valid,
+            $sformatf("channel %0d epoch %0d: crc %0d locks %0d%0d%0d ToA valid %0d", channel, e,
+                      r.crc_ok, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid));
+      check(r.timecode == carrier.epoch_info(e).timecode,
+            $sformatf("channel %0d epoch %0d: timecode %h, sent %h", channel, e, r.timecode,
+                      carrier.epoch_info(e).timecode));
+      if (rtl_records[0][channel].exists(e - 1) && e > from_epoch) begin
+        rx_record_t previous;
+        bit flipped;
+        previous = rtl_records[0][channel][e-1];
+        flipped = carrier.epoch_info(e).inverted != carrier.epoch_info(e - 1).inverted;
+        check(r.slip == (r.polarity != previous.polarity) && r.slip == flipped,
+              $sformatf("channel %0d epoch %0d: polarity %0d after %0d with slip %0d, sent flipped %0d",
+                        channel, e, r.polarity, previous.polarity, r.slip, flipped));
+      end
+    end
+  endtask
+
+  // block records against the model's, from the later of the two first good frames; the
+  // polarity is the carrier loop's own choice of lock point and is not compared
+  task automatic compare_model(input int unsigned channel, input longint from_epoch,
+                               input longint to_epoch);
+    int unsigned compared;
+    compared = 0;
+    for (longint e = from_epoch; e <= to_epoch; e++) begin
       bit have_rtl;
       bit have_model;
-      info = carrier.epoch_info(e);
       have_rtl = rtl_records[0][channel].exists(e);
       have_model = model_records[channel].exists(e);
       check(have_rtl == have_model,
             $sformatf("channel %0d epoch %0d: record from the block %0d, from the model %0d", channel,
                       e, have_rtl, have_model));
-      if (expect_all) check(have_rtl, $sformatf("channel %0d epoch %0d: no record", channel, e));
-      if (have_rtl) begin
-        rx_record_t r;
-        r = rtl_records[0][channel][e];
-        if (expect_all) begin
-          check(good(r), $sformatf("channel %0d epoch %0d: crc %0d locks %0d%0d%0d", channel, e,
-                                   r.crc_ok, r.car_lock, r.sym_lock, r.frame_lock));
-          check(r.toa_valid, $sformatf("channel %0d epoch %0d: ToA not valid", channel, e));
-        end
-        if (r.crc_ok)
-          check(r.timecode == info.timecode,
-                $sformatf("channel %0d epoch %0d: timecode %h, sent %h", channel, e, r.timecode,
-                          info.timecode));
-        check(r.polarity == info.inverted || !r.crc_ok,
-              $sformatf("channel %0d epoch %0d: polarity %0d, sent inverted %0d", channel, e,
-                        r.polarity, info.inverted));
-      end
       if (have_rtl && have_model) begin
         rx_record_t r;
         ref_record_t m;
         r = rtl_records[0][channel][e];
         m = model_records[channel][e];
+        compared++;
         check(r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx && r.timecode == m.timecode,
               $sformatf("channel %0d epoch %0d: frame differs from the model (crc %0d/%0d)", channel,
                         e, r.crc_ok, m.crc_ok));
-        check(r.polarity == m.polarity && r.slip == m.slip,
-              $sformatf("channel %0d epoch %0d: polarity %0d slip %0d, model %0d %0d", channel, e,
-                        r.polarity, r.slip, m.polarity, m.slip));
-        check({r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid} ==
-                  {m.car_lock, m.sym_lock, m.frame_lock, m.toa_valid},
-              $sformatf("channel %0d epoch %0d: locks and ToA valid %0d%0d%0d%0d, model %0d%0d%0d%0d",
-                        channel, e, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid, m.car_lock,
-                        m.sym_lock, m.frame_lock, m.toa_valid));
+        check({r.slip, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid} ==
+                  {m.slip, m.car_lock, m.sym_lock, m.frame_lock, m.toa_valid},
+              $sformatf("channel %0d epoch %0d: slip, locks and ToA valid %0d%0d%0d%0d%0d, model %0d%0d%0d%0d%0d",
+                        channel, e, r.slip, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid, m.slip,
+                        m.car_lock, m.sym_lock, m.frame_lock, m.toa_valid));
       end
     end
+    $display("channel %0d: %0d records compared with the model from epoch %0d", channel, compared,
+             from_epoch);
   endtask
 
-  // acquisition within four epochs, then the model from the later of the two first frames
-  task automatic check_acquired(input int unsigned channel, output longint locked_epoch);
+  task automatic compare_channel(input int unsigned channel, input longint rtl_locked,
+                                 input longint model_locked, input longint to_epoch);
+    longint from;
+    if (rtl_locked == NoEpoch) return;
+    check_block(channel, rtl_locked, to_epoch);
+    check(model_locked != NoEpoch, $sformatf("channel %0d: the model never locked", channel));
+    if (model_locked == NoEpoch) return;
+    from = (rtl_locked > model_locked) ? rtl_locked : model_locked;
+    compare_model(channel, from, to_epoch);
+  endtask
+
+  // acquisition within four epochs of onset; the model's first good frame is searched further
+  task automatic check_acquired(input int unsigned channel, output longint rtl_locked,
+                                output longint model_locked);
     longint start;
     longint deadline;
-    longint model_locked;
     start = first_epoch(channel) - 1;
     deadline = acquisition_deadline(channel);
-    locked_epoch = first_good(0, channel, start, deadline);
-    model_locked = first_model_good(channel, start, deadline + 4);
+    rtl_locked = first_good(0, channel, start, deadline);
+    model_locked = first_model_good(channel, start, deadline + 8);
     $display("channel %0d: onset before epoch %0d, block locked at epoch %0d, model at %0d, deadline %0d",
-             channel, start + 1, locked_epoch, model_locked, deadline);
-    check(locked_epoch >= 0,
+             channel, start + 1, rtl_locked, model_locked, deadline);
+    check(rtl_locked != NoEpoch,
           $sformatf("channel %0d: no locked frame with a valid CRC by epoch %0d", channel, deadline));
-    if (locked_epoch < 0) locked_epoch = deadline;
   endtask
 
   task automatic write_toa(input int unsigned channel, input longint from_epoch, input longint to_epoch);
@@ -188,39 +223,42 @@
     end
   endtask
 
+  // the newest epoch whose record is certainly out
+  function automatic longint last_done(int unsigned channel);
+    return scenario.carrier_of[channel].epoch_at_tb_ns(real'(sample_count) * ClockNs) - 2;
+  endfunction
+
   task automatic case_frames();
-    longint locked[NumChannels];
-    longint last;
+    longint rtl_locked[NumChannels];
+    longint model_locked[NumChannels];
     plan_channels(0.0);
     start_case();
-    last = first_epoch(0) + scenario.epochs;
-    run_past_epoch(0, last + 1);
+    run_past_epoch(0, first_epoch(0) + scenario.epochs + 1);
+    report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
-      longint stop;
-      check_acquired(c, locked[c]);
-      stop = scenario.carrier_of[c].epoch_at_tb_ns(real'(sample_count) * ClockNs) - 2;
-      compare_channel(c, locked[c], stop, 1'b1);
+      check_acquired(c, rtl_locked[c], model_locked[c]);
+      compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
     end
   endtask
 
   task automatic case_toa();
-    longint locked[NumChannels];
-    longint settle;
+    longint rtl_locked[NumChannels];
+    longint model_locked[NumChannels];
     if (scenario.out_file != "") begin
       out_handle = $fopen(scenario.out_file, "w");
       if (out_handle == 0) $fatal(1, "cannot write %s", scenario.out_file);
     end
     plan_channels(0.0);
     start_case();
-    settle = first_epoch(0) + 6;
-    run_past_epoch(0, settle + scenario.measure_epochs + 1);
+    run_past_epoch(0, first_epoch(0) + 6 + scenario.measure_epochs + 1);
+    report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
-      longint stop;
       longint from;
-      check_acquired(c, locked[c]);
-      from = (locked[c] + 2 > first_epoch(c) + 5) ? locked[c] + 2 : first_epoch(c) + 5;
+      longint stop;
+      check_acquired(c, rtl_locked[c], model_locked[c]);
+      from = first_epoch(c) + 6;
       stop = from + scenario.measure_epochs - 1;
-      compare_channel(c, locked[c], stop, 1'b1);
+      compare_channel(c, rtl_locked[c], model_locked[c], stop);
       write_toa(c, from, stop);
       check(measured[c] == scenario.measure_epochs,
             $sformatf("channel %0d: %0d ToA pairs, %0d wanted", c, measured[c],
@@ -229,8 +267,10 @@
     if (out_handle != 0) $fclose(out_handle);
   endtask
 
+  // a 180 degree jump in the transmitter's fill, so the next sync word arrives inverted
   task automatic case_slip();
-    longint locked;
+    longint rtl_locked;
+    longint model_locked;
     longint flip_epoch;
     logic [31:0] slips;
     plan_channels(0.0);
@@ -238,105 +278,98 @@
     scenario.carrier_of[0].flip_symbol = flip_epoch * scenario.epoch_len + 200;
     start_case();
     run_past_epoch(0, flip_epoch + 3);
-    check_acquired(0, locked);
-    compare_channel(0, locked, flip_epoch + 3, 1'b1);
-    if (rtl_records[0][0].exists(flip_epoch) && rtl_records[0][0].exists(flip_epoch + 1)) begin
-      rx_record_t earlier;
-      rx_record_t later;
-      earlier = rtl_records[0][0][flip_epoch];
-      later = rtl_records[0][0][flip_epoch + 1];
-      check(later.slip && later.polarity != earlier.polarity,
-            $sformatf("epoch after the phase jump: slip %0d polarity %0d, before %0d", later.slip,
-                      later.polarity, earlier.polarity));
-    end else begin
-      check(1'b0, "records around the phase jump missing");
-    end
-    if (rtl_records[0][0].exists(flip_epoch + 2))
-      check(!rtl_records[0][0][flip_epoch + 2].slip, "slip reported again on the next epoch");
+    report_status(0);
+    check_acquired(0, rtl_locked, model_locked);
+    compare_channel(0, rtl_locked, model_locked, flip_epoch + 3);
+    check(rtl_records[0][0].exists(flip_epoch + 1) && rtl_records[0][0][flip_epoch+1].slip,
+          "no slip reported on the sync word after the phase jump");
     reg_read(0, chan_base(0) + ChanCycleSlips, slips);
     check(slips == 1, $sformatf("cycle slip counter %0d, expected 1", slips));
   endtask
 
+  // positions step over the sample grid at every fraction; no strobe may be lost or doubled
   task automatic case_wrap();
-    longint locked[NumChannels];
-    longint last;
+    longint rtl_locked[NumChannels];
+    longint model_locked[NumChannels];
     plan_channels(0.0);
     start_case();
-    last = first_epoch(0) + scenario.epochs;
-    run_past_epoch(0, last + 1);
+    run_past_epoch(0, first_epoch(0) + scenario.epochs + 1);
+    report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
-      check_acquired(c, locked[c]);
-      compare_channel(c, locked[c], last, 1'b1);
+      logic [31:0] misses;
+      check_acquired(c, rtl_locked[c], model_locked[c]);
+      compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
+      reg_read(0, chan_base(c) + ChanSyncMisses, misses);
+      check(misses == 0, $sformatf("channel %0d: %0d sync misses", c, misses));
     end
   endtask
 
   task automatic case_chreset();
-    longint locked[NumChannels];
+    longint rtl_locked[NumChannels];
+    longint model_locked[NumChannels];
     longint reset_epoch;
     longint recovered;
     plan_channels(0.0);
     start_case();
     reset_epoch = first_epoch(0) + 5;
 
-    // reset lands 30 symbols into the sync word
+    // the reset lands 30 symbols into the sync word
     run_until_ns(scenario.carrier_of[0].on_time_tb_ns(reset_epoch) + 30.0 * scenario.symbol_ns());
     reg_write(0, RegSoftReset, 32'h1 << SoftResetChanShift);
     model.channels[0].channel_reset();
     run_past_epoch(0, reset_epoch + 6);
+    report_status(0);
 
-    check_acquired(0, locked[0]);
-    check_acquired(1, locked[1]);
+    check_acquired(0, rtl_locked[0], model_locked[0]);
+    check_acquired(1, rtl_locked[1], model_locked[1]);
     check(!rtl_records[0][0].exists(reset_epoch),
           $sformatf("channel 0 issued a record from the sync word it was reset in (epoch %0d)",
                     reset_epoch));
     check(!model_records[0].exists(reset_epoch), "model issued a record from the reset sync word");
     recovered = first_good(0, 0, reset_epoch + 1, reset_epoch + 4);
-    check(recovered > 0, "channel 0 did not lock again within four epochs of its reset");
-    compare_channel(0, locked[0], reset_epoch - 1, 1'b1);
-    compare_channel(1, locked[1], scenario.carrier_of[1].epoch_at_tb_ns(real'(sample_count) * ClockNs) - 2,
-                    1'b1);
+    check(recovered != NoEpoch, "channel 0 did not lock again within four epochs of its reset");
+    compare_channel(0, rtl_locked[0], model_locked[0], reset_epoch - 1);
+    if (recovered != NoEpoch) check_block(0, recovered, last_done(0));
+    compare_channel(1, rtl_locked[1], model_locked[1], last_done(1));
   endtask
 
+  // channel 1 moves to a third carrier while channel 0 keeps its lock
   task automatic case_retune();
-    longint locked[NumChannels];
+    longint rtl_locked[NumChannels];
+    longint model_locked[NumChannels];
     longint retune_epoch;
-    longint stop;
+    longint from;
+    longint found;
     cbm_tx_carrier spare;
     plan_channels(0.0);
     spare = spare_carrier(11, 16'h0B0B);
     start_case();
     retune_epoch = first_epoch(1) + 5;
     run_until_ns(scenario.carrier_of[1].on_time_tb_ns(retune_epoch) + 100.0 * scenario.symbol_ns());
-    check_acquired(1, locked[1]);
+    check_acquired(1, rtl_locked[1], model_locked[1]);
+    compare_channel(1, rtl_locked[1], model_locked[1], retune_epoch - 1);
 
-    // channel 1 moves to the spare carrier; the committed route change resets it
-    reg_write(0, chan_base(1) + ChanRoute, 32'h1 | (32'd11 << 8) | (32'h1 << 16));
+    // the committed route change acts as a reset of channel 1
+    reg_write(0, chan_base(1) + ChanRoute, 32'h1 << 16 | 32'd11 << 8);
     commit_now(0);
     model.channels[1].cfg.bin = 11;
     model.channels[1].channel_reset();
-    compare_channel(1, locked[1], retune_epoch - 1, 1'b1);
     scenario.map_channel(1, spare, 0, 11);
-    run_until_ns(real'(sample_count) * ClockNs + 6.0 * scenario.period_ns());
+    from = spare.epoch_at_tb_ns(real'(sample_count) * ClockNs) + 1;
+    run_until_ns(spare.on_time_tb_ns(from + 6));
+    report_status(0);
 
-    check_acquired(0, locked[0]);
-    stop = scenario.carrier_of[0].epoch_at_tb_ns(real'(sample_count) * ClockNs) - 2;
-    compare_channel(0, locked[0], stop, 1'b1);
-    begin
-      longint from;
-      longint found;
-      from = spare.epoch_at_tb_ns(real'(sample_count) * ClockNs) - 6;
-      found = first_good(0, 1, from, from + 4);
-      check(found >= 0, "channel 1 did not lock to the new carrier within four epochs");
-      if (found >= 0)
-        check(rtl_records[0][1][found].timecode[37:22] == 16'h0B0B,
-              "channel 1 later the retune carries another reference ID");
-    end
+    check_acquired(0, rtl_locked[0], model_locked[0]);
+    compare_channel(0, rtl_locked[0], model_locked[0], last_done(0));
+    found = first_good(0, 1, from, from + 3);
+    check(found != NoEpoch, "channel 1 did not lock to the new carrier within four epochs");
+    if (found != NoEpoch) check_block(1, found, last_done(1));
   endtask
 
   // the other channel carries different traffic in the twin; channel 0 must not notice
   task automatic case_isolation();
-    longint locked;
-    longint stop;
+    longint rtl_locked;
+    longint model_locked;
     int unsigned compared;
     cbm_tx_carrier spare;
     if (!Twin) $fatal(1, "the isolation case needs the twin build");
@@ -349,11 +382,12 @@
       reg_write(1, RegSoftReset, 32'h2 << SoftResetChanShift);
     end
     run_until_ns(real'(sample_count) * ClockNs + 2.0 * scenario.period_ns());
-    check_acquired(0, locked);
-    stop = scenario.carrier_of[0].epoch_at_tb_ns(real'(sample_count) * ClockNs) - 2;
-    compare_channel(0, locked, stop, 1'b1);
+    report_status(0);
+    report_status(1);
+    check_acquired(0, rtl_locked, model_locked);
+    compare_channel(0, rtl_locked, model_locked, last_done(0));
     compared = 0;
-    for (longint e = first_epoch(0) - 1; e <= stop; e++) begin
+    for (longint e = first_epoch(0) - 1; e <= last_done(0); e++) begin
       bit in_first;
       bit in_twin;
       in_first = rtl_records[0][0].exists(e);
@@ -366,11 +400,56 @@
                         rtl_records[0][0][e].raw, rtl_records[1][0][e].raw));
       end
     end
+    $display("channel 0: %0d records compared bit for bit between the two builds", compared);
     check(compared >= scenario.epochs - 4, $sformatf("only %0d channel 0 records compared", compared));
+  endtask
+
+  // a coefficient write in the first cycle after the synchronized reset release
+  task automatic case_early_access();
+    logic [31:0] value;
+    logic err;
+    bit done;
+    done = 0;
+    running = 1'b1;
+    repeat (20) @(posedge clk);
+    release_request = 1'b1;
+    do @(negedge clk); while (release_sample < 0 || sample_count < release_sample + SampleZeroDelay + 0);
+    fork
+      begin
+        g_agent[0].u_apb.write_err(16'h4000, 32'h0001_2345, 4'hF, err);
+        done = 1;
+        check(!err, "window write in the first cycle after reset ended with PSLVERR");
+        reg_read(0, 16'h4000, value);
+        check(value == 32'h0001_2345, $sformatf("window tap 0 reads 0x%08h", value));
+      end
+      begin
+        repeat (200) @(posedge clk);
+        check(done, "window write in the first cycle after reset not finished 200 cycles later");
+      end
+    join
+  endtask
+
+  // status and counters of every channel, for the log
+  task automatic report_status(input int unsigned dut);
+    for (int c = 0; c < NumChannels; c++) begin
+      logic [31:0] status;
+      logic [31:0] crc;
+      logic [31:0] slips;
+      logic [31:0] losses;
+      logic [31:0] misses;
+      reg_read(dut, chan_base(c) + ChanStatus, status);
+      reg_read(dut, chan_base(c) + ChanCrcErrors, crc);
+      reg_read(dut, chan_base(c) + ChanCycleSlips, slips);
+      reg_read(dut, chan_base(c) + ChanLockLosses, losses);
+      reg_read(dut, chan_base(c) + ChanSyncMisses, misses);
+      $display("dut %0d channel %0d: status %b, crc errors %0d, slips %0d, lock losses %0d, sync misses %0d",
+               dut, c, status[2:0], crc[15:0], slips[15:0], losses[15:0], misses[15:0]);
+    end
   endtask
 
   task automatic run_case(input string name);
     case (name)
+      "early_access": case_early_access();
       "frames": case_frames();
       "toa": case_toa();
       "slip": case_slip();

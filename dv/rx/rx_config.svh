@@ -22,9 +22,18 @@
   localparam logic [15:0] ChanStatus = 16'h34;
   localparam logic [15:0] ChanCrcErrors = 16'h40;
   localparam logic [15:0] ChanCycleSlips = 16'h44;
+  localparam logic [15:0] ChanLockLosses = 16'h48;
+  localparam logic [15:0] ChanSyncMisses = 16'h4C;
   localparam logic [15:0] NcoTimeNs = 16'h0A20;
 
   localparam int unsigned MfUnique = 17;
+  localparam int unsigned FlyWindow = 4;
+  localparam int unsigned MissLimit = 3;
+
+  // soft-symbol amplitude per unit of carrier amplitude at the adc, measured on the block at
+  // 2.5 MBd, and the hit level as a share of a full match
+  real soft_per_amplitude = 270.0;
+  real sync_fraction = 0.6;
   localparam int unsigned WindowTaps = 512;
   localparam int unsigned CoefW = 18;
 
@@ -66,6 +75,7 @@
   // product prototype from the channelizer's case folder
   task automatic load_prototype();
     real coef[];
+    void'($value$plusargs("soft=%f", soft_per_amplitude));
     if (prototype_loaded) return;
     $readmemh("dv/chz/cases/prototype.hex", prototype_words);
     coef = new[WindowTaps];
@@ -91,9 +101,19 @@
     return CoefW'($rtoi(value / scale * 131071.0 + ((value >= 0.0) ? 0.5 : -0.5)));
   endfunction
 
-  // loop gains and thresholds in the register formats
-  function automatic logic [31:0] gain_pair(real kp, real ki);
-    return {16'($rtoi(ki * 65536.0 + 0.5)), 16'($rtoi(kp * 65536.0 + 0.5))};
+  // the threshold register holds half the correlation level, in soft-symbol LSBs
+  function automatic logic [15:0] sync_word(real carrier_amplitude);
+    return 16'($rtoi(sync_fraction * 64.0 * soft_per_amplitude * carrier_amplitude / 2.0 + 0.5));
+  endfunction
+
+  // loop gain word: shift in 15:11, mantissa in 10:0
+  function automatic logic [15:0] gain_word(int shift, int mantissa);
+    return 16'((shift << 11) | mantissa);
+  endfunction
+
+  // one step per octave of symbol rate
+  function automatic int rate_step(real symbol_rate);
+    return (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
   endfunction
 
   task automatic configure_channel(input int unsigned dut, input int unsigned channel,
@@ -102,6 +122,7 @@
                                    input real period_ns);
     logic [15:0] base;
     logic [31:0] interval;
+    int step;
     base = chan_base(channel);
     interval = 32'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
 
@@ -114,13 +135,15 @@
     reg_write(dut, base + ChanInterval, interval);
     reg_write(dut, base + ChanEpochLen, 32'(epoch_len));
     reg_write(dut, base + ChanEpochPeriod, 32'($rtoi(period_ns + 0.5)));
-    reg_write(dut, base + ChanTrGain, gain_pair(0.02, 0.0004));
-    reg_write(dut, base + ChanCrGain, gain_pair(0.08, 0.0016));
-    reg_write(dut, base + ChanCrAid, gain_pair(0.06, 0.0));
-    reg_write(dut, base + ChanCarLock, {16'd26214, 16'd39322});
-    reg_write(dut, base + ChanSymLock, {16'd26214, 16'd39322});
-    reg_write(dut, base + ChanSync, {8'd3, 8'd4, 16'd39322});
-    reg_write(dut, base + ChanGroupDelay, 32'h0);
+    step = rate_step(scenario.symbol_rate);
+    reg_write(dut, base + ChanTrGain, {gain_word(4 + step, 1571), gain_word(12 + step, 1819)});
+    reg_write(dut, base + ChanCrGain, {gain_word(12 - step, 1517), gain_word(11, 1853)});
+    reg_write(dut, base + ChanCrAid, {16'd0, gain_word(14 - step, 1335)});
+    reg_write(dut, base + ChanCarLock, {16'd1229, 16'd2048});
+    reg_write(dut, base + ChanSymLock, {16'd1024, 16'd2048});
+    reg_write(dut, base + ChanSync, {4'd0, 4'(MissLimit), 8'(FlyWindow),
+                                     sync_word(scenario.carrier_of[channel].amplitude)});
+    reg_write(dut, base + ChanGroupDelay, 32'($rtoi(cbm_refmodel_pkg::NominalDelayNs * 65536.0)));
   endtask
 
   task automatic enable_channel(input int unsigned dut, input int unsigned channel);
@@ -146,21 +169,21 @@
       int unsigned unique_index;
       unique_index = (k < MfUnique) ? k : 2 * (MfUnique - 1) - k;
       cfg.mf_coef[k] = real'($signed(mf_word(unique_index, samples_per_symbol, scenario.alpha))) /
-                       131072.0;
+                       65536.0;
     end
   endtask
 
   // reset, then the whole configuration on every dut
   task automatic start_duts();
-    longint release_sample;
     load_prototype();
     running = 1'b1;
     rst_n = 1'b0;
     repeat (20) @(posedge clk);
-    rst_n <= 1'b1;
-    release_sample = sample_count;
+    release_request = 1'b1;
+    while (release_sample < 0) @(posedge clk);
     model_start = release_sample + SampleZeroDelay;
     model.set_first_sample(model_start);
+    repeat (SampleZeroDelay + 2) @(posedge clk);
 
     fork
       configure_dut(0);

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 +incdir+dv/rx
 -F rtl/cbm_large.f
+-F rtl/cbm_models.f
 dv/common/cbm_apb_master.sv
 dv/common/cbm_axis_sink.sv
 dv/common/cbm_tx_format.sv

@@ -21,7 +21,7 @@ module tb_rx #(
 
   // testbench state
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint sample_count = 0;
   longint model_start = -1;
   longint watchdog_cycles = 64'd50_000_000;
@@ -30,6 +30,9 @@ module tb_rx #(
   string test_case;
   int unsigned seed;
   bit running = 1'b0;
+  bit release_request = 1'b0;
+  longint release_sample = -1;
+  longint local_zero_sample[2] = '{-1, -1};
 
   always #1.5 clk = ~clk;
 
@@ -172,6 +175,10 @@ module tb_rx #(
         model.step(value);
         while (model.pop(record)) store_model(record);
       end
+      if (release_request && !rst_n) begin
+        rst_n <= 1'b1;
+        release_sample = sample_count;
+      end
       sample_count++;
       if (sample_count > watchdog_cycles) begin
         $fatal(1, "watchdog: %0d cycles without finishing the case", watchdog_cycles);
@@ -179,9 +186,11 @@ module tb_rx #(
     end
   end
 
-  // record collection from each dut's stream
+  // record collection from each dut's stream; the first pps strobe marks local time zero
   for (genvar d = 0; d < 2; d++) begin : g_collect
     always @(posedge clk) begin
+      if (rst_n && pps_strobe[d] === 1'b1 && local_zero_sample[d] < 0)
+        local_zero_sample[d] = sample_count - 1;
       while (g_agent[d].u_sink.records.size() > 0) begin
         rx_record_t record;
         record = decode_record(g_agent[d].u_sink.records.pop_front());
@@ -245,6 +254,11 @@ module tb_rx #(
 
   // test cases
   `include "rx_cases.svh"
+
+  // reset is asserted after time zero, so that every asynchronous reset sees its edge
+  initial begin
+    #1 rst_n = 1'b0;
+  end
 
   initial begin
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "frames";

@@ -48,3 +48,6 @@ rx_isolation_CMD = $(call sim_cmd,$(RX_TB),tb_rx_twin,9,+CASE=isolation +seed=9 
 
 TESTS += rx_large
 rx_large_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,10,+CASE=frames +seed=10 +esn0=15 +epochs=6)
+
+TESTS += rx_early_access
+rx_early_access_CMD = $(call sim_cmd,$(RX_TB),tb_rx,11,+CASE=early_access +seed=11)
