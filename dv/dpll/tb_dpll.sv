@@ -379,6 +379,10 @@ module tb_dpll;
     check(events_saturation > saturation_before, "saturation event");
     exact_update(PhaseErrW'(40'sd1 <<< 20), cfg.kp, cfg.ki, "leaving the limit");
     check(integ_sat, "saturation flag stays after leaving the limit");
+    for (int k = 0; k < 4; k++) begin
+      exact_update(PhaseErrW'(40'sd1 <<< 38), cfg.kp, cfg.ki, "saturating low");
+    end
+    check(integ == {1'b1, {63{1'b0}}}, "integrator held at its low limit");
     @(negedge clk);
     preload_value = '0;
     preload = 1'b1;
@@ -425,6 +429,42 @@ module tb_dpll;
     check(state == LoopTrack, "holdover left on a new reference's update");
     check(128'(integ) == hold, "integrator resumes from the holdover frequency");
     idle(DpllLatency);
+
+    // holdover value held at the integrator's limit
+    @(negedge clk);
+    preload_value = {1'b0, {63{1'b1}}} - (64'sd1 <<< 40);
+    preload = 1'b1;
+    @(negedge clk);
+    preload   = 1'b0;
+    avg_freq  = 128'(preload_value);
+    avg_drift = 0;
+    for (int k = 0; k < 6; k++) begin
+      previous = 128'(integ);
+      exact_update(-(PhaseErrW'(40'sd1 <<< 30)), cfg.kp, cfg.ki, "toward the limit");
+      avg_freq  = avg_freq + ((128'(integ) - avg_freq) >>> avg_shift);
+      avg_drift = avg_drift + (((128'(integ) - previous) - avg_drift) >>> avg_shift);
+    end
+    @(negedge clk);
+    ref_live = 1'b0;
+    idle(3);
+    hold = avg_freq;
+    check(state == LoopHoldover && freq == FreqW'(hold >>> 24), "holdover from the limit");
+    for (int k = 0; k < 3; k++) begin
+      pulse(epoch_tick);
+      idle(2);
+      hold = clamp_integ(hold + avg_drift);
+      check(freq == FreqW'(hold >>> 24), "holdover frequency held at the limit");
+    end
+    check(hold == (128'sd1 <<< 63) - 1, "holdover value reached the limit");
+    @(negedge clk);
+    ref_live = 1'b1;
+    pulse_update('0, 1'b0, '0);
+    idle(DpllLatency + 4);
+    @(negedge clk);
+    preload_value = '0;
+    preload = 1'b1;
+    @(negedge clk);
+    preload = 1'b0;
 
     // the new word lands exactly 65 cycles after the update
     begin

@@ -37,6 +37,7 @@ module tb_nco;
   localparam int unsigned EdgeLatency = 5;
   logic [PeriodW-1:0] prog_history[EdgeLatency+1];
   logic [PeriodW-1:0] prog_in_force;
+  logic [31:0] scale_history[3];
   logic [PeriodW-1:0] epoch_history[EdgeLatency+1];
   logic [PeriodW-1:0] epoch_in_force;
 
@@ -160,6 +161,7 @@ module tb_nco;
     stamp_due = 1'b0;
     for (int i = 0; i <= EdgeLatency; i++) prog_history[i] = cfg.prog_period;
     prog_in_force = cfg.prog_period;
+    for (int i = 0; i < 3; i++) scale_history[i] = cfg.code_scale;
     for (int i = 0; i <= EdgeLatency; i++) epoch_history[i] = cfg.epoch_period;
     epoch_in_force = cfg.epoch_period;
     for (int i = 0; i <= IncLatency; i++) increment_history[i] = NominalInc;
@@ -190,7 +192,7 @@ module tb_nco;
         real step_ns;
         real rebuilt;
         real exact;
-        code = code_of(64'(distance), cfg.code_scale);
+        code = code_of(64'(distance), scale_history[2]);
         if (code == 17'h1FFFF) begin
           saturated_seen++;
           check(seen[g].code == 16'hFFFF, "code saturates");
@@ -198,7 +200,7 @@ module tb_nco;
           check(seen[g].code == code[15:0], $sformatf(
                 "edge %0d code %h, expected %h", g, seen[g].code, code[15:0]));
           // converter model: edge = cycle time + code / scale
-          step_ns = 65536.0 / real'(cfg.code_scale);
+          step_ns = 65536.0 / real'(scale_history[2]);
           rebuilt = real'(seen[g].code) * step_ns;
           exact   = real'(distance) / (2.0 ** 48);
           check((rebuilt - exact) <= step_ns && (exact - rebuilt) <= step_ns, $sformatf(
@@ -227,6 +229,11 @@ module tb_nco;
     if (live && previous_valid) begin
       check(increment == increment_history[IncLatency], "increment follows nominal plus word");
     end
+
+    // the code of a cycle uses the scale of the cycle before it
+    scale_history[2] = scale_history[1];
+    scale_history[1] = scale_history[0];
+    scale_history[0] = cfg.code_scale;
 
     discontinuity = 1'b0;
     if (live && previous_valid) begin
@@ -463,6 +470,21 @@ module tb_nco;
     request_load(before_second(64'd120, 100, 64'd1 << 30, NominalInc));
     run(300);
 
+    // increment clamped at both ends, jam whose nanoseconds wrap
+    cfg.nominal_inc = '0;
+    freq = -40'sd5;
+    run(200);
+    cfg.nominal_inc = '1;
+    cfg.code_scale = 32'h1000_0000;
+    freq = 40'sd1000;
+    run(500);
+    request_jam(64'sd2, 64'd999_999_999, 48'hFFFF_FFFF_FFFF);
+    run(300);
+    cfg.nominal_inc = NominalInc;
+    cfg.code_scale = NominalScale;
+    freq = '0;
+    run(200);
+
     // negative word and a programmable period change
     freq = -(40'sd1 <<< 33);
     cfg.prog_period = PeriodW'(250);
@@ -506,7 +528,7 @@ module tb_nco;
     check(!(edges[EdgePps].strobe && time_value.sec != 0), "no stale strobe after reset");
     run(4000);
 
-    check(steps_seen == 8, $sformatf("eight discontinuities seen (%0d)", steps_seen));
+    check(steps_seen == 9, $sformatf("nine discontinuities seen (%0d)", steps_seen));
     $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d",
              strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
              strobes_seen[EdgeEpoch], saturated_seen);
