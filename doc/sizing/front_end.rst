@@ -15,8 +15,8 @@ Sine table
 The phase word is truncated to a quadrant, a table index and an interpolation fraction.
 The stimulus is the slow phase ramp of the SFDR test (65,536 phases, all 32 bits
 exercised), and the SFDR is measured on cos + j sin with the same seven-term
-Blackman-Harris window as the test. The error is taken against the exact sine half an LSB above the
-truncated phase, so it contains the table and interpolation error only.
+Blackman-Harris window as the test. The error is taken against the exact sine half an LSB
+above the truncated phase, so it contains the table and interpolation error only.
 
 ========== ============= =========== =============== =============== ==========
 index bits fraction bits output bits max error (LSB) RMS error (LSB) SFDR (dBc)
