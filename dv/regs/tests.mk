@@ -19,3 +19,9 @@ regs_header_doc_CMD = $(PYTHON) dv/regs/regmap.py --header sw/cbm_regs.h --doc d
 TESTS += regs_top
 regs_top_CMD = $(call regs_map_cmd,small) && \
   $(call sim_cmd,dv/regs/regs_top_tb.f,tb_regs_top,3,+incdir+$(BUILD)/regs/small)
+
+# the same testbench with the register block and the stream started from random state
+TESTS += regs_unit_random
+regs_unit_random_CMD = $(call regs_map_cmd,small) && \
+  $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,4,+incdir+$(BUILD)/regs/small,cbm_regs) && \
+  $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,5,+incdir+$(BUILD)/regs/small,cbm_record)
