@@ -34,7 +34,7 @@ module tb_regs
   `include "regmap.svh"
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   int unsigned cycle = 0;
   int passed = 0;
   int failed = 0;
@@ -194,7 +194,7 @@ module tb_regs
     end
   endfunction
 
-  // ---------------------------------------------------------------- ram models
+  // ram models
   logic [31:0] chz_mem[NumInputs][512];
   logic [31:0] mf_mem[256];
   bit ram_forbid = 1'b0;
@@ -251,7 +251,7 @@ module tb_regs
     end
   end
 
-  // ---------------------------------------------------------------- pulse monitors
+  // pulse monitors
   int unsigned chz_reset_pulses[NumInputs];
   int unsigned chan_reset_pulses[NumChannels];
   int unsigned chan_retune_pulses[NumChannels];
@@ -284,7 +284,7 @@ module tb_regs
     end
   end
 
-  // ---------------------------------------------------------------- apb tasks
+  // apb tasks
   // stimulus is driven at falling edges, so the next rising edge is the setup edge
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
@@ -344,7 +344,7 @@ module tb_regs
     repeat (cycles) @(negedge clk);
   endtask
 
-  // ---------------------------------------------------------------- addresses
+  // addresses
   function automatic logic [15:0] window_base(int unsigned window, int unsigned index);
     case (window)
       0: return 16'h0000;
@@ -375,7 +375,7 @@ module tb_regs
     return 16'h0400 + 16'(c) * 16'h80 + 16'(offset);
   endfunction
 
-  // ---------------------------------------------------------------- tests
+  // tests
   reg_entry_t map[$];
 
   task automatic test_reset_values();
@@ -862,7 +862,7 @@ module tb_regs
     check(integ_preload_value == 64'h8000_0001_DDDD_EEEE, "preload value");
   endtask
 
-  // ---------------------------------------------------------------- record stream
+  // record stream
   logic [2*AxisDataW-1:0] expected_records[$];
   int unsigned model_level = 0;
   int unsigned expected_drops = 0;
@@ -1025,7 +1025,7 @@ module tb_regs
     wr(AddrIntStatus, 32'hFFFF_FFFF);
   endtask
 
-  // ---------------------------------------------------------------- reset in mid-traffic
+  // reset in mid-traffic
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
     bit err;
@@ -1195,6 +1195,7 @@ module tb_regs
   end
 
   initial begin
+    rst_n = 1'b0;
     load_register_map(map);
     for (int n = 0; n < NumInputs; n++) begin
       for (int t = 0; t < 512; t++) chz_mem[n][t] = '0;

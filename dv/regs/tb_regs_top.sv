@@ -260,7 +260,7 @@ module tb_regs_top
     u_sink.flush();
   endtask
 
-  // ---------------------------------------------------------------- cases
+  // cases
   reg_entry_t map[$];
 
   task automatic test_reset_and_access();
