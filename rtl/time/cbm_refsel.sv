@@ -76,6 +76,7 @@ module cbm_refsel
   logic [NumChannels-1:0] last_valid_q;
   toa_time_t last_toa_q[NumChannels];
   logic [EpochIndexW-1:0] last_index_q[NumChannels];
+  logic [SecW-1:0] last_sec_q[NumChannels];
   logic [NumChannels-1:0] average_valid_q;
   logic signed [PhaseErrW-1:0] average_q[NumChannels];
   logic [RunW-1:0] outlier_run_q[NumChannels];
@@ -153,6 +154,7 @@ module cbm_refsel
   logic signed [PhaseErrW:0] average_step;
   logic signed [PhaseErrW:0] ramped;
   logic [EpochIndexW-1:0] index_next;
+  logic index_follows;
   logic [(1<<IndexCountW)-1:0] index_wide;
 
   assign period_work = chan_cfg_i[chan_q].epoch_period;
@@ -194,6 +196,12 @@ module cbm_refsel
   assign offset_ns = WideW'(work_q.toa.ns) - $signed(base_q);
   assign phase_ns = toa_rel - $signed(base_q);
   assign index_next = last_index_q[chan_q] + 1'b1;
+
+  // the first epoch of a second follows the last of the one before, whatever its index
+  assign index_follows = ((work_q.timecode.sec == last_sec_q[chan_q])
+                          && (work_q.timecode.index == index_next))
+                      || ((work_q.timecode.sec == last_sec_q[chan_q] + 1'b1)
+                          && work_q.timecode.status[TcStatusSos] && (work_q.timecode.index == '0));
   assign index_wide = {{((1 << IndexCountW) - EpochIndexW) {1'b0}}, work_q.timecode.index};
   assign pair_next_second = (work_q.toa.sec == last_toa_q[chan_q].sec + 1'b1);
   assign pair_ns = (pair_next_second ? SecondNs : '0) + WideW'(work_q.toa.ns)
@@ -293,6 +301,7 @@ module cbm_refsel
         since_q[c] <= '1;
         last_toa_q[c] <= '0;
         last_index_q[c] <= '0;
+        last_sec_q[c] <= '0;
         average_q[c] <= '0;
         outlier_run_q[c] <= '0;
         gen_seen_q[c] <= '0;
@@ -444,11 +453,13 @@ module cbm_refsel
 
         // two markers one epoch apart whose spacing agrees
         SelPair: begin
-          pair_q <= last_valid_q[chan_q] && (work_q.timecode.index == index_next)
-                 && (pair_dev <= pair_threshold) && (-pair_dev <= pair_threshold) && (pair_next_second || (work_q.toa.sec == last_toa_q[chan_q].sec));
+          pair_q <= last_valid_q[chan_q] && index_follows && (pair_dev <= pair_threshold)
+                 && (-pair_dev <= pair_threshold)
+                 && (pair_next_second || (work_q.toa.sec == last_toa_q[chan_q].sec));
           last_valid_q[chan_q] <= 1'b1;
           last_toa_q[chan_q] <= work_q.toa;
           last_index_q[chan_q] <= work_q.timecode.index;
+          last_sec_q[chan_q] <= work_q.timecode.sec;
           state_q <= SelOutlier;
         end
 
