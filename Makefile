@@ -1,3 +1,5 @@
+.DEFAULT_GOAL := all
+
 BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
