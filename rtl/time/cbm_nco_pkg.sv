@@ -22,7 +22,6 @@ package cbm_nco_pkg;
 
   // cycles from an epoch record to the loop update it causes
   localparam int unsigned RefLatency = 1024;
-  localparam int unsigned RefLatencyW = 11;
 
   // one reference update from the selector to the loop
   typedef struct packed {

@@ -35,6 +35,7 @@ module cbm_refsel
 
   `include "cbm_assert.svh"
 
+  localparam int unsigned SlotW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned WideW = 44;
   localparam int unsigned CycleW = 16;
   localparam int unsigned HistoryW = 15;
@@ -47,6 +48,8 @@ module cbm_refsel
   localparam logic signed [PhaseErrW-1:0] PhaseMax = {1'b0, {(PhaseErrW - 1) {1'b1}}};
   localparam logic signed [PhaseErrW-1:0] PhaseMin = {1'b1, {(PhaseErrW - 1) {1'b0}}};
   localparam logic signed [WideW-1:0] PhaseNsLimit = WideW'(1) <<< (PhaseErrW - ToaFracW - 1);
+
+  typedef logic [SlotW-1:0] slot_t;
 
   typedef enum logic [3:0] {
     SelIdle,
@@ -84,14 +87,14 @@ module cbm_refsel
 
   // reference
   logic ref_live_q;
-  channel_t ref_q;
+  slot_t ref_q;
   logic buildout_pending_q;
   logic signed [PhaseErrW-1:0] buildout_q;
   logic signed [PhaseErrW-1:0] last_error_q;
 
   // record in service
   sel_state_e state_q;
-  channel_t chan_q;
+  slot_t chan_q;
   // the stream carries the record fields that selection does not read
   /* verilator lint_off UNUSEDSIGNAL */
   epoch_record_t work_q;
@@ -111,7 +114,7 @@ module cbm_refsel
   // scan
   logic [ScanW-1:0] scan_q;
   logic best_valid_q;
-  channel_t best_q;
+  slot_t best_q;
 
   // update waiting for its fixed latency
   ref_update_t held_q;
@@ -130,7 +133,7 @@ module cbm_refsel
   logic [NumChannels-1:0] lost_now;
   logic [NumChannels-1:0] accept_record;
   logic pick_valid;
-  channel_t pick;
+  slot_t pick;
   logic ref_lost;
   logic clear_history;
 
@@ -171,7 +174,7 @@ module cbm_refsel
     for (int c = 0; c < NumChannels; c++) begin
       logic signed [PhaseErrW:0] spread;
       spread = (PhaseErrW + 1)'(average_q[c]) - (PhaseErrW + 1)'(average_q[ref_q]);
-      agrees[c] = !ref_live_q || (channel_t'(c) == ref_q) ||
+      agrees[c] = !ref_live_q || (SlotW'(c) == ref_q) ||
           ((spread <= threshold) &&
            (-spread <= threshold));
       crc_clean[c] = (crc_fail_q[c] & crc_mask) == '0;
@@ -230,7 +233,7 @@ module cbm_refsel
     for (int c = NumChannels - 1; c >= 0; c--) begin
       if (pending_q[c]) begin
         pick_valid = 1'b1;
-        pick = channel_t'(c);
+        pick = SlotW'(c);
       end
     end
   end
@@ -253,7 +256,7 @@ module cbm_refsel
           pending_q[c] <= 1'b1;
           waiting_q[c] <= record_i;
           arrival_q[c] <= now_q;
-        end else if (state_q == SelIdle && pick_valid && pick == channel_t'(c)) begin
+        end else if (state_q == SelIdle && pick_valid && pick == SlotW'(c)) begin
           pending_q[c] <= 1'b0;
         end
       end
@@ -492,7 +495,7 @@ module cbm_refsel
                 && (work_q.esn0 >= cfg_i.min_esn0)
                 && (period_work == local_period_i) && !held_q.valid) begin
               held_q.valid <= 1'b1;
-              held_q.channel <= chan_q;
+              held_q.channel <= channel_t'(chan_q);
               held_q.phase_err <= '0;
               held_q.jam_ok <= 1'b1;
               held_q.offset <= offset_q;
@@ -506,7 +509,7 @@ module cbm_refsel
             end
           end else if (ref_live_q && chan_q == ref_q && used_q && !ref_lost) begin
             held_q.valid <= 1'b1;
-            held_q.channel <= chan_q;
+            held_q.channel <= channel_t'(chan_q);
             held_q.jam_ok <= 1'b0;
             held_q.offset <= offset_q;
             held_due_q <= due_q;
@@ -530,15 +533,15 @@ module cbm_refsel
           if (scan_q == ScanW'(NumChannels)) begin
             state_q <= SelDecide;
           end else begin
-            if (eligible[scan_q[ChannelW-1:0]]
+            if (eligible[scan_q[SlotW-1:0]]
                 && (!best_valid_q
-                    || (chan_cfg_i[scan_q[ChannelW-1:0]].priority_level
+                    || (chan_cfg_i[scan_q[SlotW-1:0]].priority_level
                         > chan_cfg_i[best_q].priority_level)
-                    || ((chan_cfg_i[scan_q[ChannelW-1:0]].priority_level
+                    || ((chan_cfg_i[scan_q[SlotW-1:0]].priority_level
                          == chan_cfg_i[best_q].priority_level)
-                        && (esn0_q[scan_q[ChannelW-1:0]] > esn0_q[best_q])))) begin
+                        && (esn0_q[scan_q[SlotW-1:0]] > esn0_q[best_q])))) begin
               best_valid_q <= 1'b1;
-              best_q <= scan_q[ChannelW-1:0];
+              best_q <= scan_q[SlotW-1:0];
             end
             scan_q <= scan_q + 1'b1;
           end
@@ -598,7 +601,7 @@ module cbm_refsel
 
   assign update_o = update_q;
   assign ref_live_o = ref_live_q;
-  assign ref_channel_o = ref_q;
+  assign ref_channel_o = channel_t'(ref_q);
   assign ref_switch_o = ref_switch_q;
   assign ref_lost_o = ref_lost_q;
   assign buildout_o = buildout_q;
@@ -606,15 +609,13 @@ module cbm_refsel
   assign index_mismatch_o = mismatch_event_q;
   assign outlier_o = outlier_event_q;
 
+
   // service must end before the update is due
   `CBM_ASSERT(
       update_in_time,
       (state_q == SelReference) |-> ((due_q - now_q) <= CycleW'(RefLatency)) && (due_q != now_q),
       clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(
-      record_overrun,
-      record_valid_i && pending_q[record_i.channel] && accept_record[record_i.channel], clk_i,
-      rst_ni)
+  `CBM_ASSERT_NEVER(record_overrun, |(accept_record & pending_q), clk_i, rst_ni)
   `CBM_ASSERT(
       one_update_held,
       (state_q == SelReference && jammed_i && ref_live_q && chan_q == ref_q && used_q) |-> !held_q.valid,
