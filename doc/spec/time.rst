@@ -153,7 +153,8 @@ one at a time.
 
 Every accepted record updates the channel's quality: lock (carrier, symbol and frame lock
 all set), Es/N0 and a 15-record CRC history. A lock-loss or frame-lock-loss pulse, or a
-change of the channel's generation, clears the channel's lock at once. An epoch marker is
+change of the channel's generation, clears the channel's lock at once. A change of
+generation also clears the channel's pair history and average. An epoch marker is
 a record with ``crc_ok`` and ``toa_valid`` set, and only markers reach the steps below.
 
 Epoch number. The master time of a marker is timecode seconds + n P, where P is the
@@ -215,7 +216,7 @@ it. ``ref_live_o`` falls, ``ref_lost_o`` pulses and the loop enters holdover.
 A loop jam, a software load and the loop's soft reset clear every channel's pair history
 and average, because offsets from before them are on another time scale. A software load
 and the soft reset also drop the reference and any held update, and the soft reset clears
-the quality history.
+the quality history and the records waiting.
 
 An update for the loop (``update_o``, one cycle) is released exactly 1024 cycles after the
 record that caused it arrived, whatever records were served first. Serving one record takes
