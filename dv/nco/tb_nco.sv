@@ -528,7 +528,28 @@ module tb_nco;
     check(!(edges[EdgePps].strobe && time_value.sec != 0), "no stale strobe after reset");
     run(4000);
 
-    check(steps_seen == 9, $sformatf("nine discontinuities seen (%0d)", steps_seen));
+    // software load in the first cycle after reset
+    rst_n = 1'b0;
+    run(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_monitor();
+    load = 1'b1;
+    load_time = before_second(64'd314, 300, 64'd5 << 44, NominalInc);
+    pending_load_valid = 1'b1;
+    pending_load_time = load_time;
+    pps_before = strobes_seen[EdgePps];
+    @(negedge clk);
+    load = 1'b0;
+    run(600);
+    // the edge at 0 s comes first, because the load lands after one interval of time
+    check(time_value.sec == 315 && strobes_seen[EdgePps] == pps_before + 2, $sformatf(
+          "load in the first cycle after reset, pps at its next second (%0d s, %0d pps)",
+          time_value.sec,
+          strobes_seen[EdgePps] - pps_before
+          ));
+
+    check(steps_seen == 10, $sformatf("ten discontinuities seen (%0d)", steps_seen));
     $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d",
              strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
              strobes_seen[EdgeEpoch], saturated_seen);
