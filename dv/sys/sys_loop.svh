@@ -158,3 +158,72 @@ task automatic setup_time_run(input real rate, input int unsigned length,
   captures_on(real'(period_ns_value()), edge_tolerance_ns);
   measure_read_offset();
 endtask
+
+// epoch records from the stream
+
+typedef struct {
+  int unsigned channel;
+  int unsigned gen;
+  bit crc_ok;
+  bit frame_lock;
+  int unsigned esn0;
+  longint unsigned timecode_sec;
+  int unsigned index;
+  bit start_of_second;
+  longint unsigned toa_sec;
+  real toa_ns;
+  bit toa_valid;
+  int unsigned epoch_count;
+} sys_record_t;
+
+function automatic sys_record_t decode_record(logic [2*AxisDataW-1:0] bits);
+  sys_record_t record;
+  logic [AxisDataW-1:0] head;
+  logic [AxisDataW-1:0] tail;
+  head = bits[AxisDataW-1:0];
+  tail = bits[2*AxisDataW-1:AxisDataW];
+  record.channel = head[2:0];
+  record.gen = head[6:3];
+  record.crc_ok = head[7];
+  record.frame_lock = head[12];
+  record.esn0 = head[28:13];
+  record.start_of_second = head[45];
+  record.index = head[79:70];
+  record.timecode_sec = head[127:80];
+  record.toa_sec = tail[93:46];
+  record.toa_ns = real'(tail[45:16]) + real'(tail[15:0]) / 65536.0;
+  record.toa_valid = tail[126];
+  record.epoch_count = tail[125:94];
+  return record;
+endfunction
+
+// every valid ToA lies on the local time scale in force when its record
+// arrives, between its on-time point and the record's arrival
+int unsigned records_seen = 0;
+int unsigned records_valid = 0;
+int unsigned records_bad = 0;
+bit monitor_records = 1'b0;
+real record_age_min_ns = 10_000.0;
+real record_age_max_ns = 400_000.0;
+
+always @(posedge clk) begin
+  if (monitor_records && u_sink.record_count > records_seen && u_sink.records.size() > 0) begin
+    sys_record_t record;
+    real age;
+    records_seen = u_sink.record_count;
+    record = decode_record(u_sink.records[$]);
+    age = real'(longint'(model_sec) - longint'(record.toa_sec)) * 1.0e9 +
+        real'(model_sub[NsFracW+:NsW]) - record.toa_ns;
+    $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
+             record.channel, record.gen, record.crc_ok, record.index, record.timecode_sec,
+             record.esn0, record.toa_sec, record.toa_ns, record.toa_valid, age / 1000.0);
+    if (record.toa_valid) begin
+      records_valid++;
+      if (age < record_age_min_ns || age > record_age_max_ns) begin
+        records_bad++;
+        $display("ERROR: record of channel %0d, index %0d: valid ToA %.1f us before its arrival",
+                 record.channel, record.index, age / 1000.0);
+      end
+    end
+  end
+end

@@ -20,6 +20,8 @@ task automatic case_jam();
   real error_ns;
 
   setup_time_run(2.5e6, 2500, 990, 0.0, 1'b1, 2.0 * 3.14159265 * 1.0, 1'b0);
+  u_sink.ready_percent = 70;
+  monitor_records = 1'b1;
 
   // both channels locked well before epoch 998 (n = 998 is epoch 8)
   wait_tb_ns(carrier[0].on_time_tb_ns(8) + 200_000.0);
@@ -114,6 +116,9 @@ task automatic case_jam();
         "no reference change after the jam (status 0x%08h)", status));
   local_error(error_ns);
   $display("local time less master time four epochs later: %.3f ns", error_ns);
+  check(records_valid >= 10 && records_bad == 0, $sformatf(
+        "%0d records with a valid ToA, %0d of them off the local time scale", records_valid,
+        records_bad));
 endtask
 
 // reference lost mid-epoch, holdover, then the other channel taken without a

@@ -296,6 +296,7 @@ module tb_sys;
     check(u_pps.error_count == 0, "no PPS fault");
     check(u_ten.error_count == 0, "no 10 MHz fault");
     check(u_prog.error_count == 0, "no programmable output fault");
+    $display("case %s: %0d cycles simulated", test_case, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "case %s failed", test_case);
     $finish;
