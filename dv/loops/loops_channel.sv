@@ -147,12 +147,12 @@ class loops_channel;
       if (k >= 0) sig_re += real'(symbol(k)) * pulse(u - real'(k));
     end
     carrier = 2.0 * Pi * offset_hz / SampleRate * real'(sample_index) + start_phase;
-    rx_re   = sig_re * $cos(carrier) + noise_sigma * gaussian() / $sqrt(2.0);
-    rx_im   = sig_re * $sin(carrier) + noise_sigma * gaussian() / $sqrt(2.0);
+    rx_re = sig_re * $cos(carrier) + noise_sigma * gaussian() / $sqrt(2.0);
+    rx_im = sig_re * $sin(carrier) + noise_sigma * gaussian() / $sqrt(2.0);
 
+    mix = -2.0 * Pi * (mixer_phase + real'(phase) * 256.0) / 4294967296.0;
     mixer_phase += real'(freq);
     mixer_phase -= 4294967296.0 * $floor(mixer_phase / 4294967296.0);
-    mix = -2.0 * Pi * (mixer_phase + real'(phase) * 256.0) / 4294967296.0;
 
     for (int k = MfTapCount - 1; k > 0; k--) begin
       line_re[k] = line_re[k-1];

@@ -16,6 +16,10 @@ module tb_loops;
   localparam int CarrierLatency = 5;
   localparam int CorrLatency = 10;
   localparam real FreqErrorLimitHz = 3000.0;
+  // the mixer reads the corrections this many cycles before its token reaches the loops,
+  // and reads them as zero for the reset token and the next two tokens
+  localparam int MixerToMf = 14;
+  localparam int CorrHoldTokens = 3;
 
   logic clk;
   logic rst_n;
@@ -80,15 +84,15 @@ module tb_loops;
     step = (rate < 2.0e6) ? 1 : (rate < 4.0e6) ? 0 : -1;
     c.tr_kp = gain_word(12 + step, 1819);
     c.tr_ki = gain_word(4 + step, 1571);
-    c.cr_kp = gain_word(11, 1853);
-    c.cr_ki = gain_word(12 - step, 1517);
+    c.cr_kp = gain_word((step < 0) ? 10 : 11, 1853);
+    c.cr_ki = gain_word((step < 0) ? 11 : 12 - step, 1517);
     c.cr_kf = gain_word(14 - step, 1335);
     c.cr_k3 = '0;
     c.fll_enable = 1'b1;
     c.third_enable = 1'b0;
     c.sym_lock_on = 16'd2048;
     c.sym_lock_off = 16'd1024;
-    c.car_lock_on = 16'd2048;
+    c.car_lock_on = 16'd2458;
     c.car_lock_off = 16'd1229;
     return c;
   endfunction
@@ -111,6 +115,8 @@ module tb_loops;
   bit reset_pending[NumChannels];
   carrier_corr_t corr_used[NumChannels];
   carrier_corr_t corr_used_last[NumChannels];
+  carrier_corr_t corr_history[32][NumChannels];
+  int hold_tokens[NumChannels];
   real sent_re[NumChannels][$];
   real sent_im[NumChannels][$];
   int sent_frame[NumChannels][$];
@@ -179,8 +185,15 @@ module tb_loops;
           mf.gen <= gen[slot_index];
         end
         mf.channel_reset <= reset_pending[slot_index];
+        if (reset_pending[slot_index]) hold_tokens[slot_index] = CorrHoldTokens;
         reset_pending[slot_index] = 1'b0;
         if (slot_index != IdleChannel) begin
+          if (hold_tokens[slot_index] > 0) begin
+            corr_used[slot_index] = '0;
+            hold_tokens[slot_index]--;
+          end else begin
+            corr_used[slot_index] = corr_history[(cycle-MixerToMf+1)%32][slot_index];
+          end
           model[slot_index].next_sample(corr_used[slot_index].freq, corr_used[slot_index].phase,
                                         out_re, out_im);
           mf.data_valid <= 1'b1;
@@ -195,13 +208,11 @@ module tb_loops;
             void'(sent_frame[slot_index].pop_front());
           end
         end
-        // the mixer sees a correction one token late, as the front-end pipeline would
-        corr_used[slot_index] = corr[slot_index];
       end else begin
         mf.slot <= 1'b0;
         mf.channel <= channel_t'(slot_index);
       end
-      cycle++;
+      cycle <= cycle + 1;
     end
   end
 
@@ -234,6 +245,7 @@ module tb_loops;
       mf_history[cycle%32] = mf;
       interp_history[cycle%32] = interp;
       corr_used_last = corr;
+      corr_history[cycle%32] = corr;
     end
   end
 

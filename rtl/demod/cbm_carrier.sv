@@ -32,7 +32,7 @@ module cbm_carrier
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
-  localparam int unsigned LockFracW = 5;
+  localparam int unsigned LockFracW = 6;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
   localparam int unsigned LoopW = 48;
   localparam int unsigned PhaseAccW = 40;

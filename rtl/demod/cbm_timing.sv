@@ -50,8 +50,8 @@ module cbm_timing
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
   localparam int unsigned LockFracW = 5;
-  localparam int unsigned AcqPropBoost = 1;
-  localparam int unsigned AcqIntegBoost = 2;
+  localparam int unsigned AcqPropBoost = 2;
+  localparam int unsigned AcqIntegBoost = 4;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
 
   typedef logic [IndexW-1:0] index_t;
