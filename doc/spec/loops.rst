@@ -1,0 +1,465 @@
+Timing and carrier recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Timing recovery (``cbm_timing``) follows the matched filter. It interpolates the filter
+output at two points per symbol with a cubic Farrow interpolator, schedules the points
+with a per-channel position register, and steers that register with a Gardner detector
+and a proportional-integral loop. Carrier recovery (``cbm_carrier``) takes the on-time
+interpolants, runs a Costas loop with a frequency-locked aid and an optional third
+integrator, and returns frequency and phase corrections to the channel's mixer. Both
+units keep their state in per-channel arrays, act only on the first cycle of a token
+(``slot`` = 1), and never stall.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Port
+     - Direction
+     - Type
+     - Description
+   * - both
+     - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - block clock and synchronized reset
+   * - both
+     - ``cfg_i[NumChannels]``
+     - in
+     - ``chan_cfg_t``
+     - per-channel settings
+   * - ``cbm_timing``
+     - ``mf_i``
+     - in
+     - ``mf_token_t``
+     - matched-filter output
+   * - ``cbm_timing``
+     - ``interp_o``
+     - out
+     - ``interp_token_t``
+     - one token per input cycle
+   * - ``cbm_carrier``
+     - ``interp_i``
+     - in
+     - ``interp_token_t``
+     - from ``cbm_timing``
+   * - ``cbm_carrier``
+     - ``symbol_o``
+     - out
+     - ``symbol_token_t``
+     - one token per input cycle
+   * - ``cbm_carrier``
+     - ``corr_o[NumChannels]``
+     - out
+     - ``carrier_corr_t``
+     - registered corrections, read by the mixer
+   * - ``cbm_carrier``
+     - ``lock_loss_o``
+     - out
+     - logic [NumChannels-1:0]
+     - one-cycle lock-loss pulse per channel
+
+The ``chan_cfg_t`` fields used are ``enable`` and ``interval``, ``tr_kp``, ``tr_ki``,
+``sym_lock_on`` and ``sym_lock_off`` by timing recovery, and ``cr_kp``, ``cr_ki``,
+``cr_kf``, ``cr_k3``, ``fll_enable``, ``third_enable``, ``car_lock_on`` and
+``car_lock_off`` by carrier recovery. A token whose channel number is not below
+``NumChannels`` passes through with ``strobe`` = 0 and touches no state.
+
+Gain words and thresholds
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every loop gain is a 16-bit word with a mantissa and a left shift, so that one format
+covers all rates without a divider.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - shift s
+     - 15:11
+     - left shift, 0 to 31
+   * - mantissa m
+     - 10:0
+     - unsigned, 0 to 2047
+
+In the equations below, ``gain(x, g, b)`` is the signed product x * m shifted left by
+min(s + b, 31) and saturated to the width of the register it feeds, and ``gain(x, g)``
+is the same with b = 0. The lock thresholds are unsigned Q4.12
+numbers (4096 is 1.0) compared with the lock levels defined below.
+
+Normalization
+^^^^^^^^^^^^^
+
+Each unit keeps its own average of the on-time interpolant power p = I^2 + Q^2 per
+channel and normalizes every detector output by its power of two. ``Pf`` holds the
+average with four fraction bits, and ``warm`` counts the channel's on-time strobes up to
+16.
+
+.. code-block:: text
+
+   at an on-time strobe:
+     Pf   = (warm == 0) ? 16 * p : Pf + p - floor(Pf / 16)
+     warm = min(warm + 1, 16)
+   E       = floor(log2(floor(Pf / 16))), or 0 when floor(Pf / 16) = 0
+   norm(v) = sat16(floor(v * 2^12 / 2^E))
+
+``norm`` uses ``E`` from ``Pf`` before the strobe's own update. Its result is signed
+Q3.12, so a detector output equal to the average power reads between 4096 and 8191. A
+strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only on
+ready strobes, so they stay idle for the first 16 on-time strobes after a reset while the
+matched filter fills and the average settles.
+
+Timing recovery
+^^^^^^^^^^^^^^^
+
+Schedule
+""""""""
+
+A token of a channel is a *data token* when ``data_valid`` and ``enable`` are both 1.
+Each channel holds a count ``cnt``, a fraction ``mu`` (unsigned, 20 bits), the kind of
+the next interpolant, and its last three samples. At every data token with sample x(n)
+and frame f:
+
+.. code-block:: text
+
+   W = clamp(interval + floor(corr / 2^20), 2^20, 17 * 2^20)        Q5.20 samples
+   if cnt == 0:
+     strobe; the interpolant lies at frame f - 2 with fraction mu
+     cnt = floor((mu + W) / 2^20) - 1
+     mu  = (mu + W) mod 2^20
+     the next interpolant is of the other kind
+   else:
+     cnt = cnt - 1
+
+Because W is at least one sample, at most one interpolant falls in any token. When
+``mu`` + W crosses a whole sample, the next strobe simply moves one token later, so a
+strobe is never lost or doubled. A token that is not a data token leaves the schedule and
+the sample history unchanged, and position labels assume that every token of a running
+channel carries data.
+
+Interpolator
+""""""""""""
+
+The interpolant at frame f - 2 + mu / 2^20 is the cubic Lagrange curve through
+x(n-3), x(n-2), x(n-1) and x(n), written here with a = x(n-3), b = x(n-2), c = x(n-1),
+d = x(n) and u = mu (an integer), for each part separately:
+
+.. code-block:: text
+
+   c3 = -a + 3b - 3c + d
+   c2 = 3a - 6b + 3c
+   c1 = -2a - 3b + 6c - d
+   h2 = 16 * c2 + floor(c3 * u / 2^16)
+   h1 = 16 * c1 + floor(h2 * u / 2^20)
+   k  = floor(h1 * u / 2^20) * 43691
+   y  = sat18(b + floor((k + 2^21) / 2^22))
+
+The coefficients are six times the Lagrange coefficients, and 43691 is 2^18 / 6 rounded.
+The interpolant matches the exact curve within two output LSBs, which the loop testbench
+checks on every interpolant.
+
+Output token
+""""""""""""
+
+``interp_o`` carries the header of the input token (``slot``, ``channel``,
+``channel_reset``, ``gen``). On a strobe, ``strobe`` = 1, ``on_time`` gives the kind,
+``position`` = {f - 2, mu} and ``sample`` = y. Otherwise ``strobe``, ``on_time``,
+``position.frac`` and ``sample`` are 0 and ``position.frame`` is still f - 2.
+``sym_lock`` is the channel's symbol lock flag, and 0 on the reset token.
+
+Gardner detector and loop
+"""""""""""""""""""""""""
+
+The interpolants alternate on-time and mid, starting with on-time after a reset. At a
+ready on-time strobe with interpolant y(k), previous on-time interpolant y(k-1) and the
+mid interpolant between them y(m) (each zero when none has occurred since the reset):
+
+.. code-block:: text
+
+   g     = (I(k-1) - I(k)) * I(m) + (Q(k-1) - Q(k)) * Q(m)
+   e     = norm(g)
+   b     = sym_lock ? 0 : 1
+   integ = clamp(integ + gain(e, tr_ki, 4b), -2^28, 2^28)
+   corr  = clamp(gain(e, tr_kp, 2b) + integ, -2^40, 2^40 - 1)
+
+The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units of 2^-40 sample, so a
+normalized error of 1.0 with mantissa m and shift s moves the step by m * 2^(s-28)
+samples. The integrator carries only the symbol-rate offset, so it is held to
+2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock`` is clear
+the proportional shift is raised by 2 and the integral shift by 4 to speed acquisition
+and to leave the Gardner detector's unstable point quickly.
+
+A ``corr`` computed at the on-time strobe of data token n is used for the first time by
+the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
+``integ``, and a correction still in flight from before the reset is dropped (its
+``gen`` no longer matches).
+
+Symbol lock
+"""""""""""
+
+The detector measures the eye opening on symbol transitions, which does not depend on
+the carrier. At a ready on-time strobe with Re(y(k-1) conj(y(k))) < 0 (a transition):
+
+.. code-block:: text
+
+   v  = floor((|y(k-1)|^2 + |y(k)|^2) / 2) - |y(m)|^2
+   Lf = Lf + norm(v) - floor(Lf / 32)
+   level = floor(Lf / 32)
+   lock on when level > sym_lock_on, lock off when level < sym_lock_off
+
+The lock flag changes only at such a strobe. With correct timing the mid point of a
+transition is near zero and the level approaches the normalized symbol power. A half-symbol
+error makes it negative.
+
+Carrier recovery
+^^^^^^^^^^^^^^^^
+
+Detectors
+"""""""""
+
+At an on-time strobe with interpolant y = I + jQ and the previous on-time interpolant
+yp (zero after a reset):
+
+.. code-block:: text
+
+   ep    = norm(I * Q)                                  Costas phase error
+   cross = Ip * Q - Qp * I
+   dot   = Ip * I + Qp * Q
+   ef    = norm(dot < 0 ? -cross : cross)               frequency error
+   eb    = norm(I^2 - Q^2)                              lock metric
+
+Loop
+""""
+
+At a ready on-time strobe, in this order, with ``car_lock`` the flag before the strobe's
+own lock update:
+
+.. code-block:: text
+
+   D   = third_enable ? sat48(D + gain(ep, cr_k3)) : 0
+   fll = (fll_enable && !car_lock) ? gain(ef, cr_kf) : 0
+   F   = sat48(F + gain(ep, cr_ki) + fll + D)
+   Ph  = (Ph + gain(ep, cr_kp)) mod 2^40
+
+``F`` and ``D`` are signed, in units of 2^-48 cycle per token, and the gains saturate to
+48 bits. ``Ph`` wraps and is in units of 2^-40 cycle. While ``third_enable`` is 0, ``D``
+is held at zero. The frequency-locked aid runs only until carrier lock, so that its noise
+does not reach the tracking loop.
+
+.. code-block:: text
+
+   corr_o[c].freq  = floor(F / 2^16)          mixer units, 2^-32 cycle per token
+   corr_o[c].phase = floor(Ph / 2^16)         2^-24 cycle, added above the mixer phase
+
+The mixer rotates by exp(-j * phase), so positive errors raise both corrections. A
+positive residual frequency gives a positive ``ef`` and a positive residual phase a
+positive ``ep``. A channel reset clears ``F``, ``Ph`` and ``D``.
+
+Carrier lock
+""""""""""""
+
+At every ready on-time strobe:
+
+.. code-block:: text
+
+   Lf = Lf + eb - floor(Lf / 64)
+   level = floor(Lf / 64)
+   lock on when level > car_lock_on, lock off when level < car_lock_off
+
+Output token and lock loss
+""""""""""""""""""""""""""
+
+``symbol_o`` carries the header of the input token and its ``position``. ``strobe`` is 1
+only for on-time interpolants. On a strobe:
+
+.. code-block:: text
+
+   soft_symbol = sat12(floor((I + 32) / 64))
+   power       = min(floor((I^2 + Q^2 + 2048) / 4096), 2^24 - 1)
+
+so one LSB of ``soft_symbol`` is 64 interpolant LSBs and ``power`` has the scale of
+``soft_symbol`` squared. Without a strobe both are 0. ``car_lock`` is the channel's flag
+(0 on the reset token) and ``sym_lock`` is passed through.
+
+``lock_loss_o[c]`` pulses in the cycle in which ``symbol_o`` carries a token of channel
+c whose ``car_lock`` or ``sym_lock`` is 0 while the channel's previous token had it at 1.
+The reset token and the tokens after it compare against cleared flags, so a reset never
+reports a lock loss. Both flags falling on one token give one pulse.
+
+Latencies and loop delay
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - ``mf_i`` to ``interp_o``
+     - 11
+   * - ``interp_i`` to ``symbol_o`` and ``lock_loss_o``
+     - 5
+   * - on-time token at ``interp_i`` to the new ``corr_o``
+     - 10
+   * - on-time token at ``mf_i`` to the new ``corr_o``
+     - 21
+   * - reset token at ``interp_i`` to ``corr_o`` cleared
+     - 10
+
+With the front end's 14 cycles from the mixer's ``token_i`` to the filter output, the
+correction made at the on-time strobe of matched-filter token n is first read by the
+mixer with token n + 3 of the channel. The phase correction then applies to that token's
+sample and the frequency correction from token n + 4. The interpolant itself lies between
+samples n - 2 and n - 1, and the matched filter adds its group delay of 16 samples. A
+reset token clears the corrections 35 cycles after it entered the mixer, which the mixer's
+hold of three tokens covers.
+
+Every per-channel read-modify-write closes within one cycle in a single stage, so no
+stage adds a sample of delay. Only the timing correction crosses stages, and it is
+defined to apply from token n + 2. ``sym_lock`` and ``car_lock`` on a token reflect the
+strobes of the channel's earlier tokens, never its own.
+
+Recommended settings
+^^^^^^^^^^^^^^^^^^^^
+
+The interval is the half-symbol period in bin samples, (20.8333 MHz / symbol rate) / 2,
+as unsigned Q4.20. The gains were tuned with the loop testbench at an Es/N0 of 6 dB.
+Taking the normalized detector gains as about 1, they set a carrier loop noise bandwidth
+near 0.04 of the symbol rate (0.02 at 5 MBd, where the loop delay is longest in symbols)
+and a timing loop near 0.0025 in tracking and four times that while acquiring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - 1.25 MBd
+     - 2.5 MBd
+     - 5 MBd
+   * - ``interval``
+     - 0x855555
+     - 0x42AAAB
+     - 0x215555
+   * - ``tr_kp``
+     - 0x6F1B
+     - 0x671B
+     - 0x5F1B
+   * - ``tr_ki``
+     - 0x2E23
+     - 0x2623
+     - 0x1E23
+   * - ``cr_kp``
+     - 0x5F3D
+     - 0x5F3D
+     - 0x573D
+   * - ``cr_ki``
+     - 0x5DED
+     - 0x65ED
+     - 0x5DED
+   * - ``cr_kf``
+     - 0x6D37
+     - 0x7537
+     - 0x7D37
+   * - ``cr_k3``, ``third_enable``
+     - 0, 0
+     - 0, 0
+     - 0, 0
+   * - ``fll_enable``
+     - 1
+     - 1
+     - 1
+   * - ``sym_lock_on``, ``sym_lock_off``
+     - 0x0800, 0x0400
+     - 0x0800, 0x0400
+     - 0x0800, 0x0400
+   * - ``car_lock_on``, ``car_lock_off``
+     - 0x099A, 0x04CD
+     - 0x099A, 0x04CD
+     - 0x099A, 0x04CD
+
+Only these three rates were tuned. The third integrator is for carrier drift and is not
+needed for a static offset, and it was not exercised by the testbench.
+
+Measured acquisition
+^^^^^^^^^^^^^^^^^^^^
+
+``make test-loops_acq_N`` runs the loop testbench with model seed N. It feeds both units
+with matched-filter samples of eight channels: BPSK with root-raised-cosine shaping
+(alpha 0.25 and 0.35), ±200 kHz carrier offset, ±5 ppm symbol-rate offset, Es/N0 of
+6 dB, a random timing and carrier phase at signal onset, and a mixer model that applies
+``corr_o`` with the front end's timing and reset hold. Two channels run at each of
+1.25, 2.5 and 5 MBd, one channel at 2.5 MBd is reset and retuned to -180 kHz a third of
+the way through, and one channel carries no data. Each run checks, per channel:
+
+* carrier and symbol lock within 600 symbols of onset, and no loss afterwards,
+* RMS carrier phase error below 10 degrees and RMS timing error below 0.05 symbol from
+  symbol 700 on,
+* the mean frequency correction within 3 kHz of the offset,
+* on-time strobes one symbol apart, every interpolant against the Lagrange curve, the
+  latencies above, no strobe on the idle channel and no lock loss at the reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Latest lock (symbols)
+     - Worst phase RMS (degrees)
+     - Worst timing RMS (symbol)
+     - Worst mean frequency error (Hz)
+     - Result
+   * - 0
+     - 497
+     - 7.78
+     - 0.0306
+     - 46
+     - pass
+   * - 1
+     - 382
+     - 8.16
+     - 0.0374
+     - 35
+     - pass
+   * - 2
+     - 339
+     - 8.35
+     - 0.0275
+     - 83
+     - pass
+   * - 3
+     - 538
+     - 7.02
+     - 0.0379
+     - 61
+     - pass
+   * - 4
+     - 293
+     - 7.20
+     - 0.0527
+     - 57
+     - fails the timing RMS limit at 1.25 MBd, alpha 0.25
+   * - 5
+     - 366
+     - 6.99
+     - 0.0448
+     - 53
+     - pass
+   * - 6
+     - 351
+     - 8.05
+     - 0.0293
+     - 37
+     - pass
+   * - 7
+     - 301
+     - 7.55
+     - 0.0361
+     - 25
+     - pass
+
+``make test-loops_acq_random_timing`` and ``make test-loops_acq_random_carrier`` repeat
+the run from a random initial state of one unit. The requirement's acquisition target
+includes frame lock and is measured at the top level. A lock within 600 symbols leaves
+room for the next sync word within four 250-symbol epochs.
