@@ -365,7 +365,7 @@ and a timing loop near 0.0025 in tracking and four times that while acquiring.
      - 0x7D37
    * - ``cr_k3``, ``third_enable``
      - 0, 0
-     - 0, 0
+     - 0, 0 (0x25ED, 1 under drift)
      - 0, 0
    * - ``fll_enable``
      - 1
@@ -381,7 +381,7 @@ and a timing loop near 0.0025 in tracking and four times that while acquiring.
      - 0x099A, 0x04CD
 
 Only these three rates were tuned. The third integrator is for carrier drift and is not
-needed for a static offset, and it was not exercised by the testbench.
+needed for a static offset. Its gain was tuned at 2.5 MBd only.
 
 Measured acquisition
 ^^^^^^^^^^^^^^^^^^^^
@@ -392,12 +392,16 @@ with matched-filter samples of eight channels: BPSK with root-raised-cosine shap
 6 dB, a random timing and carrier phase at signal onset, and a mixer model that applies
 ``corr_o`` with the front end's timing and reset hold. Two channels run at each of
 1.25, 2.5 and 5 MBd, one channel at 2.5 MBd is reset and retuned to -180 kHz a third of
-the way through, and one channel carries no data. Each run checks, per channel:
+the way through, and one channel carries no data. The +200 kHz channel at 2.5 MBd also
+drifts by 200 kHz per millisecond and runs with the third integrator. Each run checks,
+per channel:
 
 * carrier and symbol lock within 600 symbols of onset, and no loss afterwards,
 * RMS carrier phase error below 10 degrees and RMS timing error below 0.05 symbol from
   symbol 700 on,
-* the mean frequency correction within 3 kHz of the offset,
+* the mean frequency correction within 3 kHz of the carrier frequency,
+* on the drifting channel, the mean phase error within 1 degree (the testbench's
+  ``+no_third`` option turns the integrator off and then measures 2.3 degrees),
 * on-time strobes one symbol apart, every interpolant against the Lagrange curve, the
   latencies above, no strobe on the idle channel and no lock loss at the reset.
 
@@ -409,54 +413,63 @@ the way through, and one channel carries no data. Each run checks, per channel:
      - Worst phase RMS (degrees)
      - Worst timing RMS (symbol)
      - Worst mean frequency error (Hz)
+     - Mean phase error under drift (degrees)
      - Result
    * - 0
      - 497
      - 7.78
-     - 0.0306
-     - 46
+     - 0.0297
+     - 64
+     - -0.08
      - pass
    * - 1
      - 382
      - 8.16
      - 0.0374
-     - 35
+     - 40
+     - 0.03
      - pass
    * - 2
      - 339
      - 8.35
      - 0.0275
      - 83
+     - 0.56
      - pass
    * - 3
      - 538
-     - 7.02
-     - 0.0379
+     - 7.13
+     - 0.0276
      - 61
+     - 0.06
      - pass
    * - 4
      - 293
      - 7.20
      - 0.0527
-     - 57
+     - 63
+     - -0.42
      - fails the timing RMS limit at 1.25 MBd, alpha 0.25
    * - 5
      - 366
-     - 6.99
+     - 6.94
      - 0.0448
      - 53
+     - 0.22
      - pass
    * - 6
      - 351
      - 8.05
      - 0.0293
      - 37
+     - 0.32
      - pass
    * - 7
      - 301
-     - 7.55
-     - 0.0361
+     - 7.68
+     - 0.0330
      - 25
+     - -0.30
      - pass
 
 ``make test-loops_acq_random_timing`` and ``make test-loops_acq_random_carrier`` repeat

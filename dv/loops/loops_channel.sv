@@ -11,6 +11,7 @@ class loops_channel;
   real symbol_rate;
   real ppm;
   real offset_hz;
+  real drift_hz_per_s;
   real alpha;
   real esn0_db;
   real start_delay;
@@ -36,6 +37,7 @@ class loops_channel;
     this.symbol_rate = symbol_rate;
     this.ppm = ppm;
     this.offset_hz = offset_hz;
+    this.drift_hz_per_s = 0.0;
     this.alpha = alpha;
     this.esn0_db = esn0_db;
     rng_state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
@@ -146,7 +148,8 @@ class loops_channel;
     for (int k = first; k <= first + 2 * PulseSpan; k++) begin
       if (k >= 0) sig_re += real'(symbol(k)) * pulse(u - real'(k));
     end
-    carrier = 2.0 * Pi * offset_hz / SampleRate * real'(sample_index) + start_phase;
+    carrier = 2.0 * Pi * (offset_hz + 0.5 * drift_hz_per_s * real'(sample_index) / SampleRate)
+        / SampleRate * real'(sample_index) + start_phase;
     rx_re = sig_re * $cos(carrier) + noise_sigma * gaussian() / $sqrt(2.0);
     rx_im = sig_re * $sin(carrier) + noise_sigma * gaussian() / $sqrt(2.0);
 
@@ -170,6 +173,11 @@ class loops_channel;
     out_re = acc_re / mf_norm;
     out_im = acc_im / mf_norm;
     sample_index++;
+  endfunction
+
+  // carrier frequency now
+  function real frequency_now();
+    return offset_hz + drift_hz_per_s * real'(sample_index) / SampleRate;
   endfunction
 
   // carrier phase left after the mixer at the signal time of a matched-filter position, mod pi

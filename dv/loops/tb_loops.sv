@@ -6,6 +6,9 @@ module tb_loops;
   localparam int ResetChannel = 6;
   localparam int ResetFrame = 8000;
   localparam int IdleChannel = 7;
+  localparam int DriftChannel = 3;
+  localparam real DriftHzPerS = 2.0e8;
+  localparam real DriftPhaseLimitDeg = 1.0;
   localparam int LockLimit = 600;
   localparam int StatStart = 700;
   localparam real PhaseRmsLimitDeg = 10.0;
@@ -107,6 +110,7 @@ module tb_loops;
   int strobe_count[NumChannels];
   real phase_sum_sq[NumChannels];
   real timing_sum_sq[NumChannels];
+  real phase_sum[NumChannels];
   real freq_sum[NumChannels];
   int stat_count[NumChannels];
   int spacing_errors[NumChannels];
@@ -308,8 +312,10 @@ module tb_loops;
         phase_error = model[c].residual_phase(position);
         if (symbol_count[c] >= StatStart) begin
           phase_sum_sq[c] += phase_error * phase_error;
+          phase_sum[c] += phase_error;
           timing_sum_sq[c] += timing_error * timing_error;
-          freq_sum[c] += real'(corr[c].freq);
+          freq_sum[c] += real'(corr[c].freq) / 4294967296.0 * loops_channel::SampleRate
+              - model[c].frequency_now();
           stat_count[c]++;
           if (last_position[c] >= 0.0) begin
             if (loops_channel::magnitude(
@@ -354,6 +360,11 @@ module tb_loops;
       model[c] =
           new(rates[c], ppms[c], offsets[c], alphas[c], esn0, longint'(c + 1 + 16 * model_seed));
       cfg[c] = channel_cfg(rates[c], c != IdleChannel);
+      if (c == DriftChannel) begin
+        model[c].drift_hz_per_s = DriftHzPerS;
+        cfg[c].third_enable = !$test$plusargs("no_third");
+        cfg[c].cr_k3 = gain_word(4, 1517);
+      end
       start_frame[c] = 0;
       lock_symbol[c] = -1;
       last_position[c] = -1.0;
@@ -382,6 +393,7 @@ module tb_loops;
       real phase_rms;
       real timing_rms;
       real freq_error;
+      real phase_mean;
       if (c == IdleChannel) begin
         check(idle_strobes == 0 && strobe_count[c] == 0, "idle channel produced strobes");
         continue;
@@ -389,12 +401,12 @@ module tb_loops;
       phase_rms = (stat_count[c] > 0) ?
           $sqrt(phase_sum_sq[c] / stat_count[c]) * 180.0 / 3.14159265 : 180.0;
       timing_rms = (stat_count[c] > 0) ? $sqrt(timing_sum_sq[c] / stat_count[c]) : 1.0;
-      freq_error = ((stat_count[c] > 0) ? freq_sum[c] / stat_count[c] : 0.0)
-          / 4294967296.0 * loops_channel::SampleRate - model[c].offset_hz;
+      freq_error = (stat_count[c] > 0) ? freq_sum[c] / stat_count[c] : 1.0e6;
+      phase_mean = (stat_count[c] > 0) ? phase_sum[c] / stat_count[c] * 180.0 / 3.14159265 : 180.0;
       $display(
-          "channel %0d rate %0.2f MBd offset %0.0f Hz: frequency error %0.0f Hz, lock at symbol %0d, %0d symbols measured, phase rms %0.2f deg, timing rms %0.4f symbol, losses %0d, lock-loss pulses %0d, spacing errors %0d",
-          c, rates[c] / 1.0e6, model[c].offset_hz, freq_error, lock_symbol[c], stat_count[c],
-          phase_rms, timing_rms, loss_count[c], loss_pulses[c], spacing_errors[c]);
+          "channel %0d rate %0.2f MBd offset %0.0f Hz: frequency error %0.0f Hz, mean phase error %0.2f deg, lock at symbol %0d, %0d symbols measured, phase rms %0.2f deg, timing rms %0.4f symbol, losses %0d, lock-loss pulses %0d, spacing errors %0d",
+          c, rates[c] / 1.0e6, model[c].offset_hz, freq_error, phase_mean, lock_symbol[c],
+          stat_count[c], phase_rms, timing_rms, loss_count[c], loss_pulses[c], spacing_errors[c]);
       check(locked[c] && lock_symbol[c] <= LockLimit, $sformatf(
             "channel %0d not locked within %0d symbols", c, LockLimit));
       check(stat_count[c] >= 300, $sformatf("channel %0d too few measured symbols", c));
@@ -404,6 +416,9 @@ module tb_loops;
       check(loss_count[c] == 0 && loss_pulses[c] == 0, $sformatf(
             "channel %0d lost lock after acquiring it", c));
       check(spacing_errors[c] == 0, $sformatf("channel %0d strobe spacing errors", c));
+      if (c == DriftChannel)
+        check(loops_channel::magnitude(phase_mean) < DriftPhaseLimitDeg, $sformatf(
+              "channel %0d mean phase error %0.2f deg under drift", c, phase_mean));
       check(loops_channel::magnitude(freq_error) < FreqErrorLimitHz, $sformatf(
             "channel %0d mean frequency correction off by %0.0f Hz", c, freq_error));
     end
