@@ -71,3 +71,31 @@ build-check-%:
 .PHONY: mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# synth: both builds at the constraints' clock, worst paths per build
+# every build runs even when an earlier one misses the clock
+.PHONY: synth
+synth:
+	$(MAKE) --no-print-directory -k $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	rm -f $(BUILD)/synth/$*/timing.txt
+	$(call synth_cmd,rtl/cbm_$*.f,cbm_top_$*,$(BUILD)/synth/$*,syn/cbm.sdc)
+	$(PYTHON) syn/timing_summary.py --timing $(BUILD)/synth/$*/timing.txt \
+		--file-list rtl/cbm_$*.f --top cbm_top_$* --out $(BUILD)/synth/$*/summary.txt
+
+# formal: proofs at small sizes, then the same properties as concurrent assertions in simulation
+SBY ?= sby
+FORMAL_PROOFS := seq_isolation fifo_order
+
+.PHONY: formal formal-sim
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+
+formal-sim:
+	$(call sim_cmd,formal/seq_isolation_tb.f,tb_seq_isolation,1,+seed=1)
+	$(call sim_cmd,formal/seq_isolation_tb.f,tb_seq_isolation,2,+seed=2 +define+SMALL)
+	$(call sim_cmd,formal/fifo_order_tb.f,tb_fifo_order,3,+seed=3)
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	$(SBY) -f --prefix $(BUILD)/formal/$* formal/$*.sby

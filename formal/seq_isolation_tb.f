@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/demod/cbm_seq.sv
+formal/seq_isolation.sv
+formal/tb_seq_isolation.sv
