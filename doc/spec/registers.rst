@@ -222,6 +222,8 @@ cycle after the clearing edge. The channelizers' ``CHZ_FLAGS`` bits are sticky i
      - commit landed
    * - 9:8
      - channelizer n, any stage saturation or rounding overflow (bit 8 + n)
+   * - 10
+     - software time load applied by the time NCO
    * - 23:16
      - channel c, lock loss or frame lock loss (bit 16 + c)
    * - 31:24
@@ -235,8 +237,10 @@ Reading ``NCO_TIME_NS`` returns the nanoseconds of local time in the setup cycle
 the seconds and fraction of the same cycle into ``NCO_TIME_SEC_LO``, ``NCO_TIME_SEC_HI``,
 ``NCO_TIME_FRAC_LO`` and ``NCO_TIME_FRAC_HI``. Reading ``DPLL_FREQ_LO`` latches
 ``DPLL_FREQ_HI`` (the frequency word's bits 39:32, sign-extended), and reading
-``DPLL_INTEG_LO`` latches ``DPLL_INTEG_HI``. A latched word holds until its low word is read
-again and is zero after reset.
+``DPLL_INTEG_LO`` latches ``DPLL_INTEG_HI``. In the same way ``SEL_BUILDOUT_LO`` latches
+``SEL_BUILDOUT_HI`` (build-out bits 39:32, sign-extended) and ``NCO_INCREMENT_LO`` latches
+``NCO_INCREMENT_HI``. A latched word holds until its low word is read again and is zero
+after reset.
 
 Global registers
 ^^^^^^^^^^^^^^^^
@@ -405,7 +409,7 @@ half-symbol interval at 2.5 MBd.
    * - ``CHAN_SYNC``
      - 0x2C
      - SH
-     - 0x03040000
+     - 0x03040200
      - 15:0 ``sync_thresh``, 23:16 ``fly_window``, 27:24 ``miss_limit``
    * - ``CHAN_GROUP_DELAY``
      - 0x30
@@ -416,7 +420,8 @@ half-symbol interval at 2.5 MBd.
      - 0x34
      - RO
      - 0x00000000
-     - 0 carrier lock, 1 symbol lock, 2 frame lock
+     - 0 carrier lock, 1 symbol lock, 2 frame lock, 3 frame polarity (1 for an inverted
+       sync word)
    * - ``CHAN_CRC_ERRORS``
      - 0x40
      - WC
@@ -458,8 +463,10 @@ half-symbol interval at 2.5 MBd.
      - 0x00000000
      - 15:0 count
 
-The gains and lock thresholds reset to zero and must be programmed before a channel is
-enabled.
+The loop gains and lock thresholds reset to zero and must be programmed before a channel
+is enabled. ``sync_thresh`` resets to 512, so a hit needs a correlation of at least 1024
+soft-symbol LSBs, which is about 0.6 of a full match for soft symbols of 27 LSBs. Software
+should scale it to the expected soft-symbol level of the channel.
 
 Reference selector registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -480,25 +487,47 @@ Reference selector registers
    * - ``SEL_SWITCH_MARGIN``
      - 0x04
      - SH
-     - 0x00000000
-     - ``switch_margin``
+     - 0x00000200
+     - ``switch_margin``, an Es/N0 margin of 2.0 after reset
    * - ``SEL_BUILDOUT_STEP``
      - 0x08
      - SH
-     - 0x00000000
-     - ``buildout_step``
+     - 0x00000040
+     - ``buildout_step``, 2^-10 ns per reference epoch after reset
    * - ``SEL_QUALITY``
      - 0x0C
      - SH
      - 0x044803FB
      - 15:0 ``min_esn0`` (6 dB after reset), 19:16 ``crc_window``, 23:20 ``offset_avg_shift``,
        31:24 ``lost_epochs``
+   * - ``SEL_ELIGIBLE``
+     - 0x20
+     - RO
+     - 0x00000000
+     - 7:0 eligible channels (bit c for channel c)
+   * - ``SEL_BUILDOUT_LO``
+     - 0x24
+     - RO
+     - 0x00000000
+     - build-out bits 31:0, latches ``SEL_BUILDOUT_HI``
+   * - ``SEL_BUILDOUT_HI``
+     - 0x28
+     - RO
+     - 0x00000000
+     - build-out bits 39:32, sign-extended
+
+The build-out is signed, in 2^-16 ns.
 
 Discipline loop registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Acquisition step i (0 to 3) has its three registers at 0x10 + 16 i. The fourth word of
 each step is unmapped.
+
+The reset gain words suit the reset epoch period of 1 ms and the 3.0 ns increment, with a
+damping of 0.707. The loop tracks at a bandwidth of 1 Hz and acquires in steps of 8, 4 and
+2 Hz, each held for about four loop time constants. Step 3 has a dwell of zero and is passed
+over. The loop itself resets disabled.
 
 .. list-table::
    :header-rows: 1
@@ -516,57 +545,57 @@ each step is unmapped.
    * - ``DPLL_KP``
      - 0x04
      - SH
-     - 0x00000000
+     - 0x0689705F
      - ``kp``
    * - ``DPLL_KI``
      - 0x08
      - SH
-     - 0x00000000
+     - 0x10BBA665
      - ``ki``
    * - ``DPLL_ACQ_KP0``
      - 0x10
      - SH
-     - 0x00000000
+     - 0x0389705F
      - ``acq[0].kp``
    * - ``DPLL_ACQ_KI0``
      - 0x14
      - SH
-     - 0x00000000
+     - 0x0ABBA665
      - ``acq[0].ki``
    * - ``DPLL_ACQ_DWELL0``
      - 0x18
      - SH
-     - 0x00000000
+     - 0x000000FA
      - 15:0 ``acq[0].dwell``
    * - ``DPLL_ACQ_KP1``
      - 0x20
      - SH
-     - 0x00000000
+     - 0x0489705F
      - ``acq[1].kp``
    * - ``DPLL_ACQ_KI1``
      - 0x24
      - SH
-     - 0x00000000
+     - 0x0CBBA665
      - ``acq[1].ki``
    * - ``DPLL_ACQ_DWELL1``
      - 0x28
      - SH
-     - 0x00000000
+     - 0x000001F4
      - 15:0 ``acq[1].dwell``
    * - ``DPLL_ACQ_KP2``
      - 0x30
      - SH
-     - 0x00000000
+     - 0x0589705F
      - ``acq[2].kp``
    * - ``DPLL_ACQ_KI2``
      - 0x34
      - SH
-     - 0x00000000
+     - 0x0EBBA665
      - ``acq[2].ki``
    * - ``DPLL_ACQ_DWELL2``
      - 0x38
      - SH
-     - 0x00000000
+     - 0x000003E8
      - 15:0 ``acq[2].dwell``
    * - ``DPLL_ACQ_KP3``
      - 0x40
@@ -618,6 +647,11 @@ each step is unmapped.
      - W1P
      - 0x00000000
      - 0 GO
+   * - ``DPLL_STATUS``
+     - 0x70
+     - RO
+     - 0x00000000
+     - 1:0 acquisition step, 8 integrator saturated (sticky in the loop)
 
 Time NCO registers
 ^^^^^^^^^^^^^^^^^^
@@ -710,6 +744,26 @@ Time NCO registers
      - W1P
      - 0x00000000
      - 0 GO
+   * - ``NCO_INCREMENT_LO``
+     - 0x60
+     - RO
+     - live
+     - increment in force bits 31:0, latches ``NCO_INCREMENT_HI``
+   * - ``NCO_INCREMENT_HI``
+     - 0x64
+     - RO
+     - live
+     - 19:0 increment in force bits 51:32
+   * - ``NCO_EPOCH_COUNT``
+     - 0x68
+     - RO
+     - live
+     - local epoch count
+   * - ``NCO_JAM_COUNT``
+     - 0x6C
+     - RO
+     - 0x00000000
+     - 7:0 jam count (loop jams and software loads)
 
 Record stream registers
 ^^^^^^^^^^^^^^^^^^^^^^^

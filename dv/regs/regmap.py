@@ -75,24 +75,28 @@ def registers(macros, functions, build):
         if not masks:
             mask = 0xFFFFFFFF
         if name in macros:
-            offsets = [(name, macros[name])]
+            offsets = [(name, macros[name], reset)]
         elif name in functions:
+            # an indexed register may give each index a reset value of its own
             param, body = functions[name]
             steps = macros["CBM_DPLL_ACQ_STEPS"]
             offsets = []
             for step in range(steps):
                 text = c_value(body, macros).replace(param, str(step))
-                offsets.append((f"{name}{step}", eval(text)))  # noqa: S307
+                step_reset = macros.get(f"{name}{step}_RESET", reset)
+                if step_reset is None:
+                    sys.exit(f"register {name}{step} has no reset value")
+                offsets.append((f"{name}{step}", eval(text), step_reset))  # noqa: S307
         else:
             sys.exit(f"register {name} has an access type but no offset")
-        for reg_name, offset in offsets:
+        for reg_name, offset, reg_reset in offsets:
             regs.append(
                 {
                     "name": reg_name[len("CBM_"):],
                     "window": WINDOWS.index(window),
                     "offset": offset,
                     "access": access,
-                    "reset": reset,
+                    "reset": reg_reset,
                     "mask": mask,
                 }
             )

@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/common/cbm_pkg.sv
 rtl/common/cbm_fifo.sv
+rtl/time/cbm_nco_pkg.sv
 rtl/regs/cbm_regs_map_pkg.sv
 rtl/regs/cbm_regs_counter.sv
 rtl/regs/cbm_regs.sv

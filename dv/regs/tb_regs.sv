@@ -96,6 +96,15 @@ module tb_regs
   frame_t frame = '0;
   logic [FreqW-1:0] freq_word = '0;
   logic [LoopIntegW-1:0] integ = '0;
+  logic [NumChannels-1:0] polarity = '0;
+  logic signed [39:0] buildout = '0;
+  logic [NumChannels-1:0] eligible = '0;
+  logic [1:0] acq_index = '0;
+  logic integ_sat = 1'b0;
+  logic [IncW-1:0] increment = '0;
+  logic [EpochCountW-1:0] epoch_count = '0;
+  logic [JamCountW-1:0] jam_count = '0;
+  logic time_loaded = 1'b0;
   logic irq;
 
   // record stream
@@ -161,6 +170,15 @@ module tb_regs
       .frame_i(frame),
       .freq_word_i(freq_word),
       .integ_i(integ),
+      .polarity_i(polarity),
+      .buildout_i(buildout),
+      .eligible_i(eligible),
+      .acq_index_i(acq_index),
+      .integ_sat_i(integ_sat),
+      .increment_i(increment),
+      .epoch_count_i(epoch_count),
+      .jam_count_i(jam_count),
+      .time_loaded_i(time_loaded),
       .irq_o(irq)
   );
 
@@ -567,7 +585,8 @@ module tb_regs
     wr(16'h0904, 32'h0000_0777);
     wr(16'h0900, 32'h0000_0301);
     check(chan_cfg[0].bin == 5'd1, "bin changed before the commit");
-    check(sel_cfg.outlier_thresh == 32'h000A_0000 && dpll_cfg.kp == 0 && !dpll_cfg.enable,
+    check(sel_cfg.outlier_thresh == 32'h000A_0000 && dpll_cfg.kp == 32'h0689_705F &&
+              !dpll_cfg.enable,
           "selector or loop configuration changed before the commit");
     fork
       wr(AddrCommit, 32'h2);
@@ -834,6 +853,74 @@ module tb_regs
     expect_read(16'h0958, 32'h89AB_CDEF, "integrator low word");
     integ = '0;
     expect_read(16'h095C, 32'h0123_4567, "integrator high word latched");
+  endtask
+
+  // status words of the selector, loop and time NCO
+  task automatic test_status();
+    logic [NumChannels-1:0] pattern;
+    logic [NumChannels-1:0] inverse;
+    // a pattern and its inverse, so every bit is seen at both levels
+    pattern = NumChannels'($urandom());
+    repeat (2) begin
+      inverse = ~pattern;
+      polarity = pattern;
+      eligible = inverse;
+      for (int c = 0; c < NumChannels; c++) begin
+        expect_read(chan_addr(c, 8'h34), 32'(pattern[c]) << 3, "polarity in the channel status");
+      end
+      expect_read(16'h0820, 32'(inverse), "eligible channels");
+      pattern = inverse;
+    end
+    polarity = '0;
+    eligible = '0;
+
+    acq_index = 2'd2;
+    integ_sat = 1'b1;
+    expect_read(16'h0970, 32'h0000_0102, "acquisition step and saturation flag");
+    acq_index = 2'd0;
+    integ_sat = 1'b0;
+    expect_read(16'h0970, 32'h0, "loop status cleared");
+
+    // the high words come from the cycle of the low word's read
+    buildout = -40'sd5;
+    expect_read(16'h0824, 32'hFFFF_FFFB, "build-out low word");
+    buildout = 40'sh12_3456_789A;
+    expect_read(16'h0828, 32'hFFFF_FFFF, "build-out high word latched and sign extended");
+    expect_read(16'h0824, 32'h3456_789A, "build-out low word");
+    buildout = '0;
+    expect_read(16'h0828, 32'h0000_0012, "build-out high word latched");
+
+    increment = 52'h3_0000_0001_2345;
+    expect_read(16'h0A60, 32'h0001_2345, "increment low word");
+    increment = 52'hF_FFFF_0000_0000;
+    expect_read(16'h0A64, 32'h0003_0000, "increment high word latched");
+    increment = '0;
+
+    epoch_count = 32'hDEAD_0042;
+    jam_count = 8'hA7;
+    expect_read(16'h0A68, 32'hDEAD_0042, "epoch count");
+    expect_read(16'h0A6C, 32'h0000_00A7, "jam count");
+    epoch_count = '0;
+    jam_count = '0;
+
+    // a time load applied by the NCO sets its interrupt bit, also in the cycle of a clear
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    @(negedge clk);
+    time_loaded = 1'b1;
+    @(negedge clk);
+    time_loaded = 1'b0;
+    expect_read(AddrIntStatus, 32'h0000_0400, "time load interrupt");
+    fork
+      wr(AddrIntStatus, 32'h0000_0400);
+      begin
+        time_loaded = 1'b1;
+        @(negedge clk);
+        time_loaded = 1'b0;
+      end
+    join
+    expect_read(AddrIntStatus, 32'h0000_0400, "time load meeting its clear");
+    wr(AddrIntStatus, 32'h0000_0400);
+    expect_read(AddrIntStatus, 32'h0, "time load interrupt cleared");
   endtask
 
   task automatic test_loads();
@@ -1161,6 +1248,7 @@ module tb_regs
   initial begin
     wait (stage == 11);
     test_loads();
+    test_status();
     stage = 12;
   end
 

@@ -40,11 +40,15 @@ module tb_regs_top
   localparam logic [15:0] AddrNcoLoadNs = 16'h0A40;
   localparam logic [15:0] AddrNcoLoadSecLo = 16'h0A44;
   localparam logic [15:0] AddrNcoLoad = 16'h0A54;
+  localparam logic [15:0] AddrNcoIncrementLo = 16'h0A60;
+  localparam logic [15:0] AddrNcoIncrementHi = 16'h0A64;
+  localparam logic [15:0] AddrNcoJamCount = 16'h0A6C;
   localparam logic [15:0] AddrRecDrop = 16'h0B00;
   localparam logic [15:0] AddrMfCoef = 16'h2000;
   localparam logic [15:0] AddrWinCoef = 16'h4000;
   localparam logic [31:0] IntRecordDrop = 32'h0000_0040;
   localparam logic [31:0] IntCommit = 32'h0000_0080;
+  localparam logic [31:0] IntTimeLoad = 32'h0000_0400;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -294,6 +298,10 @@ module tb_regs_top
         endcase
       end
     end
+
+    // with the loop idle the increment in force is the nominal 3.0 ns
+    expect_read(AddrNcoIncrementLo, 32'h0, "increment low word at nominal");
+    expect_read(AddrNcoIncrementHi, 32'h0003_0000, "increment high word at nominal");
   endtask
 
   task automatic test_errors();
@@ -365,6 +373,8 @@ module tb_regs_top
       waited++;
     end while (!(data & IntCommit) && waited < 3000);
     check((data & IntCommit) != 0, "armed commit did not land at the epoch tick after the load");
+    check((data & IntTimeLoad) != 0, "software time load not reported in the interrupt status");
+    expect_read(AddrNcoJamCount, 32'd1, "jam count after one software load");
     expect_read(AddrCommit, 32'h0, "armed flag after the tick");
     expect_read(AddrChanTune, 32'h1357_9BDF, "active tune after the tick");
     wr(AddrCfgView, 32'h0);

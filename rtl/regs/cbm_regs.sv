@@ -1,6 +1,7 @@
 module cbm_regs
   import cbm_pkg::*;
   import cbm_regs_map_pkg::*;
+  import cbm_nco_pkg::PhaseErrW;
 #(
     parameter int unsigned NumInputs   = 2,
     parameter int unsigned NumChannels = 8
@@ -56,6 +57,15 @@ module cbm_regs
     input frame_t frame_i,
     input logic [FreqW-1:0] freq_word_i,
     input logic [LoopIntegW-1:0] integ_i,
+    input logic [NumChannels-1:0] polarity_i,
+    input logic signed [PhaseErrW-1:0] buildout_i,
+    input logic [NumChannels-1:0] eligible_i,
+    input logic [$clog2(AcqSteps)-1:0] acq_index_i,
+    input logic integ_sat_i,
+    input logic [IncW-1:0] increment_i,
+    input logic [EpochCountW-1:0] epoch_count_i,
+    input logic [JamCountW-1:0] jam_count_i,
+    input logic time_loaded_i,
 
     output logic irq_o
 );
@@ -172,6 +182,10 @@ module cbm_regs
   logic [31:0] freq_hi_d;
   logic [31:0] integ_hi_q;
   logic [31:0] integ_hi_d;
+  logic [31:0] buildout_hi_q;
+  logic [31:0] buildout_hi_d;
+  logic [31:0] increment_hi_q;
+  logic [31:0] increment_hi_d;
   local_time_t load_value_q;
   local_time_t load_value_d;
   logic time_load_q;
@@ -306,6 +320,7 @@ module cbm_regs
             read_value[0] = car_lock_i[c];
             read_value[1] = sym_lock_i[c];
             read_value[2] = frame_lock_i[c];
+            read_value[3] = polarity_i[c];
           end else if (access == AccWc) begin
             read_value[CounterW-1:0] = chan_count[c][window_offset[4:2]];
           end else begin
@@ -315,7 +330,12 @@ module cbm_regs
       end
     end else if (win_sel) begin
       access = sel_access(offset);
-      read_value = sel_image(cfg_view_q ? sel_active_q : sel_shadow_q, offset);
+      unique case (offset)
+        SelEligible: read_value[NumChannels-1:0] = eligible_i;
+        SelBuildoutLo: read_value = buildout_i[31:0];
+        SelBuildoutHi: read_value = buildout_hi_q;
+        default: read_value = sel_image(cfg_view_q ? sel_active_q : sel_shadow_q, offset);
+      endcase
     end else if (win_dpll) begin
       access = dpll_access(offset);
       unique case (offset)
@@ -326,19 +346,30 @@ module cbm_regs
         DpllPreloadLo: read_value = preload_value_q[31:0];
         DpllPreloadHi: read_value = preload_value_q[63:32];
         DpllPreload: read_value = '0;
+        DpllStatus: begin
+          read_value[1:0] = acq_index_i;
+          read_value[8]   = integ_sat_i;
+        end
         default: read_value = dpll_image(cfg_view_q ? dpll_active_q : dpll_shadow_q, offset);
       endcase
     end else if (win_nco) begin
       access = nco_access(offset);
-      if (offset == NcoTimeNs) begin
-        read_value[NsW-1:0] = local_time_i.ns;
-      end else if (access == AccRo) begin
-        read_value = time_image(time_snap_q, offset, NcoTimeNs);
-      end else if (access == AccRw) begin
-        read_value = time_image(load_value_q, offset, NcoLoadNs);
-      end else if (access == AccSh) begin
-        read_value = nco_image(cfg_view_q ? nco_active_q : nco_shadow_q, offset);
-      end
+      unique case (offset)
+        NcoTimeNs: read_value[NsW-1:0] = local_time_i.ns;
+        NcoIncrementLo: read_value = increment_i[31:0];
+        NcoIncrementHi: read_value = increment_hi_q;
+        NcoEpochCount: read_value = epoch_count_i;
+        NcoJamCount: read_value[JamCountW-1:0] = jam_count_i;
+        default: begin
+          if (access == AccRo) begin
+            read_value = time_image(time_snap_q, offset, NcoTimeNs);
+          end else if (access == AccRw) begin
+            read_value = time_image(load_value_q, offset, NcoLoadNs);
+          end else if (access == AccSh) begin
+            read_value = nco_image(cfg_view_q ? nco_active_q : nco_shadow_q, offset);
+          end
+        end
+      endcase
     end else if (win_rec) begin
       if (offset == RecDrop) begin
         access = AccWc;
@@ -377,6 +408,7 @@ module cbm_regs
     int_event[IntTimeValid] = time_events_i.time_valid_set;
     int_event[IntRecordDrop] = record_drop_i;
     int_event[IntCommit] = commit;
+    int_event[IntTimeLoad] = time_loaded_i;
     for (int n = 0; n < NumInputs; n++) begin
       int_event[IntChzBase+n] = |chz_events_i[n].saturation || |chz_events_i[n].overflow;
     end
@@ -512,6 +544,8 @@ module cbm_regs
     time_snap_d = time_snap_q;
     freq_hi_d = freq_hi_q;
     integ_hi_d = integ_hi_q;
+    buildout_hi_d = buildout_hi_q;
+    increment_hi_d = increment_hi_q;
     drop_clear = reg_write && win_rec && (offset == RecDrop);
 
     if (reg_write && win_sel) begin
@@ -557,6 +591,12 @@ module cbm_regs
     end
     if (reg_read && win_dpll && offset == DpllIntegLo) begin
       integ_hi_d = integ_i[63:32];
+    end
+    if (reg_read && win_sel && offset == SelBuildoutLo) begin
+      buildout_hi_d = 32'(signed'(buildout_i[PhaseErrW-1:32]));
+    end
+    if (reg_read && win_nco && offset == NcoIncrementLo) begin
+      increment_hi_d = 32'(increment_i[IncW-1:32]);
     end
   end
 
@@ -650,6 +690,8 @@ module cbm_regs
       time_snap_q <= '0;
       freq_hi_q <= '0;
       integ_hi_q <= '0;
+      buildout_hi_q <= '0;
+      increment_hi_q <= '0;
       load_value_q <= '0;
       time_load_q <= 1'b0;
       preload_value_q <= '0;
@@ -689,6 +731,8 @@ module cbm_regs
       time_snap_q <= time_snap_d;
       freq_hi_q <= freq_hi_d;
       integ_hi_q <= integ_hi_d;
+      buildout_hi_q <= buildout_hi_d;
+      increment_hi_q <= increment_hi_d;
       load_value_q <= load_value_d;
       time_load_q <= time_load_d;
       preload_value_q <= preload_value_d;

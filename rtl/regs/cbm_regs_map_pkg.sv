@@ -64,6 +64,9 @@ package cbm_regs_map_pkg;
   localparam logic [7:0] SelSwitch = 8'h04;
   localparam logic [7:0] SelBuildout = 8'h08;
   localparam logic [7:0] SelQuality = 8'h0C;
+  localparam logic [7:0] SelEligible = 8'h20;
+  localparam logic [7:0] SelBuildoutLo = 8'h24;
+  localparam logic [7:0] SelBuildoutHi = 8'h28;
 
   // discipline loop window
   localparam logic [7:0] DpllCtrl = 8'h00;
@@ -77,6 +80,7 @@ package cbm_regs_map_pkg;
   localparam logic [7:0] DpllPreloadLo = 8'h60;
   localparam logic [7:0] DpllPreloadHi = 8'h64;
   localparam logic [7:0] DpllPreload = 8'h68;
+  localparam logic [7:0] DpllStatus = 8'h70;
 
   // time NCO window
   localparam logic [7:0] NcoIncLo = 8'h00;
@@ -95,6 +99,10 @@ package cbm_regs_map_pkg;
   localparam logic [7:0] NcoLoadFracLo = 8'h4C;
   localparam logic [7:0] NcoLoadFracHi = 8'h50;
   localparam logic [7:0] NcoLoad = 8'h54;
+  localparam logic [7:0] NcoIncrementLo = 8'h60;
+  localparam logic [7:0] NcoIncrementHi = 8'h64;
+  localparam logic [7:0] NcoEpochCount = 8'h68;
+  localparam logic [7:0] NcoJamCount = 8'h6C;
 
   // record stream window
   localparam logic [7:0] RecDrop = 8'h00;
@@ -109,6 +117,7 @@ package cbm_regs_map_pkg;
   localparam int unsigned IntRecordDrop = 6;
   localparam int unsigned IntCommit = 7;
   localparam int unsigned IntChzBase = 8;
+  localparam int unsigned IntTimeLoad = 10;
   localparam int unsigned IntLockBase = 16;
   localparam int unsigned IntErrorBase = 24;
 
@@ -127,6 +136,23 @@ package cbm_regs_map_pkg;
   localparam logic [IncW-1:0] NominalIncReset = 52'h3_0000_0000_0000;
   // 2^16 / 3.0 ns in Q16.16
   localparam logic [31:0] CodeScaleReset = 32'h5555_5555;
+  // a sync hit needs |C| >= 1024, about 0.6 of a full match at 27 LSB soft symbols
+  localparam logic [15:0] SyncThreshReset = 16'd512;
+  // es/n0 margin of 2.0 in Q8.8
+  localparam logic [31:0] SwitchMarginReset = 32'h0000_0200;
+  // 2^-10 ns per epoch, about 1e-9 in frequency at 1 ms epochs
+  localparam logic [31:0] BuildoutStepReset = 32'h0000_0040;
+
+  // loop gain words for 1 ms epochs, 3.0 ns cycles and damping 0.707: tracking at 1 Hz and
+  // acquisition at 8, 4 and 2 Hz, each step held for about four loop time constants
+  localparam logic [31:0] DpllKpReset = 32'h0689_705F;
+  localparam logic [31:0] DpllKiReset = 32'h10BB_A665;
+  localparam acq_step_t [AcqSteps-1:0] AcqReset = '{
+      0: '{kp: 32'h0389_705F, ki: 32'h0ABB_A665, dwell: 16'd250},
+      1: '{kp: 32'h0489_705F, ki: 32'h0CBB_A665, dwell: 16'd500},
+      2: '{kp: 32'h0589_705F, ki: 32'h0EBB_A665, dwell: 16'd1000},
+      3: '{kp: 32'h0, ki: 32'h0, dwell: 16'd0}
+  };
 
   localparam chz_cfg_t ChzCfgReset = '{enable: 1'b0, dc_enable: 1'b1, dc_shift: DcShiftReset};
 
@@ -149,7 +175,7 @@ package cbm_regs_map_pkg;
       car_lock_off: '0,
       sym_lock_on: '0,
       sym_lock_off: '0,
-      sync_thresh: '0,
+      sync_thresh: SyncThreshReset,
       fly_window: 8'd4,
       miss_limit: 4'd3,
       group_delay: '0,
@@ -159,19 +185,19 @@ package cbm_regs_map_pkg;
 
   localparam sel_cfg_t SelCfgReset = '{
       outlier_thresh: 32'h000A_0000,
-      switch_margin: '0,
+      switch_margin: SwitchMarginReset,
       lost_epochs: 8'd4,
       min_esn0: 16'h03FB,
       crc_window: 4'd8,
-      buildout_step: '0,
+      buildout_step: BuildoutStepReset,
       offset_avg_shift: 4'd4
   };
 
   localparam dpll_cfg_t DpllCfgReset = '{
       enable: 1'b0,
-      kp: '0,
-      ki: '0,
-      acq: '0,
+      kp: DpllKpReset,
+      ki: DpllKiReset,
+      acq: AcqReset,
       hold_avg_shift: 4'd4,
       third_enable: 1'b0
   };
@@ -286,6 +312,7 @@ package cbm_regs_map_pkg;
     access_e access;
     unique case (offset)
       SelOutlier, SelSwitch, SelBuildout, SelQuality: access = AccSh;
+      SelEligible, SelBuildoutLo, SelBuildoutHi: access = AccRo;
       default: access = AccNone;
     endcase
     return access;
@@ -332,7 +359,7 @@ package cbm_regs_map_pkg;
     access_e access;
     unique case (offset)
       DpllCtrl, DpllKp, DpllKi: access = AccSh;
-      DpllFreqLo, DpllFreqHi, DpllIntegLo, DpllIntegHi: access = AccRo;
+      DpllFreqLo, DpllFreqHi, DpllIntegLo, DpllIntegHi, DpllStatus: access = AccRo;
       DpllPreloadLo, DpllPreloadHi: access = AccRw;
       DpllPreload: access = AccW1p;
       default: begin
@@ -407,6 +434,7 @@ package cbm_regs_map_pkg;
     unique case (offset)
       NcoIncLo, NcoIncHi, NcoEpochPeriod, NcoProgPeriod, NcoCodeScale: access = AccSh;
       NcoTimeNs, NcoTimeSecLo, NcoTimeSecHi, NcoTimeFracLo, NcoTimeFracHi: access = AccRo;
+      NcoIncrementLo, NcoIncrementHi, NcoEpochCount, NcoJamCount: access = AccRo;
       NcoLoadNs, NcoLoadSecLo, NcoLoadSecHi, NcoLoadFracLo, NcoLoadFracHi: access = AccRw;
       NcoLoad: access = AccW1p;
       default: access = AccNone;

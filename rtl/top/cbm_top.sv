@@ -276,7 +276,6 @@ module cbm_top
   logic [IncW-1:0] increment;
   logic [EpochCountW-1:0] epoch_count;
   logic [JamCountW-1:0] jam_count;
-  logic frame_stamp_valid;
   edge_out_t edges[NumEdges];
   logic time_valid;
   logic time_loaded;
@@ -356,7 +355,10 @@ module cbm_top
       .epoch_count_o      (epoch_count),
       .jam_count_o        (jam_count),
       .frame_stamp_o      (frame_stamp),
-      .frame_stamp_valid_o(frame_stamp_valid),
+      // the ToA estimator reads the held stamp at detection, so the capture strobe has no user
+      /* verilator lint_off PINCONNECTEMPTY */
+      .frame_stamp_valid_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .edges_o            (edges),
       .time_valid_o       (time_valid),
       .loaded_o           (time_loaded)
@@ -437,6 +439,15 @@ module cbm_top
       .frame_i              (frame),
       .freq_word_i          (freq_word),
       .integ_i              (integ),
+      .polarity_i           (polarity),
+      .buildout_i           (buildout),
+      .eligible_i           (eligible),
+      .acq_index_i          (acq_index),
+      .integ_sat_i          (integ_sat),
+      .increment_i          (increment),
+      .epoch_count_i        (epoch_count),
+      .jam_count_i          (jam_count),
+      .time_loaded_i        (time_loaded),
       .irq_o                (irq_o)
   );
 
