@@ -147,21 +147,24 @@ Interpolator
 
 The interpolant at frame f - 2 + mu / 2^20 is the cubic Lagrange curve through
 x(n-3), x(n-2), x(n-1) and x(n), written here with a = x(n-3), b = x(n-2), c = x(n-1),
-d = x(n) and u = mu (an integer), for each part separately:
+d = x(n) and u = floor(mu / 16), the upper 16 bits of the fraction, for each part
+separately:
 
 .. code-block:: text
 
    c3 = -a + 3b - 3c + d
    c2 = 3a - 6b + 3c
    c1 = -2a - 3b + 6c - d
-   h2 = 16 * c2 + floor(c3 * u / 2^16)
-   h1 = 16 * c1 + floor(h2 * u / 2^20)
-   k  = floor(h1 * u / 2^20) * 43691
+   h2 = 16 * c2 + floor(c3 * u / 2^12)
+   h1 = 16 * c1 + floor(h2 * u / 2^16)
+   k  = floor(h1 * u / 2^16) * 43691
    y  = sat18(b + floor((k + 2^21) / 2^22))
 
 The coefficients are six times the Lagrange coefficients, and 43691 is 2^18 / 6 rounded.
-The interpolant matches the exact curve within two output LSBs, which the loop testbench
-checks on every interpolant.
+The widths come from the word-length sweep in the loops' sizing section. The interpolant
+matches the exact curve within two output LSBs, which the loop testbench checks on every
+interpolant, and ``make test-loops_farrow_exact`` checks it bit for bit against the
+sweep's model.
 
 Output token
 """"""""""""

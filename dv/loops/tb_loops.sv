@@ -129,6 +129,7 @@ module tb_loops;
   int latency_errors;
   int reset_pulses;
   int interp_errors;
+  int dump_fd;
   int interp_checked;
   int idle_strobes;
   int passed;
@@ -284,6 +285,38 @@ module tb_loops;
           if (expect_im > 131071.0) expect_im = 131071.0;
           if (expect_im < -131072.0) expect_im = -131072.0;
           interp_checked++;
+          if (dump_fd != 0)
+            $fwrite(
+                dump_fd,
+                "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                interp.position.frac,
+                $rtoi(
+                    sent_re[c][base-1]
+                ),
+                $rtoi(
+                    sent_re[c][base]
+                ),
+                $rtoi(
+                    sent_re[c][base+1]
+                ),
+                $rtoi(
+                    sent_re[c][base+2]
+                ),
+                $rtoi(
+                    sent_im[c][base-1]
+                ),
+                $rtoi(
+                    sent_im[c][base]
+                ),
+                $rtoi(
+                    sent_im[c][base+1]
+                ),
+                $rtoi(
+                    sent_im[c][base+2]
+                ),
+                interp.sample.re,
+                interp.sample.im
+            );
           if (loops_channel::magnitude(
                   expect_re - real'(interp.sample.re)
               ) > 2.0 || loops_channel::magnitude(
@@ -353,7 +386,8 @@ module tb_loops;
 
   initial begin
     real esn0;
-    int  model_seed;
+    int model_seed;
+    string dump_name;
     if (!$value$plusargs("model_seed=%d", model_seed)) model_seed = 0;
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = EsN0Db;
     for (int c = 0; c < NumChannels; c++) begin
@@ -376,6 +410,11 @@ module tb_loops;
     passed = 0;
     failed = 0;
     interp_errors = 0;
+    dump_fd = 0;
+    if ($value$plusargs("dump=%s", dump_name)) begin
+      dump_fd = $fopen(dump_name, "w");
+      if (dump_fd == 0) $fatal(1, "cannot open %s", dump_name);
+    end
     latency_errors = 0;
     reset_pulses = 0;
     interp_checked = 0;
@@ -426,6 +465,7 @@ module tb_loops;
     check(latency_errors == 0, $sformatf("%0d latency mismatches", latency_errors));
     check(reset_pulses == 0, "lock loss reported for a channel reset");
     check(interp_checked > 10000 && interp_errors == 0, "interpolant mismatches");
+    if (dump_fd != 0) $fclose(dump_fd);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "loop acquisition test failed");
     $finish;

@@ -9,3 +9,12 @@ loops_acq_random_timing_CMD = $(call sim_cmd_random,dv/loops/tb_loops.f,tb_loops
 
 TESTS += loops_acq_random_carrier
 loops_acq_random_carrier_CMD = $(call sim_cmd_random,dv/loops/tb_loops.f,tb_loops,4,+model_seed=9,cbm_carrier)
+
+TESTS += loops_farrow_exact
+loops_farrow_exact_CMD = mkdir -p $(BUILD)/loops && \
+  $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=0 +dump=$(BUILD)/loops/farrow.txt) && \
+  $(PYTHON) dv/loops/farrow_check.py $(BUILD)/loops/farrow.txt
+
+.PHONY: loops-sweep
+loops-sweep:
+	$(PYTHON) dv/loops/sweep_loops.py

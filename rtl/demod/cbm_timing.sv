@@ -28,7 +28,8 @@ module cbm_timing
   localparam int unsigned CoefW = 23;
   localparam int unsigned GuardW = 4;
   localparam int unsigned HornerW = CoefW + GuardW + 1;
-  localparam int unsigned MuSignedW = MuW + 1;
+  localparam int unsigned MuMulW = 16;
+  localparam int unsigned MuSignedW = MuMulW + 1;
   localparam int unsigned ProductW = HornerW + MuSignedW;
   localparam int unsigned SixthW = 18;
   localparam logic signed [SixthW-1:0] Sixth = 18'sd43691;
@@ -323,9 +324,9 @@ module cbm_timing
   logic signed [MuSignedW-1:0] s6_mu;
   logic signed [MuSignedW-1:0] s8_mu;
 
-  assign s4_mu = $signed({1'b0, mu_pipe_q[4]});
-  assign s6_mu = $signed({1'b0, mu_pipe_q[6]});
-  assign s8_mu = $signed({1'b0, mu_pipe_q[8]});
+  assign s4_mu = $signed({1'b0, mu_pipe_q[4][MuW-1-:MuMulW]});
+  assign s6_mu = $signed({1'b0, mu_pipe_q[6][MuW-1-:MuMulW]});
+  assign s8_mu = $signed({1'b0, mu_pipe_q[8][MuW-1-:MuMulW]});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,20 +365,20 @@ module cbm_timing
         s5_x0_q[p] <= s4_x0_q[p];
 
         s6_c1_q[p] <= s5_c1_q[p];
-        s6_h2_q[p] <= (HornerW'(s5_c2_q[p]) <<< GuardW) + HornerW'(s5_m3_q[p] >>> (MuW - GuardW));
+        s6_h2_q[p] <= (HornerW'(s5_c2_q[p]) <<< GuardW) + HornerW'(s5_m3_q[p] >>> (MuMulW - GuardW));
         s6_x0_q[p] <= s5_x0_q[p];
 
         s7_c1_q[p] <= s6_c1_q[p];
         s7_m2_q[p] <= ProductW'(s6_h2_q[p]) * ProductW'(s6_mu);
         s7_x0_q[p] <= s6_x0_q[p];
 
-        s8_h1_q[p] <= (HornerW'(s7_c1_q[p]) <<< GuardW) + HornerW'(s7_m2_q[p] >>> MuW);
+        s8_h1_q[p] <= (HornerW'(s7_c1_q[p]) <<< GuardW) + HornerW'(s7_m2_q[p] >>> MuMulW);
         s8_x0_q[p] <= s7_x0_q[p];
 
         s9_m1_q[p] <= ProductW'(s8_h1_q[p]) * ProductW'(s8_mu);
         s9_x0_q[p] <= s8_x0_q[p];
 
-        s10_scaled_q[p] <= SixthProductW'(HornerW'(s9_m1_q[p] >>> MuW)) * SixthProductW'(Sixth);
+        s10_scaled_q[p] <= SixthProductW'(HornerW'(s9_m1_q[p] >>> MuMulW)) * SixthProductW'(Sixth);
         s10_x0_q[p] <= s9_x0_q[p];
       end
     end
