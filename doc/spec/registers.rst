@@ -384,27 +384,27 @@ half-symbol interval at 2.5 MBd.
    * - ``CHAN_TR_GAIN``
      - 0x18
      - SH
-     - 0x00000000
+     - 0x2623671B
      - 15:0 ``tr_kp``, 31:16 ``tr_ki``
    * - ``CHAN_CR_GAIN``
      - 0x1C
      - SH
-     - 0x00000000
+     - 0x65ED5F3D
      - 15:0 ``cr_kp``, 31:16 ``cr_ki``
    * - ``CHAN_CR_AID``
      - 0x20
      - SH
-     - 0x00000000
+     - 0x00007537
      - 15:0 ``cr_kf``, 31:16 ``cr_k3``
    * - ``CHAN_CAR_LOCK``
      - 0x24
      - SH
-     - 0x00000000
+     - 0x04CD099A
      - 15:0 ``car_lock_on``, 31:16 ``car_lock_off``
    * - ``CHAN_SYM_LOCK``
      - 0x28
      - SH
-     - 0x00000000
+     - 0x04000800
      - 15:0 ``sym_lock_on``, 31:16 ``sym_lock_off``
    * - ``CHAN_SYNC``
      - 0x2C
@@ -463,10 +463,11 @@ half-symbol interval at 2.5 MBd.
      - 0x00000000
      - 15:0 count
 
-The loop gains and lock thresholds reset to zero and must be programmed before a channel
-is enabled. ``sync_thresh`` resets to 512, so a hit needs a correlation of at least 1024
-soft-symbol LSBs, which is about 0.6 of a full match for soft symbols of 27 LSBs. Software
-should scale it to the expected soft-symbol level of the channel.
+The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
+in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
+their own settings. ``sync_thresh`` resets to 512, so a hit needs a correlation of at least
+1024 soft-symbol LSBs. That is about 0.6 of a full match for soft symbols of 27 LSBs, and
+software should scale it to the soft-symbol level expected on the channel.
 
 Reference selector registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
