@@ -179,7 +179,9 @@ after the setup edge. Several bits may be written together.
 ``NCO_LOAD_NS``, ``NCO_LOAD_SEC_LO``, ``NCO_LOAD_SEC_HI``, ``NCO_LOAD_FRAC_LO`` and
 ``NCO_LOAD_FRAC_HI``. ``DPLL_PRELOAD.GO`` pulses the frequency integrator preload with the
 64-bit value of ``DPLL_PRELOAD_HI`` and ``DPLL_PRELOAD_LO``. Both pulses come in the cycle
-after the setup edge, and the value registers keep their contents.
+after the setup edge, and the value registers keep their contents. The time NCO applies a
+load a fixed number of cycles after its pulse. It then sets interrupt status bit 10 and
+steps ``NCO_JAM_COUNT``.
 
 Counters
 ^^^^^^^^
