@@ -105,11 +105,62 @@ Detector normalization
 ----------------------
 
 The Gardner, Costas and frequency detectors multiply 18-bit interpolants at full width
-(36 and 37-bit products, no rounding), and their sums are normalized by the power of two
-of the channel's average power into a signed 16-bit word. Only this normalization rounds.
-The table gives its maximum and RMS error in units of the normalized value (1.0 is one
-average symbol power) and, in parentheses, the RMS error relative to the detector's own
-standard deviation at 6 dB.
+(36 and 37-bit products, no rounding). Their sums are divided by the channel's average
+power in two steps: a multiply by the reciprocal of the average's mantissa, taken from a
+table indexed by the bits below its leading one, and a shift by its exponent into a
+signed 16-bit word. The table sets how far the loop gains stray from their nominal value
+as the signal level changes. Its error is scored over every mantissa from 1 to 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index bits
+     - Value bits
+     - Max gain error (%)
+     - RMS gain error (%)
+   * - 2
+     - 8
+     - 11.33
+     - 5.09
+   * - 3
+     - 8
+     - 5.91
+     - 2.55
+   * - **4**
+     - **8**
+     - **3.12**
+     - **1.29**
+   * - 5
+     - 8
+     - 1.68
+     - 0.66
+   * - 6
+     - 8
+     - 0.90
+     - 0.36
+   * - 4
+     - 6
+     - 3.71
+     - 1.53
+   * - 4
+     - 7
+     - 3.12
+     - 1.31
+   * - 4
+     - 9
+     - 3.12
+     - 1.28
+   * - 4
+     - 10
+     - 3.03
+     - 1.28
+
+Four index bits hold the loop gains within 3.1% of nominal, and eight value bits reach
+the limit that the index sets. The product of the 39-bit detector sum and the 8-bit value
+is kept whole, and the shift that follows is the only rounding. The next table gives the
+error of the normalized detectors against the exact quotient by the average power, in
+units of that quotient (1.0 is one average symbol power) and, in parentheses, the RMS
+error relative to the detector's own standard deviation at 6 dB.
 
 .. list-table::
    :header-rows: 1
@@ -119,30 +170,31 @@ standard deviation at 6 dB.
      - Costas
      - Frequency
    * - 6
-     - 1.56e-02 / 9.01e-03 (7.9e-03)
-     - 1.56e-02 / 8.98e-03 (1.9e-02)
-     - 1.56e-02 / 9.10e-03 (1.8e-02)
+     - 7.63e-02 / 1.60e-02 (1.6e-02)
+     - 5.23e-02 / 1.51e-02 (3.8e-02)
+     - 4.86e-02 / 1.11e-02 (2.5e-02)
    * - 8
-     - 3.91e-03 / 2.24e-03 (2.0e-03)
-     - 3.91e-03 / 2.25e-03 (4.9e-03)
-     - 3.91e-03 / 2.26e-03 (4.4e-03)
+     - 6.76e-02 / 1.45e-02 (1.5e-02)
+     - 4.55e-02 / 9.38e-03 (2.4e-02)
+     - 3.69e-02 / 6.86e-03 (1.6e-02)
    * - 10
-     - 9.77e-04 / 5.63e-04 (4.9e-04)
-     - 9.77e-04 / 5.64e-04 (1.2e-03)
-     - 9.77e-04 / 5.64e-04 (1.1e-03)
+     - 6.76e-02 / 1.46e-02 (1.5e-02)
+     - 4.35e-02 / 8.23e-03 (2.1e-02)
+     - 3.63e-02 / 6.50e-03 (1.5e-02)
    * - **12**
-     - **2.44e-04 / 1.40e-04 (1.2e-04)**
-     - **2.44e-04 / 1.41e-04 (3.0e-04)**
-     - **2.44e-04 / 1.41e-04 (2.7e-04)**
+     - **6.78e-02 / 1.46e-02 (1.5e-02)**
+     - **4.30e-02 / 7.97e-03 (2.0e-02)**
+     - **3.63e-02 / 6.48e-03 (1.5e-02)**
    * - 14
-     - 3.38 / 2.21e-01 (1.9e-01)
-     - 1.41 / 3.54e-02 (7.7e-02)
-     - 8.90e-01 / 1.01e-02 (2.0e-02)
+     - 2.58 / 1.35e-01 (1.4e-01)
+     - 9.04e-01 / 1.75e-02 (4.5e-02)
+     - 4.59e-01 / 7.51e-03 (1.7e-02)
 
-Twelve fraction bits put the rounding error four orders of magnitude below the detector
-noise and leave three integer bits, so a detector output of up to eight times the average
-power passes unsaturated. Fourteen bits leave only one integer bit, and the Gardner
-detector's pattern noise then saturates, as the maximum errors show.
+From eight fraction bits on, the error is the reciprocal table's and stays near 2% of the
+detector noise. Twelve bits are kept to leave three integer bits, so a detector output
+of up to eight times the average power passes unsaturated. Fourteen bits leave one
+integer bit, and the Gardner detector's pattern noise then saturates, as the maximum
+errors show.
 
 Loop arithmetic
 ---------------
@@ -151,17 +203,15 @@ The gain multipliers take the 16-bit normalized error and the 11-bit mantissa at
 width (28 bits), and the shift that follows is exact, so they add no error of their own
 before the saturation of the register they feed. The timing correction keeps 2^-40
 sample, 20 bits below the interval, so the smallest recommended integral step (a gain of
-1571 x 2^3 on one error LSB) is still represented. The carrier frequency integrator keeps
+1964 x 2^3 on one error LSB) is still represented. The carrier frequency integrator keeps
 16 bits below the mixer's 32-bit word and the phase accumulator 16 bits below the 24-bit
 correction, for the same reason. These accumulator widths were not swept.
 
 What was not swept
 ------------------
 
-The sweep covers the interpolator and the detector normalization. The effect of each
-width on the closed loops (timing and phase jitter, acquisition time) was not swept, and
-the loops were only run at the chosen widths, in the loop testbench described in the
-specification's section on timing and carrier recovery. The power-of-two normalization is
-not a word length but an approximation. It changes the loop gains by up to a factor of
-two with the signal level, and the recommended gains were tuned at the testbench's level
-of about 16,384 per unit symbol.
+The sweep covers the interpolator, the reciprocal table and the detector normalization.
+The effect of each width on the closed loops (timing and phase jitter, acquisition time)
+was not swept, and the loops were only run at the chosen widths, in the loop testbench
+described in the specification's section on timing and carrier recovery. That testbench
+runs them at three signal levels, which exercises the normalization across mantissas.

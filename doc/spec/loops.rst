@@ -96,9 +96,10 @@ Normalization
 ^^^^^^^^^^^^^
 
 Each unit keeps its own average of the on-time interpolant power p = I^2 + Q^2 per
-channel and normalizes every detector output by its power of two. ``Pf`` holds the
-average with four fraction bits, and ``warm`` counts the channel's on-time strobes up to
-16.
+channel and divides every detector output by it, so that the loop gains and lock levels
+do not depend on the signal level. ``Pf`` holds the average with four fraction bits, and
+``warm`` counts the channel's on-time strobes up to 16. The division is a power of two
+and a reciprocal of the average's mantissa from a 16-entry table.
 
 .. code-block:: text
 
@@ -106,11 +107,14 @@ average with four fraction bits, and ``warm`` counts the channel's on-time strob
      Pf   = (warm == 0) ? 16 * p : Pf + p - floor(Pf / 16)
      warm = min(warm + 1, 16)
    E       = floor(log2(floor(Pf / 16))), or 0 when floor(Pf / 16) = 0
-   norm(v) = sat16(floor(v * 2^12 / 2^E))
+   f       = floor(Pf / 2^E) mod 16            the four bits below the leading one
+   R       = round(256 / (1 + (f + 0.5) / 16))
+   norm(v) = sat16(floor(v * R * 2^12 / 2^(E + 8)))
 
-``norm`` uses ``E`` from ``Pf`` before the strobe's own update. Its result is signed
-Q3.12, so a detector output equal to the average power reads between 4096 and 8191. A
-strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only on
+The table R holds 248, 234, 221, 210, 200, 191, 182, 174, 167, 161, 155, 149, 144, 139,
+134 and 130 for f = 0 to 15. ``norm`` uses ``Pf`` from before the strobe's own update. Its
+result is signed Q3.12, and a detector output equal to the average power reads 4096
+within 3.2%. A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only on
 ready strobes, so they stay idle for the first 16 on-time strobes after a reset while the
 matched filter fills and the average settles.
 
@@ -307,18 +311,18 @@ Latencies and loop delay
    * - ``interp_i`` to ``symbol_o`` and ``lock_loss_o``
      - 5
    * - on-time token at ``interp_i`` to the new ``corr_o``
-     - 10
+     - 11
    * - on-time token at ``mf_i`` to the new ``corr_o``
-     - 21
+     - 22
    * - reset token at ``interp_i`` to ``corr_o`` cleared
-     - 10
+     - 11
 
 With the front end's 14 cycles from the mixer's ``token_i`` to the filter output, the
 correction made at the on-time strobe of matched-filter token n is first read by the
 mixer with token n + 3 of the channel. The phase correction then applies to that token's
 sample and the frequency correction from token n + 4. The interpolant itself lies between
 samples n - 2 and n - 1, and the matched filter adds its group delay of 16 samples. A
-reset token clears the corrections 35 cycles after it entered the mixer, which the mixer's
+reset token clears the corrections 36 cycles after it entered the mixer, which the mixer's
 hold of three tokens covers.
 
 Every per-channel read-modify-write closes within one cycle in a single stage, so no
@@ -331,9 +335,9 @@ Recommended settings
 
 The interval is the half-symbol period in bin samples, (20.8333 MHz / symbol rate) / 2,
 as unsigned Q4.20. The gains were tuned with the loop testbench at an Es/N0 of 6 dB.
-Taking the normalized detector gains as about 1, they set a carrier loop noise bandwidth
-near 0.04 of the symbol rate (0.02 at 5 MBd, where the loop delay is longest in symbols)
-and a timing loop near 0.0025 in tracking and four times that while acquiring.
+They set a carrier loop noise bandwidth near 0.04 of the symbol rate (0.02 at 5 MBd,
+where the loop delay is longest in symbols) and a timing loop near 0.003 in tracking and
+four times that while acquiring.
 
 .. list-table::
    :header-rows: 1
@@ -347,25 +351,25 @@ and a timing loop near 0.0025 in tracking and four times that while acquiring.
      - 0x42AAAB
      - 0x215555
    * - ``tr_kp``
-     - 0x6F1B
-     - 0x671B
-     - 0x5F1B
+     - 0x7471
+     - 0x6C71
+     - 0x6471
    * - ``tr_ki``
-     - 0x2E23
-     - 0x2623
-     - 0x1E23
+     - 0x2FAC
+     - 0x27AC
+     - 0x1FAC
    * - ``cr_kp``
-     - 0x5F3D
-     - 0x5F3D
-     - 0x573D
+     - 0x6486
+     - 0x6486
+     - 0x5C86
    * - ``cr_ki``
-     - 0x5DED
-     - 0x65ED
-     - 0x5DED
+     - 0x5F68
+     - 0x6768
+     - 0x5F68
    * - ``cr_kf``
-     - 0x6D37
-     - 0x7537
-     - 0x7D37
+     - 0x6E85
+     - 0x7685
+     - 0x7E85
    * - ``cr_k3``, ``third_enable``
      - 0, 0
      - 0, 0 (0x25ED, 1 under drift)
@@ -379,9 +383,9 @@ and a timing loop near 0.0025 in tracking and four times that while acquiring.
      - 0x0800, 0x0400
      - 0x0800, 0x0400
    * - ``car_lock_on``, ``car_lock_off``
-     - 0x099A, 0x04CD
-     - 0x099A, 0x04CD
-     - 0x099A, 0x04CD
+     - 0x0800, 0x0400
+     - 0x0800, 0x0400
+     - 0x0800, 0x0400
 
 Only these three rates were tuned. The third integrator is for carrier drift and is not
 needed for a static offset. Its gain was tuned at 2.5 MBd only.
@@ -389,8 +393,8 @@ needed for a static offset. Its gain was tuned at 2.5 MBd only.
 Measured acquisition
 ^^^^^^^^^^^^^^^^^^^^
 
-``make test-loops_acq_N`` runs the loop testbench with model seed N. It feeds both units
-with matched-filter samples of eight channels: BPSK with root-raised-cosine shaping
+``make test-loops_acq_N`` runs the loop testbench with model seed N (N = 0 to 7). It
+feeds both units with matched-filter samples of eight channels: BPSK with root-raised-cosine shaping
 (alpha 0.25 and 0.35), ±200 kHz carrier offset, ±5 ppm symbol-rate offset, Es/N0 of
 6 dB, a random timing and carrier phase at signal onset, and a mixer model that applies
 ``corr_o`` with the front end's timing and reset hold. Two channels run at each of
@@ -404,78 +408,108 @@ per channel:
   symbol 700 on,
 * the mean frequency correction within 3 kHz of the carrier frequency,
 * on the drifting channel, the mean phase error within 1 degree (the testbench's
-  ``+no_third`` option turns the integrator off and then measures 2.3 degrees),
+  ``+no_third`` option turns the integrator off and then measures 2.48 degrees with seed 0),
 * on-time strobes one symbol apart, every interpolant against the Lagrange curve, the
   latencies above, no strobe on the idle channel and no lock loss at the reset.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed
+   * - Test
      - Latest lock (symbols)
      - Worst phase RMS (degrees)
      - Worst timing RMS (symbol)
      - Worst mean frequency error (Hz)
      - Mean phase error under drift (degrees)
      - Result
-   * - 0
-     - 497
-     - 7.78
-     - 0.0297
-     - 64
-     - -0.08
+   * - ``loops_acq_0``
+     - 478
+     - 7.73
+     - 0.0358
+     - 42
+     - -0.02
      - pass
-   * - 1
-     - 382
-     - 8.16
-     - 0.0374
-     - 40
-     - 0.03
+   * - ``loops_acq_1``
+     - 310
+     - 7.91
+     - 0.0403
+     - 35
+     - -0.03
      - pass
-   * - 2
-     - 339
-     - 8.35
-     - 0.0275
-     - 83
-     - 0.56
+   * - ``loops_acq_2``
+     - 317
+     - 8.21
+     - 0.0382
+     - 85
+     - 0.54
      - pass
-   * - 3
-     - 538
-     - 7.13
-     - 0.0276
-     - 61
-     - 0.06
-     - pass
-   * - 4
-     - 293
-     - 7.20
-     - 0.0527
-     - 63
-     - -0.42
-     - fails the timing RMS limit at 1.25 MBd, alpha 0.25
-   * - 5
-     - 366
+   * - ``loops_acq_3``
+     - 373
      - 6.94
-     - 0.0448
-     - 53
-     - 0.22
+     - 0.0342
+     - 63
+     - -0.01
      - pass
-   * - 6
-     - 351
+   * - ``loops_acq_4``
+     - 339
+     - 7.17
+     - 0.0714
+     - 52
+     - -0.40
+     - fails the timing RMS limit (1.25 MBd, alpha 0.25)
+   * - ``loops_acq_5``
+     - 331
+     - 6.89
+     - 0.0522
+     - 52
+     - 0.32
+     - fails the timing RMS limit (1.25 MBd, alpha 0.25)
+   * - ``loops_acq_6``
+     - 354
      - 8.05
-     - 0.0293
-     - 37
+     - 0.0397
+     - 42
      - 0.32
      - pass
-   * - 7
-     - 301
-     - 7.68
-     - 0.0330
+   * - ``loops_acq_7``
+     - 322
+     - 7.73
+     - 0.0556
      - 25
-     - -0.30
+     - -0.36
+     - fails the timing RMS limit (2.5 MBd, alpha 0.25, drifting)
+   * - ``loops_acq_level_low``
+     - 310
+     - 7.83
+     - 0.0360
+     - 47
+     - 0.49
+     - pass
+   * - ``loops_acq_level_high``
+     - 415
+     - 7.43
+     - 0.0279
+     - 78
+     - 0.38
+     - pass
+   * - ``loops_acq_random_timing``
+     - 333
+     - 7.70
+     - 0.0350
+     - 84
+     - 0.22
+     - pass
+   * - ``loops_acq_random_carrier``
+     - 356
+     - 7.75
+     - 0.0444
+     - 27
+     - 0.25
      - pass
 
-``make test-loops_acq_random_timing`` and ``make test-loops_acq_random_carrier`` repeat
-the run from a random initial state of one unit. The requirement's acquisition target
+``loops_acq_level_low`` and ``loops_acq_level_high`` repeat the run at matched-filter
+levels of 13,000 and 21,299 per unit symbol instead of 16,384 (seeds 10 and 11), and
+``loops_acq_random_timing`` and ``loops_acq_random_carrier`` from a random initial state
+of one unit (seeds 8 and 9). The requirement's acquisition target
 includes frame lock and is measured at the top level. A lock within 600 symbols leaves
 room for the next sync word within four 250-symbol epochs.

@@ -8,6 +8,9 @@ class loops_channel;
   localparam int PulseSpan = 8;
   localparam real OutputScale = 16384.0;
 
+  // matched-filter output per unit symbol, shared by every channel
+  static real output_scale = OutputScale;
+
   real symbol_rate;
   real ppm;
   real offset_hz;
@@ -193,7 +196,7 @@ class loops_channel;
 
   static function logic signed [17:0] quantize(real v);
     real scaled;
-    scaled = v * OutputScale;
+    scaled = v * output_scale;
     if (scaled > 131071.0) return 18'sh1ffff;
     if (scaled < -131072.0) return 18'sh20000;
     return 18'($rtoi($floor(scaled + 0.5)));

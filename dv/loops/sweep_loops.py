@@ -2,8 +2,8 @@
 """Word-length sweep of the timing and carrier loops against double precision.
 
 Prints reStructuredText tables of maximum absolute and RMS error for the Farrow
-interpolator and the normalized detector outputs, one width varied at a time
-around the chosen point.
+interpolator, the reciprocal table and the normalized detector outputs, one
+width varied at a time around the chosen point.
 """
 import argparse
 
@@ -11,7 +11,8 @@ import numpy as np
 
 DEMOD_W = 18
 MU_W = 20
-CHOSEN = {"guard_w": 4, "sixth_w": 18, "mu_w": 16, "norm_frac_w": 12}
+CHOSEN = {"guard_w": 4, "sixth_w": 18, "mu_w": 16, "norm_frac_w": 12, "index_w": 4,
+          "recip_w": 8}
 SAMPLE_RATE = 1e9 / 3 / 16
 MF_TAPS = 33
 
@@ -140,6 +141,33 @@ def farrow_sweep(samples, rng):
           ["Bits of mu", "Max error (LSB)", "RMS error (LSB)"], rows)
 
 
+def reciprocal(index, index_w, recip_w):
+    return np.round(2 ** recip_w / (1 + (index + 0.5) / 2 ** index_w)).astype(np.int64)
+
+
+def normalize_fixed(values, power_avg_f, frac_w, index_w, recip_w):
+    """Bit-exact normalization; power_avg_f is the average with four fraction bits."""
+    exponent = int(power_avg_f >> 4).bit_length() - 1
+    index = (power_avg_f >> exponent) & ((1 << index_w) - 1) if index_w <= 4 else (
+        (power_avg_f << (index_w - 4)) >> exponent) & ((1 << index_w) - 1)
+    recip = int(reciprocal(np.array([index]), index_w, recip_w)[0])
+    scaled = (values * recip) << frac_w
+    return sat(scaled >> (exponent + recip_w), 16)
+
+
+def reciprocal_sweep():
+    mantissa = 1 + (np.arange(1 << 16) + 0.5) / (1 << 16)
+    rows = []
+    for index_w, recip_w in ((2, 8), (3, 8), (4, 8), (5, 8), (6, 8), (4, 6), (4, 7), (4, 9),
+                             (4, 10)):
+        index = np.floor((mantissa - 1) * 2 ** index_w).astype(np.int64)
+        gain = reciprocal(index, index_w, recip_w) * mantissa / 2 ** recip_w - 1
+        peak, rms = score(gain)
+        rows.append([index_w, recip_w, f"{100 * peak:.2f}", f"{100 * rms:.2f}"])
+    table("Reciprocal table", ["Index bits", "Value bits", "Max gain error (%)",
+                               "RMS gain error (%)"], rows)
+
+
 def detector_sweep(samples, rng):
     """Normalized detector outputs against double precision, on on-time and mid points."""
     rate = 2.5e6
@@ -152,8 +180,8 @@ def detector_sweep(samples, rng):
     on = y[centers[1:]]
     mid = y[mids[:-1]]
     power = np.abs(on) ** 2
-    average = np.mean(power)
-    exponent = int(np.floor(np.log2(average)))
+    power_avg_f = int(16 * np.mean(power))
+    average = power_avg_f / 16
 
     gardner = ((on_prev.real - on.real) * mid.real + (on_prev.imag - on.imag) * mid.imag)
     costas = on.real * on.imag
@@ -166,11 +194,11 @@ def detector_sweep(samples, rng):
     for frac_w in (6, 8, 10, 12, 14):
         row = [frac_w]
         for values in metrics.values():
-            fixed = sat(np.floor(values.astype(np.int64) * 2.0 ** frac_w / 2 ** exponent)
-                        .astype(np.int64), 16) / 2 ** frac_w
-            error = fixed - values / 2 ** exponent
+            fixed = normalize_fixed(values.astype(np.int64), power_avg_f, frac_w,
+                                    CHOSEN["index_w"], CHOSEN["recip_w"]) / 2 ** frac_w
+            error = fixed - values / average
             peak, rms = score(error)
-            noise = np.std(values / 2 ** exponent)
+            noise = np.std(values / average)
             row.append(f"{peak:.2e} / {rms:.2e} ({rms / noise:.1e})")
         rows.append(row)
     table("Fraction bits of the normalized detectors",
@@ -184,6 +212,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     farrow_sweep(args.samples, rng)
+    reciprocal_sweep()
     detector_sweep(args.samples // 10, rng)
 
 

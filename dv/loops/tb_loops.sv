@@ -17,7 +17,7 @@ module tb_loops;
   localparam int WatchdogCycles = RunFrames * 16 + 1000;
   localparam int TimingLatency = 11;
   localparam int CarrierLatency = 5;
-  localparam int CorrLatency = 10;
+  localparam int CorrLatency = 11;
   localparam real FreqErrorLimitHz = 3000.0;
   // the mixer reads the corrections this many cycles before its token reaches the loops,
   // and reads them as zero for the reset token and the next two tokens
@@ -85,18 +85,18 @@ module tb_loops;
     c.enable = enable;
     c.interval = IntervalW'($rtoi($floor(1.0e9 / 3.0 / 16.0 / rate / 2.0 * 1048576.0 + 0.5)));
     step = (rate < 2.0e6) ? 1 : (rate < 4.0e6) ? 0 : -1;
-    c.tr_kp = gain_word(12 + step, 1819);
-    c.tr_ki = gain_word(4 + step, 1571);
-    c.cr_kp = gain_word((step < 0) ? 10 : 11, 1853);
-    c.cr_ki = gain_word((step < 0) ? 11 : 12 - step, 1517);
-    c.cr_kf = gain_word(14 - step, 1335);
+    c.tr_kp = gain_word(13 + step, 1137);
+    c.tr_ki = gain_word(4 + step, 1964);
+    c.cr_kp = gain_word((step < 0) ? 11 : 12, 1158);
+    c.cr_ki = gain_word((step < 0) ? 11 : 12 - step, 1896);
+    c.cr_kf = gain_word(14 - step, 1669);
     c.cr_k3 = '0;
     c.fll_enable = 1'b1;
     c.third_enable = 1'b0;
     c.sym_lock_on = 16'd2048;
     c.sym_lock_off = 16'd1024;
-    c.car_lock_on = 16'd2458;
-    c.car_lock_off = 16'd1229;
+    c.car_lock_on = 16'd2048;
+    c.car_lock_off = 16'd1024;
     return c;
   endfunction
 
@@ -388,8 +388,10 @@ module tb_loops;
     real esn0;
     int model_seed;
     string dump_name;
+    real level;
     if (!$value$plusargs("model_seed=%d", model_seed)) model_seed = 0;
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = EsN0Db;
+    if ($value$plusargs("level=%f", level)) loops_channel::output_scale = level;
     for (int c = 0; c < NumChannels; c++) begin
       model[c] =
           new(rates[c], ppms[c], offsets[c], alphas[c], esn0, longint'(c + 1 + 16 * model_seed));

@@ -18,3 +18,7 @@ loops_farrow_exact_CMD = mkdir -p $(BUILD)/loops && \
 .PHONY: loops-sweep
 loops-sweep:
 	$(PYTHON) dv/loops/sweep_loops.py
+
+TESTS += loops_acq_level_low loops_acq_level_high
+loops_acq_level_low_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=10 +level=13000)
+loops_acq_level_high_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=11 +level=21299)

@@ -29,6 +29,10 @@ module cbm_carrier
   localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
+  localparam int unsigned RecipIndexW = 4;
+  localparam int unsigned RecipW = 8;
+  localparam int unsigned RecipFracW = 8;
+  localparam int unsigned ScaledW = MetricW + RecipW + 1;
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
@@ -78,11 +82,38 @@ module cbm_carrier
     return result;
   endfunction
 
-  function automatic logic signed [NormW-1:0] normalize(input logic signed [MetricW-1:0] v,
+  // reciprocal of the power mantissa 1.f, for the middle of each sixteenth
+  function automatic logic [RecipW-1:0] reciprocal(input logic [RecipIndexW-1:0] index);
+    case (index)
+      4'd0: return 8'd248;
+      4'd1: return 8'd234;
+      4'd2: return 8'd221;
+      4'd3: return 8'd210;
+      4'd4: return 8'd200;
+      4'd5: return 8'd191;
+      4'd6: return 8'd182;
+      4'd7: return 8'd174;
+      4'd8: return 8'd167;
+      4'd9: return 8'd161;
+      4'd10: return 8'd155;
+      4'd11: return 8'd149;
+      4'd12: return 8'd144;
+      4'd13: return 8'd139;
+      4'd14: return 8'd134;
+      default: return 8'd130;
+    endcase
+  endfunction
+
+  // the four bits below the leading one of the power's integer part
+  function automatic logic [RecipIndexW-1:0] mantissa_index(input logic [PowerAvgW-1:0] v);
+    return RecipIndexW'(v >> floor_log2(v));
+  endfunction
+
+  function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
                                                         input logic [ExpW-1:0] exponent);
     logic signed [63:0] wide;
     wide = 64'(v) <<< NormFracW;
-    return sat_norm(wide >>> exponent);
+    return sat_norm(wide >>> (32'(exponent) + RecipFracW));
   endfunction
 
   function automatic loop_t apply_gain(input logic signed [GainProductW-1:0] v,
@@ -108,23 +139,23 @@ module cbm_carrier
   logic [PhaseAccW-1:0] phase_q[NumChannels];
 
   // pipeline registers, cN valid N cycles after interp_i
-  interp_token_t token_q[1:9];
+  interp_token_t token_q[1:10];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int g = 1; g <= 9; g++) token_q[g] <= '0;
+      for (int g = 1; g <= 10; g++) token_q[g] <= '0;
     end else begin
       token_q[1] <= interp_i;
-      for (int g = 2; g <= 9; g++) token_q[g] <= token_q[g-1];
+      for (int g = 2; g <= 10; g++) token_q[g] <= token_q[g-1];
     end
   end
 
-  logic   active_c [1:9];
-  logic   reset_c  [1:9];
-  logic   on_time_c[1:9];
-  index_t index_c  [1:9];
+  logic   active_c [1:10];
+  logic   reset_c  [1:10];
+  logic   on_time_c[1:10];
+  index_t index_c  [1:10];
 
-  for (genvar g = 1; g <= 9; g++) begin : gen_stage_flags
+  for (genvar g = 1; g <= 10; g++) begin : gen_stage_flags
     assign active_c[g]  = active(token_q[g].slot, token_q[g].channel);
     assign reset_c[g]   = active_c[g] && token_q[g].channel_reset;
     assign on_time_c[g] = active_c[g] && token_q[g].strobe && token_q[g].on_time;
@@ -272,6 +303,7 @@ module cbm_carrier
   logic [NumChannels-1:0] c5_lost_q;
   logic c5_update_q;
   logic [ExpW-1:0] c5_exp_q;
+  logic [RecipW-1:0] c5_recip_q;
   logic signed [MetricW-1:0] c5_iq_q;
   logic signed [MetricW-1:0] c5_freq_error_q;
   logic signed [MetricW-1:0] c5_balance_q;
@@ -282,6 +314,7 @@ module cbm_carrier
       c5_lost_q <= '0;
       c5_update_q <= 1'b0;
       c5_exp_q <= '0;
+      c5_recip_q <= '0;
       c5_iq_q <= '0;
       c5_freq_error_q <= '0;
       c5_balance_q <= '0;
@@ -291,6 +324,7 @@ module cbm_carrier
       if (c4_lost) c5_lost_q[index_c[4]] <= 1'b1;
       c5_update_q <= on_time_c[4] && c4_ready;
       c5_exp_q <= floor_log2(c4_power_avg);
+      c5_recip_q <= reciprocal(mantissa_index(c4_power_avg));
       c5_iq_q <= c4_iq_q;
       c5_freq_error_q <= c4_dot_q[MetricW-1] ? -c4_cross_q : c4_cross_q;
       c5_balance_q <= c4_balance_q;
@@ -301,124 +335,96 @@ module cbm_carrier
   assign lock_loss_o = c5_lost_q;
 
   // loop settings of the channel, read a stage ahead of use
-  loop_cfg_t c6_cfg_q;
   loop_cfg_t c7_cfg_q;
-  logic c8_third_q;
+  loop_cfg_t c8_cfg_q;
+  logic c9_third_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c6_cfg_q   <= '0;
       c7_cfg_q   <= '0;
-      c8_third_q <= 1'b0;
+      c8_cfg_q   <= '0;
+      c9_third_q <= 1'b0;
     end else begin
-      c6_cfg_q <= '{
-          kp: cfg_i[index_c[5]].cr_kp,
-          ki: cfg_i[index_c[5]].cr_ki,
-          kf: cfg_i[index_c[5]].cr_kf,
-          k3: cfg_i[index_c[5]].cr_k3,
-          fll_enable: cfg_i[index_c[5]].fll_enable,
-          third_enable: cfg_i[index_c[5]].third_enable,
-          lock_on: cfg_i[index_c[5]].car_lock_on,
-          lock_off: cfg_i[index_c[5]].car_lock_off
+      c7_cfg_q <= '{
+          kp: cfg_i[index_c[6]].cr_kp,
+          ki: cfg_i[index_c[6]].cr_ki,
+          kf: cfg_i[index_c[6]].cr_kf,
+          k3: cfg_i[index_c[6]].cr_k3,
+          fll_enable: cfg_i[index_c[6]].fll_enable,
+          third_enable: cfg_i[index_c[6]].third_enable,
+          lock_on: cfg_i[index_c[6]].car_lock_on,
+          lock_off: cfg_i[index_c[6]].car_lock_off
       };
-      c7_cfg_q <= c6_cfg_q;
-      c8_third_q <= c7_cfg_q.third_enable;
+      c8_cfg_q <= c7_cfg_q;
+      c9_third_q <= c8_cfg_q.third_enable;
     end
   end
 
-  // normalize by the power exponent
+  // scale by the reciprocal of the power mantissa, then by its exponent
   logic c6_update_q;
-  logic signed [NormW-1:0] c6_phase_error_q;
-  logic signed [NormW-1:0] c6_freq_error_q;
-  logic signed [NormW-1:0] c6_balance_q;
+  logic [ExpW-1:0] c6_exp_q;
+  logic signed [ScaledW-1:0] c6_iq_q;
+  logic signed [ScaledW-1:0] c6_freq_error_q;
+  logic signed [ScaledW-1:0] c6_balance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c6_update_q <= 1'b0;
-      c6_phase_error_q <= '0;
+      c6_exp_q <= '0;
+      c6_iq_q <= '0;
       c6_freq_error_q <= '0;
       c6_balance_q <= '0;
     end else begin
       c6_update_q <= c5_update_q;
-      c6_phase_error_q <= normalize(c5_iq_q, c5_exp_q);
-      c6_freq_error_q <= normalize(c5_freq_error_q, c5_exp_q);
-      c6_balance_q <= normalize(c5_balance_q, c5_exp_q);
-    end
-  end
-
-  // loop gains and lock average
-  logic signed [LockAvgW-1:0] c6_lock_avg;
-  logic signed [LockAvgW-1:0] c6_lock_avg_next;
-
-  assign c6_lock_avg = reset_c[6] ? '0 : lock_avg_q[index_c[6]];
-  assign c6_lock_avg_next = c6_update_q
-      ? c6_lock_avg + LockAvgW'(c6_balance_q) - (c6_lock_avg >>> LockFracW)
-      : c6_lock_avg;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
-    end else if (active_c[6]) begin
-      lock_avg_q[index_c[6]] <= c6_lock_avg_next;
+      c6_exp_q <= c5_exp_q;
+      c6_iq_q <= ScaledW'(c5_iq_q) * ScaledW'($signed({1'b0, c5_recip_q}));
+      c6_freq_error_q <= ScaledW'(c5_freq_error_q) * ScaledW'($signed({1'b0, c5_recip_q}));
+      c6_balance_q <= ScaledW'(c5_balance_q) * ScaledW'($signed({1'b0, c5_recip_q}));
     end
   end
 
   logic c7_update_q;
-  logic signed [GainProductW-1:0] c7_prop_q;
-  logic signed [GainProductW-1:0] c7_integ_q;
-  logic signed [GainProductW-1:0] c7_fll_q;
-  logic signed [GainProductW-1:0] c7_drift_q;
-  logic signed [LockAvgW-1:0] c7_lock_avg_q;
+  logic signed [NormW-1:0] c7_phase_error_q;
+  logic signed [NormW-1:0] c7_freq_error_q;
+  logic signed [NormW-1:0] c7_balance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c7_update_q <= 1'b0;
-      c7_prop_q <= '0;
-      c7_integ_q <= '0;
-      c7_fll_q <= '0;
-      c7_drift_q <= '0;
-      c7_lock_avg_q <= '0;
+      c7_phase_error_q <= '0;
+      c7_freq_error_q <= '0;
+      c7_balance_q <= '0;
     end else begin
       c7_update_q <= c6_update_q;
-      c7_prop_q <= times_mantissa(c6_phase_error_q, c6_cfg_q.kp[MantW-1:0]);
-      c7_integ_q <= times_mantissa(c6_phase_error_q, c6_cfg_q.ki[MantW-1:0]);
-      c7_fll_q <= times_mantissa(c6_freq_error_q, c6_cfg_q.kf[MantW-1:0]);
-      c7_drift_q <= times_mantissa(c6_phase_error_q, c6_cfg_q.k3[MantW-1:0]);
-      c7_lock_avg_q <= c6_lock_avg_next;
+      c7_phase_error_q <= normalize(c6_iq_q, c6_exp_q);
+      c7_freq_error_q <= normalize(c6_freq_error_q, c6_exp_q);
+      c7_balance_q <= normalize(c6_balance_q, c6_exp_q);
     end
   end
 
-  // carrier lock with hysteresis
-  logic signed [LockAvgW-LockFracW-1:0] c7_lock_level;
-  logic c7_car_lock;
-  logic c7_car_lock_next;
+  // loop gains and lock average
+  logic signed [LockAvgW-1:0] c7_lock_avg;
+  logic signed [LockAvgW-1:0] c7_lock_avg_next;
 
-  assign c7_lock_level = (LockAvgW - LockFracW)'(c7_lock_avg_q >>> LockFracW);
-  assign c7_car_lock   = !reset_c[7] && car_lock_q[index_c[7]];
-
-  always_comb begin
-    c7_car_lock_next = c7_car_lock;
-    if (c7_update_q) begin
-      if (!c7_car_lock && c7_lock_level > $signed({1'b0, c7_cfg_q.lock_on}))
-        c7_car_lock_next = 1'b1;
-      else if (c7_car_lock && c7_lock_level < $signed({1'b0, c7_cfg_q.lock_off}))
-        c7_car_lock_next = 1'b0;
-    end
-  end
+  assign c7_lock_avg = reset_c[7] ? '0 : lock_avg_q[index_c[7]];
+  assign c7_lock_avg_next = c7_update_q
+      ? c7_lock_avg + LockAvgW'(c7_balance_q) - (c7_lock_avg >>> LockFracW)
+      : c7_lock_avg;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) car_lock_q[c] <= 1'b0;
+      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
     end else if (active_c[7]) begin
-      car_lock_q[index_c[7]] <= c7_car_lock_next;
+      lock_avg_q[index_c[7]] <= c7_lock_avg_next;
     end
   end
 
   logic c8_update_q;
-  logic [PhaseAccW-1:0] c8_prop_q;
-  loop_t c8_integ_q;
-  loop_t c8_fll_q;
-  loop_t c8_drift_q;
+  logic signed [GainProductW-1:0] c8_prop_q;
+  logic signed [GainProductW-1:0] c8_integ_q;
+  logic signed [GainProductW-1:0] c8_fll_q;
+  logic signed [GainProductW-1:0] c8_drift_q;
+  logic signed [LockAvgW-1:0] c8_lock_avg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,33 +433,40 @@ module cbm_carrier
       c8_integ_q <= '0;
       c8_fll_q <= '0;
       c8_drift_q <= '0;
+      c8_lock_avg_q <= '0;
     end else begin
       c8_update_q <= c7_update_q;
-      c8_prop_q <= PhaseAccW'(apply_gain(c7_prop_q, c7_cfg_q.kp[GainW-1-:ShiftW]));
-      c8_integ_q <= apply_gain(c7_integ_q, c7_cfg_q.ki[GainW-1-:ShiftW]);
-      c8_fll_q <= (c7_cfg_q.fll_enable && !c7_car_lock) ? apply_gain(
-          c7_fll_q, c7_cfg_q.kf[GainW-1-:ShiftW]
-      ) : '0;
-      c8_drift_q <= apply_gain(c7_drift_q, c7_cfg_q.k3[GainW-1-:ShiftW]);
+      c8_prop_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.kp[MantW-1:0]);
+      c8_integ_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.ki[MantW-1:0]);
+      c8_fll_q <= times_mantissa(c7_freq_error_q, c7_cfg_q.kf[MantW-1:0]);
+      c8_drift_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.k3[MantW-1:0]);
+      c8_lock_avg_q <= c7_lock_avg_next;
     end
   end
 
-  // drift integrator
-  loop_t c8_drift;
-  loop_t c8_drift_next;
-  logic  c8_third;
+  // carrier lock with hysteresis
+  logic signed [LockAvgW-LockFracW-1:0] c8_lock_level;
+  logic c8_car_lock;
+  logic c8_car_lock_next;
 
-  assign c8_third = c8_third_q;
-  assign c8_drift = (reset_c[8] || !c8_third) ? '0 : drift_q[index_c[8]];
-  assign c8_drift_next = (c8_update_q && c8_third) ? sat_loop(
-      64'(c8_drift) + 64'(c8_drift_q)
-  ) : c8_drift;
+  assign c8_lock_level = (LockAvgW - LockFracW)'(c8_lock_avg_q >>> LockFracW);
+  assign c8_car_lock   = !reset_c[8] && car_lock_q[index_c[8]];
+
+  always_comb begin
+    c8_car_lock_next = c8_car_lock;
+    if (c8_update_q) begin
+      if (!c8_car_lock && c8_lock_level > $signed({1'b0, c8_cfg_q.lock_on}))
+        c8_car_lock_next = 1'b1;
+      else if (c8_car_lock && c8_lock_level < $signed({1'b0, c8_cfg_q.lock_off}))
+        c8_car_lock_next = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
+      for (int unsigned c = 0; c < NumChannels; c++) car_lock_q[c] <= 1'b0;
     end else if (active_c[8]) begin
-      drift_q[index_c[8]] <= c8_drift_next;
+      car_lock_q[index_c[8]] <= c8_car_lock_next;
     end
   end
 
@@ -472,19 +485,62 @@ module cbm_carrier
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
-      c9_prop_q <= c8_prop_q;
-      c9_integ_q <= c8_integ_q;
-      c9_fll_q <= c8_fll_q;
-      c9_drift_q <= c8_drift_next;
+      c9_prop_q <= PhaseAccW'(apply_gain(c8_prop_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
+      c9_integ_q <= apply_gain(c8_integ_q, c8_cfg_q.ki[GainW-1-:ShiftW]);
+      c9_fll_q <= (c8_cfg_q.fll_enable && !c8_car_lock) ? apply_gain(
+          c8_fll_q, c8_cfg_q.kf[GainW-1-:ShiftW]
+      ) : '0;
+      c9_drift_q <= apply_gain(c8_drift_q, c8_cfg_q.k3[GainW-1-:ShiftW]);
+    end
+  end
+
+  // drift integrator
+  loop_t c9_drift;
+  loop_t c9_drift_next;
+  logic  c9_third;
+
+  assign c9_third = c9_third_q;
+  assign c9_drift = (reset_c[9] || !c9_third) ? '0 : drift_q[index_c[9]];
+  assign c9_drift_next = (c9_update_q && c9_third) ? sat_loop(
+      64'(c9_drift) + 64'(c9_drift_q)
+  ) : c9_drift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
+    end else if (active_c[9]) begin
+      drift_q[index_c[9]] <= c9_drift_next;
+    end
+  end
+
+  logic c10_update_q;
+  logic [PhaseAccW-1:0] c10_prop_q;
+  loop_t c10_integ_q;
+  loop_t c10_fll_q;
+  loop_t c10_drift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c10_update_q <= 1'b0;
+      c10_prop_q <= '0;
+      c10_integ_q <= '0;
+      c10_fll_q <= '0;
+      c10_drift_q <= '0;
+    end else begin
+      c10_update_q <= c9_update_q;
+      c10_prop_q <= c9_prop_q;
+      c10_integ_q <= c9_integ_q;
+      c10_fll_q <= c9_fll_q;
+      c10_drift_q <= c9_drift_next;
     end
   end
 
   // frequency and phase corrections
-  loop_t c9_freq;
-  logic [PhaseAccW-1:0] c9_phase;
+  loop_t c10_freq;
+  logic [PhaseAccW-1:0] c10_phase;
 
-  assign c9_freq  = reset_c[9] ? '0 : freq_q[index_c[9]];
-  assign c9_phase = reset_c[9] ? '0 : phase_q[index_c[9]];
+  assign c10_freq  = reset_c[10] ? '0 : freq_q[index_c[10]];
+  assign c10_phase = reset_c[10] ? '0 : phase_q[index_c[10]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -492,15 +548,15 @@ module cbm_carrier
         freq_q[c]  <= '0;
         phase_q[c] <= '0;
       end
-    end else if (active_c[9]) begin
-      if (c9_update_q) begin
-        freq_q[index_c[9]] <= sat_loop(
-            64'(c9_freq) + 64'(c9_integ_q) + 64'(c9_fll_q) + 64'(c9_drift_q)
+    end else if (active_c[10]) begin
+      if (c10_update_q) begin
+        freq_q[index_c[10]] <= sat_loop(
+            64'(c10_freq) + 64'(c10_integ_q) + 64'(c10_fll_q) + 64'(c10_drift_q)
         );
-        phase_q[index_c[9]] <= c9_phase + c9_prop_q;
+        phase_q[index_c[10]] <= c10_phase + c10_prop_q;
       end else begin
-        freq_q[index_c[9]]  <= c9_freq;
-        phase_q[index_c[9]] <= c9_phase;
+        freq_q[index_c[10]]  <= c10_freq;
+        phase_q[index_c[10]] <= c10_phase;
       end
     end
   end

@@ -47,6 +47,10 @@ module cbm_timing
   localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
+  localparam int unsigned RecipIndexW = 4;
+  localparam int unsigned RecipW = 8;
+  localparam int unsigned RecipFracW = 8;
+  localparam int unsigned ScaledW = MetricW + RecipW + 1;
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
@@ -101,11 +105,38 @@ module cbm_timing
     return result;
   endfunction
 
-  function automatic logic signed [NormW-1:0] normalize(input logic signed [MetricW-1:0] v,
+  // reciprocal of the power mantissa 1.f, for the middle of each sixteenth
+  function automatic logic [RecipW-1:0] reciprocal(input logic [RecipIndexW-1:0] index);
+    case (index)
+      4'd0: return 8'd248;
+      4'd1: return 8'd234;
+      4'd2: return 8'd221;
+      4'd3: return 8'd210;
+      4'd4: return 8'd200;
+      4'd5: return 8'd191;
+      4'd6: return 8'd182;
+      4'd7: return 8'd174;
+      4'd8: return 8'd167;
+      4'd9: return 8'd161;
+      4'd10: return 8'd155;
+      4'd11: return 8'd149;
+      4'd12: return 8'd144;
+      4'd13: return 8'd139;
+      4'd14: return 8'd134;
+      default: return 8'd130;
+    endcase
+  endfunction
+
+  // the four bits below the leading one of the power's integer part
+  function automatic logic [RecipIndexW-1:0] mantissa_index(input logic [PowerAvgW-1:0] v);
+    return RecipIndexW'(v >> floor_log2(v));
+  endfunction
+
+  function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
                                                         input logic [ExpW-1:0] exponent);
     logic signed [63:0] wide;
     wide = 64'(v) <<< NormFracW;
-    return sat_norm(wide >>> exponent);
+    return sat_norm(wide >>> (32'(exponent) + RecipFracW));
   endfunction
 
   function automatic logic signed [CorrW-1:0] apply_gain(input logic signed [GainProductW-1:0] v,
@@ -131,9 +162,9 @@ module cbm_timing
   logic sym_lock_q[NumChannels];
 
   // pipeline registers, sN valid N cycles after mf_i
-  header_t header_q[1:19];
-  logic strobe_q[3:19];
-  logic on_time_q[3:19];
+  header_t header_q[1:20];
+  logic strobe_q[3:20];
+  logic on_time_q[3:20];
   logic [MuW-1:0] mu_pipe_q[3:10];
 
   demod_sample_t s1_sample_q;
@@ -168,8 +199,8 @@ module cbm_timing
   logic signed [SquareW-1:0] s13_dot_q[2];
   logic signed [MetricW-1:0] s14_dot_q;
   logic s15_eye_update_q;
-  logic s16_eye_update_q;
   logic s17_eye_update_q;
+  logic s18_eye_update_q;
   logic [PowerSumW-1:0] last_on_power_q[NumChannels];
   logic [SquareW-1:0] s13_square_q[2];
   logic signed [CrossW-1:0] s13_cross_q[2];
@@ -179,19 +210,25 @@ module cbm_timing
   logic signed [MetricW-1:0] s15_error_q;
   logic signed [MetricW-1:0] s15_eye_q;
   logic [ExpW-1:0] s15_exp_q;
+  logic [RecipW-1:0] s15_recip_q;
   logic s16_update_q;
-  logic signed [NormW-1:0] s16_error_q;
-  logic signed [NormW-1:0] s16_eye_q;
+  logic s16_eye_update_q;
+  logic signed [ScaledW-1:0] s16_error_q;
+  logic signed [ScaledW-1:0] s16_eye_q;
+  logic [ExpW-1:0] s16_exp_q;
   logic s17_update_q;
-  logic signed [GainProductW-1:0] s17_prop_q;
-  logic signed [GainProductW-1:0] s17_integ_q;
-  logic signed [LockAvgW-1:0] s17_lock_avg_q;
+  logic signed [NormW-1:0] s17_error_q;
+  logic signed [NormW-1:0] s17_eye_q;
   logic s18_update_q;
-  logic signed [CorrW-1:0] s18_prop_q;
-  logic signed [CorrW-1:0] s18_integ_q;
+  logic signed [GainProductW-1:0] s18_prop_q;
+  logic signed [GainProductW-1:0] s18_integ_q;
+  logic signed [LockAvgW-1:0] s18_lock_avg_q;
   logic s19_update_q;
   logic signed [CorrW-1:0] s19_prop_q;
   logic signed [CorrW-1:0] s19_integ_q;
+  logic s20_update_q;
+  logic signed [CorrW-1:0] s20_prop_q;
+  logic signed [CorrW-1:0] s20_integ_q;
 
   function automatic logic active(input logic slot, input channel_t channel);
     return slot && (32'(channel) < NumChannels);
@@ -387,19 +424,19 @@ module cbm_timing
   // token header and schedule pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int g = 1; g <= 19; g++) header_q[g] <= '0;
-      for (int g = 3; g <= 19; g++) begin
+      for (int g = 1; g <= 20; g++) header_q[g] <= '0;
+      for (int g = 3; g <= 20; g++) begin
         strobe_q[g]  <= 1'b0;
         on_time_q[g] <= 1'b0;
       end
       for (int g = 3; g <= 10; g++) mu_pipe_q[g] <= '0;
     end else begin
       header_q[1] <= mf_header;
-      for (int g = 2; g <= 19; g++) header_q[g] <= header_q[g-1];
+      for (int g = 2; g <= 20; g++) header_q[g] <= header_q[g-1];
       strobe_q[3]  <= s2_strobe;
       on_time_q[3] <= s2_on_time;
       mu_pipe_q[3] <= s2_mu;
-      for (int g = 4; g <= 19; g++) begin
+      for (int g = 4; g <= 20; g++) begin
         strobe_q[g]  <= strobe_q[g-1];
         on_time_q[g] <= on_time_q[g-1];
       end
@@ -574,72 +611,53 @@ module cbm_timing
       s15_error_q <= '0;
       s15_eye_q <= '0;
       s15_exp_q <= '0;
+      s15_recip_q <= '0;
     end else begin
       s15_update_q <= s14_on_time && s14_ready;
       s15_error_q <= s14_error_q;
       s15_eye_update_q <= s14_on_time && s14_ready && s14_dot_q[MetricW-1];
       s15_eye_q <= MetricW'(s14_on_power_sum >> 1) - MetricW'(s14_mid_power);
       s15_exp_q <= floor_log2(s14_power_avg);
+      s15_recip_q <= reciprocal(mantissa_index(s14_power_avg));
     end
   end
 
   // loop settings of the channel, read a stage ahead of use
-  index_t s15_index;
-  loop_cfg_t s16_cfg_q;
+  index_t s16_index;
   loop_cfg_t s17_cfg_q;
+  loop_cfg_t s18_cfg_q;
 
-  assign s15_index = index_t'(header_q[15].channel);
+  assign s16_index = index_t'(header_q[16].channel);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s16_cfg_q <= '0;
       s17_cfg_q <= '0;
+      s18_cfg_q <= '0;
     end else begin
-      s16_cfg_q <= '{
-          kp: cfg_i[s15_index].tr_kp,
-          ki: cfg_i[s15_index].tr_ki,
-          lock_on: cfg_i[s15_index].sym_lock_on,
-          lock_off: cfg_i[s15_index].sym_lock_off
+      s17_cfg_q <= '{
+          kp: cfg_i[s16_index].tr_kp,
+          ki: cfg_i[s16_index].tr_ki,
+          lock_on: cfg_i[s16_index].sym_lock_on,
+          lock_off: cfg_i[s16_index].sym_lock_off
       };
-      s17_cfg_q <= s16_cfg_q;
+      s18_cfg_q <= s17_cfg_q;
     end
   end
 
-  // normalize by the power exponent
+  // scale by the reciprocal of the power mantissa, then by its exponent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s16_update_q <= 1'b0;
       s16_eye_update_q <= 1'b0;
       s16_error_q <= '0;
       s16_eye_q <= '0;
+      s16_exp_q <= '0;
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= normalize(s15_error_q, s15_exp_q);
-      s16_eye_q <= normalize(s15_eye_q, s15_exp_q);
-    end
-  end
-
-  // loop gains and lock average
-  logic s16_active;
-  logic s16_reset;
-  index_t s16_index;
-  logic signed [LockAvgW-1:0] s16_lock_avg;
-  logic signed [LockAvgW-1:0] s16_lock_avg_next;
-
-  assign s16_active = active(header_q[16].slot, header_q[16].channel);
-  assign s16_reset = s16_active && header_q[16].channel_reset;
-  assign s16_index = index_t'(header_q[16].channel);
-  assign s16_lock_avg = s16_reset ? '0 : lock_avg_q[s16_index];
-  assign s16_lock_avg_next = s16_eye_update_q
-      ? s16_lock_avg + LockAvgW'(s16_eye_q) - (s16_lock_avg >>> LockFracW)
-      : s16_lock_avg;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
-    end else if (s16_active) begin
-      lock_avg_q[s16_index] <= s16_lock_avg_next;
+      s16_error_q <= ScaledW'(s15_error_q) * ScaledW'($signed({1'b0, s15_recip_q}));
+      s16_eye_q <= ScaledW'(s15_eye_q) * ScaledW'($signed({1'b0, s15_recip_q}));
+      s16_exp_q <= s15_exp_q;
     end
   end
 
@@ -647,111 +665,103 @@ module cbm_timing
     if (!rst_ni) begin
       s17_update_q <= 1'b0;
       s17_eye_update_q <= 1'b0;
-      s17_prop_q <= '0;
-      s17_integ_q <= '0;
-      s17_lock_avg_q <= '0;
+      s17_error_q <= '0;
+      s17_eye_q <= '0;
     end else begin
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
-      s17_prop_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
-          {1'b0, s16_cfg_q.kp[MantW-1:0]}
-      ));
-      s17_integ_q <= GainProductW'(s16_error_q) * GainProductW'($signed(
-          {1'b0, s16_cfg_q.ki[MantW-1:0]}
-      ));
-      s17_lock_avg_q <= s16_lock_avg_next;
+      s17_error_q <= normalize(s16_error_q, s16_exp_q);
+      s17_eye_q <= normalize(s16_eye_q, s16_exp_q);
     end
   end
 
-  // symbol lock with hysteresis
+  // loop gains and lock average
   logic s17_active;
   logic s17_reset;
   index_t s17_index;
-  logic signed [LockAvgW-LockFracW-1:0] s17_lock_level;
-  logic s17_sym_lock;
-  logic s17_sym_lock_next;
+  logic signed [LockAvgW-1:0] s17_lock_avg;
+  logic signed [LockAvgW-1:0] s17_lock_avg_next;
 
   assign s17_active = active(header_q[17].slot, header_q[17].channel);
   assign s17_reset = s17_active && header_q[17].channel_reset;
   assign s17_index = index_t'(header_q[17].channel);
-  assign s17_lock_level = (LockAvgW - LockFracW)'(s17_lock_avg_q >>> LockFracW);
-  assign s17_sym_lock = !s17_reset && sym_lock_q[s17_index];
+  assign s17_lock_avg = s17_reset ? '0 : lock_avg_q[s17_index];
+  assign s17_lock_avg_next = s17_eye_update_q
+      ? s17_lock_avg + LockAvgW'(s17_eye_q) - (s17_lock_avg >>> LockFracW)
+      : s17_lock_avg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
+    end else if (s17_active) begin
+      lock_avg_q[s17_index] <= s17_lock_avg_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s18_update_q <= 1'b0;
+      s18_eye_update_q <= 1'b0;
+      s18_prop_q <= '0;
+      s18_integ_q <= '0;
+      s18_lock_avg_q <= '0;
+    end else begin
+      s18_update_q <= s17_update_q;
+      s18_eye_update_q <= s17_eye_update_q;
+      s18_prop_q <= GainProductW'(s17_error_q) * GainProductW'($signed(
+          {1'b0, s17_cfg_q.kp[MantW-1:0]}
+      ));
+      s18_integ_q <= GainProductW'(s17_error_q) * GainProductW'($signed(
+          {1'b0, s17_cfg_q.ki[MantW-1:0]}
+      ));
+      s18_lock_avg_q <= s17_lock_avg_next;
+    end
+  end
+
+  // symbol lock with hysteresis
+  logic s18_active;
+  logic s18_reset;
+  index_t s18_index;
+  logic signed [LockAvgW-LockFracW-1:0] s18_lock_level;
+  logic s18_sym_lock;
+  logic s18_sym_lock_next;
+
+  assign s18_active = active(header_q[18].slot, header_q[18].channel);
+  assign s18_reset = s18_active && header_q[18].channel_reset;
+  assign s18_index = index_t'(header_q[18].channel);
+  assign s18_lock_level = (LockAvgW - LockFracW)'(s18_lock_avg_q >>> LockFracW);
+  assign s18_sym_lock = !s18_reset && sym_lock_q[s18_index];
 
   always_comb begin
-    s17_sym_lock_next = s17_sym_lock;
-    if (s17_eye_update_q) begin
-      if (!s17_sym_lock && s17_lock_level > $signed({1'b0, s17_cfg_q.lock_on}))
-        s17_sym_lock_next = 1'b1;
-      else if (s17_sym_lock && s17_lock_level < $signed({1'b0, s17_cfg_q.lock_off}))
-        s17_sym_lock_next = 1'b0;
+    s18_sym_lock_next = s18_sym_lock;
+    if (s18_eye_update_q) begin
+      if (!s18_sym_lock && s18_lock_level > $signed({1'b0, s18_cfg_q.lock_on}))
+        s18_sym_lock_next = 1'b1;
+      else if (s18_sym_lock && s18_lock_level < $signed({1'b0, s18_cfg_q.lock_off}))
+        s18_sym_lock_next = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) sym_lock_q[c] <= 1'b0;
-    end else if (s17_active) begin
-      sym_lock_q[s17_index] <= s17_sym_lock_next;
+    end else if (s18_active) begin
+      sym_lock_q[s18_index] <= s18_sym_lock_next;
     end
   end
 
   // wider loop until symbol lock
-  logic [  ShiftW:0] s17_prop_boost;
-  logic [  ShiftW:0] s17_integ_boost;
-  logic [ShiftW-1:0] s17_prop_shift;
-  logic [ShiftW-1:0] s17_integ_shift;
+  logic [  ShiftW:0] s18_prop_boost;
+  logic [  ShiftW:0] s18_integ_boost;
+  logic [ShiftW-1:0] s18_prop_shift;
+  logic [ShiftW-1:0] s18_integ_shift;
 
-  assign s17_prop_boost = (ShiftW + 1)'(s17_cfg_q.kp[GainW-1-:ShiftW])
-      + (s17_sym_lock ? '0 : (ShiftW + 1)'(AcqPropBoost));
-  assign s17_integ_boost = (ShiftW + 1)'(s17_cfg_q.ki[GainW-1-:ShiftW])
-      + (s17_sym_lock ? '0 : (ShiftW + 1)'(AcqIntegBoost));
-  assign s17_prop_shift = s17_prop_boost[ShiftW] ? '1 : s17_prop_boost[ShiftW-1:0];
-  assign s17_integ_shift = s17_integ_boost[ShiftW] ? '1 : s17_integ_boost[ShiftW-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s18_update_q <= 1'b0;
-      s18_prop_q   <= '0;
-      s18_integ_q  <= '0;
-    end else begin
-      s18_update_q <= s17_update_q;
-      s18_prop_q   <= apply_gain(s17_prop_q, s17_prop_shift);
-      s18_integ_q  <= apply_gain(s17_integ_q, s17_integ_shift);
-    end
-  end
-
-  // integrator
-  logic s18_active;
-  logic s18_reset;
-  index_t s18_index;
-  logic signed [CorrW-1:0] s18_integ;
-  logic signed [CorrW-1:0] s18_integ_next;
-  logic signed [63:0] s18_integ_sum;
-
-  assign s18_active = active(header_q[18].slot, header_q[18].channel);
-  assign s18_reset = s18_active && header_q[18].channel_reset;
-  assign s18_index = index_t'(header_q[18].channel);
-  assign s18_integ = s18_reset ? '0 : integ_q[s18_index];
-  assign s18_integ_sum = 64'(s18_integ) + 64'(s18_integ_q);
-
-  // the integrator only has to carry the symbol-rate offset, so it is held
-  // to a small range to keep acquisition transients from winding it up
-  always_comb begin
-    s18_integ_next = s18_integ;
-    if (s18_update_q) begin
-      if (s18_integ_sum > IntegLimit) s18_integ_next = CorrW'(IntegLimit);
-      else if (s18_integ_sum < -IntegLimit) s18_integ_next = CorrW'(-IntegLimit);
-      else s18_integ_next = s18_integ_sum[CorrW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) integ_q[c] <= '0;
-    end else if (s18_active) begin
-      integ_q[s18_index] <= s18_integ_next;
-    end
-  end
+  assign s18_prop_boost = (ShiftW + 1)'(s18_cfg_q.kp[GainW-1-:ShiftW])
+      + (s18_sym_lock ? '0 : (ShiftW + 1)'(AcqPropBoost));
+  assign s18_integ_boost = (ShiftW + 1)'(s18_cfg_q.ki[GainW-1-:ShiftW])
+      + (s18_sym_lock ? '0 : (ShiftW + 1)'(AcqIntegBoost));
+  assign s18_prop_shift = s18_prop_boost[ShiftW] ? '1 : s18_prop_boost[ShiftW-1:0];
+  assign s18_integ_shift = s18_integ_boost[ShiftW] ? '1 : s18_integ_boost[ShiftW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -760,27 +770,72 @@ module cbm_timing
       s19_integ_q  <= '0;
     end else begin
       s19_update_q <= s18_update_q;
-      s19_prop_q   <= s18_prop_q;
-      s19_integ_q  <= s18_integ_next;
+      s19_prop_q   <= apply_gain(s18_prop_q, s18_prop_shift);
+      s19_integ_q  <= apply_gain(s18_integ_q, s18_integ_shift);
+    end
+  end
+
+  // integrator
+  logic s19_active;
+  logic s19_reset;
+  index_t s19_index;
+  logic signed [CorrW-1:0] s19_integ;
+  logic signed [CorrW-1:0] s19_integ_next;
+  logic signed [63:0] s19_integ_sum;
+
+  assign s19_active = active(header_q[19].slot, header_q[19].channel);
+  assign s19_reset = s19_active && header_q[19].channel_reset;
+  assign s19_index = index_t'(header_q[19].channel);
+  assign s19_integ = s19_reset ? '0 : integ_q[s19_index];
+  assign s19_integ_sum = 64'(s19_integ) + 64'(s19_integ_q);
+
+  // the integrator only has to carry the symbol-rate offset, so it is held
+  // to a small range to keep acquisition transients from winding it up
+  always_comb begin
+    s19_integ_next = s19_integ;
+    if (s19_update_q) begin
+      if (s19_integ_sum > IntegLimit) s19_integ_next = CorrW'(IntegLimit);
+      else if (s19_integ_sum < -IntegLimit) s19_integ_next = CorrW'(-IntegLimit);
+      else s19_integ_next = s19_integ_sum[CorrW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) integ_q[c] <= '0;
+    end else if (s19_active) begin
+      integ_q[s19_index] <= s19_integ_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s20_update_q <= 1'b0;
+      s20_prop_q   <= '0;
+      s20_integ_q  <= '0;
+    end else begin
+      s20_update_q <= s19_update_q;
+      s20_prop_q   <= s19_prop_q;
+      s20_integ_q  <= s19_integ_next;
     end
   end
 
   // correction, read back by the step stage
-  logic s19_active;
-  index_t s19_index;
-  logic signed [63:0] s19_corr_sum;
-  logic signed [CorrW-1:0] s19_corr;
-  logic s19_current;
+  logic s20_active;
+  index_t s20_index;
+  logic signed [63:0] s20_corr_sum;
+  logic signed [CorrW-1:0] s20_corr;
+  logic s20_current;
 
-  assign s19_active = active(header_q[19].slot, header_q[19].channel);
-  assign s19_index = index_t'(header_q[19].channel);
-  assign s19_corr_sum = 64'(s19_prop_q) + 64'(s19_integ_q);
-  assign s19_corr = (s19_corr_sum > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
-      : (s19_corr_sum < -CorrLimit) ? CorrW'(-CorrLimit) : s19_corr_sum[CorrW-1:0];
+  assign s20_active = active(header_q[20].slot, header_q[20].channel);
+  assign s20_index = index_t'(header_q[20].channel);
+  assign s20_corr_sum = 64'(s20_prop_q) + 64'(s20_integ_q);
+  assign s20_corr = (s20_corr_sum > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
+      : (s20_corr_sum < -CorrLimit) ? CorrW'(-CorrLimit) : s20_corr_sum[CorrW-1:0];
 
   // a write from the generation before a reset would land after the reset
   // cleared the correction, so it is dropped
-  assign s19_current = s19_active && (header_q[19].gen == gen_q[s19_index]);
+  assign s20_current = s20_active && (header_q[20].gen == gen_q[s20_index]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -789,7 +844,7 @@ module cbm_timing
         gen_q[c]  <= '0;
       end
     end else begin
-      if (s19_current && s19_update_q) corr_q[s19_index] <= s19_corr;
+      if (s20_current && s20_update_q) corr_q[s20_index] <= s20_corr;
       if (s1_active) gen_q[s1_index] <= header_q[1].gen;
       if (s1_reset) corr_q[s1_index] <= '0;
     end
