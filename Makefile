@@ -99,3 +99,10 @@ formal-sim:
 formal-%:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f --prefix $(BUILD)/formal/$* formal/$*.sby
+
+# coverage: line and branch coverage of the RTL, measured by Verilator on the receive and system tests
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --runs dv/coverage/runs.txt \
+		--exclusions dv/coverage/exclusions.txt --build $(BUILD)/coverage \
+		--jobs $(JOBS) --verilator $(VERILATOR)
