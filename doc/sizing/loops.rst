@@ -155,7 +155,7 @@ as the signal level changes. Its error is scored over every mantissa from 1 to 2
      - 3.03
      - 1.28
 
-Four index bits hold the loop gains within 3.1% of nominal, and eight value bits reach
+Four index bits hold the loop gains within 3.2% of nominal, and eight value bits reach
 the limit that the index sets. The product of the 39-bit detector sum and the 8-bit value
 is kept whole, and the shift that follows is the only rounding. The next table gives the
 error of the normalized detectors against the exact quotient by the average power, in

@@ -8,7 +8,8 @@ and a proportional-integral loop. Carrier recovery (``cbm_carrier``) takes the o
 interpolants, runs a Costas loop with a frequency-locked aid and an optional third
 integrator, and returns frequency and phase corrections to the channel's mixer. Both
 units keep their state in per-channel arrays, act only on the first cycle of a token
-(``slot`` = 1), and never stall.
+(``slot`` = 1), and never stall. The second cycle of a slot passes through with its
+header and ``strobe`` = 0.
 
 Ports
 ^^^^^
@@ -89,8 +90,8 @@ covers all rates without a divider.
 
 In the equations below, ``gain(x, g, b)`` is the signed product x * m shifted left by
 min(s + b, 31) and saturated to the width of the register it feeds, and ``gain(x, g)``
-is the same with b = 0. The lock thresholds are unsigned Q4.12
-numbers (4096 is 1.0) compared with the lock levels defined below.
+is the same with b = 0. The lock thresholds are unsigned Q4.12 numbers (4096 is 1.0)
+compared with the lock levels defined below.
 
 Normalization
 ^^^^^^^^^^^^^
@@ -107,16 +108,16 @@ and a reciprocal of the average's mantissa from a 16-entry table.
      Pf   = (warm == 0) ? 16 * p : Pf + p - floor(Pf / 16)
      warm = min(warm + 1, 16)
    E       = floor(log2(floor(Pf / 16))), or 0 when floor(Pf / 16) = 0
-   f       = floor(Pf / 2^E) mod 16            the four bits below the leading one
-   R       = round(256 / (1 + (f + 0.5) / 16))
+   i       = floor(Pf / 2^E) mod 16            the four bits below the leading one
+   R       = round(256 / (1 + (i + 0.5) / 16))
    norm(v) = sat16(floor(v * R * 2^12 / 2^(E + 8)))
 
 The table R holds 248, 234, 221, 210, 200, 191, 182, 174, 167, 161, 155, 149, 144, 139,
-134 and 130 for f = 0 to 15. ``norm`` uses ``Pf`` from before the strobe's own update. Its
-result is signed Q3.12, and a detector output equal to the average power reads 4096
-within 3.2%. A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only on
-ready strobes, so they stay idle for the first 16 on-time strobes after a reset while the
-matched filter fills and the average settles.
+134 and 130 for i = 0 to 15. ``norm`` uses ``Pf`` from before the strobe's own update.
+Its result is signed Q3.12, and a detector output equal to the average power reads 4096
+within 3.2%. A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors
+update only on ready strobes, so they stay idle for the first 16 on-time strobes after a
+reset while the matched filter fills and the average settles.
 
 Timing recovery
 ^^^^^^^^^^^^^^^
@@ -190,16 +191,16 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
 
    g     = (I(k-1) - I(k)) * I(m) + (Q(k-1) - Q(k)) * Q(m)
    e     = norm(g)
-   b     = sym_lock ? 0 : 1
-   integ = clamp(integ + gain(e, tr_ki, 4b), -2^28, 2^28)
-   corr  = clamp(gain(e, tr_kp, 2b) + integ, -2^40, 2^40 - 1)
+   boost = sym_lock ? 0 : 1
+   integ = clamp(integ + gain(e, tr_ki, 4 * boost), -2^28, 2^28)
+   corr  = clamp(gain(e, tr_kp, 2 * boost) + integ, -2^40, 2^40 - 1)
 
-The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units of 2^-40 sample, so a
-normalized error of 1.0 with mantissa m and shift s moves the step by m * 2^(s-28)
-samples. The integrator carries only the symbol-rate offset, so it is held to
-2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock`` is clear
-the proportional shift is raised by 2 and the integral shift by 4 to speed acquisition
-and to leave the Gardner detector's unstable point quickly.
+The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units of
+2^-40 sample, so a normalized error of 1.0 with mantissa m and shift s moves the step by
+m * 2^(s-28) samples. The integrator carries only the symbol-rate offset, so it is held
+to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock`` is
+clear the proportional shift is raised by 2 and the integral shift by 4, to speed
+acquisition and to leave the Gardner detector's unstable point quickly.
 
 A ``corr`` computed at the on-time strobe of data token n is used for the first time by
 the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
@@ -220,8 +221,8 @@ the carrier. At a ready on-time strobe with Re(y(k-1) conj(y(k))) < 0 (a transit
    lock on when level > sym_lock_on, lock off when level < sym_lock_off
 
 The lock flag changes only at such a strobe. With correct timing the mid point of a
-transition is near zero and the level approaches the normalized symbol power. A half-symbol
-error makes it negative.
+transition is near zero and the level approaches the normalized symbol power. A
+half-symbol error makes it negative.
 
 Carrier recovery
 ^^^^^^^^^^^^^^^^
@@ -394,21 +395,22 @@ Measured acquisition
 ^^^^^^^^^^^^^^^^^^^^
 
 ``make test-loops_acq_N`` runs the loop testbench with model seed N (N = 0 to 7). It
-feeds both units with matched-filter samples of eight channels: BPSK with root-raised-cosine shaping
-(alpha 0.25 and 0.35), ±200 kHz carrier offset, ±5 ppm symbol-rate offset, Es/N0 of
-6 dB, a random timing and carrier phase at signal onset, and a mixer model that applies
-``corr_o`` with the front end's timing and reset hold. Two channels run at each of
-1.25, 2.5 and 5 MBd, one channel at 2.5 MBd is reset and retuned to -180 kHz a third of
-the way through, and one channel carries no data. The +200 kHz channel at 2.5 MBd also
-drifts by 200 kHz per millisecond and runs with the third integrator. Each run checks,
-per channel:
+feeds both units with matched-filter samples of eight channels: BPSK with
+root-raised-cosine shaping (alpha 0.25 and 0.35), ±200 kHz carrier offset, ±5 ppm
+symbol-rate offset, Es/N0 of 6 dB, a random timing and carrier phase at signal onset, and
+a mixer model that applies ``corr_o`` with the front end's timing and reset hold. Two
+channels run at each of 1.25, 2.5 and 5 MBd, one channel at 2.5 MBd is reset and retuned
+to -180 kHz a third of the way through, and one channel carries no data. The +200 kHz
+channel at 2.5 MBd also drifts by 200 kHz per millisecond and runs with the third
+integrator. Each run checks, per channel:
 
 * carrier and symbol lock within 600 symbols of onset, and no loss afterwards,
 * RMS carrier phase error below 10 degrees and RMS timing error below 0.05 symbol from
   symbol 700 on,
 * the mean frequency correction within 3 kHz of the carrier frequency,
 * on the drifting channel, the mean phase error within 1 degree (the testbench's
-  ``+no_third`` option turns the integrator off and then measures 2.48 degrees with seed 0),
+  ``+no_third`` option turns the integrator off and then measures 2.48 degrees with
+  seed 0),
 * on-time strobes one symbol apart, every interpolant against the Lagrange curve, the
   latencies above, no strobe on the idle channel and no lock loss at the reset.
 
