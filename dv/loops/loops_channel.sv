@@ -1,4 +1,3 @@
-// stand-in for the transmitter, cable, fine mixer and matched filter of one channel
 class loops_channel;
 
   localparam real Pi = 3.14159265358979323846;
@@ -124,7 +123,7 @@ class loops_channel;
     return symbols[k];
   endfunction
 
-  // symbol centre of the next symbol at or after a matched-filter sample position
+  // position in symbols since the first symbol centre, at a matched-filter position
   function real symbol_phase(real position);
     real tx_time;
     tx_time = position - real'(MfCenter) - start_delay;
@@ -183,7 +182,7 @@ class loops_channel;
     return offset_hz + drift_hz_per_s * real'(sample_index) / SampleRate;
   endfunction
 
-  // carrier phase left after the mixer at the signal time of a matched-filter position, mod pi
+  // carrier phase left after the mixer at a matched-filter position, mod pi
   function real residual_phase(real position);
     longint index;
     real phase;
