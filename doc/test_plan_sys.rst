@@ -6,7 +6,12 @@ its ports only. The testbench ``tb_sys`` (``dv/sys``) holds an APB master, a str
 seeded backpressure, three converter models on the PPS, 10 MHz and programmable outputs,
 and two master carriers on one ADC input, built on the transmitter and ADC models. The
 carriers carry the same master on bins 3 and 5 with cable delays of 200 and 240 ns, and
-either can be given a failing CRC or a wrong index in chosen epochs. A test is selected with
+either can be given a failing CRC or a wrong index in chosen epochs. The channels use the
+loop settings that the loop specification recommends for the symbol rate, a sync threshold
+of 1,000 (a correlation of 2,000 soft-symbol LSBs, which the sync word at 20 dB Es/N0
+exceeds), a flywheel half-window of 4 and a miss limit of 3. The selector's outlier
+threshold is 100 ns, because single-epoch ToAs scatter by a few ns at 2.5 MBd, and this is
+still far below the error of a whole epoch. A test is selected with
 ``+CASE``, and every test ends with a ``N passed, N failed`` line and a non-zero exit on any
 failure, a protocol fault or its cycle watchdog.
 
@@ -82,9 +87,9 @@ Cases
        on the local time scale in force when its record arrives
    * - ``sys_switch``
      - 5 MBd, 250-symbol epochs (20,000 per second), master 1 ppm fast and preloaded as the
-       settled frequency; jam at the start-of-second epoch; carrier 0 stopped 25 us into
-       epoch 17; a wrong index on carrier 1 in epoch 28
-     - jam; tracking channel 0; holdover before the next epoch of channel 1; reference lost,
+       settled frequency; jam at the start-of-second epoch; carrier 0 stopped 40 us into
+       epoch 17, after its last CRC symbol; a wrong index on carrier 1 in epoch 28
+     - jam; tracking channel 0; holdover within two epochs; reference lost,
        holdover and switch flagged; tracking channel 1; local time less master time moves
        by at most 2 ns between the four epochs before the loss and the four after the
        switch; the wrong index counted once and the reference kept
@@ -100,6 +105,15 @@ Cases
        and the waiting records arrive whole; both channels locked again within six epochs;
        no record left after the global reset
 
+Carrier loss
+^^^^^^^^^^^^
+
+A carrier that stops before the last CRC symbol of an epoch gives a record that fails its
+CRC. That makes the reference ineligible, and the selector switches to the other channel at
+once, without holdover. ``sys_switch`` therefore stops the carrier after the CRC, so that
+the lock loss takes the reference away and the loop holds over until the other channel's
+next marker.
+
 Index wrap after the jam
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -112,61 +126,53 @@ after the jam in ``sys_switch``.
 Cycle budget
 ^^^^^^^^^^^^
 
-Cycles are simulated cycles of ``clk_i`` as each test prints them, and the wall time is one
-run of ``make test-<name>`` with the nine system tests running side by side. A test that
-stops at a failed precondition prints fewer cycles than its full plan, which is given
-beside it.
+Cycles are simulated cycles of ``clk_i`` as each test prints them. The wall time is one run
+of ``make test-<name>`` with the ten system tests running side by side on the small build.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Epochs
-     - Planned cycles
-     - Measured cycles
+     - Cycles
      - Wall time (s)
+   * - ``sys_agents``
+     - none
+     - 15 k
+     - 0
    * - ``sys_outputs``
      - none
-     - 23 k
      - 22,643
-     - 11
+     - 8
    * - ``sys_saturation``
      - none
-     - 28 k
      - 28,075
-     - 16
+     - 12
    * - ``sys_rollover_commit``
      - 20 ticks of 50 us
-     - 250 k
      - 247,945
-     - 24
+     - 12
    * - ``sys_resets``
      - 2 of 50 us
-     - 40 k
      - 39,868
-     - 28
+     - 11
    * - ``sys_random_init``
      - none
-     - 23 k
      - 22,643
-     - 19
+     - 7
    * - ``sys_jam``
      - 14 of 1 ms
-     - 4.4 M
-     - 3,133,401 (stops where the jam is missing)
-     - 66
+     - 4,400,092
+     - 48
    * - ``sys_switch``
      - 31 of 50 us
-     - 520 k
      - 516,756
-     - 37
+     - 19
    * - ``sys_crc_bad``
      - 40 of 50 us
-     - 670 k
      - 665,076
-     - 43
+     - 23
    * - ``sys_reset_stream``
      - 42 of 50 us
-     - 700 k
      - 701,928
-     - 46
+     - 22

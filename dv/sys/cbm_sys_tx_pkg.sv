@@ -5,10 +5,38 @@ package cbm_sys_tx_pkg;
 
   // master carrier whose epochs can carry a failing CRC or a wrong index. The
   // base class calls its sample chain without virtual dispatch, so the chain is
-  // repeated here to reach the hooks.
+  // repeated here to reach the hooks, and the epoch numbering with it.
   class cbm_sys_carrier extends cbm_tx_carrier;
     bit crc_bad[longint];
     int unsigned index_override[longint];
+
+    // a cast to an integer rounds already, so nothing is added before it
+    function longint unsigned epochs_per_second();
+      return longint'(1.0e9 / period_ns());
+    endfunction
+
+    function tx_epoch_t epoch_info(longint epoch);
+      tx_epoch_t info;
+      longint unsigned absolute;
+      longint unsigned per_second;
+      timecode_fields_t fields;
+      per_second = epochs_per_second();
+      absolute = longint'(start_n) + epoch;
+      info.epoch = epoch;
+      info.seconds = start_seconds + absolute / per_second;
+      info.n = int'(absolute % per_second);
+      fields.seconds = info.seconds;
+      fields.n = info.n;
+      fields.ref_id = ref_id;
+      fields.leap = leap;
+      fields.master_valid = master_valid;
+      info.timecode = pack_timecode(fields);
+      info.crc = crc16_bits(info.timecode);
+      info.master_ns = real'(info.n) * period_ns();
+      info.tb_ns = on_time_tb_ns(epoch);
+      info.inverted = longint'(epoch) * epoch_len >= flip_symbol;
+      return info;
+    endfunction
 
     function int symbol_value(longint k);
       longint epoch;
@@ -30,7 +58,7 @@ package cbm_sys_tx_pkg;
       end
       value = bits[k-epoch*epoch_len] ? -1 : 1;
       if (k >= flip_symbol) value = -value;
-      ring_tag[slot] = k;
+      ring_tag[slot]   = k;
       ring_value[slot] = value;
       return value;
     endfunction
@@ -40,12 +68,12 @@ package cbm_sys_tx_pkg;
       longint last;
       real sum;
       first = longint'($ceil(u - real'(span)));
-      last = longint'($floor(u + real'(span)));
-      sum = 0.0;
+      last  = longint'($floor(u + real'(span)));
+      sum   = 0.0;
       for (longint k = first; k <= last; k++) begin
-        int value;
+        int  value;
         real position;
-        int index;
+        int  index;
         real weight;
         value = symbol_value(k);
         if (value == 0) continue;
@@ -66,7 +94,7 @@ package cbm_sys_tx_pkg;
       return baseband(u) * $cos(2.0 * Pi * cycles + carrier_phase);
     endfunction
 
-    function real sample(longint n);
+    function real sample (longint n);
       real tb_ns;
       real value;
       if (amplitude == 0.0) return 0.0;

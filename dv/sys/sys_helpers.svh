@@ -1,6 +1,7 @@
 int load_latency = 0;
 bit load_latency_known = 1'b0;
 longint load_done_cycle = 0;
+longint time_read_cycle = 0;
 
 function automatic real magnitude(real value);
   return value < 0.0 ? -value : value;
@@ -197,6 +198,7 @@ task automatic read_time(output local_time_t value, output local_time_t expected
   logic [31:0] word;
   reg_read(RegNcoTimeNs, word);
   expected = model_time;
+  time_read_cycle = cycle;
   value.ns = word[NsW-1:0];
   reg_read(RegNcoTimeSecLo, word);
   value.sec[31:0] = word;

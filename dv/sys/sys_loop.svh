@@ -29,6 +29,9 @@ task automatic configure_loop(input real natural_rad, input bit enable);
     reg_write(dpll_acq_reg(step, 'h8), 32'h0);
   end
   reg_write(RegDpllCtrl, 32'h0000_0400 | 32'(enable));
+  // ToAs of single epochs scatter by a few ns at 2.5 MBd, so the outlier and
+  // agreement threshold is 100 ns, still far below any error of a whole epoch
+  reg_write(RegSelOutlierThresh, 32'd100 << 16);
   commit_now();
 endtask
 
@@ -67,7 +70,7 @@ task automatic local_error(output real error_ns);
   longint sec;
   real ns;
   read_time(value, expected);
-  master_time(0, cycle - read_offset_cycles, sec, ns);
+  master_time(0, time_read_cycle - read_offset_cycles, sec, ns);
   error_ns = real'(longint'(value.sec) - sec) * 1.0e9 + real'(value.ns) +
       real'(value.frac) / (2.0 ** NsFracW) - ns;
   if (have_local_read) begin
@@ -106,7 +109,7 @@ task automatic anchor_model_on_read();
   read_time(value, expected);
   @(negedge clk);
   sub = (80'(value.ns) << NsFracW) + 80'(value.frac) +
-      80'(model_inc) * 80'(read_offset_cycles + 1);
+      80'(model_inc) * 80'(read_offset_cycles + cycle - time_read_cycle);
   model_sec = value.sec;
   model_sub = sub;
   if (model_sub >= SubPerSecond) begin

@@ -7,7 +7,7 @@ localparam real BinSpacingHz = 333.333333e6 / 32.0;
 localparam real BinRate = 333.333333e6 / 16.0;
 localparam longint unsigned MasterSeconds = 64'd1_700_000_000;
 localparam real CableDelayNs[2] = '{200.0, 240.0};
-localparam int unsigned SyncThresh = 11520;
+localparam int unsigned SyncThresh = 1000;
 localparam int unsigned FlyWindow = 4;
 localparam int unsigned MissLimit = 3;
 
@@ -28,13 +28,14 @@ function automatic logic [31:0] interval_value();
   return 32'(longint'(BinRate / symbol_rate / 2.0 * (2.0 ** MuW)));
 endfunction
 
-// loop gain words (shift in 15:11, mantissa in 10:0), a step per octave of symbol rate
-function automatic logic [15:0] loop_gain(int shift, int mantissa);
-  return 16'((shift << 11) | mantissa);
-endfunction
+// the loop settings the specification recommends for 1.25, 2.5 and 5 MBd, in
+// the order tr_kp, tr_ki, cr_kp, cr_ki, cr_kf
+typedef logic [15:0] loop_words_t[5];
 
-function automatic int rate_step();
-  return (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
+function automatic loop_words_t loop_words();
+  if (symbol_rate < 2.0e6) return '{16'h7471, 16'h2FAC, 16'h6486, 16'h5F68, 16'h6E85};
+  if (symbol_rate < 4.0e6) return '{16'h6C71, 16'h27AC, 16'h6486, 16'h6768, 16'h7685};
+  return '{16'h6471, 16'h1FAC, 16'h5C86, 16'h5F68, 16'h7E85};
 endfunction
 
 task automatic load_window(input int unsigned n);
@@ -85,19 +86,19 @@ task automatic start_receiver(input bit configure_channels);
 endtask
 
 task automatic configure_receiver(input bit match_delays);
-  int step;
-  step = rate_step();
+  loop_words_t words;
+  words = loop_words();
   for (int c = 0; c < NumChannels; c++) begin
     reg_write(chan_reg(c, ChanRoute), chan_route_value(c));
     reg_write(chan_reg(c, ChanTune), 32'h0);
     reg_write(chan_reg(c, ChanInterval), interval_value());
     reg_write(chan_reg(c, ChanEpochLen), 32'(epoch_len));
     reg_write(chan_reg(c, ChanEpochPeriod), period_ns_value());
-    reg_write(chan_reg(c, ChanTrGain), {loop_gain(4 + step, 1571), loop_gain(12 + step, 1819)});
-    reg_write(chan_reg(c, ChanCrGain), {loop_gain(12 - step, 1517), loop_gain(11, 1853)});
-    reg_write(chan_reg(c, ChanCrAid), {16'h0, loop_gain(14 - step, 1335)});
-    reg_write(chan_reg(c, ChanCarLock), {16'd1229, 16'd2048});
-    reg_write(chan_reg(c, ChanSymLock), {16'd1024, 16'd2048});
+    reg_write(chan_reg(c, ChanTrGain), {words[1], words[0]});
+    reg_write(chan_reg(c, ChanCrGain), {words[3], words[2]});
+    reg_write(chan_reg(c, ChanCrAid), {16'h0, words[4]});
+    reg_write(chan_reg(c, ChanCarLock), {16'h0400, 16'h0800});
+    reg_write(chan_reg(c, ChanSymLock), {16'h0400, 16'h0800});
     reg_write(chan_reg(c, ChanSync), {4'h0, 4'(MissLimit), 8'(FlyWindow), 16'(SyncThresh)});
     // the second channel's extra cable delay taken out, so both offsets agree
     reg_write(chan_reg(c, ChanGroupDelay), (match_delays && c == 1) ?

@@ -6,6 +6,7 @@ task automatic case_jam();
   logic [31:0] status;
   logic [31:0] data;
   logic [31:0] margin;
+  logic [31:0] landed;
   logic [31:0] active;
   longint jam_cycle;
   int unsigned ten_count;
@@ -18,6 +19,7 @@ task automatic case_jam();
   bit valid;
   bit jam_seen;
   real error_ns;
+  int offset;
 
   setup_time_run(2.5e6, 2500, 990, 0.0, 1'b1, 2.0 * 3.14159265 * 1.0, 1'b0);
   u_sink.ready_percent = 70;
@@ -36,6 +38,9 @@ task automatic case_jam();
   // loop on; a commit is armed at every epoch tick until the jam
   reg_write(RegDpllCtrl, 32'h0000_0401);
   commit_now();
+  reg_write(RegCfgView, 32'h1);
+  reg_read(RegSelSwitchMargin, landed);
+  reg_write(RegCfgView, 32'h0);
   margin = 32'd100;
   last_prog = u_prog.edge_count;
   jam_seen = 1'b0;
@@ -44,6 +49,7 @@ task automatic case_jam();
     jam_seen = status[IntJam];
     if (!jam_seen && u_prog.edge_count != last_prog) begin
       last_prog = u_prog.edge_count;
+      if (margin > 100) landed = margin;
       margin++;
       reg_write(RegSelSwitchMargin, margin);
       reg_write(RegCommit, CommitArm);
@@ -52,6 +58,9 @@ task automatic case_jam();
   check(jam_seen, "loop jammed on the marker pair of epochs 998 and 999");
   if (!jam_seen) return;
   jam_cycle = cycle;
+
+  // the status bit is set at the request, up to ten cycles before the step cycle
+  wait_cycles(12);
   ten_count = u_ten.edge_count;
   prog_count = u_prog.edge_count;
   pps_count = u_pps.edge_count;
@@ -62,8 +71,9 @@ task automatic case_jam();
   reg_write(RegCfgView, 32'h1);
   reg_read(RegSelSwitchMargin, active);
   reg_write(RegCfgView, 32'h0);
-  check(margin > 100 && active == margin - 1, $sformatf(
-        "commit armed before the jam not applied yet (active %0d, armed %0d)", active, margin));
+  check(margin > 100 && active == landed, $sformatf(
+        "commit armed before the jam not applied yet (active %0d, armed %0d, last landed %0d)",
+        active, margin, landed));
 
   // outputs resume together at the next whole second of the new time
   captures_off();
@@ -76,12 +86,20 @@ task automatic case_jam();
         "no edge between the jam and the second (10 MHz %0d, programmable %0d new edges)",
         u_ten.edge_count - ten_count, u_prog.edge_count - prog_count));
   if (u_pps.edge_count > pps_count) begin
-    check(u_pps.edges[$].sec == longint'(MasterSeconds + 1) && magnitude(u_pps.edges[$].ns) <=
-          edge_tolerance_ns, $sformatf("PPS resumes at %0d s %.6f ns, %0d s expected",
-                                       u_pps.edges[$].sec, u_pps.edges[$].ns, MasterSeconds + 1));
+    real from_second;
+    from_second = real'(u_pps.edges[$].sec - longint'(MasterSeconds + 1)) * 1.0e9 +
+        u_pps.edges[$].ns;
+    check(magnitude(from_second) <= edge_tolerance_ns, $sformatf(
+          "PPS resumes %.6f ns from second %0d", from_second, MasterSeconds + 1));
     check(u_pps.edges[$].code == u_ten.edges[$].code &&
           u_pps.edges[$].code == u_prog.edges[$].code, "the three outputs resume with one code");
   end
+
+  // the edges after the second against local time read over APB
+  align_model("after the jam", offset);
+  check(offset == 0, $sformatf(
+        "edges after the jam agree with local time read over APB (%0d cycles apart)", offset));
+
   wait_cycles(2);
   check(time_valid === 1'b1 && time_valid_rise_cycle == last_pps_cycle + 1, $sformatf(
         "TIME_VALID rises in the cycle after the PPS strobe (rise %0d, strobe %0d)",
@@ -161,17 +179,18 @@ task automatic case_switch();
     before_ns += error_ns / 4.0;
   end
 
-  // carrier 0 stops 25 us into epoch 17
+  // carrier 0 stops 40 us into epoch 17, after its last CRC symbol, so that the
+  // lock loss rather than a failed CRC takes the reference away
   take_interrupts(status);
-  loss_ns = carrier[0].on_time_tb_ns(17) + 25_000.0;
+  loss_ns = carrier[0].on_time_tb_ns(17) + 40_000.0;
   wait_tb_ns(loss_ns);
   carrier[0].amplitude = 0.0;
   holdover_cycle = -1;
-  while (holdover_cycle < 0 && real'(cycle) * NominalNs < carrier[1].on_time_tb_ns(18)) begin
+  while (holdover_cycle < 0 && real'(cycle) * NominalNs < carrier[1].on_time_tb_ns(19)) begin
     reg_read(RegIntStatus, status);
     if (status[IntHoldover]) holdover_cycle = cycle;
   end
-  check(holdover_cycle >= 0, "holdover entered within the epoch of the loss");
+  check(holdover_cycle >= 0, "holdover entered within two epochs of the loss");
   if (holdover_cycle >= 0)
     $display("holdover %.1f us after the carrier stopped",
              (real'(holdover_cycle) * NominalNs - loss_ns) / 1000.0);

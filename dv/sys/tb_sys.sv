@@ -264,7 +264,7 @@ module tb_sys;
 
   // TIME_VALID rising
   longint time_valid_rise_cycle = -1;
-  logic time_valid_last = 1'b0;
+  logic   time_valid_last = 1'b0;
 
   always @(posedge clk) begin
     if (time_valid === 1'b1 && time_valid_last !== 1'b1) time_valid_rise_cycle <= cycle;

@@ -19,7 +19,7 @@ TESTS += sys_random_init
 sys_random_init_CMD = $(call sim_cmd_random,$(SYS_TB),tb_sys,5,+CASE=outputs +WATCHDOG=200000,cbm_top)
 
 TESTS += sys_jam
-sys_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,6,+CASE=jam +WATCHDOG=4000000)
+sys_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,6,+CASE=jam +WATCHDOG=5000000)
 
 TESTS += sys_switch
 sys_switch_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,7,+CASE=switch +WATCHDOG=700000)
