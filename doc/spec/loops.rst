@@ -412,7 +412,9 @@ integrator. Each run checks, per channel:
   ``+no_third`` option turns the integrator off and then measures 2.48 degrees with
   seed 0),
 * on-time strobes one symbol apart, every interpolant against the Lagrange curve, the
-  latencies above, no strobe on the idle channel and no lock loss at the reset.
+  latencies above, no strobe on the idle channel and no lock loss at the reset,
+* that channel 0's outputs and corrections are bit-identical to those of a second pair of
+  units whose other channels carry different samples and extra resets.
 
 .. list-table::
    :header-rows: 1

@@ -7,6 +7,7 @@ module tb_loops;
   localparam int ResetFrame = 8000;
   localparam int IdleChannel = 7;
   localparam int DriftChannel = 3;
+  localparam int IsolatedChannel = 0;
   localparam real DriftHzPerS = 2.0e8;
   localparam real DriftPhaseLimitDeg = 1.0;
   localparam int LockLimit = 600;
@@ -54,6 +55,57 @@ module tb_loops;
       .corr_o(corr),
       .lock_loss_o(lock_loss)
   );
+
+  // a second pair whose other channels carry different data, for the isolation check
+  int isolation_errors;
+  int isolation_checked;
+  mf_token_t mf_other;
+  interp_token_t interp_other;
+  symbol_token_t symbol_other;
+  carrier_corr_t corr_other[NumChannels];
+  logic [NumChannels-1:0] lock_loss_other;
+
+  always_comb begin
+    mf_other = mf;
+    if (mf.channel != channel_t'(IsolatedChannel)) begin
+      mf_other.sample.re = ~mf.sample.im;
+      mf_other.sample.im = mf.sample.re;
+      mf_other.channel_reset = mf.channel_reset || (mf.slot && mf.frame % 1021 == 5);
+    end
+  end
+
+  cbm_timing #(
+      .NumChannels(NumChannels)
+  ) u_timing_other (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .mf_i(mf_other),
+      .interp_o(interp_other)
+  );
+
+  cbm_carrier #(
+      .NumChannels(NumChannels)
+  ) u_carrier_other (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .interp_i(interp_other),
+      .symbol_o(symbol_other),
+      .corr_o(corr_other),
+      .lock_loss_o(lock_loss_other)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      isolation_checked++;
+      if ((interp.channel == channel_t'(IsolatedChannel) && interp != interp_other)
+          || (symbol.channel == channel_t'(IsolatedChannel) && symbol != symbol_other)
+          || corr[IsolatedChannel] != corr_other[IsolatedChannel]
+          || lock_loss[IsolatedChannel] != lock_loss_other[IsolatedChannel])
+        isolation_errors++;
+    end
+  end
 
   initial clk = 1'b0;
   always #1.5 clk = ~clk;
@@ -418,6 +470,8 @@ module tb_loops;
       if (dump_fd == 0) $fatal(1, "cannot open %s", dump_name);
     end
     latency_errors = 0;
+    isolation_errors = 0;
+    isolation_checked = 0;
     reset_pulses = 0;
     interp_checked = 0;
     idle_strobes = 0;
@@ -465,6 +519,11 @@ module tb_loops;
     end
     $display("interpolants checked %0d, mismatches %0d", interp_checked, interp_errors);
     check(latency_errors == 0, $sformatf("%0d latency mismatches", latency_errors));
+    check(isolation_checked > 0 && isolation_errors == 0, $sformatf(
+          "%0d cycles where channel %0d depends on the other channels",
+          isolation_errors,
+          IsolatedChannel
+          ));
     check(reset_pulses == 0, "lock loss reported for a channel reset");
     check(interp_checked > 10000 && interp_errors == 0, "interpolant mismatches");
     if (dump_fd != 0) $fclose(dump_fd);
