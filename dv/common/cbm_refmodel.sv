@@ -13,14 +13,21 @@ package cbm_refmodel_pkg;
   localparam real MaxSpacing = 32.0;
   localparam real MixerGain = 1.0 / 64.0;
   localparam real SamplePeriodNs = 3.0;
-  localparam int unsigned FllBlock = 32;
+  localparam int unsigned CorrDelay = 3;
+  localparam int unsigned TimingDelay = 2;
+  localparam real BinRate = 1.0e9 / SamplePeriodNs / Decimation;
+  localparam int unsigned MfUnique = 17;
+
+  // register units of the loops: timing in 2^-40 sample, frequency in 2^-48 and phase in
+  // 2^-40 cycle, and the integrator held to 2^-12 sample per step
+  localparam real TimingUnit = 1099511627776.0;
+  localparam real FreqUnit = 281474976710656.0;
+  localparam real PhaseUnit = 1099511627776.0;
+  localparam real IntegLimit = 1.0 / 4096.0;
 
   // matched-filter centre and prototype centre, from an adc sample to the position grid
   localparam real NominalDelayNs = (Decimation * MfCenter + (PrototypeTaps - 1) / 2.0 -
                                     (Decimation - 1)) * SamplePeriodNs;
-  localparam real TimingDamping = 1.0;
-  localparam real GardnerGain = 0.73;
-  localparam real FreqLimit = 0.016;
 
   function automatic real absolute(real x);
     return (x < 0.0) ? -x : x;
@@ -100,39 +107,76 @@ package cbm_refmodel_pkg;
     )) / (Pi * u * (1.0 - (4.0 * a * u) * (4.0 * a * u)));
   endfunction
 
-  // channel settings in natural units; the testbench derives them from its register writes
+  // a gain word applied to a Q3.12 detector value, in the units of the register it feeds
+  function automatic real gain(real value, logic [15:0] word, int boost);
+    int shift;
+    shift = int'(word[15:11]) + boost;
+    if (shift > 31) shift = 31;
+    return value * 4096.0 * real'(word[10:0]) * (2.0 ** shift);
+  endfunction
+
+  function automatic real clamp(real value, real low, real high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // detector output over the power of two below the average power, as a Q3.12 value
+  function automatic real normalize(real value, int exponent);
+    return clamp(value / (2.0 ** exponent), -8.0, 8.0 - 1.0 / 4096.0);
+  endfunction
+
+  // matched-filter word k (16 is the centre), the pulse scaled so its absolute sum is 2
+  function automatic logic [17:0] mf_word(int unsigned index, real samples_per_symbol, real roll_off);
+    real scale;
+    real value;
+    scale = 0.0;
+    for (int k = 0; k < MfTaps; k++) scale += absolute(rrc((real'(k) - MfCenter) / samples_per_symbol, roll_off));
+    value = rrc((real'(index) - MfCenter) / samples_per_symbol, roll_off);
+    return 18'($rtoi(value / scale * 131071.0 + ((value >= 0.0) ? 0.5 : -0.5)));
+  endfunction
+
+  // channel settings as the block's configuration fields
   class cbm_refmodel_cfg;
     bit enable = 0;
     int unsigned input_sel = 0;
     int unsigned bin = 3;
     longint unsigned tune = 0;
-    real interval = 4.1666666667;
+    logic [23:0] interval = 24'h42AAAB;
     int unsigned epoch_len = 250;
-    real mf_coef[MfTaps];
-    real timing_bandwidth = 0.004;
-    real carrier_bandwidth = 0.04;
-    real fll_bandwidth = 0.002;
+    logic [17:0] mf_words[MfUnique];
+    logic [15:0] tr_kp = 16'h671B;
+    logic [15:0] tr_ki = 16'h2623;
+    logic [15:0] cr_kp = 16'h5F3D;
+    logic [15:0] cr_ki = 16'h65ED;
+    logic [15:0] cr_kf = 16'h7537;
+    logic [15:0] cr_k3 = 16'h0000;
     bit fll_enable = 1;
-    real car_lock_on = 0.6;
-    real car_lock_off = 0.4;
-    real sym_lock_on = 0.6;
-    real sym_lock_off = 0.4;
-    real sync_thresh = 19.2;
-    bit normalize_soft = 1;
-    int unsigned fly_window = 2;
+    bit third_enable = 0;
+    logic [15:0] car_lock_on = 16'h099A;
+    logic [15:0] car_lock_off = 16'h04CD;
+    logic [15:0] sym_lock_on = 16'h0800;
+    logic [15:0] sym_lock_off = 16'h0400;
+    logic [15:0] sync_thresh = 16'd0;
+    int unsigned fly_window = 4;
     int unsigned miss_limit = 3;
     real group_delay_ns = NominalDelayNs;
 
-    // matched filter taps for a symbol rate, unit gain at the symbol peak
-    function void set_rrc(real samples_per_symbol, real roll_off);
-      real energy;
-      energy = 0.0;
-      for (int i = 0; i < MfTaps; i++) begin
-        mf_coef[i] = rrc((real'(i) - MfCenter) / samples_per_symbol, roll_off);
-        energy += mf_coef[i] * mf_coef[i];
-      end
-      foreach (mf_coef[i]) mf_coef[i] = mf_coef[i] / $sqrt(energy);
-      interval = samples_per_symbol / 2.0;
+    // the specification's recommended settings and matched filter for a symbol rate
+    function void recommended(real symbol_rate, real roll_off);
+      real samples_per_symbol;
+      int step;
+      samples_per_symbol = BinRate / symbol_rate;
+      step = (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
+      interval = 24'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
+      tr_kp = 16'h671B + 16'(step) * 16'h0800;
+      tr_ki = 16'h2623 + 16'(step) * 16'h0800;
+      cr_kp = (step < 0) ? 16'h573D : 16'h5F3D;
+      cr_ki = (step == 0) ? 16'h65ED : 16'h5DED;
+      cr_kf = 16'h7537 - 16'(step) * 16'h0800;
+      for (int k = 0; k < MfUnique; k++) mf_words[k] = mf_word(k, samples_per_symbol, roll_off);
+    endfunction
+
+    function real tap(int unsigned k);
+      return real'($signed(mf_words[(k <= MfCenter) ? k : MfTaps - 1 - k])) / 65536.0;
     endfunction
   endclass
 
@@ -151,11 +195,17 @@ package cbm_refmodel_pkg;
     bit toa_valid;
     real toa_position;
     real toa_tb_ns;
+    real soft_mean;
     longint detect_frame;
     longint complete_frame;
   } ref_record_t;
 
-  // one demodulator channel fed with its bin, one sample per frame
+  typedef struct {
+    real freq;
+    real phase;
+  } correction_t;
+
+  // one demodulator channel fed with its bin, one token per frame
   class cbm_refmodel_channel;
     int unsigned index;
     cbm_refmodel_cfg cfg;
@@ -163,32 +213,31 @@ package cbm_refmodel_pkg;
     longint first_sample = 0;
 
     // mixer and matched filter
-    real mixer_cycles;
-    real freq_corr;
-    real phase_corr;
-    complex_t mf_line[MfTaps];
-    complex_t mf_out[4];
-    longint sample_count;
+    real accumulator;
+    correction_t corr_delay[CorrDelay];
+    complex_t line[MfTaps];
+    complex_t history[4];
+    longint tokens;
 
-    // timing loop
-    real timing_kp;
-    real timing_ki;
-    real next_position;
-    real timing_integ;
+    // timing schedule and loop
+    int count;
+    real mu;
     bit next_on_time;
+    real timing_delay[TimingDelay];
+    real timing_corr;
+    real timing_integ;
     complex_t last_on;
     complex_t last_mid;
-    bit have_on;
-    real amplitude;
-    real energy_on;
-    real energy_mid;
+    real power_avg;
+    int warm;
+    real sym_level;
     bit sym_lock;
 
-    // carrier loop and fll
-    complex_t fll_last;
-    complex_t fll_accum;
-    int fll_count;
-    real lock_metric;
+    // carrier loop
+    real freq;
+    real phase;
+    real drift;
+    real car_level;
     bit car_lock;
 
     // frame sync
@@ -209,6 +258,7 @@ package cbm_refmodel_pkg;
     real moment2;
     real moment4;
     int moment_count;
+    real soft_sum;
 
     ref_record_t records[$];
     longint unsigned detect_count;
@@ -217,39 +267,32 @@ package cbm_refmodel_pkg;
 
     function new(int unsigned channel_index);
       index = channel_index;
-      cfg   = new();
+      cfg = new();
       reset();
     endfunction
 
-    // second-order loop gains from the noise bandwidth, per symbol
-    function void loop_gains();
-      real theta;
-      real denominator;
-      theta = cfg.timing_bandwidth / (TimingDamping + 0.25 / TimingDamping);
-      denominator = 1.0 + 2.0 * TimingDamping * theta + theta * theta;
-      timing_kp = 4.0 * TimingDamping * theta / denominator / GardnerGain;
-      timing_ki = 4.0 * theta * theta / denominator / GardnerGain;
-    endfunction
-
     function void reset();
-      mixer_cycles = 0.0;
-      freq_corr = 0.0;
-      phase_corr = 0.0;
-      foreach (mf_line[i]) mf_line[i] = '{0.0, 0.0};
-      foreach (mf_out[i]) mf_out[i] = '{0.0, 0.0};
-      sample_count = 0;
-      next_position = -1.0;
-      timing_integ = 0.0;
+      accumulator = 0.0;
+      foreach (corr_delay[i]) corr_delay[i] = '{0.0, 0.0};
+      foreach (line[i]) line[i] = '{0.0, 0.0};
+      foreach (history[i]) history[i] = '{0.0, 0.0};
+      tokens = 0;
+      count = 0;
+      mu = 0.0;
       next_on_time = 1;
-      have_on = 0;
-      amplitude = 0.0;
-      energy_on = 0.0;
-      energy_mid = 0.0;
+      foreach (timing_delay[i]) timing_delay[i] = 0.0;
+      timing_corr = 0.0;
+      timing_integ = 0.0;
+      last_on = '{0.0, 0.0};
+      last_mid = '{0.0, 0.0};
+      power_avg = 0.0;
+      warm = 0;
+      sym_level = 0.0;
       sym_lock = 0;
-      fll_last = '{0.0, 0.0};
-      fll_accum = '{0.0, 0.0};
-      fll_count = 0;
-      lock_metric = 0.0;
+      freq = 0.0;
+      phase = 0.0;
+      drift = 0.0;
+      car_level = 0.0;
       car_lock = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
       foreach (positions[i]) positions[i] = 0.0;
@@ -266,6 +309,7 @@ package cbm_refmodel_pkg;
       moment2 = 0.0;
       moment4 = 0.0;
       moment_count = 0;
+      soft_sum = 0.0;
     endfunction
 
     function void channel_reset();
@@ -273,145 +317,145 @@ package cbm_refmodel_pkg;
       gen = (gen + 1) % 16;
     endfunction
 
-    // one bin sample of frame m
+    // one data token: bin sample of frame f
     function void push(complex_t bin_sample, longint frame);
       complex_t mixed;
-      complex_t acc;
-
-      // mixer
-      mixed = cscale(cmul(bin_sample, cexp(-2.0 * Pi * (mixer_cycles + phase_corr))), MixerGain);
-      mixer_cycles = wrap_half(mixer_cycles + real'(cfg.tune) / 4294967296.0 + freq_corr);
-
-      // matched filter, output index equals the frame
-      for (int i = MfTaps - 1; i > 0; i--) mf_line[i] = mf_line[i-1];
-      mf_line[0] = mixed;
-      acc = '{0.0, 0.0};
-      for (int i = 0; i < MfTaps; i++) acc = cadd(acc, cscale(mf_line[i], cfg.mf_coef[i]));
-      for (int i = 3; i > 0; i--) mf_out[i] = mf_out[i-1];
-      mf_out[0] = acc;
-      sample_count++;
-      if (cfg.fll_enable) fll_step(acc);
-      if (sample_count < MfTaps + 4) return;
-
-      // interpolants that the newest sample completes
-      if (next_position < real'(frame) - 2.0) next_position = real'(frame) - 2.0;
-      while (next_position < real'(frame) - 1.0) timing_step(frame);
-    endfunction
-
-    // frequency-locked aid on the squared matched-filter output
-    function void fll_step(complex_t y);
-      complex_t squared;
-      squared   = cmul(y, y);
-      fll_accum = cadd(fll_accum, cmul(squared, cconj(fll_last)));
-      fll_last  = squared;
-      fll_count++;
-      if (fll_count == FllBlock) begin
-        real error;
-        if (!car_lock && cnorm(fll_accum) > 0.0) begin
-          error = $atan2(fll_accum.im, fll_accum.re) / (4.0 * Pi);
-          freq_corr += cfg.fll_bandwidth * FllBlock * error;
-          if (freq_corr > FreqLimit) freq_corr = FreqLimit;
-          if (freq_corr < -FreqLimit) freq_corr = -FreqLimit;
-        end
-        fll_accum = '{0.0, 0.0};
-        fll_count = 0;
-      end
-    endfunction
-
-    // cubic farrow interpolation between the two middle samples
-    function complex_t interpolate(real mu);
-      complex_t y[4];
-      complex_t c0, c1, c2, c3;
-      // y[0] is base-1, y[3] is base+2
-      y[0] = mf_out[3];
-      y[1] = mf_out[2];
-      y[2] = mf_out[1];
-      y[3] = mf_out[0];
-      c0 = y[1];
-      c1.re = -y[0].re / 3.0 - y[1].re / 2.0 + y[2].re - y[3].re / 6.0;
-      c1.im = -y[0].im / 3.0 - y[1].im / 2.0 + y[2].im - y[3].im / 6.0;
-      c2.re = y[0].re / 2.0 - y[1].re + y[2].re / 2.0;
-      c2.im = y[0].im / 2.0 - y[1].im + y[2].im / 2.0;
-      c3.re = -y[0].re / 6.0 + y[1].re / 2.0 - y[2].re / 2.0 + y[3].re / 6.0;
-      c3.im = -y[0].im / 6.0 + y[1].im / 2.0 - y[2].im / 2.0 + y[3].im / 6.0;
-      return cadd(c0, cscale(cadd(c1, cscale(cadd(c2, cscale(c3, mu)), mu)), mu));
-    endfunction
-
-    function void timing_step(longint frame);
-      real position;
-      real mu;
-      complex_t y;
+      complex_t filtered;
+      correction_t used;
       real step;
 
-      loop_gains();
-      position = next_position;
-      mu = position - $floor(position);
-      y = interpolate(mu);
-      step = cfg.interval;
+      // mixer, with the carrier corrections of three tokens ago
+      used = corr_delay[0];
+      mixed = cscale(cmul(bin_sample, cexp(-2.0 * Pi * (accumulator + used.phase))), MixerGain);
+      accumulator = wrap_half(accumulator + real'(cfg.tune) / 4294967296.0 + used.freq);
 
-      if (next_on_time) begin
-        if (have_on) begin
-          real error;
-          real gain;
-          error = (last_mid.re * (last_on.re - y.re) + last_mid.im * (last_on.im - y.im));
-          gain  = (amplitude > 0.0) ? 1.0 / (amplitude * amplitude) : 0.0;
-          error = error * gain;
-          if (error > 1.0) error = 1.0;
-          if (error < -1.0) error = -1.0;
-          timing_integ += timing_ki * error * 2.0 * cfg.interval;
-          step = cfg.interval + timing_kp * error * 2.0 * cfg.interval + timing_integ;
-        end
-        amplitude = (amplitude == 0.0) ? $sqrt(cnorm(y)) :
-            amplitude + ($sqrt(cnorm(y)) - amplitude) / 64.0;
-        energy_on += (cnorm(y) - energy_on) / 64.0;
-        if (have_on && cmul(last_on, cconj(y)).re < 0.0)
-          energy_mid += (cnorm(last_mid) - energy_mid) / 32.0;
-        last_on = y;
-        have_on = 1;
-        symbol_step(y, position, frame);
+      // matched filter
+      for (int i = MfTaps - 1; i > 0; i--) line[i] = line[i-1];
+      line[0] = mixed;
+      filtered = '{0.0, 0.0};
+      for (int i = 0; i < MfTaps; i++) filtered = cadd(filtered, cscale(line[i], cfg.tap(i)));
+      for (int i = 3; i > 0; i--) history[i] = history[i-1];
+      history[0] = filtered;
+      tokens++;
+
+      // interpolation schedule, with the timing correction of two tokens ago
+      step = clamp(real'(cfg.interval) / 1048576.0 + timing_delay[0], 1.0, 17.0);
+      if (count == 0) begin
+        real position;
+        bit on_time;
+        position = real'(frame - 2) + mu;
+        on_time = next_on_time;
+        count = int'($floor(mu + step)) - 1;
+        mu = mu + step - $floor(mu + step);
+        next_on_time = !next_on_time;
+        strobe(interpolate(position - $floor(position)), on_time, position, frame);
       end else begin
+        count--;
+      end
+
+      for (int i = 0; i < TimingDelay - 1; i++) timing_delay[i] = timing_delay[i+1];
+      timing_delay[TimingDelay-1] = timing_corr;
+      for (int i = 0; i < CorrDelay - 1; i++) corr_delay[i] = corr_delay[i+1];
+      corr_delay[CorrDelay-1] = '{freq, phase};
+    endfunction
+
+    // cubic lagrange between x(n-2) and x(n-1)
+    function complex_t interpolate(real fraction);
+      complex_t y;
+      real a, b, c, d;
+      real weight[4];
+      weight[0] = -fraction * (fraction - 1.0) * (fraction - 2.0) / 6.0;
+      weight[1] = (fraction + 1.0) * (fraction - 1.0) * (fraction - 2.0) / 2.0;
+      weight[2] = -(fraction + 1.0) * fraction * (fraction - 2.0) / 2.0;
+      weight[3] = (fraction + 1.0) * fraction * (fraction - 1.0) / 6.0;
+      y = '{0.0, 0.0};
+      for (int i = 0; i < 4; i++) y = cadd(y, cscale(history[3-i], weight[i]));
+      return y;
+    endfunction
+
+    function void strobe(complex_t y, bit on_time, real position, longint frame);
+      int exponent;
+      bit ready;
+      bit car_lock_in;
+      bit sym_lock_in;
+      real average;
+
+      if (!on_time) begin
         last_mid = y;
+        return;
       end
 
-      // symbol lock from the energy left at transition midpoints
-      if (energy_on > 0.0) begin
-        real ratio;
-        ratio = 1.0 - energy_mid / energy_on;
-        if (!sym_lock && ratio > cfg.sym_lock_on) sym_lock = 1;
-        else if (sym_lock && ratio < cfg.sym_lock_off) sym_lock = 0;
+      average = power_avg / 16.0;
+      exponent = (average >= 1.0) ? int'($floor($ln(average) / $ln(2.0))) : 0;
+      if (exponent > 0 && 2.0 ** exponent > average) exponent--;
+      ready = warm == 16;
+      car_lock_in = car_lock;
+      sym_lock_in = sym_lock;
+
+      if (ready) begin
+        timing_update(y, exponent);
+        carrier_update(y, exponent, car_lock_in);
       end
 
-      next_on_time  = !next_on_time;
-      next_position = position + step;
+      power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
+      if (warm < 16) warm++;
+      last_on = y;
+      symbol_step(y, position, frame, car_lock_in, sym_lock_in);
     endfunction
 
-    // costas loop, lock detector and frame sync on one on-time interpolant
-    function void symbol_step(complex_t y, real position, longint frame);
+    // gardner detector, proportional-integral loop and the eye-opening lock detector
+    function void timing_update(complex_t y, int exponent);
       real error;
-      real normalized;
-      real metric;
-      real s;
-      real omega;
-
-      error = $atan(y.im / ((y.re == 0.0) ? 1.0e-30 : y.re)) / (2.0 * Pi);
-      omega = cfg.carrier_bandwidth;
-      phase_corr = wrap_half(phase_corr + 2.0 * omega * error);
-      freq_corr += omega * omega * error / (2.0 * cfg.interval);
-
-      normalized = cnorm(y);
-      metric = (normalized > 0.0) ? (y.re * y.re - y.im * y.im) / normalized : 0.0;
-      lock_metric += (metric - lock_metric) / 64.0;
-      if (!car_lock && lock_metric > cfg.car_lock_on) car_lock = 1;
-      else if (car_lock && lock_metric < cfg.car_lock_off) car_lock = 0;
-
-      s = (amplitude > 0.0) ? y.re / amplitude : 0.0;
-      moment2 += normalized;
-      moment4 += normalized * normalized;
-      moment_count++;
-      frame_step(s, position, frame);
+      int boost;
+      error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im, exponent);
+      boost = sym_lock ? 0 : 1;
+      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 4 * boost) / TimingUnit,
+                           -IntegLimit, IntegLimit);
+      timing_corr = gain(error, cfg.tr_kp, 2 * boost) / TimingUnit + timing_integ;
+      if (cmul(last_on, cconj(y)).re < 0.0) begin
+        real level;
+        sym_level += normalize((cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), exponent) -
+            sym_level / 32.0;
+        level = sym_level / 32.0;
+        if (!sym_lock && level > real'(cfg.sym_lock_on) / 4096.0) sym_lock = 1;
+        else if (sym_lock && level < real'(cfg.sym_lock_off) / 4096.0) sym_lock = 0;
+      end
     endfunction
 
-    function void frame_step(real s, real position, longint frame);
+    // costas loop with the frequency-locked aid until carrier lock
+    function void carrier_update(complex_t y, int exponent, bit lock_before);
+      real phase_error;
+      real cross_product;
+      real freq_error;
+      real level;
+      phase_error = normalize(y.re * y.im, exponent);
+      cross_product = last_on.re * y.im - last_on.im * y.re;
+      freq_error = normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, exponent);
+      drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
+      freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
+      if (cfg.fll_enable && !lock_before) freq += gain(freq_error, cfg.cr_kf, 0) / FreqUnit;
+      phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
+      car_level += normalize(y.re * y.re - y.im * y.im, exponent) - car_level / 64.0;
+      level = car_level / 64.0;
+      if (!car_lock && level > real'(cfg.car_lock_on) / 4096.0) car_lock = 1;
+      else if (car_lock && level < real'(cfg.car_lock_off) / 4096.0) car_lock = 0;
+    endfunction
+
+    // soft symbol and moments of one on-time strobe, then frame sync
+    function void symbol_step(complex_t y, real position, longint frame, bit car_lock_in,
+                              bit sym_lock_in);
+      real soft_value;
+      real power;
+      soft_value = clamp(y.re / 64.0, -2048.0, 2047.0);
+      power = cnorm(y) / 4096.0;
+      moment2 += power;
+      moment4 += power * power;
+      moment_count++;
+      soft_sum += absolute(soft_value);
+      frame_step(soft_value, position, frame, car_lock_in, sym_lock_in);
+    endfunction
+
+    function void frame_step(real s, real position, longint frame, bit car_lock_in, bit sym_lock_in);
       real corr;
       bit  hit;
       bit  in_window;
@@ -420,12 +464,12 @@ package cbm_refmodel_pkg;
       for (int i = 0; i < SyncSymbols - 1; i++) soft_window[i] = soft_window[i+1];
       soft_window[SyncSymbols-1] = s;
       symbol_count++;
-      toa_step(position);
+      toa_step(position, sym_lock_in);
 
       if (collecting) begin
         fly_count++;
-        frame_car_lock &= car_lock;
-        frame_sym_lock &= sym_lock;
+        frame_car_lock &= car_lock_in;
+        frame_sym_lock &= sym_lock_in;
         collect_bits = {collect_bits[110:0], (s < 0.0) ^ polarity};
         collect_count++;
         if (collect_count == 112) begin
@@ -439,7 +483,8 @@ package cbm_refmodel_pkg;
       corr = 0.0;
       for (int j = 0; j < SyncSymbols; j++)
       corr += SyncWord[63-j] ? -soft_window[j] : soft_window[j];
-      hit = symbol_count >= SyncSymbols && (corr >= 2.0 * cfg.sync_thresh || corr <= -2.0 * cfg.sync_thresh);
+      hit = symbol_count >= SyncSymbols &&
+          (corr >= 2.0 * real'(cfg.sync_thresh) || corr <= -2.0 * real'(cfg.sync_thresh));
       in_window = !frame_lock || (fly_count >= longint'(cfg.epoch_len) - cfg.fly_window &&
                                   fly_count <= longint'(cfg.epoch_len) + cfg.fly_window);
 
@@ -458,8 +503,8 @@ package cbm_refmodel_pkg;
         fly_count = 0;
         pending.detect_frame = frame;
         toa_fit();
-        frame_car_lock = car_lock;
-        frame_sym_lock = sym_lock;
+        frame_car_lock = car_lock_in;
+        frame_sym_lock = sym_lock_in;
         collecting = 1;
         collect_count = 0;
         collect_bits = '0;
@@ -472,17 +517,17 @@ package cbm_refmodel_pkg;
     endfunction
 
     // sliding window of strobe positions; a restart fills it with copies of one position
-    function void toa_step(real position);
+    function void toa_step(real position, bit locked);
       bit restart;
       restart = symbol_count == 1 || position - positions[SyncSymbols-1] < 0.0 ||
           position - positions[SyncSymbols-1] > MaxSpacing;
       if (restart) begin
         foreach (positions[k]) positions[k] = position;
-        run_count = sym_lock ? 1 : 0;
+        run_count = locked ? 1 : 0;
       end else begin
         for (int k = 0; k < SyncSymbols - 1; k++) positions[k] = positions[k+1];
         positions[SyncSymbols-1] = position;
-        if (!sym_lock) run_count = 0;
+        if (!locked) run_count = 0;
         else if (run_count < SyncSymbols) run_count++;
       end
     endfunction
@@ -529,6 +574,8 @@ package cbm_refmodel_pkg;
       signal = 2.0 * m2 * m2 - m4;
       signal = (signal > 0.0) ? $sqrt(signal) : 0.0;
       pending.esn0 = (m2 - signal > 0.0) ? signal / (m2 - signal) : 1.0e6;
+      pending.soft_mean = (moment_count > 0) ? soft_sum / moment_count : 0.0;
+      soft_sum = 0.0;
       moment2 = 0.0;
       moment4 = 0.0;
       moment_count = 0;
@@ -618,18 +665,16 @@ package cbm_refmodel_pkg;
       return 1;
     endfunction
 
-    // bin k of the newest frame, phase referred to absolute sample time
+    // bin k of the newest frame m: (-1)^km 2^-13 sum c_j y[16m+15-j] exp(+i 2 pi j k / 32)
     function complex_t bin(int unsigned k);
       complex_t acc;
-      longint   newest;
+      longint frame;
       acc = '{0.0, 0.0};
-      newest = sample_index - 1;
-      for (int r = 0; r < Bins; r++) begin
-        longint slot;
-        slot = (longint'(k) * (newest - r)) % Bins;
-        acc  = cadd(acc, cscale(cexp(-2.0 * Pi * real'(slot) / Bins), branch[r]));
-      end
-      return acc;
+      frame = sample_index / Decimation - 1;
+      for (int r = 0; r < Bins; r++)
+        acc = cadd(acc, cscale(cexp(2.0 * Pi * real'((r * k) % Bins) / Bins), branch[r]));
+      if ((longint'(k) * frame) % 2 == 1) acc = cscale(acc, -1.0);
+      return cscale(acc, 1.0 / 8192.0);
     endfunction
   endclass
 

@@ -85,6 +85,7 @@ package cbm_tx_model_pkg;
     longint first_symbol = 0;
     longint flip_symbol = 64'h7FFF_FFFF_FFFF_FFFF;
 
+    real pulse_scale = 1.0;
     protected real pulse[];
     protected real symbol_ns;
     protected int ring_value[RingSize];
@@ -121,7 +122,8 @@ package cbm_tx_model_pkg;
         energy += pulse[i] * pulse[i];
       end
       energy = energy / PulseSteps;
-      foreach (pulse[i]) pulse[i] = pulse[i] / $sqrt(energy);
+      pulse_scale = 1.0 / $sqrt(energy);
+      foreach (pulse[i]) pulse[i] = pulse[i] * pulse_scale;
       prepared = 1;
     endfunction
 

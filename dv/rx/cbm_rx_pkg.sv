@@ -69,6 +69,20 @@ package cbm_rx_pkg;
     return real'(record.toa_sec) * 1.0e9 + real'(record.toa_ns) + real'(record.toa_frac) / 65536.0;
   endfunction
 
+  // on-time soft-symbol amplitude that a carrier gives through the bank's gain at dc, the
+  // mixer's 2^-6, the matched filter and the soft symbol's 2^-6
+  function automatic real expected_soft(cbm_tx_carrier carrier, real prototype_sum,
+                                        cbm_refmodel_pkg::cbm_refmodel_cfg cfg);
+    real samples_per_symbol;
+    real filter_gain;
+    samples_per_symbol = BinRate / carrier.symbol_rate;
+    filter_gain = 0.0;
+    for (int k = 0; k < 33; k++)
+      filter_gain += cfg.tap(k) * cbm_tx_carrier::rrc((real'(k) - 16.0) / samples_per_symbol,
+                                                      carrier.alpha) * carrier.pulse_scale;
+    return carrier.amplitude * 8192.0 / 2.0 * prototype_sum / 8192.0 / 64.0 * filter_gain / 64.0;
+  endfunction
+
   // carriers, channel plan and run length of one case
   class rx_scenario;
     int unsigned seed;
@@ -116,6 +130,11 @@ package cbm_rx_pkg;
       void'($value$plusargs("echo=%f", echo_gain));
       void'($value$plusargs("out=%s", out_file));
       verbose = $test$plusargs("verbose");
+    endfunction
+
+    // below 10 dB bit errors are expected and decisions near zero may differ from the model
+    function bit exact_frames();
+      return esn0_db >= 10.0;
     endfunction
 
     function real symbol_ns();

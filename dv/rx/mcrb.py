@@ -35,6 +35,11 @@ def delay_bound_ns(esn0_db, symbol_rate, alpha, symbols):
     return 1.0e9 / symbol_rate / math.sqrt(8.0 * math.pi ** 2 * xi * symbols * esn0)
 
 
+def loop_symbols(noise_bandwidth):
+    """Symbols a tracking loop of one-sided noise bandwidth BL T averages over, 1 / (2 BL T)."""
+    return 1.0 / (2.0 * noise_bandwidth)
+
+
 def intercept_factor(symbols):
     """Standard deviation of a line fit's intercept at its first point over that of the mean."""
     k = np.arange(symbols, dtype=float)
@@ -50,6 +55,8 @@ def main():
     parser.add_argument("--rate", type=float, default=2.5e6)
     parser.add_argument("--alpha", type=float, default=0.25)
     parser.add_argument("--symbols", type=int, default=64)
+    parser.add_argument("--loop-bandwidth", type=float, default=0.0025,
+                        help="timing loop noise bandwidth in tracking, times the symbol period")
     args = parser.parse_args()
 
     xi = rms_bandwidth_squared(args.alpha)
@@ -59,8 +66,10 @@ def main():
     print(f"xi {xi:.6f}, line-fit intercept factor {intercept_factor(args.symbols):.4f}")
     for esn0 in args.esn0:
         bound = delay_bound_ns(esn0, args.rate, args.alpha, args.symbols)
-        print(f"Es/N0 {esn0:5.1f} dB: MCRB {bound:.4f} ns, for the intercept "
-              f"{bound * intercept_factor(args.symbols):.4f} ns")
+        loop = delay_bound_ns(esn0, args.rate, args.alpha, loop_symbols(args.loop_bandwidth))
+        print(f"Es/N0 {esn0:5.1f} dB: MCRB {bound:.4f} ns over {args.symbols} symbols, "
+              f"{bound * intercept_factor(args.symbols):.4f} ns for the line fit's intercept, "
+              f"{loop:.4f} ns over the timing loop's {loop_symbols(args.loop_bandwidth):.0f} symbols")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,8 @@
   localparam longint NoEpoch = -(64'sd1 <<< 40);
 
+  // ToA is measured in steady state, this many epochs after onset
+  localparam int SettleEpochs = 10;
+
   real local_zero_tb_ns[2];
   int unsigned measured[NumChannels];
   int out_handle = 0;
@@ -109,12 +112,15 @@
     return NoEpoch;
   endfunction
 
-  // block records against the transmitted frames: every epoch present and good, polarity
-  // steady except at a reported slip
+  // block records against the transmitted frames: every epoch present with all three locks, a
+  // valid CRC on the right timecode (CRC failures are allowed below 10 dB, where bit errors are
+  // expected), a valid ToA after the first locked epoch, and the polarity steady except at a slip
   task automatic check_block(input int unsigned channel, input longint from_epoch,
                              input longint to_epoch);
     cbm_tx_carrier carrier;
+    int unsigned crc_failures;
     carrier = scenario.carrier_of[channel];
+    crc_failures = 0;
     for (longint e = from_epoch; e <= to_epoch; e++) begin
       rx_record_t r;
       if (!rtl_records[0][channel].exists(e)) begin
@@ -122,12 +128,16 @@
         continue;
       end
       r = rtl_records[0][channel][e];
-      check(good(r) && r.toa_valid,
-            $sformatf("channel %0d epoch %0d: crc %0d locks %0d%0d%0d ToA valid %0d", channel, e,
-                      r.crc_ok, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid));
-      check(r.timecode == carrier.epoch_info(e).timecode,
-            $sformatf("channel %0d epoch %0d: timecode %h, sent %h", channel, e, r.timecode,
-                      carrier.epoch_info(e).timecode));
+      if (!r.crc_ok) crc_failures++;
+      check(r.car_lock && r.sym_lock && r.frame_lock && (r.crc_ok || !scenario.exact_frames()),
+            $sformatf("channel %0d epoch %0d: crc %0d locks %0d%0d%0d", channel, e, r.crc_ok,
+                      r.car_lock, r.sym_lock, r.frame_lock));
+      if (e > from_epoch && r.crc_ok)
+        check(r.toa_valid, $sformatf("channel %0d epoch %0d: ToA not valid", channel, e));
+      if (r.crc_ok)
+        check(r.timecode == carrier.epoch_info(e).timecode,
+              $sformatf("channel %0d epoch %0d: timecode %h, sent %h", channel, e, r.timecode,
+                        carrier.epoch_info(e).timecode));
       if (rtl_records[0][channel].exists(e - 1) && e > from_epoch) begin
         rx_record_t previous;
         bit flipped;
@@ -138,14 +148,21 @@
                         channel, e, r.polarity, previous.polarity, r.slip, flipped));
       end
     end
+    $display("channel %0d: epochs %0d to %0d, %0d CRC failures", channel, from_epoch, to_epoch,
+             crc_failures);
   endtask
 
-  // block records against the model's, from the later of the two first good frames; the
-  // polarity is the carrier loop's own choice of lock point and is not compared
+  // block records against the model's, from the later of the two first good frames. The
+  // polarity is the carrier loop's own choice of lock point and is not compared, nor is the
+  // ToA validity of the first frame, whose window can start within a strobe of symbol lock.
+  // Below 10 dB single symbol decisions near zero differ between fixed point and double
+  // precision, so there only presence and lock flags must agree and the CRC results are counted.
   task automatic compare_model(input int unsigned channel, input longint from_epoch,
                                input longint to_epoch);
     int unsigned compared;
+    int unsigned frames_differ;
     compared = 0;
+    frames_differ = 0;
     for (longint e = from_epoch; e <= to_epoch; e++) begin
       bit have_rtl;
       bit have_model;
@@ -157,21 +174,25 @@
       if (have_rtl && have_model) begin
         rx_record_t r;
         ref_record_t m;
+        bit same_frame;
         r = rtl_records[0][channel][e];
         m = model_records[channel][e];
         compared++;
-        check(r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx && r.timecode == m.timecode,
-              $sformatf("channel %0d epoch %0d: frame differs from the model (crc %0d/%0d)", channel,
-                        e, r.crc_ok, m.crc_ok));
-        check({r.slip, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid} ==
-                  {m.slip, m.car_lock, m.sym_lock, m.frame_lock, m.toa_valid},
+        same_frame = r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx && r.timecode == m.timecode;
+        if (!same_frame) frames_differ++;
+        if (scenario.exact_frames())
+          check(same_frame, $sformatf("channel %0d epoch %0d: frame differs from the model (crc %0d/%0d)",
+                                      channel, e, r.crc_ok, m.crc_ok));
+        check({r.car_lock, r.sym_lock, r.frame_lock} == {m.car_lock, m.sym_lock, m.frame_lock} &&
+                  (!scenario.exact_frames() || r.slip == m.slip) &&
+                  (!scenario.exact_frames() || e == from_epoch || r.toa_valid == m.toa_valid),
               $sformatf("channel %0d epoch %0d: slip, locks and ToA valid %0d%0d%0d%0d%0d, model %0d%0d%0d%0d%0d",
                         channel, e, r.slip, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid, m.slip,
                         m.car_lock, m.sym_lock, m.frame_lock, m.toa_valid));
       end
     end
-    $display("channel %0d: %0d records compared with the model from epoch %0d", channel, compared,
-             from_epoch);
+    $display("channel %0d: %0d records compared with the model from epoch %0d, %0d frames differ",
+             channel, compared, from_epoch, frames_differ);
   endtask
 
   task automatic compare_channel(input int unsigned channel, input longint rtl_locked,
@@ -250,13 +271,13 @@
     end
     plan_channels(0.0);
     start_case();
-    run_past_epoch(0, first_epoch(0) + 6 + scenario.measure_epochs + 1);
+    run_past_epoch(0, first_epoch(0) + SettleEpochs + scenario.measure_epochs + 1);
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       longint from;
       longint stop;
       check_acquired(c, rtl_locked[c], model_locked[c]);
-      from = first_epoch(c) + 6;
+      from = first_epoch(c) + SettleEpochs;
       stop = from + scenario.measure_epochs - 1;
       compare_channel(c, rtl_locked[c], model_locked[c], stop);
       write_toa(c, from, stop);
@@ -413,7 +434,7 @@
     running = 1'b1;
     repeat (20) @(posedge clk);
     release_request = 1'b1;
-    do @(negedge clk); while (release_sample < 0 || sample_count < release_sample + SampleZeroDelay + 0);
+    do @(negedge clk); while (release_sample < 0 || sample_count < release_sample + SampleZeroDelay + 1);
     fork
       begin
         g_agent[0].u_apb.write_err(16'h4000, 32'h0001_2345, 4'hF, err);

@@ -30,10 +30,11 @@
   localparam int unsigned FlyWindow = 4;
   localparam int unsigned MissLimit = 3;
 
-  // soft-symbol amplitude per unit of carrier amplitude at the adc, measured on the block at
-  // 2.5 MBd, and the hit level as a share of a full match
-  real soft_per_amplitude = 270.0;
-  real sync_fraction = 0.6;
+  // hit level as a share of a full match at the expected soft-symbol amplitude
+  real sync_fraction = 0.5;
+
+  // channelizer run with dc removal at shift 16
+  localparam logic [31:0] ChzRun = 32'h0000_1003;
   localparam int unsigned WindowTaps = 512;
   localparam int unsigned CoefW = 18;
 
@@ -75,7 +76,7 @@
   // product prototype from the channelizer's case folder
   task automatic load_prototype();
     real coef[];
-    void'($value$plusargs("soft=%f", soft_per_amplitude));
+    void'($value$plusargs("sync_fraction=%f", sync_fraction));
     if (prototype_loaded) return;
     $readmemh("dv/chz/cases/prototype.hex", prototype_words);
     coef = new[WindowTaps];
@@ -87,63 +88,58 @@
     prototype_loaded = 1'b1;
   endtask
 
-  // matched filter taps, 17 unique words with the centre tap last
-  function automatic logic [CoefW-1:0] mf_word(int unsigned index, real samples_per_symbol, real roll_off);
-    real scale;
-    real value;
-    scale = 0.0;
-    for (int k = 0; k < 2 * MfUnique - 1; k++) begin
-      real tap;
-      tap = cbm_refmodel_pkg::rrc((real'(k) - (MfUnique - 1)) / samples_per_symbol, roll_off);
-      scale += (tap < 0.0) ? -tap : tap;
-    end
-    value = cbm_refmodel_pkg::rrc((real'(index) - (MfUnique - 1)) / samples_per_symbol, roll_off);
-    return CoefW'($rtoi(value / scale * 131071.0 + ((value >= 0.0) ? 0.5 : -0.5)));
+  // the threshold register holds half the hit level, in soft-symbol LSBs
+  function automatic logic [15:0] sync_word(int unsigned channel);
+    real prototype_sum;
+    real amplitude;
+    prototype_sum = 0.0;
+    foreach (model.chz[0].prototype[n]) prototype_sum += model.chz[0].prototype[n];
+    amplitude = expected_soft(scenario.carrier_of[channel], prototype_sum, model.channels[channel].cfg);
+    return 16'($rtoi(sync_fraction * 64.0 * amplitude / 2.0 + 0.5));
   endfunction
 
-  // the threshold register holds half the correlation level, in soft-symbol LSBs
-  function automatic logic [15:0] sync_word(real carrier_amplitude);
-    return 16'($rtoi(sync_fraction * 64.0 * soft_per_amplitude * carrier_amplitude / 2.0 + 0.5));
-  endfunction
+  // the model's settings for a channel, which the registers then copy
+  task automatic plan_channel_cfg(input int unsigned channel);
+    cbm_refmodel_pkg::cbm_refmodel_cfg cfg;
+    cfg = model.channels[channel].cfg;
+    cfg.recommended(scenario.symbol_rate, scenario.alpha);
+    cfg.input_sel = scenario.input_of[channel];
+    cfg.bin = scenario.bin_of[channel];
+    cfg.tune = 0;
+    cfg.epoch_len = scenario.epoch_len;
+    cfg.fly_window = FlyWindow;
+    cfg.miss_limit = MissLimit;
+    cfg.sync_thresh = sync_word(channel);
+    cfg.group_delay_ns = real'(group_delay_word()) / 65536.0;
+  endtask
 
-  // loop gain word: shift in 15:11, mantissa in 10:0
-  function automatic logic [15:0] gain_word(int shift, int mantissa);
-    return 16'((shift << 11) | mantissa);
-  endfunction
-
-  // one step per octave of symbol rate
-  function automatic int rate_step(real symbol_rate);
-    return (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
+  function automatic logic [31:0] group_delay_word();
+    return 32'($rtoi(cbm_refmodel_pkg::NominalDelayNs * 65536.0 + 0.5));
   endfunction
 
   task automatic configure_channel(input int unsigned dut, input int unsigned channel,
-                                   input int unsigned input_index, input int unsigned bin,
-                                   input real samples_per_symbol, input int unsigned epoch_len,
-                                   input real period_ns);
+                                   input int unsigned bin);
     logic [15:0] base;
-    logic [31:0] interval;
-    int step;
+    cbm_refmodel_pkg::cbm_refmodel_cfg cfg;
     base = chan_base(channel);
-    interval = 32'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
+    cfg = model.channels[channel].cfg;
 
     reg_write(dut, base + ChanCtrl, 32'h0);
     for (int k = 0; k < MfUnique; k++)
-      reg_write(dut, 16'h2000 + 16'(channel) * 16'h80 + 16'(k) * 16'h4,
-                32'($signed(mf_word(k, samples_per_symbol, scenario.alpha))));
-    reg_write(dut, base + ChanRoute, (32'(input_index) & 32'h1) | (32'(bin) << 8) | (32'h1 << 16));
-    reg_write(dut, base + ChanTune, 32'h0);
-    reg_write(dut, base + ChanInterval, interval);
-    reg_write(dut, base + ChanEpochLen, 32'(epoch_len));
-    reg_write(dut, base + ChanEpochPeriod, 32'($rtoi(period_ns + 0.5)));
-    step = rate_step(scenario.symbol_rate);
-    reg_write(dut, base + ChanTrGain, {gain_word(4 + step, 1571), gain_word(12 + step, 1819)});
-    reg_write(dut, base + ChanCrGain, {gain_word(12 - step, 1517), gain_word(11, 1853)});
-    reg_write(dut, base + ChanCrAid, {16'd0, gain_word(14 - step, 1335)});
-    reg_write(dut, base + ChanCarLock, {16'd1229, 16'd2048});
-    reg_write(dut, base + ChanSymLock, {16'd1024, 16'd2048});
-    reg_write(dut, base + ChanSync, {4'd0, 4'(MissLimit), 8'(FlyWindow),
-                                     sync_word(scenario.carrier_of[channel].amplitude)});
-    reg_write(dut, base + ChanGroupDelay, 32'($rtoi(cbm_refmodel_pkg::NominalDelayNs * 65536.0)));
+      reg_write(dut, 16'h2000 + 16'(channel) * 16'h80 + 16'(k) * 16'h4, 32'($signed(cfg.mf_words[k])));
+    reg_write(dut, base + ChanRoute, 32'(cfg.input_sel) | 32'(bin) << 8 | 32'(cfg.fll_enable) << 16 |
+                                         32'(cfg.third_enable) << 17);
+    reg_write(dut, base + ChanTune, 32'(cfg.tune));
+    reg_write(dut, base + ChanInterval, 32'(cfg.interval));
+    reg_write(dut, base + ChanEpochLen, 32'(cfg.epoch_len));
+    reg_write(dut, base + ChanEpochPeriod, 32'($rtoi(scenario.period_ns() + 0.5)));
+    reg_write(dut, base + ChanTrGain, {cfg.tr_ki, cfg.tr_kp});
+    reg_write(dut, base + ChanCrGain, {cfg.cr_ki, cfg.cr_kp});
+    reg_write(dut, base + ChanCrAid, {cfg.cr_k3, cfg.cr_kf});
+    reg_write(dut, base + ChanCarLock, {cfg.car_lock_off, cfg.car_lock_on});
+    reg_write(dut, base + ChanSymLock, {cfg.sym_lock_off, cfg.sym_lock_on});
+    reg_write(dut, base + ChanSync, {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
+    reg_write(dut, base + ChanGroupDelay, group_delay_word());
   endtask
 
   task automatic enable_channel(input int unsigned dut, input int unsigned channel);
@@ -154,30 +150,13 @@
     reg_write(dut, RegCommit, CommitNowBit);
   endtask
 
-  task automatic configure_model_channel(input int unsigned channel, input int unsigned input_index,
-                                         input int unsigned bin, input real samples_per_symbol,
-                                         input int unsigned epoch_len);
-    cbm_refmodel_pkg::cbm_refmodel_cfg cfg;
-    cfg = model.channels[channel].cfg;
-    cfg.enable = 1;
-    cfg.input_sel = input_index;
-    cfg.bin = bin;
-    cfg.tune = 0;
-    cfg.epoch_len = epoch_len;
-    cfg.interval = real'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5)) / 1048576.0;
-    for (int k = 0; k < 2 * MfUnique - 1; k++) begin
-      int unsigned unique_index;
-      unique_index = (k < MfUnique) ? k : 2 * (MfUnique - 1) - k;
-      cfg.mf_coef[k] = real'($signed(mf_word(unique_index, samples_per_symbol, scenario.alpha))) /
-                       65536.0;
-    end
-  endtask
-
   // reset, then the whole configuration on every dut
   task automatic start_duts();
     load_prototype();
+    for (int c = 0; c < NumChannels; c++) begin
+      if (scenario.carrier_of[c] != null) plan_channel_cfg(c);
+    end
     running = 1'b1;
-    rst_n = 1'b0;
     repeat (20) @(posedge clk);
     release_request = 1'b1;
     while (release_sample < 0) @(posedge clk);
@@ -191,9 +170,7 @@
     join
 
     for (int c = 0; c < NumChannels; c++) begin
-      if (scenario.carrier_of[c] != null)
-        configure_model_channel(c, scenario.input_of[c], scenario.bin_of[c],
-                                scenario.samples_per_symbol(), scenario.epoch_len);
+      if (scenario.carrier_of[c] != null) model.channels[c].cfg.enable = 1;
     end
   endtask
 
@@ -201,14 +178,12 @@
     for (int i = 0; i < NumInputs; i++) begin
       for (int n = 0; n < WindowTaps; n++)
         reg_write(dut, 16'h4000 + 16'(i) * 16'h800 + 16'(n) * 16'h4, 32'($signed(prototype_words[n])));
-      reg_write(dut, chz_base(i) + ChzCtrl, 32'h0000_1003);
+      reg_write(dut, chz_base(i) + ChzCtrl, ChzRun);
     end
     for (int c = 0; c < NumChannels; c++) begin
       int unsigned bin;
       bin = (dut == 1 && twin_bin[c] >= 0) ? twin_bin[c] : scenario.bin_of[c];
-      if (scenario.carrier_of[c] != null)
-        configure_channel(dut, c, scenario.input_of[c], bin, scenario.samples_per_symbol(),
-                          scenario.epoch_len, scenario.period_ns());
+      if (scenario.carrier_of[c] != null) configure_channel(dut, c, bin);
     end
     commit_now(dut);
     for (int c = 0; c < NumChannels; c++) begin

@@ -4,6 +4,7 @@ module tb_refmodel;
   import cbm_tx_model_pkg::*;
   import cbm_adc_model_pkg::*;
   import cbm_refmodel_pkg::*;
+  import cbm_rx_pkg::expected_soft;
 
   localparam int unsigned Channels = 2;
 
@@ -77,13 +78,9 @@ module tb_refmodel;
       carriers[c].start_n = 37;
       carriers[c].set_esn0(esn0_db, tx.noise_sigma);
       tx.add(carriers[c]);
-      model.channels[c].cfg.enable = 1;
       model.channels[c].cfg.bin = 3 + 4 * c;
       model.channels[c].cfg.epoch_len = 250;
-      model.channels[c].cfg.set_rrc(333.333333333e6 / 16.0 / symbol_rate, 0.25);
-      void'($value$plusargs("cbw=%f", model.channels[c].cfg.carrier_bandwidth));
-      void'($value$plusargs("tbw=%f", model.channels[c].cfg.timing_bandwidth));
-      void'($value$plusargs("fbw=%f", model.channels[c].cfg.fll_bandwidth));
+      model.channels[c].cfg.recommended(symbol_rate, 0.25);
       error_sum[c] = 0.0;
       error_square[c] = 0.0;
       error_count[c] = 0;
@@ -91,6 +88,16 @@ module tb_refmodel;
     end
 
     cycles = longint'((epochs + 1) * 250.0 / symbol_rate * 1.0e9 / 3.0);
+    for (int c = 0; c < Channels; c++) begin
+      real prototype_sum;
+      prototype_sum = 0.0;
+      foreach (model.chz[0].prototype[n]) prototype_sum += model.chz[0].prototype[n];
+      model.channels[c].cfg.sync_thresh =
+          16'($rtoi(0.5 * 64.0 * expected_soft(carriers[c], prototype_sum, model.channels[c].cfg) / 2.0));
+      model.channels[c].cfg.enable = 1;
+      $display("channel %0d: sync threshold %0d", c, model.channels[c].cfg.sync_thresh);
+    end
+
     for (longint n = 0; n < cycles; n++) begin
       adc_word_t word;
       int value[];
@@ -109,10 +116,10 @@ module tb_refmodel;
         info  = carriers[record.channel].epoch_info(epoch);
         error = record.toa_tb_ns - info.tb_ns;
         $display(
-            "ch%0d epoch %0d crc_ok %0d tc %s locks %0d%0d%0d toa_valid %0d err %.3f ns esn0 %.1f dB",
+            "ch%0d epoch %0d crc_ok %0d tc %s locks %0d%0d%0d toa_valid %0d err %.3f ns esn0 %.1f dB soft %.1f",
             record.channel, epoch, record.crc_ok,
             record.timecode == info.timecode ? "match" : "DIFF", record.car_lock, record.sym_lock,
-            record.frame_lock, record.toa_valid, error, 10.0 * $log10(record.esn0));
+            record.frame_lock, record.toa_valid, error, 10.0 * $log10(record.esn0), record.soft_mean);
         if (record.crc_ok) begin
           check(record.timecode == info.timecode, $sformatf(
                 "channel %0d epoch %0d: CRC passed on a wrong timecode", record.channel, epoch));

@@ -275,6 +275,7 @@ module tb_rx #(
     adc_overrange = '0;
 
     run_case(test_case);
+    $display("%0d cycles simulated", sample_count);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $error("%0d checks failed", failed);

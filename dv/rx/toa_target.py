@@ -52,11 +52,11 @@ def main():
         lines.append("no ToA results")
         ok = False
     header = f"{'Es/N0':>6} {'ch':>3} {'epochs':>6} {'block ns':>9} {'model ns':>9} {'ratio':>6} " \
-             f"{'bias diff':>9} {'MCRB':>7} {'fit MCRB':>8}"
+             f"{'bias diff':>9} {'MCRB':>7} {'loop MCRB':>9}"
     lines.append(header)
     for esn0 in points:
         bound = mcrb.delay_bound_ns(esn0, args.rate, args.alpha, 64)
-        fit_bound = bound * mcrb.intercept_factor(64)
+        loop_bound = mcrb.delay_bound_ns(esn0, args.rate, args.alpha, mcrb.loop_symbols(0.0025))
         block_var = []
         model_var = []
         for channel in sorted(c for (p, c) in block if p == esn0):
@@ -74,7 +74,7 @@ def main():
             model_var.append(model_rms ** 2)
             lines.append(f"{esn0:6.1f} {channel:3d} {len(values):6d} {block_rms:9.4f} {model_rms:9.4f} "
                          f"{block_rms / model_rms:6.3f} {block_mean - model_mean:9.3f} {bound:7.3f} "
-                         f"{fit_bound:8.3f}")
+                         f"{loop_bound:9.3f}")
         if not block_var:
             ok = False
             continue
@@ -85,7 +85,7 @@ def main():
         ok &= passed
         lines.append(f"Es/N0 {esn0:.1f} dB: block {pooled_block:.4f} ns RMS, model {pooled_model:.4f} ns, "
                      f"ratio {ratio:.3f} (limit {args.ratio}) {'pass' if passed else 'FAIL'}; "
-                     f"block/MCRB {pooled_block / bound:.2f}, block/fit MCRB {pooled_block / fit_bound:.2f}")
+                     f"block/MCRB {pooled_block / bound:.2f}, block/loop MCRB {pooled_block / loop_bound:.2f}")
 
     text = "\n".join(lines)
     print(text)

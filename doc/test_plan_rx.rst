@@ -1,0 +1,239 @@
+Receive tests
+-------------
+
+The receive tests drive ``cbm_top`` through its ports with modelled master carriers and
+compare every epoch record with the transmitted frames and with a double-precision reference
+model that receives the same ADC samples and the same settings. The testbench ``tb_rx``
+(``dv/rx``) holds the APB master and the stream sink of ``dv/common``, one transmitter and
+one ADC model per input, and the reference model. The small build is ``tb_rx`` itself
+(``NumInputs`` 1, ``NumChannels`` 2), ``tb_rx_large`` instantiates it with 2 and 8, and
+``tb_rx_twin`` holds two small builds fed by the same ADC samples. A test is selected with
+``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
+protocol fault or its cycle watchdog.
+
+Signal models
+^^^^^^^^^^^^^
+
+The transmitter (``dv/common/cbm_tx_model.sv``) builds each carrier's symbols from the
+signal format of the interface specification: sync word, timecode, CRC-16 and PN fill, with
+the epoch index and seconds derived from the master epoch count. The symbols are shaped by a
+unit-energy root-raised-cosine pulse truncated to 8 symbols each side and tabulated at 1/256
+symbol. Symbol timing runs on the master time scale, which the testbench maps to its own
+time through a rate offset in ppm, a cable delay that drifts in ppm, and an offset that
+places the master's epoch 0. The carrier sits at a bin centre plus an offset, and one echo
+with its own delay and gain is added. The samples of all carriers on an input are summed
+with white Gaussian noise and quantized by the ADC model (``dv/common/cbm_adc_model.sv``:
+14 bits, offset binary, clipping with overrange, a valid that can be dropped on chosen
+samples, junk data on dropped samples).
+
+The carrier amplitude for a given Es/N0 is sqrt(4 sigma^2 Es/N0 / Ns), where sigma is the
+noise RMS per ADC sample and Ns the ADC samples per symbol. Every carrier records the true
+on-time point of each epoch, the centre of symbol 0, in master time and in testbench time.
+The testbench time of ADC sample n is 3n ns.
+
+.. list-table:: Default conditions
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - noise RMS
+     - 0.05 of full scale
+   * - roll-off
+     - 0.25
+   * - epoch length
+     - 250 symbols
+   * - carrier offset
+     - +-200 kHz, sign alternating over channels
+   * - symbol-rate offset
+     - +-5 ppm, sign alternating over channels
+   * - cable delay and drift
+     - 50 to 150 ns, +-0.1 ppm
+   * - echo
+     - 40 ns, gain 0.05
+   * - signal onset
+     - at a random symbol of the epoch before the master's epoch 0
+
+Channel c uses input c mod ``NumInputs`` and bin 3 + 4 floor(c / ``NumInputs``).
+
+Reference model
+^^^^^^^^^^^^^^^
+
+The model (``dv/common/cbm_refmodel.sv``) follows the equations of the specification in
+double precision without their roundings: the channelizer's bank with the stored prototype
+(``dv/chz/cases/prototype.hex``) and DC removal, the fine mixer and the 33-tap matched filter
+with the programmed words, the interpolation schedule, Lagrange interpolator, Gardner loop
+and eye-opening lock detector of timing recovery, the Costas loop with its frequency-locked
+aid and lock detector, the power normalization by a power of two, the loop delays (timing
+correction from the second token, carrier corrections from the third), frame sync with its
+flywheel, the least-squares intercept and the conversion of a position to time. Its gains,
+thresholds and matched-filter words are the specification's recommended settings, and the
+testbench writes the same words to the block. The model starts its frame grid with the
+sample of frame 0, which is taken as the sample presented two cycles after ``rst_ni`` rises
+(the two synchronizer stages).
+
+The sync threshold is programmed as half of 0.5 x 64 x the expected soft-symbol amplitude,
+computed from the carrier amplitude, the prototype's gain at DC, the mixer's 2^-6, the
+matched filter's response to the transmitted pulse and the soft symbol's 2^-6. The model
+measures the mean soft-symbol magnitude of each frame, which agrees with this value to within
+10%.
+
+Comparison
+^^^^^^^^^^
+
+A record is assigned to the epoch whose on-time point precedes its arrival by at least 170
+symbols. For each channel the block must reach a record with a valid CRC and carrier, symbol
+and frame lock within four epochs of signal onset, that is, for an epoch whose record
+completes before onset plus four epoch periods. From that epoch on every epoch must have a
+record with all three locks, a valid CRC on the transmitted timecode and, after the first, a
+valid ToA, and the polarity may change only with ``slip`` set, exactly where the transmitter
+inverted the signal.
+
+From the later of the block's and the model's first good records on, both must have a
+record for every epoch, with equal ``timecode``, ``crc_rx``, ``crc_ok``, ``slip``, lock flags
+and ``toa_valid``. ``polarity`` is not compared, because each carrier loop chooses its own
+lock point, and neither is ``toa_valid`` of that first epoch, whose 64-strobe window can
+begin within a strobe of symbol lock. Below 10 dB Es/N0, bit errors are expected (about one frame in four at 6 dB) and
+decisions on symbols near zero can differ between fixed point and double precision. There
+the block may fail CRCs, and only the presence of records and the lock flags are compared
+with the model, while differing frames are counted in the log.
+
+Time of arrival
+^^^^^^^^^^^^^^^
+
+With the discipline loop disabled local time advances by exactly 3 ns per cycle. Every edge
+generator strobes in the first cycle of local time, so the first PPS strobe after reset gives
+the testbench time of local time zero, and a ToA converts to testbench time by adding it.
+The channel's group delay register holds the nominal delay from an on-time point at the ADC
+to the position grid, (16 x 16 + 255.5 - 15) x 3 ns = 1,489.5 ns, which the model subtracts
+as well. The error of an epoch is its ToA less the transmitter's on-time point.
+
+Each ToA run measures 25 epochs on both channels from the tenth epoch after onset, and eight
+seeded runs per Es/N0 point make 200 epochs per channel. ``dv/rx/toa_target.py`` adds the
+runs up and computes per channel the RMS error about its mean for the block and the model.
+The target holds when the RMS over both channels of the block is at most 1.25 times the
+model's. The script also reports the difference of the means and the ratio of the block's
+error to the modified Cramer-Rao bound of ``dv/rx/mcrb.py``: the bound for a delay common to
+64 known symbols, and the bound over the 1 / (2 BL T) = 200 symbols that the timing loop
+averages at its tracking bandwidth of 0.0025. The ToA takes its positions from the timing
+loop, so its error can lie below the 64-symbol bound.
+
+Cases
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``rx_model``
+     - the models alone, two carriers at 15 dB, 2.5 MBd, offsets +-180 kHz, echo 0.1
+     - CRC-16/CMS check value; every frame with a valid CRC carries the transmitted timecode;
+       at least four frames per channel; every valid ToA within 100 ns of the on-time point
+   * - ``rx_frames``
+     - small build, two channels, 15 dB, 2.5 MBd, 8 epochs
+     - acquisition, the block against the transmitted frames and the model
+   * - ``rx_acq_1m25``, ``rx_acq_2m5``, ``rx_acq_5m``
+     - 6 dB at 1.25, 2.5 and 5 MBd, +-200 kHz, +-5 ppm, 6 epochs
+     - carrier, symbol and frame lock within four epochs of onset and held after it
+   * - ``rx_toa_10db_s1`` to ``_s8``, ``rx_toa_20db_s1`` to ``_s8``
+     - 10 and 20 dB, 2.5 MBd, seeds 1 to 8, 25 measured epochs each
+     - as ``rx_frames``, 25 ToA pairs per channel written to the build folder
+   * - ``rx_toa_target``
+     - the sixteen result files
+     - 200 epochs per channel and point, block RMS at most 1.25 times the model's
+   * - ``rx_slip``
+     - 12 dB, the transmitter inverts channel 0 from symbol 200 of an epoch on
+     - the next record has ``slip`` and the other polarity, no slip after it, the cycle slip
+       counter reads 1
+   * - ``rx_wrap_5m``
+     - 5 MBd (interval 2.083 samples), +-5 ppm, 12 dB, 16 epochs, so the interpolation
+       fraction crosses every sample boundary
+     - every epoch after lock decoded, no sync miss, agreement with the model
+   * - ``rx_chreset``
+     - 12 dB, soft reset of channel 0 thirty symbols into a sync word
+     - no record from that sync word from the block or the model, channel 0 locked again
+       within four epochs, channel 1 undisturbed
+   * - ``rx_retune``
+     - 12 dB, a third carrier in bin 11; channel 1 moved to it by a committed route change
+     - channel 0 undisturbed, channel 1 on the new reference ID within four epochs
+   * - ``rx_isolation``
+     - twin build; in the second block channel 1 is routed to bin 11 and soft-reset every
+       1.37 epochs
+     - channel 0's records bit-identical in both blocks, and correct against the model
+   * - ``rx_large``
+     - large build, eight channels over two inputs, 15 dB, 6 epochs
+     - as ``rx_frames`` on every channel
+   * - ``rx_early_access``
+     - a window coefficient write whose setup phase is in the first cycle after the
+       synchronized reset release
+     - the write completes without error and reads back
+
+Cycle budget
+^^^^^^^^^^^^
+
+One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd.
+The cycles below are printed by each run, and the wall times were taken with
+``make BUILD=... JOBS=8`` running the receive tests eight at a time on a shared eight-core
+machine, so they include contention. A small-build run simulates the block and all models
+at about 85,000 cycles per second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time
+   * - ``rx_model``
+     - 300,000
+     - 2 s
+   * - ``rx_frames``
+     - 377,176
+     - 6 s
+   * - ``rx_acq_1m25``
+     - 665,557
+     - 8 s
+   * - ``rx_acq_2m5``
+     - 325,816
+     - 6 s
+   * - ``rx_acq_5m``
+     - 160,648
+     - 4 s
+   * - ``rx_toa_*``, each of 16
+     - 1,277,172 to 1,299,467
+     - 13 to 16 s
+   * - ``rx_slip``
+     - 361,255
+     - 6 s
+   * - ``rx_wrap_5m``
+     - 328,940
+     - 4 s
+   * - ``rx_chreset``
+     - 452,059
+     - 6 s
+   * - ``rx_retune``
+     - 478,488
+     - 7 s
+   * - ``rx_isolation`` (two blocks)
+     - 435,877
+     - 9 s
+   * - ``rx_large``
+     - 349,388
+     - 9 s
+   * - ``rx_early_access``
+     - 222
+     - 1 s
+
+The whole receive suite is about 27 million cycles and 330 s of single-run time, or under
+a minute on eight parallel jobs.
+
+Readings of the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The epoch's master start time, seconds + n P, is taken as its on-time point, the centre of
+its first sync symbol. The sample of frame 0 is taken as the one presented two cycles after
+``rst_ni`` rises, which places the model's frame grid and its ToA conversion. Local time zero
+is taken from the first PPS strobe, which falls seven cycles after frame 0 in every run so
+far. The ToA target is read as the RMS error about each channel's mean, because a constant
+delay is calibrated out through the group delay register, and the difference of the means
+is reported beside it.
