@@ -117,11 +117,16 @@ next marker.
 Index wrap after the jam
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-At more than 1,024 epochs per second the selector learns n only from the start-of-second
-epoch, so the first jam falls at a second, and the first index wrap after it is 1,024 epochs
-later, 51.2 ms at 20,000 epochs per second and 102.4 ms at 10,000. That is 17 M and 34 M
-cycles, beyond the budget, so the wrap is not run at the top. The corrupted index is run
-after the jam in ``sys_switch``.
+At more than 1,024 epochs per second n is known before the jam only at the start-of-second
+epoch, so the first jam falls at a second, and the first index wrap comes 1,024 epochs
+later (51.2 ms at 20,000 epochs per second, 102.4 ms at 10,000). ``sys_index_wrap_20k`` and
+``sys_index_wrap_10k`` run 250-symbol epochs at 5 and 2.5 MBd from the jam across that wrap.
+Both channels must record every epoch with consecutive indexes through 1023 and 0, count no
+index mismatch or outlier, keep channel 0 as the reference without a switch, loss or
+holdover, and hold local time less master time within 10 ns of its value after the jam.
+TIME_VALID rises one second after the jam, beyond the budget, so the wrap is run after the
+jam and before TIME_VALID. The selector takes n from local time from the jam on, so the
+rule under test is the same.
 
 Cycle budget
 ^^^^^^^^^^^^
@@ -176,3 +181,11 @@ of ``make test-<name>`` with the ten system tests running side by side on the sm
      - 42 of 50 us
      - 701,928
      - 22
+   * - ``sys_index_wrap_20k``
+     - 1,036 of 50 us
+     - 17,266,757
+     - 91 (alone)
+   * - ``sys_index_wrap_10k``
+     - 1,036 of 100 us
+     - 34,533,423
+     - 194 (alone)

@@ -331,6 +331,8 @@ task automatic run_case(input string name);
     "switch": case_switch();
     "crc_bad": case_crc_bad();
     "reset_stream": case_reset_stream();
+    "index_wrap_20k": case_index_wrap(5.0e6);
+    "index_wrap_10k": case_index_wrap(2.5e6);
     default: begin
       failed++;
       $error("unknown case %s", name);

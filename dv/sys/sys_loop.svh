@@ -206,6 +206,10 @@ int unsigned records_seen = 0;
 int unsigned records_valid = 0;
 int unsigned records_bad = 0;
 bit monitor_records = 1'b0;
+bit check_record_age = 1'b1;
+int last_index[NumChannels] = '{default: -1};
+int unsigned index_gaps = 0;
+int unsigned index_wraps = 0;
 real record_age_min_ns = 10_000.0;
 real record_age_max_ns = 400_000.0;
 
@@ -217,12 +221,19 @@ always @(posedge clk) begin
     record = decode_record(u_sink.records[$]);
     age = real'(longint'(model_sec) - longint'(record.toa_sec)) * 1.0e9 +
         real'(model_sub[NsFracW+:NsW]) - record.toa_ns;
-    $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
+    if (record.crc_ok && record.channel < NumChannels) begin
+      if (last_index[record.channel] >= 0 &&
+          record.index != (last_index[record.channel] + 1) % 1024)
+        index_gaps++;
+      if (record.index == 0 && last_index[record.channel] == 1023) index_wraps++;
+      last_index[record.channel] = record.index;
+    end
+    if (check_record_age) $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
              record.channel, record.gen, record.crc_ok, record.index, record.timecode_sec,
              record.esn0, record.toa_sec, record.toa_ns, record.toa_valid, age / 1000.0);
     if (record.toa_valid) begin
       records_valid++;
-      if (age < record_age_min_ns || age > record_age_max_ns) begin
+      if (check_record_age && (age < record_age_min_ns || age > record_age_max_ns)) begin
         records_bad++;
         $display("ERROR: record of channel %0d, index %0d: valid ToA %.1f us before its arrival",
                  record.channel, record.index, age / 1000.0);

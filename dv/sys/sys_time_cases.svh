@@ -329,3 +329,62 @@ task automatic case_reset_stream();
   check(u_sink.record_count == records && rec_tvalid === 1'b0,
         "no record left in the stream after the global reset");
 endtask
+
+// the index wraps from 1023 to 0 after the jam, at 20,000 or 10,000 epochs per
+// second; the jam falls on the start-of-second epoch, so the wrap is 1,024 epochs later
+
+task automatic case_index_wrap(input real rate);
+  logic [31:0] status;
+  int unsigned loop_state;
+  int unsigned ref_channel;
+  bit ref_valid;
+  bit valid;
+  real error_ns;
+  real first_error_ns;
+  longint unsigned start_n;
+  longint unsigned per_second;
+  int unsigned wrap_epoch;
+
+  per_second = longint'(rate / 250.0);
+  start_n = per_second - 6;
+  setup_time_run(rate, 250, start_n, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  check_record_age = 1'b0;
+  monitor_records = 1'b1;
+
+  wait_tb_ns(carrier[0].on_time_tb_ns(6) + 100_000.0);
+  take_interrupts(status);
+  check(status[IntJam], "loop jammed at the start-of-second epoch");
+  captures_off();
+  wait_tb_ns(carrier[0].on_time_tb_ns(10));
+  local_error(first_error_ns);
+  take_interrupts(status);
+  index_gaps = 0;
+  index_wraps = 0;
+
+  // epoch 6 carries n = 0, so n = 1024 is epoch 1030
+  wrap_epoch = 1030;
+  for (int e = 100; e < wrap_epoch + 10; e += 100) begin
+    wait_tb_ns(carrier[0].on_time_tb_ns(e));
+    $display("epoch %0d: %0d records, %0d wraps", e, records_seen, index_wraps);
+  end
+  wait_tb_ns(carrier[0].on_time_tb_ns(wrap_epoch + 6));
+
+  check(index_wraps == 2, $sformatf("both channels' indexes wrapped (%0d wraps)", index_wraps));
+  check(index_gaps == 0, $sformatf("no epoch missing from the records (%0d gaps)", index_gaps));
+  for (int c = 0; c < NumChannels; c++) begin
+    reg_expect(chan_reg(c, ChanIndexMismatches), 32'h0, $sformatf(
+               "channel %0d index mismatches across the wrap", c));
+    reg_expect(chan_reg(c, ChanOutliers), 32'h0, $sformatf("channel %0d outliers", c));
+  end
+  take_interrupts(status);
+  check(!status[IntRefSwitch] && !status[IntRefLost] && !status[IntHoldover], $sformatf(
+        "reference kept across the wrap (status 0x%08h)", status));
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(ref_valid && ref_channel == 0 && loop_state == 2, $sformatf(
+        "tracking channel 0 after the wrap (state %0d, reference %0b on %0d)", loop_state,
+        ref_valid, ref_channel));
+  local_error(error_ns);
+  $display("local time less master time: %.3f ns after the jam, %.3f ns after the wrap",
+           first_error_ns, error_ns);
+  check(magnitude(error_ns - first_error_ns) < 10.0, "local time held to the master across the wrap");
+endtask

@@ -29,3 +29,9 @@ sys_crc_bad_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,8,+CASE=crc_bad +WATCHDOG=8000
 
 TESTS += sys_reset_stream
 sys_reset_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,9,+CASE=reset_stream +WATCHDOG=1200000)
+
+TESTS += sys_index_wrap_20k
+sys_index_wrap_20k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,11,+CASE=index_wrap_20k +WATCHDOG=20000000)
+
+TESTS += sys_index_wrap_10k
+sys_index_wrap_10k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,12,+CASE=index_wrap_10k +WATCHDOG=40000000)
