@@ -63,7 +63,8 @@ Cases
        after the PPS strobe
      - the PPS strobe at the predicted cycle; the shadow keeps the value; the active value is
        the old or the new one; one boundary between writes that land and writes that wait,
-       placed where the register specification puts the commit edge; the next commit takes
+       placed where the register specification puts the commit edge when the epoch tick is
+       high in the PPS strobe's cycle at a rollover; the next commit takes
        the value; the programmable output stays on its old grid, or falls silent until the
        next second when its period changed
    * - ``sys_resets``
@@ -94,7 +95,8 @@ Cases
        by at most 2 ns between the four epochs before the loss and the four after the
        switch; the wrong index counted once and the reference kept
    * - ``sys_crc_bad``
-     - as ``sys_switch`` with the delays matched by the group delay register and no loss;
+     - 5 MBd, 250-symbol epochs, master at the nominal rate, the second cable's extra delay
+       taken out by channel 1's group delay register; jam at the start-of-second epoch;
        carrier 0 fails three CRCs in four from epoch 12 to 35
      - exactly one switch, to channel 1, which stays the reference to epoch 39; channel 0
        counts every failed CRC, channel 1 none
