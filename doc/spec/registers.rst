@@ -386,22 +386,22 @@ half-symbol interval at 2.5 MBd.
    * - ``CHAN_TR_GAIN``
      - 0x18
      - SH
-     - 0x2623671B
+     - 0x27AC6C71
      - 15:0 ``tr_kp``, 31:16 ``tr_ki``
    * - ``CHAN_CR_GAIN``
      - 0x1C
      - SH
-     - 0x65ED5F3D
+     - 0x67686486
      - 15:0 ``cr_kp``, 31:16 ``cr_ki``
    * - ``CHAN_CR_AID``
      - 0x20
      - SH
-     - 0x00007537
+     - 0x00007685
      - 15:0 ``cr_kf``, 31:16 ``cr_k3``
    * - ``CHAN_CAR_LOCK``
      - 0x24
      - SH
-     - 0x04CD099A
+     - 0x04000800
      - 15:0 ``car_lock_on``, 31:16 ``car_lock_off``
    * - ``CHAN_SYM_LOCK``
      - 0x28
