@@ -483,6 +483,31 @@ module tb_regs_top
     expect_read(AddrIntEnable, 32'h0, "interrupt enable back at reset");
   endtask
 
+
+  // an access whose setup phase falls before the synchronized release completes after it
+  task automatic test_access_before_release();
+    logic [31:0] data;
+    logic err;
+    int unsigned early_ready;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    early_ready = 0;
+    fork
+      u_apb.read(AddrId, data, err);
+      begin
+        while (dut.u_top.rst_n !== 1'b1) begin
+          @(negedge clk);
+          if (pready === 1'b1 && dut.u_top.rst_n !== 1'b1) early_ready++;
+        end
+      end
+    join
+    check(early_ready == 0, "PREADY before the synchronized release");
+    check(err === 1'b0 && data == 32'h4342_4D01, "access started before the release");
+    check(u_apb.timeout_count == 0, "access started before the release hung the bus");
+  endtask
+
   int unsigned stage = 0;
 
   initial begin
@@ -517,6 +542,8 @@ module tb_regs_top
     wait (stage == 5);
     test_reset_mid_traffic();
     $display("%0d: test_reset_mid_traffic done", cycle);
+    test_access_before_release();
+    $display("%0d: test_access_before_release done", cycle);
     stage = 6;
   end
 

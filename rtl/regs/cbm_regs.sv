@@ -229,7 +229,9 @@ module cbm_regs
   logic reg_read;
   logic [31:0] set_bits;
 
-  assign setup = psel_i && !penable_i;
+  // an access phase with no decode behind it began while the block was in reset, so it is
+  // decoded late instead of hanging the bus
+  assign setup = psel_i && (!penable_i || (!ready_q && !ram_busy_q));
   assign set_bits = pwdata_i & strobe_mask(pstrb_i);
 
   always_comb begin
