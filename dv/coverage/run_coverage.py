@@ -10,7 +10,9 @@ import subprocess
 import sys
 
 BUILD_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--build",
     "--timing",
     "--assert",
     "--coverage-line",
@@ -59,7 +61,9 @@ def build(model, verilator, build_dir, jobs):
     file_list, top = model
     target = build_dir / f"obj_{top}"
     log = build_dir / f"build_{top}.log"
-    command = [verilator, *BUILD_FLAGS, "-f", file_list, "--top-module", top]
+    main = pathlib.Path(__file__).with_name("coverage_main.cpp").resolve()
+    command = [verilator, *BUILD_FLAGS, "-f", file_list, "--top-module", top, str(main)]
+    command += ["-CFLAGS", f"-DTOP_CLASS=V{top}"]
     command += ["-Mdir", str(target), "-o", "sim", "-j", str(jobs)]
     with log.open("w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
@@ -101,6 +105,66 @@ def parse_points(path):
     return points
 
 
+def parse_lines(path):
+    """Executed source lines per file, as the merged report lists them."""
+    lines = collections.defaultdict(dict)
+    file_name = None
+    for raw in path.read_text(errors="replace").splitlines():
+        if raw.startswith("SF:"):
+            file_name = raw[3:]
+        elif raw.startswith("DA:") and file_name:
+            number, count = raw[3:].split(",")[:2]
+            lines[file_name][int(number)] = max(lines[file_name].get(int(number), 0), int(count))
+    return lines
+
+
+def rtl_name(file_name):
+    if file_name.startswith("rtl/"):
+        return file_name
+    if "/rtl/" in file_name:
+        return file_name[file_name.index("/rtl/") + 1 :]
+    return None
+
+
+def build_and_run(args, runs, problems):
+    models = sorted({(case["file_list"], case["top"]) for case in runs})
+
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(models)) as pool:
+        per_build = args.jobs
+        for model, code, binary, log in pool.map(
+            lambda m: build(m, args.verilator, args.build, per_build), models
+        ):
+            if code != 0:
+                problems.append(f"build of {model[1]} failed, see {log}")
+            else:
+                binaries[model] = binary
+    if problems:
+        return None, None
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [
+            pool.submit(run, case, binaries[(case["file_list"], case["top"])], args.build, args.timeout)
+            for case in runs
+        ]
+        results = [future.result() for future in futures]
+    # a run whose checks fail still counts, because the test target judges it; one that
+    # stops without its summary line or its data does not
+    data_files = []
+    run_lines = []
+    for name, code, data, summary in results:
+        verdict = f"{summary[0]} passed, {summary[1]} failed" if summary else "no summary line"
+        run_lines.append(f"run {name}: exit {code}, {verdict}")
+        if summary is None or code == "time-out":
+            problems.append(f"run {name} ended without its result (exit {code})")
+        if data.exists():
+            data_files.append(str(data))
+        else:
+            problems.append(f"run {name} wrote no coverage data")
+
+    return data_files, run_lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--runs", required=True, type=pathlib.Path)
@@ -111,6 +175,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--merge-tool", default="verilator_coverage")
+    parser.add_argument("--report-only", action="store_true", help="merge the data of the last runs")
     args = parser.parse_args()
 
     runs = read_runs(args.runs)
@@ -118,39 +183,15 @@ def main():
     for sub in ("data", "logs"):
         (args.build / sub).mkdir(parents=True, exist_ok=True)
 
-    # one model per testbench top
-    models = sorted({(case["file_list"], case["top"]) for case in runs})
-    binaries = {}
     problems = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(models)) as pool:
-        per_build = max(1, args.jobs // len(models))
-        for model, code, binary, log in pool.map(
-            lambda m: build(m, args.verilator, args.build, per_build), models
-        ):
-            if code != 0:
-                problems.append(f"build of {model[1]} failed, see {log}")
-            else:
-                binaries[model] = binary
-    if problems:
-        print("\n".join(problems))
-        return 1
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [
-            pool.submit(run, case, binaries[(case["file_list"], case["top"])], args.build, args.timeout)
-            for case in runs
-        ]
-        results = [future.result() for future in futures]
-    data_files = []
-    for name, code, data, summary in results:
-        verdict = f"{summary[0]} passed, {summary[1]} failed" if summary else "no summary line"
-        print(f"run {name}: exit {code}, {verdict}")
-        if code != 0 or summary is None or summary[1] != "0":
-            problems.append(f"run {name} did not pass (exit {code}, {verdict})")
-        if data.exists():
-            data_files.append(str(data))
-        else:
-            problems.append(f"run {name} wrote no coverage data")
+    if args.report_only:
+        data_files = sorted(str(path) for path in (args.build / "data").glob("*.dat"))
+        run_lines = [f"report of {len(data_files)} earlier runs"]
+    else:
+        data_files, run_lines = build_and_run(args, runs, problems)
+        if data_files is None:
+            print("\n".join(problems))
+            return 1
 
     merged = args.build / "merged.dat"
     merge = subprocess.run([args.merge_tool, "--write", str(merged), *data_files])
@@ -164,21 +205,27 @@ def main():
         stdout=subprocess.DEVNULL,
     )
 
-    points = parse_points(merged)
+    # lines from the merged report, branch arms and cover points from the merged data
     per_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
     excluded = collections.Counter()
-    for (file_name, kind, _comment, _line, _span), count in points.items():
-        if not file_name.startswith("rtl/") and "/rtl/" not in file_name:
-            continue
-        file_name = file_name[file_name.index("rtl/"):]
-        reason = next((r for pattern, r in exclusions if fnmatch.fnmatch(file_name, pattern)), None)
-        if reason:
-            excluded[file_name] += 1
-            continue
-        kind = kind if kind in ("line", "branch") else "user"
-        per_file[file_name][kind][1] += 1
+
+    def tally(file_name, kind, count):
+        name = rtl_name(file_name)
+        if name is None:
+            return
+        if any(fnmatch.fnmatch(name, pattern) for pattern, _ in exclusions):
+            excluded[name] += 1
+            return
+        per_file[name][kind][1] += 1
         if count > 0:
-            per_file[file_name][kind][0] += 1
+            per_file[name][kind][0] += 1
+
+    for file_name, counts in parse_lines(args.build / "merged.info").items():
+        for count in counts.values():
+            tally(file_name, "line", count)
+    for (file_name, kind, _comment, _line, _span), count in parse_points(merged).items():
+        if kind in ("branch", "user"):
+            tally(file_name, kind, count)
 
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
@@ -203,7 +250,7 @@ def main():
     for file_name, count in sorted(excluded.items()):
         reason = next(r for pattern, r in exclusions if fnmatch.fnmatch(file_name, pattern))
         lines.append(f"excluded {file_name} ({count} points): {reason}")
-    report = "\n".join(lines) + "\n"
+    report = "\n".join(run_lines + [""] + lines) + "\n"
     (args.build / "coverage.txt").write_text(report)
     print(report, end="")
 
