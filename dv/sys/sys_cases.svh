@@ -217,7 +217,7 @@ task automatic case_rollover_commit();
     // the write's last edge lands k cycles from the PPS strobe
     while (cycle < predicted + k - 2 - longint'(write_waits)) @(posedge clk);
     reg_write(RegNcoProgPeriod, period);
-    done = cycle;
+    done = last_write_setup_cycle;
     wait_model(second, sub_of(30_000));
     check(last_pps_cycle == predicted, $sformatf(
           "rollover %0d: PPS at cycle %0d, %0d predicted", k, last_pps_cycle, predicted));

@@ -253,6 +253,14 @@ module tb_sys;
 
   // strobe cycles
   longint last_pps_cycle = -1;
+  // count of the edge that ended the setup phase of the latest completed write, sampled
+  // like the strobes so that both sides of the commit comparison use one numbering
+  longint last_write_setup_cycle = -1;
+  always @(posedge clk) begin
+    if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1) begin
+      last_write_setup_cycle <= cycle;
+    end
+  end
   longint last_ten_cycle = -1;
   longint last_prog_cycle = -1;
 
