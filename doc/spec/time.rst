@@ -78,9 +78,9 @@ distance E - ``time_o`` is truncated to 20 fraction bits before the product, and
 means half up. A converter rebuilds the edge as ``time_o`` + code / S.
 
 The code saturates rather than wraps. While the increment is above nominal the exact
-product can reach 65,536 or more, and the code then reads 0xFFFF. The error is
-(I - nominal) / nominal x 65,536 codes at most, below one code step while the frequency
-word is within 15 ppm of nominal. An edge within half a code step of the end of a nominal
+product can reach 65,536 or more, and the code then reads 0xFFFF. The rebuilt edge is then
+early by at most 1 + (I - nominal) / nominal x 65,536 code steps, which is 1.66 steps
+(76 fs) at 10 ppm. An edge within half a code step of the end of a nominal
 interval also rounds to 0xFFFF. An assertion fails if a saturated product exceeds 65,792
 codes, because that can only come from a scale that does not match the increment.
 

@@ -125,10 +125,10 @@ task automatic case_saturation();
     if (error_ns > 5.0e8) error_ns -= 1.0e9;
     $display("saturated PPS edge rebuilt %.3g ns (%.3f code steps) from the second", error_ns,
              error_ns / code_step_ns);
-    // the review's and the specification's bound for 10 ppm
-    check(magnitude(error_ns) < code_step_ns, $sformatf(
-          "saturated edge within one code step of the second (%.3f steps)",
-          error_ns / code_step_ns));
+    // the specification's bound: one code step plus the increment's excess over nominal
+    check(magnitude(error_ns) < code_step_ns + excess_ns, $sformatf(
+          "saturated edge within %.3f code steps of the second (%.3f steps)",
+          1.0 + excess_ns / code_step_ns, error_ns / code_step_ns));
   end
   check(u_ten.saturated_count > 0, "a 10 MHz code saturated");
   check(u_prog.saturated_count > 0, "a programmable code saturated");
