@@ -108,7 +108,13 @@ to the position grid, (16 x 16 + 255.5 - 15) x 3 ns = 1,489.5 ns, which the mode
 as well. The error of an epoch is its ToA less the transmitter's on-time point.
 
 Each ToA run measures 25 epochs on both channels from the tenth epoch after onset, and eight
-seeded runs per Es/N0 point make 200 epochs per channel. ``dv/rx/toa_target.py`` adds the
+seeded runs per Es/N0 point make 200 epochs per channel. The runs use a noise RMS of 0.0611
+of full scale, which puts the average on-time interpolant power near the middle of an octave
+at both points (2^22.6 at 20 dB, 2^19.4 at 10 dB). The loops normalize their detectors by the
+power of two below that average, so at a power close to a power of two the block and the
+model can settle on normalizations a factor of two apart and their timing loops then run
+with different gains. With the default noise RMS of 0.05 the power at 20 dB is 2^22.02, and
+the model's timing integrator wandered 2.7 times as much as the block's. ``dv/rx/toa_target.py`` adds the
 runs up and computes per channel the RMS error about its mean for the block and the model.
 The target holds when the RMS over both channels of the block is at most 1.25 times the
 model's. The script also reports the difference of the means and the ratio of the block's
@@ -116,6 +122,60 @@ error to the modified Cramer-Rao bound of ``dv/rx/mcrb.py``: the bound for a del
 64 known symbols, and the bound over the 1 / (2 BL T) = 200 symbols that the timing loop
 averages at its tracking bandwidth of 0.0025. The ToA takes its positions from the timing
 loop, so its error can lie below the 64-symbol bound.
+
+ToA results
+^^^^^^^^^^^
+
+Measured by ``make test-rx_toa_target`` over the sixteen seeded runs, 200 epochs per channel
+and point. RMS errors are about each channel's mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Channel
+     - Block RMS
+     - Model RMS
+     - Ratio
+     - Block mean less model mean
+     - MCRB, 64 symbols
+     - MCRB, 200 symbols
+   * - 10 dB
+     - 0
+     - 5.67 ns
+     - 6.35 ns
+     - 0.89
+     - -2.0 ns
+     - 6.06 ns
+     - 3.43 ns
+   * - 10 dB
+     - 1
+     - 5.50 ns
+     - 5.78 ns
+     - 0.95
+     - -1.9 ns
+     - 6.06 ns
+     - 3.43 ns
+   * - 20 dB
+     - 0
+     - 2.11 ns
+     - 2.27 ns
+     - 0.93
+     - 2.5 ns
+     - 1.92 ns
+     - 1.08 ns
+   * - 20 dB
+     - 1
+     - 1.97 ns
+     - 2.30 ns
+     - 0.86
+     - 2.7 ns
+     - 1.92 ns
+     - 1.08 ns
+
+Over both channels the ratio is 0.92 at 10 dB and 0.89 at 20 dB, within the target of 1.25.
+The block's error is 1.6 to 1.9 times the bound over the timing loop's 200 symbols. The
+target names eight channels, and these runs measure the two channels of the small build.
 
 Cases
 ^^^^^
@@ -131,8 +191,10 @@ Cases
      - CRC-16/CMS check value; every frame with a valid CRC carries the transmitted timecode;
        at least four frames per channel; every valid ToA within 100 ns of the on-time point
    * - ``rx_frames``
-     - small build, two channels, 15 dB, 2.5 MBd, 8 epochs
-     - acquisition, the block against the transmitted frames and the model
+     - small build, two channels, 15 dB, 2.5 MBd, 8 epochs, eight bursts of three samples
+       with valid low
+     - acquisition, the block against the transmitted frames and the model, the invalid
+       sample counter
    * - ``rx_acq_1m25``, ``rx_acq_2m5``, ``rx_acq_5m``
      - 6 dB at 1.25, 2.5 and 5 MBd, +-200 kHz, +-5 ppm, 6 epochs
      - carrier, symbol and frame lock within four epochs of onset and held after it
@@ -146,9 +208,10 @@ Cases
      - 12 dB, the transmitter inverts channel 0 from symbol 200 of an epoch on
      - the next record has ``slip`` and the other polarity, no slip after it, the cycle slip
        counter reads 1
-   * - ``rx_wrap_5m``
+   * - ``rx_wrap_5m``, ``rx_wrap_5m_mid``
      - 5 MBd (interval 2.083 samples), +-5 ppm, 12 dB, 16 epochs, so the interpolation
-       fraction crosses every sample boundary
+       fraction crosses every sample boundary; noise RMS 0.05 and 0.0558 of full scale, which
+       put the on-time power at 2^20.2 and 2^20.5
      - every epoch after lock decoded, no sync miss, agreement with the model
    * - ``rx_chreset``
      - 12 dB, soft reset of channel 0 thirty symbols into a sync word
@@ -226,6 +289,16 @@ at about 85,000 cycles per second.
 
 The whole receive suite is about 27 million cycles and 330 s of single-run time, or under
 a minute on eight parallel jobs.
+
+Open results
+^^^^^^^^^^^^
+
+``rx_wrap_5m`` fails. The model, running the specified loops in double precision, loses
+symbol lock during its second and third frames after lock on channel 0 and decodes them one
+symbol late, while the block decodes every frame. The on-time power there lies close to
+2^20, and the same case at mid-octave power (``rx_wrap_5m_mid``) passes. In an earlier run
+against an earlier revision of the block, the block lost symbol lock in the same case and
+decoded a frame one symbol late.
 
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

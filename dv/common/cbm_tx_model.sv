@@ -153,6 +153,7 @@ package cbm_tx_model_pkg;
 
     function tx_epoch_t epoch_info(longint epoch);
       tx_epoch_t info;
+      longint length;
       longint unsigned absolute;
       longint unsigned per_second;
       timecode_fields_t fields;
@@ -170,7 +171,8 @@ package cbm_tx_model_pkg;
       info.crc = crc16_bits(info.timecode);
       info.master_ns = real'(info.n) * period_ns();
       info.tb_ns = on_time_tb_ns(epoch);
-      info.inverted = epoch * longint'(epoch_len) >= flip_symbol;
+      length = epoch_len;
+      info.inverted = epoch * length >= flip_symbol;
       return info;
     endfunction
 
@@ -197,6 +199,7 @@ package cbm_tx_model_pkg;
 
     function int symbol_value(longint k);
       longint epoch;
+      longint length;
       int unsigned slot;
       int value;
       if (k < first_symbol) return 0;
@@ -209,7 +212,8 @@ package cbm_tx_model_pkg;
         epoch_bits(info.timecode, epoch_len, bits);
         bits_epoch = epoch;
       end
-      value = bits[k-epoch*longint'(epoch_len)] ? -1 : 1;
+      length = epoch_len;
+      value  = bits[k-epoch*length] ? -1 : 1;
       if (k >= flip_symbol) value = -value;
       ring_tag[slot]   = k;
       ring_value[slot] = value;

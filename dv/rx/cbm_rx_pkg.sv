@@ -78,8 +78,11 @@ package cbm_rx_pkg;
     samples_per_symbol = BinRate / carrier.symbol_rate;
     filter_gain = 0.0;
     for (int k = 0; k < 33; k++)
-      filter_gain += cfg.tap(k) * cbm_tx_carrier::rrc((real'(k) - 16.0) / samples_per_symbol,
-                                                      carrier.alpha) * carrier.pulse_scale;
+    filter_gain += cfg.tap(
+        k
+    ) * cbm_tx_carrier::rrc(
+        (real'(k) - 16.0) / samples_per_symbol, carrier.alpha
+    ) * carrier.pulse_scale;
     return carrier.amplitude * 8192.0 / 2.0 * prototype_sum / 8192.0 / 64.0 * filter_gain / 64.0;
   endfunction
 
@@ -94,6 +97,7 @@ package cbm_rx_pkg;
     int unsigned epoch_len = 250;
     int unsigned epochs = 8;
     int unsigned measure_epochs = 0;
+    int unsigned drop_bursts = 0;
     real offset_hz = 200.0e3;
     real rate_ppm = 5.0;
     real echo_gain = 0.05;
@@ -128,6 +132,8 @@ package cbm_rx_pkg;
       void'($value$plusargs("offset=%f", offset_hz));
       void'($value$plusargs("ppm=%f", rate_ppm));
       void'($value$plusargs("echo=%f", echo_gain));
+      void'($value$plusargs("noise=%f", noise_sigma));
+      void'($value$plusargs("drops=%d", drop_bursts));
       void'($value$plusargs("out=%s", out_file));
       verbose = $test$plusargs("verbose");
     endfunction

@@ -253,12 +253,24 @@
     longint rtl_locked[NumChannels];
     longint model_locked[NumChannels];
     plan_channels(0.0);
+
+    // bursts of three samples with valid low, which the block and the model take as zero
+    for (int k = 0; k < scenario.drop_bursts; k++) begin
+      for (int i = 0; i < NumInputs; i++) adc[i].drop(60_000 + k * 37_003, 60_002 + k * 37_003);
+    end
     start_case();
     run_past_epoch(0, first_epoch(0) + scenario.epochs + 1);
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       check_acquired(c, rtl_locked[c], model_locked[c]);
       compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
+    end
+    for (int i = 0; i < NumInputs; i++) begin
+      logic [31:0] invalid;
+      reg_read(0, chz_base(i) + ChzInvalidCount, invalid);
+      check(invalid == 3 * scenario.drop_bursts,
+            $sformatf("input %0d: %0d invalid samples counted, %0d dropped", i, invalid,
+                      3 * scenario.drop_bursts));
     end
   endtask
 

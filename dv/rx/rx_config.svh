@@ -6,6 +6,7 @@
   localparam int unsigned SoftResetChanShift = 8;
 
   localparam logic [15:0] ChzCtrl = 16'h00;
+  localparam logic [15:0] ChzInvalidCount = 16'h08;
   localparam logic [15:0] ChanCtrl = 16'h00;
   localparam logic [15:0] ChanRoute = 16'h04;
   localparam logic [15:0] ChanTune = 16'h08;

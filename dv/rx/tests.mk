@@ -8,7 +8,7 @@ TESTS += rx_model
 rx_model_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=15 +epochs=8)
 
 TESTS += rx_frames
-rx_frames_CMD = $(call sim_cmd,$(RX_TB),tb_rx,1,+CASE=frames +seed=1 +esn0=15 +epochs=8)
+rx_frames_CMD = $(call sim_cmd,$(RX_TB),tb_rx,1,+CASE=frames +seed=1 +esn0=15 +epochs=8 +drops=8)
 
 TESTS += rx_acq_1m25
 rx_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx,2,+CASE=frames +seed=2 +esn0=6 +rate=1250000 +epochs=6)
@@ -22,7 +22,7 @@ rx_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,4,+CASE=frames +seed=4 +esn0=6 +ra
 # each run acquires on its own and measures RX_TOA_EPOCHS epochs on both channels
 define rx_toa_run
 TESTS += rx_toa_$(1)db_s$(2)
-rx_toa_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +measure=$$(RX_TOA_EPOCHS) +out=$$(BUILD)/rx/toa_$(1)db_s$(2).txt)
+rx_toa_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +noise=0.0611 +measure=$$(RX_TOA_EPOCHS) +out=$$(BUILD)/rx/toa_$(1)db_s$(2).txt)
 endef
 $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_run,$(p),$(s)))))
 
@@ -36,6 +36,10 @@ rx_slip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,5,+CASE=slip +seed=5 +esn0=12)
 
 TESTS += rx_wrap_5m
 rx_wrap_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16)
+
+# the same with the on-time power in mid-octave, where the loops' normalization is unambiguous
+TESTS += rx_wrap_5m_mid
+rx_wrap_5m_mid_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16 +noise=0.0558)
 
 TESTS += rx_chreset
 rx_chreset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,7,+CASE=chreset +seed=7 +esn0=12)
