@@ -1,6 +1,6 @@
 module cbm_fifo_order #(
-    parameter int unsigned Depth = 8,
-    parameter int unsigned Width = 4,
+    parameter  int unsigned Depth  = 8,
+    parameter  int unsigned Width  = 4,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -15,7 +15,7 @@ module cbm_fifo_order #(
     output logic empty_o
 );
 
-  logic [Width-1:0] pop_data;
+  logic [ Width-1:0] pop_data;
   logic [CountW-1:0] count;
 
   cbm_fifo #(
@@ -70,15 +70,17 @@ module cbm_fifo_order #(
 
   logic count_ok;
   logic flags_ok;
-  logic order_ok;
-  logic inside_ok;
 
   assign count_ok = (count == model_count_q);
   assign flags_ok = (empty_o == (model_count_q == '0)) && (full_o == (model_count_q == CountW'(Depth)));
-  assign order_ok = !tracked_out || (pop_data == tracked_data_q);
-  assign inside_ok = !tracked_q || (ahead_q < model_count_q);
 
 `ifdef FORMAL
+  logic order_ok;
+  logic inside_ok;
+
+  assign order_ok  = !tracked_out || (pop_data == tracked_data_q);
+  assign inside_ok = !tracked_q || (ahead_q < model_count_q);
+
   logic started = 1'b0;
 
   always_ff @(posedge clk_i) begin

@@ -1,4 +1,4 @@
 +incdir+rtl/common
 rtl/common/cbm_fifo.sv
-formal/fifo_order.sv
+formal/cbm_fifo_order.sv
 formal/tb_fifo_order.sv

@@ -1,5 +1,5 @@
 +incdir+rtl/common
 rtl/common/cbm_pkg.sv
 rtl/demod/cbm_seq.sv
-formal/seq_isolation.sv
+formal/cbm_seq_isolation.sv
 formal/tb_seq_isolation.sv

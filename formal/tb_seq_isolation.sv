@@ -68,7 +68,7 @@ module tb_seq_isolation
   logic [NumInputs-1:0] input_on;
 
   task automatic drive();
-    chan_cfg_t observed;
+    chan_cfg_t   observed;
     int unsigned sel;
     for (int i = 0; i < NumInputs; i++) begin
       pairs[i].valid = input_on[i];
@@ -91,7 +91,7 @@ module tb_seq_isolation
         reset_b[c] = ($urandom_range(0, 63) == 0);
       end
     end
-    cfg_b[Observed]   = cfg_a[Observed];
+    cfg_b[Observed] = cfg_a[Observed];
     reset_a[Observed] = ($urandom_range(0, 499) == 0);
     reset_b[Observed] = reset_a[Observed];
 
