@@ -2,6 +2,7 @@
 rtl/common/cbm_pkg.sv
 rtl/chz/cbm_chz_pkg.sv
 rtl/chz/cbm_chz_twiddle_pkg.sv
+rtl/models/cbm_fakeram_model.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_256x32.sv
 rtl/models/fakeram7_2048x39.sv

@@ -1,23 +1,22 @@
-// behavioral model of the platform macro, simulation and lint only
 module fakeram7_256x32 (
-  input  logic clk,
-  input  logic ce_in,
-  input  logic we_in,
-  input  logic [7:0] addr_in,
-  input  logic [31:0] wd_in,
-  output logic [31:0] rd_out
+    input  logic             clk,
+    input  logic             ce_in,
+    input  logic             we_in,
+    input  logic [7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
 );
 
-  logic [31:0] mem_q[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_q[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_q[addr_in];
-      end
-    end
-  end
+  cbm_fakeram_model #(
+      .Depth(256),
+      .Width(32)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

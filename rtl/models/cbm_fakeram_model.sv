@@ -1,0 +1,27 @@
+// behavioral one-port macro, simulation and lint only
+module cbm_fakeram_model #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 256,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk,
+    input  logic             ce_in,
+    input  logic             we_in,
+    input  logic [AddrW-1:0] addr_in,
+    input  logic [Width-1:0] wd_in,
+    output logic [Width-1:0] rd_out
+);
+
+  logic [Width-1:0] mem_q[Depth];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule
