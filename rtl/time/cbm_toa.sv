@@ -86,6 +86,8 @@ module cbm_toa
   logic [PointerW-1:0] write_pointer_q;
   logic [JamCountW-1:0] jam_q;
   sum_t scaled63_q;
+  sum_t sum0_part_q;
+  sum_t sum1_part_q;
 
   assign in_index = index_t'(in_q.channel);
   assign spacing_full = in_q.position - newest_q[in_index];
@@ -102,6 +104,8 @@ module cbm_toa
       write_pointer_q <= '0;
       jam_q <= '0;
       scaled63_q <= '0;
+      sum0_part_q <= '0;
+      sum1_part_q <= '0;
     end else begin
       s1_q <= in_q;
       spacing_q <= spacing_full[SpacingW-1:0];
@@ -109,6 +113,9 @@ module cbm_toa
       write_pointer_q <= write_pointer;
       jam_q <= stamp_i.jam_count;
       scaled63_q <= (SumW'(in_q.position) << 6) - SumW'(in_q.position);
+      // the sums are read a stage early, which is safe because one channel's tokens are 16 cycles apart
+      sum0_part_q <= sum0_q[in_index] - oldest_q[in_index];
+      sum1_part_q <= sum1_q[in_index] - sum0_q[in_index] + oldest_q[in_index];
     end
   end
 
@@ -124,7 +131,8 @@ module cbm_toa
 
   assign history_write = s1_q.valid && s1_q.strobe;
   assign history_req = history_read || history_write;
-  assign read_addr = HistAddrW'({in_index, PointerW'(write_pointer + 1'b1)});
+  // a restarted window ignores its read data, so the read skips the restart decision
+  assign read_addr = HistAddrW'({in_index, PointerW'(pointer_q[in_index] + 1'b1)});
   assign write_addr = HistAddrW'({index_t'(s1_q.channel), write_pointer_q});
   assign history_addr = history_write ? write_addr : read_addr;
   assign {leaving_spacing, leaving_jam} = history_rdata;
@@ -177,8 +185,8 @@ module cbm_toa
           fill_q[s1_index] <= FillW'(1);
           run_q[s1_index] <= FillW'(s1_q.sym_lock);
         end else begin
-          sum0_q[s1_index] <= sum0_q[s1_index] - oldest_q[s1_index] + position48;
-          sum1_q[s1_index] <= sum1_q[s1_index] - sum0_q[s1_index] + oldest_q[s1_index] + scaled63_q;
+          sum0_q[s1_index] <= sum0_part_q + position48;
+          sum1_q[s1_index] <= sum1_part_q + scaled63_q;
           if (full) begin
             oldest_q[s1_index] <= oldest_q[s1_index] + SumW'(leaving_spacing);
             oldest_jam_q[s1_index] <= leaving_jam;
@@ -247,6 +255,9 @@ module cbm_toa
   end
 
   `CBM_ASSERT_NEVER(a_history_port, history_read && history_write, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_partial_sums_fresh,
+                    in_q.valid && s1_q.valid && s1_q.strobe && (in_q.channel == s1_q.channel),
+                    clk_i, rst_ni)
   `CBM_ASSERT(a_detect_on_strobe, event_i.detect |-> last_strobe_q[event_index], clk_i, rst_ni)
   `CBM_ASSERT(a_complete_after_detect, event_i.complete |-> snapshot_valid_q[event_index], clk_i,
               rst_ni)
