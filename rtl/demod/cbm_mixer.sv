@@ -22,6 +22,8 @@ module cbm_mixer
   localparam int unsigned HoldW = $clog2(CorrHoldTokens + 1);
   localparam int unsigned ProductW = BinSampleW + SinW;
   localparam int unsigned SumW = ProductW + 1;
+  localparam int unsigned SampleSplit = BinSampleW / 2;
+  localparam int unsigned PartW = BinSampleW - SampleSplit + SinW + 1;
   // sine amplitude is 2^17 and the output keeps the top DemodW bits of the bin sample
   localparam int unsigned OutShift = (SinW - 1) + (BinSampleW - DemodW);
   localparam logic signed [SumW-1:0] RoundHalf = SumW'(1) <<< (OutShift - 1);
@@ -87,7 +89,8 @@ module cbm_mixer
   bin_sample_t sample_q1;
   logic update_q1;
   logic [PhaseW-1:0] acc_q1;
-  logic [PhaseW-1:0] step_q1;
+  logic [PhaseW-1:0] tune_q1;
+  logic [PhaseW-1:0] corr_freq_q1;
   logic [CarrierPhaseW-1:0] corr_phase_q1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,26 +99,30 @@ module cbm_mixer
       sample_q1 <= '0;
       update_q1 <= 1'b0;
       acc_q1 <= '0;
-      step_q1 <= '0;
+      tune_q1 <= '0;
+      corr_freq_q1 <= '0;
       corr_phase_q1 <= '0;
     end else begin
       header_q1 <= header_in;
       sample_q1 <= token_i.sample;
       update_q1 <= token_i.slot && in_range;
       acc_q1 <= token_i.channel_reset ? '0 : acc_read;
-      step_q1 <= tune_read + corr_read.freq;
+      tune_q1 <= tune_read;
+      corr_freq_q1 <= corr_read.freq;
       corr_phase_q1 <= corr_read.phase;
     end
   end
 
   // accumulator write-back and mixing phase
+  // The step is summed with the accumulator here rather than at the read, to
+  // keep the channel select out of the adder's cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumChannels; c++) begin
         acc_q[c] <= '0;
       end
     end else if (update_q1) begin
-      acc_q[header_q1.channel[IndexW-1:0]] <= acc_q1 + step_q1;
+      acc_q[header_q1.channel[IndexW-1:0]] <= acc_q1 + tune_q1 + corr_freq_q1;
     end
   end
 
@@ -173,11 +180,28 @@ module cbm_mixer
   assign header_q6 = header_delay_q[SinLatency-1];
   assign sample_q6 = sample_delay_q[SinLatency-1];
 
-  // sample times exp(-j phase)
-  logic signed [ProductW-1:0] re_cos_q7;
-  logic signed [ProductW-1:0] im_sin_q7;
-  logic signed [ProductW-1:0] im_cos_q7;
-  logic signed [ProductW-1:0] re_sin_q7;
+  // sample times exp(-j phase), each sample in an upper and a lower part
+  typedef struct packed {
+    logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] low;
+  } product_parts_t;
+
+  function automatic product_parts_t times(input logic signed [BinSampleW-1:0] sample,
+                                           input logic signed [SinW-1:0] factor);
+    product_parts_t parts;
+    parts.high = PartW'($signed(sample[BinSampleW-1:SampleSplit])) * PartW'(factor);
+    parts.low  = PartW'({1'b0, sample[SampleSplit-1:0]}) * PartW'(factor);
+    return parts;
+  endfunction
+
+  function automatic logic signed [SumW-1:0] join_parts(input product_parts_t parts);
+    return (SumW'(parts.high) <<< SampleSplit) + SumW'(parts.low);
+  endfunction
+
+  product_parts_t re_cos_q7;
+  product_parts_t im_sin_q7;
+  product_parts_t im_cos_q7;
+  product_parts_t re_sin_q7;
   header_t header_q7;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,10 +212,10 @@ module cbm_mixer
       re_sin_q7 <= '0;
       header_q7 <= '0;
     end else begin
-      re_cos_q7 <= sample_q6.re * cos_value;
-      im_sin_q7 <= sample_q6.im * sin_value;
-      im_cos_q7 <= sample_q6.im * cos_value;
-      re_sin_q7 <= sample_q6.re * sin_value;
+      re_cos_q7 <= times(sample_q6.re, cos_value);
+      im_sin_q7 <= times(sample_q6.im, sin_value);
+      im_cos_q7 <= times(sample_q6.im, cos_value);
+      re_sin_q7 <= times(sample_q6.re, sin_value);
       header_q7 <= header_q6;
     end
   end
@@ -204,8 +228,8 @@ module cbm_mixer
   logic re_clip;
   logic im_clip;
 
-  assign re_wide = WideW'((SumW'(re_cos_q7) + SumW'(im_sin_q7) + RoundHalf) >>> OutShift);
-  assign im_wide = WideW'((SumW'(im_cos_q7) - SumW'(re_sin_q7) + RoundHalf) >>> OutShift);
+  assign re_wide = WideW'((join_parts(re_cos_q7) + join_parts(im_sin_q7) + RoundHalf) >>> OutShift);
+  assign im_wide = WideW'((join_parts(im_cos_q7) - join_parts(re_sin_q7) + RoundHalf) >>> OutShift);
   assign re_clip = (re_wide > WideW'(OutMax)) || (re_wide < WideW'(OutMin));
   assign im_clip = (im_wide > WideW'(OutMax)) || (im_wide < WideW'(OutMin));
 
