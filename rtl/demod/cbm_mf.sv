@@ -164,21 +164,25 @@ module cbm_mf
     pre_im[Center] = PreW'(window[Center].im);
   end
 
-  pre_t  pre_re_q1[MfUnique];
-  pre_t  pre_im_q1[MfUnique];
-  coef_t coef_q1  [MfUnique];
-  logic  first_q1;
+  pre_t pre_re_q1[MfUnique];
+  pre_t pre_im_q1[MfUnique];
+  pre_t operand_q1[MfUnique];
+  coef_t coef_q1[MfUnique];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 0; k < MfUnique; k++) begin
         pre_re_q1[k] <= '0;
         pre_im_q1[k] <= '0;
-        coef_q1[k]   <= '0;
+        operand_q1[k] <= '0;
+        coef_q1[k] <= '0;
       end
-      first_q1 <= 1'b0;
     end else begin
-      first_q1 <= token_i.slot;
+      for (int k = 0; k < MfUnique; k++) begin
+        if (!token_i.slot) operand_q1[k] <= pre_im_q1[k];
+        else if (shift) operand_q1[k] <= pre_re[k];
+        else operand_q1[k] <= pre_re_q1[k];
+      end
       if (shift) begin
         for (int k = 0; k < MfUnique; k++) begin
           pre_re_q1[k] <= pre_re[k];
@@ -189,7 +193,8 @@ module cbm_mf
     end
   end
 
-  // one bank of multipliers, real part then imaginary part
+  // one bank of multipliers, real part then imaginary part, with the part
+  // chosen a cycle early to keep the select off the multiplier inputs
   product_t product_q2[MfUnique];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,7 +204,7 @@ module cbm_mf
       end
     end else begin
       for (int k = 0; k < MfUnique; k++) begin
-        product_q2[k] <= ProductW'(first_q1 ? pre_re_q1[k] : pre_im_q1[k]) * ProductW'(coef_q1[k]);
+        product_q2[k] <= ProductW'(operand_q1[k]) * ProductW'(coef_q1[k]);
       end
     end
   end
