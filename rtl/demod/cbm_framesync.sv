@@ -29,6 +29,8 @@ module cbm_framesync
   localparam int unsigned BitIndexW = $clog2(TimecodeW + CrcW);
   localparam int unsigned MissW = 4;
   localparam int unsigned SquareW = 2 * PowerW;
+  localparam int unsigned PowerSplit = PowerW / 2;
+  localparam int unsigned SquarePartW = PowerW + PowerSplit;
   localparam int unsigned LastBit = TimecodeW + CrcW - 1;
 
   // one's complement stands in for negation, so each inverted term is one short
@@ -143,7 +145,8 @@ module cbm_framesync
   logic [SyncLen-1:0][SoftW-1:0] window;
   logic signed [GroupW-1:0] group_sum[SyncLen/4];
   logic signed [GroupW-1:0] group_q[SyncLen/4];
-  logic [SquareW-1:0] square_q;
+  logic [SquarePartW-1:0] square_high_q;
+  logic [SquarePartW-1:0] square_low_q;
   stage_t s2_q;
 
   assign window = history[index_t'(s1_q.channel)];
@@ -162,13 +165,15 @@ module cbm_framesync
       for (int g = 0; g < SyncLen / 4; g++) begin
         group_q[g] <= '0;
       end
-      square_q <= '0;
+      square_high_q <= '0;
+      square_low_q <= '0;
       s2_q <= '0;
     end else begin
       for (int g = 0; g < SyncLen / 4; g++) begin
         group_q[g] <= group_sum[g];
       end
-      square_q <= s1_q.power * s1_q.power;
+      square_high_q <= SquarePartW'(s1_q.power[PowerW-1:PowerSplit]) * SquarePartW'(s1_q.power);
+      square_low_q <= SquarePartW'(s1_q.power[PowerSplit-1:0]) * SquarePartW'(s1_q.power);
       s2_q <= s1_q;
     end
   end
@@ -197,12 +202,13 @@ module cbm_framesync
       for (int q = 0; q < 4; q++) begin
         quad_q[q] <= quad_sum[q];
       end
-      square2_q <= square_q;
+      square2_q <= (SquareW'(square_high_q) << PowerSplit) + SquareW'(square_low_q);
       s3_q <= s2_q;
     end
   end
 
   // correlation and channel limits
+  chan_state_t state_q[NumChannels];
   logic signed [CorrW-1:0] corr_sum;
   logic signed [CorrW-1:0] corr_q;
   index_t cfg_index;
@@ -219,6 +225,7 @@ module cbm_framesync
   logic [SinceW-1:0] window_high_q;
   logic [MissW-1:0] miss_limit_q;
   stage_t s4_q;
+  chan_state_t state_read_q;
 
   assign corr_sum = CorrW'(quad_q[0]) + CorrW'(quad_q[1]) + CorrW'(quad_q[2])
                   + CorrW'(quad_q[3]) + CorrW'(SyncOnes);
@@ -240,6 +247,7 @@ module cbm_framesync
       window_high_q <= '0;
       miss_limit_q <= '0;
       s4_q <= '0;
+      state_read_q <= '0;
     end else begin
       corr_q <= corr_sum;
       square3_q <= square2_q;
@@ -250,12 +258,14 @@ module cbm_framesync
       window_high_q <= window_high;
       miss_limit_q <= cfg_i[cfg_index].miss_limit;
       s4_q <= s3_q;
+      state_read_q <= state_q[cfg_index];
     end
   end
 
   // sync decision and frame collection
+  // The channel's state is read at the stage before, a cycle ahead of its
+  // write, which is safe because symbols never come on consecutive cycles.
   index_t state_index;
-  chan_state_t state_q[NumChannels];
   chan_state_t state_cur;
   chan_state_t state_next;
   frame_event_t event_next;
@@ -275,7 +285,7 @@ module cbm_framesync
   assign hit = s4_q.full && (negative ? (corr_wide <= thresh_neg_q) : (corr_wide >= thresh_pos_q));
 
   always_comb begin
-    state_cur = s4_q.channel_reset ? '0 : state_q[state_index];
+    state_cur = s4_q.channel_reset ? '0 : state_read_q;
     state_next = state_cur;
     event_next = '0;
     chan_next = '0;
