@@ -106,6 +106,61 @@ Cases
      - records flowing by epoch 8; a beat transfers in the first cycle after each soft reset
        and the waiting records arrive whole; both channels locked again within six epochs;
        no record left after the global reset
+   * - ``sys_buildout``
+     - 5 MBd, 250-symbol epochs, master 1 ppm fast and preloaded, loop natural frequency
+       10 Hz, build-out step 1 ns; carrier 1 off and channel 1 disabled; carrier 0 stopped
+       after the CRC of epoch 17; in holdover the integrator preloaded 100 ppm fast for
+       200,000 cycles and then back to 1 ppm; carrier 0 returns in a PN fill
+     - drift in holdover within 3 ns of the 60 ns the preload predicts; back in track on
+       channel 0; local time moves by at most 2 ns at the takeover; build-out at the
+       takeover equal to the drift within 10 ns; build-out moves toward zero by at most one
+       step per epoch and reaches zero; local time less master time comes within half the
+       drift of its value before the loss, and within a quarter of it 400 epochs after the
+       takeover; no outlier or index mismatch
+   * - ``sys_drift_half_epoch``
+     - 5 MBd, 250-symbol epochs (P = 50 us); both carriers stopped; in holdover the nominal
+       increment raised to 3.0075 ns until local time has drifted 20 us, then both channels
+       soft-reset and the carriers returned; the same again with 10 us more (30 us in all)
+     - each drift within 1 us of its target; after 20 us no index mismatch or outlier, back
+       in track on channel 0 and a build-out within 50 ns of the drift; after 30 us both
+       channels locked, at least three index mismatches on each, no outlier, and the loop
+       still in holdover without a reference
+   * - ``sys_outlier_ref``
+     - 5 MBd, 250-symbol epochs, the second cable's extra delay taken out by channel 1's
+       group delay; carrier 0's cable one symbol (200 ns) longer for epoch 14 only, changed
+       in the PN fill on both sides
+     - channel 0's ToA of epoch 14 valid and 200 ns late against channel 1's; one outlier on
+       channel 0 and none on channel 1; no index mismatch or CRC error; no switch, loss or
+       holdover; local time moves by at most 2 ns
+   * - ``sys_outlier_holdover``
+     - 5 MBd, 250-symbol epochs, CRC window 15 and averaging shift 2; carrier 1 fails its CRC
+       in epochs 16 and 20, which keeps channel 1 ineligible up to its record of epoch 35;
+       carrier 0 stopped after the CRC of epoch 17; in holdover the integrator preloaded
+       300 ppm fast from epoch 19 to epoch 29, then to zero
+     - local time drifts more than 120 ns, beyond the 100 ns threshold; no reference at
+       epoch 34; channel 1 taken and tracked by epoch 38 with a switch flagged; on channel 1
+       no outlier or index mismatch and two CRC errors; no outlier on channel 0
+   * - ``sys_retune_pending``
+     - 5 MBd, 250-symbol epochs; channel 1 retuned by a committed one-LSB change of its
+       tuning word 42 us into epochs 12 and 20, after the last CRC symbol and before the
+       record leaves; epoch 12 carries a wrong index and epoch 20 reaches channel 1 one
+       symbol late
+     - both records leave after their retune with the old ``gen``, a valid CRC and a valid
+       ToA (the second 200 ns late against channel 0); later records carry the next ``gen``;
+       no index mismatch, outlier or request overrun on either channel; no switch, loss or
+       holdover; tracking channel 0
+   * - ``sys_sync_reset``
+     - 2.5 MBd, 2,500-symbol epochs (1,000 per second); the loop enabled after the markers
+       of epoch 6 are served; both channels soft-reset ten symbols into the sync word of
+       epoch 7
+     - markers of epoch 6 on both channels; no record of epoch 7 from either channel; both
+       channels give a marker before the first pair; the jam follows the record that
+       completes the first pair of consecutive markers of one channel by 1,000 to 1,100
+       cycles; reference on channel 0; local time within 10 us of the master; no CRC error
+   * - ``sys_gap_reacquire``
+     - 5 MBd, 250-symbol epochs; both carriers stopped after the CRC of epoch 10 and returned
+       160 epochs (8 ms) later
+     - both channels locked, with a record, within five epochs of the return
 
 Carrier loss
 ^^^^^^^^^^^^
@@ -130,11 +185,61 @@ TIME_VALID rises one second after the jam, beyond the budget, so the wrap is run
 jam and before TIME_VALID. The selector takes n from local time from the jam on, so the
 rule under test is the same.
 
+Holdover, build-out and drift
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A preload in holdover loads the holdover value as well as the integrator, so
+``sys_buildout`` and ``sys_outlier_holdover`` steer the holdover frequency through it. The
+frequency word reaches at most 651 ppm, so a drift of half an epoch would take about 38 ms.
+``sys_drift_half_epoch`` therefore raises the nominal increment by 0.25 % instead. The code
+scale stays at 3.0 ns, and an edge code then stays below the 65,792 codes at which the NCO's
+saturation assertion fails. A software time load is not used, because it clears TIME_VALID
+and drops the reference.
+
+After the 8 ms gaps of ``sys_drift_half_epoch`` the channels do not lock again on their own,
+so both channels are soft-reset just before the carriers return. The reset clears the
+channels' averages, so no outlier is expected there. ``sys_gap_reacquire`` checks the return
+without a reset and fails at present: neither channel regains carrier or symbol lock within
+eight epochs of the return, while the 18-epoch gap of ``sys_buildout`` is recovered in four.
+It is listed as a known failure.
+
+The takeover in ``sys_buildout`` is the first of the reads, one per epoch, that finds the
+loop in track. The 2 ns bound applies between it and the last read in holdover.
+
+Readings of the specification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tests expect these outcomes, which follow from the selector specification although it
+does not state them as cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected outcome
+   * - local time has drifted more than P / 2 in holdover
+     - Every marker is dropped and counted as an index mismatch, because its ToA lies more
+       than P / 2 from the master time of n. Its channel's average is never seeded, so no
+       channel is eligible and the loop stays in holdover. Only the loop's soft reset
+       recovers, and above 1,024 epochs per second the jam then waits for the next
+       start-of-second epoch.
+   * - a record that left the epoch unit after its channel's retune
+     - It is delivered on the stream with the old ``gen`` and the selector ignores it, so it
+       neither counts an index mismatch nor seeds the average that the retune cleared.
+   * - a marker of the reference beyond the outlier threshold
+     - It counts as an outlier on the reference's channel. The other channels and the
+       reference choice are not affected.
+   * - "two agreeing markers from one channel" before the jam
+     - a pair in the selector's sense, the channel's markers of two consecutive epochs;
+       markers of two channels in one epoch do not jam
+
 Cycle budget
 ^^^^^^^^^^^^
 
 Cycles are simulated cycles of ``clk_i`` as each test prints them. The wall time is one run
 of ``make test-<name>`` with the ten system tests running side by side on the small build.
+The rows from ``sys_buildout`` on were measured with the six tests from ``sys_buildout`` to
+``sys_sync_reset`` running side by side.
 
 .. list-table::
    :header-rows: 1
@@ -191,3 +296,31 @@ of ``make test-<name>`` with the ten system tests running side by side on the sm
      - 1,036 of 100 us
      - 34,533,423
      - 194 (alone)
+   * - ``sys_buildout``
+     - 437 of 50 us
+     - 7,290,075
+     - 142
+   * - ``sys_drift_half_epoch``
+     - 285 of 50 us
+     - 4,740,102
+     - 126
+   * - ``sys_outlier_ref``
+     - 21 of 50 us
+     - 356,745
+     - 30
+   * - ``sys_outlier_holdover``
+     - 38 of 50 us
+     - 640,082
+     - 43
+   * - ``sys_retune_pending``
+     - 32 of 50 us
+     - 533,433
+     - 40
+   * - ``sys_sync_reset``
+     - 10 of 1 ms
+     - 3,031,163
+     - 120
+   * - ``sys_gap_reacquire``
+     - 178 of 50 us
+     - 2,981,759
+     - 68 (alone)

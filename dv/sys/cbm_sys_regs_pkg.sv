@@ -73,6 +73,10 @@ package cbm_sys_regs_pkg;
   localparam logic [15:0] RegSelSwitchMargin = 16'h0804;
   localparam logic [15:0] RegSelBuildoutStep = 16'h0808;
   localparam logic [15:0] RegSelQuality = 16'h080C;
+  localparam logic [15:0] RegSelEligible = 16'h0820;
+  localparam logic [15:0] RegSelBuildoutLo = 16'h0824;
+  localparam logic [15:0] RegSelBuildoutHi = 16'h0828;
+  localparam logic [31:0] SelQualityReset = 32'h0448_03FB;
 
   // discipline loop
   localparam logic [15:0] RegDpllCtrl = 16'h0900;

@@ -5,10 +5,14 @@
 function automatic logic [31:0] dpll_gain_word(real gain);
   int shift;
   real mantissa;
-  shift = 4;
+  shift = 0;
   while (shift < 63 && gain * (2.0 ** (shift + 1 - 4)) < 16777215.0) shift++;
   mantissa = gain * (2.0 ** (shift - 4));
-  return (32'(shift) << 24) | 32'(longint'(mantissa));
+  if (mantissa > 16777215.0) begin
+    failed++;
+    $error("gain %.3e does not fit a gain word", gain);
+  end
+  return (32'(shift) << 24) | (32'(longint'(mantissa)) & 32'h00FF_FFFF);
 endfunction
 
 // second-order loop of natural frequency wn (rad/s) and damping one at the epoch rate
@@ -177,6 +181,7 @@ typedef struct {
   real toa_ns;
   bit toa_valid;
   int unsigned epoch_count;
+  longint arrival_cycle;
 } sys_record_t;
 
 function automatic sys_record_t decode_record(logic [2*AxisDataW-1:0] bits);
@@ -212,6 +217,8 @@ int unsigned index_gaps = 0;
 int unsigned index_wraps = 0;
 real record_age_min_ns = 10_000.0;
 real record_age_max_ns = 400_000.0;
+sys_record_t record_log[$];
+bit show_records = 1'b0;
 
 always @(posedge clk) begin
   if (monitor_records && u_sink.record_count > records_seen && u_sink.records.size() > 0) begin
@@ -219,6 +226,8 @@ always @(posedge clk) begin
     real age;
     records_seen = u_sink.record_count;
     record = decode_record(u_sink.records[$]);
+    record.arrival_cycle = cycle;
+    record_log.push_back(record);
     age = real'(longint'(model_sec) - longint'(record.toa_sec)) * 1.0e9 +
         real'(model_sub[NsFracW+:NsW]) - record.toa_ns;
     if (record.crc_ok && record.channel < NumChannels) begin
@@ -228,7 +237,7 @@ always @(posedge clk) begin
       if (record.index == 0 && last_index[record.channel] == 1023) index_wraps++;
       last_index[record.channel] = record.index;
     end
-    if (check_record_age) $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
+    if (check_record_age || show_records) $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
              record.channel, record.gen, record.crc_ok, record.index, record.timecode_sec,
              record.esn0, record.toa_sec, record.toa_ns, record.toa_valid, age / 1000.0);
     if (record.toa_valid) begin

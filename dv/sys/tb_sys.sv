@@ -284,12 +284,14 @@ module tb_sys;
   `include "sys_loop.svh"
   `include "sys_cases.svh"
   `include "sys_time_cases.svh"
+  `include "sys_select_cases.svh"
 
   initial begin
     // reset asserted before the first edge, so no state is ever unknown at an edge
     #0.2 rst_n = 1'b0;
     if (!$value$plusargs("CASE=%s", test_case)) test_case = "outputs";
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    show_records = $test$plusargs("SHOW_RECORDS");
     tx  = new(64'd7);
     adc = new();
     for (int c = 0; c < NumChannels; c++) begin

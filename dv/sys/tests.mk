@@ -35,3 +35,24 @@ sys_index_wrap_20k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,11,+CASE=index_wrap_20k
 
 TESTS += sys_index_wrap_10k
 sys_index_wrap_10k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,12,+CASE=index_wrap_10k +WATCHDOG=40000000)
+
+TESTS += sys_buildout
+sys_buildout_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,13,+CASE=buildout +WATCHDOG=9000000)
+
+TESTS += sys_drift_half_epoch
+sys_drift_half_epoch_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,14,+CASE=drift_half_epoch +WATCHDOG=7000000)
+
+TESTS += sys_outlier_ref
+sys_outlier_ref_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,15,+CASE=outlier_ref +WATCHDOG=600000)
+
+TESTS += sys_outlier_holdover
+sys_outlier_holdover_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,16,+CASE=outlier_holdover +WATCHDOG=900000)
+
+TESTS += sys_retune_pending
+sys_retune_pending_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,17,+CASE=retune_pending +WATCHDOG=800000)
+
+TESTS += sys_sync_reset
+sys_sync_reset_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,18,+CASE=sync_reset +WATCHDOG=5000000)
+
+TESTS += sys_gap_reacquire
+sys_gap_reacquire_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,19,+CASE=gap_reacquire +WATCHDOG=4000000)
