@@ -51,6 +51,24 @@ module cbm_refsel
 
   typedef logic [SlotW-1:0] slot_t;
 
+  // carry-select add in chunks, so that no carry ripples through more than one chunk
+  localparam int unsigned AddW = 64;
+  localparam int unsigned ChunkW = 16;
+
+  function automatic logic [AddW-1:0] add_chunked(logic [AddW-1:0] a, logic [AddW-1:0] b,
+                                                  logic carry_in);
+    logic carry;
+    logic [ChunkW:0] sum0;
+    logic [ChunkW:0] sum1;
+    carry = carry_in;
+    for (int chunk = 0; chunk < AddW / ChunkW; chunk++) begin
+      sum0 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]};
+      sum1 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]} + 1'b1;
+      add_chunked[chunk*ChunkW+:ChunkW] = carry ? sum1[ChunkW-1:0] : sum0[ChunkW-1:0];
+      carry = carry ? sum1[ChunkW] : sum0[ChunkW];
+    end
+  endfunction
+
   typedef enum logic [3:0] {
     SelIdle,
     SelQuality,
@@ -104,6 +122,15 @@ module cbm_refsel
   logic [WideW-1:0] base_q;
   logic [WideW-1:0] span_q;
   logic signed [WideW-1:0] rest_q;
+  logic signed [WideW-1:0] excess_q;
+  logic signed [WideW-1:0] rel_half_q;
+  logic signed [WideW-1:0] toa_rel_q;
+  logic signed [PhaseErrW:0] deviation_q;
+  logic signed [PhaseErrW:0] average_step_q;
+  logic signed [PhaseErrW:0] ramped_q;
+  logic signed [WideW-1:0] toa_ns_wrap_q;
+  logic signed [WideW-1:0] pair_ns_q;
+  logic signed [DiffW-1:0] pair_diff_q;
   logic known_q;
   logic mismatch_q;
   time_step_t offset_q;
@@ -150,6 +177,7 @@ module cbm_refsel
   logic sec_near;
   logic pair_next_second;
   logic signed [WideW-1:0] offset_ns;
+  logic [NsW-1:0] offset_wrap;
   logic signed [WideW-1:0] phase_ns;
   logic signed [DiffW-1:0] pair_diff;
   logic signed [DiffW-1:0] pair_dev;
@@ -196,8 +224,9 @@ module cbm_refsel
   assign sec_near = (sec_diff >= -1) && (sec_diff <= 1);
   assign sec_term = (sec_diff == 1) ? SecondNs : ((sec_diff == -1) ? -SecondNs : '0);
   assign toa_rel = sec_term + WideW'(work_q.toa.ns);
-  assign offset_ns = WideW'(work_q.toa.ns) - $signed(base_q);
-  assign phase_ns = toa_rel - $signed(base_q);
+  assign offset_ns = WideW'(add_chunked(AddW'(work_q.toa.ns), ~AddW'(base_q), 1'b1));
+  assign offset_wrap = NsW'(add_chunked(AddW'(toa_ns_wrap_q), ~AddW'(base_q), 1'b1));
+  assign phase_ns = WideW'(add_chunked(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
   assign index_next = last_index_q[chan_q] + 1'b1;
 
   // the first epoch of a second follows the last of the one before, whatever its index
@@ -209,9 +238,11 @@ module cbm_refsel
   assign pair_next_second = (work_q.toa.sec == last_toa_q[chan_q].sec + 1'b1);
   assign pair_ns = (pair_next_second ? SecondNs : '0) + WideW'(work_q.toa.ns)
                  - WideW'(last_toa_q[chan_q].ns);
-  assign pair_diff = (DiffW'(pair_ns) <<< ToaFracW) + DiffW'(work_q.toa.frac)
+  assign pair_diff = (DiffW'(pair_ns_q) <<< ToaFracW) + DiffW'(work_q.toa.frac)
                    - DiffW'(last_toa_q[chan_q].frac);
-  assign pair_dev = pair_diff - (DiffW'(period_work) <<< ToaFracW);
+  assign pair_dev = DiffW'(add_chunked(
+      AddW'(pair_diff_q), ~AddW'(DiffW'(period_work) <<< ToaFracW), 1'b1
+  ));
   assign deviation = (PhaseErrW + 1)'(phase_q) - (PhaseErrW + 1)'(average_q[chan_q]);
   assign average_step = deviation >>> cfg_i.offset_avg_shift;
 
@@ -274,6 +305,15 @@ module cbm_refsel
       base_q <= '0;
       span_q <= '0;
       rest_q <= '0;
+      excess_q <= '0;
+      rel_half_q <= '0;
+      toa_rel_q <= '0;
+      deviation_q <= '0;
+      average_step_q <= '0;
+      ramped_q <= '0;
+      toa_ns_wrap_q <= '0;
+      pair_ns_q <= '0;
+      pair_diff_q <= '0;
       known_q <= 1'b0;
       mismatch_q <= 1'b0;
       offset_q <= '0;
@@ -314,6 +354,14 @@ module cbm_refsel
       ref_lost_q <= 1'b0;
       mismatch_event_q <= '0;
       outlier_event_q <= '0;
+
+      // operands that hold still during service, registered a cycle ahead of use
+      toa_rel_q <= toa_rel;
+      rel_half_q <= toa_rel_q - $signed(span_q >> 1);
+      ramped_q <= ramped;
+      toa_ns_wrap_q <= WideW'(work_q.toa.ns) + SecondNs;
+      pair_ns_q <= pair_ns;
+      pair_diff_q <= pair_diff;
 
       // fixed-latency release of the loop update
       update_q <= '0;
@@ -383,7 +431,9 @@ module cbm_refsel
 
         // index times period, one index bit per cycle
         SelProduct: begin
-          base_q  <= (base_q << 1) + (index_wide[count_q] ? WideW'(period_work) : '0);
+          base_q <= WideW'(add_chunked(
+              AddW'(base_q << 1), AddW'(index_wide[count_q] ? WideW'(period_work) : '0), 1'b0
+          ));
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
             state_q <= SelAlign;
@@ -391,7 +441,8 @@ module cbm_refsel
         end
 
         SelAlign: begin
-          rest_q <= toa_rel - $signed(base_q);
+          rest_q   <= WideW'(add_chunked(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
+          excess_q <= WideW'(add_chunked(AddW'(rel_half_q), ~AddW'(base_q), 1'b1));
           if (!jammed_i) begin
             state_q <= SelChoose;
           end else if (!sec_near || span_q == '0) begin
@@ -405,9 +456,10 @@ module cbm_refsel
         // epoch number: nearest to the arrival once time is traced
         SelChoose: begin
           if (jammed_i) begin
-            if (rest_q > $signed(span_q >> 1) && base_q < WideW'(NsPerSecond)) begin
-              base_q <= base_q + span_q;
-              rest_q <= rest_q - $signed(span_q);
+            if (excess_q > 0 && base_q < WideW'(NsPerSecond)) begin
+              base_q   <= WideW'(add_chunked(AddW'(base_q), AddW'(span_q), 1'b0));
+              rest_q   <= WideW'(add_chunked(AddW'(rest_q), ~AddW'(span_q), 1'b1));
+              excess_q <= WideW'(add_chunked(AddW'(excess_q), ~AddW'(span_q), 1'b1));
             end else begin
               mismatch_q <= (base_q >= WideW'(NsPerSecond)) || (rest_q < -$signed(
                   span_q >> 1
@@ -435,7 +487,7 @@ module cbm_refsel
         SelOffset: begin
           if (offset_ns < 0) begin
             offset_q.sec <= SecW'(sec_diff - 1'b1);
-            offset_q.ns  <= NsW'(offset_ns + SecondNs);
+            offset_q.ns  <= NsW'(offset_wrap);
           end else begin
             offset_q.sec <= SecW'(sec_diff);
             offset_q.ns  <= NsW'(offset_ns);
@@ -456,6 +508,8 @@ module cbm_refsel
 
         // two markers one epoch apart whose spacing agrees
         SelPair: begin
+          deviation_q <= deviation;
+          average_step_q <= average_step;
           pair_q <= last_valid_q[chan_q] && index_follows && (pair_dev <= pair_threshold)
                  && (-pair_dev <= pair_threshold)
                  && (pair_next_second || (work_q.toa.sec == last_toa_q[chan_q].sec));
@@ -473,7 +527,7 @@ module cbm_refsel
             if (!average_valid_q[chan_q]) begin
               average_q[chan_q] <= phase_q;
               average_valid_q[chan_q] <= 1'b1;
-            end else if (deviation > threshold || -deviation > threshold) begin
+            end else if (deviation_q > threshold || -deviation_q > threshold) begin
               used_q <= 1'b0;
               outlier_event_q[chan_q] <= 1'b1;
               outlier_run_q[chan_q] <= outlier_run_q[chan_q] + 1'b1;
@@ -481,7 +535,7 @@ module cbm_refsel
                 average_q[chan_q] <= phase_q;
               end
             end else begin
-              average_q[chan_q] <= PhaseErrW'((PhaseErrW + 1)'(average_q[chan_q]) + average_step);
+              average_q[chan_q] <= PhaseErrW'((PhaseErrW + 1)'(average_q[chan_q]) + average_step_q);
               outlier_run_q[chan_q] <= '0;
             end
           end
@@ -518,9 +572,9 @@ module cbm_refsel
               buildout_pending_q <= 1'b0;
               held_q.phase_err <= last_error_q;
             end else begin
-              buildout_q <= PhaseErrW'(ramped);
-              held_q.phase_err <= PhaseErrW'((PhaseErrW + 1)'(phase_q) - ramped);
-              last_error_q <= PhaseErrW'((PhaseErrW + 1)'(phase_q) - ramped);
+              buildout_q <= PhaseErrW'(ramped_q);
+              held_q.phase_err <= PhaseErrW'((PhaseErrW + 1)'(phase_q) - ramped_q);
+              last_error_q <= PhaseErrW'((PhaseErrW + 1)'(phase_q) - ramped_q);
             end
           end
           scan_q <= '0;
