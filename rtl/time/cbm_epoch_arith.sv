@@ -46,6 +46,24 @@ module cbm_epoch_arith
   localparam logic [DivNW-1:0] IcptHalf = DivNW'(130);
   localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
 
+  // carry-select add in chunks, so that no carry ripples through more than one chunk
+  localparam int unsigned AddW = 96;
+  localparam int unsigned ChunkW = 24;
+
+  function automatic logic [AddW-1:0] add_chunked(logic [AddW-1:0] a, logic [AddW-1:0] b,
+                                                  logic carry_in);
+    logic carry;
+    logic [ChunkW:0] sum0;
+    logic [ChunkW:0] sum1;
+    carry = carry_in;
+    for (int chunk = 0; chunk < AddW / ChunkW; chunk++) begin
+      sum0 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]};
+      sum1 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]} + 1'b1;
+      add_chunked[chunk*ChunkW+:ChunkW] = carry ? sum1[ChunkW-1:0] : sum0[ChunkW-1:0];
+      carry = carry ? sum1[ChunkW] : sum0[ChunkW];
+    end
+  endfunction
+
   typedef enum logic [4:0] {
     StIdle,
     StRelative,
@@ -92,6 +110,7 @@ module cbm_epoch_arith
   logic signed [DeltaW-1:0] conv_q;
   logic signed [OffsetW-1:0] offset_q;
   logic signed [TimeW-1:0] time_q;
+  logic [OffsetW-1:0] stamp_round_q;
   logic [SecW-1:0] sec_q;
   logic [2*MulBW-1:0] m2_square_q;
   logic signed [SqrtInW-1:0] diff_q;
@@ -103,7 +122,9 @@ module cbm_epoch_arith
   logic [MulAW:0] mul_sum;
   logic [MulAW+MulBW-1:0] mul_product;
 
-  assign mul_sum = {1'b0, mul_hi_q} + (mul_b_q[0] ? {1'b0, mul_a_q} : '0);
+  assign mul_sum = (MulAW + 1)'(add_chunked(
+      AddW'(mul_hi_q), AddW'(mul_b_q[0] ? mul_a_q : '0), 1'b0
+  ));
   assign mul_product = {mul_hi_q, mul_b_q};
 
   // restoring divider, quotient shifts into the dividend register
@@ -114,7 +135,7 @@ module cbm_epoch_arith
   logic [DivDW+1:0] div_trial;
 
   assign div_shifted = {div_rem_q, div_n_q[DivNW-1]};
-  assign div_trial   = {1'b0, div_shifted} - {2'b00, div_d_q};
+  assign div_trial   = (DivDW + 2)'(add_chunked(AddW'(div_shifted), ~AddW'(div_d_q), 1'b1));
 
   // restoring square root
   logic [SqrtInW-1:0] sqrt_x_q;
@@ -125,25 +146,52 @@ module cbm_epoch_arith
 
   // the remainder stays below 2^41 until the last step, whose remainder is not kept
   assign sqrt_shifted = {sqrt_rem_q, sqrt_x_q[SqrtInW-1-:2]};
-  assign sqrt_trial   = {1'b0, sqrt_shifted} - {1'b0, sqrt_root_q, 2'b01};
+  assign sqrt_trial = (RemW + 1)'(add_chunked(
+      AddW'(sqrt_shifted), ~AddW'({sqrt_root_q, 2'b01}), 1'b1
+  ));
 
   // intercept and conversion helpers
-  logic [NumW-1:0] num_abs;
-  logic signed [DeltaW-1:0] icpt;
+  logic num_negative;
+  logic [NumW-1:0] num_bits;
+  logic [DivNW-1:0] div_start;
+  logic icpt_negate;
+  logic [DeltaW-1:0] icpt_bits;
+  logic signed [DeltaW-1:0] icpt_operand;
   logic signed [PosW+4:0] delta_full;
   logic [OffsetW-1:0] conv_scaled;
   logic signed [TimeW-1:0] time_rounded;
   logic signed [OffsetW-1:0] time_sum;
+  logic signed [NumW-1:0] rel0_wide;
+  logic signed [NumW-1:0] rel1_wide;
+  logic [AddW-1:0] time_below;
+  logic signed [TimeW-1:0] time_plus;
+  logic signed [TimeW-1:0] time_minus;
   logic signed [MulBW+1:0] ratio_den;
   logic [DivNW:0] ratio_rounded;
 
-  assign num_abs = num_q[NumW-1] ? NumW'(-num_q) : NumW'(num_q);
-  assign icpt = num_q[NumW-1] ? -DeltaW'(div_n_q) : DeltaW'(div_n_q);
-  assign delta_full = (PosW + 5)'(delta_q) * 16 + (PosW + 5)'(icpt);
+  // |num| + 130 in one add: ~num + 131 when negative
+  assign num_negative = num_q[NumW-1];
+  assign num_bits = num_negative ? ~num_q : num_q;
+  assign div_start = DivNW'(add_chunked(AddW'(num_bits), AddW'(IcptHalf), num_negative));
+
+  // the negated quotient folds into the delta add as an inverted operand and a carry
+  assign icpt_bits = DeltaW'(div_n_q);
+  assign icpt_negate = num_negative && (icpt_bits != {1'b1, {(DeltaW - 1) {1'b0}}});
+  assign icpt_operand = icpt_negate ? ~icpt_bits : icpt_bits;
+  assign delta_full = (PosW + 5)'(add_chunked(
+      AddW'((PosW + 5)'(delta_q) * 16), AddW'(icpt_operand), icpt_negate
+  ));
   assign conv_scaled = mul_product[MuW+:OffsetW];
-  assign time_sum = OffsetW'({stamp_time_q.ns, stamp_time_q.frac}) + offset_q;
-  assign time_rounded = TimeW'((time_sum + (OffsetW'(1) <<< (NsFracW - ToaFracW - 1)))
-                        >>> (NsFracW - ToaFracW));
+
+  // the rounding half is added to the stamp ahead of time
+  assign time_sum = OffsetW'(add_chunked(AddW'(stamp_round_q), AddW'(offset_q), 1'b0));
+  assign time_rounded = TimeW'(time_sum >>> (NsFracW - ToaFracW));
+  assign time_below = add_chunked(AddW'(time_q), ~AddW'(SecondUnits), 1'b1);
+  assign time_plus = TimeW'(add_chunked(AddW'(time_q), AddW'(SecondUnits), 1'b0));
+  assign time_minus = TimeW'(time_below);
+
+  assign rel0_wide = NumW'(rel0_q);
+  assign rel1_wide = NumW'(rel1_q);
   assign ratio_den = (MulBW + 2)'(moments_q.m2) - (MulBW + 2)'(sqrt_root_q);
   assign ratio_rounded = ({1'b0, div_n_q} + 1'b1) >> 1;
 
@@ -167,6 +215,7 @@ module cbm_epoch_arith
       conv_q <= '0;
       offset_q <= '0;
       time_q <= '0;
+      stamp_round_q <= '0;
       sec_q <= '0;
       m2_square_q <= '0;
       diff_q <= '0;
@@ -204,9 +253,16 @@ module cbm_epoch_arith
 
         // sums relative to the newest position: S0 - 64 p, S1 - 2016 p
         StRelative: begin
-          rel0_q  <= sum0_q - (SumW'(newest_q) << 6);
-          rel1_q  <= sum1_q - (SumW'(newest_q) << 11);
+          rel0_q <= sum0_q - (SumW'(newest_q) << 6);
+          rel1_q <= sum1_q - (SumW'(newest_q) << 11);
           delta_q <= newest_q - {stamp_frame_q, MuW'(0)};
+          stamp_round_q <= OffsetW'(add_chunked(
+              AddW'({
+                stamp_time_q.ns, stamp_time_q.frac
+              }),
+              AddW'(1) << (NsFracW - ToaFracW - 1),
+              1'b0
+          ));
           state_q <= StRelative2;
         end
 
@@ -217,13 +273,13 @@ module cbm_epoch_arith
 
         // 254 S0 - 6 S1
         StNumerator: begin
-          num_q   <= (NumW'(rel0_q) <<< 8) - (NumW'(rel0_q) <<< 1);
-          part_q  <= (NumW'(rel1_q) <<< 2) + (NumW'(rel1_q) <<< 1);
+          num_q   <= NumW'(add_chunked(AddW'(rel0_wide <<< 8), ~AddW'(rel0_wide <<< 1), 1'b1));
+          part_q  <= NumW'(add_chunked(AddW'(rel1_wide <<< 2), AddW'(rel1_wide <<< 1), 1'b0));
           state_q <= StNumerator2;
         end
 
         StNumerator2: begin
-          num_q <= num_q - part_q;
+          num_q <= NumW'(add_chunked(AddW'(num_q), ~AddW'(part_q), 1'b1));
           state_q <= StIcptDivide;
           count_q <= '0;
           div_rem_q <= '0;
@@ -233,7 +289,7 @@ module cbm_epoch_arith
         // round half away from zero: (|num| + 130) / 260
         StIcptDivide: begin
           if (count_q == '0) begin
-            div_n_q <= DivNW'(num_abs) + IcptHalf;
+            div_n_q <= div_start;
           end else begin
             div_n_q   <= {div_n_q[DivNW-2:0], !div_trial[DivDW+1]};
             div_rem_q <= div_trial[DivDW+1] ? div_shifted[DivDW-1:0] : div_trial[DivDW-1:0];
@@ -266,14 +322,18 @@ module cbm_epoch_arith
         end
 
         StOffset: begin
-          offset_q <= conv_q[DeltaW-1] ? -OffsetW'(conv_scaled) : OffsetW'(conv_scaled);
-          state_q  <= StOffset2;
+          offset_q <= OffsetW'(add_chunked(
+              AddW'(OffsetW'(conv_q[DeltaW-1] ? ~conv_scaled : conv_scaled)), '0, conv_q[DeltaW-1]
+          ));
+          state_q <= StOffset2;
         end
 
         // group delay is in 2^-16 ns, the offset in 2^-48 ns
         StOffset2: begin
-          offset_q <= offset_q - (OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW));
-          state_q  <= StTimeSum;
+          offset_q <= OffsetW'(add_chunked(
+              AddW'(offset_q), ~AddW'(OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW)), 1'b1
+          ));
+          state_q <= StTimeSum;
         end
 
         StTimeSum: begin
@@ -283,10 +343,10 @@ module cbm_epoch_arith
 
         StTimeWrap: begin
           if (time_q < 0) begin
-            time_q <= time_q + SecondUnits;
+            time_q <= time_plus;
             sec_q  <= stamp_time_q.sec - 1'b1;
-          end else if (time_q >= SecondUnits) begin
-            time_q <= time_q - SecondUnits;
+          end else if (!time_below[AddW-1]) begin
+            time_q <= time_minus;
             sec_q  <= stamp_time_q.sec + 1'b1;
           end else begin
             sec_q <= stamp_time_q.sec;
@@ -334,7 +394,9 @@ module cbm_epoch_arith
 
         // 2 m2^2 - n m4
         StDifference: begin
-          diff_q  <= (SqrtInW'(m2_square_q) <<< 1) - SqrtInW'(mul_product);
+          diff_q <= SqrtInW'(add_chunked(
+              AddW'(SqrtInW'(m2_square_q) <<< 1), ~AddW'(SqrtInW'(mul_product)), 1'b1
+          ));
           state_q <= StSqrt;
           count_q <= '0;
         end
