@@ -33,6 +33,8 @@ module cbm_carrier
   localparam int unsigned RecipW = 8;
   localparam int unsigned RecipFracW = 8;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
+  localparam int unsigned ChunkW = MetricW / 3;
+  localparam int unsigned ChunkProductW = ChunkW + RecipW + 2;
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
@@ -109,6 +111,29 @@ module cbm_carrier
     return RecipIndexW'(v >> floor_log2(v));
   endfunction
 
+  // products with the reciprocal, in three parts of the metric
+  typedef struct packed {
+    logic signed [ChunkProductW-1:0] high;
+    logic signed [ChunkProductW-1:0] middle;
+    logic signed [ChunkProductW-1:0] low;
+  } scaled_parts_t;
+
+  function automatic scaled_parts_t times_recip(input logic signed [MetricW-1:0] v,
+                                                input logic [RecipW-1:0] recip);
+    scaled_parts_t parts;
+    logic signed [ChunkProductW-1:0] factor;
+    factor = ChunkProductW'($signed({1'b0, recip}));
+    parts.high = ChunkProductW'($signed(v[MetricW-1:2*ChunkW])) * factor;
+    parts.middle = ChunkProductW'({1'b0, v[2*ChunkW-1:ChunkW]}) * factor;
+    parts.low = ChunkProductW'({1'b0, v[ChunkW-1:0]}) * factor;
+    return parts;
+  endfunction
+
+  function automatic logic signed [ScaledW-1:0] join_parts(input scaled_parts_t parts);
+    return (ScaledW'(parts.high) <<< (2 * ChunkW)) + (ScaledW'(parts.middle) <<< ChunkW)
+        + ScaledW'(parts.low);
+  endfunction
+
   function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
                                                         input logic [ExpW-1:0] exponent);
     logic signed [63:0] wide;
@@ -183,6 +208,11 @@ module cbm_carrier
   end
 
   // products
+  // The sample's own products are taken a stage early, from the register
+  // before, so that no sample bit drives all seven multipliers.
+  logic signed [SquareW-1:0] c2_ii_q;
+  logic signed [SquareW-1:0] c2_qq_q;
+  logic signed [SquareW-1:0] c2_iq_q;
   logic signed [SquareW-1:0] c3_ii_q;
   logic signed [SquareW-1:0] c3_qq_q;
   logic signed [SquareW-1:0] c3_iq_q;
@@ -193,6 +223,9 @@ module cbm_carrier
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      c2_ii_q <= '0;
+      c2_qq_q <= '0;
+      c2_iq_q <= '0;
       c3_ii_q <= '0;
       c3_qq_q <= '0;
       c3_iq_q <= '0;
@@ -201,9 +234,12 @@ module cbm_carrier
       c3_cross_a_q <= '0;
       c3_cross_b_q <= '0;
     end else begin
-      c3_ii_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.re);
-      c3_qq_q <= SquareW'(token_q[2].sample.im) * SquareW'(token_q[2].sample.im);
-      c3_iq_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.im);
+      c2_ii_q <= SquareW'(token_q[1].sample.re) * SquareW'(token_q[1].sample.re);
+      c2_qq_q <= SquareW'(token_q[1].sample.im) * SquareW'(token_q[1].sample.im);
+      c2_iq_q <= SquareW'(token_q[1].sample.re) * SquareW'(token_q[1].sample.im);
+      c3_ii_q <= c2_ii_q;
+      c3_qq_q <= c2_qq_q;
+      c3_iq_q <= c2_iq_q;
       c3_dot_re_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.re);
       c3_dot_im_q <= SquareW'(c2_last_on_q.im) * SquareW'(token_q[2].sample.im);
       c3_cross_a_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.im);
@@ -235,6 +271,36 @@ module cbm_carrier
   end
 
   // power average, output token and lock-loss events
+  // The channel's state is read at c3, a cycle before its write at c4, which
+  // is safe because a channel's tokens never come on consecutive cycles.
+  logic [PowerAvgW-1:0] c3_power_avg;
+  logic [PowerAvgW-1:0] c4_power_avg_q;
+  logic [PowerAvgW-1:0] c4_power_decay_q;
+  logic [WarmupW-1:0] c4_warmup_q;
+  logic c4_car_lock_q;
+  logic c4_last_car_lock_q;
+  logic c4_last_sym_lock_q;
+
+  assign c3_power_avg = power_avg_q[index_c[3]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c4_power_avg_q <= '0;
+      c4_power_decay_q <= '0;
+      c4_warmup_q <= '0;
+      c4_car_lock_q <= 1'b0;
+      c4_last_car_lock_q <= 1'b0;
+      c4_last_sym_lock_q <= 1'b0;
+    end else begin
+      c4_power_avg_q <= reset_c[3] ? '0 : c3_power_avg;
+      c4_power_decay_q <= reset_c[3] ? '0 : c3_power_avg - (c3_power_avg >> AvgFracW);
+      c4_warmup_q <= reset_c[3] ? '0 : warmup_q[index_c[3]];
+      c4_car_lock_q <= active_c[3] && !reset_c[3] && car_lock_q[index_c[3]];
+      c4_last_car_lock_q <= last_car_lock_q[index_c[3]];
+      c4_last_sym_lock_q <= last_sym_lock_q[index_c[3]];
+    end
+  end
+
   logic [PowerAvgW-1:0] c4_power_avg;
   logic [WarmupW-1:0] c4_warmup;
   logic c4_primed;
@@ -247,21 +313,20 @@ module cbm_carrier
   symbol_token_t c4_symbol;
   logic c4_lost;
 
-  assign c4_power_avg = reset_c[4] ? '0 : power_avg_q[index_c[4]];
-  assign c4_warmup = reset_c[4] ? '0 : warmup_q[index_c[4]];
+  assign c4_power_avg = c4_power_avg_q;
+  assign c4_warmup = c4_warmup_q;
   assign c4_primed = (c4_warmup != '0);
   assign c4_ready = (c4_warmup == WarmupW'(WarmupStrobes));
   assign c4_power_avg_next = c4_primed
-      ? c4_power_avg + PowerAvgW'(c4_power_q) - (c4_power_avg >> AvgFracW)
+      ? c4_power_decay_q + PowerAvgW'(c4_power_q)
       : PowerAvgW'(c4_power_q) << AvgFracW;
-  assign c4_car_lock = active_c[4] && !reset_c[4] && car_lock_q[index_c[4]];
+  assign c4_car_lock = c4_car_lock_q;
   assign c4_sym_lock = token_q[4].sym_lock;
   assign c4_soft_wide = ((SampleW + 1)'(token_q[4].sample.re) + (SampleW + 1)'(1 <<< (SoftShift - 1)))
       >>> SoftShift;
   assign c4_power_wide = ((SumW + 1)'(c4_power_q) + (SumW + 1)'(1 << (PowerShift - 1))) >> PowerShift;
   assign c4_lost = active_c[4] && !reset_c[4]
-      && ((last_car_lock_q[index_c[4]] && !c4_car_lock)
-          || (last_sym_lock_q[index_c[4]] && !c4_sym_lock));
+      && ((c4_last_car_lock_q && !c4_car_lock) || (c4_last_sym_lock_q && !c4_sym_lock));
 
   always_comb begin
     c4_symbol = '0;
@@ -363,9 +428,9 @@ module cbm_carrier
   // scale by the reciprocal of the power mantissa, then by its exponent
   logic c6_update_q;
   logic [ExpW-1:0] c6_exp_q;
-  logic signed [ScaledW-1:0] c6_iq_q;
-  logic signed [ScaledW-1:0] c6_freq_error_q;
-  logic signed [ScaledW-1:0] c6_balance_q;
+  scaled_parts_t c6_iq_q;
+  scaled_parts_t c6_freq_error_q;
+  scaled_parts_t c6_balance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,9 +442,9 @@ module cbm_carrier
     end else begin
       c6_update_q <= c5_update_q;
       c6_exp_q <= c5_exp_q;
-      c6_iq_q <= ScaledW'(c5_iq_q) * ScaledW'($signed({1'b0, c5_recip_q}));
-      c6_freq_error_q <= ScaledW'(c5_freq_error_q) * ScaledW'($signed({1'b0, c5_recip_q}));
-      c6_balance_q <= ScaledW'(c5_balance_q) * ScaledW'($signed({1'b0, c5_recip_q}));
+      c6_iq_q <= times_recip(c5_iq_q, c5_recip_q);
+      c6_freq_error_q <= times_recip(c5_freq_error_q, c5_recip_q);
+      c6_balance_q <= times_recip(c5_balance_q, c5_recip_q);
     end
   end
 
@@ -396,9 +461,9 @@ module cbm_carrier
       c7_balance_q <= '0;
     end else begin
       c7_update_q <= c6_update_q;
-      c7_phase_error_q <= normalize(c6_iq_q, c6_exp_q);
-      c7_freq_error_q <= normalize(c6_freq_error_q, c6_exp_q);
-      c7_balance_q <= normalize(c6_balance_q, c6_exp_q);
+      c7_phase_error_q <= normalize(join_parts(c6_iq_q), c6_exp_q);
+      c7_freq_error_q <= normalize(join_parts(c6_freq_error_q), c6_exp_q);
+      c7_balance_q <= normalize(join_parts(c6_balance_q), c6_exp_q);
     end
   end
 
@@ -494,13 +559,19 @@ module cbm_carrier
     end
   end
 
-  // drift integrator
+  // drift integrator, read a cycle early
+  loop_t c9_drift_read_q;
   loop_t c9_drift;
   loop_t c9_drift_next;
   logic  c9_third;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) c9_drift_read_q <= '0;
+    else c9_drift_read_q <= (reset_c[8] || !c8_cfg_q.third_enable) ? '0 : drift_q[index_c[8]];
+  end
+
   assign c9_third = c9_third_q;
-  assign c9_drift = (reset_c[9] || !c9_third) ? '0 : drift_q[index_c[9]];
+  assign c9_drift = c9_drift_read_q;
   assign c9_drift_next = (c9_update_q && c9_third) ? sat_loop(
       64'(c9_drift) + 64'(c9_drift_q)
   ) : c9_drift;
@@ -567,6 +638,7 @@ module cbm_carrier
   end
 
   // assertions
+  `CBM_ASSERT(a_slot_spacing, interp_i.slot |=> !interp_i.slot, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_symbol_known, symbol_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_lock_loss_known, lock_loss_o, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_strobe_without_slot, symbol_o.strobe && !symbol_o.slot, clk_i, rst_ni)
