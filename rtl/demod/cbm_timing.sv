@@ -34,11 +34,21 @@ module cbm_timing
   localparam int unsigned SixthW = 18;
   localparam logic signed [SixthW-1:0] Sixth = 18'sd43691;
   localparam int unsigned SixthShift = 18 + GuardW;
-  localparam int unsigned SixthProductW = HornerW + SixthW;
+  localparam int unsigned CoefSplit = 12;
+  localparam int unsigned CoefPartW = CoefSplit + 1 + MuSignedW;
+  localparam int unsigned HornerSplit = HornerW / 2;
+  localparam int unsigned HornerPartW = HornerSplit + 1 + MuSignedW;
+  localparam int unsigned HornerSumW = ProductW + 1;
+  localparam int unsigned SixthSplit = 8;
+  localparam int unsigned ScaledPartW = HornerW + SixthSplit + 1;
+  localparam logic signed [SixthSplit:0] SixthHigh = (SixthSplit + 1)'(Sixth >>> SixthSplit);
+  localparam logic signed [SixthSplit:0] SixthLow = (SixthSplit + 1)'(Sixth & 18'sd255);
   localparam int unsigned DiffW = SampleW + 1;
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned CrossW = DiffW + SampleW;
   localparam int unsigned MetricW = CrossW + 2;
+  localparam int unsigned DiffSplit = DiffW / 2;
+  localparam int unsigned CrossPartW = DiffW - DiffSplit + SampleW + 1;
   localparam int unsigned PowerSumW = SquareW + 1;
   localparam int unsigned AvgFracW = 4;
   localparam int unsigned WarmupStrobes = 16;
@@ -51,6 +61,8 @@ module cbm_timing
   localparam int unsigned RecipW = 8;
   localparam int unsigned RecipFracW = 8;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
+  localparam int unsigned ChunkW = MetricW / 3;
+  localparam int unsigned ChunkProductW = ChunkW + RecipW + 2;
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
@@ -132,6 +144,29 @@ module cbm_timing
     return RecipIndexW'(v >> floor_log2(v));
   endfunction
 
+  // products with the reciprocal, in three parts of the metric
+  typedef struct packed {
+    logic signed [ChunkProductW-1:0] high;
+    logic signed [ChunkProductW-1:0] middle;
+    logic signed [ChunkProductW-1:0] low;
+  } scaled_parts_t;
+
+  function automatic scaled_parts_t times_recip(input logic signed [MetricW-1:0] v,
+                                                input logic [RecipW-1:0] recip);
+    scaled_parts_t parts;
+    logic signed [ChunkProductW-1:0] factor;
+    factor = ChunkProductW'($signed({1'b0, recip}));
+    parts.high = ChunkProductW'($signed(v[MetricW-1:2*ChunkW])) * factor;
+    parts.middle = ChunkProductW'({1'b0, v[2*ChunkW-1:ChunkW]}) * factor;
+    parts.low = ChunkProductW'({1'b0, v[ChunkW-1:0]}) * factor;
+    return parts;
+  endfunction
+
+  function automatic logic signed [ScaledW-1:0] join_parts(input scaled_parts_t parts);
+    return (ScaledW'(parts.high) <<< (2 * ChunkW)) + (ScaledW'(parts.middle) <<< ChunkW)
+        + ScaledW'(parts.low);
+  endfunction
+
   function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
                                                         input logic [ExpW-1:0] exponent);
     logic signed [63:0] wide;
@@ -170,26 +205,31 @@ module cbm_timing
   demod_sample_t s1_sample_q;
   logic [StepW-1:0] s2_step_q;
   demod_sample_t s2_sample_q;
-  demod_sample_t [3:0] s3_window_q;
+  logic signed [CoefW-1:0] s3_c1_q[2];
+  logic signed [CoefW-1:0] s3_c2_q[2];
+  logic signed [CoefW-1:0] s3_c3_q[2];
+  sample_t s3_x0_q[2];
   logic signed [CoefW-1:0] s4_c1_q[2];
   logic signed [CoefW-1:0] s4_c2_q[2];
-  logic signed [CoefW-1:0] s4_c3_q[2];
+  logic signed [CoefPartW-1:0] s4_m3_high_q[2];
+  logic signed [CoefPartW-1:0] s4_m3_low_q[2];
   sample_t s4_x0_q[2];
   logic signed [CoefW-1:0] s5_c1_q[2];
-  logic signed [CoefW-1:0] s5_c2_q[2];
-  logic signed [ProductW-1:0] s5_m3_q[2];
+  logic signed [HornerW-1:0] s5_h2_q[2];
   sample_t s5_x0_q[2];
   logic signed [CoefW-1:0] s6_c1_q[2];
-  logic signed [HornerW-1:0] s6_h2_q[2];
+  logic signed [HornerPartW-1:0] s6_m2_high_q[2];
+  logic signed [HornerPartW-1:0] s6_m2_low_q[2];
   sample_t s6_x0_q[2];
-  logic signed [CoefW-1:0] s7_c1_q[2];
-  logic signed [ProductW-1:0] s7_m2_q[2];
+  logic signed [HornerW-1:0] s7_h1_q[2];
   sample_t s7_x0_q[2];
-  logic signed [HornerW-1:0] s8_h1_q[2];
+  logic signed [HornerPartW-1:0] s8_m1_high_q[2];
+  logic signed [HornerPartW-1:0] s8_m1_low_q[2];
   sample_t s8_x0_q[2];
-  logic signed [ProductW-1:0] s9_m1_q[2];
+  logic signed [HornerW-1:0] s9_m1_q[2];
   sample_t s9_x0_q[2];
-  logic signed [SixthProductW-1:0] s10_scaled_q[2];
+  logic signed [ScaledPartW-1:0] s10_scaled_high_q[2];
+  logic signed [ScaledPartW-1:0] s10_scaled_low_q[2];
   sample_t s10_x0_q[2];
   interp_token_t s11_q;
   demod_sample_t s12_value_q;
@@ -203,7 +243,8 @@ module cbm_timing
   logic s18_eye_update_q;
   logic [PowerSumW-1:0] last_on_power_q[NumChannels];
   logic [SquareW-1:0] s13_square_q[2];
-  logic signed [CrossW-1:0] s13_cross_q[2];
+  logic signed [CrossPartW-1:0] s13_cross_high_q[2];
+  logic signed [CrossPartW-1:0] s13_cross_low_q[2];
   logic [PowerSumW-1:0] s14_power_q;
   logic signed [MetricW-1:0] s14_error_q;
   logic s15_update_q;
@@ -213,8 +254,8 @@ module cbm_timing
   logic [RecipW-1:0] s15_recip_q;
   logic s16_update_q;
   logic s16_eye_update_q;
-  logic signed [ScaledW-1:0] s16_error_q;
-  logic signed [ScaledW-1:0] s16_eye_q;
+  scaled_parts_t s16_error_q;
+  scaled_parts_t s16_eye_q;
   logic [ExpW-1:0] s16_exp_q;
   logic s17_update_q;
   logic signed [NormW-1:0] s17_error_q;
@@ -328,94 +369,124 @@ module cbm_timing
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_window_q <= '0;
-    end else begin
-      s3_window_q <= {s2_history, s2_sample_q};
-    end
-  end
-
   // farrow coefficients, scaled by six
-  sample_t s3_x[2][4];
-  logic signed [CoefW-1:0] s3_c1[2];
-  logic signed [CoefW-1:0] s3_c2[2];
-  logic signed [CoefW-1:0] s3_c3[2];
+  sample_t s2_x[2][4];
+  logic signed [CoefW-1:0] s2_c1[2];
+  logic signed [CoefW-1:0] s2_c2[2];
+  logic signed [CoefW-1:0] s2_c3[2];
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      s3_x[0][k] = s3_window_q[3-k].re;
-      s3_x[1][k] = s3_window_q[3-k].im;
+    for (int k = 0; k < 3; k++) begin
+      s2_x[0][k] = s2_history[2-k].re;
+      s2_x[1][k] = s2_history[2-k].im;
     end
+    s2_x[0][3] = s2_sample_q.re;
+    s2_x[1][3] = s2_sample_q.im;
     for (int p = 0; p < 2; p++) begin
-      s3_c3[p] = -CoefW'(s3_x[p][0]) + CoefW'(3) * CoefW'(s3_x[p][1]) - CoefW'(3) * CoefW'(s3_x[p][2])
-          + CoefW'(s3_x[p][3]);
-      s3_c2[p] = CoefW'(3) * CoefW'(s3_x[p][0]) - CoefW'(6) * CoefW'(s3_x[p][1]) + CoefW'(3) * CoefW'(s3_x[p][2]);
-      s3_c1[p] = -CoefW'(2) * CoefW'(s3_x[p][0]) - CoefW'(3) * CoefW'(s3_x[p][1]) + CoefW'(6) * CoefW'(s3_x[p][2])
-          - CoefW'(s3_x[p][3]);
+      s2_c3[p] = -CoefW'(s2_x[p][0]) + CoefW'(3) * CoefW'(s2_x[p][1]) - CoefW'(3) * CoefW'(s2_x[p][2])
+          + CoefW'(s2_x[p][3]);
+      s2_c2[p] = CoefW'(3) * CoefW'(s2_x[p][0]) - CoefW'(6) * CoefW'(s2_x[p][1]) + CoefW'(3) * CoefW'(s2_x[p][2]);
+      s2_c1[p] = -CoefW'(2) * CoefW'(s2_x[p][0]) - CoefW'(3) * CoefW'(s2_x[p][1]) + CoefW'(6) * CoefW'(s2_x[p][2])
+          - CoefW'(s2_x[p][3]);
     end
   end
 
-  // horner steps in mu, each product alone in its cycle
-  logic signed [MuSignedW-1:0] s4_mu;
-  logic signed [MuSignedW-1:0] s6_mu;
-  logic signed [MuSignedW-1:0] s8_mu;
+  // horner steps in mu
+  // Each product is split into the upper and lower part of its coefficient,
+  // and the two parts are summed with the next coefficient a stage later, to
+  // keep one narrow multiply per cycle.
+  logic signed [  MuSignedW-1:0] s3_mu;
+  logic signed [  MuSignedW-1:0] s5_mu;
+  logic signed [  MuSignedW-1:0] s7_mu;
+  logic signed [  CoefPartW-1:0] s3_c3_high[2];
+  logic signed [  CoefPartW-1:0] s3_c3_low [2];
+  logic signed [HornerPartW-1:0] s5_h2_high[2];
+  logic signed [HornerPartW-1:0] s5_h2_low [2];
+  logic signed [HornerPartW-1:0] s7_h1_high[2];
+  logic signed [HornerPartW-1:0] s7_h1_low [2];
 
-  assign s4_mu = $signed({1'b0, mu_pipe_q[4][MuW-1-:MuMulW]});
-  assign s6_mu = $signed({1'b0, mu_pipe_q[6][MuW-1-:MuMulW]});
-  assign s8_mu = $signed({1'b0, mu_pipe_q[8][MuW-1-:MuMulW]});
+  assign s3_mu = $signed({1'b0, mu_pipe_q[3][MuW-1-:MuMulW]});
+  assign s5_mu = $signed({1'b0, mu_pipe_q[5][MuW-1-:MuMulW]});
+  assign s7_mu = $signed({1'b0, mu_pipe_q[7][MuW-1-:MuMulW]});
+
+  for (genvar p = 0; p < 2; p++) begin : gen_split
+    assign s3_c3_high[p] = CoefPartW'($signed(s3_c3_q[p][CoefW-1:CoefSplit]));
+    assign s3_c3_low[p]  = CoefPartW'({1'b0, s3_c3_q[p][CoefSplit-1:0]});
+    assign s5_h2_high[p] = HornerPartW'($signed(s5_h2_q[p][HornerW-1:HornerSplit]));
+    assign s5_h2_low[p]  = HornerPartW'({1'b0, s5_h2_q[p][HornerSplit-1:0]});
+    assign s7_h1_high[p] = HornerPartW'($signed(s7_h1_q[p][HornerW-1:HornerSplit]));
+    assign s7_h1_low[p]  = HornerPartW'({1'b0, s7_h1_q[p][HornerSplit-1:0]});
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < 2; p++) begin
+        s3_c1_q[p] <= '0;
+        s3_c2_q[p] <= '0;
+        s3_c3_q[p] <= '0;
+        s3_x0_q[p] <= '0;
         s4_c1_q[p] <= '0;
         s4_c2_q[p] <= '0;
-        s4_c3_q[p] <= '0;
+        s4_m3_high_q[p] <= '0;
+        s4_m3_low_q[p] <= '0;
         s4_x0_q[p] <= '0;
         s5_c1_q[p] <= '0;
-        s5_c2_q[p] <= '0;
-        s5_m3_q[p] <= '0;
+        s5_h2_q[p] <= '0;
         s5_x0_q[p] <= '0;
         s6_c1_q[p] <= '0;
-        s6_h2_q[p] <= '0;
+        s6_m2_high_q[p] <= '0;
+        s6_m2_low_q[p] <= '0;
         s6_x0_q[p] <= '0;
-        s7_c1_q[p] <= '0;
-        s7_m2_q[p] <= '0;
+        s7_h1_q[p] <= '0;
         s7_x0_q[p] <= '0;
-        s8_h1_q[p] <= '0;
+        s8_m1_high_q[p] <= '0;
+        s8_m1_low_q[p] <= '0;
         s8_x0_q[p] <= '0;
         s9_m1_q[p] <= '0;
         s9_x0_q[p] <= '0;
-        s10_scaled_q[p] <= '0;
+        s10_scaled_high_q[p] <= '0;
+        s10_scaled_low_q[p] <= '0;
         s10_x0_q[p] <= '0;
       end
     end else begin
       for (int p = 0; p < 2; p++) begin
-        s4_c1_q[p] <= s3_c1[p];
-        s4_c2_q[p] <= s3_c2[p];
-        s4_c3_q[p] <= s3_c3[p];
-        s4_x0_q[p] <= s3_x[p][1];
+        s3_c1_q[p] <= s2_c1[p];
+        s3_c2_q[p] <= s2_c2[p];
+        s3_c3_q[p] <= s2_c3[p];
+        s3_x0_q[p] <= s2_x[p][1];
+
+        s4_c1_q[p] <= s3_c1_q[p];
+        s4_c2_q[p] <= s3_c2_q[p];
+        s4_m3_high_q[p] <= s3_c3_high[p] * CoefPartW'(s3_mu);
+        s4_m3_low_q[p] <= s3_c3_low[p] * CoefPartW'(s3_mu);
+        s4_x0_q[p] <= s3_x0_q[p];
 
         s5_c1_q[p] <= s4_c1_q[p];
-        s5_c2_q[p] <= s4_c2_q[p];
-        s5_m3_q[p] <= ProductW'(s4_c3_q[p]) * ProductW'(s4_mu);
+        s5_h2_q[p] <= HornerW'(((HornerSumW'(s4_c2_q[p]) <<< MuMulW)
+            + (HornerSumW'(s4_m3_high_q[p]) <<< CoefSplit) + HornerSumW'(s4_m3_low_q[p]))
+            >>> (MuMulW - GuardW));
         s5_x0_q[p] <= s4_x0_q[p];
 
         s6_c1_q[p] <= s5_c1_q[p];
-        s6_h2_q[p] <= (HornerW'(s5_c2_q[p]) <<< GuardW) + HornerW'(s5_m3_q[p] >>> (MuMulW - GuardW));
+        s6_m2_high_q[p] <= s5_h2_high[p] * HornerPartW'(s5_mu);
+        s6_m2_low_q[p] <= s5_h2_low[p] * HornerPartW'(s5_mu);
         s6_x0_q[p] <= s5_x0_q[p];
 
-        s7_c1_q[p] <= s6_c1_q[p];
-        s7_m2_q[p] <= ProductW'(s6_h2_q[p]) * ProductW'(s6_mu);
+        s7_h1_q[p] <= HornerW'(((HornerSumW'(s6_c1_q[p]) <<< (MuMulW + GuardW))
+            + (HornerSumW'(s6_m2_high_q[p]) <<< HornerSplit)
+            + HornerSumW'(s6_m2_low_q[p])) >>> MuMulW);
         s7_x0_q[p] <= s6_x0_q[p];
 
-        s8_h1_q[p] <= (HornerW'(s7_c1_q[p]) <<< GuardW) + HornerW'(s7_m2_q[p] >>> MuMulW);
+        s8_m1_high_q[p] <= s7_h1_high[p] * HornerPartW'(s7_mu);
+        s8_m1_low_q[p] <= s7_h1_low[p] * HornerPartW'(s7_mu);
         s8_x0_q[p] <= s7_x0_q[p];
 
-        s9_m1_q[p] <= ProductW'(s8_h1_q[p]) * ProductW'(s8_mu);
+        s9_m1_q[p] <= HornerW'(((HornerSumW'(s8_m1_high_q[p]) <<< HornerSplit)
+            + HornerSumW'(s8_m1_low_q[p])) >>> MuMulW);
         s9_x0_q[p] <= s8_x0_q[p];
 
-        s10_scaled_q[p] <= SixthProductW'(HornerW'(s9_m1_q[p] >>> MuMulW)) * SixthProductW'(Sixth);
+        s10_scaled_high_q[p] <= ScaledPartW'(s9_m1_q[p]) * ScaledPartW'(SixthHigh);
+        s10_scaled_low_q[p] <= ScaledPartW'(s9_m1_q[p]) * ScaledPartW'(SixthLow);
         s10_x0_q[p] <= s9_x0_q[p];
       end
     end
@@ -453,7 +524,8 @@ module cbm_timing
 
   for (genvar p = 0; p < 2; p++) begin : gen_round
     assign s10_value[p] = sat_sample(
-        64'(s10_x0_q[p]) + ((64'(s10_scaled_q[p]) + (64'sd1 <<< (SixthShift - 1))) >>> SixthShift)
+        ((64'(s10_x0_q[p]) <<< SixthShift) + (64'(s10_scaled_high_q[p]) <<< SixthSplit)
+            + 64'(s10_scaled_low_q[p]) + (64'sd1 <<< (SixthShift - 1))) >>> SixthShift
     );
   end
 
@@ -526,20 +598,30 @@ module cbm_timing
     end
   end
 
-  // detector products
+  // detector products, the difference in two parts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s13_square_q[0] <= '0;
       s13_square_q[1] <= '0;
-      s13_cross_q[0] <= '0;
-      s13_cross_q[1] <= '0;
+      s13_cross_high_q[0] <= '0;
+      s13_cross_high_q[1] <= '0;
+      s13_cross_low_q[0] <= '0;
+      s13_cross_low_q[1] <= '0;
       s13_dot_q[0] <= '0;
       s13_dot_q[1] <= '0;
     end else begin
       s13_square_q[0] <= SquareW'(s12_value_q.re) * SquareW'(s12_value_q.re);
       s13_square_q[1] <= SquareW'(s12_value_q.im) * SquareW'(s12_value_q.im);
-      s13_cross_q[0] <= CrossW'(s12_diff_q[0]) * CrossW'(s12_mid_q.re);
-      s13_cross_q[1] <= CrossW'(s12_diff_q[1]) * CrossW'(s12_mid_q.im);
+      s13_cross_high_q[0] <= CrossPartW'($signed(
+          s12_diff_q[0][DiffW-1:DiffSplit]
+      )) * CrossPartW'(s12_mid_q.re);
+      s13_cross_high_q[1] <= CrossPartW'($signed(
+          s12_diff_q[1][DiffW-1:DiffSplit]
+      )) * CrossPartW'(s12_mid_q.im);
+      s13_cross_low_q[0] <= CrossPartW'({1'b0, s12_diff_q[0][DiffSplit-1:0]})
+          * CrossPartW'(s12_mid_q.re);
+      s13_cross_low_q[1] <= CrossPartW'({1'b0, s12_diff_q[1][DiffSplit-1:0]})
+          * CrossPartW'(s12_mid_q.im);
       s13_dot_q[0] <= SquareW'(s12_last_on_q.re) * SquareW'(s12_value_q.re);
       s13_dot_q[1] <= SquareW'(s12_last_on_q.im) * SquareW'(s12_value_q.im);
     end
@@ -552,14 +634,45 @@ module cbm_timing
       s14_dot_q   <= '0;
     end else begin
       s14_power_q <= PowerSumW'(s13_square_q[0]) + PowerSumW'(s13_square_q[1]);
-      s14_error_q <= MetricW'(s13_cross_q[0]) + MetricW'(s13_cross_q[1]);
-      s14_dot_q   <= MetricW'(s13_dot_q[0]) + MetricW'(s13_dot_q[1]);
+      s14_error_q <= (MetricW'(s13_cross_high_q[0]) <<< DiffSplit) + MetricW'(s13_cross_low_q[0])
+          + (MetricW'(s13_cross_high_q[1]) <<< DiffSplit) + MetricW'(s13_cross_low_q[1]);
+      s14_dot_q <= MetricW'(s13_dot_q[0]) + MetricW'(s13_dot_q[1]);
     end
   end
 
   // power average and eye metric
+  // The channel's state is read at s13, a cycle before its write at s14, which
+  // is safe because a channel's tokens never come on consecutive cycles.
+  logic s13_reset;
+  index_t s13_index;
+  logic [PowerAvgW-1:0] s13_power_avg;
+  logic [PowerAvgW-1:0] s14_power_avg_q;
+  logic [PowerAvgW-1:0] s14_power_decay_q;
+  logic [WarmupW-1:0] s14_warmup_q;
+  logic [PowerSumW-1:0] s14_mid_power_q;
+  logic [PowerSumW-1:0] s14_last_on_power_q;
+
+  assign s13_reset = active(header_q[13].slot, header_q[13].channel) && header_q[13].channel_reset;
+  assign s13_index = index_t'(header_q[13].channel);
+  assign s13_power_avg = power_avg_q[s13_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s14_power_avg_q <= '0;
+      s14_power_decay_q <= '0;
+      s14_warmup_q <= '0;
+      s14_mid_power_q <= '0;
+      s14_last_on_power_q <= '0;
+    end else begin
+      s14_power_avg_q <= s13_reset ? '0 : s13_power_avg;
+      s14_power_decay_q <= s13_reset ? '0 : s13_power_avg - (s13_power_avg >> AvgFracW);
+      s14_warmup_q <= s13_reset ? '0 : warmup_q[s13_index];
+      s14_mid_power_q <= s13_reset ? '0 : mid_power_q[s13_index];
+      s14_last_on_power_q <= s13_reset ? '0 : last_on_power_q[s13_index];
+    end
+  end
+
   logic s14_active;
-  logic s14_reset;
   index_t s14_index;
   logic s14_on_time;
   logic s14_mid;
@@ -573,19 +686,18 @@ module cbm_timing
   logic [PowerAvgW-1:0] s14_power_avg_next;
 
   assign s14_active = active(header_q[14].slot, header_q[14].channel);
-  assign s14_reset = s14_active && header_q[14].channel_reset;
   assign s14_index = index_t'(header_q[14].channel);
   assign s14_on_time = s14_active && strobe_q[14] && on_time_q[14];
   assign s14_mid = s14_active && strobe_q[14] && !on_time_q[14];
-  assign s14_power_avg = s14_reset ? '0 : power_avg_q[s14_index];
-  assign s14_warmup = s14_reset ? '0 : warmup_q[s14_index];
+  assign s14_power_avg = s14_power_avg_q;
+  assign s14_warmup = s14_warmup_q;
   assign s14_primed = (s14_warmup != '0);
   assign s14_ready = (s14_warmup == WarmupW'(WarmupStrobes));
-  assign s14_mid_power = s14_reset ? '0 : mid_power_q[s14_index];
-  assign s14_last_on_power = s14_reset ? '0 : last_on_power_q[s14_index];
+  assign s14_mid_power = s14_mid_power_q;
+  assign s14_last_on_power = s14_last_on_power_q;
   assign s14_on_power_sum = (PowerSumW + 1)'(s14_last_on_power) + (PowerSumW + 1)'(s14_power_q);
   assign s14_power_avg_next = s14_primed
-      ? s14_power_avg + PowerAvgW'(s14_power_q) - (s14_power_avg >> AvgFracW)
+      ? s14_power_decay_q + PowerAvgW'(s14_power_q)
       : PowerAvgW'(s14_power_q) << AvgFracW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -655,8 +767,8 @@ module cbm_timing
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= ScaledW'(s15_error_q) * ScaledW'($signed({1'b0, s15_recip_q}));
-      s16_eye_q <= ScaledW'(s15_eye_q) * ScaledW'($signed({1'b0, s15_recip_q}));
+      s16_error_q <= times_recip(s15_error_q, s15_recip_q);
+      s16_eye_q <= times_recip(s15_eye_q, s15_recip_q);
       s16_exp_q <= s15_exp_q;
     end
   end
@@ -670,12 +782,23 @@ module cbm_timing
     end else begin
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
-      s17_error_q <= normalize(s16_error_q, s16_exp_q);
-      s17_eye_q <= normalize(s16_eye_q, s16_exp_q);
+      s17_error_q <= normalize(join_parts(s16_error_q), s16_exp_q);
+      s17_eye_q <= normalize(join_parts(s16_eye_q), s16_exp_q);
     end
   end
 
-  // loop gains and lock average
+  // loop gains and lock average, with the state read a cycle early as above
+  logic s16_reset;
+  logic signed [LockAvgW-1:0] s17_lock_avg_q;
+  logic s18_sym_lock_q;
+
+  assign s16_reset = active(header_q[16].slot, header_q[16].channel) && header_q[16].channel_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s17_lock_avg_q <= '0;
+    else s17_lock_avg_q <= s16_reset ? '0 : lock_avg_q[s16_index];
+  end
+
   logic s17_active;
   logic s17_reset;
   index_t s17_index;
@@ -685,7 +808,7 @@ module cbm_timing
   assign s17_active = active(header_q[17].slot, header_q[17].channel);
   assign s17_reset = s17_active && header_q[17].channel_reset;
   assign s17_index = index_t'(header_q[17].channel);
-  assign s17_lock_avg = s17_reset ? '0 : lock_avg_q[s17_index];
+  assign s17_lock_avg = s17_lock_avg_q;
   assign s17_lock_avg_next = s17_eye_update_q
       ? s17_lock_avg + LockAvgW'(s17_eye_q) - (s17_lock_avg >>> LockFracW)
       : s17_lock_avg;
@@ -705,6 +828,7 @@ module cbm_timing
       s18_prop_q <= '0;
       s18_integ_q <= '0;
       s18_lock_avg_q <= '0;
+      s18_sym_lock_q <= 1'b0;
     end else begin
       s18_update_q <= s17_update_q;
       s18_eye_update_q <= s17_eye_update_q;
@@ -715,22 +839,21 @@ module cbm_timing
           {1'b0, s17_cfg_q.ki[MantW-1:0]}
       ));
       s18_lock_avg_q <= s17_lock_avg_next;
+      s18_sym_lock_q <= !s17_reset && sym_lock_q[s17_index];
     end
   end
 
   // symbol lock with hysteresis
   logic s18_active;
-  logic s18_reset;
   index_t s18_index;
   logic signed [LockAvgW-LockFracW-1:0] s18_lock_level;
   logic s18_sym_lock;
   logic s18_sym_lock_next;
 
   assign s18_active = active(header_q[18].slot, header_q[18].channel);
-  assign s18_reset = s18_active && header_q[18].channel_reset;
   assign s18_index = index_t'(header_q[18].channel);
   assign s18_lock_level = (LockAvgW - LockFracW)'(s18_lock_avg_q >>> LockFracW);
-  assign s18_sym_lock = !s18_reset && sym_lock_q[s18_index];
+  assign s18_sym_lock = s18_sym_lock_q;
 
   always_comb begin
     s18_sym_lock_next = s18_sym_lock;
@@ -775,18 +898,26 @@ module cbm_timing
     end
   end
 
-  // integrator
+  // integrator, read a cycle early
+  logic s18_reset;
+  logic signed [CorrW-1:0] s19_integ_read_q;
+
+  assign s18_reset = s18_active && header_q[18].channel_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s19_integ_read_q <= '0;
+    else s19_integ_read_q <= s18_reset ? '0 : integ_q[s18_index];
+  end
+
   logic s19_active;
-  logic s19_reset;
   index_t s19_index;
   logic signed [CorrW-1:0] s19_integ;
   logic signed [CorrW-1:0] s19_integ_next;
   logic signed [63:0] s19_integ_sum;
 
   assign s19_active = active(header_q[19].slot, header_q[19].channel);
-  assign s19_reset = s19_active && header_q[19].channel_reset;
   assign s19_index = index_t'(header_q[19].channel);
-  assign s19_integ = s19_reset ? '0 : integ_q[s19_index];
+  assign s19_integ = s19_integ_read_q;
   assign s19_integ_sum = 64'(s19_integ) + 64'(s19_integ_q);
 
   // the integrator only has to carry the symbol-rate offset, so it is held
@@ -851,6 +982,7 @@ module cbm_timing
   end
 
   // assertions
+  `CBM_ASSERT(a_slot_spacing, mf_i.slot |=> !mf_i.slot, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_interp_known, interp_o, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_strobe_without_slot, interp_o.strobe && !interp_o.slot, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_on_time_without_strobe, interp_o.on_time && !interp_o.strobe, clk_i, rst_ni)
