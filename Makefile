@@ -67,6 +67,10 @@ clean:
 build-check-%:
 	$(call sim_build_check,$($*_CMD))
 
+# the whole large build compiles and elaborates
+build-check-rtl:
+	$(call sim_build_check,$(call sim_cmd,dv/mutants/rtl_check.f,cbm_top_large,1,))
+
 # mutants: deliberate one-line faults applied to copies of the tree
 .PHONY: mutants
 mutants:

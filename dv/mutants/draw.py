@@ -12,14 +12,27 @@ import pathlib
 import re
 import subprocess
 
-UNIT_DIRS = {
-    "channelizer": ["rtl/chz"],
-    "front_end": ["rtl/demod/cbm_seq", "rtl/demod/cbm_mixer", "rtl/demod/cbm_sincos", "rtl/demod/cbm_mf"],
-    "loops": ["rtl/demod/cbm_timing", "rtl/demod/cbm_carrier"],
-    "frame": ["rtl/demod/cbm_framesync", "rtl/time/cbm_toa", "rtl/time/cbm_epoch"],
-    "time": ["rtl/time/cbm_nco", "rtl/time/cbm_edge", "rtl/time/cbm_refsel", "rtl/time/cbm_dpll"],
-    "registers": ["rtl/regs"],
-}
+# each unit's files and the tests that exercise them, most specific prefix first
+UNIT_FILES = [
+    ("rtl/chz/cbm_chz_coef", "channelizer", "chz_ram"),
+    ("rtl/chz/cbm_chz_input", "channelizer", "chz_events chz_noise"),
+    ("rtl/chz/", "channelizer", "chz_noise chz_soft_reset"),
+    ("rtl/demod/cbm_seq", "front_end", "front_seq"),
+    ("rtl/demod/cbm_sincos", "front_end", "front_sfdr"),
+    ("rtl/demod/cbm_mixer", "front_end", "rx_frames"),
+    ("rtl/demod/cbm_mf", "front_end", "rx_frames"),
+    ("rtl/demod/cbm_timing", "loops", "loops_acq_0 loops_farrow_exact"),
+    ("rtl/demod/cbm_carrier", "loops", "loops_acq_0"),
+    ("rtl/demod/cbm_framesync", "frame", "frame_chain"),
+    ("rtl/time/cbm_toa", "frame", "frame_chain"),
+    ("rtl/time/cbm_epoch", "frame", "frame_chain frame_epoch_queue"),
+    ("rtl/time/cbm_nco", "time", "nco_edges"),
+    ("rtl/time/cbm_edge", "time", "nco_edges"),
+    ("rtl/time/cbm_dpll", "time", "dpll_functions"),
+    ("rtl/time/cbm_refsel", "time", "sys_switch"),
+    ("rtl/regs/cbm_record", "registers", "regs_unit_small regs_top"),
+    ("rtl/regs/", "registers", "regs_unit_small regs_top"),
+]
 
 # fixed operator list, tried in order
 OPERATORS = [
@@ -51,9 +64,9 @@ SKIP = re.compile(
 
 def unit_of(path):
     text = str(path)
-    for unit, prefixes in UNIT_DIRS.items():
-        if any(text.startswith(prefix) for prefix in prefixes):
-            return unit
+    for prefix, unit, tests in UNIT_FILES:
+        if text.startswith(prefix):
+            return unit, tests
     return None
 
 
@@ -61,9 +74,10 @@ def candidates(root):
     rows = []
     for path in sorted((root / "rtl").rglob("*.sv")):
         relative = path.relative_to(root)
-        unit = unit_of(relative)
-        if unit is None:
+        owner = unit_of(relative)
+        if owner is None or relative.name.endswith("_pkg.sv"):
             continue
+        unit, tests = owner
         for number, line in enumerate(path.read_text().splitlines(), start=1):
             stripped = line.strip()
             if not stripped or SKIP.match(stripped) or "CBM_" in stripped:
@@ -71,7 +85,7 @@ def candidates(root):
             if not any(old in line for old, _ in OPERATORS):
                 continue
             kind = "control" if CONTROL_HINTS.search(line) else "datapath"
-            rows.append((unit, kind, str(relative), number, line))
+            rows.append((unit, tests, kind, str(relative), number, line))
     return rows
 
 
@@ -98,13 +112,13 @@ def draw(items, count, seed, taken):
     ).stdout.decode().split()
     picked = []
     for index in order:
-        unit, kind, path, number, line = items[int(index)]
+        unit, tests, kind, path, number, line = items[int(index)]
         if (path, number) in taken:
             continue
         new_line = mutate(line)
         if new_line is None or new_line == line:
             continue
-        picked.append((unit, kind, path, number, line, new_line))
+        picked.append((unit, tests, kind, path, number, line, new_line))
         taken.add((path, number))
         if len(picked) == count:
             break
@@ -114,7 +128,6 @@ def draw(items, count, seed, taken):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
-    parser.add_argument("--tests", default="dv/mutants/unit_tests.txt")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="cimbalom-psk")
     args = parser.parse_args()
@@ -131,16 +144,9 @@ def main():
         print(f"{len(existing)} rows already drawn")
         return
 
-    tests = {}
-    for line in pathlib.Path(args.tests).read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            unit, test = line.split()
-            tests[unit] = test
-
     items = candidates(root)
-    control = [item for item in items if item[1] == "control"]
-    datapath = [item for item in items if item[1] == "datapath"]
+    control = [item for item in items if item[2] == "control"]
+    datapath = [item for item in items if item[2] == "datapath"]
     half = needed // 2
     picked = draw(control, needed - half, args.seed + "-control", taken)
     picked += draw(datapath, half, args.seed + "-datapath", taken)
@@ -151,7 +157,7 @@ def main():
         writer = csv.DictWriter(handle, fieldnames=fields)
         if not existing:
             writer.writeheader()
-        for unit, kind, path, number, line, new_line in picked:
+        for unit, tests, kind, path, number, line, new_line in picked:
             writer.writerow(
                 {
                     "id": f"M{next_id:02d}",
@@ -161,7 +167,7 @@ def main():
                     "line": number,
                     "old": line.strip(),
                     "new": new_line.strip(),
-                    "test": tests.get(unit, ""),
+                    "test": tests,
                 }
             )
             next_id += 1

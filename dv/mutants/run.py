@@ -48,20 +48,23 @@ def run_one(root, build, row):
     path.write_text("".join(lines))
 
     logs = work / "build"
-    test = row["test"]
+    tests = row["test"].split()
     check = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"build-check-{test}"],
+        ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", "build-check-rtl"],
         capture_output=True,
         text=True,
     )
     if check.returncode != 0:
         return row["id"], "does not build", check.stdout[-400:] + check.stderr[-400:]
-    result = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"test-{test}"],
-        capture_output=True,
-        text=True,
-    )
-    return row["id"], ("killed" if result.returncode != 0 else "survived"), ""
+    for test in tests:
+        result = subprocess.run(
+            ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"test-{test}"],
+            capture_output=True,
+            text=True,
+        )
+        if result.returncode != 0:
+            return row["id"], f"killed by {test}", ""
+    return row["id"], "survived", ""
 
 
 def main():
@@ -97,7 +100,7 @@ def main():
             note = f" waived: {waivers[identifier]}"
         elif outcome in ("survived", "line gone", "does not build"):
             failed += 1
-        if outcome == "killed":
+        if outcome.startswith("killed"):
             killed += 1
         print(f"{identifier} {row['unit']:12s} {row['file']}:{row['line']} {outcome}{note}")
         if detail:

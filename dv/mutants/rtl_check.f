@@ -1,0 +1,2 @@
+-F rtl/cbm_large.f
+-F rtl/cbm_models.f
