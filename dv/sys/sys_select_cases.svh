@@ -692,17 +692,19 @@ task automatic case_sync_reset();
   end
 endtask
 
-// both carriers stop for 160 epochs (8 ms); the channels must lock again within five
-// epochs of their return, the acquisition target of four plus the partial first epoch
+// both carriers stop for 160 epochs (8 ms, or +GAP epochs); the channels must lock again
+// within five epochs of their return, the acquisition target of four plus the partial
+// first epoch
 
 task automatic case_gap_reacquire();
-  localparam int GapEpochs = 160;
+  int gap_epochs;
   logic [31:0] data;
   real saved[2];
   int back_epoch;
   int locked_epoch[2];
   int first_record[2];
 
+  if (!$value$plusargs("GAP=%d", gap_epochs)) gap_epochs = 160;
   setup_time_run(5.0e6, 250, 0, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b0);
   monitor_records = 1'b1;
   check_record_age = 1'b0;
@@ -718,7 +720,7 @@ task automatic case_gap_reacquire();
     saved[c] = carrier[c].amplitude;
     carrier[c].amplitude = 0.0;
   end
-  back_epoch = 10 + GapEpochs;
+  back_epoch = 10 + gap_epochs;
   wait_tb_ns(carrier[0].on_time_tb_ns(back_epoch) + 40_000.0);
   for (int c = 0; c < NumChannels; c++) carrier[c].amplitude = saved[c];
 
