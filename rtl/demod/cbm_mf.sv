@@ -23,6 +23,8 @@ module cbm_mf
   localparam int unsigned CoefFracW = 16;
   localparam int unsigned PreW = DemodW + 1;
   localparam int unsigned ProductW = PreW + MfCoefW;
+  localparam int unsigned PreSplit = PreW / 2;
+  localparam int unsigned PartW = PreW - PreSplit + MfCoefW;
   localparam int unsigned SumW = ProductW + $clog2(MfUnique);
   localparam int unsigned WideW = SumW - CoefFracW;
   localparam int unsigned Latency = 6;
@@ -34,7 +36,7 @@ module cbm_mf
 
   typedef logic signed [MfCoefW-1:0] coef_t;
   typedef logic signed [PreW-1:0] pre_t;
-  typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [PartW-1:0] part_t;
   typedef logic signed [SumW-1:0] sum_t;
 
   typedef struct packed {
@@ -193,18 +195,23 @@ module cbm_mf
     end
   end
 
-  // one bank of multipliers, real part then imaginary part, with the part
-  // chosen a cycle early to keep the select off the multiplier inputs
-  product_t product_q2[MfUnique];
+  // one bank of multipliers, real part then imaginary part
+  // The part is chosen a cycle early, and each product is taken in two halves
+  // of the summed pair that the adder tree joins, to keep the multipliers
+  // narrow and their inputs free of selects.
+  part_t product_high_q2[MfUnique];
+  part_t product_low_q2 [MfUnique];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 0; k < MfUnique; k++) begin
-        product_q2[k] <= '0;
+        product_high_q2[k] <= '0;
+        product_low_q2[k]  <= '0;
       end
     end else begin
       for (int k = 0; k < MfUnique; k++) begin
-        product_q2[k] <= ProductW'(operand_q1[k]) * ProductW'(coef_q1[k]);
+        product_high_q2[k] <= PartW'($signed(operand_q1[k][PreW-1:PreSplit])) * PartW'(coef_q1[k]);
+        product_low_q2[k]  <= PartW'({1'b0, operand_q1[k][PreSplit-1:0]}) * PartW'(coef_q1[k]);
       end
     end
   end
@@ -225,7 +232,7 @@ module cbm_mf
         acc = (g == Groups - 1) ? RoundHalf : '0;
         for (int k = 4 * g; k < 4 * g + 4; k++) begin
           if (k < MfUnique) begin
-            acc = acc + SumW'(product_q2[k]);
+            acc = acc + (SumW'(product_high_q2[k]) <<< PreSplit) + SumW'(product_low_q2[k]);
           end
         end
         group_q3[g] <= acc;
