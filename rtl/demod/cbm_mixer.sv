@@ -22,8 +22,8 @@ module cbm_mixer
   localparam int unsigned HoldW = $clog2(CorrHoldTokens + 1);
   localparam int unsigned ProductW = BinSampleW + SinW;
   localparam int unsigned SumW = ProductW + 1;
-  localparam int unsigned SampleSplit = BinSampleW / 2;
-  localparam int unsigned PartW = BinSampleW - SampleSplit + SinW + 1;
+  localparam int unsigned ChunkW = BinSampleW / 3;
+  localparam int unsigned PartW = ChunkW + SinW + 1;
   // sine amplitude is 2^17 and the output keeps the top DemodW bits of the bin sample
   localparam int unsigned OutShift = (SinW - 1) + (BinSampleW - DemodW);
   localparam logic signed [SumW-1:0] RoundHalf = SumW'(1) <<< (OutShift - 1);
@@ -180,22 +180,25 @@ module cbm_mixer
   assign header_q6 = header_delay_q[SinLatency-1];
   assign sample_q6 = sample_delay_q[SinLatency-1];
 
-  // sample times exp(-j phase), each sample in an upper and a lower part
+  // sample times exp(-j phase), each sample in three parts
   typedef struct packed {
     logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] middle;
     logic signed [PartW-1:0] low;
   } product_parts_t;
 
   function automatic product_parts_t times(input logic signed [BinSampleW-1:0] sample,
                                            input logic signed [SinW-1:0] factor);
     product_parts_t parts;
-    parts.high = PartW'($signed(sample[BinSampleW-1:SampleSplit])) * PartW'(factor);
-    parts.low  = PartW'({1'b0, sample[SampleSplit-1:0]}) * PartW'(factor);
+    parts.high   = PartW'($signed(sample[BinSampleW-1:2*ChunkW])) * PartW'(factor);
+    parts.middle = PartW'({1'b0, sample[2*ChunkW-1:ChunkW]}) * PartW'(factor);
+    parts.low    = PartW'({1'b0, sample[ChunkW-1:0]}) * PartW'(factor);
     return parts;
   endfunction
 
   function automatic logic signed [SumW-1:0] join_parts(input product_parts_t parts);
-    return (SumW'(parts.high) <<< SampleSplit) + SumW'(parts.low);
+    return (SumW'(parts.high) <<< (2 * ChunkW)) + (SumW'(parts.middle) <<< ChunkW)
+        + SumW'(parts.low);
   endfunction
 
   product_parts_t re_cos_q7;
