@@ -208,11 +208,6 @@ module cbm_carrier
   end
 
   // products
-  // The sample's own products are taken a stage early, from the register
-  // before, so that no sample bit drives all seven multipliers.
-  logic signed [SquareW-1:0] c2_ii_q;
-  logic signed [SquareW-1:0] c2_qq_q;
-  logic signed [SquareW-1:0] c2_iq_q;
   logic signed [SquareW-1:0] c3_ii_q;
   logic signed [SquareW-1:0] c3_qq_q;
   logic signed [SquareW-1:0] c3_iq_q;
@@ -223,9 +218,6 @@ module cbm_carrier
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c2_ii_q <= '0;
-      c2_qq_q <= '0;
-      c2_iq_q <= '0;
       c3_ii_q <= '0;
       c3_qq_q <= '0;
       c3_iq_q <= '0;
@@ -234,12 +226,9 @@ module cbm_carrier
       c3_cross_a_q <= '0;
       c3_cross_b_q <= '0;
     end else begin
-      c2_ii_q <= SquareW'(token_q[1].sample.re) * SquareW'(token_q[1].sample.re);
-      c2_qq_q <= SquareW'(token_q[1].sample.im) * SquareW'(token_q[1].sample.im);
-      c2_iq_q <= SquareW'(token_q[1].sample.re) * SquareW'(token_q[1].sample.im);
-      c3_ii_q <= c2_ii_q;
-      c3_qq_q <= c2_qq_q;
-      c3_iq_q <= c2_iq_q;
+      c3_ii_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.re);
+      c3_qq_q <= SquareW'(token_q[2].sample.im) * SquareW'(token_q[2].sample.im);
+      c3_iq_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.im);
       c3_dot_re_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.re);
       c3_dot_im_q <= SquareW'(c2_last_on_q.im) * SquareW'(token_q[2].sample.im);
       c3_cross_a_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.im);
@@ -584,11 +573,14 @@ module cbm_carrier
     end
   end
 
+  // corrections read a cycle ahead of their update
   logic c10_update_q;
   logic [PhaseAccW-1:0] c10_prop_q;
   loop_t c10_integ_q;
   loop_t c10_fll_q;
   loop_t c10_drift_q;
+  loop_t c10_freq_q;
+  logic [PhaseAccW-1:0] c10_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -597,12 +589,16 @@ module cbm_carrier
       c10_integ_q <= '0;
       c10_fll_q <= '0;
       c10_drift_q <= '0;
+      c10_freq_q <= '0;
+      c10_phase_q <= '0;
     end else begin
       c10_update_q <= c9_update_q;
       c10_prop_q <= c9_prop_q;
       c10_integ_q <= c9_integ_q;
       c10_fll_q <= c9_fll_q;
       c10_drift_q <= c9_drift_next;
+      c10_freq_q <= reset_c[9] ? '0 : freq_q[index_c[9]];
+      c10_phase_q <= reset_c[9] ? '0 : phase_q[index_c[9]];
     end
   end
 
@@ -610,8 +606,8 @@ module cbm_carrier
   loop_t c10_freq;
   logic [PhaseAccW-1:0] c10_phase;
 
-  assign c10_freq  = reset_c[10] ? '0 : freq_q[index_c[10]];
-  assign c10_phase = reset_c[10] ? '0 : phase_q[index_c[10]];
+  assign c10_freq  = c10_freq_q;
+  assign c10_phase = c10_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
