@@ -25,6 +25,7 @@ module cbm_timing
   localparam int unsigned CorrFracW = 40;
   localparam logic signed [63:0] CorrLimit = 64'sd1 <<< CorrFracW;
   localparam logic signed [63:0] IntegLimit = 64'sd1 <<< (CorrFracW - 12);
+  localparam int unsigned IntegSumW = CorrW + 1;
   localparam int unsigned CoefW = 23;
   localparam int unsigned GuardW = 4;
   localparam int unsigned HornerW = CoefW + GuardW + 1;
@@ -197,7 +198,7 @@ module cbm_timing
   logic sym_lock_q[NumChannels];
 
   // pipeline registers, sN valid N cycles after mf_i
-  header_t header_q[1:20];
+  header_t header_q[1:21];
   logic strobe_q[3:20];
   logic on_time_q[3:20];
   logic [MuW-1:0] mu_pipe_q[3:10];
@@ -269,7 +270,11 @@ module cbm_timing
   logic signed [CorrW-1:0] s19_integ_q;
   logic s20_update_q;
   logic signed [CorrW-1:0] s20_prop_q;
-  logic signed [CorrW-1:0] s20_integ_q;
+  logic signed [IntegSumW-1:0] s20_integ_sum_q;
+  logic signed [CorrW-1:0] s20_integ_read_q;
+  logic s21_update_q;
+  logic signed [CorrW-1:0] s21_prop_q;
+  logic signed [CorrW-1:0] s21_integ_q;
 
   function automatic logic active(input logic slot, input channel_t channel);
     return slot && (32'(channel) < NumChannels);
@@ -495,7 +500,7 @@ module cbm_timing
   // token header and schedule pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int g = 1; g <= 20; g++) header_q[g] <= '0;
+      for (int g = 1; g <= 21; g++) header_q[g] <= '0;
       for (int g = 3; g <= 20; g++) begin
         strobe_q[g]  <= 1'b0;
         on_time_q[g] <= 1'b0;
@@ -503,7 +508,7 @@ module cbm_timing
       for (int g = 3; g <= 10; g++) mu_pipe_q[g] <= '0;
     end else begin
       header_q[1] <= mf_header;
-      for (int g = 2; g <= 20; g++) header_q[g] <= header_q[g-1];
+      for (int g = 2; g <= 21; g++) header_q[g] <= header_q[g-1];
       strobe_q[3]  <= s2_strobe;
       on_time_q[3] <= s2_on_time;
       mu_pipe_q[3] <= s2_mu;
@@ -909,64 +914,76 @@ module cbm_timing
     else s19_integ_read_q <= s18_reset ? '0 : integ_q[s18_index];
   end
 
-  logic s19_active;
-  index_t s19_index;
-  logic signed [CorrW-1:0] s19_integ;
-  logic signed [CorrW-1:0] s19_integ_next;
-  logic signed [63:0] s19_integ_sum;
+  // The sum is registered before the clamp and the write-back, which the
+  // channel's next read 16 cycles later leaves time for.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s20_update_q <= 1'b0;
+      s20_prop_q <= '0;
+      s20_integ_sum_q <= '0;
+      s20_integ_read_q <= '0;
+    end else begin
+      s20_update_q <= s19_update_q;
+      s20_prop_q <= s19_prop_q;
+      s20_integ_sum_q <= IntegSumW'(s19_integ_read_q) + IntegSumW'(s19_integ_q);
+      s20_integ_read_q <= s19_integ_read_q;
+    end
+  end
 
-  assign s19_active = active(header_q[19].slot, header_q[19].channel);
-  assign s19_index = index_t'(header_q[19].channel);
-  assign s19_integ = s19_integ_read_q;
-  assign s19_integ_sum = 64'(s19_integ) + 64'(s19_integ_q);
+  logic s20_active;
+  index_t s20_index;
+  logic signed [CorrW-1:0] s20_integ_next;
+
+  assign s20_active = active(header_q[20].slot, header_q[20].channel);
+  assign s20_index  = index_t'(header_q[20].channel);
 
   // the integrator only has to carry the symbol-rate offset, so it is held
   // to a small range to keep acquisition transients from winding it up
   always_comb begin
-    s19_integ_next = s19_integ;
-    if (s19_update_q) begin
-      if (s19_integ_sum > IntegLimit) s19_integ_next = CorrW'(IntegLimit);
-      else if (s19_integ_sum < -IntegLimit) s19_integ_next = CorrW'(-IntegLimit);
-      else s19_integ_next = s19_integ_sum[CorrW-1:0];
+    s20_integ_next = s20_integ_read_q;
+    if (s20_update_q) begin
+      if (64'(s20_integ_sum_q) > IntegLimit) s20_integ_next = CorrW'(IntegLimit);
+      else if (64'(s20_integ_sum_q) < -IntegLimit) s20_integ_next = CorrW'(-IntegLimit);
+      else s20_integ_next = s20_integ_sum_q[CorrW-1:0];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) integ_q[c] <= '0;
-    end else if (s19_active) begin
-      integ_q[s19_index] <= s19_integ_next;
+    end else if (s20_active) begin
+      integ_q[s20_index] <= s20_integ_next;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s20_update_q <= 1'b0;
-      s20_prop_q   <= '0;
-      s20_integ_q  <= '0;
+      s21_update_q <= 1'b0;
+      s21_prop_q   <= '0;
+      s21_integ_q  <= '0;
     end else begin
-      s20_update_q <= s19_update_q;
-      s20_prop_q   <= s19_prop_q;
-      s20_integ_q  <= s19_integ_next;
+      s21_update_q <= s20_update_q;
+      s21_prop_q   <= s20_prop_q;
+      s21_integ_q  <= s20_integ_next;
     end
   end
 
   // correction, read back by the step stage
-  logic s20_active;
-  index_t s20_index;
-  logic signed [63:0] s20_corr_sum;
-  logic signed [CorrW-1:0] s20_corr;
-  logic s20_current;
+  logic s21_active;
+  index_t s21_index;
+  logic signed [63:0] s21_corr_sum;
+  logic signed [CorrW-1:0] s21_corr;
+  logic s21_current;
 
-  assign s20_active = active(header_q[20].slot, header_q[20].channel);
-  assign s20_index = index_t'(header_q[20].channel);
-  assign s20_corr_sum = 64'(s20_prop_q) + 64'(s20_integ_q);
-  assign s20_corr = (s20_corr_sum > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
-      : (s20_corr_sum < -CorrLimit) ? CorrW'(-CorrLimit) : s20_corr_sum[CorrW-1:0];
+  assign s21_active = active(header_q[21].slot, header_q[21].channel);
+  assign s21_index = index_t'(header_q[21].channel);
+  assign s21_corr_sum = 64'(s21_prop_q) + 64'(s21_integ_q);
+  assign s21_corr = (s21_corr_sum > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
+      : (s21_corr_sum < -CorrLimit) ? CorrW'(-CorrLimit) : s21_corr_sum[CorrW-1:0];
 
   // a write from the generation before a reset would land after the reset
   // cleared the correction, so it is dropped
-  assign s20_current = s20_active && (header_q[20].gen == gen_q[s20_index]);
+  assign s21_current = s21_active && (header_q[21].gen == gen_q[s21_index]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -975,7 +992,7 @@ module cbm_timing
         gen_q[c]  <= '0;
       end
     end else begin
-      if (s20_current && s20_update_q) corr_q[s20_index] <= s20_corr;
+      if (s21_current && s21_update_q) corr_q[s21_index] <= s21_corr;
       if (s1_active) gen_q[s1_index] <= header_q[1].gen;
       if (s1_reset) corr_q[s1_index] <= '0;
     end
