@@ -326,13 +326,13 @@ samples n - 2 and n - 1, and the matched filter adds its group delay of 16 sampl
 reset token clears the corrections 36 cycles after it entered the mixer, which the mixer's
 hold of three tokens covers.
 
-Each per-channel state is read at most one cycle before it is written back and is
+Each per-channel state is read one or two cycles before it is written back and is
 complete long before the channel's next token 16 cycles later, so no stage adds a
-sample of delay. Reading a cycle early is safe because tokens with ``slot`` = 1 never
-arrive on consecutive cycles, which both units assert. Only the timing correction
-crosses stages, and it is defined to apply from token n + 2. ``sym_lock`` and
-``car_lock`` on a token reflect the strobes of the channel's earlier tokens, never its
-own.
+sample of delay. Reading early is safe because a channel's tokens are 16 cycles apart
+and tokens with ``slot`` = 1 never arrive on consecutive cycles, which both units
+assert. Only the timing correction crosses stages, and it is defined to apply from
+token n + 2. ``sym_lock`` and ``car_lock`` on a token reflect the strobes of the
+channel's earlier tokens, never its own.
 
 Recommended settings
 ^^^^^^^^^^^^^^^^^^^^
