@@ -59,23 +59,23 @@ Results of ``make synth`` at 3000 ps:
      - Worst slack, ideal clock (ps)
      - Failing endpoints, ideal clock
    * - small
-     - 223,083
-     - 48,481
-     - 42,969
-     - +25.6
-     - -274.9
-     - 494
+     - 229,767
+     - 50,659
+     - 44,398
+     - +3.3
+     - -262.1
+     - 501
    * - large
-     - 430,378
-     - 100,214
-     - 86,188
-     - +8.6
-     - -335.7
-     - 1,458
+     - 435,079
+     - 102,085
+     - 87,554
+     - +43.8
+     - -224.0
+     - 95
 
-Both builds meet the clock by the layout estimate, with little margin. The paths that
-fail with an ideal clock sit in a few modules, each behind a wide multiply or a long
-carry chain:
+Both builds meet the clock by the layout estimate. The small build does so with 3 ps to
+spare, on the path from the frame sync's ``in_q`` into the ToA sliding sum ``sum1_part_q``.
+The paths that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -84,43 +84,47 @@ carry chain:
      - Failing endpoints (small / large)
      - Worst slack, ideal clock (ps, small / large)
      - Path
-   * - ``cbm_timing``
-     - 130 / 327
-     - -274.9 / -335.7
-     - Farrow products ``s7_m2_q`` and ``s9_m1_q`` from the fraction pipeline ``mu_pipe_q``
    * - ``cbm_chz_cmul``
-     - 34 / 99
-     - -172.7 / -300.4
-     - FFT twiddle products ``product_q`` from ``twiddle_q``, whose select fans out to 50 loads
-   * - ``cbm_dpll``
-     - 142 / 87
-     - -173.2 / -274.7
-     - ``product_q`` from ``calc_q``, ``avg_drift_q``, and ``hold_q`` from ``avg_drift_q``
-   * - ``cbm_refsel``
-     - 27 / 121
-     - -187.8 / -166.4
-     - ``average_q`` from the selected channel ``chan_q``, and ``best_q`` from ``ref_q``
-   * - ``cbm_toa``
-     - 24 / 138
-     - -149.4 / -218.6
-     - sliding sums ``sum0_q`` from the frame sync's ``s1_q``
-   * - ``cbm_chz_input``
-     - 2 / 11
-     - -27.1 / -260.3
-     - DC estimate ``estimate_q`` from a register field
+     - 46 / 42
+     - -262.1 / -224.0
+     - FFT twiddle products ``product_q`` from ``twiddle_q`` and ``split_twiddle_q``, through
+       nets that fan out to 30 and 50 loads
    * - ``cbm_epoch_arith``
-     - 22 / 19
-     - -151.4 / -130.9
-     - ``part_q``, ``mul_hi_q`` and ``time_q``
+     - 7 / 1
+     - -218.9 / -52.4
+     - ``offset_q`` from ``conv_q``, and ``toa_range_ok_o`` from ``div_n_q``
+   * - ``cbm_toa``
+     - 13 / 4
+     - -140.2 / -89.2
+     - ``write_pointer_q`` and ``sum1_part_q`` from the frame sync's ``in_q``
+   * - ``cbm_dpll``
+     - 146 / 7
+     - -124.0 / -88.9
+     - the averages ``avg_drift_q`` and ``avg_freq_q``
    * - ``cbm_carrier``
-     - 78 / 575
-     - -94.0 / -112.6
-     - loop integrators ``freq_q`` and ``drift_q``
-
-The remaining failing endpoints are in ``cbm_mixer`` (the sine and cosine products),
-``cbm_mf``, ``cbm_nco`` (``acc_ns_q`` from ``acc_frac_q``), ``cbm_edge``, ``cbm_framesync``,
-``cbm_chz_window`` and, in the small build, at the address pins of the ToA history RAM
-macro, each by less than 180 ps.
+     - 141 / 0
+     - -122.8 / none
+     - loop integrator ``drift_q`` from ``c9_drift_read_q``
+   * - ``cbm_refsel``
+     - 31 / 40
+     - -119.0 / -106.7
+     - ``average_step_q`` and ``average_q`` from the selected channel ``chan_q``
+   * - ``cbm_mf``
+     - 19 / 0
+     - -117.0 / none
+     - ``product_q2`` from ``coef_q1``
+   * - ``cbm_nco``
+     - 24 / 0
+     - -57.5 / none
+     - ``inc_q`` from the register block's ``nco_active_q``
+   * - ``cbm_edge``
+     - 4 / 1
+     - -50.7 / -2.9
+     - ``product_high4_q`` and ``product_low4_q`` from ``nco_active_q``
+   * - ``cbm_timing``
+     - 70 / 0
+     - -50.4 / none
+     - loop integrator ``integ_q`` from ``s19_integ_read_q``
 
 Formal proofs
 -------------
