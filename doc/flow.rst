@@ -88,7 +88,7 @@ The paths that fail with an ideal clock end in these modules:
      - 46 / 42
      - -262.1 / -224.0
      - FFT twiddle products ``product_q`` from ``twiddle_q`` and ``split_twiddle_q``, through
-       nets that fan out to 30 and 50 loads
+       nets that fan out to 61 loads, then a long carry chain
    * - ``cbm_epoch_arith``
      - 7 / 1
      - -218.9 / -52.4
