@@ -9,7 +9,9 @@ one ADC model per input, and the reference model. The small build is ``tb_rx`` i
 (``NumInputs`` 1, ``NumChannels`` 2), ``tb_rx_large`` instantiates it with 2 and 8, and
 ``tb_rx_twin`` holds two small builds fed by the same ADC samples. A test is selected with
 ``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
-protocol fault or its cycle watchdog.
+protocol fault or its cycle watchdog. The same testbenches also build and run under
+Verilator 5.052, where ``rx_frames``, ``rx_isolation``, ``rx_large`` and the model test were
+run and pass.
 
 Signal models
 ^^^^^^^^^^^^^
@@ -89,13 +91,18 @@ valid ToA, and the polarity may change only with ``slip`` set, exactly where the
 inverted the signal.
 
 From the later of the block's and the model's first good records on, both must have a
-record for every epoch, with equal ``timecode``, ``crc_rx``, ``crc_ok``, ``slip``, lock flags
-and ``toa_valid``. ``polarity`` is not compared, because each carrier loop chooses its own
-lock point, and neither is ``toa_valid`` of that first epoch, whose 64-strobe window can
-begin within a strobe of symbol lock. Below 10 dB Es/N0, bit errors are expected (about one frame in four at 6 dB) and
-decisions on symbols near zero can differ between fixed point and double precision. There
-the block may fail CRCs, and only the presence of records and the lock flags are compared
-with the model, while differing frames are counted in the log.
+record for every epoch with equal lock flags. ``polarity`` is not compared, because each
+carrier loop chooses its own lock point, and neither is ``toa_valid`` of that first epoch,
+whose 64-strobe window can begin within a strobe of symbol lock.
+
+A soft symbol near zero can be decided differently in fixed point and in double precision.
+The model therefore records, for every frame, the smallest magnitude among its 112 timecode
+and CRC symbols relative to the frame's mean soft-symbol magnitude. Where that margin is
+above 0.2, ``timecode``, ``crc_rx``, ``crc_ok``, ``slip`` and ``toa_valid`` must equal the
+model's, and the block's CRC must pass. Where it is not, or the model has no record, a CRC
+failure of the block is allowed, and frames that differ from the model are counted in the
+log. At 6 dB most frames fall below the margin, at 10 dB a few percent, and at 15 dB and
+above none were seen.
 
 Time of arrival
 ^^^^^^^^^^^^^^^
@@ -107,17 +114,21 @@ The channel's group delay register holds the nominal delay from an on-time point
 to the position grid, (16 x 16 + 255.5 - 15) x 3 ns = 1,489.5 ns, which the model subtracts
 as well. The error of an epoch is its ToA less the transmitter's on-time point.
 
-Each ToA run measures 25 epochs on both channels from the tenth epoch after onset, and eight
-seeded runs per Es/N0 point make 200 epochs per channel. The runs use a noise RMS of 0.0611
+Each ToA run measures the first 25 epochs with a valid ToA in both the block and the model on
+every channel from the tenth epoch after onset, running three epochs beyond that count so
+that an epoch with a CRC failure (which carries no valid ToA) can be passed over. Eight
+seeded runs per Es/N0 point make 200 epochs per channel, on the two channels of the small
+build and again on the eight channels of the large build. The runs use a noise RMS of 0.0611
 of full scale, which puts the average on-time interpolant power near the middle of an octave
 at both points (2^22.6 at 20 dB, 2^19.4 at 10 dB). The loops normalize their detectors by the
 power of two below that average, so at a power close to a power of two the block and the
 model can settle on normalizations a factor of two apart and their timing loops then run
 with different gains. With the default noise RMS of 0.05 the power at 20 dB is 2^22.02, and
-the model's timing integrator wandered 2.7 times as much as the block's. ``dv/rx/toa_target.py`` adds the
-runs up and computes per channel the RMS error about its mean for the block and the model.
-The target holds when the RMS over both channels of the block is at most 1.25 times the
-model's. The script also reports the difference of the means and the ratio of the block's
+the model's timing integrator wandered 2.7 times as much as the block's.
+
+``dv/rx/toa_target.py`` adds the runs up and computes per channel the RMS error about its
+mean for the block and the model. The target holds when the RMS over all channels of the
+block is at most 1.25 times the model's. The script also reports the difference of the means and the ratio of the block's
 error to the modified Cramer-Rao bound of ``dv/rx/mcrb.py``: the bound for a delay common to
 64 known symbols, and the bound over the 1 / (2 BL T) = 200 symbols that the timing loop
 averages at its tracking bandwidth of 0.0025. The ToA takes its positions from the timing
@@ -204,6 +215,10 @@ Cases
    * - ``rx_toa_target``
      - the sixteen result files
      - 200 epochs per channel and point, block RMS at most 1.25 times the model's
+   * - ``rx_toa_large_10db_s1`` to ``_s8``, ``rx_toa_large_20db_s1`` to ``_s8``,
+       ``rx_toa_large_target``
+     - the same on the large build, eight channels over two inputs
+     - as ``rx_toa_*`` and ``rx_toa_target``
    * - ``rx_slip``
      - 12 dB, the transmitter inverts channel 0 from symbol 200 of an epoch on
      - the next record has ``slip`` and the other polarity, no slip after it, the cycle slip
@@ -265,6 +280,9 @@ at about 85,000 cycles per second.
    * - ``rx_toa_*``, each of 16
      - 1,277,172 to 1,299,467
      - 13 to 16 s
+   * - ``rx_toa_large_*``, each of 16
+     - about 1,280,000
+     - 42 s alone
    * - ``rx_slip``
      - 361,255
      - 6 s
@@ -287,8 +305,8 @@ at about 85,000 cycles per second.
      - 222
      - 1 s
 
-The whole receive suite is about 27 million cycles and 330 s of single-run time, or under
-a minute on eight parallel jobs.
+The whole receive suite is about 48 million cycles and about 1,000 s of single-run time,
+or about two and a half minutes on eight parallel jobs.
 
 Open results
 ^^^^^^^^^^^^

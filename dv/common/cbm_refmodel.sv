@@ -125,11 +125,13 @@ package cbm_refmodel_pkg;
   endfunction
 
   // matched-filter word k (16 is the centre), the pulse scaled so its absolute sum is 2
-  function automatic logic [17:0] mf_word(int unsigned index, real samples_per_symbol, real roll_off);
+  function automatic logic [17:0] mf_word(int unsigned index, real samples_per_symbol,
+                                          real roll_off);
     real scale;
     real value;
     scale = 0.0;
-    for (int k = 0; k < MfTaps; k++) scale += absolute(rrc((real'(k) - MfCenter) / samples_per_symbol, roll_off));
+    for (int k = 0; k < MfTaps; k++)
+    scale += absolute(rrc((real'(k) - MfCenter) / samples_per_symbol, roll_off));
     value = rrc((real'(index) - MfCenter) / samples_per_symbol, roll_off);
     return 18'($rtoi(value / scale * 131071.0 + ((value >= 0.0) ? 0.5 : -0.5)));
   endfunction
@@ -163,7 +165,7 @@ package cbm_refmodel_pkg;
     // the specification's recommended settings and matched filter for a symbol rate
     function void recommended(real symbol_rate, real roll_off);
       real samples_per_symbol;
-      int step;
+      int  step;
       samples_per_symbol = BinRate / symbol_rate;
       step = (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
       interval = 24'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
@@ -176,7 +178,7 @@ package cbm_refmodel_pkg;
     endfunction
 
     function real tap(int unsigned k);
-      return real'($signed(mf_words[(k <= MfCenter) ? k : MfTaps - 1 - k])) / 65536.0;
+      return real'($signed(mf_words[(k<=MfCenter)?k : MfTaps-1-k])) / 65536.0;
     endfunction
   endclass
 
@@ -196,6 +198,7 @@ package cbm_refmodel_pkg;
     real toa_position;
     real toa_tb_ns;
     real soft_mean;
+    real margin;
     longint detect_frame;
     longint complete_frame;
   } ref_record_t;
@@ -217,7 +220,6 @@ package cbm_refmodel_pkg;
     correction_t corr_delay[CorrDelay];
     complex_t line[MfTaps];
     complex_t history[4];
-    longint tokens;
 
     // timing schedule and loop
     int count;
@@ -259,15 +261,13 @@ package cbm_refmodel_pkg;
     real moment4;
     int moment_count;
     real soft_sum;
+    real smallest_soft;
 
     ref_record_t records[$];
-    longint unsigned detect_count;
-    longint unsigned slip_count;
-    longint unsigned crc_error_count;
 
     function new(int unsigned channel_index);
       index = channel_index;
-      cfg = new();
+      cfg   = new();
       reset();
     endfunction
 
@@ -276,7 +276,6 @@ package cbm_refmodel_pkg;
       foreach (corr_delay[i]) corr_delay[i] = '{0.0, 0.0};
       foreach (line[i]) line[i] = '{0.0, 0.0};
       foreach (history[i]) history[i] = '{0.0, 0.0};
-      tokens = 0;
       count = 0;
       mu = 0.0;
       next_on_time = 1;
@@ -310,6 +309,7 @@ package cbm_refmodel_pkg;
       moment4 = 0.0;
       moment_count = 0;
       soft_sum = 0.0;
+      smallest_soft = 1.0e30;
     endfunction
 
     function void channel_reset();
@@ -331,18 +331,17 @@ package cbm_refmodel_pkg;
 
       // matched filter
       for (int i = MfTaps - 1; i > 0; i--) line[i] = line[i-1];
-      line[0] = mixed;
+      line[0]  = mixed;
       filtered = '{0.0, 0.0};
       for (int i = 0; i < MfTaps; i++) filtered = cadd(filtered, cscale(line[i], cfg.tap(i)));
       for (int i = 3; i > 0; i--) history[i] = history[i-1];
       history[0] = filtered;
-      tokens++;
 
       // interpolation schedule, with the timing correction of two tokens ago
       step = clamp(real'(cfg.interval) / 1048576.0 + timing_delay[0], 1.0, 17.0);
       if (count == 0) begin
         real position;
-        bit on_time;
+        bit  on_time;
         position = real'(frame - 2) + mu;
         on_time = next_on_time;
         count = int'($floor(mu + step)) - 1;
@@ -374,10 +373,10 @@ package cbm_refmodel_pkg;
     endfunction
 
     function void strobe(complex_t y, bit on_time, real position, longint frame);
-      int exponent;
-      bit ready;
-      bit car_lock_in;
-      bit sym_lock_in;
+      int  exponent;
+      bit  ready;
+      bit  car_lock_in;
+      bit  sym_lock_in;
       real average;
 
       if (!on_time) begin
@@ -385,7 +384,7 @@ package cbm_refmodel_pkg;
         return;
       end
 
-      average = power_avg / 16.0;
+      average  = power_avg / 16.0;
       exponent = (average >= 1.0) ? int'($floor($ln(average) / $ln(2.0))) : 0;
       if (exponent > 0 && 2.0 ** exponent > average) exponent--;
       ready = warm == 16;
@@ -406,16 +405,18 @@ package cbm_refmodel_pkg;
     // gardner detector, proportional-integral loop and the eye-opening lock detector
     function void timing_update(complex_t y, int exponent);
       real error;
-      int boost;
-      error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im, exponent);
+      int  boost;
+      error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im,
+                        exponent);
       boost = sym_lock ? 0 : 1;
       timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 4 * boost) / TimingUnit,
                            -IntegLimit, IntegLimit);
       timing_corr = gain(error, cfg.tr_kp, 2 * boost) / TimingUnit + timing_integ;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
-        sym_level += normalize((cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), exponent) -
-            sym_level / 32.0;
+        sym_level += normalize(
+            (cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), exponent
+        ) - sym_level / 32.0;
         level = sym_level / 32.0;
         if (!sym_lock && level > real'(cfg.sym_lock_on) / 4096.0) sym_lock = 1;
         else if (sym_lock && level < real'(cfg.sym_lock_off) / 4096.0) sym_lock = 0;
@@ -430,7 +431,8 @@ package cbm_refmodel_pkg;
       real level;
       phase_error = normalize(y.re * y.im, exponent);
       cross_product = last_on.re * y.im - last_on.im * y.re;
-      freq_error = normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, exponent);
+      freq_error =
+          normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, exponent);
       drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
       freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
       if (cfg.fll_enable && !lock_before) freq += gain(freq_error, cfg.cr_kf, 0) / FreqUnit;
@@ -455,7 +457,8 @@ package cbm_refmodel_pkg;
       frame_step(soft_value, position, frame, car_lock_in, sym_lock_in);
     endfunction
 
-    function void frame_step(real s, real position, longint frame, bit car_lock_in, bit sym_lock_in);
+    function void frame_step(real s, real position, longint frame, bit car_lock_in,
+                             bit sym_lock_in);
       real corr;
       bit  hit;
       bit  in_window;
@@ -471,6 +474,7 @@ package cbm_refmodel_pkg;
         frame_car_lock &= car_lock_in;
         frame_sym_lock &= sym_lock_in;
         collect_bits = {collect_bits[110:0], (s < 0.0) ^ polarity};
+        if (absolute(s) < smallest_soft) smallest_soft = absolute(s);
         collect_count++;
         if (collect_count == 112) begin
           collecting = 0;
@@ -495,7 +499,6 @@ package cbm_refmodel_pkg;
         pending.channel = index;
         pending.gen = gen;
         pending.slip = frame_lock && (inverted != polarity);
-        if (pending.slip) slip_count++;
         polarity = inverted;
         pending.polarity = inverted;
         frame_lock = 1;
@@ -508,7 +511,7 @@ package cbm_refmodel_pkg;
         collecting = 1;
         collect_count = 0;
         collect_bits = '0;
-        detect_count++;
+        smallest_soft = 1.0e30;
       end else if (frame_lock && fly_count == longint'(cfg.epoch_len) + cfg.fly_window) begin
         misses++;
         fly_count -= cfg.epoch_len;
@@ -563,7 +566,6 @@ package cbm_refmodel_pkg;
       pending.crc_rx = collect_bits[15:0];
       crc = crc16_bits(pending.timecode);
       pending.crc_ok = crc == pending.crc_rx;
-      if (!pending.crc_ok) crc_error_count++;
       pending.car_lock = frame_car_lock;
       pending.sym_lock = frame_sym_lock;
       pending.toa_valid &= pending.crc_ok;
@@ -575,6 +577,7 @@ package cbm_refmodel_pkg;
       signal = (signal > 0.0) ? $sqrt(signal) : 0.0;
       pending.esn0 = (m2 - signal > 0.0) ? signal / (m2 - signal) : 1.0e6;
       pending.soft_mean = (moment_count > 0) ? soft_sum / moment_count : 0.0;
+      pending.margin = (pending.soft_mean > 0.0) ? smallest_soft / pending.soft_mean : 0.0;
       soft_sum = 0.0;
       moment2 = 0.0;
       moment4 = 0.0;
@@ -668,11 +671,11 @@ package cbm_refmodel_pkg;
     // bin k of the newest frame m: (-1)^km 2^-13 sum c_j y[16m+15-j] exp(+i 2 pi j k / 32)
     function complex_t bin(int unsigned k);
       complex_t acc;
-      longint frame;
-      acc = '{0.0, 0.0};
+      longint   frame;
+      acc   = '{0.0, 0.0};
       frame = sample_index / Decimation - 1;
       for (int r = 0; r < Bins; r++)
-        acc = cadd(acc, cscale(cexp(2.0 * Pi * real'((r * k) % Bins) / Bins), branch[r]));
+      acc = cadd(acc, cscale(cexp(2.0 * Pi * real'((r * k) % Bins) / Bins), branch[r]));
       if ((longint'(k) * frame) % 2 == 1) acc = cscale(acc, -1.0);
       return cscale(acc, 1.0 / 8192.0);
     endfunction

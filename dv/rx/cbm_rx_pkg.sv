@@ -138,11 +138,6 @@ package cbm_rx_pkg;
       verbose = $test$plusargs("verbose");
     endfunction
 
-    // below 10 dB bit errors are expected and decisions near zero may differ from the model
-    function bit exact_frames();
-      return esn0_db >= 10.0;
-    endfunction
-
     function real symbol_ns();
       return 1.0e9 / symbol_rate;
     endfunction

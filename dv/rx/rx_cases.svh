@@ -3,6 +3,13 @@
   // ToA is measured in steady state, this many epochs after onset
   localparam int SettleEpochs = 10;
 
+  // epochs run beyond the measured count, to stand in for epochs without a valid ToA
+  localparam int SpareEpochs = 3;
+
+  // a frame is decided with margin when no timecode or CRC symbol of the model's lies within
+  // this share of the mean soft-symbol magnitude of zero
+  localparam real DecisionMargin = 0.2;
+
   real local_zero_tb_ns[2];
   int unsigned measured[NumChannels];
   int out_handle = 0;
@@ -113,8 +120,9 @@
   endfunction
 
   // block records against the transmitted frames: every epoch present with all three locks, a
-  // valid CRC on the right timecode (CRC failures are allowed below 10 dB, where bit errors are
-  // expected), a valid ToA after the first locked epoch, and the polarity steady except at a slip
+  // valid CRC on the right timecode, a valid ToA after the first locked epoch, and the polarity
+  // steady except at a slip. A CRC failure is allowed where the model decided the frame without
+  // margin or has no record, because bit errors are expected there.
   task automatic check_block(input int unsigned channel, input longint from_epoch,
                              input longint to_epoch);
     cbm_tx_carrier carrier;
@@ -129,7 +137,7 @@
       end
       r = rtl_records[0][channel][e];
       if (!r.crc_ok) crc_failures++;
-      check(r.car_lock && r.sym_lock && r.frame_lock && (r.crc_ok || !scenario.exact_frames()),
+      check(r.car_lock && r.sym_lock && r.frame_lock && (r.crc_ok || !decided(channel, e)),
             $sformatf("channel %0d epoch %0d: crc %0d locks %0d%0d%0d", channel, e, r.crc_ok,
                       r.car_lock, r.sym_lock, r.frame_lock));
       if (e > from_epoch && r.crc_ok)
@@ -152,17 +160,26 @@
              crc_failures);
   endtask
 
+  // the model decided every symbol of this frame with margin
+  function automatic bit decided(int unsigned channel, longint epoch);
+    return model_records[channel].exists(epoch) &&
+        model_records[channel][epoch].margin > DecisionMargin;
+  endfunction
+
   // block records against the model's, from the later of the two first good frames. The
   // polarity is the carrier loop's own choice of lock point and is not compared, nor is the
   // ToA validity of the first frame, whose window can start within a strobe of symbol lock.
-  // Below 10 dB single symbol decisions near zero differ between fixed point and double
-  // precision, so there only presence and lock flags must agree and the CRC results are counted.
+  // A symbol decision near zero can differ between fixed point and double precision, so the
+  // frame, the slip and the ToA validity are compared only for frames that the model decided
+  // with margin, and the others are counted.
   task automatic compare_model(input int unsigned channel, input longint from_epoch,
                                input longint to_epoch);
     int unsigned compared;
     int unsigned frames_differ;
+    int unsigned marginal;
     compared = 0;
     frames_differ = 0;
+    marginal = 0;
     for (longint e = from_epoch; e <= to_epoch; e++) begin
       bit have_rtl;
       bit have_model;
@@ -179,20 +196,21 @@
         m = model_records[channel][e];
         compared++;
         same_frame = r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx && r.timecode == m.timecode;
-        if (!same_frame) frames_differ++;
-        if (scenario.exact_frames())
+        if (!decided(channel, e)) marginal++;
+        else if (!same_frame) frames_differ++;
+        if (decided(channel, e))
           check(same_frame, $sformatf("channel %0d epoch %0d: frame differs from the model (crc %0d/%0d)",
                                       channel, e, r.crc_ok, m.crc_ok));
         check({r.car_lock, r.sym_lock, r.frame_lock} == {m.car_lock, m.sym_lock, m.frame_lock} &&
-                  (!scenario.exact_frames() || r.slip == m.slip) &&
-                  (!scenario.exact_frames() || e == from_epoch || r.toa_valid == m.toa_valid),
+                  (!decided(channel, e) || r.slip == m.slip) &&
+                  (!decided(channel, e) || e == from_epoch || r.toa_valid == m.toa_valid),
               $sformatf("channel %0d epoch %0d: slip, locks and ToA valid %0d%0d%0d%0d%0d, model %0d%0d%0d%0d%0d",
                         channel, e, r.slip, r.car_lock, r.sym_lock, r.frame_lock, r.toa_valid, m.slip,
                         m.car_lock, m.sym_lock, m.frame_lock, m.toa_valid));
       end
     end
-    $display("channel %0d: %0d records compared with the model from epoch %0d, %0d frames differ",
-             channel, compared, from_epoch, frames_differ);
+    $display("channel %0d: %0d records compared with the model from epoch %0d, %0d frames differ, %0d without margin",
+             channel, compared, from_epoch, frames_differ, marginal);
   endtask
 
   task automatic compare_channel(input int unsigned channel, input longint rtl_locked,
@@ -221,10 +239,13 @@
           $sformatf("channel %0d: no locked frame with a valid CRC by epoch %0d", channel, deadline));
   endtask
 
-  task automatic write_toa(input int unsigned channel, input longint from_epoch, input longint to_epoch);
+  // the first ToA pairs from an epoch on, both valid, up to the measured count; an epoch with a
+  // CRC failure carries no valid ToA and is passed over
+  task automatic write_toa(input int unsigned channel, input longint from_epoch,
+                           input longint last_epoch);
     cbm_tx_carrier carrier;
     carrier = scenario.carrier_of[channel];
-    for (longint e = from_epoch; e <= to_epoch; e++) begin
+    for (longint e = from_epoch; e <= last_epoch && measured[channel] < scenario.measure_epochs; e++) begin
       rx_record_t r;
       ref_record_t m;
       real truth;
@@ -283,14 +304,14 @@
     end
     plan_channels(0.0);
     start_case();
-    run_past_epoch(0, first_epoch(0) + SettleEpochs + scenario.measure_epochs + 1);
+    run_past_epoch(0, first_epoch(0) + SettleEpochs + scenario.measure_epochs + SpareEpochs + 1);
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       longint from;
       longint stop;
       check_acquired(c, rtl_locked[c], model_locked[c]);
       from = first_epoch(c) + SettleEpochs;
-      stop = from + scenario.measure_epochs - 1;
+      stop = from + scenario.measure_epochs + SpareEpochs - 1;
       compare_channel(c, rtl_locked[c], model_locked[c], stop);
       write_toa(c, from, stop);
       check(measured[c] == scenario.measure_epochs,

@@ -8,7 +8,6 @@ module tb_rx #(
 
   import cbm_tx_model_pkg::cbm_tx_carrier;
   import cbm_tx_model_pkg::cbm_tx_model;
-  import cbm_tx_model_pkg::cbm_tx_rng;
   import cbm_tx_model_pkg::tx_epoch_t;
   import cbm_adc_model_pkg::cbm_adc_model;
   import cbm_adc_model_pkg::adc_word_t;
@@ -146,7 +145,6 @@ module tb_rx #(
   // results, keyed by channel and epoch
   rx_record_t rtl_records[2][NumChannels][longint];
   ref_record_t model_records[NumChannels][longint];
-  longint model_arrival[NumChannels][longint];
 
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -231,7 +229,6 @@ module tb_rx #(
     arrival_ns = real'(sample_count) * ClockNs;
     epoch = epoch_of(record.channel, arrival_ns);
     model_records[record.channel][epoch] = record;
-    model_arrival[record.channel][epoch] = sample_count;
     if (scenario.verbose) begin
       tx_epoch_t info;
       info = scenario.carrier_of[record.channel].epoch_info(epoch);

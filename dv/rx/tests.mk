@@ -31,6 +31,20 @@ rx_toa_target_CMD = $(PYTHON) dv/rx/toa_target.py --epochs 200 --ratio 1.25 --re
   $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(BUILD)/rx/toa_$(p)db_s$(s).txt))
 $(BUILD)/logs/rx_toa_target.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_RUNS)))
 
+# the same measurement on the eight channels of the large build
+RX_TOA_LARGE_RUNS := $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),rx_toa_large_$(p)db_s$(s)))
+
+define rx_toa_large_run
+TESTS += rx_toa_large_$(1)db_s$(2)
+rx_toa_large_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx_large,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +noise=0.0611 +measure=$$(RX_TOA_EPOCHS) +out=$$(BUILD)/rx/toa_large_$(1)db_s$(2).txt)
+endef
+$(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_large_run,$(p),$(s)))))
+
+TESTS += rx_toa_large_target
+rx_toa_large_target_CMD = $(PYTHON) dv/rx/toa_target.py --epochs 200 --ratio 1.25 --report $(BUILD)/rx/toa_large_target.txt \
+  $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(BUILD)/rx/toa_large_$(p)db_s$(s).txt))
+$(BUILD)/logs/rx_toa_large_target.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_LARGE_RUNS)))
+
 TESTS += rx_slip
 rx_slip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,5,+CASE=slip +seed=5 +esn0=12)
 
