@@ -22,6 +22,8 @@ module cbm_carrier
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned SumW = SquareW + 1;
   localparam int unsigned MetricW = SumW + 2;
+  localparam int unsigned SampleSplit = SampleW / 2;
+  localparam int unsigned SamplePartW = SampleW - SampleSplit + SampleW + 1;
   localparam int unsigned AvgFracW = 4;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
@@ -207,14 +209,31 @@ module cbm_carrier
     else c2_last_on_q <= c1_last_on;
   end
 
-  // products
-  logic signed [SquareW-1:0] c3_ii_q;
-  logic signed [SquareW-1:0] c3_qq_q;
-  logic signed [SquareW-1:0] c3_iq_q;
-  logic signed [SquareW-1:0] c3_dot_re_q;
-  logic signed [SquareW-1:0] c3_dot_im_q;
-  logic signed [SquareW-1:0] c3_cross_a_q;
-  logic signed [SquareW-1:0] c3_cross_b_q;
+  // products, each in two parts of the new sample
+  typedef struct packed {
+    logic signed [SamplePartW-1:0] high;
+    logic signed [SamplePartW-1:0] low;
+  } sample_parts_t;
+
+  function automatic sample_parts_t times_sample(input logic signed [SampleW-1:0] sample,
+                                                 input logic signed [SampleW-1:0] factor);
+    sample_parts_t parts;
+    parts.high = SamplePartW'($signed(sample[SampleW-1:SampleSplit])) * SamplePartW'(factor);
+    parts.low  = SamplePartW'({1'b0, sample[SampleSplit-1:0]}) * SamplePartW'(factor);
+    return parts;
+  endfunction
+
+  function automatic logic signed [MetricW-1:0] join_sample(input sample_parts_t parts);
+    return (MetricW'(parts.high) <<< SampleSplit) + MetricW'(parts.low);
+  endfunction
+
+  sample_parts_t c3_ii_q;
+  sample_parts_t c3_qq_q;
+  sample_parts_t c3_iq_q;
+  sample_parts_t c3_dot_re_q;
+  sample_parts_t c3_dot_im_q;
+  sample_parts_t c3_cross_a_q;
+  sample_parts_t c3_cross_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,13 +245,13 @@ module cbm_carrier
       c3_cross_a_q <= '0;
       c3_cross_b_q <= '0;
     end else begin
-      c3_ii_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.re);
-      c3_qq_q <= SquareW'(token_q[2].sample.im) * SquareW'(token_q[2].sample.im);
-      c3_iq_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.im);
-      c3_dot_re_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.re);
-      c3_dot_im_q <= SquareW'(c2_last_on_q.im) * SquareW'(token_q[2].sample.im);
-      c3_cross_a_q <= SquareW'(c2_last_on_q.re) * SquareW'(token_q[2].sample.im);
-      c3_cross_b_q <= SquareW'(c2_last_on_q.im) * SquareW'(token_q[2].sample.re);
+      c3_ii_q <= times_sample(token_q[2].sample.re, token_q[2].sample.re);
+      c3_qq_q <= times_sample(token_q[2].sample.im, token_q[2].sample.im);
+      c3_iq_q <= times_sample(token_q[2].sample.re, token_q[2].sample.im);
+      c3_dot_re_q <= times_sample(token_q[2].sample.re, c2_last_on_q.re);
+      c3_dot_im_q <= times_sample(token_q[2].sample.im, c2_last_on_q.im);
+      c3_cross_a_q <= times_sample(token_q[2].sample.im, c2_last_on_q.re);
+      c3_cross_b_q <= times_sample(token_q[2].sample.re, c2_last_on_q.im);
     end
   end
 
@@ -251,11 +270,11 @@ module cbm_carrier
       c4_dot_q <= '0;
       c4_cross_q <= '0;
     end else begin
-      c4_power_q <= SumW'(unsigned'(c3_ii_q)) + SumW'(unsigned'(c3_qq_q));
-      c4_balance_q <= MetricW'(c3_ii_q) - MetricW'(c3_qq_q);
-      c4_iq_q <= MetricW'(c3_iq_q);
-      c4_dot_q <= MetricW'(c3_dot_re_q) + MetricW'(c3_dot_im_q);
-      c4_cross_q <= MetricW'(c3_cross_a_q) - MetricW'(c3_cross_b_q);
+      c4_power_q <= SumW'(join_sample(c3_ii_q) + join_sample(c3_qq_q));
+      c4_balance_q <= join_sample(c3_ii_q) - join_sample(c3_qq_q);
+      c4_iq_q <= join_sample(c3_iq_q);
+      c4_dot_q <= join_sample(c3_dot_re_q) + join_sample(c3_dot_im_q);
+      c4_cross_q <= join_sample(c3_cross_a_q) - join_sample(c3_cross_b_q);
     end
   end
 
