@@ -34,6 +34,31 @@ module cbm_toa
   typedef logic [IndexW-1:0] index_t;
   typedef logic [SumW-1:0] sum_t;
 
+  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
+  // although synthesis can still remap one where its layout estimate has room
+  function automatic sum_t add_prefix(sum_t a, sum_t b, logic carry_in);
+    sum_t generate_bits;
+    sum_t propagate_bits;
+    sum_t generate_next;
+    sum_t propagate_next;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int level = 0; (1 << level) < SumW; level++) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = 1 << level; bit_index < SumW; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index]
+            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
+        propagate_next[bit_index] = propagate_bits[bit_index]
+            & propagate_bits[bit_index-(1<<level)];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return a ^ b ^ {generate_bits[SumW-2:0], carry_in};
+  endfunction
+
   typedef struct packed {
     logic valid;
     channel_t channel;
@@ -66,6 +91,7 @@ module cbm_toa
   sum_t sum1_q[NumChannels];
   sum_t oldest_q[NumChannels];
   logic [PosW-1:0] newest_q[NumChannels];
+  logic [PosW-SpacingW-1:0] newest_next_q[NumChannels];
   logic [JamCountW-1:0] oldest_jam_q[NumChannels];
   logic [FillW-1:0] fill_q[NumChannels];
   logic [FillW-1:0] run_q[NumChannels];
@@ -74,7 +100,9 @@ module cbm_toa
 
   // spacing and history address
   index_t in_index;
-  logic [PosW-1:0] spacing_full;
+  index_t input_index;
+  logic [SpacingW-1:0] spacing_low;
+  logic spacing_borrow;
   logic spacing_ok;
   logic fresh;
   logic [PointerW-1:0] write_pointer;
@@ -88,10 +116,21 @@ module cbm_toa
   sum_t scaled63_q;
   sum_t sum0_part_q;
   sum_t sum1_part_q;
+  sum_t sum1_carry_save;
+  sum_t sum1_carry_row;
+  sum_t sum0_read_q;
+  sum_t oldest_read_q;
+  sum_t sum1_save_q;
+  sum_t sum1_carry_q;
 
   assign in_index = index_t'(in_q.channel);
-  assign spacing_full = in_q.position - newest_q[in_index];
-  assign spacing_ok = (spacing_full[PosW-1:SpacingW] == '0);
+  assign input_index = index_t'(sym_i.channel);
+
+  // the spacing fits when the high parts agree after the low part's borrow, so no wide subtract is needed
+  assign spacing_low = in_q.position[SpacingW-1:0] - newest_q[in_index][SpacingW-1:0];
+  assign spacing_borrow = in_q.position[SpacingW-1:0] < newest_q[in_index][SpacingW-1:0];
+  assign spacing_ok = spacing_borrow ? (in_q.position[PosW-1:SpacingW] == newest_next_q[in_index])
+                                     : (in_q.position[PosW-1:SpacingW] == newest_q[in_index][PosW-1:SpacingW]);
   assign fresh = in_q.channel_reset || (fill_q[in_index] == '0) || !spacing_ok;
   assign write_pointer = fresh ? '0 : pointer_q[in_index];
   assign history_read = in_q.valid && in_q.strobe;
@@ -106,18 +145,37 @@ module cbm_toa
       scaled63_q <= '0;
       sum0_part_q <= '0;
       sum1_part_q <= '0;
+      sum0_read_q <= '0;
+      oldest_read_q <= '0;
+      sum1_save_q <= '0;
+      sum1_carry_q <= '0;
     end else begin
       s1_q <= in_q;
-      spacing_q <= spacing_full[SpacingW-1:0];
+      spacing_q <= spacing_low;
       restart_q <= fresh;
       write_pointer_q <= write_pointer;
       jam_q <= stamp_i.jam_count;
-      scaled63_q <= (SumW'(in_q.position) << 6) - SumW'(in_q.position);
-      // the sums are read a stage early, which is safe because one channel's tokens are 16 cycles apart
-      sum0_part_q <= sum0_q[in_index] - oldest_q[in_index];
-      sum1_part_q <= sum1_q[in_index] - sum0_q[in_index] + oldest_q[in_index];
+      scaled63_q <= add_prefix(SumW'(in_q.position) << 6, ~SumW'(in_q.position), 1'b1);
+      // the sums are read two stages early, which is safe because one channel's tokens are 16 cycles apart
+      if (sym_i.slot) begin
+        sum0_read_q   <= sum0_q[input_index];
+        oldest_read_q <= oldest_q[input_index];
+        sum1_save_q   <= sum1_carry_save;
+        sum1_carry_q  <= sum1_carry_row;
+      end
+      sum0_part_q <= add_prefix(sum0_read_q, ~oldest_read_q, 1'b1);
+      sum1_part_q <= add_prefix(sum1_save_q, sum1_carry_q, 1'b1);
     end
   end
+
+  // S1 - S0 + oldest through one carry-save row
+  assign sum1_carry_save = sum1_q[input_index] ^ ~sum0_q[input_index] ^ oldest_q[input_index];
+  assign sum1_carry_row = {
+    (sum1_q[input_index][SumW-2:0] & ~sum0_q[input_index][SumW-2:0])
+                           | (sum1_q[input_index][SumW-2:0] & oldest_q[input_index][SumW-2:0])
+                           | (~sum0_q[input_index][SumW-2:0] & oldest_q[input_index][SumW-2:0]),
+    1'b0
+  };
 
   // spacing history, read one cycle and written the next
   logic history_write;
@@ -165,6 +223,7 @@ module cbm_toa
         sum1_q[c] <= '0;
         oldest_q[c] <= '0;
         newest_q[c] <= '0;
+        newest_next_q[c] <= (PosW - SpacingW)'(1);
         oldest_jam_q[c] <= '0;
         fill_q[c] <= '0;
         run_q[c] <= '0;
@@ -174,7 +233,8 @@ module cbm_toa
     end else if (s1_q.valid) begin
       last_strobe_q[s1_index] <= s1_q.strobe;
       if (s1_q.strobe) begin
-        newest_q[s1_index]  <= s1_q.position;
+        newest_q[s1_index] <= s1_q.position;
+        newest_next_q[s1_index] <= s1_q.position[PosW-1:SpacingW] + 1'b1;
         pointer_q[s1_index] <= write_pointer_q + 1'b1;
         if (restart_q) begin
           // the window starts as 64 copies of this position, which leave one per strobe
@@ -185,8 +245,8 @@ module cbm_toa
           fill_q[s1_index] <= FillW'(1);
           run_q[s1_index] <= FillW'(s1_q.sym_lock);
         end else begin
-          sum0_q[s1_index] <= sum0_part_q + position48;
-          sum1_q[s1_index] <= sum1_part_q + scaled63_q;
+          sum0_q[s1_index] <= add_prefix(sum0_part_q, position48, 1'b0);
+          sum1_q[s1_index] <= add_prefix(sum1_part_q, scaled63_q, 1'b0);
           if (full) begin
             oldest_q[s1_index] <= oldest_q[s1_index] + SumW'(leaving_spacing);
             oldest_jam_q[s1_index] <= leaving_jam;
@@ -257,6 +317,9 @@ module cbm_toa
   `CBM_ASSERT_NEVER(a_history_port, history_read && history_write, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_partial_sums_fresh,
                     in_q.valid && s1_q.valid && s1_q.strobe && (in_q.channel == s1_q.channel),
+                    clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_read_ahead_fresh,
+                    sym_i.slot && s1_q.valid && s1_q.strobe && (sym_i.channel == s1_q.channel),
                     clk_i, rst_ni)
   `CBM_ASSERT(a_detect_on_strobe, event_i.detect |-> last_strobe_q[event_index], clk_i, rst_ni)
   `CBM_ASSERT(a_complete_after_detect, event_i.complete |-> snapshot_valid_q[event_index], clk_i,
