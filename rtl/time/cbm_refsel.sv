@@ -51,22 +51,32 @@ module cbm_refsel
 
   typedef logic [SlotW-1:0] slot_t;
 
-  // carry-select add in chunks, so that no carry ripples through more than one chunk
   localparam int unsigned AddW = 64;
-  localparam int unsigned ChunkW = 16;
 
-  function automatic logic [AddW-1:0] add_chunked(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                                  logic carry_in);
-    logic carry;
-    logic [ChunkW:0] sum0;
-    logic [ChunkW:0] sum1;
-    carry = carry_in;
-    for (int chunk = 0; chunk < AddW / ChunkW; chunk++) begin
-      sum0 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]};
-      sum1 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]} + 1'b1;
-      add_chunked[chunk*ChunkW+:ChunkW] = carry ? sum1[ChunkW-1:0] : sum0[ChunkW-1:0];
-      carry = carry ? sum1[ChunkW] : sum0[ChunkW];
+  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
+  // although synthesis can still remap one where its layout estimate has room
+  function automatic logic [AddW-1:0] add_prefix(logic [AddW-1:0] a, logic [AddW-1:0] b,
+                                                 logic carry_in);
+    logic [AddW-1:0] generate_bits;
+    logic [AddW-1:0] propagate_bits;
+    logic [AddW-1:0] generate_next;
+    logic [AddW-1:0] propagate_next;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int level = 0; (1 << level) < AddW; level++) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = 1 << level; bit_index < AddW; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index]
+            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
+        propagate_next[bit_index] = propagate_bits[bit_index]
+            & propagate_bits[bit_index-(1<<level)];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
     end
+    return a ^ b ^ {generate_bits[AddW-2:0], carry_in};
   endfunction
 
   typedef enum logic [3:0] {
@@ -172,6 +182,8 @@ module cbm_refsel
   logic signed [WideW-1:0] pair_ns;
   logic work_lock;
   logic signed [SecW:0] sec_diff;
+  logic signed [SecW:0] sec_diff_q;
+  logic [SecW-1:0] sec_before_q;
   logic signed [WideW-1:0] sec_term;
   logic signed [WideW-1:0] toa_rel;
   logic sec_near;
@@ -179,6 +191,10 @@ module cbm_refsel
   logic signed [WideW-1:0] offset_ns;
   logic [NsW-1:0] offset_wrap;
   logic signed [WideW-1:0] phase_ns;
+  logic signed [WideW-1:0] phase_ns_q;
+  logic signed [WideW-1:0] limit_q;
+  logic below_q;
+  logic base_cleared_q;
   logic signed [DiffW-1:0] pair_diff;
   logic signed [DiffW-1:0] pair_dev;
   logic signed [PhaseErrW:0] deviation;
@@ -220,13 +236,15 @@ module cbm_refsel
   assign ref_lost = ref_live_q && lost_now[ref_q];
 
   // master time of the marker and its offset
-  assign sec_diff = $signed({1'b0, work_q.toa.sec}) - $signed({1'b0, work_q.timecode.sec});
-  assign sec_near = (sec_diff >= -1) && (sec_diff <= 1);
-  assign sec_term = (sec_diff == 1) ? SecondNs : ((sec_diff == -1) ? -SecondNs : '0);
-  assign toa_rel = sec_term + WideW'(work_q.toa.ns);
-  assign offset_ns = WideW'(add_chunked(AddW'(work_q.toa.ns), ~AddW'(base_q), 1'b1));
-  assign offset_wrap = NsW'(add_chunked(AddW'(toa_ns_wrap_q), ~AddW'(base_q), 1'b1));
-  assign phase_ns = WideW'(add_chunked(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
+  assign sec_diff = (SecW + 1)'(add_prefix(
+      AddW'(work_q.toa.sec), ~AddW'(work_q.timecode.sec), 1'b1
+  ));
+  assign sec_near = (sec_diff_q >= -1) && (sec_diff_q <= 1);
+  assign sec_term = (sec_diff_q == 1) ? SecondNs : ((sec_diff_q == -1) ? -SecondNs : '0);
+  assign toa_rel = WideW'(add_prefix(AddW'(sec_term), AddW'(work_q.toa.ns), 1'b0));
+  assign offset_ns = WideW'(add_prefix(AddW'(work_q.toa.ns), ~AddW'(base_q), 1'b1));
+  assign offset_wrap = NsW'(add_prefix(AddW'(toa_ns_wrap_q), ~AddW'(base_q), 1'b1));
+  assign phase_ns = base_cleared_q ? toa_rel_q : phase_ns_q;
   assign index_next = last_index_q[chan_q] + 1'b1;
 
   // the first epoch of a second follows the last of the one before, whatever its index
@@ -240,10 +258,10 @@ module cbm_refsel
                  - WideW'(last_toa_q[chan_q].ns);
   assign pair_diff = (DiffW'(pair_ns_q) <<< ToaFracW) + DiffW'(work_q.toa.frac)
                    - DiffW'(last_toa_q[chan_q].frac);
-  assign pair_dev = DiffW'(add_chunked(
+  assign pair_dev = DiffW'(add_prefix(
       AddW'(pair_diff_q), ~AddW'(DiffW'(period_work) <<< ToaFracW), 1'b1
   ));
-  assign deviation = (PhaseErrW + 1)'(phase_q) - (PhaseErrW + 1)'(average_q[chan_q]);
+  assign deviation = (PhaseErrW + 1)'(add_prefix(AddW'(phase_q), ~AddW'(average_q[chan_q]), 1'b1));
   assign average_step = deviation >>> cfg_i.offset_avg_shift;
 
   // build-out ramps toward zero by a bounded step per reference epoch
@@ -308,6 +326,12 @@ module cbm_refsel
       excess_q <= '0;
       rel_half_q <= '0;
       toa_rel_q <= '0;
+      limit_q <= '0;
+      phase_ns_q <= '0;
+      below_q <= 1'b0;
+      base_cleared_q <= 1'b0;
+      sec_diff_q <= '0;
+      sec_before_q <= '0;
       deviation_q <= '0;
       average_step_q <= '0;
       ramped_q <= '0;
@@ -356,7 +380,11 @@ module cbm_refsel
       outlier_event_q <= '0;
 
       // operands that hold still during service, registered a cycle ahead of use
+      sec_diff_q <= sec_diff;
+      sec_before_q <= SecW'(add_prefix(AddW'(sec_diff_q), '1, 1'b0));
       toa_rel_q <= toa_rel;
+      limit_q <= WideW'(add_prefix(AddW'(NsPerSecond), ~AddW'(span_q), 1'b1));
+      phase_ns_q <= WideW'(add_prefix(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
       rel_half_q <= toa_rel_q - $signed(span_q >> 1);
       ramped_q <= ramped;
       toa_ns_wrap_q <= WideW'(work_q.toa.ns) + SecondNs;
@@ -431,7 +459,7 @@ module cbm_refsel
 
         // index times period, one index bit per cycle
         SelProduct: begin
-          base_q <= WideW'(add_chunked(
+          base_q <= WideW'(add_prefix(
               AddW'(base_q << 1), AddW'(index_wide[count_q] ? WideW'(period_work) : '0), 1'b0
           ));
           count_q <= count_q - 1'b1;
@@ -441,8 +469,10 @@ module cbm_refsel
         end
 
         SelAlign: begin
-          rest_q   <= WideW'(add_chunked(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
-          excess_q <= WideW'(add_chunked(AddW'(rel_half_q), ~AddW'(base_q), 1'b1));
+          below_q <= base_q < WideW'(NsPerSecond);
+          base_cleared_q <= 1'b0;
+          rest_q <= WideW'(add_prefix(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
+          excess_q <= WideW'(add_prefix(AddW'(rel_half_q), ~AddW'(base_q), 1'b1));
           if (!jammed_i) begin
             state_q <= SelChoose;
           end else if (!sec_near || span_q == '0) begin
@@ -456,10 +486,12 @@ module cbm_refsel
         // epoch number: nearest to the arrival once time is traced
         SelChoose: begin
           if (jammed_i) begin
-            if (excess_q > 0 && base_q < WideW'(NsPerSecond)) begin
-              base_q   <= WideW'(add_chunked(AddW'(base_q), AddW'(span_q), 1'b0));
-              rest_q   <= WideW'(add_chunked(AddW'(rest_q), ~AddW'(span_q), 1'b1));
-              excess_q <= WideW'(add_chunked(AddW'(excess_q), ~AddW'(span_q), 1'b1));
+            // the bound for the next base is checked beside the add, against 10^9 less the span
+            if (excess_q > 0 && below_q) begin
+              below_q  <= $signed(base_q) < limit_q;
+              base_q   <= WideW'(add_prefix(AddW'(base_q), AddW'(span_q), 1'b0));
+              rest_q   <= WideW'(add_prefix(AddW'(rest_q), ~AddW'(span_q), 1'b1));
+              excess_q <= WideW'(add_prefix(AddW'(excess_q), ~AddW'(span_q), 1'b1));
             end else begin
               mismatch_q <= (base_q >= WideW'(NsPerSecond)) || (rest_q < -$signed(
                   span_q >> 1
@@ -479,6 +511,7 @@ module cbm_refsel
             known_q <= work_q.timecode.status[TcStatusSos];
             mismatch_q <= work_q.timecode.status[TcStatusSos] && (work_q.timecode.index != '0);
             base_q <= '0;
+            base_cleared_q <= 1'b1;
             state_q <= SelOffset;
           end
         end
@@ -486,16 +519,16 @@ module cbm_refsel
         // offset from the master time, normalized and as a phase
         SelOffset: begin
           if (offset_ns < 0) begin
-            offset_q.sec <= SecW'(sec_diff - 1'b1);
+            offset_q.sec <= SecW'(sec_before_q);
             offset_q.ns  <= NsW'(offset_wrap);
           end else begin
-            offset_q.sec <= SecW'(sec_diff);
+            offset_q.sec <= SecW'(sec_diff_q);
             offset_q.ns  <= NsW'(offset_ns);
           end
           offset_q.frac <= {work_q.toa.frac, {(NsFracW - ToaFracW) {1'b0}}};
-          if (sec_diff > 1 || (sec_near && phase_ns >= PhaseNsLimit)) begin
+          if (sec_diff_q > 1 || (sec_near && phase_ns >= PhaseNsLimit)) begin
             phase_q <= PhaseMax;
-          end else if (sec_diff < -1 || phase_ns < -PhaseNsLimit) begin
+          end else if (sec_diff_q < -1 || phase_ns < -PhaseNsLimit) begin
             phase_q <= PhaseMin;
           end else begin
             phase_q <= {phase_ns[PhaseErrW-ToaFracW-1:0], work_q.toa.frac};
@@ -669,6 +702,11 @@ module cbm_refsel
       update_in_time,
       (state_q == SelReference) |-> ((due_q - now_q) <= CycleW'(RefLatency)) && (due_q != now_q),
       clk_i, rst_ni)
+  // the operands registered ahead of use have settled by the time they are read
+  `CBM_ASSERT(operands_settled, (state_q == SelAlign) |-> (toa_rel_q == $past(toa_rel_q)
+                                ) && (rel_half_q == $past(rel_half_q)) && (pair_diff_q == $past
+                                (pair_diff_q)) && (sec_before_q == $past(sec_before_q)), clk_i,
+              rst_ni)
   `CBM_ASSERT_NEVER(record_overrun, |(accept_record & pending_q), clk_i, rst_ni)
   `CBM_ASSERT(
       one_update_held,
