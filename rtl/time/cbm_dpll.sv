@@ -47,7 +47,7 @@ module cbm_dpll
   localparam logic signed [FreqW-1:0] FreqMin = {1'b1, {(FreqW - 1) {1'b0}}};
   localparam logic [NsW-1:0] NsLast = NsW'(NsPerSecond - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CalcIdle,
     CalcProp,
     CalcPropShift,
@@ -55,8 +55,38 @@ module cbm_dpll
     CalcIntegShift,
     CalcCombine,
     CalcFreq,
+    CalcDrift,
+    CalcDriftDiff,
+    CalcScale,
+    CalcAverage,
     CalcWait
   } calc_e;
+
+  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
+  // although synthesis can still remap one where its layout estimate has room
+  function automatic logic [TermW-1:0] add_prefix(logic [TermW-1:0] a, logic [TermW-1:0] b,
+                                                  logic carry_in);
+    logic [TermW-1:0] generate_bits;
+    logic [TermW-1:0] propagate_bits;
+    logic [TermW-1:0] generate_next;
+    logic [TermW-1:0] propagate_next;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int level = 0; (1 << level) < TermW; level++) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = 1 << level; bit_index < TermW; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index]
+            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
+        propagate_next[bit_index] = propagate_bits[bit_index]
+            & propagate_bits[bit_index-(1<<level)];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return a ^ b ^ {generate_bits[TermW-2:0], carry_in};
+  endfunction
 
   loop_state_e state_q;
   logic jammed_q;
@@ -69,12 +99,21 @@ module cbm_dpll
   logic [31:0] kp_q;
   logic [31:0] ki_q;
   logic [MantCountW-1:0] bit_q;
-  logic signed [ProductW-1:0] product_q;
+  logic [GainMantW-1:0] mantissa_q;
+  logic signed [PhaseErrW:0] product_high_q;
+  logic [GainMantW-1:0] product_low_q;
   logic signed [TermW-1:0] prop_term_q;
   logic signed [TermW-1:0] integ_term_q;
   logic signed [LoopIntegW-1:0] integ_next_q;
   logic integ_clip_q;
   logic signed [FreqW-1:0] freq_next_q;
+  logic signed [TermW-1:0] drift_q;
+  logic signed [TermW-1:0] freq_diff_q;
+  logic signed [TermW-1:0] drift_diff_q;
+  logic signed [LoopIntegW-1:0] avg_freq_step_q;
+  logic signed [LoopIntegW-1:0] avg_drift_step_q;
+  logic signed [LoopIntegW-1:0] avg_freq_next_q;
+  logic signed [LoopIntegW-1:0] avg_drift_next_q;
 
   logic signed [LoopIntegW-1:0] integ_q;
   logic integ_sat_q;
@@ -100,19 +139,16 @@ module cbm_dpll
   logic signed [TermW-1:0] freq_sum;
   logic signed [LoopIntegW-1:0] hold_freq_source;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [GainMantW-1:0] mantissa;
-  logic [(1<<MantCountW)-1:0] mantissa_wide;
   logic [GainShiftW-1:0] shift;
-  logic signed [ProductW-1:0] addend;
+  logic signed [PhaseErrW:0] addend;
+  logic signed [PhaseErrW:0] product_step;
+  logic signed [ProductW-1:0] product;
   logic signed [LiftedW-1:0] lifted;
   logic signed [LiftedW-1:0] shifted;
   logic signed [TermW-1:0] term;
   logic signed [TermW-1:0] integ_sum;
   logic signed [TermW-IntegFracW-1:0] freq_whole;
-  logic signed [TermW-1:0] drift_sample;
   logic signed [TermW-1:0] hold_sum;
-  logic signed [LoopIntegW-1:0] avg_freq_step;
-  logic signed [LoopIntegW-1:0] avg_drift_step;
   logic signed [FreqW-1:0] hold_whole;
   logic acquiring;
   logic tracking;
@@ -128,13 +164,13 @@ module cbm_dpll
   assign step_kp = cfg_i.acq[acq_index_q].kp;
   assign step_ki = cfg_i.acq[acq_index_q].ki;
 
-  // serial multiply, one mantissa bit per cycle from the top
+  // serial multiply, one mantissa bit per cycle from the bottom, so the add is only as wide as the error
   assign gain = (calc_q == CalcProp || calc_q == CalcPropShift) ? kp_q : ki_q;
-  assign mantissa = gain[GainMantW-1:0];
   assign shift = gain[GainMantW+:GainShiftW];
-  assign mantissa_wide = {{((1 << MantCountW) - GainMantW) {1'b0}}, mantissa};
-  assign addend = mantissa_wide[bit_q] ? ProductW'(error_q) : '0;
-  assign lifted = LiftedW'(product_q) <<< GainLift;
+  assign addend = mantissa_q[0] ? (PhaseErrW + 1)'(error_q) : '0;
+  assign product_step = product_high_q + addend;
+  assign product = {product_high_q[PhaseErrW-1:0], product_low_q};
+  assign lifted = LiftedW'(product) <<< GainLift;
   assign shifted = lifted >>> shift;
 
   always_comb begin
@@ -148,8 +184,8 @@ module cbm_dpll
   end
 
   // integrator and frequency word
-  assign integ_sum  = TermW'(integ_q) - integ_term_q;
-  assign freq_sum   = TermW'(integ_next_q) - prop_term_q;
+  assign integ_sum  = add_prefix(TermW'(integ_q), ~integ_term_q, 1'b1);
+  assign freq_sum   = add_prefix(TermW'(integ_next_q), ~prop_term_q, 1'b1);
   assign freq_whole = freq_sum[TermW-1:IntegFracW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,12 +196,21 @@ module cbm_dpll
       kp_q <= '0;
       ki_q <= '0;
       bit_q <= '0;
-      product_q <= '0;
+      mantissa_q <= '0;
+      product_high_q <= '0;
+      product_low_q <= '0;
       prop_term_q <= '0;
       integ_term_q <= '0;
       integ_next_q <= '0;
       integ_clip_q <= 1'b0;
       freq_next_q <= '0;
+      drift_q <= '0;
+      freq_diff_q <= '0;
+      drift_diff_q <= '0;
+      avg_freq_step_q <= '0;
+      avg_drift_step_q <= '0;
+      avg_freq_next_q <= '0;
+      avg_drift_next_q <= '0;
     end else if (soft_rst_i || preload_i || time_load_i) begin
       calc_q <= CalcIdle;
       latency_q <= '0;
@@ -177,22 +222,28 @@ module cbm_dpll
             error_q <= update_i.phase_err;
             kp_q <= acquiring ? step_kp : cfg_i.kp;
             ki_q <= acquiring ? step_ki : cfg_i.ki;
-            bit_q <= MantCountW'(GainMantW - 1);
-            product_q <= '0;
+            mantissa_q <= acquiring ? step_kp[GainMantW-1:0] : cfg_i.kp[GainMantW-1:0];
+            bit_q <= '0;
+            product_high_q <= '0;
+            product_low_q <= '0;
             calc_q <= CalcProp;
           end
         end
         CalcProp, CalcInteg: begin
-          product_q <= (product_q <<< 1) + addend;
-          bit_q <= bit_q - 1'b1;
-          if (bit_q == '0) begin
+          product_high_q <= product_step >>> 1;
+          product_low_q <= {product_step[0], product_low_q[GainMantW-1:1]};
+          mantissa_q <= mantissa_q >> 1;
+          bit_q <= bit_q + 1'b1;
+          if (bit_q == MantCountW'(GainMantW - 1)) begin
             calc_q <= (calc_q == CalcProp) ? CalcPropShift : CalcIntegShift;
           end
         end
         CalcPropShift: begin
           prop_term_q <= term;
-          product_q <= '0;
-          bit_q <= MantCountW'(GainMantW - 1);
+          mantissa_q <= ki_q[GainMantW-1:0];
+          product_high_q <= '0;
+          product_low_q <= '0;
+          bit_q <= '0;
           calc_q <= CalcInteg;
         end
         CalcIntegShift: begin
@@ -220,6 +271,31 @@ module cbm_dpll
           end else begin
             freq_next_q <= FreqW'(freq_whole);
           end
+          calc_q <= CalcDrift;
+        end
+
+        // holdover averages, ready before the update is applied
+        CalcDrift: begin
+          drift_q <= add_prefix(TermW'(integ_next_q), ~TermW'(integ_q), 1'b1);
+          freq_diff_q <= add_prefix(TermW'(integ_next_q), ~TermW'(avg_freq_q), 1'b1);
+          calc_q <= CalcDriftDiff;
+        end
+        CalcDriftDiff: begin
+          drift_diff_q <= add_prefix(drift_q, ~TermW'(avg_drift_q), 1'b1);
+          calc_q <= CalcScale;
+        end
+        CalcScale: begin
+          avg_freq_step_q <= LoopIntegW'(freq_diff_q >>> cfg_i.hold_avg_shift);
+          avg_drift_step_q <= LoopIntegW'(drift_diff_q >>> cfg_i.hold_avg_shift);
+          calc_q <= CalcAverage;
+        end
+        CalcAverage: begin
+          avg_freq_next_q <= LoopIntegW'(add_prefix(
+              TermW'(avg_freq_q), TermW'(avg_freq_step_q), 1'b0
+          ));
+          avg_drift_next_q <= LoopIntegW'(add_prefix(
+              TermW'(avg_drift_q), TermW'(avg_drift_step_q), 1'b0
+          ));
           calc_q <= CalcWait;
         end
         default: begin
@@ -231,11 +307,7 @@ module cbm_dpll
     end
   end
 
-  // holdover averages, updated as each tracking result is applied
-  assign drift_sample = TermW'(integ_next_q) - TermW'(integ_q);
-  assign avg_freq_step = LoopIntegW'((TermW'(integ_next_q) - TermW'(avg_freq_q)) >>> cfg_i.hold_avg_shift);
-  assign avg_drift_step = LoopIntegW'((drift_sample - TermW'(avg_drift_q)) >>> cfg_i.hold_avg_shift);
-  assign hold_sum = TermW'(hold_q) + TermW'(avg_drift_q);
+  assign hold_sum = add_prefix(TermW'(hold_q), TermW'(avg_drift_q), 1'b0);
 
   always_comb begin
     if (state_q == LoopHoldover) begin
@@ -357,8 +429,8 @@ module cbm_dpll
             events_q.integ_saturation <= 1'b1;
           end
           if (averages_valid_q) begin
-            avg_freq_q  <= avg_freq_q + avg_freq_step;
-            avg_drift_q <= avg_drift_q + avg_drift_step;
+            avg_freq_q  <= avg_freq_next_q;
+            avg_drift_q <= avg_drift_next_q;
           end else begin
             avg_freq_q <= integ_next_q;
             avg_drift_q <= '0;
