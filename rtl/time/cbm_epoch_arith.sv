@@ -44,24 +44,52 @@ module cbm_epoch_arith
   localparam int unsigned EsN0FracW = 8;
   localparam logic [DivDW-1:0] IcptDivisor = DivDW'(260);
   localparam logic [DivNW-1:0] IcptHalf = DivNW'(130);
+  localparam int unsigned IcptRemW = 9;
+  localparam int unsigned NumSplit = NumW / 2;
+  localparam int unsigned DiffSplit = SqrtInW / 2;
   localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
 
-  // carry-select add in chunks, so that no carry ripples through more than one chunk
   localparam int unsigned AddW = 96;
-  localparam int unsigned ChunkW = 24;
 
-  function automatic logic [AddW-1:0] add_chunked(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                                  logic carry_in);
-    logic carry;
-    logic [ChunkW:0] sum0;
-    logic [ChunkW:0] sum1;
-    carry = carry_in;
-    for (int chunk = 0; chunk < AddW / ChunkW; chunk++) begin
-      sum0 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]};
-      sum1 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]} + 1'b1;
-      add_chunked[chunk*ChunkW+:ChunkW] = carry ? sum1[ChunkW-1:0] : sum0[ChunkW-1:0];
-      carry = carry ? sum1[ChunkW] : sum0[ChunkW];
+  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
+  // although synthesis can still remap one where its layout estimate has room
+  function automatic logic [AddW-1:0] add_prefix(logic [AddW-1:0] a, logic [AddW-1:0] b,
+                                                 logic carry_in);
+    logic [AddW-1:0] generate_bits;
+    logic [AddW-1:0] propagate_bits;
+    logic [AddW-1:0] generate_next;
+    logic [AddW-1:0] propagate_next;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int level = 0; (1 << level) < AddW; level++) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = 1 << level; bit_index < AddW; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index]
+            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
+        propagate_next[bit_index] = propagate_bits[bit_index]
+            & propagate_bits[bit_index-(1<<level)];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
     end
+    return a ^ b ^ {generate_bits[AddW-2:0], carry_in};
+  endfunction
+
+  // a wide add over two cycles, the low part with its carry and then the high part
+  function automatic logic [AddW-1:0] add_low(logic [AddW-1:0] a, logic [AddW-1:0] b,
+                                              logic carry_in, int unsigned split);
+    logic [AddW-1:0] mask;
+    mask = (AddW'(1) << split) - 1'b1;
+    return (a & mask) + (b & mask) + AddW'(carry_in);
+  endfunction
+
+  function automatic logic [AddW-1:0] add_high(logic [AddW-1:0] a, logic [AddW-1:0] b,
+                                               logic [AddW-1:0] low, int unsigned split);
+    logic [AddW-1:0] mask;
+    mask = (AddW'(1) << split) - 1'b1;
+    return (((a >> split) + (b >> split) + AddW'(low[split])) << split) | (low & mask);
   endfunction
 
   typedef enum logic [4:0] {
@@ -69,7 +97,9 @@ module cbm_epoch_arith
     StRelative,
     StRelative2,
     StNumerator,
+    StNumeratorHigh,
     StNumerator2,
+    StNumerator2High,
     StIcptDivide,
     StDelta,
     StConvMultiply,
@@ -81,6 +111,7 @@ module cbm_epoch_arith
     StSquareM2,
     StScaleM4,
     StDifference,
+    StDifferenceHigh,
     StSqrt,
     StRatio,
     StRatioDivide,
@@ -114,28 +145,46 @@ module cbm_epoch_arith
   logic [SecW-1:0] sec_q;
   logic [2*MulBW-1:0] m2_square_q;
   logic signed [SqrtInW-1:0] diff_q;
+  logic [AddW-1:0] num_low_q;
+  logic [AddW-1:0] part_low_q;
+  logic [AddW-1:0] diff_low_q;
 
   // shift-add multiplier
   logic [MulAW-1:0] mul_a_q;
   logic [MulAW-1:0] mul_hi_q;
+  logic [MulAW-1:0] mul_carry_q;
   logic [MulBW-1:0] mul_b_q;
-  logic [MulAW:0] mul_sum;
+  logic [MulAW:0] mul_low_q;
+  logic [MulAW-1:0] mul_addend;
+  logic [MulAW-1:0] mul_sum_bits;
+  logic [MulAW-1:0] mul_carry_bits;
   logic [MulAW+MulBW-1:0] mul_product;
 
-  assign mul_sum = (MulAW + 1)'(add_chunked(
-      AddW'(mul_hi_q), AddW'(mul_b_q[0] ? mul_a_q : '0), 1'b0
-  ));
+  // the high half stays in carry-save form while the bits shift out, and is added up at the end
+  localparam int unsigned MulHalfW = MulAW / 2;
+  localparam int unsigned MulSteps = MulBW + 2;
+
+  assign mul_addend = mul_b_q[0] ? mul_a_q : '0;
+  assign mul_sum_bits = mul_hi_q ^ mul_carry_q ^ mul_addend;
+  assign mul_carry_bits = (mul_hi_q & mul_carry_q) | (mul_hi_q & mul_addend)
+                        | (mul_carry_q & mul_addend);
   assign mul_product = {mul_hi_q, mul_b_q};
 
   // restoring divider, quotient shifts into the dividend register
   logic [DivNW-1:0] div_n_q;
   logic [DivDW-1:0] div_d_q;
   logic [DivDW-1:0] div_rem_q;
-  logic [  DivDW:0] div_shifted;
+  logic [DivDW:0] div_shifted;
   logic [DivDW+1:0] div_trial;
+  logic [DivDW+1:0] div_trial_q;
+  logic div_phase_q;
+  logic [IcptRemW+1:0] icpt_trial;
 
   assign div_shifted = {div_rem_q, div_n_q[DivNW-1]};
-  assign div_trial   = (DivDW + 2)'(add_chunked(AddW'(div_shifted), ~AddW'(div_d_q), 1'b1));
+  assign div_trial   = (DivDW + 2)'(add_prefix(AddW'(div_shifted), ~AddW'(div_d_q), 1'b1));
+
+  // the intercept's remainder stays below its divisor of 260, so its trial needs few bits
+  assign icpt_trial  = {1'b0, div_shifted[IcptRemW:0]} - (IcptRemW + 2)'(IcptDivisor);
 
   // restoring square root
   logic [SqrtInW-1:0] sqrt_x_q;
@@ -146,7 +195,7 @@ module cbm_epoch_arith
 
   // the remainder stays below 2^41 until the last step, whose remainder is not kept
   assign sqrt_shifted = {sqrt_rem_q, sqrt_x_q[SqrtInW-1-:2]};
-  assign sqrt_trial = (RemW + 1)'(add_chunked(
+  assign sqrt_trial = (RemW + 1)'(add_prefix(
       AddW'(sqrt_shifted), ~AddW'({sqrt_root_q, 2'b01}), 1'b1
   ));
 
@@ -172,22 +221,22 @@ module cbm_epoch_arith
   // |num| + 130 in one add: ~num + 131 when negative
   assign num_negative = num_q[NumW-1];
   assign num_bits = num_negative ? ~num_q : num_q;
-  assign div_start = DivNW'(add_chunked(AddW'(num_bits), AddW'(IcptHalf), num_negative));
+  assign div_start = DivNW'(add_prefix(AddW'(num_bits), AddW'(IcptHalf), num_negative));
 
   // the negated quotient folds into the delta add as an inverted operand and a carry
   assign icpt_bits = DeltaW'(div_n_q);
   assign icpt_negate = num_negative && (icpt_bits != {1'b1, {(DeltaW - 1) {1'b0}}});
   assign icpt_operand = icpt_negate ? ~icpt_bits : icpt_bits;
-  assign delta_full = (PosW + 5)'(add_chunked(
+  assign delta_full = (PosW + 5)'(add_prefix(
       AddW'((PosW + 5)'(delta_q) * 16), AddW'(icpt_operand), icpt_negate
   ));
   assign conv_scaled = mul_product[MuW+:OffsetW];
 
   // the rounding half is added to the stamp ahead of time
-  assign time_sum = OffsetW'(add_chunked(AddW'(stamp_round_q), AddW'(offset_q), 1'b0));
+  assign time_sum = OffsetW'(add_prefix(AddW'(stamp_round_q), AddW'(offset_q), 1'b0));
   assign time_rounded = TimeW'(time_sum >>> (NsFracW - ToaFracW));
-  assign time_below = add_chunked(AddW'(time_q), ~AddW'(SecondUnits), 1'b1);
-  assign time_plus = TimeW'(add_chunked(AddW'(time_q), AddW'(SecondUnits), 1'b0));
+  assign time_below = add_prefix(AddW'(time_q), ~AddW'(SecondUnits), 1'b1);
+  assign time_plus = TimeW'(add_prefix(AddW'(time_q), AddW'(SecondUnits), 1'b0));
   assign time_minus = TimeW'(time_below);
 
   assign rel0_wide = NumW'(rel0_q);
@@ -221,7 +270,14 @@ module cbm_epoch_arith
       diff_q <= '0;
       mul_a_q <= '0;
       mul_hi_q <= '0;
+      mul_carry_q <= '0;
+      mul_low_q <= '0;
       mul_b_q <= '0;
+      num_low_q <= '0;
+      part_low_q <= '0;
+      diff_low_q <= '0;
+      div_trial_q <= '0;
+      div_phase_q <= 1'b0;
       div_n_q <= '0;
       div_d_q <= '0;
       div_rem_q <= '0;
@@ -256,7 +312,7 @@ module cbm_epoch_arith
           rel0_q <= sum0_q - (SumW'(newest_q) << 6);
           rel1_q <= sum1_q - (SumW'(newest_q) << 11);
           delta_q <= newest_q - {stamp_frame_q, MuW'(0)};
-          stamp_round_q <= OffsetW'(add_chunked(
+          stamp_round_q <= OffsetW'(add_prefix(
               AddW'({
                 stamp_time_q.ns, stamp_time_q.frac
               }),
@@ -273,13 +329,28 @@ module cbm_epoch_arith
 
         // 254 S0 - 6 S1
         StNumerator: begin
-          num_q   <= NumW'(add_chunked(AddW'(rel0_wide <<< 8), ~AddW'(rel0_wide <<< 1), 1'b1));
-          part_q  <= NumW'(add_chunked(AddW'(rel1_wide <<< 2), AddW'(rel1_wide <<< 1), 1'b0));
+          num_low_q <= add_low(AddW'(rel0_wide <<< 8), ~AddW'(rel0_wide <<< 1), 1'b1, NumSplit);
+          part_low_q <= add_low(AddW'(rel1_wide <<< 2), AddW'(rel1_wide <<< 1), 1'b0, NumSplit);
+          state_q <= StNumeratorHigh;
+        end
+
+        StNumeratorHigh: begin
+          num_q <= NumW'(add_high(
+              AddW'(rel0_wide <<< 8), ~AddW'(rel0_wide <<< 1), num_low_q, NumSplit
+          ));
+          part_q <= NumW'(add_high(
+              AddW'(rel1_wide <<< 2), AddW'(rel1_wide <<< 1), part_low_q, NumSplit
+          ));
           state_q <= StNumerator2;
         end
 
         StNumerator2: begin
-          num_q <= NumW'(add_chunked(AddW'(num_q), ~AddW'(part_q), 1'b1));
+          num_low_q <= add_low(AddW'(num_q), ~AddW'(part_q), 1'b1, NumSplit);
+          state_q   <= StNumerator2High;
+        end
+
+        StNumerator2High: begin
+          num_q <= NumW'(add_high(AddW'(num_q), ~AddW'(part_q), num_low_q, NumSplit));
           state_q <= StIcptDivide;
           count_q <= '0;
           div_rem_q <= '0;
@@ -291,8 +362,9 @@ module cbm_epoch_arith
           if (count_q == '0) begin
             div_n_q <= div_start;
           end else begin
-            div_n_q   <= {div_n_q[DivNW-2:0], !div_trial[DivDW+1]};
-            div_rem_q <= div_trial[DivDW+1] ? div_shifted[DivDW-1:0] : div_trial[DivDW-1:0];
+            div_n_q <= {div_n_q[DivNW-2:0], !icpt_trial[IcptRemW+1]};
+            div_rem_q <= icpt_trial[IcptRemW+1] ? DivDW'(div_shifted[IcptRemW:0])
+                                                : DivDW'(icpt_trial[IcptRemW:0]);
             if (count_q == CountW'(DivNW)) begin
               state_q <= StDelta;
             end
@@ -310,19 +382,31 @@ module cbm_epoch_arith
         // |D| times the increment
         StConvMultiply: begin
           if (count_q == '0) begin
-            mul_a_q  <= MulAW'(increment_q);
-            mul_b_q  <= conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
+            mul_a_q <= MulAW'(increment_q);
+            mul_b_q <= conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
             mul_hi_q <= '0;
+            mul_carry_q <= '0;
+          end else if (count_q <= CountW'(MulBW)) begin
+            mul_hi_q <= mul_sum_bits >> 1;
+            mul_carry_q <= mul_carry_bits;
+            mul_b_q <= {mul_sum_bits[0], mul_b_q[MulBW-1:1]};
+          end else if (count_q == CountW'(MulBW + 1)) begin
+            mul_low_q <= (MulAW + 1)'(mul_hi_q[MulHalfW-1:0]) + (MulAW + 1)'(mul_carry_q[MulHalfW-1:0]);
           end else begin
-            {mul_hi_q, mul_b_q} <= {mul_sum, mul_b_q[MulBW-1:1]};
-            if (count_q == CountW'(MulBW)) begin
+            mul_hi_q <= {
+              mul_hi_q[MulAW-1:MulHalfW] + mul_carry_q[MulAW-1:MulHalfW]
+                         + (MulAW - MulHalfW)'(mul_low_q[MulHalfW]),
+              mul_low_q[MulHalfW-1:0]
+            };
+            mul_carry_q <= '0;
+            if (count_q == CountW'(MulSteps)) begin
               state_q <= StOffset;
             end
           end
         end
 
         StOffset: begin
-          offset_q <= OffsetW'(add_chunked(
+          offset_q <= OffsetW'(add_prefix(
               AddW'(OffsetW'(conv_q[DeltaW-1] ? ~conv_scaled : conv_scaled)), '0, conv_q[DeltaW-1]
           ));
           state_q <= StOffset2;
@@ -330,7 +414,7 @@ module cbm_epoch_arith
 
         // group delay is in 2^-16 ns, the offset in 2^-48 ns
         StOffset2: begin
-          offset_q <= OffsetW'(add_chunked(
+          offset_q <= OffsetW'(add_prefix(
               AddW'(offset_q), ~AddW'(OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW)), 1'b1
           ));
           state_q <= StTimeSum;
@@ -365,12 +449,24 @@ module cbm_epoch_arith
         // m2 squared
         StSquareM2: begin
           if (count_q == '0) begin
-            mul_a_q  <= MulAW'(moments_q.m2);
-            mul_b_q  <= MulBW'(moments_q.m2);
+            mul_a_q <= MulAW'(moments_q.m2);
+            mul_b_q <= MulBW'(moments_q.m2);
             mul_hi_q <= '0;
+            mul_carry_q <= '0;
+          end else if (count_q <= CountW'(MulBW)) begin
+            mul_hi_q <= mul_sum_bits >> 1;
+            mul_carry_q <= mul_carry_bits;
+            mul_b_q <= {mul_sum_bits[0], mul_b_q[MulBW-1:1]};
+          end else if (count_q == CountW'(MulBW + 1)) begin
+            mul_low_q <= (MulAW + 1)'(mul_hi_q[MulHalfW-1:0]) + (MulAW + 1)'(mul_carry_q[MulHalfW-1:0]);
           end else begin
-            {mul_hi_q, mul_b_q} <= {mul_sum, mul_b_q[MulBW-1:1]};
-            if (count_q == CountW'(MulBW)) begin
+            mul_hi_q <= {
+              mul_hi_q[MulAW-1:MulHalfW] + mul_carry_q[MulAW-1:MulHalfW]
+                         + (MulAW - MulHalfW)'(mul_low_q[MulHalfW]),
+              mul_low_q[MulHalfW-1:0]
+            };
+            mul_carry_q <= '0;
+            if (count_q == CountW'(MulSteps)) begin
               state_q <= StScaleM4;
               count_q <= '0;
             end
@@ -384,9 +480,21 @@ module cbm_epoch_arith
             mul_a_q <= MulAW'(moments_q.m4);
             mul_b_q <= MulBW'(moments_q.count);
             mul_hi_q <= '0;
+            mul_carry_q <= '0;
+          end else if (count_q <= CountW'(MulBW)) begin
+            mul_hi_q <= mul_sum_bits >> 1;
+            mul_carry_q <= mul_carry_bits;
+            mul_b_q <= {mul_sum_bits[0], mul_b_q[MulBW-1:1]};
+          end else if (count_q == CountW'(MulBW + 1)) begin
+            mul_low_q <= (MulAW + 1)'(mul_hi_q[MulHalfW-1:0]) + (MulAW + 1)'(mul_carry_q[MulHalfW-1:0]);
           end else begin
-            {mul_hi_q, mul_b_q} <= {mul_sum, mul_b_q[MulBW-1:1]};
-            if (count_q == CountW'(MulBW)) begin
+            mul_hi_q <= {
+              mul_hi_q[MulAW-1:MulHalfW] + mul_carry_q[MulAW-1:MulHalfW]
+                         + (MulAW - MulHalfW)'(mul_low_q[MulHalfW]),
+              mul_low_q[MulHalfW-1:0]
+            };
+            mul_carry_q <= '0;
+            if (count_q == CountW'(MulSteps)) begin
               state_q <= StDifference;
             end
           end
@@ -394,8 +502,18 @@ module cbm_epoch_arith
 
         // 2 m2^2 - n m4
         StDifference: begin
-          diff_q <= SqrtInW'(add_chunked(
-              AddW'(SqrtInW'(m2_square_q) <<< 1), ~AddW'(SqrtInW'(mul_product)), 1'b1
+          diff_low_q <= add_low(
+              AddW'(SqrtInW'(m2_square_q) <<< 1), ~AddW'(SqrtInW'(mul_product)), 1'b1, DiffSplit
+          );
+          state_q <= StDifferenceHigh;
+        end
+
+        StDifferenceHigh: begin
+          diff_q <= SqrtInW'(add_high(
+              AddW'(SqrtInW'(m2_square_q) <<< 1),
+              ~AddW'(SqrtInW'(mul_product)),
+              diff_low_q,
+              DiffSplit
           ));
           state_q <= StSqrt;
           count_q <= '0;
@@ -434,11 +552,18 @@ module cbm_epoch_arith
         end
 
         StRatioDivide: begin
+          // two cycles a step, with the trial registered before it is taken
           if (count_q == '0) begin
             div_n_q <= DivNW'(sqrt_root_q) << (EsN0FracW + 1);
+            div_phase_q <= 1'b0;
+          end else if (!div_phase_q) begin
+            div_trial_q <= div_trial;
+            div_phase_q <= 1'b1;
+            count_q <= count_q;
           end else begin
-            div_n_q   <= {div_n_q[DivNW-2:0], !div_trial[DivDW+1]};
-            div_rem_q <= div_trial[DivDW+1] ? div_shifted[DivDW-1:0] : div_trial[DivDW-1:0];
+            div_n_q <= {div_n_q[DivNW-2:0], !div_trial_q[DivDW+1]};
+            div_rem_q <= div_trial_q[DivDW+1] ? div_shifted[DivDW-1:0] : div_trial_q[DivDW-1:0];
+            div_phase_q <= 1'b0;
             if (count_q == CountW'(DivNW)) begin
               state_q <= StRatioRound;
             end
