@@ -38,23 +38,6 @@ module cbm_nco
   localparam logic signed [WrapW-1:0] SecondNs = WrapW'(NsPerSecond);
   localparam logic [IncW-1:0] IncMax = '1;
   localparam logic [IncW-1:0] ResetInc = IncW'(3) << NsFracW;
-  localparam int unsigned AddW = 64;
-  localparam int unsigned ChunkW = 16;
-
-  // carry-select add in chunks, so that no carry ripples through more than one chunk
-  function automatic logic [AddW-1:0] add_chunked(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                                  logic carry_in);
-    logic carry;
-    logic [ChunkW:0] sum0;
-    logic [ChunkW:0] sum1;
-    carry = carry_in;
-    for (int chunk = 0; chunk < AddW / ChunkW; chunk++) begin
-      sum0 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]};
-      sum1 = {1'b0, a[chunk*ChunkW+:ChunkW]} + {1'b0, b[chunk*ChunkW+:ChunkW]} + 1'b1;
-      add_chunked[chunk*ChunkW+:ChunkW] = carry ? sum1[ChunkW-1:0] : sum0[ChunkW-1:0];
-      carry = carry ? sum1[ChunkW] : sum0[ChunkW];
-    end
-  endfunction
 
   typedef struct packed {
     local_time_t time_value;
@@ -224,11 +207,11 @@ module cbm_nco
   end
 
   // carry-select step: both carries and both wraps beside the fraction add
-  assign frac_sum  = (NsFracW + 1)'(add_chunked(AddW'(acc_frac_q), AddW'(add_frac_q), 1'b0));
-  assign ns_carry0 = NsW'(add_chunked(AddW'(acc_ns_q), AddW'(add_ns_q), 1'b0));
-  assign ns_carry1 = NsW'(add_chunked(AddW'(acc_ns_q), AddW'(add_ns_q), 1'b1));
-  assign ns_wrap0  = WrapW'(add_chunked(AddW'(acc_ns_q), AddW'(add_ns_wrap_q), 1'b0));
-  assign ns_wrap1  = WrapW'(add_chunked(AddW'(acc_ns_q), AddW'(add_ns_wrap_q), 1'b1));
+  assign frac_sum  = {1'b0, acc_frac_q} + {1'b0, add_frac_q};
+  assign ns_carry0 = acc_ns_q + add_ns_q;
+  assign ns_carry1 = acc_ns_q + add_ns_q + 1'b1;
+  assign ns_wrap0  = $signed({2'b00, acc_ns_q}) + add_ns_wrap_q;
+  assign ns_wrap1  = $signed({2'b00, acc_ns_q}) + add_ns_wrap_q + 1'b1;
 
   always_comb begin
     if (frac_sum[NsFracW]) begin
@@ -260,7 +243,7 @@ module cbm_nco
       end
       sec_add_q <= add_sec_q;
       sec_load_q <= add_load_q;
-      sec_q <= SecW'(add_chunked(AddW'(sec_load_q ? '0 : sec_q), AddW'(sec_add_q), wrap_q));
+      sec_q <= (sec_load_q ? '0 : sec_q) + sec_add_q + SecW'(wrap_q);
     end
   end
 
