@@ -38,6 +38,10 @@ module cbm_chz_input
   logic signed [DcAccW-1:0] adc_scaled;
   logic signed [DcAccW-1:0] estimate_q;
   logic signed [DcAccW-1:0] estimate_d;
+  logic [DcAccW-1:0] estimate_drop;
+  logic [DcAccW-1:0] adc_gain;
+  logic [DcAccW-1:0] carry_save_sum;
+  logic [DcAccW-1:0] carry_save_carry;
   logic signed [DiffW-1:0] diff_q;
   logic [FftIndexW-1:0] phase2_q;
   logic parity2_q;
@@ -73,10 +77,21 @@ module cbm_chz_input
   // dc tracking loop, est += (x - est) >> shift written as est - est>>shift + x>>shift
   assign adc_scaled = DcAccW'(adc_q) <<< DcFracW;
 
+  // three operands into one carry-save row, then a chunked add
+  assign estimate_drop = ~(estimate_q >>> dc_shift_i);
+  assign adc_gain = adc_scaled >>> dc_shift_i;
+  assign carry_save_sum = estimate_q ^ estimate_drop ^ adc_gain;
+  assign carry_save_carry = {
+    (estimate_q[DcAccW-2:0] & estimate_drop[DcAccW-2:0])
+                             | (estimate_q[DcAccW-2:0] & adc_gain[DcAccW-2:0])
+                             | (estimate_drop[DcAccW-2:0] & adc_gain[DcAccW-2:0]),
+    1'b0
+  };
+
   always_comb begin
     estimate_d = '0;
     if (dc_enable_i) begin
-      estimate_d = estimate_q - (estimate_q >>> dc_shift_i) + (adc_scaled >>> dc_shift_i);
+      estimate_d = DcAccW'(add_prefix(AddW'(carry_save_sum), AddW'(carry_save_carry), 1'b1));
     end
   end
 
