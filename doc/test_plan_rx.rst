@@ -185,8 +185,15 @@ and point. RMS errors are about each channel's mean.
      - 1.08 ns
 
 Over both channels the ratio is 0.92 at 10 dB and 0.89 at 20 dB, within the target of 1.25.
-The block's error is 1.6 to 1.9 times the bound over the timing loop's 200 symbols. The
-target names eight channels, and these runs measure the two channels of the small build.
+The block's error is 1.6 to 1.9 times the bound over the timing loop's 200 symbols.
+
+On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
+block RMS of 5.63 ns against the model's 6.57 ns at 10 dB (ratio 0.86) and 2.08 ns against
+2.26 ns at 20 dB (ratio 0.92). Every channel's block RMS lies between 5.22 and 5.98 ns at
+10 dB and between 1.92 and 2.19 ns at 20 dB. At 10 dB the model's error on channels 4 and 5
+(bin 11 of both inputs) is 7.80 and 8.41 ns with a mean 5.5 and 6.8 ns above the block's,
+where the other channels' models lie within 2.3 ns of the block's mean. The cause was not
+found.
 
 Cases
 ^^^^^
