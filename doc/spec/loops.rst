@@ -312,18 +312,18 @@ Latencies and loop delay
    * - ``interp_i`` to ``symbol_o`` and ``lock_loss_o``
      - 5
    * - on-time token at ``interp_i`` to the new ``corr_o``
-     - 11
+     - 13
    * - on-time token at ``mf_i`` to the new ``corr_o``
-     - 22
+     - 24
    * - reset token at ``interp_i`` to ``corr_o`` cleared
-     - 11
+     - 13
 
 With the front end's 14 cycles from the mixer's ``token_i`` to the filter output, the
 correction made at the on-time strobe of matched-filter token n is first read by the
 mixer with token n + 3 of the channel. The phase correction then applies to that token's
 sample and the frequency correction from token n + 4. The interpolant itself lies between
 samples n - 2 and n - 1, and the matched filter adds its group delay of 16 samples. A
-reset token clears the corrections 36 cycles after it entered the mixer, which the mixer's
+reset token clears the corrections 38 cycles after it entered the mixer, which the mixer's
 hold of three tokens covers.
 
 Each per-channel state is read one or two cycles before it is written back and is

@@ -43,6 +43,8 @@ module cbm_carrier
   localparam int unsigned LockFracW = 6;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
   localparam int unsigned LoopW = 48;
+  localparam int unsigned DriftSumW = LoopW + 1;
+  localparam int unsigned FreqSumW = LoopW + 2;
   localparam int unsigned PhaseAccW = 40;
   localparam int unsigned SoftShift = SampleW - SoftW;
   localparam int unsigned PowerShift = 12;
@@ -166,23 +168,23 @@ module cbm_carrier
   logic [PhaseAccW-1:0] phase_q[NumChannels];
 
   // pipeline registers, cN valid N cycles after interp_i
-  interp_token_t token_q[1:10];
+  interp_token_t token_q[1:12];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int g = 1; g <= 10; g++) token_q[g] <= '0;
+      for (int g = 1; g <= 12; g++) token_q[g] <= '0;
     end else begin
       token_q[1] <= interp_i;
-      for (int g = 2; g <= 10; g++) token_q[g] <= token_q[g-1];
+      for (int g = 2; g <= 12; g++) token_q[g] <= token_q[g-1];
     end
   end
 
-  logic   active_c [1:10];
-  logic   reset_c  [1:10];
-  logic   on_time_c[1:10];
-  index_t index_c  [1:10];
+  logic   active_c [1:12];
+  logic   reset_c  [1:12];
+  logic   on_time_c[1:12];
+  index_t index_c  [1:12];
 
-  for (genvar g = 1; g <= 10; g++) begin : gen_stage_flags
+  for (genvar g = 1; g <= 12; g++) begin : gen_stage_flags
     assign active_c[g]  = active(token_q[g].slot, token_q[g].channel);
     assign reset_c[g]   = active_c[g] && token_q[g].channel_reset;
     assign on_time_c[g] = active_c[g] && token_q[g].strobe && token_q[g].on_time;
@@ -567,82 +569,124 @@ module cbm_carrier
     end
   end
 
-  // drift integrator, read a cycle early
+  // drift and frequency integrators
+  // Each sum is registered before its saturation, so that no saturating
+  // select follows a wide add in one cycle. The channel's next read comes
+  // 16 cycles later, long after the write-back at c10 or c12.
   loop_t c9_drift_read_q;
-  loop_t c9_drift;
-  loop_t c9_drift_next;
-  logic  c9_third;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c9_drift_read_q <= '0;
     else c9_drift_read_q <= (reset_c[8] || !c8_cfg_q.third_enable) ? '0 : drift_q[index_c[8]];
   end
 
-  assign c9_third = c9_third_q;
-  assign c9_drift = c9_drift_read_q;
-  assign c9_drift_next = (c9_update_q && c9_third) ? sat_loop(
-      64'(c9_drift) + 64'(c9_drift_q)
-  ) : c9_drift;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
-    end else if (active_c[9]) begin
-      drift_q[index_c[9]] <= c9_drift_next;
-    end
-  end
-
-  // corrections read a cycle ahead of their update
   logic c10_update_q;
+  logic c10_drift_update_q;
   logic [PhaseAccW-1:0] c10_prop_q;
   loop_t c10_integ_q;
   loop_t c10_fll_q;
-  loop_t c10_drift_q;
+  logic signed [DriftSumW-1:0] c10_drift_sum_q;
+  loop_t c10_drift_keep_q;
   loop_t c10_freq_q;
   logic [PhaseAccW-1:0] c10_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c10_update_q <= 1'b0;
+      c10_drift_update_q <= 1'b0;
       c10_prop_q <= '0;
       c10_integ_q <= '0;
       c10_fll_q <= '0;
-      c10_drift_q <= '0;
+      c10_drift_sum_q <= '0;
+      c10_drift_keep_q <= '0;
       c10_freq_q <= '0;
       c10_phase_q <= '0;
     end else begin
       c10_update_q <= c9_update_q;
+      c10_drift_update_q <= c9_update_q && c9_third_q;
       c10_prop_q <= c9_prop_q;
       c10_integ_q <= c9_integ_q;
       c10_fll_q <= c9_fll_q;
-      c10_drift_q <= c9_drift_next;
+      c10_drift_sum_q <= DriftSumW'(c9_drift_read_q) + DriftSumW'(c9_drift_q);
+      c10_drift_keep_q <= c9_drift_read_q;
       c10_freq_q <= reset_c[9] ? '0 : freq_q[index_c[9]];
       c10_phase_q <= reset_c[9] ? '0 : phase_q[index_c[9]];
     end
   end
 
+  loop_t c10_drift;
+
+  assign c10_drift = c10_drift_update_q ? sat_loop(64'(c10_drift_sum_q)) : c10_drift_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
+    end else if (active_c[10]) begin
+      drift_q[index_c[10]] <= c10_drift;
+    end
+  end
+
+  logic c11_update_q;
+  logic signed [FreqSumW-1:0] c11_freq_part_q;
+  loop_t c11_drift_q;
+  loop_t c11_freq_q;
+  logic [PhaseAccW-1:0] c11_phase_q;
+  logic [PhaseAccW-1:0] c11_prop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c11_update_q <= 1'b0;
+      c11_freq_part_q <= '0;
+      c11_drift_q <= '0;
+      c11_freq_q <= '0;
+      c11_phase_q <= '0;
+      c11_prop_q <= '0;
+    end else begin
+      c11_update_q <= c10_update_q;
+      c11_freq_part_q <= FreqSumW'(c10_freq_q) + FreqSumW'(c10_integ_q) + FreqSumW'(c10_fll_q);
+      c11_drift_q <= c10_drift;
+      c11_freq_q <= c10_freq_q;
+      c11_phase_q <= c10_phase_q;
+      c11_prop_q <= c10_prop_q;
+    end
+  end
+
+  logic c12_update_q;
+  logic signed [FreqSumW-1:0] c12_freq_sum_q;
+  loop_t c12_freq_q;
+  logic [PhaseAccW-1:0] c12_phase_q;
+  logic [PhaseAccW-1:0] c12_phase_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c12_update_q <= 1'b0;
+      c12_freq_sum_q <= '0;
+      c12_freq_q <= '0;
+      c12_phase_q <= '0;
+      c12_phase_sum_q <= '0;
+    end else begin
+      c12_update_q <= c11_update_q;
+      c12_freq_sum_q <= c11_freq_part_q + FreqSumW'(c11_drift_q);
+      c12_freq_q <= c11_freq_q;
+      c12_phase_q <= c11_phase_q;
+      c12_phase_sum_q <= c11_phase_q + c11_prop_q;
+    end
+  end
+
   // frequency and phase corrections
-  loop_t c10_freq;
-  logic [PhaseAccW-1:0] c10_phase;
-
-  assign c10_freq  = c10_freq_q;
-  assign c10_phase = c10_phase_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         freq_q[c]  <= '0;
         phase_q[c] <= '0;
       end
-    end else if (active_c[10]) begin
-      if (c10_update_q) begin
-        freq_q[index_c[10]] <= sat_loop(
-            64'(c10_freq) + 64'(c10_integ_q) + 64'(c10_fll_q) + 64'(c10_drift_q)
-        );
-        phase_q[index_c[10]] <= c10_phase + c10_prop_q;
+    end else if (active_c[12]) begin
+      if (c12_update_q) begin
+        freq_q[index_c[12]]  <= sat_loop(64'(c12_freq_sum_q));
+        phase_q[index_c[12]] <= c12_phase_sum_q;
       end else begin
-        freq_q[index_c[10]]  <= c10_freq;
-        phase_q[index_c[10]] <= c10_phase;
+        freq_q[index_c[12]]  <= c12_freq_q;
+        phase_q[index_c[12]] <= c12_phase_q;
       end
     end
   end
