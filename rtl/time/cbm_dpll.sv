@@ -39,6 +39,7 @@ module cbm_dpll
   localparam int unsigned ProductW = PhaseErrW + GainMantW;
   localparam int unsigned LiftedW = ProductW + GainLift;
   localparam int unsigned TermW = LoopIntegW + 2;
+  localparam int unsigned HalfW = LoopIntegW / 2;
   localparam int unsigned MantCountW = 5;
   localparam int unsigned AcqIndexW = 2;
   localparam logic signed [LoopIntegW-1:0] IntegMax = {1'b0, {(LoopIntegW - 1) {1'b1}}};
@@ -59,6 +60,7 @@ module cbm_dpll
     CalcDriftDiff,
     CalcScale,
     CalcAverage,
+    CalcAverageHigh,
     CalcWait
   } calc_e;
 
@@ -114,6 +116,8 @@ module cbm_dpll
   logic signed [LoopIntegW-1:0] avg_drift_step_q;
   logic signed [LoopIntegW-1:0] avg_freq_next_q;
   logic signed [LoopIntegW-1:0] avg_drift_next_q;
+  logic [HalfW:0] avg_freq_low_q;
+  logic [HalfW:0] avg_drift_low_q;
 
   logic signed [LoopIntegW-1:0] integ_q;
   logic integ_sat_q;
@@ -211,6 +215,8 @@ module cbm_dpll
       avg_drift_step_q <= '0;
       avg_freq_next_q <= '0;
       avg_drift_next_q <= '0;
+      avg_freq_low_q <= '0;
+      avg_drift_low_q <= '0;
     end else if (soft_rst_i || preload_i || time_load_i) begin
       calc_q <= CalcIdle;
       latency_q <= '0;
@@ -289,13 +295,24 @@ module cbm_dpll
           avg_drift_step_q <= LoopIntegW'(drift_diff_q >>> cfg_i.hold_avg_shift);
           calc_q <= CalcAverage;
         end
+        // the averages' adds take two cycles, low half first
         CalcAverage: begin
-          avg_freq_next_q <= LoopIntegW'(add_prefix(
-              TermW'(avg_freq_q), TermW'(avg_freq_step_q), 1'b0
-          ));
-          avg_drift_next_q <= LoopIntegW'(add_prefix(
-              TermW'(avg_drift_q), TermW'(avg_drift_step_q), 1'b0
-          ));
+          avg_freq_low_q <= (HalfW + 1)'(avg_freq_q[HalfW-1:0]) + (HalfW + 1)'(avg_freq_step_q[HalfW-1:0]);
+          avg_drift_low_q <= (HalfW + 1)'(avg_drift_q[HalfW-1:0])
+                           + (HalfW + 1)'(avg_drift_step_q[HalfW-1:0]);
+          calc_q <= CalcAverageHigh;
+        end
+        CalcAverageHigh: begin
+          avg_freq_next_q <= {
+            avg_freq_q[LoopIntegW-1:HalfW] + avg_freq_step_q[LoopIntegW-1:HalfW]
+                + (LoopIntegW - HalfW)'(avg_freq_low_q[HalfW]),
+            avg_freq_low_q[HalfW-1:0]
+          };
+          avg_drift_next_q <= {
+            avg_drift_q[LoopIntegW-1:HalfW] + avg_drift_step_q[LoopIntegW-1:HalfW]
+                + (LoopIntegW - HalfW)'(avg_drift_low_q[HalfW]),
+            avg_drift_low_q[HalfW-1:0]
+          };
           calc_q <= CalcWait;
         end
         default: begin
