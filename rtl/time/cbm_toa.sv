@@ -24,6 +24,7 @@ module cbm_toa
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned PosW = FrameW + MuW;
   localparam int unsigned SumW = 48;
+  localparam int unsigned HalfW = SumW / 2;
   localparam int unsigned SpacingW = 5 + MuW;
   localparam int unsigned PointerW = $clog2(SyncLen);
   localparam int unsigned FillW = $clog2(SyncLen + 1);
@@ -34,29 +35,16 @@ module cbm_toa
   typedef logic [IndexW-1:0] index_t;
   typedef logic [SumW-1:0] sum_t;
 
-  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
-  // although synthesis can still remap one where its layout estimate has room
-  function automatic sum_t add_prefix(sum_t a, sum_t b, logic carry_in);
-    sum_t generate_bits;
-    sum_t propagate_bits;
-    sum_t generate_next;
-    sum_t propagate_next;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int level = 0; (1 << level) < SumW; level++) begin
-      generate_next  = generate_bits;
-      propagate_next = propagate_bits;
-      for (int bit_index = 1 << level; bit_index < SumW; bit_index++) begin
-        generate_next[bit_index] = generate_bits[bit_index]
-            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
-        propagate_next[bit_index] = propagate_bits[bit_index]
-            & propagate_bits[bit_index-(1<<level)];
-      end
-      generate_bits  = generate_next;
-      propagate_bits = propagate_next;
-    end
-    return a ^ b ^ {generate_bits[SumW-2:0], carry_in};
+  // one carry-save row, sum in element 0 and carry in element 1
+  typedef sum_t rows_t[2];
+
+  function automatic rows_t carry_save(sum_t a, sum_t b, sum_t c);
+    rows_t rows;
+    rows[0] = a ^ b ^ c;
+    rows[1] = {
+      (a[SumW-2:0] & b[SumW-2:0]) | (a[SumW-2:0] & c[SumW-2:0]) | (b[SumW-2:0] & c[SumW-2:0]), 1'b0
+    };
+    return rows;
   endfunction
 
   typedef struct packed {
@@ -113,15 +101,15 @@ module cbm_toa
   logic restart_q;
   logic [PointerW-1:0] write_pointer_q;
   logic [JamCountW-1:0] jam_q;
-  sum_t scaled63_q;
-  sum_t sum0_part_q;
-  sum_t sum1_part_q;
-  sum_t sum1_carry_save;
-  sum_t sum1_carry_row;
-  sum_t sum0_read_q;
-  sum_t oldest_read_q;
-  sum_t sum1_save_q;
-  sum_t sum1_carry_q;
+  sum_t input_position;
+  sum_t rows0[2];
+  sum_t rows1[2];
+  sum_t rows2[2];
+  sum_t rows3[2];
+  sum_t sum0_rows_q[2];
+  sum_t sum1_rows_q[2];
+  logic [HalfW:0] sum0_low_q;
+  logic [HalfW:0] sum1_low_q;
 
   assign in_index = index_t'(in_q.channel);
   assign input_index = index_t'(sym_i.channel);
@@ -142,40 +130,33 @@ module cbm_toa
       restart_q <= 1'b0;
       write_pointer_q <= '0;
       jam_q <= '0;
-      scaled63_q <= '0;
-      sum0_part_q <= '0;
-      sum1_part_q <= '0;
-      sum0_read_q <= '0;
-      oldest_read_q <= '0;
-      sum1_save_q <= '0;
-      sum1_carry_q <= '0;
+      sum0_rows_q <= '{default: '0};
+      sum1_rows_q <= '{default: '0};
+      sum0_low_q <= '0;
+      sum1_low_q <= '0;
     end else begin
       s1_q <= in_q;
       spacing_q <= spacing_low;
       restart_q <= fresh;
       write_pointer_q <= write_pointer;
       jam_q <= stamp_i.jam_count;
-      scaled63_q <= add_prefix(SumW'(in_q.position) << 6, ~SumW'(in_q.position), 1'b1);
       // the sums are read two stages early, which is safe because one channel's tokens are 16 cycles apart
       if (sym_i.slot) begin
-        sum0_read_q   <= sum0_q[input_index];
-        oldest_read_q <= oldest_q[input_index];
-        sum1_save_q   <= sum1_carry_save;
-        sum1_carry_q  <= sum1_carry_row;
+        sum0_rows_q <= rows0;
+        sum1_rows_q <= rows3;
       end
-      sum0_part_q <= add_prefix(sum0_read_q, ~oldest_read_q, 1'b1);
-      sum1_part_q <= add_prefix(sum1_save_q, sum1_carry_q, 1'b1);
+      sum0_low_q <= (HalfW + 1)'(sum0_rows_q[0][HalfW-1:0]) + (HalfW + 1)'(sum0_rows_q[1][HalfW-1:0]) + 1'b1;
+      sum1_low_q <= (HalfW + 1)'(sum1_rows_q[0][HalfW-1:0]) + (HalfW + 1)'(sum1_rows_q[1][HalfW-1:0]) + 1'b1;
     end
   end
 
-  // S1 - S0 + oldest through one carry-save row
-  assign sum1_carry_save = sum1_q[input_index] ^ ~sum0_q[input_index] ^ oldest_q[input_index];
-  assign sum1_carry_row = {
-    (sum1_q[input_index][SumW-2:0] & ~sum0_q[input_index][SumW-2:0])
-                           | (sum1_q[input_index][SumW-2:0] & oldest_q[input_index][SumW-2:0])
-                           | (~sum0_q[input_index][SumW-2:0] & oldest_q[input_index][SumW-2:0]),
-    1'b0
-  };
+  // new sums in carry-save rows: S0 - oldest + p and S1 - S0 + oldest + 64 p - p, with the
+  // subtrahends inverted and their +1 entering as the spare carry bit and the low half's carry in
+  assign input_position = SumW'(sym_i.position);
+  assign rows0 = carry_save(sum0_q[input_index], ~oldest_q[input_index], input_position);
+  assign rows1 = carry_save(sum1_q[input_index], ~sum0_q[input_index], oldest_q[input_index]);
+  assign rows2 = carry_save(rows1[0], rows1[1], input_position << 6);
+  assign rows3 = carry_save(rows2[0], rows2[1] | SumW'(1), ~input_position);
 
   // spacing history, read one cycle and written the next
   logic history_write;
@@ -245,8 +226,16 @@ module cbm_toa
           fill_q[s1_index] <= FillW'(1);
           run_q[s1_index] <= FillW'(s1_q.sym_lock);
         end else begin
-          sum0_q[s1_index] <= add_prefix(sum0_part_q, position48, 1'b0);
-          sum1_q[s1_index] <= add_prefix(sum1_part_q, scaled63_q, 1'b0);
+          sum0_q[s1_index] <= {
+            sum0_rows_q[0][SumW-1:HalfW] + sum0_rows_q[1][SumW-1:HalfW]
+                                   + (SumW - HalfW)'(sum0_low_q[HalfW]),
+            sum0_low_q[HalfW-1:0]
+          };
+          sum1_q[s1_index] <= {
+            sum1_rows_q[0][SumW-1:HalfW] + sum1_rows_q[1][SumW-1:HalfW]
+                                   + (SumW - HalfW)'(sum1_low_q[HalfW]),
+            sum1_low_q[HalfW-1:0]
+          };
           if (full) begin
             oldest_q[s1_index] <= oldest_q[s1_index] + SumW'(leaving_spacing);
             oldest_jam_q[s1_index] <= leaving_jam;
