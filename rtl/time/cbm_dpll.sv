@@ -40,6 +40,7 @@ module cbm_dpll
   localparam int unsigned LiftedW = ProductW + GainLift;
   localparam int unsigned TermW = LoopIntegW + 2;
   localparam int unsigned HalfW = LoopIntegW / 2;
+  localparam int unsigned SplitW = TermW / 2;
   localparam int unsigned MantCountW = 5;
   localparam int unsigned AcqIndexW = 2;
   localparam logic signed [LoopIntegW-1:0] IntegMax = {1'b0, {(LoopIntegW - 1) {1'b1}}};
@@ -57,7 +58,9 @@ module cbm_dpll
     CalcCombine,
     CalcFreq,
     CalcDrift,
+    CalcDriftHigh,
     CalcDriftDiff,
+    CalcDriftDiffHigh,
     CalcScale,
     CalcAverage,
     CalcAverageHigh,
@@ -90,6 +93,18 @@ module cbm_dpll
     return a ^ b ^ {generate_bits[TermW-2:0], carry_in};
   endfunction
 
+  // a - b over two cycles, the low half with its carry and then the high half
+  function automatic logic [SplitW:0] subtract_low(logic [SplitW-1:0] a, logic [SplitW-1:0] b);
+    return {1'b0, a} + {1'b0, ~b} + 1'b1;
+  endfunction
+
+  function automatic logic [TermW-1:0] subtract_high(
+      logic [TermW-SplitW-1:0] a, logic [TermW-SplitW-1:0] b, logic [SplitW:0] low);
+    logic [TermW-SplitW-1:0] high;
+    high = a + ~b + (TermW - SplitW)'(low[SplitW]);
+    return {high, low[SplitW-1:0]};
+  endfunction
+
   loop_state_e state_q;
   logic jammed_q;
   logic [AcqIndexW-1:0] acq_index_q;
@@ -117,6 +132,13 @@ module cbm_dpll
   logic signed [LoopIntegW-1:0] avg_freq_next_q;
   logic signed [LoopIntegW-1:0] avg_drift_next_q;
   logic [HalfW:0] avg_freq_low_q;
+  logic [SplitW:0] drift_low_q;
+  logic [TermW-1:0] next_wide;
+  logic [TermW-1:0] integ_wide;
+  logic [TermW-1:0] avg_freq_wide;
+  logic [TermW-1:0] avg_drift_wide;
+  logic [SplitW:0] freq_diff_low_q;
+  logic [SplitW:0] drift_diff_low_q;
   logic [HalfW:0] avg_drift_low_q;
 
   logic signed [LoopIntegW-1:0] integ_q;
@@ -216,6 +238,9 @@ module cbm_dpll
       avg_freq_next_q <= '0;
       avg_drift_next_q <= '0;
       avg_freq_low_q <= '0;
+      drift_low_q <= '0;
+      freq_diff_low_q <= '0;
+      drift_diff_low_q <= '0;
       avg_drift_low_q <= '0;
     end else if (soft_rst_i || preload_i || time_load_i) begin
       calc_q <= CalcIdle;
@@ -282,12 +307,27 @@ module cbm_dpll
 
         // holdover averages, ready before the update is applied
         CalcDrift: begin
-          drift_q <= add_prefix(TermW'(integ_next_q), ~TermW'(integ_q), 1'b1);
-          freq_diff_q <= add_prefix(TermW'(integ_next_q), ~TermW'(avg_freq_q), 1'b1);
+          drift_low_q <= subtract_low(next_wide[SplitW-1:0], integ_wide[SplitW-1:0]);
+          freq_diff_low_q <= subtract_low(next_wide[SplitW-1:0], avg_freq_wide[SplitW-1:0]);
+          calc_q <= CalcDriftHigh;
+        end
+        CalcDriftHigh: begin
+          drift_q <= subtract_high(
+              next_wide[TermW-1:SplitW], integ_wide[TermW-1:SplitW], drift_low_q
+          );
+          freq_diff_q <= subtract_high(
+              next_wide[TermW-1:SplitW], avg_freq_wide[TermW-1:SplitW], freq_diff_low_q
+          );
           calc_q <= CalcDriftDiff;
         end
         CalcDriftDiff: begin
-          drift_diff_q <= add_prefix(drift_q, ~TermW'(avg_drift_q), 1'b1);
+          drift_diff_low_q <= subtract_low(drift_q[SplitW-1:0], avg_drift_wide[SplitW-1:0]);
+          calc_q <= CalcDriftDiffHigh;
+        end
+        CalcDriftDiffHigh: begin
+          drift_diff_q <= subtract_high(
+              drift_q[TermW-1:SplitW], avg_drift_wide[TermW-1:SplitW], drift_diff_low_q
+          );
           calc_q <= CalcScale;
         end
         CalcScale: begin
@@ -324,6 +364,10 @@ module cbm_dpll
     end
   end
 
+  assign next_wide = TermW'(integ_next_q);
+  assign integ_wide = TermW'(integ_q);
+  assign avg_freq_wide = TermW'(avg_freq_q);
+  assign avg_drift_wide = TermW'(avg_drift_q);
   assign hold_sum = add_prefix(TermW'(hold_q), TermW'(avg_drift_q), 1'b0);
 
   always_comb begin
