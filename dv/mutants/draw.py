@@ -56,6 +56,7 @@ OPERATORS = [
 CONTROL_HINTS = re.compile(
     r"\b(if|case|else)\b|==|!=|&&|\|\||\bvalid|\benable|\bstate|\block|\bstrobe|\bready|\bcount|1'b[01]"
 )
+RESET_BRANCH = re.compile(r"if\s*\(\s*!\s*rst_n")
 SKIP = re.compile(
     r"^\s*(//|`|assert|cover|assume|localparam|parameter|typedef|import|module|endmodule|input|output|logic|wire|"
     r"function|endfunction|task|endtask|begin|end\b|for\s*\(|genvar|\$)"
@@ -78,9 +79,19 @@ def candidates(root):
         if owner is None or relative.name.endswith("_pkg.sv"):
             continue
         unit, tests = owner
+        reset_depth = 0
         for number, line in enumerate(path.read_text().splitlines(), start=1):
             stripped = line.strip()
-            if not stripped or SKIP.match(stripped) or "CBM_" in stripped:
+            # reset values and generate conditions are left out: the first only sets state
+            # that the next cycles overwrite, the second is fixed by parameters
+            if reset_depth > 0:
+                reset_depth += len(re.findall(r"\bbegin\b", stripped))
+                reset_depth -= len(re.findall(r"\bend\b", stripped))
+                continue
+            if RESET_BRANCH.search(stripped):
+                reset_depth = 1 if stripped.endswith("begin") else 0
+                continue
+            if not stripped or SKIP.match(stripped) or "CBM_" in stripped or "begin :" in stripped:
                 continue
             if not any(old in line for old, _ in OPERATORS):
                 continue
