@@ -270,12 +270,6 @@ behavioral stand-ins for the RAM macros. ``make coverage`` writes ``coverage.txt
 annotated copy of every source below ``$(BUILD)/coverage``, and
 ``dv/coverage/run_coverage.py --report-only`` merges the data of the last runs again.
 
-Verilator 5.052 stops with an internal error on the index expression
-``bits[k-epoch*longint'(epoch_len)]`` in the symbol lookup of the transmitter model
-(``dv/common/cbm_tx_model.sv``), so ``make coverage`` fails at the build of every top-level
-testbench until that expression is first computed into a local variable. The figures
-below were measured that way, with the model otherwise unchanged.
-
 Results of ``make coverage`` over 19 runs:
 
 .. list-table::
@@ -287,26 +281,24 @@ Results of ``make coverage`` over 19 runs:
      - Percent
      - Target
    * - lines
-     - 2,710
-     - 2,993
-     - 90.5
+     - 3,093
+     - 3,249
+     - 95.2
      - 90
    * - branches
-     - 707
-     - 803
-     - 88.0
+     - 779
+     - 833
+     - 93.5
      - 90
    * - covers
-     - 19
+     - 25
      - 37
-     - 51.4
+     - 67.6
      - none
 
-The branch target is not met. Eleven of the 19 runs end with failed checks, and two
-files fall far short because the top-level tests do not reach their logic. The discipline
-loop never completes an update in these runs, so its gain sequencer, clipping, jam and
-holdover are not exercised at the top level. The reference selector never loses a
-reference or resolves a seconds mismatch there. The files under 90% in either figure are:
+Both targets are met. Three of the 19 runs end with failed checks (``rx_wrap_5m``,
+``sys_random_init`` and ``sys_jam``), and their coverage counts up to the end of the run.
+The files under 90% in either figure are:
 
 .. list-table::
    :header-rows: 1
@@ -316,31 +308,23 @@ reference or resolves a seconds mismatch there. The files under 90% in either fi
      - Branches (%)
      - Not reached
    * - ``rtl/time/cbm_dpll.sv``
-     - 45.4
-     - 27.1
-     - the update sequence from ``CalcProp`` to ``CalcFreq``, jam, holdover
-   * - ``rtl/time/cbm_refsel.sv``
-     - 70.1
-     - 66.1
-     - reference loss, second alignment after a jam, phase build-out ramp
+     - 82.0
+     - 77.1
+     - clipping of the integrator, frequency and holdover terms, the later acquisition
+       steps, and a jam by a whole number of seconds or nanoseconds
    * - ``rtl/regs/cbm_regs_counter.sv``
      - 75.0
      - 100.0
      - clear of a counter
-   * - ``rtl/time/cbm_nco.sv``
-     - 89.2
-     - 91.2
-     - jam by the discipline loop, increment clamp
    * - ``rtl/chz/cbm_chz_round.sv``
      - 88.9
      - 100.0
      - positive saturation
    * - ``rtl/regs/cbm_regs.sv``
-     - 92.1
-     - 87.5
-     - reads of the interrupt enable, frame counter, channelizer flags and loop
-       integrator registers, and the record stream window
+     - 90.1
+     - 85.3
+     - reads of the interrupt enable, frame counter and channelizer flag registers
    * - ``rtl/demod/cbm_mixer.sv``
-     - 96.4
+     - 96.8
      - 87.5
      - output saturation
