@@ -124,7 +124,7 @@ Cases
      - each drift within 1 us of its target; after 20 us no index mismatch or outlier, back
        in track on channel 0 and a build-out within 50 ns of the drift; after 30 us both
        channels locked, at least three index mismatches on each, no outlier, and the loop
-       still in holdover without a reference
+       back in track with a reference
    * - ``sys_outlier_ref``
      - 5 MBd, 250-symbol epochs, the second cable's extra delay taken out by channel 1's
        group delay; carrier 0's cable one symbol (200 ns) longer for epoch 14 only, changed
@@ -218,11 +218,10 @@ does not state them as cases.
    * - Case
      - Expected outcome
    * - local time has drifted more than P / 2 in holdover
-     - Every marker is dropped and counted as an index mismatch, because its ToA lies more
-       than P / 2 from the master time of n. Its channel's average is never seeded, so no
-       channel is eligible and the loop stays in holdover. Only the loop's soft reset
-       recovers, and above 1,024 epochs per second the jam then waits for the next
-       start-of-second epoch.
+     - Every marker is counted as an index mismatch, because its ToA lies more than P / 2
+       from the master time of n, but it is not dropped. It seeds or meets its channel's
+       average, so the channel becomes eligible and the loop leaves holdover through the
+       build-out.
    * - a record that left the epoch unit after its channel's retune
      - It is delivered on the stream with the old ``gen`` and the selector ignores it, so it
        neither counts an index mismatch nor seeds the average that the retune cleared.

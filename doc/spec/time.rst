@@ -164,8 +164,11 @@ epochs per second (1024 P >= 10^9). Otherwise only a marker whose status flags t
 a second has a known n (0), and other markers carry no offset. Once the loop has jammed,
 n is the value that matches the index modulo 1024 and puts the master time nearest the
 ToA. The marker is dropped and counted (``index_mismatch_o``) when that n falls outside
-[0, 10^9 / P), when the ToA lies more than P / 2 from the master time of n, or when the
-ToA's seconds differ from the timecode's by more than one. Before the jam, a
+[0, 10^9 / P) or when the ToA's seconds differ from the timecode's by more than one. A
+marker whose ToA lies more than P / 2 from the master time of n is counted in the same way
+but is not dropped. It goes on to the outlier test, so a wrong index is rejected there as an
+outlier, and local time that drifted in holdover by more than half a period (up to 512 P) is
+taken back once the channel's average has been reseeded. Before the jam, a
 start-of-second marker with a nonzero index, or an index with n P >= 10^9, is dropped and
 counted in the same way. Note that the selector uses the loop's jam, not TIME_VALID, so
 that markers in the up to one second between the two carry offsets.

@@ -349,15 +349,17 @@ task automatic case_drift_half_epoch();
     reg_read(chan_reg(c, ChanIndexMismatches), data);
     $display("channel %0d: %0d index mismatches after the second return", c, data - mismatches[c]);
     check(data - mismatches[c] >= 3, $sformatf(
-          "channel %0d: markers more than P / 2 from the master time dropped as index mismatches",
+          "channel %0d: markers more than P / 2 from the master time counted as index mismatches",
           c));
     reg_read(chan_reg(c, ChanOutliers), data);
-    check(data == outliers[c], $sformatf("channel %0d: a dropped marker is no outlier (%0d more)",
-                                         c, data - outliers[c]));
+    check(data == outliers[c], $sformatf(
+          "channel %0d: the reset cleared the average, so the far markers are no outliers (%0d more)",
+          c, data - outliers[c]));
   end
+  // a far marker is not dropped, so the loop takes a reference back and leaves holdover
   read_status(loop_state, ref_valid, ref_channel, valid);
-  check(loop_state == LoopHoldover && !ref_valid, $sformatf(
-        "loop stays in holdover without a reference while every marker is dropped (state %0d, reference %0b on %0d)",
+  check(loop_state == LoopTrack && ref_valid, $sformatf(
+        "loop leaves holdover on markers more than P / 2 from the master time (state %0d, reference %0b on %0d)",
         loop_state, ref_valid, ref_channel));
 endtask
 

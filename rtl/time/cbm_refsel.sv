@@ -143,6 +143,7 @@ module cbm_refsel
   logic signed [DiffW-1:0] pair_diff_q;
   logic known_q;
   logic mismatch_q;
+  logic far_q;
   time_step_t offset_q;
   logic signed [PhaseErrW-1:0] phase_q;
   logic pair_q;
@@ -340,6 +341,7 @@ module cbm_refsel
       pair_diff_q <= '0;
       known_q <= 1'b0;
       mismatch_q <= 1'b0;
+      far_q <= 1'b0;
       offset_q <= '0;
       phase_q <= '0;
       pair_q <= 1'b0;
@@ -445,6 +447,7 @@ module cbm_refsel
           span_q <= WideW'(period_work) << EpochIndexW;
           known_q <= 1'b0;
           mismatch_q <= 1'b0;
+          far_q <= 1'b0;
           used_q <= 1'b0;
           pair_q <= 1'b0;
           if (work_q.crc_ok && work_q.toa_valid) begin
@@ -493,13 +496,10 @@ module cbm_refsel
               rest_q   <= WideW'(add_prefix(AddW'(rest_q), ~AddW'(span_q), 1'b1));
               excess_q <= WideW'(add_prefix(AddW'(excess_q), ~AddW'(span_q), 1'b1));
             end else begin
-              mismatch_q <= (base_q >= WideW'(NsPerSecond)) || (rest_q < -$signed(
-                  span_q >> 1
-              )) || (rest_q > $signed(
-                  half_period
-              )) || (rest_q < -$signed(
-                  half_period
-              ));
+              // a marker more than half a period from its epoch is counted but still goes to the
+              // outlier test, so local time that drifted in holdover can be taken back
+              mismatch_q <= (base_q >= WideW'(NsPerSecond)) || (rest_q < -$signed(span_q >> 1));
+              far_q <= (rest_q > $signed(half_period)) || (rest_q < -$signed(half_period));
               known_q <= 1'b1;
               state_q <= SelOffset;
             end
@@ -533,7 +533,7 @@ module cbm_refsel
           end else begin
             phase_q <= {phase_ns[PhaseErrW-ToaFracW-1:0], work_q.toa.frac};
           end
-          if (mismatch_q) begin
+          if (mismatch_q || far_q) begin
             mismatch_event_q[chan_q] <= 1'b1;
           end
           state_q <= SelPair;
