@@ -20,7 +20,7 @@ LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test formal coverage mutants
 
 # lint: both linters on every build
 lint: $(addprefix lint-,$(BUILDS))
