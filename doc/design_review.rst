@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 concrete cases through the plan and recomputed its budgets. A second reading of the plan
 against the requirements added rows 11 to 15. Every row below is a fault that was shown
 with a failing case, together with the fix now in the design and the test or run that
-covers it. A covering entry that reads "none yet" has no test in the suite, and the case is
-also listed in the known issues.
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +25,7 @@ also listed in the known issues.
        epochs per second or fewer, or at the start-of-second epoch. After it, n is chosen
        from local time and must agree with the index modulo 1024, or the marker is dropped
        and counted.
-     - none yet
+     - ``sys_index_wrap_20k`` and ``sys_index_wrap_10k`` across the index wrap after the jam; ``sys_switch`` (a wrong index counted once)
    * - 2
      - Two channels detect the same epoch. The first is served, jams local time, and the
        second is then converted from pre-jam stamps and marked valid. Converting with the
@@ -36,26 +35,27 @@ also listed in the known issues.
      - The detection snapshot holds the frame stamp, the increment, the epoch count and the
        jam count, and the ToA is converted from it alone. A jam inside the window makes the
        ToA invalid. Records leave the epoch unit a fixed time after their last CRC symbol.
-     - none yet
+     - ``sys_jam`` (two channels on one master through the first jam); ``rx_isolation`` (a channel's records bit for bit with other traffic changed)
    * - 3
      - With the increment settled above nominal, an edge late in its cycle gives a code
        above 65,535 that wraps to zero, so the converter fires a cycle early.
      - high
-     - The code saturates at 0xFFFF and an assertion watches it.
-     - none yet
+     - The code saturates at 0xFFFF and an assertion watches it. The rebuilt edge is then
+       early by at most one code step plus the increment's excess over nominal.
+     - ``nco_edges`` and ``sys_saturation`` (increment above nominal, edge late in its cycle); the bound is one code step plus the increment's excess, as the time NCO section states
    * - 4
      - Only epoch markers reached the selector, so a reference failing three CRCs in four
        looked perfect and kept being lost and retaken.
      - medium
      - Every record's CRC result, lock flags and Es/N0 feed the quality tracker, and only
        markers update offsets and the loop.
-     - none yet
+     - ``sys_crc_bad``
    * - 5
      - At 5 MBd the half-symbol interval is 2.083 samples, below a 2.1 minimum, so the top
        symbol rate could not be configured.
      - high
      - The interval register and every limit cover 2.0 to 8.5 samples.
-     - none yet
+     - ``rx_acq_5m`` and ``rx_acq_1m25``
    * - 6
      - The first jam moves local time by decades. Every pending edge is then in the past,
        so the outputs stop or burst and an armed commit never lands.
@@ -63,7 +63,7 @@ also listed in the known issues.
      - No strobe in the jam cycle. Every edge generator re-seeds to the next whole second
        of the new time, TIME_VALID is set there, and a commit armed across the jam lands on
        the first epoch tick after it.
-     - none yet
+     - ``sys_jam``
    * - 7
      - A channel reset ten symbols into a sync word leaves a correlator that still peaks
        and sums that hold reset values, so a valid-looking ToA far off can jam local time.
@@ -71,14 +71,14 @@ also listed in the known issues.
      - Detection needs 64 symbols since the channel's reset, a valid ToA needs 64 strobes
        since reset with symbol lock held, and the jam needs two agreeing markers from one
        channel.
-     - none yet
+     - ``frame_chain`` (reset inside a sync word), ``sys_sync_reset`` and ``rx_chreset``
    * - 8
      - A 16-bit sample history leaves too few fraction bits, and rounding the DC stage alone
        uses the whole 12 dB channelizer budget.
      - high
      - The history keeps one headroom bit and four fraction bits (20 bits) and the budget is
        split by stage.
-     - none yet
+     - ``chz_tone_fs``, ``chz_tone_m40`` and ``chz_noise`` (``make chz-report``); the channelizer's word-length sweep
    * - 9
      - The ToA target needs millions of cycles per point and a settled 0.1 Hz loop tens of
        thousands of epochs, far past the test budget.
@@ -86,21 +86,21 @@ also listed in the known issues.
      - Long measurements are split into seeded runs side by side, the loop's own testbench
        issues epochs back to back, and switch and holdover tests start from a preloaded
        frequency. The test plan keeps a cycle budget.
-     - none yet
+     - the cycle-budget tables of the receive and system test plans; the CI run time
    * - 10
      - The time accumulator's fraction add, nanosecond add, wrap compare, subtract and
        seconds increment form a one-cycle recurrence of about 5.9 ns.
      - high
      - Carry-select nanosecond candidates beside the fraction add, a registered seconds
        increment, and edge generators that compare against predicted time.
-     - none yet
+     - ``make synth`` at 3.0 ns at the slow corner: met by the layout estimate; the ideal-clock figure still fails in ``cbm_nco`` (see the known issues)
    * - 11
      - A reference lost for 100 s in holdover returns 100 ns off. A build-out that keeps
        the loop's phase error continuous absorbs the 100 ns and keeps it forever.
      - high
      - After every takeover the build-out ramps to zero at a programmed, bounded rate, so
        the switch stays hitless and the loop then removes the error.
-     - none yet
+     - ``sys_buildout``
    * - 12
      - After a long holdover local time has drifted by more than half an epoch, so the
        epoch nearest the ToA disagrees with the index on every marker and the block never
@@ -109,7 +109,7 @@ also listed in the known issues.
      - Among the values of n that agree with the index modulo 1024, the one that puts the
        master time nearest the ToA is taken. This tolerates drift up to half of 1024
        epochs.
-     - none yet
+     - ``sys_drift_half_epoch``
    * - 13
      - Outliers were judged against the reference alone. A reference shifted by
        interference made every good channel an outlier, and in holdover a stale reference
@@ -117,14 +117,14 @@ also listed in the known issues.
      - high
      - Every marker, the reference's included, is tested against its own channel's recent
        offsets, and channels are compared only with other live channels.
-     - none yet
+     - ``sys_outlier_ref`` and ``sys_outlier_holdover``
    * - 14
      - The loop update ran a fixed time after sync detection, but the CRC ends 112 symbols
        later, which at 1.25 MBd is longer than a whole epoch at 5 MBd.
      - medium
      - The fixed latency starts at the reference's last CRC symbol and is longer than the
        worst queue wait.
-     - none yet
+     - ``frame_epoch_queue`` (records leave a fixed 4,096 cycles after the last CRC symbol, beyond the worst queue wait); ``rx_acq_1m25`` and ``rx_acq_5m``
    * - 15
      - A retune while a channel's completed request waits in the shared queue had no
        defined outcome, and either natural reading broke isolation or let the old carrier
@@ -132,4 +132,4 @@ also listed in the known issues.
      - medium
      - A request whose CRC finished before the reset token is always delivered, unfinished
        frames are discarded, and records carry a generation count that the selector checks.
-     - none yet
+     - ``sys_retune_pending``

@@ -1,0 +1,98 @@
+Known issues
+============
+
+Every failing test, missed target, unbuilt feature and known weakness of the block is listed
+here with its reason. A failing test stays in the suite and is named in
+``dv/known_failing.txt``, so that CI reports it without failing.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``loops_acq_4``, ``loops_acq_5``, ``loops_acq_7``
+     - The loop testbench's timing error reaches 0.071, 0.052 and 0.056 symbol RMS on these
+       seeds against its 0.05 limit. The timing error wanders slowly at roll-off 0.25, most
+       likely Gardner self-noise at high samples per symbol. A change of loop bandwidth did
+       not remove it.
+   * - ``sys_random_init``
+     - From some random two-state start states of the simulator's trial mode the first PPS or
+       10 MHz strobe at local time zero is missed. The periods of those two generators are
+       constants on nets, and the trial mode appears to keep a drawn value on a net that
+       only a constant drives. Every register of the time NCO and the edge generators has a
+       reset, and the same case passes from a normal start and from other seeds.
+   * - ``rx_wrap_5m``
+     - The reference model, not the block, slips a symbol in epochs 1 and 2 at 5 MBd when
+       the average on-time power sits near an octave boundary of the loops' power
+       normalization. The block decodes every frame. The same case at mid-octave power
+       (``rx_wrap_5m_mid``) passes.
+   * - ``sys_gap_reacquire``
+     - After an 8 ms signal gap neither channel regains carrier or symbol lock within eight
+       epochs of the signal's return without a channel reset. Gaps of up to about 18 epochs
+       are recovered.
+
+Targets and checks not met
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - State
+   * - Mutation testing
+     - 14 of the 30 deliberate faults are killed (``make mutants``). The other 16 are listed
+       in ``dv/mutants/known_survivors.txt`` with their reasons. Five are equivalent by
+       reading but not proved, and the others need a directed test or a proof. The
+       requirement is that
+       every survivor gets a test or a proof, with at most two waived.
+   * - Timing with an ideal clock
+     - ``make synth`` meets 3.0 ns at the slow corner by the synthesis step's layout
+       estimate in both builds. Timed with an ideal clock and unbuffered wires, the small
+       build still has about 100 failing endpoints, worst about -310 ps, in the time NCO's
+       nanosecond and seconds adds, the discipline loop's holdover sums, the edge
+       generators' code product from a configuration register, the DC stage from its
+       configuration register and the selector's channel-agreement compare. The figure
+       moves by 100 to 250 ps from run to run on the same RTL, because synthesis trades
+       estimate slack for area.
+   * - Place and route, equivalence, gate-level simulation
+     - Not run. ``make pnr``, the equivalence check of the routed netlists and the
+       gate-level run from X belong to the release flow and have not been built.
+   * - Coverage cover points
+     - Line and branch coverage are above 90% (``make coverage``), but not every cover point
+       of the RTL is hit (25 of 37 at the last full run).
+
+Weaknesses
+----------
+
+- The sync threshold is an absolute soft-symbol level and the block has no AGC, so software
+  must set the threshold for the input level. The loops normalize their detectors by a power
+  of two below the average power, so their gains step by a factor of two across an octave
+  boundary of the signal power.
+- The discipline loop's ``third_enable`` is reserved and does nothing, and the timecode's
+  leap field is passed to software but not acted on.
+- The record stream carries bits 6:0 of the timecode's status field. Bits 19:7 are zero in
+  the signal format and are not carried.
+- A 2 to 3 ns difference between the block's and the model's mean ToA is not explained, and
+  bin 11 of the large build shows the largest one.
+- The timing loop's integrator clamp limits the symbol-rate offset to about 29 ppm at an
+  8.5-sample half-symbol interval.
+- The timing and carrier loops use their multipliers on every cycle rather than sharing them
+  over the two cycles of a slot, which costs area.
+- A hunt-mode detection sets frame lock even when that frame's CRC then fails. Only
+  flywheel misses clear such a lock.
+- The mixer and the matched filter report no saturation flag, and have no unit test. They are
+  tested through the top-level tests only.
+- A coefficient RAM access waits for the unit's acknowledge without a time-out. Every unit
+  acknowledges within a few cycles.
+- The selector's reseed of a channel's average after four outliers in a row is not
+  exercised, and a build-out taken on a switch to another channel after holdover is not
+  tested.
+- TIME_VALID above 1,024 epochs per second comes one simulated second after the jam and is
+  not reached by the tests.
+- The isolation proof of the sequencer does not cover one input's channelizer stopping in
+  one copy only.
