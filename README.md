@@ -1,0 +1,96 @@
+# Cimbalom-PSK
+
+Cimbalom-PSK is an eight-channel BPSK timecode receiver and time-discipline subsystem for
+ASAP7 at 333.33 MHz. It takes one or two 14-bit real ADC streams, splits each into 32 bins
+with a polyphase channelizer, demodulates up to eight timecode carriers on one time-shared
+demodulator, decodes their frames, measures each epoch's time of arrival and disciplines a
+fractional-N local time scale to the best carrier. PPS, 10 MHz and a programmable output
+leave as cycle strobes with 16-bit sub-cycle codes for an external digital-to-time
+converter.
+
+```
+ adc 0 ──► channelizer 0 ──┐                                          ┌──► epoch records
+ adc 1 ──► channelizer 1 ──┤                                          │    (AXI4-Stream)
+          (DC removal,     ▼                                          │
+           512-tap window, channel ──► mixer ──► matched ──► timing ──► carrier ──► frame sync
+           32-point FFT)   sequencer    + NCO     filter    recovery   recovery     │
+                           (8 slots /                                  ▲   │        ▼
+                            16 cycles)            carrier corrections ─┘   │   time of arrival
+                                                                           │        │
+                                                                           ▼        ▼
+ APB4 ◄──► registers,     time NCO ◄── discipline loop ◄── reference ◄── epoch queue and
+           counters, irq  (48 s, 30 ns,                    selector      shared arithmetic
+                           48-bit fraction)
+                              │
+                              └──► PPS, 10 MHz, programmable strobes and sub-cycle codes
+```
+
+## Features
+
+- Two builds from one RTL: `cbm_top_large` (two inputs, eight channels) and
+  `cbm_top_small` (one input, two channels).
+- Channelizer per input: offset-binary input with valid and overrange counting, DC-offset
+  removal, a 2x-oversampled 32-bin polyphase bank with a 512-tap, 18-bit prototype in a
+  coefficient RAM written over APB, circular-shift correction and a pipelined 32-point
+  FFT delivering two bins per cycle, with rounding and saturation flags at every stage.
+- Channel sequencer: any channel on any input and bin, eight slots in 16 cycles, retune
+  or reset of one channel without disturbing the others.
+- Demodulator per channel, time-shared: 32-bit phase NCO with an interpolated sine table,
+  33-tap symmetric RRC matched filter, cubic Farrow interpolator with a Gardner loop and a
+  20-bit fractional interval (4.17 to 16.67 samples per symbol), Costas loop with a
+  frequency-locked aid and an optional third order, lock detectors, M2M4 moments.
+- Frame sync with a soft 64-symbol correlator on both polarities, flywheel, slip
+  detection and CRC-16 check.
+- Time of arrival from a least-squares fit over the 64 sync strobes, reported in local
+  time to 2^-16 ns after the channel's calibrated group delay.
+- Reference selection with outlier rejection, hysteresis and phase build-out, a type-2
+  discipline loop with stepped acquisition, time jam on first lock and holdover, and a
+  time NCO with 2^-48 ns resolution.
+- APB4 registers with shadow configuration committed at the epoch tick, per-channel
+  counters, W1C interrupts and a C header (`sw/cbm_regs.h`).
+
+## Using it
+
+The specification is `doc/interface.rst`. The register map is in its registers section and
+in `sw/cbm_regs.h`. `rtl/cbm_small.f` and `rtl/cbm_large.f` list the sources of each
+build. The RAM wrapper maps arrays above 4,096 bits to the ASAP7 fakeram macros, and
+`rtl/cbm_models.f` holds behavioral models of those macros for simulation and lint.
+
+## Checks
+
+`make ci` runs what CI runs: `lint` (Verilator -Wall and slang on both builds), `elab`
+(the synthesis tool's elaboration check for latches, loops and undriven or multiply driven
+nets) and `test` (every registered test, in parallel, ending with a `N passed, N failed`
+line). `.ci/run` installs NumPy and SciPy and runs `make ci`. `make test-NAME` runs one
+test, and `make list-tests` names them all. Tests listed in `dv/known_failing.txt` are
+reported but do not fail the run. Each is described in `doc/known_issues.rst`.
+
+Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
+(discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make formal`
+(proofs), `make coverage` and `make mutants`. The tools behind each step are named in
+`tools/README.rst`.
+
+## Measured results
+
+Each figure names the make target that measured it.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise) | at least 12 dB | `make chz-report` |
+| Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
+| Epoch ToA RMS error over the double-precision model's, small build, two channels | 0.92 at 10 dB, 0.89 at 20 dB Es/N0 | at most 1.25 | `make test-rx_toa_target` |
+| The same, large build, eight channels | 0.86 at 10 dB, 0.92 at 20 dB Es/N0 | at most 1.25 | `make test-rx_toa_large_target` |
+| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m` |
+| Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
+| Local time step at a reference switch | 0.002 ns | at most 2 ns | `make test-sys_switch` |
+| Line and branch coverage | 95.2% and 93.5% | 90% | `make coverage` |
+| Formal proofs (sequencer isolation, FIFO order) | all proved, unbounded | | `make formal` |
+| Deliberate one-line faults killed | 14 of 30 | all, at most two waived | `make mutants` |
+
+`make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
+both builds. Its figures, and the paths that still fail when timed with an ideal clock and
+unbuffered wires, are in `doc/flow.rst`. Place and route has not been run. The misses and
+open items are listed in `doc/known_issues.rst`.
+
+Python checks use NumPy and SciPy from PyPI. Every other tool is preinstalled on the build
+machine, as `tools/README.rst` describes.
