@@ -41,7 +41,11 @@ def run_one(root, build, row):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row["id"], "line gone", ""
+        # a line that moved is found by its text when that text is unique in the file
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone", ""
+        number = matches[0]
     original = lines[number - 1]
     indent = original[: len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
