@@ -266,7 +266,7 @@ does not reach the tracking loop.
 
 The mixer rotates by exp(-j * phase), so positive errors raise both corrections. A
 positive residual frequency gives a positive ``ef`` and a positive residual phase a
-positive ``ep``. A channel reset clears ``F``, ``Ph`` and ``D``.
+positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D`` and ``miss`` (below).
 
 Carrier lock
 """"""""""""
@@ -278,6 +278,30 @@ At every ready on-time strobe:
    Lf = Lf + eb - floor(Lf / 64)
    level = floor(Lf / 64)
    lock on when level > car_lock_on, lock off when level < car_lock_off
+
+Restart
+"""""""
+
+``F`` has no limit below its saturation. On noise alone the frequency-locked aid moves it
+in a random walk, which leaves the aid's pull-in range of a quarter of the symbol rate
+within a few thousand symbols, and a signal that returns after such a gap is then never
+acquired. The loop is therefore cleared when carrier lock has been absent for 1024 ready
+on-time strobes. Each channel counts these strobes in ``miss``. At every ready on-time
+strobe, before the loop update and with ``car_lock`` the flag before the strobe's own
+lock update:
+
+.. code-block:: text
+
+   restart = !car_lock && miss == 1023
+   miss    = (car_lock || restart) ? 0 : miss + 1
+   if restart: F = 0, D = 0, Ph = 0
+
+The loop update of that strobe then starts from the cleared values. While no carrier is
+locked the loop is cleared every 1024 symbols, so a returning signal finds ``F`` no
+further from zero than 1024 symbols of the walk take it. A signal that returns shortly
+before a restart loses the acquisition made so far and is acquired again from the
+cleared loop. The lock flags, the lock and power averages and the timing loop are not
+touched by a restart.
 
 Output token and lock loss
 """"""""""""""""""""""""""
@@ -520,3 +544,9 @@ levels of 13,000 and 21,299 per unit symbol instead of 16,384 (seeds 10 and 11),
 of one unit (seeds 8 and 9). The requirement's acquisition target
 includes frame lock and is measured at the top level. A lock within 600 symbols leaves
 room for the next sync word within four 250-symbol epochs.
+
+A signal that returns after a gap is an onset. ``make test-sys_gap_reacquire`` stops
+both carriers of a 5 MBd run with 250-symbol epochs for 160 epochs at an Es/N0 of 20 dB
+and requires carrier, symbol and frame lock and a record from each channel within five
+epochs of their return. Both channels lock and give a record in the first epoch after
+the return.

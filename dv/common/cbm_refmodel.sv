@@ -24,6 +24,7 @@ package cbm_refmodel_pkg;
   localparam real FreqUnit = 281474976710656.0;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
+  localparam int unsigned RestartStrobes = 1024;
 
   // matched-filter centre and prototype centre, from an adc sample to the position grid
   localparam real NominalDelayNs = (Decimation * MfCenter + (PrototypeTaps - 1) / 2.0 -
@@ -241,6 +242,7 @@ package cbm_refmodel_pkg;
     real drift;
     real car_level;
     bit car_lock;
+    int unsigned unlocked;
 
     // frame sync
     real soft_window[SyncSymbols];
@@ -293,6 +295,7 @@ package cbm_refmodel_pkg;
       drift = 0.0;
       car_level = 0.0;
       car_lock = 0;
+      unlocked = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
       foreach (positions[i]) positions[i] = 0.0;
       symbol_count = 0;
@@ -423,7 +426,7 @@ package cbm_refmodel_pkg;
       end
     endfunction
 
-    // costas loop with the frequency-locked aid until carrier lock
+    // costas loop with the frequency-locked aid until carrier lock, restarted after a long loss
     function void carrier_update(complex_t y, int exponent, bit lock_before);
       real phase_error;
       real cross_product;
@@ -433,6 +436,16 @@ package cbm_refmodel_pkg;
       cross_product = last_on.re * y.im - last_on.im * y.re;
       freq_error =
           normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, exponent);
+      if (lock_before) begin
+        unlocked = 0;
+      end else if (unlocked == RestartStrobes - 1) begin
+        unlocked = 0;
+        freq = 0.0;
+        phase = 0.0;
+        drift = 0.0;
+      end else begin
+        unlocked++;
+      end
       drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
       freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
       if (cfg.fll_enable && !lock_before) freq += gain(freq_error, cfg.cr_kf, 0) / FreqUnit;

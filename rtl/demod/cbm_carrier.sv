@@ -48,6 +48,8 @@ module cbm_carrier
   localparam int unsigned PhaseAccW = 40;
   localparam int unsigned SoftShift = SampleW - SoftW;
   localparam int unsigned PowerShift = 12;
+  localparam int unsigned RestartStrobes = 1024;
+  localparam int unsigned MissW = $clog2(RestartStrobes);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -163,6 +165,7 @@ module cbm_carrier
   logic last_sym_lock_q[NumChannels];
   logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
   logic car_lock_q[NumChannels];
+  logic [MissW-1:0] miss_q[NumChannels];
   loop_t drift_q[NumChannels];
   loop_t freq_q[NumChannels];
   logic [PhaseAccW-1:0] phase_q[NumChannels];
@@ -494,6 +497,28 @@ module cbm_carrier
     end
   end
 
+  // restart after a long absence of carrier lock
+  // Without a signal the frequency-locked aid walks the frequency integrator
+  // on noise, out of its pull-in range within a few thousand symbols, so the
+  // loop is cleared after RestartStrobes ready strobes without carrier lock.
+  logic [MissW-1:0] c7_miss;
+  logic c7_car_lock;
+  logic [MissW-1:0] c8_miss_q;
+  logic c8_restart_q;
+
+  assign c7_miss = reset_c[7] ? '0 : miss_q[index_c[7]];
+  assign c7_car_lock = !reset_c[7] && car_lock_q[index_c[7]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c8_miss_q <= '0;
+      c8_restart_q <= 1'b0;
+    end else begin
+      c8_miss_q <= c7_miss;
+      c8_restart_q <= c7_update_q && !c7_car_lock && (c7_miss == MissW'(RestartStrobes - 1));
+    end
+  end
+
   logic c8_update_q;
   logic signed [GainProductW-1:0] c8_prop_q;
   logic signed [GainProductW-1:0] c8_integ_q;
@@ -545,7 +570,23 @@ module cbm_carrier
     end
   end
 
+  logic [MissW-1:0] c8_miss_next;
+
+  always_comb begin
+    c8_miss_next = c8_miss_q;
+    if (c8_update_q) c8_miss_next = (c8_car_lock || c8_restart_q) ? '0 : c8_miss_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) miss_q[c] <= '0;
+    end else if (active_c[8]) begin
+      miss_q[index_c[8]] <= c8_miss_next;
+    end
+  end
+
   logic c9_update_q;
+  logic c9_restart_q;
   logic [PhaseAccW-1:0] c9_prop_q;
   loop_t c9_integ_q;
   loop_t c9_fll_q;
@@ -554,12 +595,14 @@ module cbm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c9_update_q <= 1'b0;
+      c9_restart_q <= 1'b0;
       c9_prop_q <= '0;
       c9_integ_q <= '0;
       c9_fll_q <= '0;
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
+      c9_restart_q <= c8_restart_q;
       c9_prop_q <= PhaseAccW'(apply_gain(c8_prop_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
       c9_integ_q <= apply_gain(c8_integ_q, c8_cfg_q.ki[GainW-1-:ShiftW]);
       c9_fll_q <= (c8_cfg_q.fll_enable && !c8_car_lock) ? apply_gain(
@@ -577,7 +620,9 @@ module cbm_carrier
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c9_drift_read_q <= '0;
-    else c9_drift_read_q <= (reset_c[8] || !c8_cfg_q.third_enable) ? '0 : drift_q[index_c[8]];
+    else
+      c9_drift_read_q <= (reset_c[8] || c8_restart_q || !c8_cfg_q.third_enable) ? '0
+          : drift_q[index_c[8]];
   end
 
   logic c10_update_q;
@@ -609,8 +654,8 @@ module cbm_carrier
       c10_fll_q <= c9_fll_q;
       c10_drift_sum_q <= DriftSumW'(c9_drift_read_q) + DriftSumW'(c9_drift_q);
       c10_drift_keep_q <= c9_drift_read_q;
-      c10_freq_q <= reset_c[9] ? '0 : freq_q[index_c[9]];
-      c10_phase_q <= reset_c[9] ? '0 : phase_q[index_c[9]];
+      c10_freq_q <= (reset_c[9] || c9_restart_q) ? '0 : freq_q[index_c[9]];
+      c10_phase_q <= (reset_c[9] || c9_restart_q) ? '0 : phase_q[index_c[9]];
     end
   end
 
@@ -705,5 +750,6 @@ module cbm_carrier
   `CBM_ASSERT(a_power_from_strobe, symbol_o.strobe || symbol_o.power == '0, clk_i, rst_ni)
   `CBM_COVER(c_car_lock, symbol_o.car_lock, clk_i, rst_ni)
   `CBM_COVER(c_lock_loss, |lock_loss_o, clk_i, rst_ni)
+  `CBM_COVER(c_restart, c8_restart_q, clk_i, rst_ni)
 
 endmodule
