@@ -750,6 +750,7 @@ module cbm_carrier
   `CBM_ASSERT(a_power_from_strobe, symbol_o.strobe || symbol_o.power == '0, clk_i, rst_ni)
   `CBM_COVER(c_car_lock, symbol_o.car_lock, clk_i, rst_ni)
   `CBM_COVER(c_lock_loss, |lock_loss_o, clk_i, rst_ni)
+  `CBM_ASSERT(a_restart_unlocked, c8_restart_q |-> c8_update_q && !c8_car_lock, clk_i, rst_ni)
   `CBM_COVER(c_restart, c8_restart_q, clk_i, rst_ni)
 
 endmodule
