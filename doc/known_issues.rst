@@ -30,10 +30,6 @@ Failing tests
        the average on-time power sits near an octave boundary of the loops' power
        normalization. The block decodes every frame. The same case at mid-octave power
        (``rx_wrap_5m_mid``) passes.
-   * - ``sys_gap_reacquire``
-     - After an 8 ms signal gap neither channel regains carrier or symbol lock within eight
-       epochs of the signal's return without a channel reset. Gaps of up to about 18 epochs
-       are recovered.
 
 Targets and checks not met
 --------------------------
@@ -73,6 +69,14 @@ Weaknesses
   must set the threshold for the input level. The loops normalize their detectors by a power
   of two below the average power, so their gains step by a factor of two across an octave
   boundary of the signal power.
+- The carrier loop restarts after 1024 on-time strobes without carrier lock, a fixed count
+  with no register. A signal that returns just after the frequency integrator has walked
+  out of the aid's pull-in range waits for the next restart, up to 1024 symbols, which at
+  1.25 MBd with 250-symbol epochs could exceed the four-epoch acquisition target. Signal
+  gaps were run at 5 MBd only.
+- Symbol lock can toggle on noise alone during a signal gap, because the eye level then sits
+  between the lock thresholds, and a strong return can set carrier lock for a few strobes
+  before the power average settles.
 - The discipline loop's ``third_enable`` is reserved and does nothing, and the timecode's
   leap field is passed to software but not acted on.
 - The record stream carries bits 6:0 of the timecode's status field. Bits 19:7 are zero in
