@@ -498,9 +498,8 @@ module cbm_carrier
   end
 
   // restart after a long absence of carrier lock
-  // Without a signal the frequency-locked aid walks the frequency integrator
-  // on noise, out of its pull-in range within a few thousand symbols, so the
-  // loop is cleared after RestartStrobes ready strobes without carrier lock.
+  // without a signal the frequency-locked aid walks the frequency integrator out of its
+  // pull-in range within a few thousand symbols, so the loop is cleared instead
   logic [MissW-1:0] c7_miss;
   logic c7_car_lock;
   logic [MissW-1:0] c8_miss_q;
