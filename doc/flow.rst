@@ -41,7 +41,7 @@ the clock tree and the buffers that placement will insert, and ``make synth`` fa
 its worst slack is negative. Synthesis spends any time that the estimate leaves spare on
 area, so the latest paths end close to the clock by design. The second view times the
 netlist with an ideal clock and unbuffered wires, where a high-fanout net is slow. Its
-failing endpoints are listed for the designers to pipeline, because a path that fails
+failing endpoints are listed as paths to pipeline, because a path that fails
 there has little margin left for layout, but they do not fail the target. ``syn/timing_summary.py`` fails the target as
 well when ``timing.txt`` is missing, lacks one of its figures or holds a line that it
 cannot read.
