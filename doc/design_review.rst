@@ -107,8 +107,8 @@ covers it.
        leaves holdover.
      - high
      - Among the values of n that agree with the index modulo 1024, the one that puts the
-       master time nearest the ToA is taken. This tolerates drift up to half of 1024
-       epochs.
+       master time nearest the ToA is taken, and a marker more than half a period from that
+       epoch is counted but not dropped. This tolerates drift up to half of 1024 epochs.
      - ``sys_drift_half_epoch``
    * - 13
      - Outliers were judged against the reference alone. A reference shifted by
