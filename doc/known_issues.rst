@@ -59,8 +59,13 @@ Targets and checks not met
      - Not run. ``make pnr``, the equivalence check of the routed netlists and the
        gate-level run from X belong to the release flow and have not been built.
    * - Coverage cover points
-     - Line and branch coverage are above 90% (``make coverage``), but not every cover point
-       of the RTL is hit (25 of 37 at the last full run).
+     - Line and branch coverage are 95.6% and 93.3% (``make coverage``), but not every cover
+       point of the RTL is hit (26 of 38), and the discipline loop (87.3% of lines, 76.0% of
+       branches) and the register counters (75.0% of lines) are below 90% on their own.
+   * - ``sys_jam`` under Verilator
+     - The coverage run of ``sys_jam`` under Verilator ends with one failed check of 148,520,
+       where the simulator passes all of them. The difference between the two simulators
+       has not been traced.
 
 Weaknesses
 ----------

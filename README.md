@@ -83,7 +83,7 @@ Each figure names the make target that measured it.
 | Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
 | Local time step at a reference switch | 0.002 ns | at most 2 ns | `make test-sys_switch` |
-| Line and branch coverage | 95.2% and 93.5% | 90% | `make coverage` |
+| Line and branch coverage | 95.6% and 93.3% | 90% | `make coverage` |
 | Formal proofs (sequencer isolation, FIFO order) | all proved, unbounded | | `make formal` |
 | Deliberate one-line faults killed | 14 of 30 | all, at most two waived | `make mutants` |
 
