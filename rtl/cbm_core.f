@@ -3,6 +3,7 @@ common/cbm_pkg.sv
 chz/cbm_chz_pkg.sv
 chz/cbm_chz_twiddle_pkg.sv
 demod/cbm_sincos_pkg.sv
+demod/cbm_norm_pkg.sv
 time/cbm_nco_pkg.sv
 regs/cbm_regs_map_pkg.sv
 common/cbm_rst_sync.sv

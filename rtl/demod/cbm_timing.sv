@@ -1,5 +1,6 @@
 module cbm_timing
   import cbm_pkg::*;
+  import cbm_norm_pkg::*;
 #(
     parameter int unsigned NumChannels = MaxChannels
 ) (
@@ -58,8 +59,6 @@ module cbm_timing
   localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
-  localparam int unsigned RecipIndexW = 4;
-  localparam int unsigned RecipW = 8;
   localparam int unsigned RecipFracW = 8;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
   localparam int unsigned ChunkW = MetricW / 3;
@@ -116,28 +115,6 @@ module cbm_timing
       if (v[i]) result = ExpW'(i - AvgFracW);
     end
     return result;
-  endfunction
-
-  // reciprocal of the power mantissa 1.f, for the middle of each sixteenth
-  function automatic logic [RecipW-1:0] reciprocal(input logic [RecipIndexW-1:0] index);
-    case (index)
-      4'd0: return 8'd248;
-      4'd1: return 8'd234;
-      4'd2: return 8'd221;
-      4'd3: return 8'd210;
-      4'd4: return 8'd200;
-      4'd5: return 8'd191;
-      4'd6: return 8'd182;
-      4'd7: return 8'd174;
-      4'd8: return 8'd167;
-      4'd9: return 8'd161;
-      4'd10: return 8'd155;
-      4'd11: return 8'd149;
-      4'd12: return 8'd144;
-      4'd13: return 8'd139;
-      4'd14: return 8'd134;
-      default: return 8'd130;
-    endcase
   endfunction
 
   // the four bits below the leading one of the power's integer part
