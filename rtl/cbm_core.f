@@ -8,6 +8,8 @@ time/cbm_nco_pkg.sv
 regs/cbm_regs_map_pkg.sv
 common/cbm_rst_sync.sv
 common/cbm_fifo.sv
+common/cbm_mul_pipe.sv
+common/cbm_add_pipe.sv
 common/cbm_ram_sp.sv
 common/cbm_ram_macro.sv
 chz/cbm_chz_frame.sv

@@ -199,7 +199,8 @@ An event sets its ``GLOBAL_INT_STATUS`` bit at the end of the cycle in which it 
 A 1 written to a status bit clears it at the setup edge, but an event in the setup cycle
 leaves the bit set. ``irq_o`` is the registered OR of the status bits whose
 ``GLOBAL_INT_ENABLE`` bits are set, so it rises two cycles after the event and falls one
-cycle after the clearing edge. The channelizers' ``CHZ_FLAGS`` bits are sticky in the same way.
+cycle after the clearing edge. The channelizers' ``CHZ_FLAGS`` and the channels' ``CHAN_FLAGS``
+bits are sticky in the same way.
 
 .. list-table:: Interrupt status and enable bits
    :header-rows: 1
@@ -229,8 +230,8 @@ cycle after the clearing edge. The channelizers' ``CHZ_FLAGS`` bits are sticky i
    * - 23:16
      - channel c, lock loss or frame lock loss (bit 16 + c)
    * - 31:24
-     - channel c, CRC error, cycle slip, request overrun, index mismatch or outlier
-       (bit 24 + c)
+     - channel c, CRC error, cycle slip, request overrun, index mismatch, outlier, or a
+       saturation that sets a ``CHAN_FLAGS`` bit (bit 24 + c)
 
 Coherent reads
 ^^^^^^^^^^^^^^
@@ -411,8 +412,10 @@ half-symbol interval at 2.5 MBd.
    * - ``CHAN_SYNC``
      - 0x2C
      - SH
-     - 0x03040200
-     - 15:0 ``sync_thresh``, 23:16 ``fly_window``, 27:24 ``miss_limit``
+     - 0x0304999A
+     - 15:0 ``sync_thresh``, the fraction of a full match (unsigned Q0.16) relative to
+       the channel's measured soft-symbol magnitude, 23:16 ``fly_window``,
+       27:24 ``miss_limit``
    * - ``CHAN_GROUP_DELAY``
      - 0x30
      - SH
@@ -424,6 +427,11 @@ half-symbol interval at 2.5 MBd.
      - 0x00000000
      - 0 carrier lock, 1 symbol lock, 2 frame lock, 3 frame polarity (1 for an inverted
        sync word)
+   * - ``CHAN_FLAGS``
+     - 0x38
+     - W1C
+     - 0x00000000
+     - 0 mixer product saturation, 1 matched filter output saturation
    * - ``CHAN_CRC_ERRORS``
      - 0x40
      - WC

@@ -287,6 +287,12 @@ package cbm_pkg;
     logic outlier;
   } chan_events_t;
 
+  // sticky saturation flags of the time-shared demodulator, per channel
+  typedef struct packed {
+    logic mixer_saturation;
+    logic mf_saturation;
+  } demod_events_t;
+
   typedef struct packed {
     logic ref_switch;
     logic ref_lost;
