@@ -35,8 +35,8 @@ every token, and the epoch unit reads ``group_delay`` when the request enters it
    * - ``sync_thresh``
      - 16
      - RW
-     - 0
-     - detection threshold T, in units of two soft-symbol LSBs
+     - 0x999A
+     - detection threshold T, the fraction of a full match (unsigned Q0.16)
    * - ``fly_window``
      - 8
      - RW
@@ -53,8 +53,8 @@ every token, and the epoch unit reads ``group_delay`` when the request enters it
      - 0
      - signed calibrated group delay G, 2^-16 ns
 
-Note that with ``sync_thresh`` at its reset value every position passes the threshold, so
-software must set it before the channel is enabled.
+The threshold is relative to the channel's own signal level, so the reset value (about
+0.6) serves at every input level. With ``sync_thresh`` at 0 every position passes.
 
 Frame sync
 ^^^^^^^^^^
@@ -100,13 +100,46 @@ is formed, where b_i is bit i of ``SyncWord`` (bit 63 is the first sync symbol, 
 compared with it and s_0 with bit 0). C is exact in soft-symbol LSBs and lies within
 +-131,072.
 
-**Hit.** A strobe is a hit when the channel has received at least 64 strobes since its last
-reset and C >= 2T or C <= -2T. The polarity of a hit is 0 for C >= 0 and 1 for C < 0, so a
-sync word received inverted has polarity 1. A sync word that straddles a channel reset is
-never a hit.
+**Signal level.** Each channel keeps a level E, which estimates 64 times the mean of
+``power``. On every strobe, with f the number of strobes since the channel's last reset
+including this one,
 
-**Hunt.** A channel without frame lock accepts a hit at any strobe. The hit sets frame lock
-and the polarity, with ``slip`` = 0.
+   E' = E + power                     for f <= 64,
+
+   E' = E - floor(E / 64) + power     for f > 64.
+
+A channel reset clears E before its own strobe is added. At the 64th strobe E is the exact
+power sum of the correlator window, and after that a first-order average with a time
+constant of 64 symbols. E stays below 2^30.
+
+**Hit.** A strobe is a hit when the channel has received at least 64 strobes since its last
+reset and
+
+   C^2 x 2^26 >= T^2 x E,
+
+with E after the strobe's own update and both sides exact. This is abs(C) >= (T / 2^16) x
+64 x sqrt(E / 64), so T is a fraction of the correlation of a noise-free sync word whose
+power is all in the in-phase soft symbol. At an Es/N0 of 6 dB the mean power is 1.25 times
+the symbol energy, and the reset value then places the threshold at 0.67 of the mean full
+match. The miss and false-hit rates that follow are given in the frame sizing. The
+polarity of a hit is 0 for C >= 0 and 1 for C < 0, so a sync word received inverted has
+polarity 1. A sync word that straddles a channel reset is never a hit.
+
+**Hunt.** A channel without frame lock accepts a hit at any strobe. The hit is a candidate
+detection: it sets the polarity, emits ``detect`` with ``slip`` = 0 and ``frame_lock`` = 0,
+and starts the collection of the frame, but does not set frame lock. The correlator keeps
+running while a candidate's frame is collected. A hit whose abs(C) is greater than the
+candidate's replaces the candidate. It emits its own ``detect``, restarts the collection
+and the strobe count from its own strobe, and takes precedence over the collection of that
+strobe. The replaced frame produces no ``complete`` event. A false hit up to 112 symbols
+before the sync word is therefore replaced by the sync word itself and does not cost the
+epoch's frame.
+
+**Lock on the CRC.** At the candidate's last CRC symbol a passing CRC sets frame lock, and
+the flywheel continues from the candidate's detection. A failing CRC leaves frame lock
+clear, and the channel hunts from its next strobe. Only a frame with a passing CRC can
+therefore set frame lock, and a false hit in hunt costs at most the 112 symbols of its own
+collection.
 
 **Flywheel.** After a detection the unit counts strobes, starting at 1 with the symbol
 after the sync word's last symbol. With frame lock held, a hit is accepted only while the
@@ -118,9 +151,9 @@ consecutive misses reach ``miss_limit``, frame lock is cleared, ``frame_lock_los
 and the channel hunts from its next strobe. A detection clears the miss count.
 
 **Timecode and CRC.** The 112 strobes after a detection carry the timecode (96 bits, MSB
-first) and the CRC (16 bits, MSB first). No hit is accepted while they are collected. The
-hard decision of a symbol is its sign bit XOR the polarity, so a soft value of 0 decodes as
-bit 0 at polarity 0. The CRC is computed over the 96 decoded timecode bits (generator
+first) and the CRC (16 bits, MSB first). With frame lock held no hit is accepted while
+they are collected. The hard decision of a symbol is its sign bit XOR the polarity, so a
+soft value of 0 decodes as bit 0 at polarity 0. The CRC is computed over the 96 decoded timecode bits (generator
 0x8005, initial value 0xFFFF, MSB first, no reflection, no final XOR) and ``crc_ok`` is 1
 when it equals the 16 received bits. A mismatch pulses ``crc_error``.
 
@@ -155,8 +188,8 @@ at the last CRC symbol.
      - from that token
      - 1 if held on every strobe from the detection to the last CRC symbol
    * - ``frame_lock``
-     - 1
-     - frame lock state
+     - 1 in frame lock, 0 for a candidate from hunt
+     - frame lock after the frame's CRC check
    * - ``timecode``, ``crc_rx``, ``crc_ok``
      - 0
      - decoded fields and check result
@@ -169,7 +202,8 @@ while it was 1 in the channel's previous token. Frame sync leaves ``request_over
 ``index_mismatch`` and ``outlier`` at 0.
 
 **Channel reset.** A token with ``channel_reset`` = 1 clears the channel's state (frame
-lock, polarity, counts, the frame being collected, moments and the previous lock flags)
+lock, polarity, counts, the candidate and the frame being collected, the level, moments and
+the previous lock flags)
 before its own strobe, if any, is taken as the first symbol. A frame not complete at the
 reset produces no ``complete`` event.
 
@@ -369,7 +403,7 @@ Fixed latencies
      - Cycles
    * - token at ``sym_i`` with ``slot`` = 1
      - ``event_o`` and ``chan_events_o`` for its strobe
-     - 6
+     - 7
    * - ``complete`` at ``event_i``
      - ``request_o``
      - 1
@@ -378,7 +412,7 @@ Fixed latencies
      - 4,096
    * - token of the last CRC symbol at ``sym_i``
      - ``record_valid_o``
-     - 4,103
+     - 4,104
 
 The ToA estimator's sums for a strobe are final three cycles after its token, before frame
 sync's ``detect`` for the same strobe, and the channel's next token arrives 16 cycles
