@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/common/cbm_pkg.sv
+rtl/common/cbm_mul_pipe.sv
 rtl/common/cbm_ram_sp.sv
 rtl/common/cbm_ram_macro.sv
 rtl/models/cbm_fakeram_model.sv

@@ -13,10 +13,10 @@ module tb_frame
   localparam int Epochs = 9;
   localparam int Lead = 37;
   localparam int Latency = 4096;
-  localparam int EventDelay = 6;
+  localparam int EventDelay = 7;
   localparam int DeliverFrames = 2;
   localparam int Amplitude = 600;
-  localparam int Thresh = 11520;
+  localparam int Thresh = 16'h999A;
   localparam int FlyWindow = 3;
   localparam int MissLimit = 2;
   localparam int MaxSymbols = Lead + Epochs * EpochLen + 40;
@@ -92,6 +92,7 @@ module tb_frame
   int            expect_losses     [Scenarios];
   int            expect_lock_losses[Scenarios];
   int            glitch_after      [Scenarios];
+  int            false_end         [Scenarios];
 
   task automatic build_streams();
     logic [8:0] pn;
@@ -105,6 +106,7 @@ module tb_frame
       if (c == 0) group_delay[c] = -30000 * 65536;
       reset_symbol[c] = -1;
       glitch_after[c] = -1;
+      false_end[c] = -1;
       expect_lock_losses[c] = 0;
       expect_misses[c] = 0;
       expect_losses[c] = 0;
@@ -159,12 +161,25 @@ module tb_frame
       expect_misses[2] = 2;
       expect_losses[2] = 1;
 
+      // channel 2, in hunt: a weak copy of the sync word (8 of 64 symbols wrong) ends 100
+      // symbols before the sync word of epoch 5, which must replace it as the candidate
+      false_end[2] = sync_end[2][5] - 100;
+      for (int k = 0; k < 64; k++) begin
+        sym_bit[2][false_end[2]-63+k] = SyncWord[63-k] ^ (k % 8 == 3);
+      end
+
       // channel 3: a timecode bit error in epoch 1 and a reset inside the sync word of epoch 4
       sym_bit[3][sync_end[3][1]+20] = !sym_bit[3][sync_end[3][1]+20];
       tc_sent[3][1][76] = !tc_sent[3][1][76];
       expect_crc_ok[3][1] = 1'b0;
       reset_symbol[3] = sync_end[3][4] - 53;
       expect_detect[3][4] = 1'b0;
+
+      // channel 3: the first frame found in hunt after the reset fails its CRC, so epoch 6
+      // is found in hunt again
+      sym_bit[3][sync_end[3][5]+30] = !sym_bit[3][sync_end[3][5]+30];
+      tc_sent[3][5][66] = !tc_sent[3][5][66];
+      expect_crc_ok[3][5] = 1'b0;
 
       // channel 4: symbol lock drops inside the sync word of epoch 2
       for (int k = sync_end[4][2] - 30; k < sync_end[4][2] - 25; k++) sym_lockbit[4][k] = 1'b0;
@@ -207,9 +222,10 @@ module tb_frame
         if (soft_value > 2047) soft_value = 2047;
         if (soft_value < -2048) soft_value = -2048;
         sym_soft[c][k]  = soft_value;
-        sym_power[c][k] = int'((y_re * y_re + y_im * y_im) / 16.0);
-        // channel 4 has a heavy-tailed power, so 2 M2^2 < M4 and Es/N0 reads zero
-        if (Impair && c == 4) sym_power[c][k] = (k % 10 == 0) ? 200000 : 100;
+        sym_power[c][k] = int'(y_re * y_re + y_im * y_im);
+        // channel 4 has a heavy-tailed power of the usual mean, so 2 M2^2 < M4 and Es/N0
+        // reads zero while the sync threshold still sees the signal level
+        if (Impair && c == 4) sym_power[c][k] = (k % 10 == 0) ? 3600000 : 0;
       end
     end
   endtask
@@ -304,6 +320,8 @@ module tb_frame
   int crc_errors_seen[Scenarios];
   int lock_losses_seen[Scenarios];
   bit lock_now[Scenarios];
+  bit locked_model[Scenarios];
+  int replaced_seen[Scenarios];
   longint m2_acc[Scenarios];
   longint m4_acc[Scenarios];
   int count_acc[Scenarios];
@@ -316,6 +334,7 @@ module tb_frame
     bit crc_ok;
     bit toa_ok;
     bit slip;
+    bit frame_lock;
     real toa_ns_rel;
     frame_stamp_t stamp;
     moments_t moments;
@@ -341,6 +360,7 @@ module tb_frame
       detect_index[c].delete();
       detect_cycle[c].delete();
       detect_stamp[c].delete();
+      locked_model[c] = 1'b0;
       m2_acc[c] = 0;
       m4_acc[c] = 0;
       count_acc[c] = 0;
@@ -432,6 +452,7 @@ module tb_frame
             lock_now[c] = 1'b1;
           end
           if (k == reset_symbol[c]) begin
+            locked_model[c] = 1'b0;
             sym.channel_reset <= 1'b1;
             sym.gen <= gen_t'(gen[c] + 1);
             gen[c] = gen[c] + 1;
@@ -463,6 +484,28 @@ module tb_frame
       k = strobe_index[c];
       e = epoch_of(c, k);
       check(cycle == strobe_cycle[c] + EventDelay, $sformatf("ch%0d detect latency", c));
+      check(fs_event.frame_lock == locked_model[c], $sformatf(
+            "ch%0d detect at symbol %0d frame_lock %0d", c, k, fs_event.frame_lock));
+      // a stronger hit in hunt replaces the candidate whose frame is still collected
+      if (detect_index[c].size() > 0 && k < detect_index[c][$] + 112) begin
+        check(!locked_model[c] && detect_index[c][$] == false_end[c], $sformatf(
+              "ch%0d detect at symbol %0d replaces the one at %0d", c, k, detect_index[c][$]));
+        void'(detect_index[c].pop_back());
+        void'(detect_cycle[c].pop_back());
+        void'(detect_stamp[c].pop_back());
+        replaced_seen[c]++;
+      end
+    end
+    if (rst_n && fs_event.detect && strobe_index[int'(fs_event.channel)] ==
+        false_end[int'(fs_event.channel)]) begin
+      c = int'(fs_event.channel);
+      detect_index[c].push_back(false_end[c]);
+      detect_cycle[c].push_back(cycle);
+      detect_stamp[c].push_back(stamp);
+    end else if (rst_n && fs_event.detect) begin
+      c = int'(fs_event.channel);
+      k = strobe_index[c];
+      e = epoch_of(c, k);
       check(e >= 0 && expect_detect[c][e], $sformatf("ch%0d detect at symbol %0d", c, k));
       if (e >= 0) begin
         check(fs_event.slip == expect_slip[c][e], $sformatf("ch%0d epoch %0d slip flag", c, e));
@@ -485,6 +528,9 @@ module tb_frame
       check(fs_event.timecode == tc_sent[c][e], $sformatf("ch%0d epoch %0d timecode", c, e));
       check(fs_event.crc_ok == expect_crc_ok[c][e], $sformatf("ch%0d epoch %0d crc_ok", c, e));
       check(fs_event.crc_rx == crc_sent[c][e], $sformatf("ch%0d epoch %0d crc_rx", c, e));
+      if (expect_crc_ok[c][e]) locked_model[c] = 1'b1;
+      check(fs_event.frame_lock == locked_model[c], $sformatf(
+            "ch%0d epoch %0d complete frame_lock %0d", c, e, fs_event.frame_lock));
       check(
           fs_event.moments.m2 == M2W'(m2_acc[c]) && fs_event.moments.m4 == M4W'(m4_acc[c])
             && fs_event.moments.count == SymCountW'(count_acc[c]),
@@ -499,6 +545,7 @@ module tb_frame
       r.epoch = e;
       r.crc_ok = expect_crc_ok[c][e];
       r.slip = expect_slip[c][e];
+      r.frame_lock = locked_model[c];
       r.stamp = detect_stamp[c].pop_front();
       r.moments = fs_event.moments;
       r.timecode = tc_sent[c][e];
@@ -520,7 +567,10 @@ module tb_frame
     if (rst_n) begin
       for (int c = 0; c < Active; c++) begin
         if (chan_events[c].sync_miss) misses_seen[c]++;
-        if (chan_events[c].frame_lock_loss) losses_seen[c]++;
+        if (chan_events[c].frame_lock_loss) begin
+          losses_seen[c]++;
+          locked_model[c] = 1'b0;
+        end
         if (chan_events[c].cycle_slip) slips_seen[c]++;
         if (chan_events[c].crc_error) crc_errors_seen[c]++;
         if (chan_events[c].lock_loss) lock_losses_seen[c]++;
@@ -552,6 +602,7 @@ module tb_frame
         check(record.timecode == r.timecode, "record timecode");
         check(record.crc_ok == r.crc_ok, "record crc_ok");
         check(record.slip == r.slip, "record slip");
+        check(record.frame_lock == r.frame_lock, "record frame_lock");
         check(int'(record.gen) == r.gen, $sformatf("ch%0d record gen", r.channel));
         check(record.epoch_count == r.stamp.epoch_count, "record epoch count");
         check(record.toa_valid == r.toa_ok, $sformatf(
@@ -614,6 +665,8 @@ module tb_frame
       crc_errors_seen[c] = 0;
       lock_losses_seen[c] = 0;
       lock_now[c] = 1'b1;
+      locked_model[c] = 1'b0;
+      replaced_seen[c] = 0;
       m2_acc[c] = 0;
       m4_acc[c] = 0;
       count_acc[c] = 0;
@@ -645,8 +698,11 @@ module tb_frame
             "ch%0d frame lock losses %0d", c, losses_seen[c]));
       check(slips_seen[c] == ((Impair && c == 1) ? 1 : 0), $sformatf(
             "ch%0d slips %0d", c, slips_seen[c]));
-      check(crc_errors_seen[c] == ((Impair && c == 3) ? 1 : 0), $sformatf(
+      check(crc_errors_seen[c] == ((Impair && c == 3) ? 2 : 0), $sformatf(
             "ch%0d crc errors %0d", c, crc_errors_seen[c]));
+      check(replaced_seen[c] == ((Impair && c == 2) ? 1 : 0), $sformatf(
+            "ch%0d candidates replaced %0d", c, replaced_seen[c]));
+      check(frame_lock[c] == locked_model[c], $sformatf("ch%0d final frame lock", c));
       check(lock_losses_seen[c] == expect_lock_losses[c], $sformatf(
             "ch%0d lock losses %0d", c, lock_losses_seen[c]));
     end

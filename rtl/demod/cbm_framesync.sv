@@ -29,9 +29,14 @@ module cbm_framesync
   localparam int unsigned BitIndexW = $clog2(TimecodeW + CrcW);
   localparam int unsigned MissW = 4;
   localparam int unsigned SquareW = 2 * PowerW;
-  localparam int unsigned PowerSplit = PowerW / 2;
-  localparam int unsigned SquarePartW = PowerW + PowerSplit;
   localparam int unsigned LastBit = TimecodeW + CrcW - 1;
+  localparam int unsigned LevelShift = 6;
+  localparam int unsigned LevelW = PowerW + LevelShift;
+  localparam int unsigned ThreshW = 16;
+  localparam int unsigned ThreshSquareW = 2 * ThreshW;
+  localparam int unsigned ThreshLevelW = ThreshSquareW + LevelW;
+  localparam int unsigned CorrSquareW = 2 * CorrW;
+  localparam int unsigned CorrScale = 2 * ThreshW - LevelShift;
 
   // one's complement stands in for negation, so each inverted term is one short
   localparam int signed SyncOnes = $countones(SyncWord);
@@ -55,6 +60,7 @@ module cbm_framesync
     logic locked;
     logic polarity;
     logic collecting;
+    logic [CorrW-1:0] detect_magnitude;
     logic slip;
     logic car_held;
     logic sym_held;
@@ -96,19 +102,32 @@ module cbm_framesync
     end
   end
 
-  // symbol history
+  // symbol history and signal level
   index_t in_index;
   logic [SyncLen-1:0][SoftW-1:0] history[NumChannels];
   logic [FillW-1:0] fill_q[NumChannels];
+  logic [FillW-1:0] fill_cur;
   logic [FillW-1:0] fill_next;
+  logic [LevelW-1:0] level_q[NumChannels];
+  logic [LevelW-1:0] level_cur;
+  logic [LevelW-1:0] level_next;
+  logic [LevelW-1:0] level1_q;
   stage_t s1_q;
 
   assign in_index = index_t'(in_q.channel);
+  assign fill_cur = in_q.channel_reset ? '0 : fill_q[in_index];
+  assign level_cur = in_q.channel_reset ? '0 : level_q[in_index];
 
   always_comb begin
-    fill_next = in_q.channel_reset ? '0 : fill_q[in_index];
-    if (in_q.strobe && fill_next != FillW'(SyncLen)) begin
-      fill_next = fill_next + 1'b1;
+    fill_next = fill_cur;
+    level_next = level_cur;
+    if (in_q.strobe) begin
+      if (fill_cur != FillW'(SyncLen)) begin
+        fill_next = fill_cur + 1'b1;
+        level_next = level_cur + LevelW'(in_q.power);
+      end else begin
+        level_next = level_cur - (level_cur >> LevelShift) + LevelW'(in_q.power);
+      end
     end
   end
 
@@ -130,14 +149,18 @@ module cbm_framesync
     if (!rst_ni) begin
       for (int c = 0; c < NumChannels; c++) begin
         fill_q[c] <= '0;
+        level_q[c] <= '0;
       end
+      level1_q <= '0;
       s1_q <= '0;
     end else begin
       if (in_q.valid) begin
         fill_q[in_index] <= fill_next;
+        level_q[in_index] <= level_next;
       end
       s1_q <= in_q;
       s1_q.full <= (fill_next == FillW'(SyncLen));
+      level1_q <= level_next;
     end
   end
 
@@ -145,8 +168,8 @@ module cbm_framesync
   logic [SyncLen-1:0][SoftW-1:0] window;
   logic signed [GroupW-1:0] group_sum[SyncLen/4];
   logic signed [GroupW-1:0] group_q[SyncLen/4];
-  logic [SquarePartW-1:0] square_high_q;
-  logic [SquarePartW-1:0] square_low_q;
+  logic [ThreshW-1:0] thresh_q;
+  logic [LevelW-1:0] level2_q;
   stage_t s2_q;
 
   assign window = history[index_t'(s1_q.channel)];
@@ -165,23 +188,42 @@ module cbm_framesync
       for (int g = 0; g < SyncLen / 4; g++) begin
         group_q[g] <= '0;
       end
-      square_high_q <= '0;
-      square_low_q <= '0;
+      thresh_q <= '0;
+      level2_q <= '0;
       s2_q <= '0;
     end else begin
       for (int g = 0; g < SyncLen / 4; g++) begin
         group_q[g] <= group_sum[g];
       end
-      square_high_q <= SquarePartW'(s1_q.power[PowerW-1:PowerSplit]) * SquarePartW'(s1_q.power);
-      square_low_q <= SquarePartW'(s1_q.power[PowerSplit-1:0]) * SquarePartW'(s1_q.power);
+      thresh_q <= cfg_i[index_t'(s1_q.channel)].sync_thresh;
+      level2_q <= level1_q;
       s2_q <= s1_q;
     end
   end
 
+  // threshold squared
+  logic [ThreshSquareW-1:0] thresh_square;
+  logic thresh_square_valid;
+
+  cbm_mul_pipe #(
+      .AW(ThreshW),
+      .BW(ThreshW),
+      .Stages(1),
+      .Signed(1'b0)
+  ) u_thresh_square (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s2_q.valid),
+      .a_i(thresh_q),
+      .b_i(thresh_q),
+      .valid_o(thresh_square_valid),
+      .product_o(thresh_square)
+  );
+
   // correlator, sixteen to four
   logic signed [QuadW-1:0] quad_sum[4];
   logic signed [QuadW-1:0] quad_q[4];
-  logic [SquareW-1:0] square2_q;
+  logic [LevelW-1:0] level3_q;
   stage_t s3_q;
 
   always_comb begin
@@ -196,68 +238,128 @@ module cbm_framesync
       for (int q = 0; q < 4; q++) begin
         quad_q[q] <= '0;
       end
-      square2_q <= '0;
+      level3_q <= '0;
       s3_q <= '0;
     end else begin
       for (int q = 0; q < 4; q++) begin
         quad_q[q] <= quad_sum[q];
       end
-      square2_q <= (SquareW'(square_high_q) << PowerSplit) + SquareW'(square_low_q);
+      level3_q <= level2_q;
       s3_q <= s2_q;
     end
   end
 
-  // correlation and channel limits
-  chan_state_t state_q[NumChannels];
+  // threshold against the level, and the power squared for the moments
+  logic [ThreshLevelW-1:0] thresh_level;
+  logic [SquareW-1:0] power_square;
+  logic thresh_level_valid;
+  logic power_square_valid;
+
+  cbm_mul_pipe #(
+      .AW(ThreshSquareW),
+      .BW(LevelW),
+      .Stages(2),
+      .Signed(1'b0)
+  ) u_thresh_level (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_q.valid),
+      .a_i(thresh_square),
+      .b_i(level3_q),
+      .valid_o(thresh_level_valid),
+      .product_o(thresh_level)
+  );
+
+  cbm_mul_pipe #(
+      .AW(PowerW),
+      .BW(PowerW),
+      .Stages(2),
+      .Signed(1'b0)
+  ) u_power_square (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_q.valid),
+      .a_i(s3_q.power),
+      .b_i(s3_q.power),
+      .valid_o(power_square_valid),
+      .product_o(power_square)
+  );
+
+  // correlation
   logic signed [CorrW-1:0] corr_sum;
   logic signed [CorrW-1:0] corr_q;
-  index_t cfg_index;
-  logic [SinceW-1:0] epoch_len3;
-  logic [SinceW-1:0] fly_window3;
-  logic [SinceW-1:0] window_low;
-  logic [SinceW-1:0] window_high;
-  logic signed [CorrW:0] thresh_pos3;
-  logic [SquareW-1:0] square3_q;
-  logic signed [CorrW:0] thresh_pos_q;
-  logic signed [CorrW:0] thresh_neg_q;
-  logic [SinceW-1:0] epoch_len_q;
-  logic [SinceW-1:0] window_low_q;
-  logic [SinceW-1:0] window_high_q;
-  logic [MissW-1:0] miss_limit_q;
   stage_t s4_q;
-  chan_state_t state_read_q;
 
   assign corr_sum = CorrW'(quad_q[0]) + CorrW'(quad_q[1]) + CorrW'(quad_q[2])
                   + CorrW'(quad_q[3]) + CorrW'(SyncOnes);
-  assign cfg_index = index_t'(s3_q.channel);
-  assign epoch_len3 = SinceW'(cfg_i[cfg_index].epoch_len);
-  assign fly_window3 = SinceW'(cfg_i[cfg_index].fly_window);
-  assign window_high = epoch_len3 + fly_window3;
-  assign window_low = (epoch_len3 > fly_window3) ? epoch_len3 - fly_window3 : '0;
-  assign thresh_pos3 = $signed({2'b00, cfg_i[cfg_index].sync_thresh, 1'b0});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corr_q <= '0;
-      square3_q <= '0;
-      thresh_pos_q <= '0;
-      thresh_neg_q <= '0;
+      s4_q <= '0;
+    end else begin
+      corr_q <= corr_sum;
+      s4_q <= s3_q;
+    end
+  end
+
+  // correlation squared, magnitude and channel limits
+  chan_state_t state_q[NumChannels];
+  logic [CorrSquareW-1:0] corr_square;
+  logic corr_square_valid;
+  index_t cfg_index;
+  logic [SinceW-1:0] epoch_len4;
+  logic [SinceW-1:0] fly_window4;
+  logic [SinceW-1:0] window_low;
+  logic [SinceW-1:0] window_high;
+  logic [CorrW-1:0] magnitude_q;
+  logic negative_q;
+  logic [SinceW-1:0] epoch_len_q;
+  logic [SinceW-1:0] window_low_q;
+  logic [SinceW-1:0] window_high_q;
+  logic [MissW-1:0] miss_limit_q;
+  stage_t s5_q;
+  chan_state_t state_read_q;
+
+  cbm_mul_pipe #(
+      .AW(CorrW),
+      .BW(CorrW),
+      .Stages(1),
+      .Signed(1'b1)
+  ) u_corr_square (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s4_q.valid && s4_q.strobe && s4_q.full),
+      .a_i(corr_q),
+      .b_i(corr_q),
+      .valid_o(corr_square_valid),
+      .product_o(corr_square)
+  );
+
+  assign cfg_index = index_t'(s4_q.channel);
+  assign epoch_len4 = SinceW'(cfg_i[cfg_index].epoch_len);
+  assign fly_window4 = SinceW'(cfg_i[cfg_index].fly_window);
+  assign window_high = epoch_len4 + fly_window4;
+  assign window_low = (epoch_len4 > fly_window4) ? epoch_len4 - fly_window4 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      magnitude_q <= '0;
+      negative_q <= 1'b0;
       epoch_len_q <= '0;
       window_low_q <= '0;
       window_high_q <= '0;
       miss_limit_q <= '0;
-      s4_q <= '0;
+      s5_q <= '0;
       state_read_q <= '0;
     end else begin
-      corr_q <= corr_sum;
-      square3_q <= square2_q;
-      thresh_pos_q <= thresh_pos3;
-      thresh_neg_q <= -thresh_pos3;
-      epoch_len_q <= epoch_len3;
+      magnitude_q <= corr_q[CorrW-1] ? CorrW'(-corr_q) : CorrW'(corr_q);
+      negative_q <= corr_q[CorrW-1];
+      epoch_len_q <= epoch_len4;
       window_low_q <= window_low;
       window_high_q <= window_high;
       miss_limit_q <= cfg_i[cfg_index].miss_limit;
-      s4_q <= s3_q;
+      s5_q <= s4_q;
       state_read_q <= state_q[cfg_index];
     end
   end
@@ -270,55 +372,56 @@ module cbm_framesync
   chan_state_t state_next;
   frame_event_t event_next;
   chan_events_t chan_next;
-  logic negative;
-  logic signed [CorrW:0] corr_wide;
   logic hit;
+  logic replace;
   logic in_window;
   logic hard_bit;
+  logic crc_ok;
   logic [SinceW-1:0] since_next;
   logic [MissW-1:0] misses_next;
   logic [CrcW-1:0] crc_rx_next;
 
-  assign state_index = index_t'(s4_q.channel);
-  assign negative = corr_q[CorrW-1];
-  assign corr_wide = (CorrW + 1)'(corr_q);
-  assign hit = s4_q.full && (negative ? (corr_wide <= thresh_neg_q) : (corr_wide >= thresh_pos_q));
+  assign state_index = index_t'(s5_q.channel);
+  assign hit = s5_q.full && ({corr_square, CorrScale'(0)} >= thresh_level);
 
   always_comb begin
-    state_cur = s4_q.channel_reset ? '0 : state_read_q;
+    state_cur = s5_q.channel_reset ? '0 : state_read_q;
     state_next = state_cur;
     event_next = '0;
     chan_next = '0;
     since_next = (state_cur.since == '1) ? state_cur.since : state_cur.since + 1'b1;
     misses_next = state_cur.misses + 1'b1;
     in_window = (since_next >= window_low_q) && (since_next <= window_high_q);
-    hard_bit = s4_q.soft_symbol[SoftW-1] ^ state_cur.polarity;
+    hard_bit = s5_q.soft_symbol[SoftW-1] ^ state_cur.polarity;
     crc_rx_next = {state_cur.crc_rx[CrcW-2:0], hard_bit};
+    crc_ok = (state_cur.crc == crc_rx_next);
+    replace = state_cur.collecting && !state_cur.locked && hit
+            && (magnitude_q > state_cur.detect_magnitude);
 
-    event_next.channel = s4_q.channel;
-    event_next.gen = s4_q.gen;
+    event_next.channel = s5_q.channel;
+    event_next.gen = s5_q.gen;
 
-    if (s4_q.valid) begin
+    if (s5_q.valid) begin
       // lock loss
-      if ((state_cur.car_prev && !s4_q.car_lock) || (state_cur.sym_prev && !s4_q.sym_lock)) begin
+      if ((state_cur.car_prev && !s5_q.car_lock) || (state_cur.sym_prev && !s5_q.sym_lock)) begin
         chan_next.lock_loss = 1'b1;
       end
-      state_next.car_prev = s4_q.car_lock;
-      state_next.sym_prev = s4_q.sym_lock;
+      state_next.car_prev = s5_q.car_lock;
+      state_next.sym_prev = s5_q.sym_lock;
 
-      if (s4_q.strobe) begin
+      if (s5_q.strobe) begin
         state_next.since = since_next;
 
         // moments, held once the count is full
         if (state_cur.moments.count != '1) begin
-          state_next.moments.m2 = state_cur.moments.m2 + M2W'(s4_q.power);
-          state_next.moments.m4 = state_cur.moments.m4 + M4W'(square3_q);
+          state_next.moments.m2 = state_cur.moments.m2 + M2W'(s5_q.power);
+          state_next.moments.m4 = state_cur.moments.m4 + M4W'(power_square);
           state_next.moments.count = state_cur.moments.count + 1'b1;
         end
 
-        if (state_cur.collecting) begin
-          state_next.car_held  = state_cur.car_held && s4_q.car_lock;
-          state_next.sym_held  = state_cur.sym_held && s4_q.sym_lock;
+        if (state_cur.collecting && !replace) begin
+          state_next.car_held  = state_cur.car_held && s5_q.car_lock;
+          state_next.sym_held  = state_cur.sym_held && s5_q.sym_lock;
           state_next.bit_index = state_cur.bit_index + 1'b1;
           if (int'(state_cur.bit_index) < TimecodeW) begin
             state_next.timecode = {state_cur.timecode[TimecodeW-2:0], hard_bit};
@@ -327,41 +430,43 @@ module cbm_framesync
             state_next.crc_rx = crc_rx_next;
           end
 
+          // a candidate from hunt locks only on its own CRC
           if (int'(state_cur.bit_index) == LastBit) begin
             state_next.collecting = 1'b0;
+            state_next.locked = state_cur.locked || crc_ok;
             event_next.complete = 1'b1;
             event_next.polarity = state_cur.polarity;
             event_next.slip = state_cur.slip;
             event_next.timecode = state_cur.timecode;
             event_next.crc_rx = crc_rx_next;
-            event_next.crc_ok = (state_cur.crc == crc_rx_next);
+            event_next.crc_ok = crc_ok;
             event_next.car_lock = state_next.car_held;
             event_next.sym_lock = state_next.sym_held;
-            event_next.frame_lock = state_cur.locked;
+            event_next.frame_lock = state_next.locked;
             event_next.moments = state_next.moments;
-            chan_next.crc_error = (state_cur.crc != crc_rx_next);
+            chan_next.crc_error = !crc_ok;
             state_next.moments = '0;
           end
         end else if (hit && (!state_cur.locked || in_window)) begin
-          // sync word found
-          state_next.locked = 1'b1;
-          state_next.polarity = negative;
-          state_next.slip = state_cur.locked && (negative != state_cur.polarity);
+          // sync word found, or a stronger candidate in hunt
+          state_next.polarity = negative_q;
+          state_next.slip = state_cur.locked && (negative_q != state_cur.polarity);
           state_next.collecting = 1'b1;
+          state_next.detect_magnitude = magnitude_q;
           state_next.since = '0;
           state_next.misses = '0;
           state_next.bit_index = '0;
           state_next.crc = CrcInit;
           state_next.crc_rx = '0;
           state_next.timecode = '0;
-          state_next.car_held = s4_q.car_lock;
-          state_next.sym_held = s4_q.sym_lock;
+          state_next.car_held = s5_q.car_lock;
+          state_next.sym_held = s5_q.sym_lock;
           event_next.detect = 1'b1;
-          event_next.polarity = negative;
+          event_next.polarity = negative_q;
           event_next.slip = state_next.slip;
-          event_next.car_lock = s4_q.car_lock;
-          event_next.sym_lock = s4_q.sym_lock;
-          event_next.frame_lock = 1'b1;
+          event_next.car_lock = s5_q.car_lock;
+          event_next.sym_lock = s5_q.sym_lock;
+          event_next.frame_lock = state_cur.locked;
           chan_next.cycle_slip = state_next.slip;
         end else if (state_cur.locked && since_next >= window_high_q) begin
           // flywheel miss
@@ -387,11 +492,11 @@ module cbm_framesync
       end
       event_o <= '0;
     end else begin
-      if (s4_q.valid) begin
+      if (s5_q.valid) begin
         state_q[state_index] <= state_next;
       end
       for (int c = 0; c < NumChannels; c++) begin
-        chan_events_o[c] <= (s4_q.valid && int'(state_index) == c) ? chan_next : '0;
+        chan_events_o[c] <= (s5_q.valid && int'(state_index) == c) ? chan_next : '0;
       end
       event_o <= event_next;
     end
@@ -400,15 +505,23 @@ module cbm_framesync
   for (genvar c = 0; c < NumChannels; c++) begin : g_status
     assign frame_lock_o[c] = state_q[c].locked;
     assign polarity_o[c]   = state_q[c].polarity;
+
+    // frame lock rises only with a passing CRC
+    `CBM_ASSERT(a_lock_on_crc, frame_lock_o[c] && !$past(frame_lock_o[c])
+                |-> event_o.complete && int'(event_o.channel) == c && event_o.crc_ok, clk_i, rst_ni)
   end
 
   `CBM_ASSERT_NEVER(a_slot_spacing, sym_i.slot && $past(sym_i.slot), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_detect_and_complete, event_o.detect && event_o.complete, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_event_known, {event_o.detect, event_o.complete}, clk_i, rst_ni)
-  `CBM_ASSERT(a_hit_known, !(s4_q.valid && s4_q.strobe && s4_q.full) || !$isunknown(corr_q), clk_i,
+  `CBM_ASSERT(a_hit_known, !(s5_q.valid && s5_q.strobe && s5_q.full) || !$isunknown(hit), clk_i,
               rst_ni)
-  `CBM_ASSERT(a_detect_locked, event_o.detect |-> event_o.frame_lock, clk_i, rst_ni)
+  `CBM_ASSERT(a_products_aligned, {thresh_square_valid, thresh_level_valid, power_square_valid,
+              corr_square_valid} == {s3_q.valid, s5_q.valid, s5_q.valid,
+              s5_q.valid && s5_q.strobe && s5_q.full}, clk_i, rst_ni)
   `CBM_COVER(c_detect, event_o.detect, clk_i, rst_ni)
+  `CBM_COVER(c_candidate, event_o.detect && !event_o.frame_lock, clk_i, rst_ni)
+  `CBM_COVER(c_candidate_replaced, s5_q.valid && s5_q.strobe && replace, clk_i, rst_ni)
   `CBM_COVER(c_slip, event_o.detect && event_o.slip, clk_i, rst_ni)
   `CBM_COVER(c_crc_error, event_o.complete && !event_o.crc_ok, clk_i, rst_ni)
 
