@@ -10,3 +10,10 @@ sim_cmd_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3
 
 # compile and elaborate only; the same words as sim_cmd
 sim_build_check = $(subst poppy sim ,poppy elab ,$(1))
+
+# gate-level netlists run with the platform's cell models, without their timing
+ASAP7_CELL_MODELS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
+
+# $(1) file list, $(2) netlist, $(3) top module, $(4) seed, $(5) plusargs
+gate_sim_cmd = poppy sim -nospecify $(foreach model,$(ASAP7_CELL_MODELS),-v $(model)) \
+	-F $(1) $(2) --top $(3) --seed $(4) $(5)

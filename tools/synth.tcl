@@ -1,5 +1,6 @@
-# arguments: file list, top, output folder, library folder, constraints, macro names, threads
-lassign $argv file_list top out_dir lib_dir sdc_file macros threads
+# arguments: file list, top, output folder, library folder, constraint files, macro names, threads,
+# then optionally top parameters (name=value) and a folder for the equivalence stages
+lassign $argv file_list top out_dir lib_dir sdc_files macros threads parameters stages_dir
 
 proc read_file_list {path sources_var includes_var} {
   upvar $sources_var sources
@@ -42,12 +43,24 @@ set rtl_options [list -top $top -define SYNTHESIS=1]
 foreach dir $includes {
   lappend rtl_options -include $dir
 }
+foreach parameter $parameters {
+  lappend rtl_options -parameter $parameter
+}
 set_design_rules -same_polarity
 read_rtl {*}$rtl_options $sources
 link_design $top
-read_sdc $sdc_file
 
-synthesize -effort high
+# later files override earlier ones
+foreach sdc_file $sdc_files {
+  read_sdc $sdc_file
+}
+
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  synthesize -effort high -stages $stages_dir
+} else {
+  synthesize -effort high
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
