@@ -78,15 +78,92 @@ mutants:
 
 # synth: both builds at the constraints' clock, worst paths per build
 # every build runs even when an earlier one misses the clock
+SYNTH_SDC := syn/cbm.sdc syn/synth_margin.sdc
+
 .PHONY: synth
 synth:
 	$(MAKE) --no-print-directory -k $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	rm -f $(BUILD)/synth/$*/timing.txt
-	$(call synth_cmd,rtl/cbm_$*.f,cbm_top_$*,$(BUILD)/synth/$*,syn/cbm.sdc)
+	$(call synth_cmd,rtl/cbm_$*.f,cbm_top_$*,$(BUILD)/synth/$*,$(SYNTH_SDC))
 	$(PYTHON) syn/timing_summary.py --timing $(BUILD)/synth/$*/timing.txt \
 		--file-list rtl/cbm_$*.f --top cbm_top_$* --out $(BUILD)/synth/$*/summary.txt
+
+# pnr: each build unit by unit, every unit from flow/config.mk and flow/unit.sdc
+# largest and most critical units first; the reset synchronizer and the top's glue are not taken
+PNR_UNITS := chz timing carrier mf mixer framesync toa nco dpll refsel epoch regs seq record chz_frame
+PNR_PARAMETERS_small := NumInputs=1 NumChannels=2
+PNR_PARAMETERS_large := NumInputs=2 NumChannels=8
+PNR_UNSIZED_UNITS := chz chz_frame record dpll nco
+PNR_TWO_SIZE_UNITS := seq regs
+PNR_SYNTH_SDC := flow/unit.sdc syn/synth_margin.sdc
+
+pnr_build = $(firstword $(subst -, ,$(1)))
+pnr_unit = $(patsubst $(call pnr_build,$(1))-%,%,$(1))
+pnr_dir = $(BUILD)/pnr/$(call pnr_build,$(1))/$(call pnr_unit,$(1))
+pnr_names = $(if $(filter $(1),$(PNR_UNSIZED_UNITS)),,$(if $(filter $(1),$(PNR_TWO_SIZE_UNITS)),NumInputs NumChannels,NumChannels))
+pnr_parameters = $(foreach parameter,$(PNR_PARAMETERS_$(call pnr_build,$(1))),$(if $(filter $(firstword $(subst =, ,$(parameter))),$(call pnr_names,$(call pnr_unit,$(1)))),$(parameter)))
+
+.PHONY: pnr pnr-small pnr-large
+pnr:
+	$(MAKE) --no-print-directory -k pnr-small pnr-large
+
+pnr-small pnr-large:
+	$(MAKE) --no-print-directory -k $(addprefix $@-,$(PNR_UNITS))
+	$(PYTHON) flow/check_pnr.py --table $(addprefix $(BUILD)/pnr/$(subst pnr-,,$@)/,$(PNR_UNITS))
+
+pnr-synth-%: SYNTH_THREADS = $(PNR_CORES)
+pnr-synth-%:
+	$(call synth_cmd,rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_dir,$*)/synth,$(PNR_SYNTH_SDC),$(call pnr_parameters,$*),$(call pnr_dir,$*)/synth/stages)
+
+pnr-layout-%:
+	rm -rf $(call pnr_dir,$*)/flow
+	$(call pnr_cmd,flow/config.mk,$(call pnr_dir,$*)/flow,UNIT=$(call pnr_unit,$*) \
+		UNIT_NETLIST=$(abspath $(call pnr_dir,$*)/synth/cbm_$(call pnr_unit,$*).v) \
+		UNIT_MACROS="$$(grep -o 'fakeram7_[0-9x]*' $(call pnr_dir,$*)/synth/cbm_$(call pnr_unit,$*).v | sort -u | tr '\n' ' ')")
+
+pnr-check-%:
+	$(PYTHON) flow/check_pnr.py $(call pnr_dir,$*)
+
+# the checker runs after a failed step as well, so that the unit is recorded as failing
+pnr-%:
+	rm -f $(call pnr_dir,$*)/pnr_result.txt
+	$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$*; status=$$?; \
+	$(PYTHON) flow/check_pnr.py $(call pnr_dir,$*) && exit $$status
+
+# equivalence: each unit's routed netlist against its RTL, with the synthesis stages as guide
+.PHONY: equivalence equivalence-small equivalence-large
+equivalence:
+	$(MAKE) --no-print-directory -k equivalence-small equivalence-large
+
+equivalence-small equivalence-large:
+	$(MAKE) --no-print-directory -k $(addprefix $@-,$(PNR_UNITS))
+
+equivalence-%:
+	$(call equivalence_cmd,rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_parameters,$*),\
+		$(call pnr_dir,$*)/flow/results/asap7/$(call pnr_unit,$*)/base/6_final.v,\
+		$(call pnr_dir,$*)/synth/stages,$(call pnr_dir,$*)/equivalence)
+
+# gate: the small build's synthesized netlist in the simulator, one system test and a start from X
+GATE_NETLIST = $(BUILD)/synth/small/cbm_top_small.v
+
+.PHONY: gate gate-reset gate-sys gate-netlist
+gate: gate-reset gate-sys
+
+gate-netlist:
+	@test -f $(GATE_NETLIST) || { echo "missing $(GATE_NETLIST), run make synth-small first"; exit 1; }
+	mkdir -p $(BUILD)/gate
+
+gate-reset: gate-netlist
+	$(call gate_sim_cmd,flow/gate/reset_gate.f,$(GATE_NETLIST),tb_gate_reset,1,) > $(BUILD)/gate/reset.log 2>&1 \
+		|| { tail -n 20 $(BUILD)/gate/reset.log; exit 1; }
+	@tail -n 2 $(BUILD)/gate/reset.log
+
+gate-sys: gate-netlist
+	$(call gate_sim_cmd,flow/gate/sys_gate.f,$(GATE_NETLIST),tb_sys,1,+CASE=outputs +WATCHDOG=200000) \
+		> $(BUILD)/gate/sys.log 2>&1 || { tail -n 20 $(BUILD)/gate/sys.log; exit 1; }
+	@tail -n 1 $(BUILD)/gate/sys.log
 
 # formal: proofs at small sizes, then the same properties as concurrent assertions in simulation
 SBY ?= sby

@@ -1,0 +1,2 @@
+-F gate_small.f
+tb_gate_reset.sv
