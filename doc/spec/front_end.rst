@@ -137,6 +137,10 @@ Fine mixer
      - out
      - ``mf_token_t``
      - mixed samples, DemodW = 18 bits per part
+   * - ``saturation_o``
+     - out
+     - ``NumChannels`` bits
+     - product saturation of the token at ``token_o``
 
 For the n-th token of channel c since its reset token, with T the tuning word and F(n)
 and P(n) the frequency and phase corrections read with that token, every sum is taken
@@ -179,7 +183,7 @@ Carrier corrections
 ``corr_i[c]`` is read in the cycle in which channel c's token is at ``token_i`` with
 ``slot`` = 1, and at no other time. The phase correction applies to that token's sample.
 The frequency correction enters the accumulator after it, so it first moves the phase of
-the channel's next token. The phase correction reaches the matched filter's output 14
+the channel's next token. The phase correction reaches the matched filter's output 15
 cycles after it was read.
 
 The carrier loop clears its own corrections only when the reset token reaches it, after
@@ -214,6 +218,10 @@ Matched filter
      - out
      - ``mf_token_t``
      - filtered samples
+   * - ``saturation_o``
+     - out
+     - ``NumChannels`` bits
+     - output saturation of the token at ``token_o``
 
 With x(n) the token's sample (zero when ``data_valid`` = 0) and w(0) to w(16) the
 channel's coefficient words:
@@ -259,6 +267,27 @@ c * 32 + k, where k is the tap. Word 16 is the center tap.
 with ``err`` and ``rdata``. A request still held in the ``ack`` cycle is not taken again.
 Coefficient reads and writes never wait for the token stream.
 
+Saturation flags
+^^^^^^^^^^^^^^^^
+
+Each unit reports a token whose output was limited. The mixer sets ``saturation_o[c]``
+when sat18 changes either part of a token of channel c with ``data_valid`` = 1, and the
+matched filter does the same for its own sat18. The bit is asserted in the cycle in which
+the token leaves ``token_o`` with ``slot`` = 1 and is 0 in every other cycle. A token
+with ``data_valid`` = 0 never sets it.
+
+The register block keeps the pulses as the sticky bits of the channel's ``CHAN_FLAGS``
+register (bit 0 mixer, bit 1 matched filter), which are cleared by writing 1. The pulse
+also sets interrupt status bit 24 + c.
+
+The testbench ``front_demod`` checks both units against a model of the arithmetic above,
+with the sine and cosine taken exactly. A mixer output must lie within
+ceil(1.5 (abs(x_re) + abs(x_im)) / 2^23) + 1 LSB of the model, which covers the table
+error and the rounding, and its flag must be set wherever the model's unlimited value is
+beyond the rails by more than that bound. The matched filter is modelled on the mixer's
+actual output, and its samples and flags must match exactly. The inputs overdrive the
+mixer on one channel and the filter on another.
+
 Reset
 ^^^^^
 
@@ -284,9 +313,9 @@ Latencies
    * - ``cbm_mixer.token_i`` to ``cbm_mixer.token_o``
      - 8
    * - ``cbm_mf.token_i`` to ``cbm_mf.token_o``
-     - 6
+     - 7
    * - first pair of frame m to channel c's filtered token
-     - 32 + 2c
+     - 33 + 2c
    * - ``ram_req_i.req`` to ``ram_rsp_o.ack``
      - 1
 

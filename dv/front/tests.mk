@@ -16,3 +16,7 @@ front-sweep:
 front-formal:
 	mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/seq_iso dv/front/formal/seq_iso.sby small large
+
+# mixer and matched filter against a model of their arithmetic, with overdriven channels
+TESTS += front_demod
+front_demod_CMD = $(call sim_cmd,dv/front/demod_tb.f,tb_demod,1,+seed=1)

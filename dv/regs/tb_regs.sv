@@ -84,6 +84,7 @@ module tb_regs
   // events and status
   chz_events_t chz_events[NumInputs];
   chan_events_t chan_events[NumChannels];
+  demod_events_t demod_events[NumChannels];
   time_events_t time_events = '0;
   loop_state_e loop_state = LoopIdle;
   logic ref_valid = 1'b0;
@@ -119,6 +120,7 @@ module tb_regs
   initial begin
     for (int n = 0; n < NumInputs; n++) chz_events[n] = '0;
     for (int c = 0; c < NumChannels; c++) chan_events[c] = '0;
+    for (int c = 0; c < NumChannels; c++) demod_events[c] = '0;
   end
 
   cbm_regs #(
@@ -157,6 +159,7 @@ module tb_regs
       .mf_ram_rsp_i(mf_ram_rsp),
       .chz_events_i(chz_events),
       .chan_events_i(chan_events),
+      .demod_events_i(demod_events),
       .time_events_i(time_events),
       .record_drop_i(record_drop),
       .loop_state_i(loop_state),
@@ -485,7 +488,7 @@ module tb_regs
         16'h0024,
         16'h00FC,
         16'h0110,
-        16'h0438,
+        16'h043C,
         16'h0460,
         16'h047C,
         16'h0810,
@@ -788,6 +791,60 @@ module tb_regs
     wr(16'h0108, 32'h0);
     wr(16'h010C, 32'h0);
     expect_read(16'h0108, 32'h0, "invalid count cleared");
+  endtask
+
+  // mixer and matched filter saturation: sticky per channel, W1C, and the error interrupt
+  task automatic test_demod_flags();
+    logic [31:0] expected_status;
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expected_status = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      @(negedge clk);
+      demod_events[c].mixer_saturation = (c % 2 == 0);
+      demod_events[c].mf_saturation = (c % 3 == 0) || (c % 2 == 1);
+      @(negedge clk);
+      demod_events[c] = '0;
+      expected_status[24+c] = 1'b1;
+    end
+    idle(2);
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_read(chan_addr(c, 8'h38),
+                  {30'h0, (c % 3 == 0) || (c % 2 == 1), c % 2 == 0},
+                  $sformatf("saturation flags of channel %0d", c));
+    end
+    expect_read(AddrIntStatus, expected_status, "saturation interrupt bits");
+
+    // a clear of one bit leaves the other, and an event in the clear cycle keeps its bit
+    wr(chan_addr(0, 8'h38), 32'h0000_0001);
+    expect_read(chan_addr(0, 8'h38), 32'h0000_0002, "mixer flag cleared alone");
+    fork
+      wr(chan_addr(0, 8'h38), 32'h0000_0002);
+      begin
+        demod_events[0].mf_saturation = 1'b1;
+        @(negedge clk);
+        demod_events[0] = '0;
+      end
+    join
+    expect_read(chan_addr(0, 8'h38), 32'h0000_0002, "flag set again in its clear cycle");
+    for (int c = 0; c < NumChannels; c++) begin
+      wr(chan_addr(c, 8'h38), 32'hFFFF_FFFF);
+      expect_read(chan_addr(c, 8'h38), 32'h0, $sformatf("flags of channel %0d cleared", c));
+    end
+
+    // the flag raises irq through the enable of its channel's error bit
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    wr(AddrIntEnable, 32'h1 << (24 + NumChannels - 1));
+    idle(2);
+    check(irq === 1'b0, "irq with no saturation");
+    @(negedge clk);
+    demod_events[NumChannels-1].mf_saturation = 1'b1;
+    @(negedge clk);
+    demod_events[NumChannels-1] = '0;
+    idle(2);
+    check(irq === 1'b1, "irq not raised by a matched filter saturation");
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    wr(AddrIntEnable, 32'h0);
+    wr(chan_addr(NumChannels - 1, 8'h38), 32'hFFFF_FFFF);
   endtask
 
   task automatic test_interrupts();
@@ -1236,6 +1293,7 @@ module tb_regs
   initial begin
     wait (stage == 9);
     test_interrupts();
+    test_demod_flags();
     stage = 10;
   end
 

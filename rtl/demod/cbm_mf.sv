@@ -12,7 +12,8 @@ module cbm_mf
     input  ram_req_t ram_req_i,
     output ram_rsp_t ram_rsp_o,
 
-    output mf_token_t token_o
+    output mf_token_t token_o,
+    output logic [NumChannels-1:0] saturation_o
 );
 
   `include "cbm_assert.svh"
@@ -23,11 +24,10 @@ module cbm_mf
   localparam int unsigned CoefFracW = 16;
   localparam int unsigned PreW = DemodW + 1;
   localparam int unsigned ProductW = PreW + MfCoefW;
-  localparam int unsigned PreSplit = PreW / 2;
-  localparam int unsigned PartW = PreW - PreSplit + MfCoefW;
   localparam int unsigned SumW = ProductW + $clog2(MfUnique);
   localparam int unsigned WideW = SumW - CoefFracW;
-  localparam int unsigned Latency = 6;
+  localparam int unsigned ProductStages = 2;
+  localparam int unsigned Latency = 5 + ProductStages;
   localparam int unsigned HeaderDelay = Latency - 1;
   localparam int unsigned TapAddrW = 5;
   localparam logic signed [SumW-1:0] RoundHalf = SumW'(1) <<< (CoefFracW - 1);
@@ -36,7 +36,7 @@ module cbm_mf
 
   typedef logic signed [MfCoefW-1:0] coef_t;
   typedef logic signed [PreW-1:0] pre_t;
-  typedef logic signed [PartW-1:0] part_t;
+  typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [SumW-1:0] sum_t;
 
   typedef struct packed {
@@ -144,6 +144,8 @@ module cbm_mf
 
   assign ram_rsp_o = rsp_q;
 
+  header_t header_delay_q[HeaderDelay];
+
   // symmetric pairs added ahead of the multipliers
   demod_sample_t [MfTaps-1:0] window;
   pre_t pre_re[MfUnique];
@@ -196,62 +198,81 @@ module cbm_mf
   end
 
   // one bank of multipliers, real part then imaginary part
-  // The part is chosen a cycle early, and each product is taken in two halves
-  // of the summed pair that the adder tree joins, to keep the multipliers
-  // narrow and their inputs free of selects.
-  part_t product_high_q2[MfUnique];
-  part_t product_low_q2 [MfUnique];
+  // The part is chosen a cycle early to keep the multiplier inputs free of selects.
+  product_t product_q3[MfUnique];
+  logic [MfUnique-1:0] product_valid;
+  logic operand_valid_q1;
 
+  // a part carries a sample when its token is in range and has data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 0; k < MfUnique; k++) begin
-        product_high_q2[k] <= '0;
-        product_low_q2[k]  <= '0;
-      end
+      operand_valid_q1 <= 1'b0;
+    end else if (token_i.slot) begin
+      operand_valid_q1 <= shift && token_i.data_valid;
     end else begin
-      for (int k = 0; k < MfUnique; k++) begin
-        product_high_q2[k] <= PartW'($signed(operand_q1[k][PreW-1:PreSplit])) * PartW'(coef_q1[k]);
-        product_low_q2[k]  <= PartW'({1'b0, operand_q1[k][PreSplit-1:0]}) * PartW'(coef_q1[k]);
-      end
+      operand_valid_q1 <= header_delay_q[0].slot && header_delay_q[0].data_valid &&
+          (int'(header_delay_q[0].channel) < NumChannels);
     end
+  end
+
+  for (genvar k = 0; k < MfUnique; k++) begin : g_product
+    cbm_mul_pipe #(
+        .AW(PreW),
+        .BW(MfCoefW),
+        .Stages(ProductStages)
+    ) u_product (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .valid_i(operand_valid_q1),
+        .a_i(operand_q1[k]),
+        .b_i(coef_q1[k]),
+        .valid_o(product_valid[k]),
+        .product_o(product_q3[k])
+    );
   end
 
   // adder tree in two stages, rounding constant folded into the last group
   localparam int unsigned Groups = (MfUnique + 3) / 4;
 
-  sum_t group_q3[Groups];
+  sum_t group_q4[Groups];
+  logic group_valid_q4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int g = 0; g < Groups; g++) begin
-        group_q3[g] <= '0;
+        group_q4[g] <= '0;
       end
+      group_valid_q4 <= 1'b0;
     end else begin
+      group_valid_q4 <= &product_valid;
       for (int g = 0; g < Groups; g++) begin
         sum_t acc;
         acc = (g == Groups - 1) ? RoundHalf : '0;
         for (int k = 4 * g; k < 4 * g + 4; k++) begin
           if (k < MfUnique) begin
-            acc = acc + (SumW'(product_high_q2[k]) <<< PreSplit) + SumW'(product_low_q2[k]);
+            acc = acc + SumW'(product_q3[k]);
           end
         end
-        group_q3[g] <= acc;
+        group_q4[g] <= acc;
       end
     end
   end
 
-  sum_t total_q4;
+  sum_t total_q5;
+  logic total_valid_q5;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      total_q4 <= '0;
+      total_q5 <= '0;
+      total_valid_q5 <= 1'b0;
     end else begin
       sum_t acc;
       acc = '0;
       for (int g = 0; g < Groups; g++) begin
-        acc = acc + group_q3[g];
+        acc = acc + group_q4[g];
       end
-      total_q4 <= acc;
+      total_q5 <= acc;
+      total_valid_q5 <= group_valid_q4;
     end
   end
 
@@ -260,28 +281,37 @@ module cbm_mf
   logic clip;
   logic signed [DemodW-1:0] limited;
 
-  assign wide = WideW'(total_q4 >>> CoefFracW);
+  assign wide = WideW'(total_q5 >>> CoefFracW);
   assign clip = (wide > WideW'(OutMax)) || (wide < WideW'(OutMin));
   assign limited = clip ? (wide[WideW-1] ? OutMin : OutMax) : wide[DemodW-1:0];
 
-  header_t header_delay_q[HeaderDelay];
-  logic signed [DemodW-1:0] re_q5;
+  logic signed [DemodW-1:0] re_q6;
+  logic re_clip_q6;
   mf_token_t token_q;
+  logic [NumChannels-1:0] saturation_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < HeaderDelay; i++) begin
         header_delay_q[i] <= '0;
       end
-      re_q5   <= '0;
+      re_q6   <= '0;
+      re_clip_q6 <= 1'b0;
       token_q <= '0;
+      saturation_q <= '0;
     end else begin
       header_delay_q[0] <= header_in;
       for (int i = 1; i < HeaderDelay; i++) begin
         header_delay_q[i] <= header_delay_q[i-1];
       end
       if (header_delay_q[HeaderDelay-2].slot) begin
-        re_q5 <= limited;
+        re_q6 <= limited;
+        re_clip_q6 <= clip && total_valid_q5;
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        saturation_q[c] <= header_delay_q[HeaderDelay-1].slot &&
+            (re_clip_q6 || (clip && total_valid_q5)) &&
+            (int'(header_delay_q[HeaderDelay-1].channel) == c);
       end
       token_q.slot <= header_delay_q[HeaderDelay-1].slot;
       token_q.channel <= header_delay_q[HeaderDelay-1].channel;
@@ -290,13 +320,14 @@ module cbm_mf
       token_q.channel_reset <= header_delay_q[HeaderDelay-1].channel_reset;
       token_q.gen <= header_delay_q[HeaderDelay-1].gen;
       if (header_delay_q[HeaderDelay-1].slot) begin
-        token_q.sample.re <= header_delay_q[HeaderDelay-1].data_valid ? re_q5 : '0;
+        token_q.sample.re <= header_delay_q[HeaderDelay-1].data_valid ? re_q6 : '0;
         token_q.sample.im <= header_delay_q[HeaderDelay-1].data_valid ? limited : '0;
       end
     end
   end
 
   assign token_o = token_q;
+  assign saturation_o = saturation_q;
 
   `CBM_ASSERT(a_slot_spacing, token_i.slot |=> !token_i.slot, clk_i, rst_ni)
   `CBM_ASSERT(a_ack_one_cycle, ram_rsp_o.ack |=> !ram_rsp_o.ack, clk_i, rst_ni)
@@ -305,7 +336,8 @@ module cbm_mf
   `CBM_ASSERT_KNOWN(a_header_known, header_in, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_out_known, token_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_rsp_known, ram_rsp_o, clk_i, rst_ni)
-  `CBM_COVER(c_saturated, clip && header_delay_q[HeaderDelay-2].data_valid, clk_i, rst_ni)
+  `CBM_ASSERT(a_saturation_with_data, |saturation_o |-> token_o.data_valid, clk_i, rst_ni)
+  `CBM_COVER(c_saturated, |saturation_o, clk_i, rst_ni)
   `CBM_COVER(c_refused, ram_rsp_o.err, clk_i, rst_ni)
 
 endmodule

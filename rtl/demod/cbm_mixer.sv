@@ -12,7 +12,8 @@ module cbm_mixer
     input chan_cfg_t chan_cfg_i[NumChannels],
     input carrier_corr_t corr_i[NumChannels],
 
-    output mf_token_t token_o
+    output mf_token_t token_o,
+    output logic [NumChannels-1:0] saturation_o
 );
 
   `include "cbm_assert.svh"
@@ -22,8 +23,6 @@ module cbm_mixer
   localparam int unsigned HoldW = $clog2(CorrHoldTokens + 1);
   localparam int unsigned ProductW = BinSampleW + SinW;
   localparam int unsigned SumW = ProductW + 1;
-  localparam int unsigned ChunkW = BinSampleW / 3;
-  localparam int unsigned PartW = ChunkW + SinW + 1;
   // sine amplitude is 2^17 and the output keeps the top DemodW bits of the bin sample
   localparam int unsigned OutShift = (SinW - 1) + (BinSampleW - DemodW);
   localparam logic signed [SumW-1:0] RoundHalf = SumW'(1) <<< (OutShift - 1);
@@ -180,45 +179,76 @@ module cbm_mixer
   assign header_q6 = header_delay_q[SinLatency-1];
   assign sample_q6 = sample_delay_q[SinLatency-1];
 
-  // sample times exp(-j phase), each sample in three parts
-  typedef struct packed {
-    logic signed [PartW-1:0] high;
-    logic signed [PartW-1:0] middle;
-    logic signed [PartW-1:0] low;
-  } product_parts_t;
+  // sample times exp(-j phase)
+  typedef logic signed [ProductW-1:0] product_t;
 
-  function automatic product_parts_t times(input logic signed [BinSampleW-1:0] sample,
-                                           input logic signed [SinW-1:0] factor);
-    product_parts_t parts;
-    parts.high   = PartW'($signed(sample[BinSampleW-1:2*ChunkW])) * PartW'(factor);
-    parts.middle = PartW'({1'b0, sample[2*ChunkW-1:ChunkW]}) * PartW'(factor);
-    parts.low    = PartW'({1'b0, sample[ChunkW-1:0]}) * PartW'(factor);
-    return parts;
-  endfunction
-
-  function automatic logic signed [SumW-1:0] join_parts(input product_parts_t parts);
-    return (SumW'(parts.high) <<< (2 * ChunkW)) + (SumW'(parts.middle) <<< ChunkW)
-        + SumW'(parts.low);
-  endfunction
-
-  product_parts_t re_cos_q7;
-  product_parts_t im_sin_q7;
-  product_parts_t im_cos_q7;
-  product_parts_t re_sin_q7;
+  product_t re_cos_q7;
+  product_t im_sin_q7;
+  product_t im_cos_q7;
+  product_t re_sin_q7;
+  logic [3:0] product_valid;
   header_t header_q7;
+
+  cbm_mul_pipe #(
+      .AW(BinSampleW),
+      .BW(SinW),
+      .Stages(1)
+  ) u_re_cos (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(header_q6.data_valid),
+      .a_i(sample_q6.re),
+      .b_i(cos_value),
+      .valid_o(product_valid[0]),
+      .product_o(re_cos_q7)
+  );
+
+  cbm_mul_pipe #(
+      .AW(BinSampleW),
+      .BW(SinW),
+      .Stages(1)
+  ) u_im_sin (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(header_q6.data_valid),
+      .a_i(sample_q6.im),
+      .b_i(sin_value),
+      .valid_o(product_valid[1]),
+      .product_o(im_sin_q7)
+  );
+
+  cbm_mul_pipe #(
+      .AW(BinSampleW),
+      .BW(SinW),
+      .Stages(1)
+  ) u_im_cos (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(header_q6.data_valid),
+      .a_i(sample_q6.im),
+      .b_i(cos_value),
+      .valid_o(product_valid[2]),
+      .product_o(im_cos_q7)
+  );
+
+  cbm_mul_pipe #(
+      .AW(BinSampleW),
+      .BW(SinW),
+      .Stages(1)
+  ) u_re_sin (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(header_q6.data_valid),
+      .a_i(sample_q6.re),
+      .b_i(sin_value),
+      .valid_o(product_valid[3]),
+      .product_o(re_sin_q7)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      re_cos_q7 <= '0;
-      im_sin_q7 <= '0;
-      im_cos_q7 <= '0;
-      re_sin_q7 <= '0;
       header_q7 <= '0;
     end else begin
-      re_cos_q7 <= times(sample_q6.re, cos_value);
-      im_sin_q7 <= times(sample_q6.im, sin_value);
-      im_cos_q7 <= times(sample_q6.im, cos_value);
-      re_sin_q7 <= times(sample_q6.re, sin_value);
       header_q7 <= header_q6;
     end
   end
@@ -231,8 +261,8 @@ module cbm_mixer
   logic re_clip;
   logic im_clip;
 
-  assign re_wide = WideW'((join_parts(re_cos_q7) + join_parts(im_sin_q7) + RoundHalf) >>> OutShift);
-  assign im_wide = WideW'((join_parts(im_cos_q7) - join_parts(re_sin_q7) + RoundHalf) >>> OutShift);
+  assign re_wide = WideW'((SumW'(re_cos_q7) + SumW'(im_sin_q7) + RoundHalf) >>> OutShift);
+  assign im_wide = WideW'((SumW'(im_cos_q7) - SumW'(re_sin_q7) + RoundHalf) >>> OutShift);
   assign re_clip = (re_wide > WideW'(OutMax)) || (re_wide < WideW'(OutMin));
   assign im_clip = (im_wide > WideW'(OutMax)) || (im_wide < WideW'(OutMin));
 
@@ -244,11 +274,17 @@ module cbm_mixer
   endfunction
 
   mf_token_t token_q;
+  logic [NumChannels-1:0] saturation_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= '0;
+      saturation_q <= '0;
     end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        saturation_q[c] <= header_q7.data_valid && (re_clip || im_clip) &&
+            (int'(header_q7.channel) == c);
+      end
       token_q.slot <= header_q7.slot;
       token_q.channel <= header_q7.channel;
       token_q.frame <= header_q7.frame;
@@ -261,11 +297,14 @@ module cbm_mixer
   end
 
   assign token_o = token_q;
+  assign saturation_o = saturation_q;
 
   `CBM_ASSERT(a_slot_spacing, token_i.slot |=> !token_i.slot, clk_i, rst_ni)
   `CBM_ASSERT(a_reset_on_slot, token_i.channel_reset |-> token_i.slot, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_header_known, header_in, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_out_known, token_o, clk_i, rst_ni)
+  `CBM_ASSERT(a_products_aligned, product_valid == {4{header_q7.data_valid}}, clk_i, rst_ni)
+  `CBM_ASSERT(a_saturation_with_data, |saturation_o |-> token_o.data_valid, clk_i, rst_ni)
   `CBM_COVER(c_saturated, header_q7.data_valid && (re_clip || im_clip), clk_i, rst_ni)
 
 endmodule

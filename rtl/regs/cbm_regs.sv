@@ -43,6 +43,7 @@ module cbm_regs
 
     input chz_events_t chz_events_i[NumInputs],
     input chan_events_t chan_events_i[NumChannels],
+    input demod_events_t demod_events_i[NumChannels],
     input time_events_t time_events_i,
     input logic record_drop_i,
 
@@ -138,6 +139,8 @@ module cbm_regs
   logic [CounterW-1:0] chan_count[NumChannels][ChanCounters];
   logic [ChanCounters-1:0] chan_count_clear[NumChannels];
   logic [ChanCounters-1:0] chan_count_inc[NumChannels];
+  demod_events_t chan_flags_q[NumChannels];
+  demod_events_t chan_flags_d[NumChannels];
 
   sel_cfg_t sel_shadow_q;
   sel_cfg_t sel_shadow_d;
@@ -323,6 +326,9 @@ module cbm_regs
             read_value[1] = sym_lock_i[c];
             read_value[2] = frame_lock_i[c];
             read_value[3] = polarity_i[c];
+          end else if (window_offset == ChanFlags) begin
+            read_value[0] = chan_flags_q[c].mixer_saturation;
+            read_value[1] = chan_flags_q[c].mf_saturation;
           end else if (access == AccWc) begin
             read_value[CounterW-1:0] = chan_count[c][window_offset[4:2]];
           end else begin
@@ -418,7 +424,8 @@ module cbm_regs
       int_event[IntLockBase+c] = chan_events_i[c].lock_loss || chan_events_i[c].frame_lock_loss;
       int_event[IntErrorBase+c] = chan_events_i[c].crc_error || chan_events_i[c].cycle_slip ||
           chan_events_i[c].request_overrun || chan_events_i[c].index_mismatch ||
-          chan_events_i[c].outlier;
+          chan_events_i[c].outlier || demod_events_i[c].mixer_saturation ||
+          demod_events_i[c].mf_saturation;
     end
   end
 
@@ -516,6 +523,17 @@ module cbm_regs
             chan_image(chan_shadow_q[c], window_offset), pwdata_i, pstrb_i)
         );
       end
+
+      // sticky saturation flags
+      chan_flags_d[c] = chan_flags_q[c];
+      if (selected && window_offset == ChanFlags) begin
+        chan_flags_d[c].mixer_saturation = chan_flags_q[c].mixer_saturation && !set_bits[0];
+        chan_flags_d[c].mf_saturation = chan_flags_q[c].mf_saturation && !set_bits[1];
+      end
+      chan_flags_d[c].mixer_saturation = chan_flags_d[c].mixer_saturation ||
+          demod_events_i[c].mixer_saturation;
+      chan_flags_d[c].mf_saturation = chan_flags_d[c].mf_saturation ||
+          demod_events_i[c].mf_saturation;
 
       for (int k = 0; k < ChanCounters; k++) begin
         chan_count_clear[c][k] = selected && (window_offset == ChanCountBase + 7'(4 * k));
@@ -682,6 +700,7 @@ module cbm_regs
       for (int c = 0; c < NumChannels; c++) begin
         chan_shadow_q[c] <= ChanCfgReset;
         chan_active_q[c] <= ChanCfgReset;
+        chan_flags_q[c] <= '0;
       end
       sel_shadow_q <= SelCfgReset;
       sel_active_q <= SelCfgReset;
@@ -724,6 +743,7 @@ module cbm_regs
       chz_overflow_q <= chz_overflow_d;
       chan_shadow_q <= chan_shadow_d;
       chan_active_q <= chan_active_d;
+      chan_flags_q <= chan_flags_d;
       sel_shadow_q <= sel_shadow_d;
       sel_active_q <= sel_active_d;
       dpll_shadow_q <= dpll_shadow_d;

@@ -46,6 +46,7 @@ package cbm_regs_map_pkg;
   localparam logic [6:0] ChanSync = 7'h2C;
   localparam logic [6:0] ChanGroupDelay = 7'h30;
   localparam logic [6:0] ChanStatus = 7'h34;
+  localparam logic [6:0] ChanFlags = 7'h38;
   localparam logic [6:0] ChanCountBase = 7'h40;
   localparam int unsigned ChanCounters = 8;
 
@@ -136,8 +137,8 @@ package cbm_regs_map_pkg;
   localparam logic [IncW-1:0] NominalIncReset = 52'h3_0000_0000_0000;
   // 2^16 / 3.0 ns in Q16.16
   localparam logic [31:0] CodeScaleReset = 32'h5555_5555;
-  // a sync hit needs |C| >= 1024, about 0.6 of a full match at 27 LSB soft symbols
-  localparam logic [15:0] SyncThreshReset = 16'd512;
+  // 0.6 of a full match in Q0.16
+  localparam logic [15:0] SyncThreshReset = 16'h999A;
   // es/n0 margin of 2.0 in Q8.8
   localparam logic [31:0] SwitchMarginReset = 32'h0000_0200;
   // 2^-10 ns per epoch, about 1e-9 in frequency at 1 ms epochs
@@ -233,6 +234,7 @@ package cbm_regs_map_pkg;
       ChanCrAid, ChanCarLock, ChanSymLock, ChanSync, ChanGroupDelay:
       access = AccSh;
       ChanStatus: access = AccRo;
+      ChanFlags: access = AccW1c;
       default: begin
         if (offset >= ChanCountBase && offset < ChanCountBase + 7'(4 * ChanCounters)) begin
           access = AccWc;

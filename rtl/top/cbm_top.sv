@@ -127,6 +127,8 @@ module cbm_top
   carrier_corr_t carrier_corr[NumChannels];
   mf_token_t mixed_token;
   mf_token_t filtered_token;
+  logic [NumChannels-1:0] mixer_saturation;
+  logic [NumChannels-1:0] mf_saturation;
 
   cbm_mixer #(
       .NumChannels(NumChannels)
@@ -135,8 +137,9 @@ module cbm_top
       .rst_ni    (rst_n),
       .token_i   (token),
       .chan_cfg_i(chan_cfg),
-      .corr_i    (carrier_corr),
-      .token_o   (mixed_token)
+      .corr_i      (carrier_corr),
+      .token_o     (mixed_token),
+      .saturation_o(mixer_saturation)
   );
 
   cbm_mf #(
@@ -147,8 +150,9 @@ module cbm_top
       .token_i   (mixed_token),
       .chan_cfg_i(chan_cfg),
       .ram_req_i (mf_ram_req),
-      .ram_rsp_o (mf_ram_rsp),
-      .token_o   (filtered_token)
+      .ram_rsp_o   (mf_ram_rsp),
+      .token_o     (filtered_token),
+      .saturation_o(mf_saturation)
   );
 
   // timing and carrier recovery
@@ -367,6 +371,7 @@ module cbm_top
   // per-channel events and lock status
   logic [NumChannels-1:0] car_lock_q;
   logic [NumChannels-1:0] sym_lock_q;
+  demod_events_t demod_events[NumChannels];
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_events
     always_comb begin
@@ -375,6 +380,8 @@ module cbm_top
       chan_events[channel].request_overrun = request_overrun[channel];
       chan_events[channel].index_mismatch = index_mismatch[channel];
       chan_events[channel].outlier = outlier[channel];
+      demod_events[channel].mixer_saturation = mixer_saturation[channel];
+      demod_events[channel].mf_saturation = mf_saturation[channel];
     end
 
     // lock flags follow the channel's latest symbol token
@@ -426,6 +433,7 @@ module cbm_top
       .mf_ram_rsp_i         (mf_ram_rsp),
       .chz_events_i         (chz_events),
       .chan_events_i        (chan_events),
+      .demod_events_i       (demod_events),
       .time_events_i        (time_events),
       .record_drop_i        (record_drop),
       .loop_state_i         (loop_state),

@@ -1,0 +1,8 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/common/cbm_mul_pipe.sv
+rtl/demod/cbm_sincos_pkg.sv
+rtl/demod/cbm_sincos.sv
+rtl/demod/cbm_mixer.sv
+rtl/demod/cbm_mf.sv
+dv/front/demod_tb.sv
