@@ -22,11 +22,13 @@ where ``nominal_inc`` is unsigned 4.48 ns and F is the signed 40-bit frequency w
 units of 2^-48 ns per cycle. A sum of zero or less gives I = 2^-48 ns, and a sum of 16 ns
 or more gives the largest 4.48 value, so local time never stands still or runs backward.
 
-The accumulator is a one-cycle recurrence. The fraction add runs beside four nanosecond
-candidates (ns + I, ns + I + 1, and both less 10^9), and the fraction carry and the sign
-of the wrapped candidate pick one. The seconds count takes the wrap one cycle later, and
-the published time is the realigned copy delayed to match the edge generators, so every
-published value is a consistent (seconds, ns, fraction) triple.
+The accumulator is a one-cycle recurrence on the nanoseconds and fraction taken as one
+78-bit word. The sum with the increment and the same sum less one second are formed side
+by side, and the sign of the second picks one. The seconds count takes the wrap one cycle
+later, and the published time is the realigned copy delayed to match the edge
+generators, so every published value is a consistent (seconds, ns, fraction) triple.
+``nominal_inc`` and ``code_scale`` are registered once inside the NCO before use, so a new
+nominal increment takes one cycle longer to reach ``increment_o`` than a new loop word.
 
 The NCO publishes ``time_o`` and ``increment_o``, the increment of the interval that
 starts at ``time_o``. In a cycle that is not a step cycle (below), the next cycle's
@@ -75,7 +77,8 @@ A generator asserts its strobe in the cycle whose interval [``time_o``, ``time_o
 where S is ``nco_cfg_t.code_scale``, unsigned Q16.16 in codes per nanosecond, set to
 2^32 / (nominal period in ns). For the 3.0 ns nominal increment S = 0x5555_5555. The
 distance E - ``time_o`` is truncated to 20 fraction bits before the product, and round
-means half up. A converter rebuilds the edge as ``time_o`` + code / S.
+means half up. The 24 x 32-bit product is registered twice. A converter rebuilds the edge
+as ``time_o`` + code / S.
 
 The code saturates rather than wraps. While the increment is above nominal the exact
 product can reach 65,536 or more, and the code then reads 0xFFFF. The rebuilt edge is then
@@ -125,9 +128,15 @@ the NCO, keep the load and drop the jam.
    * - From
      - To
      - Cycles
-   * - ``freq_i`` or ``nominal_inc`` changes
+   * - ``freq_i`` changes
      - ``increment_o`` shows the new increment
      - 8
+   * - ``nominal_inc`` changes
+     - ``increment_o`` shows the new increment
+     - 9
+   * - ``code_scale`` changes
+     - first strobe whose code uses the new scale
+     - 4
    * - ``jam_i``
      - step cycle
      - 10

@@ -10,6 +10,7 @@ module tb_nco;
   localparam logic [IncW-1:0] NominalInc = IncW'(3) << NsFracW;
   localparam logic [31:0] NominalScale = 32'h5555_5555;
   localparam int unsigned IncLatency = 8;
+  localparam int unsigned ScaleLatency = 5;
 
   logic clk;
   logic rst_n;
@@ -37,7 +38,7 @@ module tb_nco;
   localparam int unsigned EdgeLatency = 5;
   logic [PeriodW-1:0] prog_history[EdgeLatency+1];
   logic [PeriodW-1:0] prog_in_force;
-  logic [31:0] scale_history[3];
+  logic [31:0] scale_history[ScaleLatency+1];
   logic [PeriodW-1:0] epoch_history[EdgeLatency+1];
   logic [PeriodW-1:0] epoch_in_force;
 
@@ -45,6 +46,9 @@ module tb_nco;
   int failed;
   longint unsigned cycle;
   int pps_before;
+  bit reset_seen;
+  bit first_strobe_seen[NumEdges];
+  int first_strobes;
 
   cbm_nco dut (
       .clk_i              (clk),
@@ -134,6 +138,7 @@ module tb_nco;
   logic pending_load_valid;
   local_time_t pending_load_time;
   logic [IncW-1:0] increment_history[IncLatency+1];
+  logic [IncW-1:0] previous_nominal;
   int strobes_seen[NumEdges];
   int saturated_seen;
   int steps_seen;
@@ -159,12 +164,14 @@ module tb_nco;
     for (int g = 0; g < NumEdges; g++) previous_edges[g] = '0;
     previous_epoch_count = '0;
     stamp_due = 1'b0;
+    for (int g = 0; g < NumEdges; g++) first_strobe_seen[g] = 1'b0;
     for (int i = 0; i <= EdgeLatency; i++) prog_history[i] = cfg.prog_period;
     prog_in_force = cfg.prog_period;
-    for (int i = 0; i < 3; i++) scale_history[i] = cfg.code_scale;
+    for (int i = 0; i <= ScaleLatency; i++) scale_history[i] = cfg.code_scale;
     for (int i = 0; i <= EdgeLatency; i++) epoch_history[i] = cfg.epoch_period;
     epoch_in_force = cfg.epoch_period;
     for (int i = 0; i <= IncLatency; i++) increment_history[i] = NominalInc;
+    previous_nominal = NominalInc;
   endtask
 
   // a discontinuity restarts every generator at the next whole second
@@ -192,7 +199,7 @@ module tb_nco;
         real step_ns;
         real rebuilt;
         real exact;
-        code = code_of(64'(distance), scale_history[2]);
+        code = code_of(64'(distance), scale_history[ScaleLatency]);
         if (code == 17'h1FFFF) begin
           saturated_seen++;
           check(seen[g].code == 16'hFFFF, "code saturates");
@@ -200,7 +207,7 @@ module tb_nco;
           check(seen[g].code == code[15:0], $sformatf(
                 "edge %0d code %h, expected %h", g, seen[g].code, code[15:0]));
           // converter model: edge = cycle time + code / scale
-          step_ns = 65536.0 / real'(scale_history[2]);
+          step_ns = 65536.0 / real'(scale_history[ScaleLatency]);
           rebuilt = real'(seen[g].code) * step_ns;
           exact   = real'(distance) / (2.0 ** 48);
           check((rebuilt - exact) <= step_ns && (exact - rebuilt) <= step_ns, $sformatf(
@@ -223,16 +230,27 @@ module tb_nco;
     now  = flat(time_value);
     live = (increment != '0);
 
-    // published increment follows the loop word
+    // every generator's first strobe after reset is at local time zero, with code 0
+    for (int g = 0; g < NumEdges; g++) begin
+      if (edges[g].strobe && !first_strobe_seen[g]) begin
+        first_strobe_seen[g] = 1'b1;
+        first_strobes++;
+        check(now == 0 && edges[g].code == '0, $sformatf(
+              "edge %0d first strobe at %0d s %0d ns with code %h, expected 0 s and code 0", g,
+              time_value.sec, time_value.ns, edges[g].code));
+      end
+    end
+
+    // published increment follows the loop word, and the nominal increment one cycle later
     for (int i = IncLatency; i > 0; i--) increment_history[i] = increment_history[i-1];
-    increment_history[0] = expected_increment(cfg.nominal_inc, freq);
+    increment_history[0] = expected_increment(previous_nominal, freq);
+    previous_nominal = cfg.nominal_inc;
     if (live && previous_valid) begin
       check(increment == increment_history[IncLatency], "increment follows nominal plus word");
     end
 
-    // the code of a cycle uses the scale of the cycle before it
-    scale_history[2] = scale_history[1];
-    scale_history[1] = scale_history[0];
+    // the code of a cycle uses the scale set five cycles before it
+    for (int i = ScaleLatency; i > 0; i--) scale_history[i] = scale_history[i-1];
     scale_history[0] = cfg.code_scale;
 
     discontinuity = 1'b0;
@@ -319,8 +337,18 @@ module tb_nco;
     previous_valid = live;
   endtask
 
+  // the bench judges nothing before the first reset, because a power-up state may strobe
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      for (int g = 0; g < NumEdges; g++) begin
+        check(!edges[g].strobe, $sformatf("edge %0d quiet in reset", g));
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       cycle++;
       if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
       monitor_cycle();
@@ -374,6 +402,7 @@ module tb_nco;
     while (cycle < 150_000) begin
       int unsigned pick;
       run(20 + ($urandom % 400));
+      @(negedge clk);
       pick = $urandom % 10;
       actions++;
       case (pick)
@@ -390,7 +419,8 @@ module tb_nco;
         6: request_jam(-64'sd1, 64'd999_999_000 + 64'($urandom % 1000), 48'($urandom));
         7: cfg.prog_period = PeriodW'(prog_choices[$urandom%8]);
         8: cfg.epoch_period = PeriodW'(epoch_choices[$urandom%4]);
-        default: run(1);
+        // a smaller scale never clips by more than the assertion allows
+        default: cfg.code_scale = NominalScale - 32'($urandom % (1 << 24));
       endcase
     end
     check(actions > 300, "random actions issued");
@@ -408,6 +438,8 @@ module tb_nco;
     passed = 0;
     failed = 0;
     cycle = 0;
+    reset_seen = 1'b0;
+    first_strobes = 0;
     saturated_seen = 0;
     steps_seen = 0;
     for (int g = 0; g < NumEdges; g++) strobes_seen[g] = 0;
@@ -423,11 +455,36 @@ module tb_nco;
     valid_clear = 1'b0;
     frame = '0;
     frame_phase = '0;
+
+    // a start from power-up state runs one edge before the reset arrives, with the design's
+    // assertions off until then because that state is arbitrary
+    if ($test$plusargs("start_live")) begin
+      $assertoff(0, dut);
+      rst_n = 1'b1;
+      @(posedge clk);
+      #0.1;
+      for (int g = 0; g < NumEdges; g++) begin
+        if (edges[g].strobe) $display("edge %0d strobes with code %h before the reset", g,
+                                      edges[g].code);
+      end
+      #0.6;
+    end
     rst_n = 1'b0;
+    #0.1;
+    $asserton(0, dut);
     reset_monitor();
     run(4);
     @(negedge clk);
     rst_n = 1'b1;
+
+    if ($test$plusargs("start_live")) begin
+      run(400);
+      check(first_strobes == NumEdges, $sformatf("%0d of %0d generators strobed after reset",
+                                                 first_strobes, NumEdges));
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "nco bench failed");
+      $finish;
+    end
 
     if ($test$plusargs("random")) begin
       run_random();

@@ -9,3 +9,10 @@ nco_random_3_CMD = $(call sim_cmd,dv/nco/nco_tb.f,tb_nco,3,+random)
 
 TESTS += nco_random_state
 nco_random_state_CMD = $(call sim_cmd_random,dv/nco/nco_tb.f,tb_nco,4,,cbm_nco)
+
+# power-up state of the NCO, one clock edge before the reset
+TESTS += nco_start_live_5
+nco_start_live_5_CMD = $(call sim_cmd_random,dv/nco/nco_tb.f,tb_nco,5,+start_live,cbm_nco)
+
+TESTS += nco_start_live_6
+nco_start_live_6_CMD = $(call sim_cmd_random,dv/nco/nco_tb.f,tb_nco,6,+start_live,cbm_nco)

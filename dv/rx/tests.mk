@@ -27,7 +27,7 @@ endef
 $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_run,$(p),$(s)))))
 
 TESTS += rx_toa_target
-rx_toa_target_CMD = $(PYTHON) dv/rx/toa_target.py --epochs 200 --ratio 1.25 --report $(BUILD)/rx/toa_target.txt \
+rx_toa_target_CMD = $(PYTHON) dv/rx/toa_target.py --channels 2 --epochs 200 --ratio 1.25 --report $(BUILD)/rx/toa_target.txt \
   $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(BUILD)/rx/toa_$(p)db_s$(s).txt))
 $(BUILD)/logs/rx_toa_target.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_RUNS)))
 
@@ -41,7 +41,7 @@ endef
 $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_large_run,$(p),$(s)))))
 
 TESTS += rx_toa_large_target
-rx_toa_large_target_CMD = $(PYTHON) dv/rx/toa_target.py --epochs 200 --ratio 1.25 --report $(BUILD)/rx/toa_large_target.txt \
+rx_toa_large_target_CMD = $(PYTHON) dv/rx/toa_target.py --channels 8 --epochs 200 --ratio 1.25 --report $(BUILD)/rx/toa_large_target.txt \
   $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(BUILD)/rx/toa_large_$(p)db_s$(s).txt))
 $(BUILD)/logs/rx_toa_large_target.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_LARGE_RUNS)))
 

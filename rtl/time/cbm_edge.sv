@@ -19,10 +19,11 @@ module cbm_edge
   localparam int unsigned DiffIntW = IncIntW;
   localparam int unsigned CodeDiffFracW = 20;
   localparam int unsigned CodeDiffW = DiffIntW + CodeDiffFracW;
-  localparam int unsigned ScaleHalfW = 16;
-  localparam int unsigned ProductW = CodeDiffW + 2 * ScaleHalfW;
-  localparam int unsigned ProductFracW = CodeDiffFracW + ScaleHalfW;
-  localparam logic [CodeDiffW+ScaleHalfW-1:0] RoundHalf = 1 << (ProductFracW - 1);
+  localparam int unsigned ScaleW = 32;
+  localparam int unsigned ScaleFracW = 16;
+  localparam int unsigned ProductW = CodeDiffW + ScaleW;
+  localparam int unsigned ProductFracW = CodeDiffFracW + ScaleFracW;
+  localparam logic [ProductW-1:0] RoundHalf = ProductW'(1) << (ProductFracW - 1);
   localparam logic [ProductW-1:0] ClipLimit = ProductW'(65536 + 256) << ProductFracW;
   localparam logic [NsW-1:0] NsMax = NsW'(NsPerSecond - 1);
   localparam logic signed [DiffW-1:0] SecondNs = DiffW'(NsPerSecond);
@@ -53,14 +54,13 @@ module cbm_edge
   logic [IncW-1:0] distance2_q;
   logic [IncW-1:0] increment2_q;
 
-  // stage 3 registers
-  logic hit3_q;
-  logic [CodeDiffW-1:0] distance3_q;
-
-  // stage 4 registers
-  logic hit4_q;
-  logic [CodeDiffW+ScaleHalfW-1:0] product_low4_q;
-  logic [CodeDiffW+ScaleHalfW-1:0] product_high4_q;
+  // code product, registered twice
+  logic hit4;
+  logic [ProductW-1:0] product4;
+  // the bits below the code only carry into it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProductW-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   edge_out_t edge_q;
 
@@ -155,42 +155,31 @@ module cbm_edge
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit3_q <= 1'b0;
-      distance3_q <= '0;
-    end else begin
-      hit3_q <= hit;
-      distance3_q <= distance2_q[IncW-1-:CodeDiffW];
-    end
-  end
+  // stages 3 and 4: distance times scale
+  cbm_mul_pipe #(
+      .AW(CodeDiffW),
+      .BW(ScaleW),
+      .Stages(2),
+      .Signed(1'b0)
+  ) u_code_product (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (hit),
+      .a_i      (distance2_q[IncW-1-:CodeDiffW]),
+      .b_i      (code_scale_i),
+      .valid_o  (hit4),
+      .product_o(product4)
+  );
 
-  // stage 4: split product, rounded to the nearest code
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit4_q <= 1'b0;
-      product_low4_q <= '0;
-      product_high4_q <= '0;
-    end else begin
-      hit4_q <= hit3_q;
-      product_low4_q <= distance3_q * code_scale_i[ScaleHalfW-1:0] + RoundHalf;
-      product_high4_q <= distance3_q * code_scale_i[2*ScaleHalfW-1:ScaleHalfW];
-    end
-  end
-
-  // stage 5: sum and saturate
-  // the bits below the code only carry into it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProductW-1:0] product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign product = ProductW'(product_low4_q) + (ProductW'(product_high4_q) << ScaleHalfW);
+  // stage 5: round to the nearest code and saturate
+  assign product = product4 + RoundHalf;
   assign code_saturated = product[ProductW-1:ProductFracW+CodeW] != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edge_q <= '0;
     end else begin
-      edge_q.strobe <= hit4_q;
+      edge_q.strobe <= hit4;
       edge_q.code   <= code_saturated ? '1 : product[ProductFracW+:CodeW];
     end
   end
@@ -198,11 +187,11 @@ module cbm_edge
   assign edge_o = edge_q;
 
   // a clip larger than 256 codes means the scale does not match the increment
-  `CBM_ASSERT(code_clip_small, (hit4_q && code_saturated) |-> (product < ClipLimit), clk_i, rst_ni)
+  `CBM_ASSERT(code_clip_small, (hit4 && code_saturated) |-> (product < ClipLimit), clk_i, rst_ni)
   `CBM_ASSERT(edge_ns_in_second, edge_ns_q <= NsMax, clk_i, rst_ni)
   `CBM_ASSERT(edge_spacing, hit |=> !hit ##1 !hit, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(edge_known, edge_q, clk_i, rst_ni)
-  `CBM_COVER(code_clipped, hit4_q && code_saturated, clk_i, rst_ni)
+  `CBM_COVER(code_clipped, hit4 && code_saturated, clk_i, rst_ni)
   `CBM_COVER(edge_reseed, reseed, clk_i, rst_ni)
 
 endmodule

@@ -38,6 +38,7 @@ module cbm_nco
   localparam logic signed [WrapW-1:0] SecondNs = WrapW'(NsPerSecond);
   localparam logic [IncW-1:0] IncMax = '1;
   localparam logic [IncW-1:0] ResetInc = IncW'(3) << NsFracW;
+  localparam logic [31:0] ResetScale = 32'h5555_5555;
 
   typedef struct packed {
     local_time_t time_value;
@@ -49,6 +50,8 @@ module cbm_nco
   } time_slot_t;
 
   // increment in force
+  logic [IncW-1:0] nominal_q;
+  logic [31:0] code_scale_q;
   logic signed [SumW:0] inc_sum;
   logic [IncW-1:0] inc_q;
 
@@ -85,12 +88,8 @@ module cbm_nco
   logic [SecW-1:0] sec_add_q;
   logic sec_load_q;
   logic [SecW-1:0] sec_q;
-  logic [NsFracW:0] frac_sum;
-  logic [NsW-1:0] ns_carry0;
-  logic [NsW-1:0] ns_carry1;
-  logic signed [WrapW-1:0] ns_wrap0;
-  logic signed [WrapW-1:0] ns_wrap1;
-  logic [NsW-1:0] acc_ns_d;
+  logic [NsW+NsFracW-1:0] acc_sum;
+  logic signed [WrapW+NsFracW-1:0] acc_wrap;
   logic wrap_d;
 
   // aligned time and its delay line
@@ -110,8 +109,20 @@ module cbm_nco
   logic time_o_loop_jam;
   logic time_o_load;
 
+  // the configuration comes from the register block's far side, so it is registered here
+  // once more and a new nominal increment takes one cycle longer than a new loop word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nominal_q <= ResetInc;
+      code_scale_q <= ResetScale;
+    end else begin
+      nominal_q <= cfg_i.nominal_inc;
+      code_scale_q <= cfg_i.code_scale;
+    end
+  end
+
   // nominal plus loop word, kept above zero
-  assign inc_sum = $signed({2'b00, cfg_i.nominal_inc}) + (SumW + 1)'(freq_i);
+  assign inc_sum = $signed({2'b00, nominal_q}) + (SumW + 1)'(freq_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,22 +217,10 @@ module cbm_nco
     end
   end
 
-  // carry-select step: both carries and both wraps beside the fraction add
-  assign frac_sum  = {1'b0, acc_frac_q} + {1'b0, add_frac_q};
-  assign ns_carry0 = acc_ns_q + add_ns_q;
-  assign ns_carry1 = acc_ns_q + add_ns_q + 1'b1;
-  assign ns_wrap0  = $signed({2'b00, acc_ns_q}) + add_ns_wrap_q;
-  assign ns_wrap1  = $signed({2'b00, acc_ns_q}) + add_ns_wrap_q + 1'b1;
-
-  always_comb begin
-    if (frac_sum[NsFracW]) begin
-      wrap_d   = (ns_wrap1 >= 0);
-      acc_ns_d = wrap_d ? ns_wrap1[NsW-1:0] : ns_carry1;
-    end else begin
-      wrap_d   = (ns_wrap0 >= 0);
-      acc_ns_d = wrap_d ? ns_wrap0[NsW-1:0] : ns_carry0;
-    end
-  end
+  // next time and the same less one second, side by side
+  assign acc_sum  = {acc_ns_q, acc_frac_q} + {add_ns_q, add_frac_q};
+  assign acc_wrap = $signed({2'b00, acc_ns_q, acc_frac_q}) + $signed({add_ns_wrap_q, add_frac_q});
+  assign wrap_d   = (acc_wrap >= 0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,10 +235,12 @@ module cbm_nco
         acc_ns_q <= add_load_ns_q;
         acc_frac_q <= add_load_frac_q;
         wrap_q <= 1'b0;
+      end else if (wrap_d) begin
+        {acc_ns_q, acc_frac_q} <= acc_wrap[NsW+NsFracW-1:0];
+        wrap_q <= 1'b1;
       end else begin
-        acc_ns_q <= acc_ns_d;
-        acc_frac_q <= frac_sum[NsFracW-1:0];
-        wrap_q <= wrap_d;
+        {acc_ns_q, acc_frac_q} <= acc_sum;
+        wrap_q <= 1'b0;
       end
       sec_add_q <= add_sec_q;
       sec_load_q <= add_load_q;
@@ -294,7 +295,7 @@ module cbm_nco
         .increment_i (published.increment),
         .step_i      (published.step),
         .period_i    (edge_period[g]),
-        .code_scale_i(cfg_i.code_scale),
+        .code_scale_i(code_scale_q),
         .edge_o      (edges_o[g])
     );
   end
