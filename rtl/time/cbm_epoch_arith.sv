@@ -45,63 +45,18 @@ module cbm_epoch_arith
   localparam logic [DivDW-1:0] IcptDivisor = DivDW'(260);
   localparam logic [DivNW-1:0] IcptHalf = DivNW'(130);
   localparam int unsigned IcptRemW = 9;
-  localparam int unsigned NumSplit = NumW / 2;
-  localparam int unsigned DiffSplit = SqrtInW / 2;
   localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
-
-  localparam int unsigned AddW = 96;
-
-  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
-  // although synthesis can still remap one where its layout estimate has room
-  function automatic logic [AddW-1:0] add_prefix(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                                 logic carry_in);
-    logic [AddW-1:0] generate_bits;
-    logic [AddW-1:0] propagate_bits;
-    logic [AddW-1:0] generate_next;
-    logic [AddW-1:0] propagate_next;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int level = 0; (1 << level) < AddW; level++) begin
-      generate_next  = generate_bits;
-      propagate_next = propagate_bits;
-      for (int bit_index = 1 << level; bit_index < AddW; bit_index++) begin
-        generate_next[bit_index] = generate_bits[bit_index]
-            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
-        propagate_next[bit_index] = propagate_bits[bit_index]
-            & propagate_bits[bit_index-(1<<level)];
-      end
-      generate_bits  = generate_next;
-      propagate_bits = propagate_next;
-    end
-    return a ^ b ^ {generate_bits[AddW-2:0], carry_in};
-  endfunction
-
-  // a wide add over two cycles, the low part with its carry and then the high part
-  function automatic logic [AddW-1:0] add_low(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                              logic carry_in, int unsigned split);
-    logic [AddW-1:0] mask;
-    mask = (AddW'(1) << split) - 1'b1;
-    return (a & mask) + (b & mask) + AddW'(carry_in);
-  endfunction
-
-  function automatic logic [AddW-1:0] add_high(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                               logic [AddW-1:0] low, int unsigned split);
-    logic [AddW-1:0] mask;
-    mask = (AddW'(1) << split) - 1'b1;
-    return (((a >> split) + (b >> split) + AddW'(low[split])) << split) | (low & mask);
-  endfunction
 
   typedef enum logic [4:0] {
     StIdle,
     StRelative,
     StRelative2,
     StNumerator,
-    StNumeratorHigh,
     StNumerator2,
-    StNumerator2High,
     StIcptDivide,
+    StIntercept,
     StDelta,
+    StRange,
     StConvMultiply,
     StOffset,
     StOffset2,
@@ -111,7 +66,6 @@ module cbm_epoch_arith
     StSquareM2,
     StScaleM4,
     StDifference,
-    StDifferenceHigh,
     StSqrt,
     StRatio,
     StRatioDivide,
@@ -138,6 +92,7 @@ module cbm_epoch_arith
   logic signed [NumW-1:0] part_q;
   logic signed [NumW-1:0] num_q;
   logic signed [PosW-1:0] delta_q;
+  logic signed [PosW+4:0] delta_full_q;
   logic signed [DeltaW-1:0] conv_q;
   logic signed [OffsetW-1:0] offset_q;
   logic signed [TimeW-1:0] time_q;
@@ -145,29 +100,15 @@ module cbm_epoch_arith
   logic [SecW-1:0] sec_q;
   logic [2*MulBW-1:0] m2_square_q;
   logic signed [SqrtInW-1:0] diff_q;
-  logic [AddW-1:0] num_low_q;
-  logic [AddW-1:0] part_low_q;
-  logic [AddW-1:0] diff_low_q;
 
-  // shift-add multiplier
+  // shift-add multiplier, one bit of b per cycle
   logic [MulAW-1:0] mul_a_q;
   logic [MulAW-1:0] mul_hi_q;
-  logic [MulAW-1:0] mul_carry_q;
   logic [MulBW-1:0] mul_b_q;
-  logic [MulAW:0] mul_low_q;
-  logic [MulAW-1:0] mul_addend;
-  logic [MulAW-1:0] mul_sum_bits;
-  logic [MulAW-1:0] mul_carry_bits;
+  logic [MulAW:0] mul_sum;
   logic [MulAW+MulBW-1:0] mul_product;
 
-  // the high half stays in carry-save form while the bits shift out, and is added up at the end
-  localparam int unsigned MulHalfW = MulAW / 2;
-  localparam int unsigned MulSteps = MulBW + 2;
-
-  assign mul_addend = mul_b_q[0] ? mul_a_q : '0;
-  assign mul_sum_bits = mul_hi_q ^ mul_carry_q ^ mul_addend;
-  assign mul_carry_bits = (mul_hi_q & mul_carry_q) | (mul_hi_q & mul_addend)
-                        | (mul_carry_q & mul_addend);
+  assign mul_sum = {1'b0, mul_hi_q} + {1'b0, (mul_b_q[0] ? mul_a_q : '0)};
   assign mul_product = {mul_hi_q, mul_b_q};
 
   // restoring divider, quotient shifts into the dividend register
@@ -181,7 +122,7 @@ module cbm_epoch_arith
   logic [IcptRemW+1:0] icpt_trial;
 
   assign div_shifted = {div_rem_q, div_n_q[DivNW-1]};
-  assign div_trial   = (DivDW + 2)'(add_prefix(AddW'(div_shifted), ~AddW'(div_d_q), 1'b1));
+  assign div_trial   = (DivDW + 2)'(div_shifted) - (DivDW + 2)'(div_d_q);
 
   // the intercept's remainder stays below its divisor of 260, so its trial needs few bits
   assign icpt_trial  = {1'b0, div_shifted[IcptRemW:0]} - (IcptRemW + 2)'(IcptDivisor);
@@ -195,49 +136,29 @@ module cbm_epoch_arith
 
   // the remainder stays below 2^41 until the last step, whose remainder is not kept
   assign sqrt_shifted = {sqrt_rem_q, sqrt_x_q[SqrtInW-1-:2]};
-  assign sqrt_trial = (RemW + 1)'(add_prefix(
-      AddW'(sqrt_shifted), ~AddW'({sqrt_root_q, 2'b01}), 1'b1
-  ));
+  assign sqrt_trial = {1'b0, sqrt_shifted} - {1'b0, sqrt_root_q, 2'b01};
 
   // intercept and conversion helpers
   logic num_negative;
-  logic [NumW-1:0] num_bits;
   logic [DivNW-1:0] div_start;
-  logic icpt_negate;
   logic [DeltaW-1:0] icpt_bits;
-  logic signed [DeltaW-1:0] icpt_operand;
-  logic signed [PosW+4:0] delta_full;
   logic [OffsetW-1:0] conv_scaled;
-  logic signed [TimeW-1:0] time_rounded;
   logic signed [OffsetW-1:0] time_sum;
   logic signed [NumW-1:0] rel0_wide;
   logic signed [NumW-1:0] rel1_wide;
-  logic [AddW-1:0] time_below;
-  logic signed [TimeW-1:0] time_plus;
-  logic signed [TimeW-1:0] time_minus;
   logic signed [MulBW+1:0] ratio_den;
   logic [DivNW:0] ratio_rounded;
 
-  // |num| + 130 in one add: ~num + 131 when negative
+  // |num| + 130, rounding half away from zero in the divide below
   assign num_negative = num_q[NumW-1];
-  assign num_bits = num_negative ? ~num_q : num_q;
-  assign div_start = DivNW'(add_prefix(AddW'(num_bits), AddW'(IcptHalf), num_negative));
+  assign div_start = num_negative ? IcptHalf - DivNW'(num_q) : DivNW'(num_q) + IcptHalf;
 
-  // the negated quotient folds into the delta add as an inverted operand and a carry
+  // the quotient's sign is restored in 40 bits, where the most negative value stays as it is
   assign icpt_bits = DeltaW'(div_n_q);
-  assign icpt_negate = num_negative && (icpt_bits != {1'b1, {(DeltaW - 1) {1'b0}}});
-  assign icpt_operand = icpt_negate ? ~icpt_bits : icpt_bits;
-  assign delta_full = (PosW + 5)'(add_prefix(
-      AddW'((PosW + 5)'(delta_q) * 16), AddW'(icpt_operand), icpt_negate
-  ));
   assign conv_scaled = mul_product[MuW+:OffsetW];
 
   // the rounding half is added to the stamp ahead of time
-  assign time_sum = OffsetW'(add_prefix(AddW'(stamp_round_q), AddW'(offset_q), 1'b0));
-  assign time_rounded = TimeW'(time_sum >>> (NsFracW - ToaFracW));
-  assign time_below = add_prefix(AddW'(time_q), ~AddW'(SecondUnits), 1'b1);
-  assign time_plus = TimeW'(add_prefix(AddW'(time_q), AddW'(SecondUnits), 1'b0));
-  assign time_minus = TimeW'(time_below);
+  assign time_sum = $signed(stamp_round_q) + offset_q;
 
   assign rel0_wide = NumW'(rel0_q);
   assign rel1_wide = NumW'(rel1_q);
@@ -261,6 +182,7 @@ module cbm_epoch_arith
       part_q <= '0;
       num_q <= '0;
       delta_q <= '0;
+      delta_full_q <= '0;
       conv_q <= '0;
       offset_q <= '0;
       time_q <= '0;
@@ -270,12 +192,7 @@ module cbm_epoch_arith
       diff_q <= '0;
       mul_a_q <= '0;
       mul_hi_q <= '0;
-      mul_carry_q <= '0;
-      mul_low_q <= '0;
       mul_b_q <= '0;
-      num_low_q <= '0;
-      part_low_q <= '0;
-      diff_low_q <= '0;
       div_trial_q <= '0;
       div_phase_q <= 1'b0;
       div_n_q <= '0;
@@ -312,13 +229,8 @@ module cbm_epoch_arith
           rel0_q <= sum0_q - (SumW'(newest_q) << 6);
           rel1_q <= sum1_q - (SumW'(newest_q) << 11);
           delta_q <= newest_q - {stamp_frame_q, MuW'(0)};
-          stamp_round_q <= OffsetW'(add_prefix(
-              AddW'({
-                stamp_time_q.ns, stamp_time_q.frac
-              }),
-              AddW'(1) << (NsFracW - ToaFracW - 1),
-              1'b0
-          ));
+          stamp_round_q <= OffsetW'({stamp_time_q.ns, stamp_time_q.frac})
+                         + (OffsetW'(1) << (NsFracW - ToaFracW - 1));
           state_q <= StRelative2;
         end
 
@@ -329,35 +241,20 @@ module cbm_epoch_arith
 
         // 254 S0 - 6 S1
         StNumerator: begin
-          num_low_q <= add_low(AddW'(rel0_wide <<< 8), ~AddW'(rel0_wide <<< 1), 1'b1, NumSplit);
-          part_low_q <= add_low(AddW'(rel1_wide <<< 2), AddW'(rel1_wide <<< 1), 1'b0, NumSplit);
-          state_q <= StNumeratorHigh;
-        end
-
-        StNumeratorHigh: begin
-          num_q <= NumW'(add_high(
-              AddW'(rel0_wide <<< 8), ~AddW'(rel0_wide <<< 1), num_low_q, NumSplit
-          ));
-          part_q <= NumW'(add_high(
-              AddW'(rel1_wide <<< 2), AddW'(rel1_wide <<< 1), part_low_q, NumSplit
-          ));
+          num_q <= rel0_wide * 254;
+          part_q <= rel1_wide * 6;
           state_q <= StNumerator2;
         end
 
         StNumerator2: begin
-          num_low_q <= add_low(AddW'(num_q), ~AddW'(part_q), 1'b1, NumSplit);
-          state_q   <= StNumerator2High;
-        end
-
-        StNumerator2High: begin
-          num_q <= NumW'(add_high(AddW'(num_q), ~AddW'(part_q), num_low_q, NumSplit));
+          num_q <= num_q - part_q;
           state_q <= StIcptDivide;
           count_q <= '0;
           div_rem_q <= '0;
           div_d_q <= IcptDivisor;
         end
 
-        // round half away from zero: (|num| + 130) / 260
+        // (|num| + 130) / 260
         StIcptDivide: begin
           if (count_q == '0) begin
             div_n_q <= div_start;
@@ -366,15 +263,25 @@ module cbm_epoch_arith
             div_rem_q <= icpt_trial[IcptRemW+1] ? DivDW'(div_shifted[IcptRemW:0])
                                                 : DivDW'(icpt_trial[IcptRemW:0]);
             if (count_q == CountW'(DivNW)) begin
-              state_q <= StDelta;
+              state_q <= StIntercept;
             end
           end
         end
 
+        StIntercept: begin
+          conv_q  <= num_negative ? -$signed(icpt_bits) : $signed(icpt_bits);
+          state_q <= StDelta;
+        end
+
         StDelta: begin
-          conv_q <= DeltaW'(delta_full);
-          toa_range_ok_o <= (delta_full[PosW+4:DeltaW-1] == '0)
-                         || (delta_full[PosW+4:DeltaW-1] == '1);
+          delta_full_q <= (PosW + 5)'(delta_q) * 16 + (PosW + 5)'(conv_q);
+          state_q <= StRange;
+        end
+
+        StRange: begin
+          conv_q <= DeltaW'(delta_full_q);
+          toa_range_ok_o <= (delta_full_q[PosW+4:DeltaW-1] == '0)
+                         || (delta_full_q[PosW+4:DeltaW-1] == '1);
           state_q <= StConvMultiply;
           count_q <= '0;
         end
@@ -382,55 +289,40 @@ module cbm_epoch_arith
         // |D| times the increment
         StConvMultiply: begin
           if (count_q == '0) begin
-            mul_a_q <= MulAW'(increment_q);
-            mul_b_q <= conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
+            mul_a_q  <= MulAW'(increment_q);
+            mul_b_q  <= conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
             mul_hi_q <= '0;
-            mul_carry_q <= '0;
-          end else if (count_q <= CountW'(MulBW)) begin
-            mul_hi_q <= mul_sum_bits >> 1;
-            mul_carry_q <= mul_carry_bits;
-            mul_b_q <= {mul_sum_bits[0], mul_b_q[MulBW-1:1]};
-          end else if (count_q == CountW'(MulBW + 1)) begin
-            mul_low_q <= (MulAW + 1)'(mul_hi_q[MulHalfW-1:0]) + (MulAW + 1)'(mul_carry_q[MulHalfW-1:0]);
           end else begin
-            mul_hi_q <= {
-              mul_hi_q[MulAW-1:MulHalfW] + mul_carry_q[MulAW-1:MulHalfW]
-                         + (MulAW - MulHalfW)'(mul_low_q[MulHalfW]),
-              mul_low_q[MulHalfW-1:0]
-            };
-            mul_carry_q <= '0;
-            if (count_q == CountW'(MulSteps)) begin
+            mul_hi_q <= mul_sum[MulAW:1];
+            mul_b_q  <= {mul_sum[0], mul_b_q[MulBW-1:1]};
+            if (count_q == CountW'(MulBW)) begin
               state_q <= StOffset;
             end
           end
         end
 
         StOffset: begin
-          offset_q <= OffsetW'(add_prefix(
-              AddW'(OffsetW'(conv_q[DeltaW-1] ? ~conv_scaled : conv_scaled)), '0, conv_q[DeltaW-1]
-          ));
-          state_q <= StOffset2;
+          offset_q <= conv_q[DeltaW-1] ? -$signed(conv_scaled) : $signed(conv_scaled);
+          state_q  <= StOffset2;
         end
 
         // group delay is in 2^-16 ns, the offset in 2^-48 ns
         StOffset2: begin
-          offset_q <= OffsetW'(add_prefix(
-              AddW'(offset_q), ~AddW'(OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW)), 1'b1
-          ));
-          state_q <= StTimeSum;
+          offset_q <= offset_q - (OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW));
+          state_q  <= StTimeSum;
         end
 
         StTimeSum: begin
-          time_q  <= time_rounded;
+          time_q  <= TimeW'(time_sum >>> (NsFracW - ToaFracW));
           state_q <= StTimeWrap;
         end
 
         StTimeWrap: begin
           if (time_q < 0) begin
-            time_q <= time_plus;
+            time_q <= time_q + SecondUnits;
             sec_q  <= stamp_time_q.sec - 1'b1;
-          end else if (!time_below[AddW-1]) begin
-            time_q <= time_minus;
+          end else if (time_q >= SecondUnits) begin
+            time_q <= time_q - SecondUnits;
             sec_q  <= stamp_time_q.sec + 1'b1;
           end else begin
             sec_q <= stamp_time_q.sec;
@@ -449,24 +341,13 @@ module cbm_epoch_arith
         // m2 squared
         StSquareM2: begin
           if (count_q == '0) begin
-            mul_a_q <= MulAW'(moments_q.m2);
-            mul_b_q <= MulBW'(moments_q.m2);
+            mul_a_q  <= MulAW'(moments_q.m2);
+            mul_b_q  <= MulBW'(moments_q.m2);
             mul_hi_q <= '0;
-            mul_carry_q <= '0;
-          end else if (count_q <= CountW'(MulBW)) begin
-            mul_hi_q <= mul_sum_bits >> 1;
-            mul_carry_q <= mul_carry_bits;
-            mul_b_q <= {mul_sum_bits[0], mul_b_q[MulBW-1:1]};
-          end else if (count_q == CountW'(MulBW + 1)) begin
-            mul_low_q <= (MulAW + 1)'(mul_hi_q[MulHalfW-1:0]) + (MulAW + 1)'(mul_carry_q[MulHalfW-1:0]);
           end else begin
-            mul_hi_q <= {
-              mul_hi_q[MulAW-1:MulHalfW] + mul_carry_q[MulAW-1:MulHalfW]
-                         + (MulAW - MulHalfW)'(mul_low_q[MulHalfW]),
-              mul_low_q[MulHalfW-1:0]
-            };
-            mul_carry_q <= '0;
-            if (count_q == CountW'(MulSteps)) begin
+            mul_hi_q <= mul_sum[MulAW:1];
+            mul_b_q  <= {mul_sum[0], mul_b_q[MulBW-1:1]};
+            if (count_q == CountW'(MulBW)) begin
               state_q <= StScaleM4;
               count_q <= '0;
             end
@@ -480,21 +361,10 @@ module cbm_epoch_arith
             mul_a_q <= MulAW'(moments_q.m4);
             mul_b_q <= MulBW'(moments_q.count);
             mul_hi_q <= '0;
-            mul_carry_q <= '0;
-          end else if (count_q <= CountW'(MulBW)) begin
-            mul_hi_q <= mul_sum_bits >> 1;
-            mul_carry_q <= mul_carry_bits;
-            mul_b_q <= {mul_sum_bits[0], mul_b_q[MulBW-1:1]};
-          end else if (count_q == CountW'(MulBW + 1)) begin
-            mul_low_q <= (MulAW + 1)'(mul_hi_q[MulHalfW-1:0]) + (MulAW + 1)'(mul_carry_q[MulHalfW-1:0]);
           end else begin
-            mul_hi_q <= {
-              mul_hi_q[MulAW-1:MulHalfW] + mul_carry_q[MulAW-1:MulHalfW]
-                         + (MulAW - MulHalfW)'(mul_low_q[MulHalfW]),
-              mul_low_q[MulHalfW-1:0]
-            };
-            mul_carry_q <= '0;
-            if (count_q == CountW'(MulSteps)) begin
+            mul_hi_q <= mul_sum[MulAW:1];
+            mul_b_q  <= {mul_sum[0], mul_b_q[MulBW-1:1]};
+            if (count_q == CountW'(MulBW)) begin
               state_q <= StDifference;
             end
           end
@@ -502,19 +372,7 @@ module cbm_epoch_arith
 
         // 2 m2^2 - n m4
         StDifference: begin
-          diff_low_q <= add_low(
-              AddW'(SqrtInW'(m2_square_q) <<< 1), ~AddW'(SqrtInW'(mul_product)), 1'b1, DiffSplit
-          );
-          state_q <= StDifferenceHigh;
-        end
-
-        StDifferenceHigh: begin
-          diff_q <= SqrtInW'(add_high(
-              AddW'(SqrtInW'(m2_square_q) <<< 1),
-              ~AddW'(SqrtInW'(mul_product)),
-              diff_low_q,
-              DiffSplit
-          ));
+          diff_q  <= (SqrtInW'(m2_square_q) <<< 1) - SqrtInW'(mul_product);
           state_q <= StSqrt;
           count_q <= '0;
         end
