@@ -24,7 +24,6 @@ module cbm_toa
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned PosW = FrameW + MuW;
   localparam int unsigned SumW = 48;
-  localparam int unsigned HalfW = SumW / 2;
   localparam int unsigned SpacingW = 5 + MuW;
   localparam int unsigned PointerW = $clog2(SyncLen);
   localparam int unsigned FillW = $clog2(SyncLen + 1);
@@ -34,18 +33,6 @@ module cbm_toa
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic [SumW-1:0] sum_t;
-
-  // one carry-save row, sum in element 0 and carry in element 1
-  typedef sum_t rows_t[2];
-
-  function automatic rows_t carry_save(sum_t a, sum_t b, sum_t c);
-    rows_t rows;
-    rows[0] = a ^ b ^ c;
-    rows[1] = {
-      (a[SumW-2:0] & b[SumW-2:0]) | (a[SumW-2:0] & c[SumW-2:0]) | (b[SumW-2:0] & c[SumW-2:0]), 1'b0
-    };
-    return rows;
-  endfunction
 
   typedef struct packed {
     logic valid;
@@ -79,86 +66,92 @@ module cbm_toa
   sum_t sum1_q[NumChannels];
   sum_t oldest_q[NumChannels];
   logic [PosW-1:0] newest_q[NumChannels];
-  logic [PosW-SpacingW-1:0] newest_next_q[NumChannels];
   logic [JamCountW-1:0] oldest_jam_q[NumChannels];
   logic [FillW-1:0] fill_q[NumChannels];
   logic [FillW-1:0] run_q[NumChannels];
   logic [PointerW-1:0] pointer_q[NumChannels];
   logic [NumChannels-1:0] last_strobe_q;
 
-  // spacing and history address
+  // stage 1: the channel's state, read from the registered input
   index_t in_index;
-  index_t input_index;
-  logic [SpacingW-1:0] spacing_low;
-  logic spacing_borrow;
-  logic spacing_ok;
-  logic fresh;
-  logic [PointerW-1:0] write_pointer;
-  logic history_read;
-
   stage_t s1_q;
-  logic [SpacingW-1:0] spacing_q;
-  logic restart_q;
-  logic [PointerW-1:0] write_pointer_q;
-  logic [JamCountW-1:0] jam_q;
-  sum_t input_position;
-  sum_t rows0[2];
-  sum_t rows1[2];
-  sum_t rows2[2];
-  sum_t rows3[2];
-  sum_t sum0_rows_q[2];
-  sum_t sum1_rows_q[2];
-  logic [HalfW:0] sum0_low_q;
-  logic [HalfW:0] sum1_low_q;
+  sum_t sum0_read_q;
+  sum_t sum1_read_q;
+  sum_t oldest_read_q;
+  logic [PosW-1:0] newest_read_q;
+  logic [PointerW-1:0] pointer_read_q;
+  logic [FillW-1:0] fill_read_q;
+  logic [JamCountW-1:0] jam1_q;
 
   assign in_index = index_t'(in_q.channel);
-  assign input_index = index_t'(sym_i.channel);
-
-  // the spacing fits when the high parts agree after the low part's borrow, so no wide subtract is needed
-  assign spacing_low = in_q.position[SpacingW-1:0] - newest_q[in_index][SpacingW-1:0];
-  assign spacing_borrow = in_q.position[SpacingW-1:0] < newest_q[in_index][SpacingW-1:0];
-  assign spacing_ok = spacing_borrow ? (in_q.position[PosW-1:SpacingW] == newest_next_q[in_index])
-                                     : (in_q.position[PosW-1:SpacingW] == newest_q[in_index][PosW-1:SpacingW]);
-  assign fresh = in_q.channel_reset || (fill_q[in_index] == '0) || !spacing_ok;
-  assign write_pointer = fresh ? '0 : pointer_q[in_index];
-  assign history_read = in_q.valid && in_q.strobe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
+      sum0_read_q <= '0;
+      sum1_read_q <= '0;
+      oldest_read_q <= '0;
+      newest_read_q <= '0;
+      pointer_read_q <= '0;
+      fill_read_q <= '0;
+      jam1_q <= '0;
+    end else begin
+      s1_q <= in_q;
+      sum0_read_q <= sum0_q[in_index];
+      sum1_read_q <= sum1_q[in_index];
+      oldest_read_q <= oldest_q[in_index];
+      newest_read_q <= newest_q[in_index];
+      pointer_read_q <= pointer_q[in_index];
+      fill_read_q <= fill_q[in_index];
+      jam1_q <= stamp_i.jam_count;
+    end
+  end
+
+  // stage 2: spacing, restart decision and the new sums S0 - oldest + p, S1 - S0 + oldest + 63 p
+  index_t s1_index;
+  sum_t s1_position;
+  logic [PosW-1:0] spacing;
+  logic fresh;
+  logic history_read;
+
+  stage_t s2_q;
+  logic [SpacingW-1:0] spacing_q;
+  logic restart_q;
+  logic [PointerW-1:0] write_pointer_q;
+  logic [JamCountW-1:0] jam_q;
+  sum_t sum0_next_q;
+  sum_t sum1_next_q;
+  sum_t oldest_next_q;
+
+  assign s1_index = index_t'(s1_q.channel);
+  assign s1_position = SumW'(s1_q.position);
+  assign spacing = s1_q.position - newest_read_q;
+  assign fresh = s1_q.channel_reset || (fill_read_q == '0) || (spacing >= (PosW'(1) << SpacingW));
+  assign history_read = s1_q.valid && s1_q.strobe;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
       spacing_q <= '0;
       restart_q <= 1'b0;
       write_pointer_q <= '0;
       jam_q <= '0;
-      sum0_rows_q <= '{default: '0};
-      sum1_rows_q <= '{default: '0};
-      sum0_low_q <= '0;
-      sum1_low_q <= '0;
+      sum0_next_q <= '0;
+      sum1_next_q <= '0;
+      oldest_next_q <= '0;
     end else begin
-      s1_q <= in_q;
-      spacing_q <= spacing_low;
+      s2_q <= s1_q;
+      spacing_q <= spacing[SpacingW-1:0];
       restart_q <= fresh;
-      write_pointer_q <= write_pointer;
-      jam_q <= stamp_i.jam_count;
-      // the sums are read two stages early, which is safe because one channel's tokens are 16 cycles apart
-      if (sym_i.slot) begin
-        sum0_rows_q <= rows0;
-        sum1_rows_q <= rows3;
-      end
-      sum0_low_q <= (HalfW + 1)'(sum0_rows_q[0][HalfW-1:0]) + (HalfW + 1)'(sum0_rows_q[1][HalfW-1:0]) + 1'b1;
-      sum1_low_q <= (HalfW + 1)'(sum1_rows_q[0][HalfW-1:0]) + (HalfW + 1)'(sum1_rows_q[1][HalfW-1:0]) + 1'b1;
+      write_pointer_q <= fresh ? '0 : pointer_read_q;
+      jam_q <= jam1_q;
+      sum0_next_q <= sum0_read_q - oldest_read_q + s1_position;
+      sum1_next_q <= sum1_read_q - sum0_read_q + oldest_read_q + s1_position * 63;
+      oldest_next_q <= oldest_read_q;
     end
   end
 
-  // new sums in carry-save rows: S0 - oldest + p and S1 - S0 + oldest + 64 p - p, with the
-  // subtrahends inverted and their +1 entering as the spare carry bit and the low half's carry in
-  assign input_position = SumW'(sym_i.position);
-  assign rows0 = carry_save(sum0_q[input_index], ~oldest_q[input_index], input_position);
-  assign rows1 = carry_save(sum1_q[input_index], ~sum0_q[input_index], oldest_q[input_index]);
-  assign rows2 = carry_save(rows1[0], rows1[1], input_position << 6);
-  assign rows3 = carry_save(rows2[0], rows2[1] | SumW'(1), ~input_position);
-
-  // spacing history, read one cycle and written the next
+  // spacing history, read in stage 2 and written in stage 3
   logic history_write;
   logic history_req;
   logic [HistAddrW-1:0] history_addr;
@@ -168,11 +161,11 @@ module cbm_toa
   logic [SpacingW-1:0] leaving_spacing;
   logic [JamCountW-1:0] leaving_jam;
 
-  assign history_write = s1_q.valid && s1_q.strobe;
+  assign history_write = s2_q.valid && s2_q.strobe;
   assign history_req = history_read || history_write;
   // a restarted window ignores its read data, so the read skips the restart decision
-  assign read_addr = HistAddrW'({in_index, PointerW'(pointer_q[in_index] + 1'b1)});
-  assign write_addr = HistAddrW'({index_t'(s1_q.channel), write_pointer_q});
+  assign read_addr = HistAddrW'({s1_index, PointerW'(pointer_read_q + 1'b1)});
+  assign write_addr = HistAddrW'({index_t'(s2_q.channel), write_pointer_q});
   assign history_addr = history_write ? write_addr : read_addr;
   assign {leaving_spacing, leaving_jam} = history_rdata;
 
@@ -188,14 +181,14 @@ module cbm_toa
       .rdata_o(history_rdata)
   );
 
-  // sliding sums
-  index_t s1_index;
-  sum_t   position48;
+  // stage 3: sliding sums written back
+  index_t s2_index;
+  sum_t   s2_position;
   logic   full;
 
-  assign s1_index = index_t'(s1_q.channel);
-  assign position48 = SumW'(s1_q.position);
-  assign full = (fill_q[s1_index] == FillW'(SyncLen));
+  assign s2_index = index_t'(s2_q.channel);
+  assign s2_position = SumW'(s2_q.position);
+  assign full = (fill_q[s2_index] == FillW'(SyncLen));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,55 +197,45 @@ module cbm_toa
         sum1_q[c] <= '0;
         oldest_q[c] <= '0;
         newest_q[c] <= '0;
-        newest_next_q[c] <= (PosW - SpacingW)'(1);
         oldest_jam_q[c] <= '0;
         fill_q[c] <= '0;
         run_q[c] <= '0;
         pointer_q[c] <= '0;
       end
       last_strobe_q <= '0;
-    end else if (s1_q.valid) begin
-      last_strobe_q[s1_index] <= s1_q.strobe;
-      if (s1_q.strobe) begin
-        newest_q[s1_index] <= s1_q.position;
-        newest_next_q[s1_index] <= s1_q.position[PosW-1:SpacingW] + 1'b1;
-        pointer_q[s1_index] <= write_pointer_q + 1'b1;
+    end else if (s2_q.valid) begin
+      last_strobe_q[s2_index] <= s2_q.strobe;
+      if (s2_q.strobe) begin
+        newest_q[s2_index] <= s2_q.position;
+        pointer_q[s2_index] <= write_pointer_q + 1'b1;
         if (restart_q) begin
           // the window starts as 64 copies of this position, which leave one per strobe
-          sum0_q[s1_index] <= position48 << 6;
-          sum1_q[s1_index] <= (position48 << 11) - (position48 << 5);
-          oldest_q[s1_index] <= position48;
-          oldest_jam_q[s1_index] <= jam_q;
-          fill_q[s1_index] <= FillW'(1);
-          run_q[s1_index] <= FillW'(s1_q.sym_lock);
+          sum0_q[s2_index] <= s2_position << 6;
+          sum1_q[s2_index] <= (s2_position << 11) - (s2_position << 5);
+          oldest_q[s2_index] <= s2_position;
+          oldest_jam_q[s2_index] <= jam_q;
+          fill_q[s2_index] <= FillW'(1);
+          run_q[s2_index] <= FillW'(s2_q.sym_lock);
         end else begin
-          sum0_q[s1_index] <= {
-            sum0_rows_q[0][SumW-1:HalfW] + sum0_rows_q[1][SumW-1:HalfW]
-                                   + (SumW - HalfW)'(sum0_low_q[HalfW]),
-            sum0_low_q[HalfW-1:0]
-          };
-          sum1_q[s1_index] <= {
-            sum1_rows_q[0][SumW-1:HalfW] + sum1_rows_q[1][SumW-1:HalfW]
-                                   + (SumW - HalfW)'(sum1_low_q[HalfW]),
-            sum1_low_q[HalfW-1:0]
-          };
+          sum0_q[s2_index] <= sum0_next_q;
+          sum1_q[s2_index] <= sum1_next_q;
           if (full) begin
-            oldest_q[s1_index] <= oldest_q[s1_index] + SumW'(leaving_spacing);
-            oldest_jam_q[s1_index] <= leaving_jam;
+            oldest_q[s2_index] <= oldest_next_q + SumW'(leaving_spacing);
+            oldest_jam_q[s2_index] <= leaving_jam;
           end else begin
-            fill_q[s1_index] <= fill_q[s1_index] + 1'b1;
+            fill_q[s2_index] <= fill_q[s2_index] + 1'b1;
           end
-          if (!s1_q.sym_lock) begin
-            run_q[s1_index] <= '0;
-          end else if (run_q[s1_index] != FillW'(SyncLen)) begin
-            run_q[s1_index] <= run_q[s1_index] + 1'b1;
+          if (!s2_q.sym_lock) begin
+            run_q[s2_index] <= '0;
+          end else if (run_q[s2_index] != FillW'(SyncLen)) begin
+            run_q[s2_index] <= run_q[s2_index] + 1'b1;
           end
         end
-      end else if (s1_q.channel_reset) begin
-        fill_q[s1_index] <= '0;
-        run_q[s1_index]  <= '0;
-      end else if (!s1_q.sym_lock) begin
-        run_q[s1_index] <= '0;
+      end else if (s2_q.channel_reset) begin
+        fill_q[s2_index] <= '0;
+        run_q[s2_index]  <= '0;
+      end else if (!s2_q.sym_lock) begin
+        run_q[s2_index] <= '0;
       end
     end
   end
@@ -304,11 +287,10 @@ module cbm_toa
   end
 
   `CBM_ASSERT_NEVER(a_history_port, history_read && history_write, clk_i, rst_ni)
+  // a channel's next token must find its last one written back
   `CBM_ASSERT_NEVER(a_partial_sums_fresh,
-                    in_q.valid && s1_q.valid && s1_q.strobe && (in_q.channel == s1_q.channel),
-                    clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(a_read_ahead_fresh,
-                    sym_i.slot && s1_q.valid && s1_q.strobe && (sym_i.channel == s1_q.channel),
+                    in_q.valid && ((s1_q.valid && s1_q.strobe && (in_q.channel == s1_q.channel))
+                                || (s2_q.valid && s2_q.strobe && (in_q.channel == s2_q.channel))),
                     clk_i, rst_ni)
   `CBM_ASSERT(a_detect_on_strobe, event_i.detect |-> last_strobe_q[event_index], clk_i, rst_ni)
   `CBM_ASSERT(a_complete_after_detect, event_i.complete |-> snapshot_valid_q[event_index], clk_i,
@@ -318,10 +300,9 @@ module cbm_toa
       (event_i.detect || event_i.complete) && int'(event_i.channel) >= int'(NumChannels), clk_i,
       rst_ni)
   `CBM_ASSERT_KNOWN(a_request_known, request_o, clk_i, rst_ni)
-  `CBM_COVER(
-      c_restart_spacing,
-      in_q.valid && in_q.strobe && fill_q[in_index] != '0 && !in_q.channel_reset && !spacing_ok,
-      clk_i, rst_ni)
+  `CBM_COVER(c_restart_spacing,
+             s1_q.valid && s1_q.strobe && fill_read_q != '0 && !s1_q.channel_reset && fresh, clk_i,
+             rst_ni)
   `CBM_COVER(c_window_valid, event_i.detect && run_q[event_index] == FillW'(SyncLen), clk_i, rst_ni)
 
 endmodule
