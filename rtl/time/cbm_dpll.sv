@@ -39,8 +39,6 @@ module cbm_dpll
   localparam int unsigned ProductW = PhaseErrW + GainMantW;
   localparam int unsigned LiftedW = ProductW + GainLift;
   localparam int unsigned TermW = LoopIntegW + 2;
-  localparam int unsigned HalfW = LoopIntegW / 2;
-  localparam int unsigned SplitW = TermW / 2;
   localparam int unsigned MantCountW = 5;
   localparam int unsigned AcqIndexW = 2;
   localparam logic signed [LoopIntegW-1:0] IntegMax = {1'b0, {(LoopIntegW - 1) {1'b1}}};
@@ -58,52 +56,11 @@ module cbm_dpll
     CalcCombine,
     CalcFreq,
     CalcDrift,
-    CalcDriftHigh,
     CalcDriftDiff,
-    CalcDriftDiffHigh,
     CalcScale,
     CalcAverage,
-    CalcAverageHigh,
     CalcWait
   } calc_e;
-
-  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
-  // although synthesis can still remap one where its layout estimate has room
-  function automatic logic [TermW-1:0] add_prefix(logic [TermW-1:0] a, logic [TermW-1:0] b,
-                                                  logic carry_in);
-    logic [TermW-1:0] generate_bits;
-    logic [TermW-1:0] propagate_bits;
-    logic [TermW-1:0] generate_next;
-    logic [TermW-1:0] propagate_next;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int level = 0; (1 << level) < TermW; level++) begin
-      generate_next  = generate_bits;
-      propagate_next = propagate_bits;
-      for (int bit_index = 1 << level; bit_index < TermW; bit_index++) begin
-        generate_next[bit_index] = generate_bits[bit_index]
-            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
-        propagate_next[bit_index] = propagate_bits[bit_index]
-            & propagate_bits[bit_index-(1<<level)];
-      end
-      generate_bits  = generate_next;
-      propagate_bits = propagate_next;
-    end
-    return a ^ b ^ {generate_bits[TermW-2:0], carry_in};
-  endfunction
-
-  // a - b over two cycles, the low half with its carry and then the high half
-  function automatic logic [SplitW:0] subtract_low(logic [SplitW-1:0] a, logic [SplitW-1:0] b);
-    return {1'b0, a} + {1'b0, ~b} + 1'b1;
-  endfunction
-
-  function automatic logic [TermW-1:0] subtract_high(
-      logic [TermW-SplitW-1:0] a, logic [TermW-SplitW-1:0] b, logic [SplitW:0] low);
-    logic [TermW-SplitW-1:0] high;
-    high = a + ~b + (TermW - SplitW)'(low[SplitW]);
-    return {high, low[SplitW-1:0]};
-  endfunction
 
   loop_state_e state_q;
   logic jammed_q;
@@ -131,15 +88,6 @@ module cbm_dpll
   logic signed [LoopIntegW-1:0] avg_drift_step_q;
   logic signed [LoopIntegW-1:0] avg_freq_next_q;
   logic signed [LoopIntegW-1:0] avg_drift_next_q;
-  logic [HalfW:0] avg_freq_low_q;
-  logic [SplitW:0] drift_low_q;
-  logic [TermW-1:0] next_wide;
-  logic [TermW-1:0] integ_wide;
-  logic [TermW-1:0] avg_freq_wide;
-  logic [TermW-1:0] avg_drift_wide;
-  logic [SplitW:0] freq_diff_low_q;
-  logic [SplitW:0] drift_diff_low_q;
-  logic [HalfW:0] avg_drift_low_q;
 
   logic signed [LoopIntegW-1:0] integ_q;
   logic integ_sat_q;
@@ -148,6 +96,7 @@ module cbm_dpll
   logic signed [LoopIntegW-1:0] avg_drift_q;
   logic signed [LoopIntegW-1:0] hold_q;
   logic averages_valid_q;
+  logic apply_q;
 
   logic jam_q;
   time_step_t jam_step_q;
@@ -184,7 +133,7 @@ module cbm_dpll
   assign hold_exit = (state_q == LoopHoldover) && ref_live_i;
   assign accept = update_i.valid && (calc_q == CalcIdle) && cfg_i.enable
                && (acquiring || tracking || hold_exit);
-  assign apply = (calc_q == CalcWait) && (latency_q == LatencyW'(DpllLatency - 1));
+  assign apply = apply_q;
 
   // gains of the current acquisition step or of tracking
   assign step_kp = cfg_i.acq[acq_index_q].kp;
@@ -210,8 +159,8 @@ module cbm_dpll
   end
 
   // integrator and frequency word
-  assign integ_sum  = add_prefix(TermW'(integ_q), ~integ_term_q, 1'b1);
-  assign freq_sum   = add_prefix(TermW'(integ_next_q), ~prop_term_q, 1'b1);
+  assign integ_sum  = TermW'(integ_q) - integ_term_q;
+  assign freq_sum   = TermW'(integ_next_q) - prop_term_q;
   assign freq_whole = freq_sum[TermW-1:IntegFracW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,15 +186,14 @@ module cbm_dpll
       avg_drift_step_q <= '0;
       avg_freq_next_q <= '0;
       avg_drift_next_q <= '0;
-      avg_freq_low_q <= '0;
-      drift_low_q <= '0;
-      freq_diff_low_q <= '0;
-      drift_diff_low_q <= '0;
-      avg_drift_low_q <= '0;
+      apply_q <= 1'b0;
     end else if (soft_rst_i || preload_i || time_load_i) begin
       calc_q <= CalcIdle;
       latency_q <= '0;
+      apply_q <= 1'b0;
     end else begin
+      // the update is applied from a register, because it loads every loop register at once
+      apply_q <= (calc_q == CalcWait) && (latency_q == LatencyW'(DpllLatency - 2));
       latency_q <= (calc_q == CalcIdle) ? '0 : latency_q + 1'b1;
       case (calc_q)
         CalcIdle: begin
@@ -307,27 +255,12 @@ module cbm_dpll
 
         // holdover averages, ready before the update is applied
         CalcDrift: begin
-          drift_low_q <= subtract_low(next_wide[SplitW-1:0], integ_wide[SplitW-1:0]);
-          freq_diff_low_q <= subtract_low(next_wide[SplitW-1:0], avg_freq_wide[SplitW-1:0]);
-          calc_q <= CalcDriftHigh;
-        end
-        CalcDriftHigh: begin
-          drift_q <= subtract_high(
-              next_wide[TermW-1:SplitW], integ_wide[TermW-1:SplitW], drift_low_q
-          );
-          freq_diff_q <= subtract_high(
-              next_wide[TermW-1:SplitW], avg_freq_wide[TermW-1:SplitW], freq_diff_low_q
-          );
+          drift_q <= TermW'(integ_next_q) - TermW'(integ_q);
+          freq_diff_q <= TermW'(integ_next_q) - TermW'(avg_freq_q);
           calc_q <= CalcDriftDiff;
         end
         CalcDriftDiff: begin
-          drift_diff_low_q <= subtract_low(drift_q[SplitW-1:0], avg_drift_wide[SplitW-1:0]);
-          calc_q <= CalcDriftDiffHigh;
-        end
-        CalcDriftDiffHigh: begin
-          drift_diff_q <= subtract_high(
-              drift_q[TermW-1:SplitW], avg_drift_wide[TermW-1:SplitW], drift_diff_low_q
-          );
+          drift_diff_q <= drift_q - TermW'(avg_drift_q);
           calc_q <= CalcScale;
         end
         CalcScale: begin
@@ -335,24 +268,9 @@ module cbm_dpll
           avg_drift_step_q <= LoopIntegW'(drift_diff_q >>> cfg_i.hold_avg_shift);
           calc_q <= CalcAverage;
         end
-        // the averages' adds take two cycles, low half first
         CalcAverage: begin
-          avg_freq_low_q <= (HalfW + 1)'(avg_freq_q[HalfW-1:0]) + (HalfW + 1)'(avg_freq_step_q[HalfW-1:0]);
-          avg_drift_low_q <= (HalfW + 1)'(avg_drift_q[HalfW-1:0])
-                           + (HalfW + 1)'(avg_drift_step_q[HalfW-1:0]);
-          calc_q <= CalcAverageHigh;
-        end
-        CalcAverageHigh: begin
-          avg_freq_next_q <= {
-            avg_freq_q[LoopIntegW-1:HalfW] + avg_freq_step_q[LoopIntegW-1:HalfW]
-                + (LoopIntegW - HalfW)'(avg_freq_low_q[HalfW]),
-            avg_freq_low_q[HalfW-1:0]
-          };
-          avg_drift_next_q <= {
-            avg_drift_q[LoopIntegW-1:HalfW] + avg_drift_step_q[LoopIntegW-1:HalfW]
-                + (LoopIntegW - HalfW)'(avg_drift_low_q[HalfW]),
-            avg_drift_low_q[HalfW-1:0]
-          };
+          avg_freq_next_q <= avg_freq_q + avg_freq_step_q;
+          avg_drift_next_q <= avg_drift_q + avg_drift_step_q;
           calc_q <= CalcWait;
         end
         default: begin
@@ -364,11 +282,7 @@ module cbm_dpll
     end
   end
 
-  assign next_wide = TermW'(integ_next_q);
-  assign integ_wide = TermW'(integ_q);
-  assign avg_freq_wide = TermW'(avg_freq_q);
-  assign avg_drift_wide = TermW'(avg_drift_q);
-  assign hold_sum = add_prefix(TermW'(hold_q), TermW'(avg_drift_q), 1'b0);
+  assign hold_sum = TermW'(hold_q) + TermW'(avg_drift_q);
 
   always_comb begin
     if (state_q == LoopHoldover) begin
@@ -470,10 +384,9 @@ module cbm_dpll
             state_q <= LoopTrack;
             integ_q <= hold_q;
           end else if (epoch_tick_i) begin
-            if (hold_sum > TermW'(IntegMax)) begin
-              hold_q <= IntegMax;
-            end else if (hold_sum < TermW'(IntegMin)) begin
-              hold_q <= IntegMin;
+            // two 64-bit terms overflow only when the top two bits of their sum differ
+            if (hold_sum[LoopIntegW] != hold_sum[LoopIntegW-1]) begin
+              hold_q <= hold_sum[TermW-1] ? IntegMin : IntegMax;
             end else begin
               hold_q <= LoopIntegW'(hold_sum);
             end
