@@ -100,3 +100,50 @@ truncation in the 64-bit m4. The integer square root and division that follow ar
 to their floor, and the extra quotient bit makes the final rounding half up, so the error
 at full width is the output rounding alone. The table does not cover the carrier loop's
 choice of power scale.
+
+Sync threshold
+--------------
+
+The sync compare C^2 x 2^26 >= T^2 x E is exact. C needs 18 bits, the level E 30 bits
+(64 powers of 24 bits), and the products of 36 and 62 bits are kept whole, so the
+threshold has no rounding to size. What remains is the choice of the reset value of T,
+which sets the miss and false-hit rates.
+
+``dv/frame/sync_rates.py`` computes both rates at 6 dB Es/N0 from the binomial
+distribution of the data symbols under the correlator and Gaussian noise on each soft
+symbol, taking the level as its mean. The same script runs the integer rule (rounded soft
+symbols, the level E and the exact compare) on 200,000 random symbols at thresholds of
+0.35, 0.40 and 0.45 of a full match, where false hits are frequent enough to count, and
+fails if the counts differ from the computation by more than four standard deviations
+plus 10 %. ``make test-frame_sync_rates`` runs it with seed 1, and all three counts
+agreed (607 against 595.2, 118 against 132.7 and 24 against 24.3).
+
+.. list-table:: Rates at the reset threshold 0x999A and 6 dB Es/N0
+   :header-rows: 1
+
+   * - Event
+     - Probability
+   * - sync word missed
+     - 5.7e-14
+   * - false hit at one position of random data, either polarity
+     - 2.1e-7
+   * - false hit in an epoch of 250 symbols
+     - 5.2e-5
+   * - false hit in an epoch of 2,500 symbols
+     - 5.2e-4
+   * - false hit in an epoch of 10,000 symbols
+     - 2.1e-3
+   * - false hit at the worst partial overlap with the sync word
+     - 7.2e-7
+   * - false hit at one position of noise alone
+     - 1.1e-11
+
+The sync word passes the threshold with a margin of 7.4 standard deviations, so the
+threshold adds nothing measurable to the acquisition time. A false hit in hunt is replaced
+by the sync word when it comes up to 112 symbols before it, and otherwise costs only its
+own 112 symbols of collection, because a failed CRC returns the channel to hunt at once.
+At the longest epochs about one epoch in 480 holds a false hit. The sidelobes of the sync
+word reach at most 6 of 64, so positions that overlap it are not much worse than random
+data. The rates are for the average level. The level E follows the signal with a time
+constant of 64 symbols, so a step in input level moves the effective threshold until E
+has settled.

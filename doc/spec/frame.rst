@@ -121,8 +121,8 @@ with E after the strobe's own update and both sides exact. This is abs(C) >= (T 
 64 x sqrt(E / 64), so T is a fraction of the correlation of a noise-free sync word whose
 power is all in the in-phase soft symbol. At an Es/N0 of 6 dB the mean power is 1.25 times
 the symbol energy, and the reset value then places the threshold at 0.67 of the mean full
-match. The miss and false-hit rates that follow are given in the frame sizing. The
-polarity of a hit is 0 for C >= 0 and 1 for C < 0, so a sync word received inverted has
+match. The resulting miss and false-hit rates are listed in the Sync threshold section of
+Word-length sizing. The polarity of a hit is 0 for C >= 0 and 1 for C < 0, so a sync word received inverted has
 polarity 1. A sync word that straddles a channel reset is never a hit.
 
 **Hunt.** A channel without frame lock accepts a hit at any strobe. The hit is a candidate

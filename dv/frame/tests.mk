@@ -15,3 +15,6 @@ frame_epoch_queue_CMD = $(call sim_cmd,dv/frame/epoch_tb.f,tb_epoch,1,)
 
 TESTS += frame_sweep
 frame_sweep_CMD = $(PYTHON) dv/frame/sweep_frame.py --cases 400 --seed 1
+
+TESTS += frame_sync_rates
+frame_sync_rates_CMD = $(PYTHON) dv/frame/sync_rates.py --seed 1
