@@ -120,9 +120,26 @@ package cbm_refmodel_pkg;
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
-  // detector output over the power of two below the average power, as a Q3.12 value
-  function automatic real normalize(real value, int exponent);
-    return clamp(value / (2.0 ** exponent), -8.0, 8.0 - 1.0 / 4096.0);
+  // reciprocal of the average's mantissa, indexed by its four bits below the leading one
+  localparam int unsigned Reciprocal[16] = '{248, 234, 221, 210, 200, 191, 182, 174, 167, 161,
+                                             155, 149, 144, 139, 134, 130};
+
+  // scale from a detector output to a Q3.12 value in units of the average power
+  function automatic real norm_scale(real average);
+    int exponent;
+    int index;
+    exponent = 0;
+    if (average >= 1.0) begin
+      exponent = int'($floor($ln(average) / $ln(2.0)));
+      if (2.0 ** exponent > average) exponent--;
+      else if (2.0 ** (exponent + 1) <= average) exponent++;
+    end
+    index = int'($floor(16.0 * average / (2.0 ** exponent))) % 16;
+    return real'(Reciprocal[index]) / (2.0 ** (exponent + 8));
+  endfunction
+
+  function automatic real normalize(real value, real scale);
+    return clamp(value * scale, -8.0, 8.0 - 1.0 / 4096.0);
   endfunction
 
   // matched-filter word k (16 is the centre), the pulse scaled so its absolute sum is 2
@@ -146,19 +163,19 @@ package cbm_refmodel_pkg;
     logic [23:0] interval = 24'h42AAAB;
     int unsigned epoch_len = 250;
     logic [17:0] mf_words[MfUnique];
-    logic [15:0] tr_kp = 16'h671B;
-    logic [15:0] tr_ki = 16'h2623;
-    logic [15:0] cr_kp = 16'h5F3D;
-    logic [15:0] cr_ki = 16'h65ED;
-    logic [15:0] cr_kf = 16'h7537;
+    logic [15:0] tr_kp = 16'h6C71;
+    logic [15:0] tr_ki = 16'h27AC;
+    logic [15:0] cr_kp = 16'h6486;
+    logic [15:0] cr_ki = 16'h6768;
+    logic [15:0] cr_kf = 16'h7685;
     logic [15:0] cr_k3 = 16'h0000;
     bit fll_enable = 1;
     bit third_enable = 0;
-    logic [15:0] car_lock_on = 16'h099A;
-    logic [15:0] car_lock_off = 16'h04CD;
+    logic [15:0] car_lock_on = 16'h0800;
+    logic [15:0] car_lock_off = 16'h0400;
     logic [15:0] sym_lock_on = 16'h0800;
     logic [15:0] sym_lock_off = 16'h0400;
-    logic [15:0] sync_thresh = 16'd0;
+    logic [15:0] sync_thresh = 16'h999A;
     int unsigned fly_window = 4;
     int unsigned miss_limit = 3;
     real group_delay_ns = NominalDelayNs;
@@ -170,11 +187,11 @@ package cbm_refmodel_pkg;
       samples_per_symbol = BinRate / symbol_rate;
       step = (symbol_rate < 2.0e6) ? 1 : (symbol_rate < 4.0e6) ? 0 : -1;
       interval = 24'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
-      tr_kp = 16'h671B + 16'(step) * 16'h0800;
-      tr_ki = 16'h2623 + 16'(step) * 16'h0800;
-      cr_kp = (step < 0) ? 16'h573D : 16'h5F3D;
-      cr_ki = (step == 0) ? 16'h65ED : 16'h5DED;
-      cr_kf = 16'h7537 - 16'(step) * 16'h0800;
+      tr_kp = 16'h6C71 + 16'(step) * 16'h0800;
+      tr_ki = 16'h27AC + 16'(step) * 16'h0800;
+      cr_kp = (step < 0) ? 16'h5C86 : 16'h6486;
+      cr_ki = (step == 0) ? 16'h6768 : 16'h5F68;
+      cr_kf = 16'h7685 - 16'(step) * 16'h0800;
       for (int k = 0; k < MfUnique; k++) mf_words[k] = mf_word(k, samples_per_symbol, roll_off);
     endfunction
 
@@ -246,6 +263,8 @@ package cbm_refmodel_pkg;
 
     // frame sync
     real soft_window[SyncSymbols];
+    real level;
+    real candidate_corr;
     real positions[SyncSymbols];
     longint symbol_count;
     int run_count;
@@ -297,6 +316,8 @@ package cbm_refmodel_pkg;
       car_lock = 0;
       unlocked = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
+      level = 0.0;
+      candidate_corr = 0.0;
       foreach (positions[i]) positions[i] = 0.0;
       symbol_count = 0;
       run_count = 0;
@@ -376,7 +397,7 @@ package cbm_refmodel_pkg;
     endfunction
 
     function void strobe(complex_t y, bit on_time, real position, longint frame);
-      int  exponent;
+      real scale;
       bit  ready;
       bit  car_lock_in;
       bit  sym_lock_in;
@@ -387,16 +408,15 @@ package cbm_refmodel_pkg;
         return;
       end
 
-      average  = power_avg / 16.0;
-      exponent = (average >= 1.0) ? int'($floor($ln(average) / $ln(2.0))) : 0;
-      if (exponent > 0 && 2.0 ** exponent > average) exponent--;
+      average = power_avg / 16.0;
+      scale = norm_scale(average);
       ready = warm == 16;
       car_lock_in = car_lock;
       sym_lock_in = sym_lock;
 
       if (ready) begin
-        timing_update(y, exponent);
-        carrier_update(y, exponent, car_lock_in);
+        timing_update(y, scale);
+        carrier_update(y, scale, car_lock_in);
       end
 
       power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
@@ -406,11 +426,11 @@ package cbm_refmodel_pkg;
     endfunction
 
     // gardner detector, proportional-integral loop and the eye-opening lock detector
-    function void timing_update(complex_t y, int exponent);
+    function void timing_update(complex_t y, real scale);
       real error;
       int  boost;
       error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im,
-                        exponent);
+                        scale);
       boost = sym_lock ? 0 : 1;
       timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 4 * boost) / TimingUnit,
                            -IntegLimit, IntegLimit);
@@ -418,7 +438,7 @@ package cbm_refmodel_pkg;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(
-            (cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), exponent
+            (cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), scale
         ) - sym_level / 32.0;
         level = sym_level / 32.0;
         if (!sym_lock && level > real'(cfg.sym_lock_on) / 4096.0) sym_lock = 1;
@@ -427,15 +447,15 @@ package cbm_refmodel_pkg;
     endfunction
 
     // costas loop with the frequency-locked aid until carrier lock, restarted after a long loss
-    function void carrier_update(complex_t y, int exponent, bit lock_before);
+    function void carrier_update(complex_t y, real scale, bit lock_before);
       real phase_error;
       real cross_product;
       real freq_error;
       real level;
-      phase_error = normalize(y.re * y.im, exponent);
+      phase_error = normalize(y.re * y.im, scale);
       cross_product = last_on.re * y.im - last_on.im * y.re;
       freq_error =
-          normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, exponent);
+          normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, scale);
       if (lock_before) begin
         unlocked = 0;
       end else if (unlocked == RestartStrobes - 1) begin
@@ -450,7 +470,7 @@ package cbm_refmodel_pkg;
       freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
       if (cfg.fll_enable && !lock_before) freq += gain(freq_error, cfg.cr_kf, 0) / FreqUnit;
       phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
-      car_level += normalize(y.re * y.re - y.im * y.im, exponent) - car_level / 64.0;
+      car_level += normalize(y.re * y.re - y.im * y.im, scale) - car_level / 64.0;
       level = car_level / 64.0;
       if (!car_lock && level > real'(cfg.car_lock_on) / 4096.0) car_lock = 1;
       else if (car_lock && level < real'(cfg.car_lock_off) / 4096.0) car_lock = 0;
@@ -467,68 +487,86 @@ package cbm_refmodel_pkg;
       moment4 += power * power;
       moment_count++;
       soft_sum += absolute(soft_value);
-      frame_step(soft_value, position, frame, car_lock_in, sym_lock_in);
+      frame_step(soft_value, power, position, frame, car_lock_in, sym_lock_in);
     endfunction
 
-    function void frame_step(real s, real position, longint frame, bit car_lock_in,
+    function void frame_step(real s, real power, real position, longint frame, bit car_lock_in,
                              bit sym_lock_in);
       real corr;
+      real threshold;
       bit  hit;
       bit  in_window;
 
-      // soft symbols, newest last
+      // soft symbols, newest last, and the signal level
       for (int i = 0; i < SyncSymbols - 1; i++) soft_window[i] = soft_window[i+1];
       soft_window[SyncSymbols-1] = s;
       symbol_count++;
+      if (symbol_count <= SyncSymbols) level += power;
+      else level += power - level / SyncSymbols;
       toa_step(position, sym_lock_in);
-
-      if (collecting) begin
-        fly_count++;
-        frame_car_lock &= car_lock_in;
-        frame_sym_lock &= sym_lock_in;
-        collect_bits = {collect_bits[110:0], (s < 0.0) ^ polarity};
-        if (absolute(s) < smallest_soft) smallest_soft = absolute(s);
-        collect_count++;
-        if (collect_count == 112) begin
-          collecting = 0;
-          complete(frame);
-        end
-        return;
-      end
-      if (frame_lock) fly_count++;
 
       corr = 0.0;
       for (int j = 0; j < SyncSymbols; j++)
       corr += SyncWord[63-j] ? -soft_window[j] : soft_window[j];
-      hit = symbol_count >= SyncSymbols &&
-          (corr >= 2.0 * real'(cfg.sync_thresh) || corr <= -2.0 * real'(cfg.sync_thresh));
+      threshold = real'(cfg.sync_thresh) / 65536.0;
+      hit = symbol_count >= SyncSymbols && corr * corr >= threshold * threshold * 64.0 * level;
+
+      // a candidate from hunt gives way to a stronger hit, even on its last crc symbol
+      if (collecting && !frame_lock) begin
+        if (hit && absolute(corr) > candidate_corr) detect(corr, frame, car_lock_in, sym_lock_in);
+        else collect(s, frame, car_lock_in, sym_lock_in);
+        return;
+      end
+      if (collecting) begin
+        collect(s, frame, car_lock_in, sym_lock_in);
+        return;
+      end
+      if (frame_lock) fly_count++;
+
       in_window = !frame_lock || (fly_count >= longint'(cfg.epoch_len) - cfg.fly_window &&
                                   fly_count <= longint'(cfg.epoch_len) + cfg.fly_window);
-
       if (hit && in_window) begin
-        bit inverted;
-        inverted = corr < 0.0;
-        pending = '{default: 0};
-        pending.channel = index;
-        pending.gen = gen;
-        pending.slip = frame_lock && (inverted != polarity);
-        polarity = inverted;
-        pending.polarity = inverted;
-        frame_lock = 1;
-        misses = 0;
-        fly_count = 0;
-        pending.detect_frame = frame;
-        toa_fit();
-        frame_car_lock = car_lock_in;
-        frame_sym_lock = sym_lock_in;
-        collecting = 1;
-        collect_count = 0;
-        collect_bits = '0;
-        smallest_soft = 1.0e30;
+        detect(corr, frame, car_lock_in, sym_lock_in);
       end else if (frame_lock && fly_count == longint'(cfg.epoch_len) + cfg.fly_window) begin
         misses++;
         fly_count -= cfg.epoch_len;
         if (misses >= ((cfg.miss_limit == 0) ? 1 : cfg.miss_limit)) frame_lock = 0;
+      end
+    endfunction
+
+    // a detection in lock, or a candidate in hunt that locks only on a passing crc
+    function void detect(real corr, longint frame, bit car_lock_in, bit sym_lock_in);
+      bit inverted;
+      inverted = corr < 0.0;
+      pending = '{default: 0};
+      pending.channel = index;
+      pending.gen = gen;
+      pending.slip = frame_lock && (inverted != polarity);
+      polarity = inverted;
+      pending.polarity = inverted;
+      candidate_corr = absolute(corr);
+      misses = 0;
+      fly_count = 0;
+      pending.detect_frame = frame;
+      toa_fit();
+      frame_car_lock = car_lock_in;
+      frame_sym_lock = sym_lock_in;
+      collecting = 1;
+      collect_count = 0;
+      collect_bits = '0;
+      smallest_soft = 1.0e30;
+    endfunction
+
+    function void collect(real s, longint frame, bit car_lock_in, bit sym_lock_in);
+      fly_count++;
+      frame_car_lock &= car_lock_in;
+      frame_sym_lock &= sym_lock_in;
+      collect_bits = {collect_bits[110:0], (s < 0.0) ^ polarity};
+      if (absolute(s) < smallest_soft) smallest_soft = absolute(s);
+      collect_count++;
+      if (collect_count == 112) begin
+        collecting = 0;
+        complete(frame);
       end
     endfunction
 
@@ -582,6 +620,7 @@ package cbm_refmodel_pkg;
       pending.car_lock = frame_car_lock;
       pending.sym_lock = frame_sym_lock;
       pending.toa_valid &= pending.crc_ok;
+      if (!frame_lock) frame_lock = pending.crc_ok;
       pending.frame_lock = frame_lock;
       pending.complete_frame = frame;
       m2 = (moment_count > 0) ? moment2 / moment_count : 0.0;

@@ -2,5 +2,4 @@ dv/common/cbm_tx_format.sv
 dv/common/cbm_tx_model.sv
 dv/common/cbm_adc_model.sv
 dv/common/cbm_refmodel.sv
-dv/rx/cbm_rx_pkg.sv
 dv/rx/tb_refmodel.sv

@@ -4,7 +4,6 @@ module tb_refmodel;
   import cbm_tx_model_pkg::*;
   import cbm_adc_model_pkg::*;
   import cbm_refmodel_pkg::*;
-  import cbm_rx_pkg::expected_soft;
 
   localparam int unsigned Channels = 2;
 
@@ -88,15 +87,7 @@ module tb_refmodel;
     end
 
     cycles = longint'((epochs + 1) * 250.0 / symbol_rate * 1.0e9 / 3.0);
-    for (int c = 0; c < Channels; c++) begin
-      real prototype_sum;
-      prototype_sum = 0.0;
-      foreach (model.chz[0].prototype[n]) prototype_sum += model.chz[0].prototype[n];
-      model.channels[c].cfg.sync_thresh =
-          16'($rtoi(0.5 * 64.0 * expected_soft(carriers[c], prototype_sum, model.channels[c].cfg) / 2.0));
-      model.channels[c].cfg.enable = 1;
-      $display("channel %0d: sync threshold %0d", c, model.channels[c].cfg.sync_thresh);
-    end
+    for (int c = 0; c < Channels; c++) model.channels[c].cfg.enable = 1;
 
     for (longint n = 0; n < cycles; n++) begin
       adc_word_t word;
