@@ -51,34 +51,6 @@ module cbm_refsel
 
   typedef logic [SlotW-1:0] slot_t;
 
-  localparam int unsigned AddW = 64;
-
-  // wide adds are written as a parallel prefix so that they do not start out as a ripple carry,
-  // although synthesis can still remap one where its layout estimate has room
-  function automatic logic [AddW-1:0] add_prefix(logic [AddW-1:0] a, logic [AddW-1:0] b,
-                                                 logic carry_in);
-    logic [AddW-1:0] generate_bits;
-    logic [AddW-1:0] propagate_bits;
-    logic [AddW-1:0] generate_next;
-    logic [AddW-1:0] propagate_next;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int level = 0; (1 << level) < AddW; level++) begin
-      generate_next  = generate_bits;
-      propagate_next = propagate_bits;
-      for (int bit_index = 1 << level; bit_index < AddW; bit_index++) begin
-        generate_next[bit_index] = generate_bits[bit_index]
-            | (propagate_bits[bit_index] & generate_bits[bit_index-(1<<level)]);
-        propagate_next[bit_index] = propagate_bits[bit_index]
-            & propagate_bits[bit_index-(1<<level)];
-      end
-      generate_bits  = generate_next;
-      propagate_bits = propagate_next;
-    end
-    return a ^ b ^ {generate_bits[AddW-2:0], carry_in};
-  endfunction
-
   typedef enum logic [3:0] {
     SelIdle,
     SelQuality,
@@ -87,6 +59,7 @@ module cbm_refsel
     SelChoose,
     SelOffset,
     SelPair,
+    SelStep,
     SelOutlier,
     SelReference,
     SelScan,
@@ -135,6 +108,7 @@ module cbm_refsel
   logic signed [WideW-1:0] excess_q;
   logic signed [WideW-1:0] rel_half_q;
   logic signed [WideW-1:0] toa_rel_q;
+  logic signed [PhaseErrW-1:0] average_read_q;
   logic signed [PhaseErrW:0] deviation_q;
   logic signed [PhaseErrW:0] average_step_q;
   logic signed [PhaseErrW:0] ramped_q;
@@ -198,8 +172,6 @@ module cbm_refsel
   logic base_cleared_q;
   logic signed [DiffW-1:0] pair_diff;
   logic signed [DiffW-1:0] pair_dev;
-  logic signed [PhaseErrW:0] deviation;
-  logic signed [PhaseErrW:0] average_step;
   logic signed [PhaseErrW:0] ramped;
   logic [EpochIndexW-1:0] index_next;
   logic index_follows;
@@ -237,14 +209,12 @@ module cbm_refsel
   assign ref_lost = ref_live_q && lost_now[ref_q];
 
   // master time of the marker and its offset
-  assign sec_diff = (SecW + 1)'(add_prefix(
-      AddW'(work_q.toa.sec), ~AddW'(work_q.timecode.sec), 1'b1
-  ));
+  assign sec_diff = (SecW + 1)'(work_q.toa.sec) - (SecW + 1)'(work_q.timecode.sec);
   assign sec_near = (sec_diff_q >= -1) && (sec_diff_q <= 1);
   assign sec_term = (sec_diff_q == 1) ? SecondNs : ((sec_diff_q == -1) ? -SecondNs : '0);
-  assign toa_rel = WideW'(add_prefix(AddW'(sec_term), AddW'(work_q.toa.ns), 1'b0));
-  assign offset_ns = WideW'(add_prefix(AddW'(work_q.toa.ns), ~AddW'(base_q), 1'b1));
-  assign offset_wrap = NsW'(add_prefix(AddW'(toa_ns_wrap_q), ~AddW'(base_q), 1'b1));
+  assign toa_rel = sec_term + WideW'(work_q.toa.ns);
+  assign offset_ns = WideW'(work_q.toa.ns) - base_q;
+  assign offset_wrap = NsW'(toa_ns_wrap_q - base_q);
   assign phase_ns = base_cleared_q ? toa_rel_q : phase_ns_q;
   assign index_next = last_index_q[chan_q] + 1'b1;
 
@@ -259,11 +229,7 @@ module cbm_refsel
                  - WideW'(last_toa_q[chan_q].ns);
   assign pair_diff = (DiffW'(pair_ns_q) <<< ToaFracW) + DiffW'(work_q.toa.frac)
                    - DiffW'(last_toa_q[chan_q].frac);
-  assign pair_dev = DiffW'(add_prefix(
-      AddW'(pair_diff_q), ~AddW'(DiffW'(period_work) <<< ToaFracW), 1'b1
-  ));
-  assign deviation = (PhaseErrW + 1)'(add_prefix(AddW'(phase_q), ~AddW'(average_q[chan_q]), 1'b1));
-  assign average_step = deviation >>> cfg_i.offset_avg_shift;
+  assign pair_dev = pair_diff_q - (DiffW'(period_work) <<< ToaFracW);
 
   // build-out ramps toward zero by a bounded step per reference epoch
   always_comb begin
@@ -333,6 +299,7 @@ module cbm_refsel
       base_cleared_q <= 1'b0;
       sec_diff_q <= '0;
       sec_before_q <= '0;
+      average_read_q <= '0;
       deviation_q <= '0;
       average_step_q <= '0;
       ramped_q <= '0;
@@ -383,10 +350,10 @@ module cbm_refsel
 
       // operands that hold still during service, registered a cycle ahead of use
       sec_diff_q <= sec_diff;
-      sec_before_q <= SecW'(add_prefix(AddW'(sec_diff_q), '1, 1'b0));
+      sec_before_q <= SecW'(sec_diff_q - 1'b1);
       toa_rel_q <= toa_rel;
-      limit_q <= WideW'(add_prefix(AddW'(NsPerSecond), ~AddW'(span_q), 1'b1));
-      phase_ns_q <= WideW'(add_prefix(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
+      limit_q <= WideW'(NsPerSecond) - span_q;
+      phase_ns_q <= toa_rel_q - base_q;
       rel_half_q <= toa_rel_q - $signed(span_q >> 1);
       ramped_q <= ramped;
       toa_ns_wrap_q <= WideW'(work_q.toa.ns) + SecondNs;
@@ -462,9 +429,7 @@ module cbm_refsel
 
         // index times period, one index bit per cycle
         SelProduct: begin
-          base_q <= WideW'(add_prefix(
-              AddW'(base_q << 1), AddW'(index_wide[count_q] ? WideW'(period_work) : '0), 1'b0
-          ));
+          base_q <= (base_q << 1) + (index_wide[count_q] ? WideW'(period_work) : '0);
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
             state_q <= SelAlign;
@@ -474,8 +439,8 @@ module cbm_refsel
         SelAlign: begin
           below_q <= base_q < WideW'(NsPerSecond);
           base_cleared_q <= 1'b0;
-          rest_q <= WideW'(add_prefix(AddW'(toa_rel_q), ~AddW'(base_q), 1'b1));
-          excess_q <= WideW'(add_prefix(AddW'(rel_half_q), ~AddW'(base_q), 1'b1));
+          rest_q <= toa_rel_q - base_q;
+          excess_q <= rel_half_q - base_q;
           if (!jammed_i) begin
             state_q <= SelChoose;
           end else if (!sec_near || span_q == '0) begin
@@ -492,9 +457,9 @@ module cbm_refsel
             // the bound for the next base is checked beside the add, against 10^9 less the span
             if (excess_q > 0 && below_q) begin
               below_q  <= $signed(base_q) < limit_q;
-              base_q   <= WideW'(add_prefix(AddW'(base_q), AddW'(span_q), 1'b0));
-              rest_q   <= WideW'(add_prefix(AddW'(rest_q), ~AddW'(span_q), 1'b1));
-              excess_q <= WideW'(add_prefix(AddW'(excess_q), ~AddW'(span_q), 1'b1));
+              base_q   <= base_q + span_q;
+              rest_q   <= rest_q - span_q;
+              excess_q <= excess_q - span_q;
             end else begin
               // a marker more than half a period from its epoch is counted but still goes to the
               // outlier test, so local time that drifted in holdover can be taken back
@@ -536,13 +501,13 @@ module cbm_refsel
           if (mismatch_q || far_q) begin
             mismatch_event_q[chan_q] <= 1'b1;
           end
+          average_read_q <= average_q[chan_q];
           state_q <= SelPair;
         end
 
         // two markers one epoch apart whose spacing agrees
         SelPair: begin
-          deviation_q <= deviation;
-          average_step_q <= average_step;
+          deviation_q <= (PhaseErrW + 1)'(phase_q) - (PhaseErrW + 1)'(average_read_q);
           pair_q <= last_valid_q[chan_q] && index_follows && (pair_dev <= pair_threshold)
                  && (-pair_dev <= pair_threshold)
                  && (pair_next_second || (work_q.toa.sec == last_toa_q[chan_q].sec));
@@ -550,6 +515,11 @@ module cbm_refsel
           last_toa_q[chan_q] <= work_q.toa;
           last_index_q[chan_q] <= work_q.timecode.index;
           last_sec_q[chan_q] <= work_q.timecode.sec;
+          state_q <= SelStep;
+        end
+
+        SelStep: begin
+          average_step_q <= deviation_q >>> cfg_i.offset_avg_shift;
           state_q <= SelOutlier;
         end
 
@@ -568,7 +538,7 @@ module cbm_refsel
                 average_q[chan_q] <= phase_q;
               end
             end else begin
-              average_q[chan_q] <= PhaseErrW'((PhaseErrW + 1)'(average_q[chan_q]) + average_step_q);
+              average_q[chan_q] <= PhaseErrW'((PhaseErrW + 1)'(average_read_q) + average_step_q);
               outlier_run_q[chan_q] <= '0;
             end
           end
