@@ -15,11 +15,15 @@ dpll-report:
 	  echo "dpll-report: FAIL (exit $$rc, $$lines of 3 figures)"; exit 1; \
 	fi; echo "dpll-report: all three within limit"
 
-# word-length sweeps of the loop gains, the integrator fraction and the edge code
+# word-length sweeps of the loop gains, the integrator fraction, the edge code and the exact products
 .PHONY: time-sweep
 time-sweep:
 	$(PYTHON) dv/nco/code_sweep.py
 	$(PYTHON) dv/dpll/gain_sweep.py
+	$(PYTHON) dv/dpll/product_sweep.py
+
+TESTS += dpll_product_sweep
+dpll_product_sweep_CMD = $(PYTHON) dv/dpll/product_sweep.py --check
 
 TESTS += dpll_random_state
 dpll_random_state_CMD = $(call sim_cmd_random,dv/dpll/dpll_tb.f,tb_dpll,4,+test=functions,cbm_dpll)
