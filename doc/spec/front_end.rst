@@ -84,9 +84,12 @@ channel c for frame m leaves ``token_o`` exactly 18 + 2c cycles after the first 
 frame m was presented. This latency is the same for every bin and input.
 
 The output frame runs freely from reset, and the first completed frame realigns it. That
-realignment can cut one output frame short. Before it, and in any output frame that
-follows no completed input frame, every token carries ``data_valid`` = 0 and the frame
-number counts on by one per output frame. After the realignment the grid never moves,
+realignment can cut one output frame short. A token whose slot would begin in the cycle of
+the realignment is not issued, because the new frame's first slot follows at once, so two
+slots are never adjacent. A reset flag held for that token goes out with the channel's
+next token. Before the realignment, and in any output frame that follows no completed
+input frame, every token carries ``data_valid`` = 0 and the frame number counts on by one
+per output frame. After the realignment the grid never moves,
 because the channelizers follow the shared frame counter, and an assertion checks this.
 A channel routed to a disabled channelizer receives tokens with ``data_valid`` = 0.
 

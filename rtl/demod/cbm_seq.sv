@@ -120,9 +120,13 @@ module cbm_seq
 
   logic [SlotW-1:0] out_slot;
   logic out_first;
+  logic out_cut;
 
+  // A token that would start in the cycle of a realignment is held back, because
+  // the new frame's first slot follows at once and slots must never be adjacent.
   assign out_slot  = out_phase_q[PhaseCountW-1:1];
-  assign out_first = !out_phase_q[0];
+  assign out_cut   = frame_done && !out_wrap;
+  assign out_first = !out_phase_q[0] && !out_cut;
 
   // channel context
   for (genvar c = 0; c < NumSlots; c++) begin : g_chan
@@ -275,6 +279,7 @@ module cbm_seq
 
   `CBM_ASSERT(a_grid_fixed, !(frame_done && grid_locked_q) || out_wrap, clk_i, rst_ni)
   // the first realignment may cut an output frame short
+  `CBM_ASSERT(a_slot_spacing, token_o.slot |=> !token_o.slot, clk_i, rst_ni)
   `CBM_ASSERT(a_slot_alternates, grid_steady_q && token_o.slot |=> !token_o.slot, clk_i, rst_ni)
   `CBM_ASSERT(a_slot_returns, grid_steady_q && !token_o.slot |=> token_o.slot, clk_i, rst_ni)
   `CBM_ASSERT(a_flags_on_slot, !token_o.slot |-> !token_o.data_valid && !token_o.channel_reset,
@@ -283,5 +288,6 @@ module cbm_seq
               rst_ni)
   `CBM_ASSERT_KNOWN(a_token_known, token_o, clk_i, rst_ni)
   `CBM_COVER(c_frame_done, frame_done, clk_i, rst_ni)
+  `CBM_COVER(c_token_held_back, frame_done && !out_wrap && !out_phase_q[0], clk_i, rst_ni)
 
 endmodule
