@@ -153,7 +153,6 @@ module cbm_epoch_arith
   assign num_negative = num_q[NumW-1];
   assign div_start = num_negative ? IcptHalf - DivNW'(num_q) : DivNW'(num_q) + IcptHalf;
 
-  // the quotient's sign is restored in 40 bits, where the most negative value stays as it is
   assign icpt_bits = DeltaW'(div_n_q);
   assign conv_scaled = mul_product[MuW+:OffsetW];
 
@@ -268,6 +267,7 @@ module cbm_epoch_arith
           end
         end
 
+        // the sign is restored in 40 bits, where the most negative quotient keeps its value
         StIntercept: begin
           conv_q  <= num_negative ? -$signed(icpt_bits) : $signed(icpt_bits);
           state_q <= StDelta;

@@ -109,8 +109,8 @@ module cbm_nco
   logic time_o_loop_jam;
   logic time_o_load;
 
-  // the configuration comes from the register block's far side, so it is registered here
-  // once more and a new nominal increment takes one cycle longer than a new loop word
+  // the configuration is registered once more because its path from the register block is
+  // long, and a new nominal increment then takes one cycle longer than a new loop word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nominal_q <= ResetInc;
