@@ -285,9 +285,12 @@ module cbm_framesync
       .product_o(power_square)
   );
 
-  // correlation
+  // correlation, and the channel's limits registered beside it
   logic signed [CorrW-1:0] corr_sum;
   logic signed [CorrW-1:0] corr_q;
+  logic [SinceW-1:0] epoch_len4_q;
+  logic [SinceW-1:0] fly_window4_q;
+  logic [MissW-1:0] miss_limit4_q;
   stage_t s4_q;
 
   assign corr_sum = CorrW'(quad_q[0]) + CorrW'(quad_q[1]) + CorrW'(quad_q[2])
@@ -296,9 +299,15 @@ module cbm_framesync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corr_q <= '0;
+      epoch_len4_q <= '0;
+      fly_window4_q <= '0;
+      miss_limit4_q <= '0;
       s4_q <= '0;
     end else begin
       corr_q <= corr_sum;
+      epoch_len4_q <= SinceW'(cfg_i[index_t'(s3_q.channel)].epoch_len);
+      fly_window4_q <= SinceW'(cfg_i[index_t'(s3_q.channel)].fly_window);
+      miss_limit4_q <= cfg_i[index_t'(s3_q.channel)].miss_limit;
       s4_q <= s3_q;
     end
   end
@@ -307,9 +316,7 @@ module cbm_framesync
   chan_state_t state_q[NumChannels];
   logic [CorrSquareW-1:0] corr_square;
   logic corr_square_valid;
-  index_t cfg_index;
-  logic [SinceW-1:0] epoch_len4;
-  logic [SinceW-1:0] fly_window4;
+  index_t state_read_index;
   logic [SinceW-1:0] window_low;
   logic [SinceW-1:0] window_high;
   logic [CorrW-1:0] magnitude_q;
@@ -336,11 +343,9 @@ module cbm_framesync
       .product_o(corr_square)
   );
 
-  assign cfg_index = index_t'(s4_q.channel);
-  assign epoch_len4 = SinceW'(cfg_i[cfg_index].epoch_len);
-  assign fly_window4 = SinceW'(cfg_i[cfg_index].fly_window);
-  assign window_high = epoch_len4 + fly_window4;
-  assign window_low = (epoch_len4 > fly_window4) ? epoch_len4 - fly_window4 : '0;
+  assign state_read_index = index_t'(s4_q.channel);
+  assign window_high = epoch_len4_q + fly_window4_q;
+  assign window_low = (epoch_len4_q > fly_window4_q) ? epoch_len4_q - fly_window4_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,12 +360,12 @@ module cbm_framesync
     end else begin
       magnitude_q <= corr_q[CorrW-1] ? CorrW'(-corr_q) : CorrW'(corr_q);
       negative_q <= corr_q[CorrW-1];
-      epoch_len_q <= epoch_len4;
+      epoch_len_q <= epoch_len4_q;
       window_low_q <= window_low;
       window_high_q <= window_high;
-      miss_limit_q <= cfg_i[cfg_index].miss_limit;
+      miss_limit_q <= miss_limit4_q;
       s5_q <= s4_q;
-      state_read_q <= state_q[cfg_index];
+      state_read_q <= state_q[state_read_index];
     end
   end
 
