@@ -147,3 +147,29 @@ word reach at most 6 of 64, so positions that overlap it are not much worse than
 data. The rates are for the average level. The level E follows the signal with a time
 constant of 64 symbols, so a step in input level moves the effective threshold until E
 has settled.
+
+Because frame lock now waits for a passing CRC, the time to frame lock at 6 dB is set by
+the frame error rate rather than by the threshold. A hard decision is wrong with
+probability Q(sqrt(2 Es/N0)) = 2.4e-3, so 23.5 % of frames fail their CRC (all 112
+decoded bits must be correct). The script prints the chance that no frame passes in n
+consecutive epochs.
+
+.. list-table:: Frames without a passing CRC at 6 dB Es/N0
+   :header-rows: 1
+
+   * - Consecutive frames
+     - Probability
+   * - 1
+     - 2.3e-1
+   * - 2
+     - 5.5e-2
+   * - 3
+     - 1.3e-2
+   * - 4
+     - 3.0e-3
+
+If carrier and symbol lock take the first epoch, frame lock within four epochs of onset
+therefore fails in about 1.3 % of acquisitions at exactly 6 dB, which is a limit of the
+rule itself and not of the threshold. The receive tests at 6 dB (``rx_acq_1m25``,
+``rx_acq_2m5`` and ``rx_acq_5m``) each run one seed per rate, so they cannot show a rate
+of this size.

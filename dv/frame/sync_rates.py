@@ -114,6 +114,14 @@ def main():
     print(f"  worst overlap position    {p_overlap:.3e}")
     print(f"  noise alone per position  {noise_only(RESET_THRESH):.3e}")
 
+    # frame lock waits for a frame whose 112 decoded bits are all correct
+    bit_error = q_function(math.sqrt(2.0 * 10.0 ** (args.esn0 / 10.0)))
+    frame_fail = 1.0 - (1.0 - bit_error) ** 112
+    print(f"  hard bit error            {bit_error:.3e}")
+    print(f"  frame failing its CRC     {frame_fail:.3e}")
+    for frames in (1, 2, 3, 4):
+        print(f"  no passing CRC in {frames} frames {frame_fail ** frames:.3e}")
+
     # the computation against the integer rule where hits are countable
     for fraction in (0.35, 0.40, 0.45):
         thresh = round(fraction * 65536)
