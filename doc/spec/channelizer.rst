@@ -111,7 +111,9 @@ stage delivers y to the history:
    y[n] = x[n] - d[n], \qquad d[n+1] = d[n] + 2^{-s}\,(x[n] - d[n])
 
 with s = ``dc_shift`` and d = 0 after reset, after a soft reset and while ``dc_enable`` is
-0. The estimate has 24 fraction bits and each shift rounds down. y is rounded half up to
+0. The estimate has 24 fraction bits and each shift rounds down. ``dc_enable`` and
+``dc_shift`` are registered inside the stage together with the sample, so a change applies
+from the sample that was on the bus with it. y is rounded half up to
 four fraction bits and saturated to 20 bits (``HistW``, ``HistFracW``), which leaves two
 bits of headroom above the ADC range. Above a shift of 24 the update is coarser than the
 estimate's LSB, and the estimate can settle up to 2^(s-24) ADC LSBs away from the mean.
@@ -153,7 +155,7 @@ carries bin ``bin_even`` = 2r in ``sample_even`` and bin 2r + 1 in ``sample_odd`
 i with its four bits reversed. The order is 0, 16, 8, 24, 4, 20, 12, 28, 2, 18, 10, 26, 6,
 22, 14, 30 for ``bin_even``.
 
-The first pair of frame m (bins 0 and 1) is on ``bins_o`` 38 cycles after the cycle in
+The first pair of frame m (bins 0 and 1) is on ``bins_o`` 44 cycles after the cycle in
 which sample 16m + 15 is on the ADC bus, and the other pairs follow in the next 15
 cycles. ``bins_o.frame`` is m. The latency is fixed and does not depend on the
 configuration.
@@ -163,14 +165,16 @@ configuration.
 
    * - Stage
      - Cycles
-   * - input conversion, DC removal, rounding
-     - 3
-   * - history read of the first branch pair, products, two adder levels, rounding
-     - 6
-   * - first FFT stage (sum and difference, twiddle product, rounding)
-     - 3
+   * - input conversion and configuration register, input share of the DC update, DC
+       removal, rounding
+     - 4
+   * - history read of the first branch pair, products (two stages), two adder levels,
+       rounding
+     - 7
+   * - first FFT stage (sum and difference, twiddle product in two stages, sum and rounding)
+     - 4
    * - FFT stages 2 to 5 (delay 8, 4, 2, 1 plus pipeline)
-     - 25
+     - 28
    * - output rounding
      - 1
 
@@ -250,7 +254,7 @@ The input stage and the history run in every cycle after reset, whether the chan
 is enabled or not, so a channelizer that is enabled again continues from the history it
 has kept. While ``enable`` is 0, ``bins_o.valid`` is 0 and every frame in the pipeline is
 dropped. If ``enable`` is first 1 in the cycle that carries sample n on the ADC bus, the
-first frame delivered is the first frame whose last sample is n - 4 or later. Frames are
+first frame delivered is the first frame whose last sample is n - 5 or later. Frames are
 delivered whole, from pair 0 to pair 15, except the frame that is leaving when ``enable``
 falls or a soft reset comes, which is cut at that cycle.
 
@@ -259,7 +263,9 @@ coefficient store and the frame counter. Samples on the ADC bus in the soft-rese
 and later enter the history. Earlier samples count as zero, and the DC estimate restarts
 from zero at the sample of the soft-reset cycle. The first frame delivered after a soft
 reset is the frame that contains that sample, and no earlier frame is delivered after it.
-Between two and three frames are lost in the ``chz_soft_reset`` test.
+Between two and four frames are lost in the ``chz_soft_reset`` test, which counts the
+whole frames delivered in the 45 frames after the reset, so the pipeline latency is part
+of the count.
 
 Coefficient store
 ^^^^^^^^^^^^^^^^^

@@ -8,6 +8,7 @@ rtl/models/fakeram7_256x32.sv
 rtl/models/fakeram7_2048x39.sv
 rtl/common/cbm_ram_macro.sv
 rtl/common/cbm_ram_sp.sv
+rtl/common/cbm_mul_pipe.sv
 rtl/chz/cbm_chz_round.sv
 rtl/chz/cbm_chz_twiddle.sv
 rtl/chz/cbm_chz_frame.sv

@@ -597,16 +597,20 @@ module tb_chz;
       check(!bin_pair.valid, "no bin_pair while disabled");
       frames_before = frames_checked;
       @(negedge clk);
+      // the first two rises sit on either side of the edge of the first delivered frame
+      if (trial < 2) begin
+        while (frame_phase != 4'(4 + trial)) @(negedge clk);
+      end
       cfg.enable <= 1'b1;
       first_frame_after = -1;
       arm_countdown = 1;
       enable_position = 16 * longint'(frame) + longint'(frame_phase);
       cycles(20 * FrameCycles);
       check(frames_checked - frames_before >= 16, "frames resume after enable");
-      check(first_frame_after == (enable_position - 4) / 16, $sformatf(
-            "first frame after enable is %0d, the first ending at most four samples before it (%0d)",
+      check(first_frame_after == (enable_position - 5) / 16, $sformatf(
+            "first frame after enable is %0d, the first ending at most five samples before it (%0d)",
             first_frame_after,
-            (enable_position - 4) / 16
+            (enable_position - 5) / 16
             ));
     end
     check(gross_errors == 0, "enable toggles never give a wrong bin");

@@ -20,10 +20,11 @@ module cbm_chz
 );
 
   // cycles from the last sample of a frame at the ports to that frame's first bin pair
-  localparam int unsigned InputLatency = 3;
-  localparam int unsigned WindowLatency = 6;
-  localparam int unsigned SplitLatency = 3;
-  localparam int unsigned SdfLatency = (8 + 3) + (4 + 3) + (2 + 3) + (1 + 1);
+  localparam int unsigned InputLatency = 4;
+  localparam int unsigned WindowLatency = 5 + WinMulStages;
+  localparam int unsigned SplitLatency = 1 + CmulLatency;
+  localparam int unsigned SdfLatency = (8 + 1 + CmulLatency) + (4 + 1 + CmulLatency)
+      + (2 + 1 + CmulLatency) + (1 + 1);
   localparam int unsigned OutputLatency = 1;
   localparam int unsigned Latency = InputLatency + WindowLatency + SplitLatency + SdfLatency
       + OutputLatency;

@@ -7,8 +7,8 @@ module cbm_chz_cmul
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        flush_i,
-    input  fft_sample_t                 data_i,
     input  twiddle_t                    twiddle_i,
+    input  fft_sample_t                 data_i,
     input  logic        [FftIndexW-1:0] index_i,
     input  logic                        valid_i,
     output fft_sample_t                 data_o,
@@ -18,127 +18,86 @@ module cbm_chz_cmul
     output logic                        overflow_o
 );
 
+  localparam int unsigned Terms = 4;
   localparam int unsigned ProductW = FftW + TwW;
   localparam int unsigned SumW = ProductW + 1;
-  localparam int unsigned RowW = SumW + 1;
-  localparam int unsigned FloorW = SumW - TwFracW;
-  localparam int unsigned RoundW = FloorW + 1;
-  localparam logic [AddW-1:0] RoundHalf = AddW'(1) << (TwFracW - 1);
 
-  typedef struct packed {
-    logic signed [FftW-1:0] value;
-    logic saturation;
-    logic overflow;
-  } rounded_t;
+  logic signed [TwW-1:0] factor_q[Terms];
+  logic signed [FftW-1:0] operand[Terms];
+  logic signed [ProductW-1:0] product[Terms];
+  logic [Terms-1:0] product_valid;
+  logic signed [SumW-1:0] sum_re;
+  logic signed [SumW-1:0] sum_im;
+  fft_sample_t rounded;
+  logic [1:0] round_saturation;
+  logic [1:0] round_overflow;
 
-  // product in carry-save form, one shifted row per twiddle bit
-  function automatic logic [2*AddW-1:0] multiply_rows(logic signed [FftW-1:0] data,
-                                                      logic [TwW-1:0] twiddle);
-    logic [  AddW-1:0] multiplicand;
-    logic [  AddW-1:0] row;
-    logic [2*AddW-1:0] rows;
-    multiplicand = AddW'(data);
-
-    // the sign bit weighs -2^(TwW-1), so its row enters inverted and the +1 starts the carry row
-    rows = {AddW'(1) << (TwW - 1), twiddle[0] ? multiplicand : '0};
-    for (int bit_index = 1; bit_index < TwW; bit_index++) begin
-      row = twiddle[bit_index] ? multiplicand : '0;
-      if (bit_index == TwW - 1) begin
-        row = ~row;
-      end
-      rows = carry_save(rows[AddW-1:0], rows[2*AddW-1:AddW], row << bit_index);
-    end
-    return rows;
-  endfunction
-
-  // saturation as in the rounding stage, from the floor and from the sum that holds the half
-  function automatic rounded_t round_product(logic signed [FloorW-1:0] floor_value,
-                                             logic signed [RoundW-1:0] rounded);
-    logic floor_fits;
-    logic round_fits;
-    floor_fits = (floor_value[FloorW-1:FftW-1] == '0) || (floor_value[FloorW-1:FftW-1] == '1);
-    round_fits = (rounded[RoundW-1:FftW-1] == '0) || (rounded[RoundW-1:FftW-1] == '1);
-    round_product.saturation = !floor_fits;
-    round_product.overflow = floor_fits && !round_fits;
-    if (!floor_fits) begin
-      round_product.value = floor_value[FloorW-1] ? {1'b1, {(FftW - 1) {1'b0}}}
-                                                  : {1'b0, {(FftW - 1) {1'b1}}};
-    end else if (!round_fits) begin
-      round_product.value = {1'b0, {(FftW - 1) {1'b1}}};
-    end else begin
-      round_product.value = rounded[FftW-1:0];
-    end
-  endfunction
-
-  // each product stays in carry-save form until the next stage adds the four together
-  logic [RowW-1:0] sum_row_q[4];
-  logic [RowW-1:0] carry_row_q[4];
-  logic [2*AddW-1:0] product_rows[4];
-  logic [AddW-1:0] sum_row[4];
-  logic [AddW-1:0] carry_row[4];
-  logic [2*AddW-1:0] first_re;
-  logic [2*AddW-1:0] second_re;
-  logic [2*AddW-1:0] third_re;
-  logic [2*AddW-1:0] first_im;
-  logic [2*AddW-1:0] second_im;
-  logic [2*AddW-1:0] third_im;
-  logic signed [FloorW-1:0] floor_re;
-  logic signed [FloorW-1:0] floor_im;
-  logic signed [RoundW-1:0] rounded_re;
-  logic signed [RoundW-1:0] rounded_im;
-  rounded_t round_re;
-  rounded_t round_im;
-  logic [FftIndexW-1:0] index_q[2];
-  logic [1:0] valid_q;
+  logic [FftIndexW-1:0] index_q[CmulLatency];
+  logic [CmulLatency-1:0] valid_q;
   fft_sample_t data_q;
   logic saturation_q;
   logic overflow_q;
 
-  assign product_rows[0] = multiply_rows(data_i.re, twiddle_i.re);
-  assign product_rows[1] = multiply_rows(data_i.im, twiddle_i.im);
-  assign product_rows[2] = multiply_rows(data_i.re, twiddle_i.im);
-  assign product_rows[3] = multiply_rows(data_i.im, twiddle_i.re);
-
+  // The twiddle arrives a cycle ahead of its data and is registered once per product, to keep
+  // the fan-out of each copy to one multiplier. Synthesis must not merge the copies.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_row_q   <= '{default: '0};
-      carry_row_q <= '{default: '0};
+      factor_q <= '{default: '0};
     end else begin
-      for (int term = 0; term < 4; term++) begin
-        sum_row_q[term]   <= product_rows[term][RowW-1:0];
-        carry_row_q[term] <= product_rows[term][AddW+:RowW];
-      end
+      factor_q[0] <= twiddle_i.re;
+      factor_q[1] <= twiddle_i.im;
+      factor_q[2] <= twiddle_i.im;
+      factor_q[3] <= twiddle_i.re;
     end
   end
 
-  // rows are exact modulo 2^RowW, which holds every sum and its rounding
-  for (genvar term = 0; term < 4; term++) begin : g_row
-    assign sum_row[term]   = AddW'(sum_row_q[term]);
-    assign carry_row[term] = AddW'(carry_row_q[term]);
+  assign operand[0] = data_i.re;
+  assign operand[1] = data_i.im;
+  assign operand[2] = data_i.re;
+  assign operand[3] = data_i.im;
+
+  for (genvar term = 0; term < Terms; term++) begin : g_product
+    cbm_mul_pipe #(
+        .AW    (FftW),
+        .BW    (TwW),
+        .Stages(CmulStages),
+        .Signed(1'b1)
+    ) u_mul (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_i),
+        .a_i      (operand[term]),
+        .b_i      (factor_q[term]),
+        .valid_o  (product_valid[term]),
+        .product_o(product[term])
+    );
   end
 
-  // the subtrahend's rows are inverted, and their two +1 enter as the spare carry bit and the carry in
-  assign first_re = carry_save(sum_row[0], carry_row[0], ~sum_row[1]);
-  assign second_re = carry_save(first_re[AddW-1:0], first_re[2*AddW-1:AddW], ~carry_row[1]);
-  assign third_re = carry_save(second_re[AddW-1:0], second_re[2*AddW-1:AddW] | AddW'(1), RoundHalf);
-  assign floor_re = FloorW'(add_prefix(
-      second_re[AddW-1:0], second_re[2*AddW-1:AddW] | AddW'(1), 1'b1
-  ) >> TwFracW);
-  assign rounded_re = RoundW'(add_prefix(
-      third_re[AddW-1:0], third_re[2*AddW-1:AddW], 1'b1
-  ) >> TwFracW);
-  assign round_re = round_product(floor_re, rounded_re);
+  // (a + ib)(c + is), rounded once
+  assign sum_re = product[0] - product[1];
+  assign sum_im = product[2] + product[3];
 
-  assign first_im = carry_save(sum_row[2], carry_row[2], sum_row[3]);
-  assign second_im = carry_save(first_im[AddW-1:0], first_im[2*AddW-1:AddW], carry_row[3]);
-  assign third_im = carry_save(second_im[AddW-1:0], second_im[2*AddW-1:AddW], RoundHalf);
-  assign floor_im = FloorW'(add_prefix(
-      second_im[AddW-1:0], second_im[2*AddW-1:AddW], 1'b0
-  ) >> TwFracW);
-  assign rounded_im = RoundW'(add_prefix(
-      third_im[AddW-1:0], third_im[2*AddW-1:AddW], 1'b0
-  ) >> TwFracW);
-  assign round_im = round_product(floor_im, rounded_im);
+  cbm_chz_round #(
+      .InW  (SumW),
+      .OutW (FftW),
+      .Shift(TwFracW)
+  ) u_round_re (
+      .value_i     (sum_re),
+      .value_o     (rounded.re),
+      .saturation_o(round_saturation[0]),
+      .overflow_o  (round_overflow[0])
+  );
+
+  cbm_chz_round #(
+      .InW  (SumW),
+      .OutW (FftW),
+      .Shift(TwFracW)
+  ) u_round_im (
+      .value_i     (sum_im),
+      .value_o     (rounded.im),
+      .saturation_o(round_saturation[1]),
+      .overflow_o  (round_overflow[1])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,21 +108,23 @@ module cbm_chz_cmul
       overflow_q <= 1'b0;
     end else begin
       index_q[0] <= index_i;
-      index_q[1] <= index_q[0];
-      valid_q <= flush_i ? '0 : {valid_q[0], valid_i};
-      data_q.re <= round_re.value;
-      data_q.im <= round_im.value;
-      saturation_q <= !flush_i && valid_q[0] && (round_re.saturation || round_im.saturation);
-      overflow_q <= !flush_i && valid_q[0] && (round_re.overflow || round_im.overflow);
+      for (int stage = 1; stage < CmulLatency; stage++) begin
+        index_q[stage] <= index_q[stage-1];
+      end
+      valid_q <= flush_i ? '0 : {valid_q[CmulLatency-2:0], valid_i};
+      data_q <= rounded;
+      saturation_q <= !flush_i && valid_q[CmulStages-1] && (|round_saturation);
+      overflow_q <= !flush_i && valid_q[CmulStages-1] && (|round_overflow);
     end
   end
 
   assign data_o = data_q;
-  assign index_o = index_q[1];
-  assign valid_o = valid_q[1];
+  assign index_o = index_q[CmulLatency-1];
+  assign valid_o = valid_q[CmulLatency-1];
   assign saturation_o = saturation_q;
   assign overflow_o = overflow_q;
 
+  `CBM_ASSERT(ProductsInStep, valid_q[CmulStages-1] |-> (&product_valid), clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(ProductKnown, valid_o ? data_q : '0, clk_i, rst_ni)
 
 endmodule

@@ -27,9 +27,8 @@ module cbm_chz_fft
   logic signed [SplitW-1:0] diff_q;
   logic [FftIndexW-1:0] split_index_q;
   twiddle_t split_twiddle;
-  twiddle_t split_twiddle_q;
   logic split_valid_q;
-  fft_sample_t sum_delay_q[2];
+  fft_sample_t sum_delay_q[CmulLatency];
   fft_sample_t diff_sample;
 
   // split_var: each element has its own driver, the array is not a loop
@@ -61,18 +60,18 @@ module cbm_chz_fft
       sum_q <= '0;
       diff_q <= '0;
       split_index_q <= '0;
-      split_twiddle_q <= '0;
       split_valid_q <= 1'b0;
       sum_delay_q <= '{default: '0};
     end else begin
       sum_q <= SplitW'(branch_i[0]) + SplitW'(branch_i[1]);
       diff_q <= SplitW'(branch_i[0]) - SplitW'(branch_i[1]);
       split_index_q <= index_i;
-      split_twiddle_q <= split_twiddle;
       split_valid_q <= valid_i && !flush_i;
       sum_delay_q[0].re <= FftW'(sum_q);
       sum_delay_q[0].im <= '0;
-      sum_delay_q[1] <= sum_delay_q[0];
+      for (int stage = 1; stage < CmulLatency; stage++) begin
+        sum_delay_q[stage] <= sum_delay_q[stage-1];
+      end
     end
   end
 
@@ -83,8 +82,8 @@ module cbm_chz_fft
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
+      .twiddle_i   (split_twiddle),
       .data_i      (diff_sample),
-      .twiddle_i   (split_twiddle_q),
       .index_i     (split_index_q),
       .valid_i     (split_valid_q),
       .data_o      (lane_data[1][0]),
@@ -94,7 +93,7 @@ module cbm_chz_fft
       .overflow_o  (split_overflow)
   );
 
-  assign lane_data[0][0]  = sum_delay_q[1];
+  assign lane_data[0][0]  = sum_delay_q[CmulLatency-1];
   assign lane_index[0][0] = lane_index[1][0];
   assign lane_valid[0][0] = lane_valid[1][0];
 

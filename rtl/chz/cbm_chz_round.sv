@@ -1,6 +1,4 @@
-module cbm_chz_round
-  import cbm_chz_pkg::*;
-#(
+module cbm_chz_round #(
     parameter int unsigned InW   = 32,
     parameter int unsigned OutW  = 16,
     parameter int unsigned Shift = 0
@@ -29,7 +27,7 @@ module cbm_chz_round
     assign half = 1'b0;
   end
 
-  assign rounded = RoundW'(add_prefix(AddW'(floor_value), '0, half));
+  assign rounded = RoundW'(floor_value) + RoundW'(half);
 
   if (FloorW > OutW) begin : g_narrow
     assign floor_fits = (floor_value[FloorW-1:OutW-1] == '0) || (floor_value[FloorW-1:OutW-1] == '1);

@@ -118,12 +118,11 @@ module cbm_chz_sdf
     logic mul_overflow;
     logic [FftIndexW-1:0] twiddle;
     twiddle_t twiddle_value;
-    twiddle_t twiddle_q;
 
     // stored differences take w^(step j), sums pass with w^0
     assign twiddle = upper ? '0 : FftIndexW'(TwiddleStep) * (index_i & FftIndexW'(Delay - 1));
 
-    // look the twiddle up before the register so that the multiplier starts from flops
+    // looked up in the butterfly cycle, the multiplier registers its own copies
     cbm_chz_twiddle u_twiddle (
         .index_i  (twiddle),
         .twiddle_o(twiddle_value)
@@ -133,8 +132,8 @@ module cbm_chz_sdf
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (flush_i),
+        .twiddle_i   (twiddle_value),
         .data_i      (stage_q.data),
-        .twiddle_i   (twiddle_q),
         .index_i     (stage_index_q),
         .valid_i     (stage_q.valid),
         .data_o      (data_o),
@@ -147,10 +146,8 @@ module cbm_chz_sdf
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bfly_saturation_delay_q <= 1'b0;
-        twiddle_q <= '0;
       end else begin
         bfly_saturation_delay_q <= bfly_saturation_q;
-        twiddle_q <= twiddle_value;
       end
     end
 

@@ -22,6 +22,8 @@ module cbm_chz_window
     output logic                        overflow_o
 );
 
+  // products, two adder levels, output register
+  localparam int unsigned WinLatency = WinMulStages + 3;
   localparam int unsigned ProdW = WinProductW - WinProdDrop;
   localparam int unsigned GroupSize = 4;
   localparam int unsigned Groups = WinTapsPerBranch / GroupSize;
@@ -41,7 +43,9 @@ module cbm_chz_window
   logic block_ok_q;
   logic read_valid;
 
-  logic signed [ProdW-1:0] product_q[WinPorts];
+  logic [WinProductW-1:0] product[WinPorts];
+  logic [WinPorts-1:0] product_valid;
+  logic signed [ProdW-1:0] kept_product[WinPorts];
   logic signed [PartW-1:0] part_q[2][Groups];
   logic signed [SumW-1:0] sum_q[2];
   logic signed [WinOutW-1:0] rounded[2];
@@ -49,9 +53,9 @@ module cbm_chz_window
   logic [1:0] round_overflow;
   logic signed [WinOutW-1:0] branch_q[2];
 
-  logic [FftIndexW-1:0] index_q[4];
-  logic parity_q[3];
-  logic [3:0] valid_q;
+  logic [FftIndexW-1:0] index_q[WinLatency];
+  logic parity_q[WinLatency-1];
+  logic [WinLatency-1:0] valid_q;
   logic saturation_q;
   logic overflow_q;
 
@@ -93,15 +97,24 @@ module cbm_chz_window
     end
   end
 
-  // products
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      product_q <= '{default: '0};
-    end else begin
-      for (int port = 0; port < WinPorts; port++) begin
-        product_q[port] <= ProdW'((WinProductW'(taps[port]) * WinProductW'(coef[port])) >>> WinProdDrop);
-      end
-    end
+  // products, floored to the kept width
+  for (genvar port = 0; port < WinPorts; port++) begin : g_product
+    cbm_mul_pipe #(
+        .AW    (HistW),
+        .BW    (WinCoefW),
+        .Stages(WinMulStages),
+        .Signed(1'b1)
+    ) u_mul (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (read_valid),
+        .a_i      (taps[port]),
+        .b_i      (coef[port]),
+        .valid_o  (product_valid[port]),
+        .product_o(product[port])
+    );
+
+    assign kept_product[port] = product[port][WinProductW-1:WinProdDrop];
   end
 
   // branch t on even ports, branch t+16 on odd ports
@@ -114,10 +127,10 @@ module cbm_chz_window
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         for (int group = 0; group < Groups; group++) begin
-          part_q[lane][group] <= PartW'(product_q[2*GroupSize*group+lane])
-              + PartW'(product_q[2*GroupSize*group+2+lane])
-              + PartW'(product_q[2*GroupSize*group+4+lane])
-              + PartW'(product_q[2*GroupSize*group+6+lane]);
+          part_q[lane][group] <= PartW'(kept_product[2*GroupSize*group+lane])
+              + PartW'(kept_product[2*GroupSize*group+2+lane])
+              + PartW'(kept_product[2*GroupSize*group+4+lane])
+              + PartW'(kept_product[2*GroupSize*group+6+lane]);
         end
         sum_q[lane] <= SumW'(part_q[lane][0]) + SumW'(part_q[lane][1]) + SumW'(part_q[lane][2])
             + SumW'(part_q[lane][3]) + FloorBias;
@@ -148,29 +161,30 @@ module cbm_chz_window
       saturation_q <= 1'b0;
       overflow_q <= 1'b0;
     end else begin
-      branch_q[0] <= parity_q[2] ? rounded[1] : rounded[0];
-      branch_q[1] <= parity_q[2] ? rounded[0] : rounded[1];
+      branch_q[0] <= parity_q[WinLatency-2] ? rounded[1] : rounded[0];
+      branch_q[1] <= parity_q[WinLatency-2] ? rounded[0] : rounded[1];
       index_q[0]  <= read_index;
       parity_q[0] <= read_parity;
-      for (int stage = 1; stage < 3; stage++) begin
+      for (int stage = 1; stage < WinLatency - 1; stage++) begin
         parity_q[stage] <= parity_q[stage-1];
       end
-      for (int stage = 1; stage < 4; stage++) begin
+      for (int stage = 1; stage < WinLatency; stage++) begin
         index_q[stage] <= index_q[stage-1];
       end
-      valid_q <= flush_i ? '0 : {valid_q[2:0], read_valid};
-      saturation_q <= !flush_i && valid_q[2] && (|round_saturation);
-      overflow_q <= !flush_i && valid_q[2] && (|round_overflow);
+      valid_q <= flush_i ? '0 : {valid_q[WinLatency-2:0], read_valid};
+      saturation_q <= !flush_i && valid_q[WinLatency-2] && (|round_saturation);
+      overflow_q <= !flush_i && valid_q[WinLatency-2] && (|round_overflow);
     end
   end
 
   assign branch_o = branch_q;
-  assign index_o = index_q[3];
-  assign valid_o = valid_q[3];
+  assign index_o = index_q[WinLatency-1];
+  assign valid_o = valid_q[WinLatency-1];
   assign saturation_o = saturation_q;
   assign overflow_o = overflow_q;
 
-  `CBM_ASSERT(BlockStartsAtZero, $rose(valid_q[3]) |-> (index_q[3] == '0), clk_i, rst_ni)
+  `CBM_ASSERT(BlockStartsAtZero, $rose(valid_o) |-> (index_o == '0), clk_i, rst_ni)
+  `CBM_ASSERT(ProductsInStep, valid_q[WinMulStages-1] |-> (&product_valid), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(ValidWhileFlushed, $past(flush_i) && valid_q[0], clk_i, rst_ni)
   `CBM_COVER(CoverSaturation, saturation_q, clk_i, rst_ni)
 
