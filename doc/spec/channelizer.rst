@@ -178,6 +178,49 @@ configuration.
    * - output rounding
      - 1
 
+Group delay
+^^^^^^^^^^^
+
+The prototype is symmetric, so the filter bank has the same group delay in every bin, half
+its length less one sample. A bin sample of frame m describes the input at sample
+16m + 15 - 255.5 = 16m - 240.5, which is 255.5 samples before the newest sample of the
+frame. The circular shift and the FFT add no delay, and neither does the pipeline,
+because the bins carry their frame number. A time of arrival must therefore be taken from
+``bins_o.frame`` and not from the cycle in which a pair leaves, since the pairs of a frame
+leave over 16 cycles in bit-reversed order.
+
+The DC removal is a first-order notch, (1 - z^-1) / (1 - (1 - 2^-s) z^-1), whose delay
+depends on frequency and therefore on the bin. It is largest in bin 1 and falls with the
+square of the bin number. At the bin centres the delay from the ADC sample to the bin
+output, in ADC samples, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - ``dc_shift`` 10
+     - ``dc_shift`` 16 (reset value)
+   * - 1
+     - 255.525
+     - 255.500
+   * - 2
+     - 255.506
+     - 255.500
+   * - 3
+     - 255.503
+     - 255.500
+   * - 4 to 15
+     - 255.500 to 255.502
+     - 255.500
+
+``chz_group_delay`` measures these figures on the bit-level model of the sizing section,
+which ``chz_noise`` ties to the RTL. For every used bin it steps a complex tone (a cosine
+and a sine run separately) by 0.02 bin spacings across the bin centre and takes the
+delay from the phase step of the bin output, referred to the newest sample of each frame.
+It fails if the prototype is not symmetric, if a bin's delay differs from that of the
+prototype and notch by more than 0.005 samples, or if the delays with the notch's share
+removed spread by more than 0.005 samples over bins 1 to 15.
+
 Word lengths
 ^^^^^^^^^^^^
 
@@ -391,3 +434,5 @@ Other tests
        frame after each rise and no bins while disabled
    * - ``chz_ram_random_start``, ``chz_soft_reset_random_start``
      - the same cases with every register of ``cbm_chz`` started from random values
+   * - ``chz_group_delay``
+     - the group delay of every used bin, under Group delay

@@ -52,3 +52,8 @@ chz-report:
 # word-length sweep of every channelizer multiplier on the fixed-point model
 chz-sweep:
 	$(PYTHON) dv/chz/wordlength_sweep.py
+
+# delay of every used bin on the bit-level model, at the tests' dc shift and at the reset value
+TESTS += chz_group_delay
+chz_group_delay_CMD = $(PYTHON) dv/chz/check_group_delay.py --coef dv/chz/cases/prototype.hex --dc-shift 10 && \
+  $(PYTHON) dv/chz/check_group_delay.py --coef dv/chz/cases/prototype.hex --dc-shift 16
