@@ -414,7 +414,7 @@ half-symbol interval at 2.5 MBd.
      - SH
      - 0x0304999A
      - 15:0 ``sync_thresh``, the fraction of a full match (unsigned Q0.16) relative to
-       the channel's measured soft-symbol magnitude, 23:16 ``fly_window``,
+       the channel's averaged soft-symbol power, 23:16 ``fly_window``,
        27:24 ``miss_limit``
    * - ``CHAN_GROUP_DELAY``
      - 0x30
