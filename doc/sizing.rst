@@ -5,9 +5,126 @@ Every multiplier of the block is sized by the method of *Implementation of a MPE
 Audio Decoder with Variable Bit Lengths* (section 4.2, Calculation Methodology, and
 section 4.3, Varying the Model Resolution). Each multiplication's operand and result word
 lengths are swept against a double-precision model of the same arithmetic and scored by
-the maximum absolute error and the RMS error. The chosen widths are named constants in the
-units. The sections below give each unit's sweep, the make target that runs it and the
-widths chosen.
+the maximum absolute error and the RMS error. A product that is kept whole and never
+rounded adds no error, so its sweep only has to show that no bit is lost. The chosen widths
+are named constants in the units.
+
+The table lists every multiplier of the RTL. The sweep column names the section of the
+unit's word-length document that holds the figures, and the last column the make target
+that reruns it. Rows marked not swept are multipliers that no sweep covers yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module and signal
+     - Operands and result
+     - Sweep
+     - Make target
+   * - channelizer
+     - ``cbm_chz_window``, ``product`` (32 per channelizer)
+     - 20-bit history sample x 18-bit coefficient, 38 bits, 28 kept
+     - Window history samples, Window coefficients, Window products
+     - ``make chz-sweep``
+   * - channelizer
+     - ``cbm_chz_cmul``, ``product`` (28 per channelizer)
+     - 26-bit FFT sample x 20-bit twiddle, 46 bits, pairs rounded to 26 bits
+     - FFT data and products, FFT twiddles
+     - ``make chz-sweep``
+   * - channelizer
+     - ``cbm_chz_sdf``, ``twiddle``
+     - 4-bit index x constant 2, 4 or 8, exact
+     - exact, no sweep needed
+     - none
+   * - front end
+     - ``cbm_sincos``, ``step_sin_q2``, ``step_cos_q2``
+     - 10-bit table difference x 11-bit fraction, rounded to the table LSB
+     - Sine table
+     - ``make front-sweep``
+   * - front end
+     - ``cbm_mixer``, ``u_re_cos``, ``u_im_sin``, ``u_im_cos``, ``u_re_sin``
+     - 24-bit bin sample x 18-bit sine or cosine, 42 bits, rounded to 18 bits
+     - Mixer multiplier
+     - ``make front-sweep``
+   * - front end
+     - ``cbm_mf``, ``u_product``
+     - 19-bit pre-added pair x 18-bit coefficient, 37 bits, 42-bit sum rounded to 18 bits
+     - Matched-filter multipliers
+     - ``make front-sweep``
+   * - loops
+     - ``cbm_timing``, ``s4_m3``, ``s6_m2``, ``s8_m1`` (high and low parts)
+     - Horner sum x upper 16 bits of the fraction, 28 x 17 bits
+     - Farrow interpolator
+     - ``make loops-sweep``
+   * - loops
+     - ``cbm_timing``, ``s10_scaled`` (high and low parts)
+     - Horner result x 18-bit one sixth
+     - Farrow interpolator
+     - ``make loops-sweep``
+   * - loops
+     - ``cbm_timing``, ``s2_c1``, ``s2_c2``, ``s2_c3``
+     - 18-bit samples x constants 2, 3 and 6 into 23-bit coefficients
+     - not swept
+     - none
+   * - loops
+     - ``cbm_timing``, ``s13_square``, ``s13_cross``, ``s13_dot``; ``cbm_carrier``,
+       ``c3_ii``, ``c3_qq``, ``c3_iq``, ``c3_dot_re``, ``c3_dot_im``, ``c3_cross_a``,
+       ``c3_cross_b``
+     - 18-bit interpolants, 36 and 37 bits kept whole
+     - Detector normalization (full width)
+     - ``make loops-sweep``
+   * - loops
+     - ``cbm_timing`` and ``cbm_carrier``, ``times_recip``
+     - 39-bit detector sum x 8-bit reciprocal, kept whole
+     - Detector normalization
+     - ``make loops-sweep``
+   * - loops
+     - ``cbm_timing``, ``s18_prop_q``, ``s18_integ_q``; ``cbm_carrier``, ``times_mantissa``
+     - 16-bit normalized error x 11-bit mantissa, 28 bits kept whole
+     - Loop arithmetic (full width)
+     - ``make loops-sweep``
+   * - frame
+     - ``cbm_framesync``, ``u_power_square``
+     - 24-bit power squared, 48 bits kept whole
+     - Es/N0
+     - ``make test-frame_sweep``
+   * - frame
+     - ``cbm_framesync``, ``u_corr_square``, ``u_thresh_square``, ``u_thresh_level``
+     - 18-bit correlation squared (36 bits), 16-bit threshold squared, 32-bit square x 30-bit
+       level (62 bits), all kept whole
+     - Sync threshold (exact)
+     - ``make test-frame_sync_rates``
+   * - frame
+     - ``cbm_epoch_arith``, ``num_q``, ``part_q``, ``delta_full_q``
+     - intercept constants 254 and 6, and 16 times the frame offset, 58 and 57 bits
+     - Time of arrival
+     - ``make test-frame_sweep``
+   * - frame
+     - ``cbm_epoch_arith``, shift-add multiplier into ``offset_q``, ``m2_square_q``,
+       ``diff_q``
+     - 64 x 40 bits, one bit of the second operand per cycle
+     - Time of arrival, Es/N0
+     - ``make test-frame_sweep``
+   * - time
+     - ``cbm_edge``, ``product4`` (``u_code_product``)
+     - 24-bit distance x 32-bit code scale, rounded to a code
+     - Edge code
+     - ``make time-sweep``
+   * - time
+     - ``cbm_dpll``, ``product_high_q``, ``product_low_q``
+     - 40-bit phase error x 24-bit gain mantissa, one mantissa bit per cycle
+     - Loop gains and integrator, Gain terms
+     - ``make time-sweep``
+   * - time
+     - ``cbm_refsel``, ``base_q``
+     - 10-bit epoch index x 30-bit period into 44 bits, one index bit per cycle
+     - Time-side word lengths (exact)
+     - ``make test-dpll_product_sweep``
+   * - time
+     - ``cbm_toa``, ``sum1_next_q``
+     - 63 x the new position in the 48-bit sliding sum
+     - Time-side word lengths (exact)
+     - ``make test-dpll_product_sweep``
 
 .. include:: sizing/channelizer.rst
 .. include:: sizing/front_end.rst

@@ -21,16 +21,53 @@ removal at shift 10. Errors are in output LSBs and are taken in the worst of the
 bins 1 to 15. The margin is how far the RMS error lies below the ADC quantization noise in
 a bin (18.22 LSB RMS for the delivered prototype, see the channelizer specification). The
 target is a margin of 12 dB or more, which is an RMS error of 4.58 LSB or less. Except in
-the coefficient sweep, the reference uses the stored 18-bit coefficients and takes the
-history samples as they leave the DC stage, so each table shows the window and FFT
-arithmetic alone.
+the coefficient and history sweeps, the reference uses the stored 18-bit coefficients and
+takes the history samples as they leave the DC stage, so each table shows the window and
+FFT arithmetic alone. The history sweep compares the whole channelizer with a
+double-precision DC removal and filter bank.
+
+Multipliers
+-----------
+
+Each channelizer holds 32 window multipliers and 28 twiddle multipliers, all built on the
+shared pipelined multiplier. The twiddle index of the single-path delay feedback stages is
+also written as a product, of the 4-bit sample index and the constant step 2, 4 or 8. It is
+exact and reduces to wiring, so it has no sweep. The DC loop scales by shifts only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Signal
+     - Operands and result
+     - Sweeps (``make chz-sweep``)
+     - Error at the chosen widths, worst signal, max / RMS (LSB)
+   * - ``cbm_chz_window``, 32 per channelizer
+     - ``product`` of ``g_product[p].u_mul``, floored to ``kept_product``
+     - 20-bit history sample x 18-bit coefficient, 38-bit product, 28 bits kept
+     - window history samples, window coefficients, window products
+     - 2.66 / 1.43 for window and FFT, 4.34 / 1.94 for the whole channelizer
+   * - ``cbm_chz_cmul``, 4 per instance, one instance in FFT stage 1 and one in stages 2 to 4
+       of each lane
+     - ``product`` of ``g_product[t].u_mul``, summed in pairs into ``sum_re`` and ``sum_im``
+     - 26-bit FFT sample x 20-bit twiddle, 46-bit products, 47-bit sums rounded to 26 bits
+     - FFT data and products, FFT twiddles
+     - 2.66 / 1.43 for window and FFT
+   * - ``cbm_chz_sdf``, stages 2 to 4 of each lane
+     - ``twiddle``
+     - 4-bit index x constant 2, 4 or 8, exact
+     - none
+     - none
+
+In FFT stage 1 the data has no imaginary part, so two of the four products are zero and
+synthesis removes them.
 
 Stage budget
 ------------
 
-The history format is fixed at 20 bits with four fraction bits, and the DC stage has no
-multiplier. Its rounding to four fraction bits is the largest single error, and two fraction
-bits would spend the whole budget on it alone.
+The DC stage's rounding of the history samples to four fraction bits is the largest single
+error. The history sample is also the window multipliers' data operand, and its sweep is
+the next table.
 
 .. list-table::
    :header-rows: 1
@@ -55,6 +92,50 @@ bits would spend the whole budget on it alone.
      - 4.34 / 1.94
      - 3.81 / 1.40
      - 19.4
+
+Window history samples
+----------------------
+
+The history sample keeps 16 integer bits (the ADC's 14 and two of headroom) and a swept
+number of fraction bits. The window's product drop and branch-sum shift move with the
+fraction, so the branch LSB stays the same. The reference is the double-precision DC
+removal and filter bank on the same ADC samples, so the error includes the DC stage's own
+rounding. Three fraction bits fail the -40 dBFS tone, and four (20 bits) meet every signal
+with 19.4 dB of margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits (fraction)
+     - Full-scale tone, max / RMS
+     - -40 dBFS tone, max / RMS
+     - White noise, max / RMS
+     - Worst margin (dB)
+   * - 18 (2)
+     - 14.32 / 4.80
+     - 11.75 / 10.11
+     - 14.35 / 4.62
+     - 5.1
+   * - 19 (3)
+     - 6.60 / 2.71
+     - 9.23 / 5.40
+     - 6.60 / 2.54
+     - 10.6
+   * - 20 (4)
+     - 3.95 / 1.89
+     - 4.34 / 1.94
+     - 3.81 / 1.40
+     - 19.4
+   * - 21 (5)
+     - 3.00 / 1.56
+     - 3.52 / 1.18
+     - 2.73 / 0.97
+     - 21.3
+   * - 22 (6)
+     - 2.68 / 1.47
+     - 2.28 / 0.85
+     - 2.45 / 0.86
+     - 21.9
 
 Window coefficients
 -------------------
@@ -306,3 +387,7 @@ Chosen widths
    * - ``TwW``
      - 20
      - twiddle width, 18 fraction bits
+
+The history sample (``HistW`` 20, ``HistFracW`` 4) and the coefficient (``WinCoefW`` 18)
+are named in ``cbm_pkg``, because the coefficient store's port and the testbenches use
+them as well.

@@ -57,8 +57,8 @@ def bit_reverse4(value):
     return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3)
 
 
-def dc_fixed(x, enable, shift, frac_w, acc_w):
-    """History samples, integer with HIST_FRAC_W fraction bits."""
+def dc_fixed(x, enable, shift, frac_w, acc_w, hist_frac_w=HIST_FRAC_W, hist_w=HIST_W):
+    """History samples, integer with hist_frac_w fraction bits."""
     out = np.zeros(len(x), dtype=np.int64)
     estimate = 0
     for n, sample in enumerate(x):
@@ -66,7 +66,7 @@ def dc_fixed(x, enable, shift, frac_w, acc_w):
         diff = scaled - estimate
         out[n] = diff
         estimate = (estimate - (estimate >> shift) + (scaled >> shift)) if enable else 0
-    return saturate(round_half_up(out, frac_w - HIST_FRAC_W), HIST_W)
+    return saturate(round_half_up(out, frac_w - hist_frac_w), hist_w)
 
 
 def dc_double(x, enable, shift):

@@ -87,6 +87,25 @@ def main():
         quantized = (np.round(coef_float / step) * step).astype(np.int64)
         run(f"coefficient {coef_w} bits", base, quantized, coef_float)
 
+    # the history lsb moves the product lsb, so the drop and the branch shift follow it
+    print(f"\nwindow history sample width{'':3s}{header}")
+    for hist_frac in range(2, 7):
+        shift = hist_frac - chz_fixed.HIST_FRAC_W
+        widths = widths_with(base, WinProdDrop=base["WinProdDrop"] + shift,
+                             WinOutShift=base["WinOutShift"] + shift)
+        row = []
+        for name, x in signals().items():
+            x = x.astype(np.int64)
+            history = chz_fixed.dc_fixed(x, True, DC_SHIFT, base["DcFracW"], base["DcAccW"], hist_frac,
+                                         chz_fixed.HIST_W + shift)
+            fixed = chz_fixed.channelizer_fixed(history, coef, widths)
+            reference = chz_fixed.channelizer_double(cases[name][1], coef.astype(float))
+            row.append(score(fixed - reference, noise_power))
+        worst = min(r[2] for r in row)
+        cells = "  ".join(f"{m:7.2f} {r:6.3f} {d:5.1f}" for m, r, d in row)
+        label = f"history {chz_fixed.HIST_W + shift} bits ({hist_frac} fraction)"
+        print(f"{label:28s} {cells}  {'meets' if worst >= LIMIT_DB else 'misses'}")
+
     print(f"\nwindow product width{'':9s}{header}")
     for drop in range(0, 17, 2):
         run(f"product {chz_fixed.HIST_W + chz_fixed.COEF_W - drop} bits", widths_with(base, WinProdDrop=drop),
