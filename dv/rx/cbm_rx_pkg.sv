@@ -86,6 +86,62 @@ package cbm_rx_pkg;
     return carrier.amplitude * 8192.0 / 2.0 * prototype_sum / 8192.0 / 64.0 * filter_gain / 64.0;
   endfunction
 
+  // a carrier with chosen symbols replaced, as the difference of the two waveforms added
+  // to its input; the pulse is computed exactly where the carrier reads its table
+  class rx_symbol_edit;
+    cbm_tx_carrier carrier;
+    int unsigned input_index;
+    int wanted[longint];
+    longint first = 0;
+    longint last = -1;
+
+    function new(cbm_tx_carrier target, int unsigned index);
+      carrier = target;
+      input_index = index;
+    endfunction
+
+    function void set(longint symbol, int value);
+      if (symbol < carrier.first_symbol) return;
+      wanted[symbol] = value;
+      if (last < first) begin
+        first = symbol;
+        last = symbol;
+      end else begin
+        if (symbol < first) first = symbol;
+        if (symbol > last) last = symbol;
+      end
+    endfunction
+
+    function real path(real tb_ns);
+      real u;
+      real sum;
+      real cycles;
+      u = carrier.master_rel_ns(tb_ns) * carrier.symbol_rate / 1.0e9;
+      if (u < real'(first) - real'(carrier.span) - 1.0 || u > real'(last) + real'(carrier.span) + 1.0)
+        return 0.0;
+      sum = 0.0;
+      for (longint k = longint'($ceil(u - real'(carrier.span))); k <= longint'($floor(u + real'(carrier.span))); k++) begin
+        if (wanted.exists(k))
+          sum += real'(wanted[k] - carrier.symbol_value(k)) *
+              cbm_tx_carrier::rrc(u - real'(k), carrier.alpha) * carrier.pulse_scale;
+      end
+      if (sum == 0.0) return 0.0;
+      cycles = carrier.carrier_hz * tb_ns * 1.0e-9;
+      cycles = cycles - $floor(cycles);
+      return sum * $cos(TwoPi * cycles + carrier.carrier_phase);
+    endfunction
+
+    function real sample(longint n);
+      real tb_ns;
+      real value;
+      if (last < first) return 0.0;
+      tb_ns = real'(n) * ClockNs;
+      value = path(tb_ns);
+      if (carrier.echo_gain != 0.0) value += carrier.echo_gain * path(tb_ns - carrier.echo_delay_ns);
+      return carrier.amplitude * value;
+    endfunction
+  endclass
+
   // carriers, channel plan and run length of one case
   class rx_scenario;
     int unsigned seed;

@@ -511,6 +511,10 @@
       "chreset": case_chreset();
       "retune": case_retune();
       "isolation": case_isolation();
+      "level": case_level();
+      "sync_level": case_sync_level();
+      "false_hit": case_false_hit();
+      "large_retune": case_large_retune();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -21,18 +21,32 @@
   localparam logic [15:0] ChanSync = 16'h2C;
   localparam logic [15:0] ChanGroupDelay = 16'h30;
   localparam logic [15:0] ChanStatus = 16'h34;
+  localparam logic [15:0] ChanFlags = 16'h38;
   localparam logic [15:0] ChanCrcErrors = 16'h40;
   localparam logic [15:0] ChanCycleSlips = 16'h44;
   localparam logic [15:0] ChanLockLosses = 16'h48;
   localparam logic [15:0] ChanSyncMisses = 16'h4C;
+  localparam logic [15:0] ChanFrameLockLosses = 16'h50;
   localparam logic [15:0] NcoTimeNs = 16'h0A20;
 
   localparam int unsigned MfUnique = 17;
   localparam int unsigned FlyWindow = 4;
   localparam int unsigned MissLimit = 3;
 
-  // hit level as a share of a full match at the expected soft-symbol amplitude
+  // hit level as a share of a full match at the channel's measured level
   real sync_fraction = 0.5;
+
+  // reset values of the loop and sync registers
+  localparam logic [31:0] ResetTrGain = 32'h27AC_6C71;
+  localparam logic [31:0] ResetCrGain = 32'h6768_6486;
+  localparam logic [31:0] ResetCrAid = 32'h0000_7685;
+  localparam logic [31:0] ResetCarLock = 32'h0400_0800;
+  localparam logic [31:0] ResetSymLock = 32'h0400_0800;
+  localparam logic [31:0] ResetSync = 32'h0304_999A;
+
+  // cases that leave these registers at reset, where the model copies the reset values
+  bit keep_reset_gains = 1'b0;
+  bit keep_reset_sync = 1'b0;
 
   // channelizer run with dc removal at shift 16
   localparam logic [31:0] ChzRun = 32'h0000_1003;
@@ -89,14 +103,11 @@
     prototype_loaded = 1'b1;
   endtask
 
-  // the threshold register holds half the hit level, in soft-symbol LSBs
-  function automatic logic [15:0] sync_word(int unsigned channel);
-    real prototype_sum;
-    real amplitude;
-    prototype_sum = 0.0;
-    foreach (model.chz[0].prototype[n]) prototype_sum += model.chz[0].prototype[n];
-    amplitude = expected_soft(scenario.carrier_of[channel], prototype_sum, model.channels[channel].cfg);
-    return 16'($rtoi(sync_fraction * 64.0 * amplitude / 2.0 + 0.5));
+  // unsigned Q0.16
+  function automatic logic [15:0] sync_word();
+    real word;
+    word = sync_fraction * 65536.0 + 0.5;
+    return (word >= 65535.0) ? 16'hFFFF : 16'($rtoi(word));
   endfunction
 
   // the model's settings for a channel, which the registers then copy
@@ -110,7 +121,19 @@
     cfg.epoch_len = scenario.epoch_len;
     cfg.fly_window = FlyWindow;
     cfg.miss_limit = MissLimit;
-    cfg.sync_thresh = sync_word(channel);
+    cfg.sync_thresh = keep_reset_sync ? ResetSync[15:0] : sync_word();
+    if (keep_reset_gains) begin
+      cfg.tr_kp = ResetTrGain[15:0];
+      cfg.tr_ki = ResetTrGain[31:16];
+      cfg.cr_kp = ResetCrGain[15:0];
+      cfg.cr_ki = ResetCrGain[31:16];
+      cfg.cr_kf = ResetCrAid[15:0];
+      cfg.cr_k3 = ResetCrAid[31:16];
+      cfg.car_lock_on = ResetCarLock[15:0];
+      cfg.car_lock_off = ResetCarLock[31:16];
+      cfg.sym_lock_on = ResetSymLock[15:0];
+      cfg.sym_lock_off = ResetSymLock[31:16];
+    end
     cfg.group_delay_ns = real'(group_delay_word()) / 65536.0;
   endtask
 
@@ -134,13 +157,31 @@
     reg_write(dut, base + ChanInterval, 32'(cfg.interval));
     reg_write(dut, base + ChanEpochLen, 32'(cfg.epoch_len));
     reg_write(dut, base + ChanEpochPeriod, 32'($rtoi(scenario.period_ns() + 0.5)));
-    reg_write(dut, base + ChanTrGain, {cfg.tr_ki, cfg.tr_kp});
-    reg_write(dut, base + ChanCrGain, {cfg.cr_ki, cfg.cr_kp});
-    reg_write(dut, base + ChanCrAid, {cfg.cr_k3, cfg.cr_kf});
-    reg_write(dut, base + ChanCarLock, {cfg.car_lock_off, cfg.car_lock_on});
-    reg_write(dut, base + ChanSymLock, {cfg.sym_lock_off, cfg.sym_lock_on});
-    reg_write(dut, base + ChanSync, {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
+    if (keep_reset_gains) begin
+      expect_word(dut, base + ChanTrGain, ResetTrGain);
+      expect_word(dut, base + ChanCrGain, ResetCrGain);
+      expect_word(dut, base + ChanCrAid, ResetCrAid);
+      expect_word(dut, base + ChanCarLock, ResetCarLock);
+      expect_word(dut, base + ChanSymLock, ResetSymLock);
+    end else begin
+      reg_write(dut, base + ChanTrGain, {cfg.tr_ki, cfg.tr_kp});
+      reg_write(dut, base + ChanCrGain, {cfg.cr_ki, cfg.cr_kp});
+      reg_write(dut, base + ChanCrAid, {cfg.cr_k3, cfg.cr_kf});
+      reg_write(dut, base + ChanCarLock, {cfg.car_lock_off, cfg.car_lock_on});
+      reg_write(dut, base + ChanSymLock, {cfg.sym_lock_off, cfg.sym_lock_on});
+    end
+    if (keep_reset_sync) expect_word(dut, base + ChanSync, ResetSync);
+    else reg_write(dut, base + ChanSync, {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(dut, base + ChanGroupDelay, group_delay_word());
+  endtask
+
+  task automatic expect_word(input int unsigned dut, input logic [15:0] addr,
+                             input logic [31:0] expected);
+    logic [31:0] value;
+    if (dut >= Duts) return;
+    reg_read(dut, addr, value);
+    check(value == expected, $sformatf("dut %0d: 0x%04h reads 0x%08h, reset value 0x%08h", dut,
+                                       addr, value, expected));
   endtask
 
   task automatic enable_channel(input int unsigned dut, input int unsigned channel);

@@ -12,3 +12,4 @@ dv/rx/cbm_rx_pkg.sv
 dv/rx/tb_rx.sv
 dv/rx/tb_rx_large.sv
 dv/rx/tb_rx_twin.sv
+dv/rx/tb_rx_large_twin.sv

@@ -141,6 +141,10 @@ module tb_rx #(
   cbm_adc_model adc[NumInputs];
   cbm_refmodel model;
   rx_scenario scenario;
+  rx_symbol_edit symbol_edits[$];
+
+  // the second dut's record epochs follow these carriers where set
+  cbm_tx_carrier twin_carrier_of[NumChannels];
 
   // results, keyed by channel and epoch
   rx_record_t rtl_records[2][NumChannels][longint];
@@ -162,7 +166,7 @@ module tb_rx #(
       value = new[NumInputs];
       for (int i = 0; i < NumInputs; i++) begin
         adc_word_t word;
-        word = adc[i].convert(sample_count, tx[i].sample(sample_count));
+        word = adc[i].convert(sample_count, tx[i].sample(sample_count) + edited(i, sample_count));
         adc_data[i] <= word.data;
         adc_valid[i] <= word.valid;
         adc_overrange[i] <= word.overrange;
@@ -198,9 +202,18 @@ module tb_rx #(
     end
   end
 
-  function automatic longint epoch_of(int unsigned channel, real arrival_ns);
+  function automatic real edited(int unsigned input_index, longint n);
+    real value;
+    value = 0.0;
+    foreach (symbol_edits[k])
+      if (symbol_edits[k].input_index == input_index) value += symbol_edits[k].sample(n);
+    return value;
+  endfunction
+
+  function automatic longint epoch_of(int unsigned dut, int unsigned channel, real arrival_ns);
     cbm_tx_carrier carrier;
     carrier = scenario.carrier_of[channel];
+    if (dut == 1 && twin_carrier_of[channel] != null) carrier = twin_carrier_of[channel];
     if (carrier == null) return -64'sd1;
     return carrier.epoch_at_tb_ns(arrival_ns - RecordLeadSymbols * 1.0e9 / carrier.symbol_rate);
   endfunction
@@ -212,7 +225,7 @@ module tb_rx #(
       $error("record from channel %0d, beyond the build", record.channel);
       return;
     end
-    epoch = epoch_of(record.channel, record.arrival_ns);
+    epoch = epoch_of(dut, record.channel, record.arrival_ns);
     record.epoch = epoch;
     if (rtl_records[dut][record.channel].exists(epoch)) begin
       failed++;
@@ -227,7 +240,7 @@ module tb_rx #(
     longint epoch;
     real arrival_ns;
     arrival_ns = real'(sample_count) * ClockNs;
-    epoch = epoch_of(record.channel, arrival_ns);
+    epoch = epoch_of(0, record.channel, arrival_ns);
     model_records[record.channel][epoch] = record;
     if (scenario.verbose) begin
       tx_epoch_t info;
@@ -251,6 +264,7 @@ module tb_rx #(
 
   // test cases
   `include "rx_cases.svh"
+  `include "rx_cases_acq.svh"
 
   // reset is asserted after time zero, so that every asynchronous reset sees its edge
   initial begin

@@ -69,3 +69,32 @@ rx_large_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,10,+CASE=frames +seed=10 +esn
 
 TESTS += rx_early_access
 rx_early_access_CMD = $(call sim_cmd,$(RX_TB),tb_rx,11,+CASE=early_access +seed=11)
+
+# the whole input over two octaves in quarter-octave steps, loop and sync registers at reset
+RX_LEVEL_STEPS := m4 m3 m2 m1 0 p1 p2 p3 p4
+
+define rx_level_run
+TESTS += rx_level_$(1)
+rx_level_$(1)_CMD = $$(call sim_cmd,$$(RX_TB),tb_rx,21,+CASE=level +seed=21 +esn0=6 +epochs=6 +level=$(subst m,-,$(subst p,,$(1))))
+endef
+$(foreach s,$(RX_LEVEL_STEPS),$(eval $(call rx_level_run,$(s))))
+
+# sync threshold at reset, at the nominal level and 20 dB below, sync word normal and inverted
+TESTS += rx_sync_0db rx_sync_0db_inv rx_sync_m20db rx_sync_m20db_inv
+rx_sync_0db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=0)
+rx_sync_0db_inv_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=0 +inverted)
+rx_sync_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=-20)
+rx_sync_m20db_inv_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=-20 +inverted)
+
+TESTS += rx_false_hit
+rx_false_hit_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12)
+
+TESTS += rx_large_acq_1m25 rx_large_acq_2m5 rx_large_acq_5m
+rx_large_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,24,+CASE=frames +seed=24 +esn0=6 +rate=1250000 +epochs=6)
+rx_large_acq_2m5_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,25,+CASE=frames +seed=25 +esn0=6 +rate=2500000 +epochs=6)
+rx_large_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,26,+CASE=frames +seed=26 +esn0=6 +rate=5000000 +epochs=6)
+
+# two large builds on the same samples, the first retuned and reset on channel 3
+TESTS += rx_large_retune rx_large_retune_commit
+rx_large_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15)
+rx_large_retune_commit_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +commit_cycle)
