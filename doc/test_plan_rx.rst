@@ -7,7 +7,8 @@ model that receives the same ADC samples and the same settings. The testbench ``
 (``dv/rx``) holds the APB master and the stream sink of ``dv/common``, one transmitter and
 one ADC model per input, and the reference model. The small build is ``tb_rx`` itself
 (``NumInputs`` 1, ``NumChannels`` 2), ``tb_rx_large`` instantiates it with 2 and 8, and
-``tb_rx_twin`` holds two small builds fed by the same ADC samples. A test is selected with
+``tb_rx_twin`` holds two small builds fed by the same ADC samples, and ``tb_rx_large_twin``
+two large builds. A test is selected with
 ``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
 protocol fault or its cycle watchdog. The same testbenches also build and run under
 Verilator 5.052, where ``rx_frames``, ``rx_isolation``, ``rx_large`` and the model test were
@@ -32,6 +33,12 @@ The carrier amplitude for a given Es/N0 is sqrt(4 sigma^2 Es/N0 / Ns), where sig
 noise RMS per ADC sample and Ns the ADC samples per symbol. Every carrier records the true
 on-time point of each epoch, the centre of symbol 0, in master time and in testbench time.
 The testbench time of ADC sample n is 3n ns.
+
+A case can replace chosen symbols of one carrier. The testbench then adds the difference
+between the edited and the transmitted symbols to that carrier's input, shaped, delayed,
+mixed and echoed as the carrier itself is. The pulse of the difference is computed directly
+where the transmitter interpolates its table, so an edited symbol is exact only to that
+interpolation.
 
 .. list-table:: Default conditions
    :header-rows: 1
@@ -73,11 +80,12 @@ testbench writes the same words to the block. The model starts its frame grid wi
 sample of frame 0, which is taken as the sample presented two cycles after ``rst_ni`` rises
 (the two synchronizer stages).
 
-The sync threshold is programmed as half of 0.5 x 64 x the expected soft-symbol amplitude,
-computed from the carrier amplitude, the prototype's gain at DC, the mixer's 2^-6, the
-matched filter's response to the transmitted pulse and the soft symbol's 2^-6. The model
-measures the mean soft-symbol magnitude of each frame, which agrees with this value to within
-10%.
+The sync threshold is a fraction of a full match relative to the channel's measured signal
+level (unsigned Q0.16). The testbench programs 0.5 (0x8000) and gives the model the same
+word. The cases that test the reset value leave ``CHAN_SYNC`` unwritten, read it back as
+0x0304999A and give the model 0x999A. In the same way the level cases leave every loop gain
+and lock threshold at its reset value, check each against the register specification and
+give the model those values.
 
 Comparison
 ^^^^^^^^^^
@@ -253,6 +261,69 @@ Cases
      - a window coefficient write whose setup phase is in the first cycle after the
        synchronized reset release
      - the write completes without error and reads back
+   * - ``rx_level_m4`` to ``rx_level_p4``
+     - 6 dB, 2.5 MBd, the whole input scaled by 2^(k/4) for k = -4 to 4, loop and sync
+       registers at reset
+     - as ``rx_acq_2m5``, and the reset values read back
+   * - ``rx_sync_0db``, ``rx_sync_m20db`` and their ``_inv`` variants
+     - 6 dB, 2.5 MBd, the input at the default level and 20 dB below, ``CHAN_SYNC`` at
+       reset, sync word sent normal or inverted
+     - as ``rx_acq_2m5``
+   * - ``rx_false_hit``
+     - 12 dB, channel 0 hunting with both loops locked, a false sync word 100 symbols
+       before the sync word of a target epoch
+     - that epoch decoded, no record from the false word, agreement with the model
+   * - ``rx_large_acq_1m25``, ``rx_large_acq_2m5``, ``rx_large_acq_5m``
+     - large build, eight channels over two inputs, 6 dB at 1.25, 2.5 and 5 MBd
+     - as ``rx_acq_*`` on every channel
+   * - ``rx_large_retune``, ``rx_large_retune_commit``
+     - two large builds, 15 dB, channel 3 of the first retuned by an armed commit and then
+       soft-reset, the route write before the tick or in its commit cycle
+     - the other seven channels bit-identical to the second block, correct against the
+       model and without counted events, channel 3 locked within four epochs of the
+       retune and of the reset
+
+Acquisition and retune cases
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The level cases scale the carriers and the noise together, so the Es/N0 stays at 6 dB while
+the input level spans two octaves around the default noise RMS of 0.05 of full scale. The
+sync cases keep the programmed gains and leave only ``CHAN_SYNC`` at reset. At 20 dB below
+the default level the noise RMS is 0.005 of full scale (41 codes). In the ``_inv`` variants
+every symbol of both carriers is inverted from onset. The polarity that the block reports
+also depends on the carrier loop's lock point, so each run logs it per channel.
+
+In ``rx_false_hit`` the target epoch is the third after the first epoch that starts after
+onset. Every sync word of channel 0 before it is sent with every other symbol inverted, which leaves it no correlation. The channel
+therefore still hunts when its loops have locked. In place of the 64 symbols that start 100
+symbols before the target's sync word, the target's sync word is sent with symbols 5, 15,
+25, 35, 45 and 55 inverted, which is 0.81 of a full match. This crosses the reset threshold
+(near 0.62 of a full match at 12 dB), and the collection of its candidate covers the real
+sync word. The case requires carrier and symbol lock without frame lock 120 symbols before
+the target's sync word. The target epoch must then have a record with all three locks, a
+valid CRC and the transmitted timecode, and no record may belong to the epoch before it.
+
+The retune cases run two large builds on the same samples, with a ninth carrier in bin 9 of
+input 0 that both receive. Only the first block is written after start-up. Shortly before
+the first epoch tick (1 ms of local time, the reset ``NCO_EPOCH_PERIOD``) its event counters
+are cleared, the route of channel 3 is changed from input 1, bin 7 to input 0, bin 9, and a
+commit is armed. The model follows at the commit edge. Channel 3 is soft-reset 30 symbols
+into the sync word of the fifth epoch of the new carrier after the retune. It must lock to
+the new carrier within four epochs of the retune and again within four epochs of the reset,
+with no record from the sync word it was reset in. The other seven channels must pass the
+``rx_frames`` checks, their records must equal those of the second block bit for bit from
+onset on, and their counts of lock losses, frame lock losses, CRC errors, cycle slips and
+sync misses must read zero at the end.
+
+``rx_large_retune_commit`` arms the commit first and then places the route write so that
+its setup edge is the commit edge of the first tick. Local time advances by exactly 3 ns
+per cycle from the first PPS strobe, which gives the tick cycle. The 10 MHz strobe shares
+every whole-millisecond edge with the epoch tick, and the case requires it to be high in the
+write's setup cycle. The commit must then copy the previous route. The case checks that the
+commit is no longer armed, that the active route (read with ``GLOBAL_CFG_VIEW.ACTIVE``) is
+the old one while the shadow holds the new one, and that channel 3's next record carries the
+old carrier's frame with the same ``gen``. It then arms a second commit, which retunes the
+channel at the second tick, and continues as ``rx_large_retune``.
 
 Cycle budget
 ^^^^^^^^^^^^
@@ -311,9 +382,34 @@ at about 85,000 cycles per second.
    * - ``rx_early_access``
      - 222
      - 1 s
+   * - ``rx_level_*``, each of 9
+     - 321,341
+     - 6 to 15 s
+   * - ``rx_sync_*``, each of 4
+     - 335,638
+     - 10 to 12 s
+   * - ``rx_false_hit``
+     - 313,974
+     - 12 s
+   * - ``rx_large_acq_1m25``
+     - 692,035
+     - 45 s
+   * - ``rx_large_acq_2m5``
+     - 323,069
+     - 15 s
+   * - ``rx_large_acq_5m``
+     - 164,826
+     - 18 s
+   * - ``rx_large_retune`` (two blocks)
+     - 716,842
+     - 58 s
+   * - ``rx_large_retune_commit`` (two blocks)
+     - 1,050,174
+     - 67 s
 
-The whole receive suite is about 48 million cycles and about 1,000 s of single-run time,
-or about two and a half minutes on eight parallel jobs.
+The wall times from ``rx_level_*`` on were taken with three runs at a time. The whole
+receive suite is about 56 million cycles and about 1,400 s of single-run time, or about
+three minutes on eight parallel jobs.
 
 Open results
 ^^^^^^^^^^^^
@@ -324,6 +420,34 @@ symbol late, while the block decodes every frame. The on-time power there lies c
 2^20, and the same case at mid-octave power (``rx_wrap_5m_mid``) passes. In an earlier run
 against an earlier revision of the block, the block lost symbol lock in the same case and
 decoded a frame one symbol late.
+
+Twelve of the new cases fail, and each is listed as a known issue. Their other checks pass,
+so every failure is a missed four-epoch limit, at the lowest level through CRC failures.
+
+- In ``rx_level_0`` channel 1 holds carrier and symbol lock from epoch 1, but its frames
+  of epochs 1 and 2 fail the CRC in the block and in the model alike, and the first valid
+  CRC comes in epoch 3, one after the limit. ``rx_level_m4``, ``rx_level_m3``,
+  ``rx_level_m1``, ``rx_level_p2`` and ``rx_level_p3`` fail on the same channel, with the
+  model's first valid CRC also in epoch 3, and the other three levels pass with the same
+  seed. ``rx_large_acq_1m25`` (channel 7) and ``rx_large_acq_5m`` (channel 4) fail in the
+  same way, with the model's first valid CRC after the limit as well. At 6 dB 23.5% of
+  frames fail their CRC, and frame lock waits for a passing one.
+- In ``rx_sync_0db_inv`` (channel 0) and ``rx_large_acq_2m5`` (channel 4) the model has a
+  valid CRC in epoch 1 and the block first in epoch 3, with its carrier loop at the other
+  lock point. On channel 4 of ``rx_large_acq_2m5`` the block's record of epoch 1 has
+  carrier lock without symbol lock. On channel 0 of ``rx_sync_0db_inv`` the block holds
+  both loop locks in epoch 1, but that frame fails its CRC and reports an Es/N0 of 0.14.
+- At 20 dB below the default level both channels fail. In ``rx_sync_m20db`` they reach
+  carrier and symbol lock and detect a sync word in every epoch, but every frame fails its
+  CRC and reports an Es/N0 of 0, where the model has a valid CRC from epoch 1. In
+  ``rx_sync_m20db_inv`` the model's first valid CRCs come in epochs 4 and 2.
+
+Detected polarity 1 was seen with the sync word sent normal (``rx_level_0``, channel 0)
+and with it sent inverted (``rx_sync_0db_inv``, channel 1), and polarity 0 likewise, so the
+sync cases cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
+target's sync word spoiled as well gave a record with a failing CRC for the epoch before
+the target, in the block and the model, which shows that the false word crosses the reset
+threshold.
 
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
