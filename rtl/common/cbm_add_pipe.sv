@@ -1,4 +1,5 @@
-// wide sum or difference registered Stages times; synthesis retimes the stages into the adder
+// wide sum or difference registered Stages times, which shortens the adder only where
+// synthesis retimes the stages into it
 module cbm_add_pipe #(
   parameter int unsigned Width = 64,
   parameter int unsigned Stages = 2,

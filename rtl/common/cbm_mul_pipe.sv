@@ -1,4 +1,5 @@
-// product registered Stages times; synthesis retimes the stages into the multiplier
+// product registered Stages times, which shortens the multiplier only where
+// synthesis retimes the stages into it
 module cbm_mul_pipe #(
   parameter int unsigned AW = 18,
   parameter int unsigned BW = 18,
