@@ -310,7 +310,9 @@ are cleared, the route of channel 3 is changed from input 1, bin 7 to input 0, b
 commit is armed. The model follows at the commit edge. Channel 3 is soft-reset 30 symbols
 into the sync word of the fifth epoch of the new carrier after the retune. It must lock to
 the new carrier within four epochs of the retune and again within four epochs of the reset,
-with no record from the sync word it was reset in. The other seven channels must pass the
+with no record from the sync word it was reset in. Its records after the retune are checked
+against the transmitted frames only, because the model's reset can fall a token away from
+the block's. The other seven channels must pass the
 ``rx_frames`` checks, their records must equal those of the second block bit for bit from
 onset on, and their counts of lock losses, frame lock losses, CRC errors, cycle slips and
 sync misses must read zero at the end.

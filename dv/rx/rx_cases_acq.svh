@@ -11,7 +11,7 @@
   localparam int unsigned HuntEpochs = 3;
   localparam int unsigned FalseLead = 100;
 
-  // retune case: channel 3 moves from input 1, bin 7 to a spare carrier in input 0, bin 9
+  // retune case, where channel 3 moves from input 1, bin 7 to a spare carrier in input 0, bin 9
   localparam int unsigned MovedChannel = 3;
   localparam int unsigned MovedBin = 9;
 
