@@ -256,7 +256,7 @@ ToA estimator
 A new strobe P_new updates them as S0' = S0 - P_0 + P_new and S1' = S1 - S0 + P_0 + 63
 P_new. The oldest position is kept per channel and advanced by the spacing that was written
 63 strobes earlier. The spacings (25 bits, with the frame stamp's jam count at that strobe)
-sit in a one-port RAM of 64 entries per channel, read in the cycle after the token and
+sit in a one-port RAM of 64 entries per channel, read two cycles after the token and
 written in the cycle after that. Because the modulus 2^48 divides 2^52, the sums stay
 exact across a wrap of the frame counter.
 
@@ -414,6 +414,6 @@ Fixed latencies
      - ``record_valid_o``
      - 4,104
 
-The ToA estimator's sums for a strobe are final three cycles after its token, before frame
+The ToA estimator's sums for a strobe are final four cycles after its token, before frame
 sync's ``detect`` for the same strobe, and the channel's next token arrives 16 cycles
 after the last.
