@@ -449,7 +449,9 @@ and with it sent inverted (``rx_sync_0db_inv``, channel 1), and polarity 0 likew
 sync cases cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
 target's sync word spoiled as well gave a record with a failing CRC for the epoch before
 the target, in the block and the model, which shows that the false word crosses the reset
-threshold.
+threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
+found the 10 MHz strobe low in its setup cycle and the new route active after the first
+tick, so the write is placed to the cycle and the rule is observed.
 
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
