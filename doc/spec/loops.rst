@@ -100,24 +100,38 @@ Each unit keeps its own average of the on-time interpolant power p = I^2 + Q^2 p
 channel and divides every detector output by it, so that the loop gains and lock levels
 do not depend on the signal level. ``Pf`` holds the average with four fraction bits, and
 ``warm`` counts the channel's on-time strobes up to 16. The division is a power of two
-and a reciprocal of the average's mantissa from a 16-entry table.
+and a reciprocal of the average's mantissa from a 16-entry table, taken together as the
+scale S from ``Pf`` before the strobe's own update.
 
 .. code-block:: text
 
    at an on-time strobe:
+     S    = scale(Pf)
      Pf   = (warm == 0) ? 16 * p : Pf + p - floor(Pf / 16)
      warm = min(warm + 1, 16)
-   E       = floor(log2(floor(Pf / 16))), or 0 when floor(Pf / 16) = 0
-   i       = floor(Pf / 2^E) mod 16            the four bits below the leading one
-   R       = round(256 / (1 + (i + 0.5) / 16))
+   scale(Pf):
+     E = floor(log2(floor(Pf / 16))), or 0 when floor(Pf / 16) = 0
+     i = floor(Pf / 2^E) mod 16            the four bits below the leading one
+     R = round(256 / (1 + (i + 0.5) / 16))
    norm(v) = sat16(floor(v * R * 2^12 / 2^(E + 8)))
 
 The table R holds 248, 234, 221, 210, 200, 191, 182, 174, 167, 161, 155, 149, 144, 139,
-134 and 130 for i = 0 to 15. ``norm`` uses ``Pf`` from before the strobe's own update.
-Its result is signed Q3.12, and a detector output equal to the average power reads 4096
-within 3.2%. A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors
-update only on ready strobes, so they stay idle for the first 16 on-time strobes after a
-reset while the matched filter fills and the average settles.
+134 and 130 for i = 0 to 15. The result of ``norm`` is signed Q3.12, and a detector output
+equal to the average power reads 4096 within 3.2%.
+
+Carrier recovery normalizes with the S of the same strobe. Timing recovery keeps S per
+channel and normalizes with the S of the channel's previous on-time strobe, which is
+taken from an average that does not yet hold |y(k-1)|^2. The Gardner output of strobe k
+contains y(k-1), and with that term in the average the two are correlated, so that the
+mean normalized error is offset in proportion to the noise power. In ``make
+test-loops_acq_0`` the timing loop then locked 0.020 to 0.026 symbol early on the 2.5 and
+5 MBd channels, and its lock point moved with the signal-to-noise ratio. The carrier
+detectors carry no such offset, and the frequency detector is steadier with the newer
+scale. A channel reset clears S together with ``Pf`` and ``warm``.
+
+A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only
+on ready strobes, so they stay idle for the first 16 on-time strobes after a reset while
+the matched filter fills and the average settles.
 
 Timing recovery
 ^^^^^^^^^^^^^^^
