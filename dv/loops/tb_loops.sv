@@ -162,6 +162,7 @@ module tb_loops;
   int strobe_count[NumChannels];
   real phase_sum_sq[NumChannels];
   real timing_sum_sq[NumChannels];
+  real timing_sum[NumChannels];
   real phase_sum[NumChannels];
   real freq_sum[NumChannels];
   int stat_count[NumChannels];
@@ -237,6 +238,7 @@ module tb_loops;
           stat_count[slot_index] = 0;
           phase_sum_sq[slot_index] = 0.0;
           timing_sum_sq[slot_index] = 0.0;
+          timing_sum[slot_index] = 0.0;
           freq_sum[slot_index] = 0.0;
           last_position[slot_index] = -1.0;
           mf.gen <= gen[slot_index];
@@ -399,6 +401,7 @@ module tb_loops;
           phase_sum_sq[c] += phase_error * phase_error;
           phase_sum[c] += phase_error;
           timing_sum_sq[c] += timing_error * timing_error;
+          timing_sum[c] += timing_error;
           freq_sum[c] += real'(corr[c].freq) / 4294967296.0 * loops_channel::SampleRate
               - model[c].frequency_now();
           stat_count[c]++;
@@ -489,6 +492,7 @@ module tb_loops;
       real timing_rms;
       real freq_error;
       real phase_mean;
+      real timing_mean;
       if (c == IdleChannel) begin
         check(idle_strobes == 0 && strobe_count[c] == 0, "idle channel produced strobes");
         continue;
@@ -497,11 +501,12 @@ module tb_loops;
           $sqrt(phase_sum_sq[c] / stat_count[c]) * 180.0 / 3.14159265 : 180.0;
       timing_rms = (stat_count[c] > 0) ? $sqrt(timing_sum_sq[c] / stat_count[c]) : 1.0;
       freq_error = (stat_count[c] > 0) ? freq_sum[c] / stat_count[c] : 1.0e6;
+      timing_mean = (stat_count[c] > 0) ? timing_sum[c] / stat_count[c] : 1.0;
       phase_mean = (stat_count[c] > 0) ? phase_sum[c] / stat_count[c] * 180.0 / 3.14159265 : 180.0;
       $display(
-          "channel %0d rate %0.2f MBd offset %0.0f Hz: frequency error %0.0f Hz, mean phase error %0.2f deg, lock at symbol %0d, %0d symbols measured, phase rms %0.2f deg, timing rms %0.4f symbol, losses %0d, lock-loss pulses %0d, spacing errors %0d",
+          "channel %0d rate %0.2f MBd offset %0.0f Hz: frequency error %0.0f Hz, mean phase error %0.2f deg, lock at symbol %0d, %0d symbols measured, phase rms %0.2f deg, timing rms %0.4f symbol, timing mean %0.5f symbol, losses %0d, lock-loss pulses %0d, spacing errors %0d",
           c, rates[c] / 1.0e6, model[c].offset_hz, freq_error, phase_mean, lock_symbol[c],
-          stat_count[c], phase_rms, timing_rms, loss_count[c], loss_pulses[c], spacing_errors[c]);
+          stat_count[c], phase_rms, timing_rms, timing_mean, loss_count[c], loss_pulses[c], spacing_errors[c]);
       check(locked[c] && lock_symbol[c] <= LockLimit, $sformatf(
             "channel %0d not locked within %0d symbols", c, LockLimit));
       check(stat_count[c] >= 300, $sformatf("channel %0d too few measured symbols", c));

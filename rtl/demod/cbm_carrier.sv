@@ -25,14 +25,10 @@ module cbm_carrier
   localparam int unsigned MetricW = SumW + 2;
   localparam int unsigned SampleSplit = SampleW / 2;
   localparam int unsigned SamplePartW = SampleW - SampleSplit + SampleW + 1;
-  localparam int unsigned AvgFracW = 4;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
-  localparam int unsigned PowerAvgW = SumW + AvgFracW;
-  localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
-  localparam int unsigned RecipFracW = 8;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
   localparam int unsigned ChunkW = MetricW / 3;
   localparam int unsigned ChunkProductW = ChunkW + RecipW + 2;
@@ -80,20 +76,6 @@ module cbm_carrier
     return v[LoopW-1:0];
   endfunction
 
-  function automatic logic [ExpW-1:0] floor_log2(input logic [PowerAvgW-1:0] v);
-    logic [ExpW-1:0] result;
-    result = '0;
-    for (int unsigned i = AvgFracW; i < PowerAvgW; i++) begin
-      if (v[i]) result = ExpW'(i - AvgFracW);
-    end
-    return result;
-  endfunction
-
-  // the four bits below the leading one of the power's integer part
-  function automatic logic [RecipIndexW-1:0] mantissa_index(input logic [PowerAvgW-1:0] v);
-    return RecipIndexW'(v >> floor_log2(v));
-  endfunction
-
   // products with the reciprocal, in three parts of the metric
   typedef struct packed {
     logic signed [ChunkProductW-1:0] high;
@@ -118,7 +100,7 @@ module cbm_carrier
   endfunction
 
   function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
-                                                        input logic [ExpW-1:0] exponent);
+                                                        input logic [NormExpW-1:0] exponent);
     logic signed [63:0] wide;
     wide = 64'(v) <<< NormFracW;
     return sat_norm(wide >>> (32'(exponent) + RecipFracW));
@@ -283,7 +265,7 @@ module cbm_carrier
       c4_last_sym_lock_q <= 1'b0;
     end else begin
       c4_power_avg_q <= reset_c[3] ? '0 : c3_power_avg;
-      c4_power_decay_q <= reset_c[3] ? '0 : c3_power_avg - (c3_power_avg >> AvgFracW);
+      c4_power_decay_q <= reset_c[3] ? '0 : c3_power_avg - (c3_power_avg >> PowerFracW);
       c4_warmup_q <= reset_c[3] ? '0 : warmup_q[index_c[3]];
       c4_car_lock_q <= active_c[3] && !reset_c[3] && car_lock_q[index_c[3]];
       c4_last_car_lock_q <= last_car_lock_q[index_c[3]];
@@ -309,7 +291,7 @@ module cbm_carrier
   assign c4_ready = (c4_warmup == WarmupW'(WarmupStrobes));
   assign c4_power_avg_next = c4_primed
       ? c4_power_decay_q + PowerAvgW'(c4_power_q)
-      : PowerAvgW'(c4_power_q) << AvgFracW;
+      : PowerAvgW'(c4_power_q) << PowerFracW;
   assign c4_car_lock = c4_car_lock_q;
   assign c4_sym_lock = token_q[4].sym_lock;
   assign c4_soft_wide = ((SampleW + 1)'(token_q[4].sample.re) + (SampleW + 1)'(1 <<< (SoftShift - 1)))
@@ -357,8 +339,7 @@ module cbm_carrier
   symbol_token_t c5_symbol_q;
   logic [NumChannels-1:0] c5_lost_q;
   logic c5_update_q;
-  logic [ExpW-1:0] c5_exp_q;
-  logic [RecipW-1:0] c5_recip_q;
+  norm_scale_t c5_scale_q;
   logic signed [MetricW-1:0] c5_iq_q;
   logic signed [MetricW-1:0] c5_freq_error_q;
   logic signed [MetricW-1:0] c5_balance_q;
@@ -368,8 +349,7 @@ module cbm_carrier
       c5_symbol_q <= '0;
       c5_lost_q <= '0;
       c5_update_q <= 1'b0;
-      c5_exp_q <= '0;
-      c5_recip_q <= '0;
+      c5_scale_q <= '0;
       c5_iq_q <= '0;
       c5_freq_error_q <= '0;
       c5_balance_q <= '0;
@@ -378,8 +358,7 @@ module cbm_carrier
       c5_lost_q   <= '0;
       if (c4_lost) c5_lost_q[index_c[4]] <= 1'b1;
       c5_update_q <= on_time_c[4] && c4_ready;
-      c5_exp_q <= floor_log2(c4_power_avg);
-      c5_recip_q <= reciprocal(mantissa_index(c4_power_avg));
+      c5_scale_q <= power_scale(c4_power_avg);
       c5_iq_q <= c4_iq_q;
       c5_freq_error_q <= c4_dot_q[MetricW-1] ? -c4_cross_q : c4_cross_q;
       c5_balance_q <= c4_balance_q;
@@ -417,7 +396,7 @@ module cbm_carrier
 
   // scale by the reciprocal of the power mantissa, then by its exponent
   logic c6_update_q;
-  logic [ExpW-1:0] c6_exp_q;
+  logic [NormExpW-1:0] c6_exp_q;
   scaled_parts_t c6_iq_q;
   scaled_parts_t c6_freq_error_q;
   scaled_parts_t c6_balance_q;
@@ -431,10 +410,10 @@ module cbm_carrier
       c6_balance_q <= '0;
     end else begin
       c6_update_q <= c5_update_q;
-      c6_exp_q <= c5_exp_q;
-      c6_iq_q <= times_recip(c5_iq_q, c5_recip_q);
-      c6_freq_error_q <= times_recip(c5_freq_error_q, c5_recip_q);
-      c6_balance_q <= times_recip(c5_balance_q, c5_recip_q);
+      c6_exp_q <= c5_scale_q.exponent;
+      c6_iq_q <= times_recip(c5_iq_q, c5_scale_q.recip);
+      c6_freq_error_q <= times_recip(c5_freq_error_q, c5_scale_q.recip);
+      c6_balance_q <= times_recip(c5_balance_q, c5_scale_q.recip);
     end
   end
 

@@ -52,14 +52,10 @@ module cbm_timing
   localparam int unsigned DiffSplit = DiffW / 2;
   localparam int unsigned CrossPartW = DiffW - DiffSplit + SampleW + 1;
   localparam int unsigned PowerSumW = SquareW + 1;
-  localparam int unsigned AvgFracW = 4;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
-  localparam int unsigned PowerAvgW = PowerSumW + AvgFracW;
-  localparam int unsigned ExpW = 6;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
-  localparam int unsigned RecipFracW = 8;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
   localparam int unsigned ChunkW = MetricW / 3;
   localparam int unsigned ChunkProductW = ChunkW + RecipW + 2;
@@ -108,20 +104,6 @@ module cbm_timing
     return v[SampleW-1:0];
   endfunction
 
-  function automatic logic [ExpW-1:0] floor_log2(input logic [PowerAvgW-1:0] v);
-    logic [ExpW-1:0] result;
-    result = '0;
-    for (int unsigned i = AvgFracW; i < PowerAvgW; i++) begin
-      if (v[i]) result = ExpW'(i - AvgFracW);
-    end
-    return result;
-  endfunction
-
-  // the four bits below the leading one of the power's integer part
-  function automatic logic [RecipIndexW-1:0] mantissa_index(input logic [PowerAvgW-1:0] v);
-    return RecipIndexW'(v >> floor_log2(v));
-  endfunction
-
   // products with the reciprocal, in three parts of the metric
   typedef struct packed {
     logic signed [ChunkProductW-1:0] high;
@@ -146,7 +128,7 @@ module cbm_timing
   endfunction
 
   function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
-                                                        input logic [ExpW-1:0] exponent);
+                                                        input logic [NormExpW-1:0] exponent);
     logic signed [63:0] wide;
     wide = 64'(v) <<< NormFracW;
     return sat_norm(wide >>> (32'(exponent) + RecipFracW));
@@ -170,6 +152,7 @@ module cbm_timing
   demod_sample_t last_mid_q[NumChannels];
   logic [PowerSumW-1:0] mid_power_q[NumChannels];
   logic [PowerAvgW-1:0] power_avg_q[NumChannels];
+  norm_scale_t scale_q[NumChannels];
   logic [WarmupW-1:0] warmup_q[NumChannels];
   logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
   logic sym_lock_q[NumChannels];
@@ -228,13 +211,12 @@ module cbm_timing
   logic s15_update_q;
   logic signed [MetricW-1:0] s15_error_q;
   logic signed [MetricW-1:0] s15_eye_q;
-  logic [ExpW-1:0] s15_exp_q;
-  logic [RecipW-1:0] s15_recip_q;
+  norm_scale_t s15_scale_q;
   logic s16_update_q;
   logic s16_eye_update_q;
   scaled_parts_t s16_error_q;
   scaled_parts_t s16_eye_q;
-  logic [ExpW-1:0] s16_exp_q;
+  logic [NormExpW-1:0] s16_exp_q;
   logic s17_update_q;
   logic signed [NormW-1:0] s17_error_q;
   logic signed [NormW-1:0] s17_eye_q;
@@ -630,6 +612,7 @@ module cbm_timing
   logic [PowerAvgW-1:0] s13_power_avg;
   logic [PowerAvgW-1:0] s14_power_avg_q;
   logic [PowerAvgW-1:0] s14_power_decay_q;
+  norm_scale_t s14_scale_q;
   logic [WarmupW-1:0] s14_warmup_q;
   logic [PowerSumW-1:0] s14_mid_power_q;
   logic [PowerSumW-1:0] s14_last_on_power_q;
@@ -642,12 +625,14 @@ module cbm_timing
     if (!rst_ni) begin
       s14_power_avg_q <= '0;
       s14_power_decay_q <= '0;
+      s14_scale_q <= '0;
       s14_warmup_q <= '0;
       s14_mid_power_q <= '0;
       s14_last_on_power_q <= '0;
     end else begin
       s14_power_avg_q <= s13_reset ? '0 : s13_power_avg;
-      s14_power_decay_q <= s13_reset ? '0 : s13_power_avg - (s13_power_avg >> AvgFracW);
+      s14_power_decay_q <= s13_reset ? '0 : s13_power_avg - (s13_power_avg >> PowerFracW);
+      s14_scale_q <= s13_reset ? '0 : scale_q[s13_index];
       s14_warmup_q <= s13_reset ? '0 : warmup_q[s13_index];
       s14_mid_power_q <= s13_reset ? '0 : mid_power_q[s13_index];
       s14_last_on_power_q <= s13_reset ? '0 : last_on_power_q[s13_index];
@@ -680,18 +665,23 @@ module cbm_timing
   assign s14_on_power_sum = (PowerSumW + 1)'(s14_last_on_power) + (PowerSumW + 1)'(s14_power_q);
   assign s14_power_avg_next = s14_primed
       ? s14_power_decay_q + PowerAvgW'(s14_power_q)
-      : PowerAvgW'(s14_power_q) << AvgFracW;
+      : PowerAvgW'(s14_power_q) << PowerFracW;
 
+  // The detectors use the scale taken before the previous on-time strobe. An average
+  // that holds y(k-1) correlates with the Gardner output and shifts the lock point in
+  // proportion to the noise power.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         power_avg_q[c] <= '0;
+        scale_q[c] <= '0;
         warmup_q[c] <= '0;
         mid_power_q[c] <= '0;
         last_on_power_q[c] <= '0;
       end
     end else if (s14_active) begin
       power_avg_q[s14_index] <= s14_on_time ? s14_power_avg_next : s14_power_avg;
+      scale_q[s14_index] <= s14_on_time ? power_scale(s14_power_avg) : s14_scale_q;
       warmup_q[s14_index] <= (s14_on_time && !s14_ready) ? s14_warmup + 1'b1 : s14_warmup;
       mid_power_q[s14_index] <= s14_mid ? s14_power_q : s14_mid_power;
       last_on_power_q[s14_index] <= s14_on_time ? s14_power_q : s14_last_on_power;
@@ -704,15 +694,13 @@ module cbm_timing
       s15_eye_update_q <= 1'b0;
       s15_error_q <= '0;
       s15_eye_q <= '0;
-      s15_exp_q <= '0;
-      s15_recip_q <= '0;
+      s15_scale_q <= '0;
     end else begin
       s15_update_q <= s14_on_time && s14_ready;
       s15_error_q <= s14_error_q;
       s15_eye_update_q <= s14_on_time && s14_ready && s14_dot_q[MetricW-1];
       s15_eye_q <= MetricW'(s14_on_power_sum >> 1) - MetricW'(s14_mid_power);
-      s15_exp_q <= floor_log2(s14_power_avg);
-      s15_recip_q <= reciprocal(mantissa_index(s14_power_avg));
+      s15_scale_q <= s14_scale_q;
     end
   end
 
@@ -749,9 +737,9 @@ module cbm_timing
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= times_recip(s15_error_q, s15_recip_q);
-      s16_eye_q <= times_recip(s15_eye_q, s15_recip_q);
-      s16_exp_q <= s15_exp_q;
+      s16_error_q <= times_recip(s15_error_q, s15_scale_q.recip);
+      s16_eye_q <= times_recip(s15_eye_q, s15_scale_q.recip);
+      s16_exp_q <= s15_scale_q.exponent;
     end
   end
 
