@@ -284,7 +284,8 @@
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       check_acquired(c, rtl_locked[c], model_locked[c]);
-      compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
+      if (rtl_locked[c] == NoEpoch) compare_late(c);
+      else compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
     end
     for (int i = 0; i < NumInputs; i++) begin
       logic [31:0] invalid;

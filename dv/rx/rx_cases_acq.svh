@@ -65,6 +65,17 @@
     end
   endtask
 
+  // a channel that missed the limit is still compared from its first good frame on
+  task automatic compare_late(input int unsigned channel);
+    longint rtl_locked;
+    longint model_locked;
+    rtl_locked = first_good(0, channel, first_epoch(channel) - 1, last_done(channel));
+    model_locked = first_model_good(channel, first_epoch(channel) - 1, last_done(channel));
+    $display("channel %0d: late lock at epoch %0d, model at %0d", channel, rtl_locked,
+             model_locked);
+    compare_channel(channel, rtl_locked, model_locked, last_done(channel));
+  endtask
+
   task automatic acquire_all(input bit inverted);
     longint rtl_locked[NumChannels];
     longint model_locked[NumChannels];
@@ -80,7 +91,8 @@
     report_flags(0);
     for (int c = 0; c < NumChannels; c++) begin
       check_acquired(c, rtl_locked[c], model_locked[c]);
-      compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
+      if (rtl_locked[c] == NoEpoch) compare_late(c);
+      else compare_channel(c, rtl_locked[c], model_locked[c], last_done(c));
       if (rtl_locked[c] != NoEpoch)
         $display("channel %0d: detected with polarity %0d, sync word sent %s", c,
                  rtl_records[0][c][rtl_locked[c]].polarity, inverted ? "inverted" : "normal");
