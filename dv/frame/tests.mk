@@ -18,3 +18,7 @@ frame_sweep_CMD = $(PYTHON) dv/frame/sweep_frame.py --cases 400 --seed 1
 
 TESTS += frame_sync_rates
 frame_sync_rates_CMD = $(PYTHON) dv/frame/sync_rates.py --seed 1
+
+# frame sync against a model of its rules: threshold, candidates, lock on the CRC, flywheel
+TESTS += frame_sync_rules
+frame_sync_rules_CMD = $(call sim_cmd,dv/frame/framesync_tb.f,tb_framesync,5,+seed=5)
