@@ -527,7 +527,12 @@ module tb_nco;
     request_load(before_second(64'd120, 100, 64'd1 << 30, NominalInc));
     run(300);
 
-    // increment clamped at both ends, jam whose nanoseconds wrap
+    // increment clamped at both ends, from a sum of exactly zero and one, jam whose nanoseconds wrap
+    cfg.nominal_inc = IncW'(5);
+    freq = -40'sd5;
+    run(100);
+    freq = -40'sd4;
+    run(100);
     cfg.nominal_inc = '0;
     freq = -40'sd5;
     run(200);

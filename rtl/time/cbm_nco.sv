@@ -53,6 +53,7 @@ module cbm_nco
   logic [IncW-1:0] nominal_q;
   logic [31:0] code_scale_q;
   logic signed [SumW:0] inc_sum;
+  logic signed [SumW:0] inc_sum_less;
   logic [IncW-1:0] inc_q;
 
   // jam pipeline
@@ -122,12 +123,15 @@ module cbm_nco
   end
 
   // nominal plus loop word, kept above zero
+  // the sum less one is formed beside the sum, so its sign flags a sum of zero or less
+  // without a zero detect after the add
   assign inc_sum = $signed({2'b00, nominal_q}) + (SumW + 1)'(freq_i);
+  assign inc_sum_less = $signed({2'b00, nominal_q}) + (SumW + 1)'(freq_i) - (SumW + 1)'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_q <= ResetInc;
-    end else if (inc_sum <= 0) begin
+    end else if (inc_sum_less < 0) begin
       inc_q <= IncW'(1);
     end else if (inc_sum[SumW:IncW] != '0) begin
       inc_q <= IncMax;
