@@ -47,25 +47,40 @@ module cbm_epoch_arith
   localparam int unsigned IcptRemW = 9;
   localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
 
+  // wide sums take two steps, the low part and its carry first
+  localparam int unsigned NumLowW = NumW / 2;
+  localparam int unsigned DivLowW = DivNW / 2;
+  localparam int unsigned DeltaFullW = PosW + 5;
+  localparam int unsigned DeltaLowW = DeltaFullW / 2;
+  localparam int unsigned OffsetLowW = OffsetW / 2;
+  localparam int unsigned DiffLowW = SqrtInW / 2;
+
   typedef enum logic [4:0] {
     StIdle,
     StRelative,
     StRelative2,
     StNumerator,
+    StNumeratorHigh,
     StNumerator2,
+    StNumerator2High,
+    StIcptStart,
     StIcptDivide,
     StIntercept,
     StDelta,
+    StDeltaHigh,
     StRange,
     StConvMultiply,
     StOffset,
+    StOffsetHigh,
     StOffset2,
+    StOffset2High,
     StTimeSum,
     StTimeStore,
     StTimeWrap,
     StSquareM2,
     StScaleM4,
     StDifference,
+    StDifferenceHigh,
     StSqrt,
     StRatio,
     StRatioDivide,
@@ -92,7 +107,8 @@ module cbm_epoch_arith
   logic signed [NumW-1:0] part_q;
   logic signed [NumW-1:0] num_q;
   logic signed [PosW-1:0] delta_q;
-  logic signed [PosW+4:0] delta_full_q;
+  logic signed [DeltaFullW-1:0] delta_full_q;
+  logic [1:0] carry_q;
   logic signed [DeltaW-1:0] conv_q;
   logic signed [OffsetW-1:0] offset_q;
   logic signed [TimeW-1:0] time_q;
@@ -133,6 +149,8 @@ module cbm_epoch_arith
   logic [RemW-3:0] sqrt_rem_q;
   logic [RemW-1:0] sqrt_shifted;
   logic [RemW:0] sqrt_trial;
+  logic [RemW:0] sqrt_trial_q;
+  logic sqrt_phase_q;
 
   // the remainder stays below 2^41 until the last step, whose remainder is not kept
   assign sqrt_shifted = {sqrt_rem_q, sqrt_x_q[SqrtInW-1-:2]};
@@ -140,18 +158,27 @@ module cbm_epoch_arith
 
   // intercept and conversion helpers
   logic num_negative;
-  logic [DivNW-1:0] div_start;
   logic [DeltaW-1:0] icpt_bits;
   logic [OffsetW-1:0] conv_scaled;
   logic signed [OffsetW-1:0] time_sum;
   logic signed [NumW-1:0] rel0_wide;
   logic signed [NumW-1:0] rel1_wide;
+  logic [NumW-1:0] num_shift8;
+  logic [NumW-1:0] num_shift1;
+  logic [NumW-1:0] part_shift2;
+  logic [NumW-1:0] part_shift1;
+  logic [DivNW-1:0] num_extended;
+  logic [DeltaFullW-1:0] delta_scaled;
+  logic [DeltaFullW-1:0] conv_extended;
+  logic [OffsetW-1:0] delay_scaled;
+  logic [SqrtInW-1:0] square_doubled;
+  logic [SqrtInW-1:0] m4_scaled;
   logic signed [MulBW+1:0] ratio_den;
   logic [DivNW:0] ratio_rounded;
 
   // |num| + 130, rounding half away from zero in the divide below
   assign num_negative = num_q[NumW-1];
-  assign div_start = num_negative ? IcptHalf - DivNW'(num_q) : DivNW'(num_q) + IcptHalf;
+  assign num_extended = DivNW'(num_q);
 
   assign icpt_bits = DeltaW'(div_n_q);
   assign conv_scaled = mul_product[MuW+:OffsetW];
@@ -161,6 +188,17 @@ module cbm_epoch_arith
 
   assign rel0_wide = NumW'(rel0_q);
   assign rel1_wide = NumW'(rel1_q);
+
+  // 254 S0 = 256 S0 - 2 S0 and 6 S1 = 4 S1 + 2 S1
+  assign num_shift8 = rel0_wide <<< 8;
+  assign num_shift1 = rel0_wide <<< 1;
+  assign part_shift2 = rel1_wide <<< 2;
+  assign part_shift1 = rel1_wide <<< 1;
+  assign delta_scaled = DeltaFullW'(delta_q) <<< 4;
+  assign conv_extended = DeltaFullW'(conv_q);
+  assign delay_scaled = OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW);
+  assign square_doubled = SqrtInW'(m2_square_q) <<< 1;
+  assign m4_scaled = SqrtInW'(mul_product);
   assign ratio_den = (MulBW + 2)'(moments_q.m2) - (MulBW + 2)'(sqrt_root_q);
   assign ratio_rounded = ({1'b0, div_n_q} + 1'b1) >> 1;
 
@@ -182,6 +220,7 @@ module cbm_epoch_arith
       num_q <= '0;
       delta_q <= '0;
       delta_full_q <= '0;
+      carry_q <= '0;
       conv_q <= '0;
       offset_q <= '0;
       time_q <= '0;
@@ -200,6 +239,8 @@ module cbm_epoch_arith
       sqrt_x_q <= '0;
       sqrt_root_q <= '0;
       sqrt_rem_q <= '0;
+      sqrt_trial_q <= '0;
+      sqrt_phase_q <= 1'b0;
       toa_o <= '0;
       toa_range_ok_o <= 1'b0;
       esn0_o <= '0;
@@ -240,13 +281,41 @@ module cbm_epoch_arith
 
         // 254 S0 - 6 S1
         StNumerator: begin
-          num_q <= rel0_wide * 254;
-          part_q <= rel1_wide * 6;
+          {carry_q[0], num_q[NumLowW-1:0]} <= {1'b0, num_shift8[NumLowW-1:0]}
+                                            - {1'b0, num_shift1[NumLowW-1:0]};
+          {carry_q[1], part_q[NumLowW-1:0]} <= {1'b0, part_shift2[NumLowW-1:0]}
+                                             + {1'b0, part_shift1[NumLowW-1:0]};
+          state_q <= StNumeratorHigh;
+        end
+
+        StNumeratorHigh: begin
+          num_q[NumW-1:NumLowW] <= num_shift8[NumW-1:NumLowW] - num_shift1[NumW-1:NumLowW]
+                                 - (NumW - NumLowW)'(carry_q[0]);
+          part_q[NumW-1:NumLowW] <= part_shift2[NumW-1:NumLowW] + part_shift1[NumW-1:NumLowW]
+                                  + (NumW - NumLowW)'(carry_q[1]);
           state_q <= StNumerator2;
         end
 
         StNumerator2: begin
-          num_q <= num_q - part_q;
+          {carry_q[0], num_q[NumLowW-1:0]} <= {1'b0, num_q[NumLowW-1:0]} - {1'b0, part_q[NumLowW-1:0]};
+          state_q <= StNumerator2High;
+        end
+
+        StNumerator2High: begin
+          num_q[NumW-1:NumLowW] <= num_q[NumW-1:NumLowW] - part_q[NumW-1:NumLowW]
+                                 - (NumW - NumLowW)'(carry_q[0]);
+          state_q <= StIcptStart;
+        end
+
+        // |num| + 130, which rounds half away from zero in the divide below
+        StIcptStart: begin
+          if (num_negative) begin
+            {carry_q[0], div_n_q[DivLowW-1:0]} <= {1'b0, IcptHalf[DivLowW-1:0]}
+                                                - {1'b0, num_extended[DivLowW-1:0]};
+          end else begin
+            {carry_q[0], div_n_q[DivLowW-1:0]} <= {1'b0, num_extended[DivLowW-1:0]}
+                                                + {1'b0, IcptHalf[DivLowW-1:0]};
+          end
           state_q <= StIcptDivide;
           count_q <= '0;
           div_rem_q <= '0;
@@ -256,7 +325,13 @@ module cbm_epoch_arith
         // (|num| + 130) / 260
         StIcptDivide: begin
           if (count_q == '0) begin
-            div_n_q <= div_start;
+            if (num_negative) begin
+              div_n_q[DivNW-1:DivLowW] <= IcptHalf[DivNW-1:DivLowW] - num_extended[DivNW-1:DivLowW]
+                                        - (DivNW - DivLowW)'(carry_q[0]);
+            end else begin
+              div_n_q[DivNW-1:DivLowW] <= num_extended[DivNW-1:DivLowW] + IcptHalf[DivNW-1:DivLowW]
+                                        + (DivNW - DivLowW)'(carry_q[0]);
+            end
           end else begin
             div_n_q <= {div_n_q[DivNW-2:0], !icpt_trial[IcptRemW+1]};
             div_rem_q <= icpt_trial[IcptRemW+1] ? DivDW'(div_shifted[IcptRemW:0])
@@ -273,15 +348,24 @@ module cbm_epoch_arith
           state_q <= StDelta;
         end
 
+        // 16 D plus the intercept
         StDelta: begin
-          delta_full_q <= (PosW + 5)'(delta_q) * 16 + (PosW + 5)'(conv_q);
+          {carry_q[0], delta_full_q[DeltaLowW-1:0]} <= {1'b0, delta_scaled[DeltaLowW-1:0]}
+                                                     + {1'b0, conv_extended[DeltaLowW-1:0]};
+          state_q <= StDeltaHigh;
+        end
+
+        StDeltaHigh: begin
+          delta_full_q[DeltaFullW-1:DeltaLowW] <= delta_scaled[DeltaFullW-1:DeltaLowW]
+                                                + conv_extended[DeltaFullW-1:DeltaLowW]
+                                                + (DeltaFullW - DeltaLowW)'(carry_q[0]);
           state_q <= StRange;
         end
 
         StRange: begin
           conv_q <= DeltaW'(delta_full_q);
-          toa_range_ok_o <= (delta_full_q[PosW+4:DeltaW-1] == '0)
-                         || (delta_full_q[PosW+4:DeltaW-1] == '1);
+          toa_range_ok_o <= (delta_full_q[DeltaFullW-1:DeltaW-1] == '0)
+                         || (delta_full_q[DeltaFullW-1:DeltaW-1] == '1);
           state_q <= StConvMultiply;
           count_q <= '0;
         end
@@ -301,15 +385,40 @@ module cbm_epoch_arith
           end
         end
 
+        // the product with the sign of D
         StOffset: begin
-          offset_q <= conv_q[DeltaW-1] ? -$signed(conv_scaled) : $signed(conv_scaled);
-          state_q  <= StOffset2;
+          if (conv_q[DeltaW-1]) begin
+            {carry_q[0], offset_q[OffsetLowW-1:0]} <= (OffsetLowW + 1)'(0)
+                                                    - {1'b0, conv_scaled[OffsetLowW-1:0]};
+          end else begin
+            {carry_q[0], offset_q[OffsetLowW-1:0]} <= {1'b0, conv_scaled[OffsetLowW-1:0]};
+          end
+          state_q <= StOffsetHigh;
+        end
+
+        StOffsetHigh: begin
+          if (conv_q[DeltaW-1]) begin
+            offset_q[OffsetW-1:OffsetLowW] <= (OffsetW - OffsetLowW)'(0)
+                                            - conv_scaled[OffsetW-1:OffsetLowW]
+                                            - (OffsetW - OffsetLowW)'(carry_q[0]);
+          end else begin
+            offset_q[OffsetW-1:OffsetLowW] <= conv_scaled[OffsetW-1:OffsetLowW];
+          end
+          state_q <= StOffset2;
         end
 
         // group delay is in 2^-16 ns, the offset in 2^-48 ns
         StOffset2: begin
-          offset_q <= offset_q - (OffsetW'(group_delay_q) <<< (NsFracW - ToaFracW));
-          state_q  <= StTimeSum;
+          {carry_q[0], offset_q[OffsetLowW-1:0]} <= {1'b0, offset_q[OffsetLowW-1:0]}
+                                                  - {1'b0, delay_scaled[OffsetLowW-1:0]};
+          state_q <= StOffset2High;
+        end
+
+        StOffset2High: begin
+          offset_q[OffsetW-1:OffsetLowW] <= offset_q[OffsetW-1:OffsetLowW]
+                                          - delay_scaled[OffsetW-1:OffsetLowW]
+                                          - (OffsetW - OffsetLowW)'(carry_q[0]);
+          state_q <= StTimeSum;
         end
 
         StTimeSum: begin
@@ -372,11 +481,20 @@ module cbm_epoch_arith
 
         // 2 m2^2 - n m4
         StDifference: begin
-          diff_q  <= (SqrtInW'(m2_square_q) <<< 1) - SqrtInW'(mul_product);
+          {carry_q[0], diff_q[DiffLowW-1:0]} <= {1'b0, square_doubled[DiffLowW-1:0]}
+                                              - {1'b0, m4_scaled[DiffLowW-1:0]};
+          state_q <= StDifferenceHigh;
+        end
+
+        StDifferenceHigh: begin
+          diff_q[SqrtInW-1:DiffLowW] <= square_doubled[SqrtInW-1:DiffLowW]
+                                      - m4_scaled[SqrtInW-1:DiffLowW]
+                                      - (SqrtInW - DiffLowW)'(carry_q[0]);
           state_q <= StSqrt;
           count_q <= '0;
         end
 
+        // two cycles a step, with the trial registered before it is taken
         StSqrt: begin
           if (count_q == '0) begin
             if (diff_q <= 0) begin
@@ -386,10 +504,16 @@ module cbm_epoch_arith
             sqrt_x_q <= diff_q;
             sqrt_root_q <= '0;
             sqrt_rem_q <= '0;
+            sqrt_phase_q <= 1'b0;
+          end else if (!sqrt_phase_q) begin
+            sqrt_trial_q <= sqrt_trial;
+            sqrt_phase_q <= 1'b1;
+            count_q <= count_q;
           end else begin
             sqrt_x_q <= sqrt_x_q << 2;
-            sqrt_root_q <= {sqrt_root_q[SqrtOutW-2:0], !sqrt_trial[RemW]};
-            sqrt_rem_q <= sqrt_trial[RemW] ? sqrt_shifted[RemW-3:0] : sqrt_trial[RemW-3:0];
+            sqrt_root_q <= {sqrt_root_q[SqrtOutW-2:0], !sqrt_trial_q[RemW]};
+            sqrt_rem_q <= sqrt_trial_q[RemW] ? sqrt_shifted[RemW-3:0] : sqrt_trial_q[RemW-3:0];
+            sqrt_phase_q <= 1'b0;
             if (count_q == CountW'(SqrtOutW)) begin
               state_q <= StRatio;
             end
