@@ -296,7 +296,7 @@ Holdover. Each applied update also runs two averages with shift h = ``hold_avg_s
     D <- D + ((I - I_prev) - D) >> h
 
 seeded with A = I and D = 0 by the first update after the soft reset. The averages are
-computed while the update waits for its release, so h is read nine cycles before the
+computed while the update waits for its release, so h is read seven cycles before the
 update is applied. On entry, the holdover value H is set to A (to I if no update has been
 applied), and each epoch tick adds D, saturated to 64 bits. F is the top 40 bits of H. When the selector has a live reference
 again, the next update leaves holdover: I is set to H, the state becomes ``LoopTrack`` and
