@@ -196,6 +196,41 @@ of up to eight times the average power passes unsaturated. Fourteen bits leave o
 integer bit, and the Gardner detector's pattern noise then saturates, as the maximum
 errors show.
 
+Scale of the timing detector
+----------------------------
+
+Timing recovery normalizes its detectors by the power scale of the channel's previous
+on-time strobe. The sweep measures the open-loop lock point of the Gardner detector
+against the true symbol centre with the specification's power average run over every
+on-time strobe, once with the newest scale, whose average holds |y(k-1)|^2, and once with
+the previous one. The lock point is the mean normalized output at the true timing divided
+by the slope between offsets of -0.01 and +0.01 symbol. Each point uses 100,000 symbols at
+2.5 MBd and alpha 0.25, which resolves the lock point to about 0.002 symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - Lock point, newest scale (symbol)
+     - Lock point, previous scale (symbol)
+   * - 6
+     - -0.0242
+     - +0.0039
+   * - 10
+     - -0.0096
+     - +0.0035
+   * - 20
+     - -0.0003
+     - +0.0028
+   * - 40
+     - +0.0008
+     - +0.0027
+
+With the newest scale the lock point moves by 0.025 symbol between 40 and 6 dB, as the
+closed loop did before the change (0.020 to 0.026 symbol early at 6 dB in ``make
+test-loops_acq_0``). With the previous scale it stays within 0.0012 symbol over the same
+range. The rule changes no word length.
+
 Loop arithmetic
 ---------------
 

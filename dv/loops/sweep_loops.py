@@ -3,7 +3,8 @@
 
 Prints reStructuredText tables of maximum absolute and RMS error for the Farrow
 interpolator, the reciprocal table and the normalized detector outputs, one
-width varied at a time around the chosen point.
+width varied at a time around the chosen point, and the open-loop lock point of
+the timing detector under the newest and the previous power scale.
 """
 import argparse
 
@@ -205,6 +206,46 @@ def detector_sweep(samples, rng):
           ["Bits"] + [f"{name} max / RMS (RMS / detector std)" for name in metrics], rows)
 
 
+def lag_sweep(symbols, rng):
+    """Mean Gardner output at the true timing, normalized by the newest or the previous scale."""
+    rate = 2.5e6
+    sps = SAMPLE_RATE / rate
+    rows = []
+    for esn0_db in (6.0, 10.0, 20.0, 40.0):
+        re, im = matched_filter_output(int((symbols + 8) * sps), rate, 0.25, esn0_db, rng)
+        y = re + 1j * im
+        offsets = {}
+        for shift in (-0.01, 0.0, 0.01):
+            on_points = (np.arange(symbols) + 4 + shift) * sps - MF_TAPS // 2 - 1
+            mid_points = on_points + sps / 2
+            on = lagrange_at(y, on_points)
+            mid = lagrange_at(y, mid_points)
+            gardner = ((on[:-1] - on[1:]) * np.conj(mid[:-1])).real
+            power = np.abs(on) ** 2
+            average = np.empty(symbols)
+            level = 16 * power[0]
+            for k in range(symbols):
+                average[k] = level / 16
+                level += power[k] - level / 16
+            newest = gardner[16:] / average[17:]
+            previous = gardner[16:] / average[16:-1]
+            offsets[shift] = (np.mean(newest), np.mean(previous))
+        slope = [(offsets[0.01][i] - offsets[-0.01][i]) / 0.02 for i in range(2)]
+        rows.append([f"{esn0_db:.0f}"] + [f"{-offsets[0.0][i] / slope[i]:+.4f}" for i in range(2)])
+    table("Scale of the timing detector",
+          ["Es/N0 (dB)", "Lock point, newest scale (symbol)",
+           "Lock point, previous scale (symbol)"], rows)
+
+
+def lagrange_at(y, points):
+    """Cubic Lagrange value of y at fractional sample positions."""
+    base = np.floor(points).astype(np.int64)
+    u = points - base
+    a, b, c, d = y[base - 1], y[base], y[base + 1], y[base + 2]
+    return (-u * (u - 1) * (u - 2) / 6 * a + (u + 1) * (u - 1) * (u - 2) / 2 * b
+            - (u + 1) * u * (u - 2) / 2 * c + (u + 1) * u * (u - 1) / 6 * d)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--samples", type=int, default=200000)
@@ -214,6 +255,7 @@ def main():
     farrow_sweep(args.samples, rng)
     reciprocal_sweep()
     detector_sweep(args.samples // 10, rng)
+    lag_sweep(args.samples // 2, rng)
 
 
 if __name__ == "__main__":
