@@ -44,6 +44,7 @@ module cbm_refsel
   localparam int unsigned IndexCountW = 4;
   localparam int unsigned ScanW = $clog2(NumChannels + 1);
   localparam int unsigned DiffW = NsW + 3 + ToaFracW;
+  localparam int unsigned SecLowW = (SecW + 1) / 2;
   localparam logic signed [WideW-1:0] SecondNs = WideW'(NsPerSecond);
   localparam logic signed [PhaseErrW-1:0] PhaseMax = {1'b0, {(PhaseErrW - 1) {1'b1}}};
   localparam logic signed [PhaseErrW-1:0] PhaseMin = {1'b1, {(PhaseErrW - 1) {1'b0}}};
@@ -62,6 +63,7 @@ module cbm_refsel
     SelStep,
     SelOutlier,
     SelReference,
+    SelSettle,
     SelScan,
     SelDecide
   } sel_state_e;
@@ -139,6 +141,7 @@ module cbm_refsel
   logic [NumChannels-1:0] outlier_event_q;
 
   logic [NumChannels-1:0] eligible;
+  logic [NumChannels-1:0] eligible_q;
   logic [NumChannels-1:0] crc_clean;
   logic [HistoryW-1:0] crc_mask;
   logic [NumChannels-1:0] agrees;
@@ -156,7 +159,8 @@ module cbm_refsel
   logic signed [DiffW-1:0] pair_threshold;
   logic signed [WideW-1:0] pair_ns;
   logic work_lock;
-  logic signed [SecW:0] sec_diff;
+  logic [SecLowW:0] sec_low_q;
+  logic [SecW-SecLowW:0] sec_high;
   logic signed [SecW:0] sec_diff_q;
   logic [SecW-1:0] sec_before_q;
   logic signed [WideW-1:0] sec_term;
@@ -209,7 +213,10 @@ module cbm_refsel
   assign ref_lost = ref_live_q && lost_now[ref_q];
 
   // master time of the marker and its offset
-  assign sec_diff = (SecW + 1)'(work_q.toa.sec) - (SecW + 1)'(work_q.timecode.sec);
+  // the seconds difference takes two cycles, the low part and its borrow first
+  assign sec_high = (SecW + 1 - SecLowW)'(work_q.toa.sec[SecW-1:SecLowW])
+                  - (SecW + 1 - SecLowW)'(work_q.timecode.sec[SecW-1:SecLowW])
+                  - (SecW + 1 - SecLowW)'(sec_low_q[SecLowW]);
   assign sec_near = (sec_diff_q >= -1) && (sec_diff_q <= 1);
   assign sec_term = (sec_diff_q == 1) ? SecondNs : ((sec_diff_q == -1) ? -SecondNs : '0);
   assign toa_rel = sec_term + WideW'(work_q.toa.ns);
@@ -298,6 +305,7 @@ module cbm_refsel
       below_q <= 1'b0;
       base_cleared_q <= 1'b0;
       sec_diff_q <= '0;
+      sec_low_q <= '0;
       sec_before_q <= '0;
       average_read_q <= '0;
       deviation_q <= '0;
@@ -316,6 +324,7 @@ module cbm_refsel
       scan_q <= '0;
       best_valid_q <= 1'b0;
       best_q <= '0;
+      eligible_q <= '0;
       held_q <= '0;
       held_due_q <= '0;
       update_q <= '0;
@@ -348,8 +357,11 @@ module cbm_refsel
       mismatch_event_q <= '0;
       outlier_event_q <= '0;
 
+      eligible_q <= eligible;
+
       // operands that hold still during service, registered a cycle ahead of use
-      sec_diff_q <= sec_diff;
+      sec_low_q <= {1'b0, work_q.toa.sec[SecLowW-1:0]} - {1'b0, work_q.timecode.sec[SecLowW-1:0]};
+      sec_diff_q <= {sec_high, sec_low_q[SecLowW-1:0]};
       sec_before_q <= SecW'(sec_diff_q - 1'b1);
       toa_rel_q <= toa_rel;
       limit_q <= WideW'(NsPerSecond) - span_q;
@@ -421,7 +433,7 @@ module cbm_refsel
             since_q[chan_q] <= '0;
             state_q <= SelProduct;
           end else begin
-            state_q <= SelScan;
+            state_q <= SelSettle;
             scan_q <= '0;
             best_valid_q <= 1'b0;
           end
@@ -582,6 +594,11 @@ module cbm_refsel
           end
           scan_q <= '0;
           best_valid_q <= 1'b0;
+          state_q <= SelSettle;
+        end
+
+        // eligibility is registered, so the scan waits one cycle for the record's own changes
+        SelSettle: begin
           state_q <= SelScan;
         end
 
@@ -590,7 +607,7 @@ module cbm_refsel
           if (scan_q == ScanW'(NumChannels)) begin
             state_q <= SelDecide;
           end else begin
-            if (eligible[scan_q[SlotW-1:0]]
+            if (eligible_q[scan_q[SlotW-1:0]]
                 && (!best_valid_q
                     || (chan_cfg_i[scan_q[SlotW-1:0]].priority_level
                         > chan_cfg_i[best_q].priority_level)
@@ -613,7 +630,7 @@ module cbm_refsel
               ref_switch_q <= 1'b1;
               buildout_pending_q <= 1'b1;
             end else if (best_q != ref_q
-                         && ((!eligible[ref_q] && average_valid_q[ref_q])
+                         && ((!eligible_q[ref_q] && average_valid_q[ref_q])
                              || (chan_cfg_i[best_q].priority_level
                                  > chan_cfg_i[ref_q].priority_level)
                              || ((chan_cfg_i[best_q].priority_level
@@ -662,7 +679,7 @@ module cbm_refsel
   assign ref_switch_o = ref_switch_q;
   assign ref_lost_o = ref_lost_q;
   assign buildout_o = buildout_q;
-  assign eligible_o = eligible;
+  assign eligible_o = eligible_q;
   assign index_mismatch_o = mismatch_event_q;
   assign outlier_o = outlier_event_q;
 
@@ -675,7 +692,8 @@ module cbm_refsel
   // the operands registered ahead of use have settled by the time they are read
   `CBM_ASSERT(operands_settled, (state_q == SelAlign) |-> (toa_rel_q == $past(toa_rel_q)
                                 ) && (rel_half_q == $past(rel_half_q)) && (pair_diff_q == $past
-                                (pair_diff_q)) && (sec_before_q == $past(sec_before_q)), clk_i,
+                                (pair_diff_q)) && (sec_before_q == $past(sec_before_q))
+                                && (sec_diff_q == $past(sec_diff_q)), clk_i,
               rst_ni)
   `CBM_ASSERT_NEVER(record_overrun, |(accept_record & pending_q), clk_i, rst_ni)
   `CBM_ASSERT(
