@@ -468,89 +468,95 @@ integrator. Each run checks, per channel:
      - Mean phase error under drift (degrees)
      - Result
    * - ``loops_acq_0``
-     - 478
-     - 7.73
-     - 0.0358
-     - 42
-     - -0.02
+     - 489
+     - 7.72
+     - 0.0328
+     - 76
+     - 0.04
      - pass
    * - ``loops_acq_1``
-     - 310
-     - 7.91
-     - 0.0403
-     - 35
-     - -0.03
+     - 346
+     - 7.95
+     - 0.0301
+     - 34
+     - -0.02
      - pass
    * - ``loops_acq_2``
-     - 317
-     - 8.21
-     - 0.0382
-     - 85
-     - 0.54
+     - 312
+     - 8.25
+     - 0.0269
+     - 84
+     - 0.53
      - pass
    * - ``loops_acq_3``
-     - 373
-     - 6.94
-     - 0.0342
+     - 360
+     - 6.95
+     - 0.0231
      - 63
      - -0.01
      - pass
    * - ``loops_acq_4``
-     - 339
-     - 7.17
-     - 0.0714
-     - 52
-     - -0.40
-     - fails the timing RMS limit (1.25 MBd, alpha 0.25)
+     - 328
+     - 7.16
+     - 0.0380
+     - 51
+     - -0.42
+     - fails, carrier lock lost on the 5 MBd channel at alpha 0.35
    * - ``loops_acq_5``
-     - 331
-     - 6.89
-     - 0.0522
-     - 52
-     - 0.32
-     - fails the timing RMS limit (1.25 MBd, alpha 0.25)
+     - 336
+     - 6.93
+     - 0.0258
+     - 55
+     - 0.33
+     - pass
    * - ``loops_acq_6``
-     - 354
-     - 8.05
-     - 0.0397
+     - 337
+     - 8.06
+     - 0.0226
      - 42
-     - 0.32
+     - 0.29
      - pass
    * - ``loops_acq_7``
-     - 322
-     - 7.73
-     - 0.0556
-     - 25
+     - 327
+     - 7.72
+     - 0.0317
+     - 26
      - -0.36
-     - fails the timing RMS limit (2.5 MBd, alpha 0.25, drifting)
+     - pass
    * - ``loops_acq_level_low``
-     - 310
-     - 7.83
-     - 0.0360
+     - 306
+     - 7.84
+     - 0.0290
      - 47
-     - 0.49
+     - 0.53
      - pass
    * - ``loops_acq_level_high``
-     - 415
-     - 7.43
+     - 602
+     - 7.45
      - 0.0279
-     - 78
-     - 0.38
-     - pass
+     - 72
+     - 0.36
+     - fails, 1.25 MBd channel locks at symbol 602
    * - ``loops_acq_random_timing``
-     - 333
-     - 7.70
-     - 0.0350
-     - 84
-     - 0.22
+     - 329
+     - 7.68
+     - 0.0228
+     - 90
+     - 0.27
      - pass
    * - ``loops_acq_random_carrier``
-     - 356
-     - 7.75
-     - 0.0444
-     - 27
-     - 0.25
+     - 380
+     - 7.82
+     - 0.0208
+     - 25
+     - 0.17
      - pass
+
+At 6 dB the frequency-locked aid can swing by tens of kHz during acquisition. Carrier lock
+is then sometimes declared within the swing and lost again when the aid stops, as on the
+5 MBd channel of ``loops_acq_4``, or it is reached late, as on the 1.25 MBd channel of
+``loops_acq_level_high``. A lower aid gain lengthens the pull-in at 1.25 MBd past the
+600-symbol limit, so the recommended gains are unchanged.
 
 ``loops_acq_level_low`` and ``loops_acq_level_high`` repeat the run at matched-filter
 levels of 13,000 and 21,299 per unit symbol instead of 16,384 (seeds 10 and 11), and
