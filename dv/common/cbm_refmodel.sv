@@ -249,6 +249,7 @@ package cbm_refmodel_pkg;
     complex_t last_on;
     complex_t last_mid;
     real power_avg;
+    real timing_scale;
     int warm;
     real sym_level;
     bit sym_lock;
@@ -306,6 +307,7 @@ package cbm_refmodel_pkg;
       last_on = '{0.0, 0.0};
       last_mid = '{0.0, 0.0};
       power_avg = 0.0;
+      timing_scale = norm_scale(0.0);
       warm = 0;
       sym_level = 0.0;
       sym_lock = 0;
@@ -414,10 +416,12 @@ package cbm_refmodel_pkg;
       car_lock_in = car_lock;
       sym_lock_in = sym_lock;
 
+      // timing takes the previous strobe's scale, whose average does not yet hold last_on
       if (ready) begin
-        timing_update(y, scale);
+        timing_update(y, timing_scale);
         carrier_update(y, scale, car_lock_in);
       end
+      timing_scale = scale;
 
       power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
       if (warm < 16) warm++;
