@@ -23,15 +23,11 @@ module cbm_carrier
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned SumW = SquareW + 1;
   localparam int unsigned MetricW = SumW + 2;
-  localparam int unsigned SampleSplit = SampleW / 2;
-  localparam int unsigned SamplePartW = SampleW - SampleSplit + SampleW + 1;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
-  localparam int unsigned ChunkW = MetricW / 3;
-  localparam int unsigned ChunkProductW = ChunkW + RecipW + 2;
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
@@ -74,29 +70,6 @@ module cbm_carrier
     if (v > 64'sd140737488355327) return {1'b0, {(LoopW - 1) {1'b1}}};
     if (v < -64'sd140737488355328) return {1'b1, {(LoopW - 1) {1'b0}}};
     return v[LoopW-1:0];
-  endfunction
-
-  // products with the reciprocal, in three parts of the metric
-  typedef struct packed {
-    logic signed [ChunkProductW-1:0] high;
-    logic signed [ChunkProductW-1:0] middle;
-    logic signed [ChunkProductW-1:0] low;
-  } scaled_parts_t;
-
-  function automatic scaled_parts_t times_recip(input logic signed [MetricW-1:0] v,
-                                                input logic [RecipW-1:0] recip);
-    scaled_parts_t parts;
-    logic signed [ChunkProductW-1:0] factor;
-    factor = ChunkProductW'($signed({1'b0, recip}));
-    parts.high = ChunkProductW'($signed(v[MetricW-1:2*ChunkW])) * factor;
-    parts.middle = ChunkProductW'({1'b0, v[2*ChunkW-1:ChunkW]}) * factor;
-    parts.low = ChunkProductW'({1'b0, v[ChunkW-1:0]}) * factor;
-    return parts;
-  endfunction
-
-  function automatic logic signed [ScaledW-1:0] join_parts(input scaled_parts_t parts);
-    return (ScaledW'(parts.high) <<< (2 * ChunkW)) + (ScaledW'(parts.middle) <<< ChunkW)
-        + ScaledW'(parts.low);
   endfunction
 
   function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
@@ -173,31 +146,14 @@ module cbm_carrier
     else c2_last_on_q <= c1_last_on;
   end
 
-  // products, each in two parts of the new sample
-  typedef struct packed {
-    logic signed [SamplePartW-1:0] high;
-    logic signed [SamplePartW-1:0] low;
-  } sample_parts_t;
-
-  function automatic sample_parts_t times_sample(input logic signed [SampleW-1:0] sample,
-                                                 input logic signed [SampleW-1:0] factor);
-    sample_parts_t parts;
-    parts.high = SamplePartW'($signed(sample[SampleW-1:SampleSplit])) * SamplePartW'(factor);
-    parts.low  = SamplePartW'({1'b0, sample[SampleSplit-1:0]}) * SamplePartW'(factor);
-    return parts;
-  endfunction
-
-  function automatic logic signed [MetricW-1:0] join_sample(input sample_parts_t parts);
-    return (MetricW'(parts.high) <<< SampleSplit) + MetricW'(parts.low);
-  endfunction
-
-  sample_parts_t c3_ii_q;
-  sample_parts_t c3_qq_q;
-  sample_parts_t c3_iq_q;
-  sample_parts_t c3_dot_re_q;
-  sample_parts_t c3_dot_im_q;
-  sample_parts_t c3_cross_a_q;
-  sample_parts_t c3_cross_b_q;
+  // products
+  logic signed [SquareW-1:0] c3_ii_q;
+  logic signed [SquareW-1:0] c3_qq_q;
+  logic signed [SquareW-1:0] c3_iq_q;
+  logic signed [SquareW-1:0] c3_dot_re_q;
+  logic signed [SquareW-1:0] c3_dot_im_q;
+  logic signed [SquareW-1:0] c3_cross_a_q;
+  logic signed [SquareW-1:0] c3_cross_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,13 +165,13 @@ module cbm_carrier
       c3_cross_a_q <= '0;
       c3_cross_b_q <= '0;
     end else begin
-      c3_ii_q <= times_sample(token_q[2].sample.re, token_q[2].sample.re);
-      c3_qq_q <= times_sample(token_q[2].sample.im, token_q[2].sample.im);
-      c3_iq_q <= times_sample(token_q[2].sample.re, token_q[2].sample.im);
-      c3_dot_re_q <= times_sample(token_q[2].sample.re, c2_last_on_q.re);
-      c3_dot_im_q <= times_sample(token_q[2].sample.im, c2_last_on_q.im);
-      c3_cross_a_q <= times_sample(token_q[2].sample.im, c2_last_on_q.re);
-      c3_cross_b_q <= times_sample(token_q[2].sample.re, c2_last_on_q.im);
+      c3_ii_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.re);
+      c3_qq_q <= SquareW'(token_q[2].sample.im) * SquareW'(token_q[2].sample.im);
+      c3_iq_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.im);
+      c3_dot_re_q <= SquareW'(token_q[2].sample.re) * SquareW'(c2_last_on_q.re);
+      c3_dot_im_q <= SquareW'(token_q[2].sample.im) * SquareW'(c2_last_on_q.im);
+      c3_cross_a_q <= SquareW'(token_q[2].sample.im) * SquareW'(c2_last_on_q.re);
+      c3_cross_b_q <= SquareW'(token_q[2].sample.re) * SquareW'(c2_last_on_q.im);
     end
   end
 
@@ -234,11 +190,11 @@ module cbm_carrier
       c4_dot_q <= '0;
       c4_cross_q <= '0;
     end else begin
-      c4_power_q <= SumW'(join_sample(c3_ii_q) + join_sample(c3_qq_q));
-      c4_balance_q <= join_sample(c3_ii_q) - join_sample(c3_qq_q);
-      c4_iq_q <= join_sample(c3_iq_q);
-      c4_dot_q <= join_sample(c3_dot_re_q) + join_sample(c3_dot_im_q);
-      c4_cross_q <= join_sample(c3_cross_a_q) - join_sample(c3_cross_b_q);
+      c4_power_q <= SumW'(MetricW'(c3_ii_q) + MetricW'(c3_qq_q));
+      c4_balance_q <= MetricW'(c3_ii_q) - MetricW'(c3_qq_q);
+      c4_iq_q <= MetricW'(c3_iq_q);
+      c4_dot_q <= MetricW'(c3_dot_re_q) + MetricW'(c3_dot_im_q);
+      c4_cross_q <= MetricW'(c3_cross_a_q) - MetricW'(c3_cross_b_q);
     end
   end
 
@@ -397,9 +353,9 @@ module cbm_carrier
   // scale by the reciprocal of the power mantissa, then by its exponent
   logic c6_update_q;
   logic [NormExpW-1:0] c6_exp_q;
-  scaled_parts_t c6_iq_q;
-  scaled_parts_t c6_freq_error_q;
-  scaled_parts_t c6_balance_q;
+  logic signed [ScaledW-1:0] c6_iq_q;
+  logic signed [ScaledW-1:0] c6_freq_error_q;
+  logic signed [ScaledW-1:0] c6_balance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,9 +367,9 @@ module cbm_carrier
     end else begin
       c6_update_q <= c5_update_q;
       c6_exp_q <= c5_scale_q.exponent;
-      c6_iq_q <= times_recip(c5_iq_q, c5_scale_q.recip);
-      c6_freq_error_q <= times_recip(c5_freq_error_q, c5_scale_q.recip);
-      c6_balance_q <= times_recip(c5_balance_q, c5_scale_q.recip);
+      c6_iq_q <= ScaledW'(c5_iq_q) * ScaledW'($signed({1'b0, c5_scale_q.recip}));
+      c6_freq_error_q <= ScaledW'(c5_freq_error_q) * ScaledW'($signed({1'b0, c5_scale_q.recip}));
+      c6_balance_q <= ScaledW'(c5_balance_q) * ScaledW'($signed({1'b0, c5_scale_q.recip}));
     end
   end
 
@@ -430,9 +386,9 @@ module cbm_carrier
       c7_balance_q <= '0;
     end else begin
       c7_update_q <= c6_update_q;
-      c7_phase_error_q <= normalize(join_parts(c6_iq_q), c6_exp_q);
-      c7_freq_error_q <= normalize(join_parts(c6_freq_error_q), c6_exp_q);
-      c7_balance_q <= normalize(join_parts(c6_balance_q), c6_exp_q);
+      c7_phase_error_q <= normalize(c6_iq_q, c6_exp_q);
+      c7_freq_error_q <= normalize(c6_freq_error_q, c6_exp_q);
+      c7_balance_q <= normalize(c6_balance_q, c6_exp_q);
     end
   end
 

@@ -36,29 +36,19 @@ module cbm_timing
   localparam int unsigned SixthW = 18;
   localparam logic signed [SixthW-1:0] Sixth = 18'sd43691;
   localparam int unsigned SixthShift = 18 + GuardW;
-  localparam int unsigned CoefSplit = 12;
-  localparam int unsigned CoefPartW = CoefSplit + 1 + MuSignedW;
-  localparam int unsigned HornerSplit = HornerW / 2;
-  localparam int unsigned HornerPartW = HornerSplit + 1 + MuSignedW;
+  localparam int unsigned CoefProductW = CoefW + MuSignedW;
   localparam int unsigned HornerSumW = ProductW + 1;
-  localparam int unsigned SixthSplit = 8;
-  localparam int unsigned ScaledPartW = HornerW + SixthSplit + 1;
-  localparam logic signed [SixthSplit:0] SixthHigh = (SixthSplit + 1)'(Sixth >>> SixthSplit);
-  localparam logic signed [SixthSplit:0] SixthLow = (SixthSplit + 1)'(Sixth & 18'sd255);
+  localparam int unsigned SixthProductW = HornerW + SixthW;
   localparam int unsigned DiffW = SampleW + 1;
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned CrossW = DiffW + SampleW;
   localparam int unsigned MetricW = CrossW + 2;
-  localparam int unsigned DiffSplit = DiffW / 2;
-  localparam int unsigned CrossPartW = DiffW - DiffSplit + SampleW + 1;
   localparam int unsigned PowerSumW = SquareW + 1;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
   localparam int unsigned NormW = 16;
   localparam int unsigned NormFracW = 12;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
-  localparam int unsigned ChunkW = MetricW / 3;
-  localparam int unsigned ChunkProductW = ChunkW + RecipW + 2;
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
@@ -102,29 +92,6 @@ module cbm_timing
     if (v > 64'sd131071) return 18'sh1ffff;
     if (v < -64'sd131072) return 18'sh20000;
     return v[SampleW-1:0];
-  endfunction
-
-  // products with the reciprocal, in three parts of the metric
-  typedef struct packed {
-    logic signed [ChunkProductW-1:0] high;
-    logic signed [ChunkProductW-1:0] middle;
-    logic signed [ChunkProductW-1:0] low;
-  } scaled_parts_t;
-
-  function automatic scaled_parts_t times_recip(input logic signed [MetricW-1:0] v,
-                                                input logic [RecipW-1:0] recip);
-    scaled_parts_t parts;
-    logic signed [ChunkProductW-1:0] factor;
-    factor = ChunkProductW'($signed({1'b0, recip}));
-    parts.high = ChunkProductW'($signed(v[MetricW-1:2*ChunkW])) * factor;
-    parts.middle = ChunkProductW'({1'b0, v[2*ChunkW-1:ChunkW]}) * factor;
-    parts.low = ChunkProductW'({1'b0, v[ChunkW-1:0]}) * factor;
-    return parts;
-  endfunction
-
-  function automatic logic signed [ScaledW-1:0] join_parts(input scaled_parts_t parts);
-    return (ScaledW'(parts.high) <<< (2 * ChunkW)) + (ScaledW'(parts.middle) <<< ChunkW)
-        + ScaledW'(parts.low);
   endfunction
 
   function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
@@ -172,25 +139,21 @@ module cbm_timing
   sample_t s3_x0_q[2];
   logic signed [CoefW-1:0] s4_c1_q[2];
   logic signed [CoefW-1:0] s4_c2_q[2];
-  logic signed [CoefPartW-1:0] s4_m3_high_q[2];
-  logic signed [CoefPartW-1:0] s4_m3_low_q[2];
+  logic signed [CoefProductW-1:0] s4_m3_q[2];
   sample_t s4_x0_q[2];
   logic signed [CoefW-1:0] s5_c1_q[2];
   logic signed [HornerW-1:0] s5_h2_q[2];
   sample_t s5_x0_q[2];
   logic signed [CoefW-1:0] s6_c1_q[2];
-  logic signed [HornerPartW-1:0] s6_m2_high_q[2];
-  logic signed [HornerPartW-1:0] s6_m2_low_q[2];
+  logic signed [ProductW-1:0] s6_m2_q[2];
   sample_t s6_x0_q[2];
   logic signed [HornerW-1:0] s7_h1_q[2];
   sample_t s7_x0_q[2];
-  logic signed [HornerPartW-1:0] s8_m1_high_q[2];
-  logic signed [HornerPartW-1:0] s8_m1_low_q[2];
+  logic signed [ProductW-1:0] s8_m1_q[2];
   sample_t s8_x0_q[2];
   logic signed [HornerW-1:0] s9_m1_q[2];
   sample_t s9_x0_q[2];
-  logic signed [ScaledPartW-1:0] s10_scaled_high_q[2];
-  logic signed [ScaledPartW-1:0] s10_scaled_low_q[2];
+  logic signed [SixthProductW-1:0] s10_scaled_q[2];
   sample_t s10_x0_q[2];
   interp_token_t s11_q;
   demod_sample_t s12_value_q;
@@ -204,8 +167,7 @@ module cbm_timing
   logic s18_eye_update_q;
   logic [PowerSumW-1:0] last_on_power_q[NumChannels];
   logic [SquareW-1:0] s13_square_q[2];
-  logic signed [CrossPartW-1:0] s13_cross_high_q[2];
-  logic signed [CrossPartW-1:0] s13_cross_low_q[2];
+  logic signed [CrossW-1:0] s13_cross_q[2];
   logic [PowerSumW-1:0] s14_power_q;
   logic signed [MetricW-1:0] s14_error_q;
   logic s15_update_q;
@@ -214,8 +176,8 @@ module cbm_timing
   norm_scale_t s15_scale_q;
   logic s16_update_q;
   logic s16_eye_update_q;
-  scaled_parts_t s16_error_q;
-  scaled_parts_t s16_eye_q;
+  logic signed [ScaledW-1:0] s16_error_q;
+  logic signed [ScaledW-1:0] s16_eye_q;
   logic [NormExpW-1:0] s16_exp_q;
   logic s17_update_q;
   logic signed [NormW-1:0] s17_error_q;
@@ -356,31 +318,13 @@ module cbm_timing
   end
 
   // horner steps in mu
-  // Each product is split into the upper and lower part of its coefficient,
-  // and the two parts are summed with the next coefficient a stage later, to
-  // keep one narrow multiply per cycle.
-  logic signed [  MuSignedW-1:0] s3_mu;
-  logic signed [  MuSignedW-1:0] s5_mu;
-  logic signed [  MuSignedW-1:0] s7_mu;
-  logic signed [  CoefPartW-1:0] s3_c3_high[2];
-  logic signed [  CoefPartW-1:0] s3_c3_low [2];
-  logic signed [HornerPartW-1:0] s5_h2_high[2];
-  logic signed [HornerPartW-1:0] s5_h2_low [2];
-  logic signed [HornerPartW-1:0] s7_h1_high[2];
-  logic signed [HornerPartW-1:0] s7_h1_low [2];
+  logic signed [MuSignedW-1:0] s3_mu;
+  logic signed [MuSignedW-1:0] s5_mu;
+  logic signed [MuSignedW-1:0] s7_mu;
 
   assign s3_mu = $signed({1'b0, mu_pipe_q[3][MuW-1-:MuMulW]});
   assign s5_mu = $signed({1'b0, mu_pipe_q[5][MuW-1-:MuMulW]});
   assign s7_mu = $signed({1'b0, mu_pipe_q[7][MuW-1-:MuMulW]});
-
-  for (genvar p = 0; p < 2; p++) begin : gen_split
-    assign s3_c3_high[p] = CoefPartW'($signed(s3_c3_q[p][CoefW-1:CoefSplit]));
-    assign s3_c3_low[p]  = CoefPartW'({1'b0, s3_c3_q[p][CoefSplit-1:0]});
-    assign s5_h2_high[p] = HornerPartW'($signed(s5_h2_q[p][HornerW-1:HornerSplit]));
-    assign s5_h2_low[p]  = HornerPartW'({1'b0, s5_h2_q[p][HornerSplit-1:0]});
-    assign s7_h1_high[p] = HornerPartW'($signed(s7_h1_q[p][HornerW-1:HornerSplit]));
-    assign s7_h1_low[p]  = HornerPartW'({1'b0, s7_h1_q[p][HornerSplit-1:0]});
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -391,25 +335,21 @@ module cbm_timing
         s3_x0_q[p] <= '0;
         s4_c1_q[p] <= '0;
         s4_c2_q[p] <= '0;
-        s4_m3_high_q[p] <= '0;
-        s4_m3_low_q[p] <= '0;
+        s4_m3_q[p] <= '0;
         s4_x0_q[p] <= '0;
         s5_c1_q[p] <= '0;
         s5_h2_q[p] <= '0;
         s5_x0_q[p] <= '0;
         s6_c1_q[p] <= '0;
-        s6_m2_high_q[p] <= '0;
-        s6_m2_low_q[p] <= '0;
+        s6_m2_q[p] <= '0;
         s6_x0_q[p] <= '0;
         s7_h1_q[p] <= '0;
         s7_x0_q[p] <= '0;
-        s8_m1_high_q[p] <= '0;
-        s8_m1_low_q[p] <= '0;
+        s8_m1_q[p] <= '0;
         s8_x0_q[p] <= '0;
         s9_m1_q[p] <= '0;
         s9_x0_q[p] <= '0;
-        s10_scaled_high_q[p] <= '0;
-        s10_scaled_low_q[p] <= '0;
+        s10_scaled_q[p] <= '0;
         s10_x0_q[p] <= '0;
       end
     end else begin
@@ -421,36 +361,29 @@ module cbm_timing
 
         s4_c1_q[p] <= s3_c1_q[p];
         s4_c2_q[p] <= s3_c2_q[p];
-        s4_m3_high_q[p] <= s3_c3_high[p] * CoefPartW'(s3_mu);
-        s4_m3_low_q[p] <= s3_c3_low[p] * CoefPartW'(s3_mu);
+        s4_m3_q[p] <= CoefProductW'(s3_c3_q[p]) * CoefProductW'(s3_mu);
         s4_x0_q[p] <= s3_x0_q[p];
 
         s5_c1_q[p] <= s4_c1_q[p];
-        s5_h2_q[p] <= HornerW'(((HornerSumW'(s4_c2_q[p]) <<< MuMulW)
-            + (HornerSumW'(s4_m3_high_q[p]) <<< CoefSplit) + HornerSumW'(s4_m3_low_q[p]))
+        s5_h2_q[p] <= HornerW'(((HornerSumW'(s4_c2_q[p]) <<< MuMulW) + HornerSumW'(s4_m3_q[p]))
             >>> (MuMulW - GuardW));
         s5_x0_q[p] <= s4_x0_q[p];
 
         s6_c1_q[p] <= s5_c1_q[p];
-        s6_m2_high_q[p] <= s5_h2_high[p] * HornerPartW'(s5_mu);
-        s6_m2_low_q[p] <= s5_h2_low[p] * HornerPartW'(s5_mu);
+        s6_m2_q[p] <= ProductW'(s5_h2_q[p]) * ProductW'(s5_mu);
         s6_x0_q[p] <= s5_x0_q[p];
 
         s7_h1_q[p] <= HornerW'(((HornerSumW'(s6_c1_q[p]) <<< (MuMulW + GuardW))
-            + (HornerSumW'(s6_m2_high_q[p]) <<< HornerSplit)
-            + HornerSumW'(s6_m2_low_q[p])) >>> MuMulW);
+            + HornerSumW'(s6_m2_q[p])) >>> MuMulW);
         s7_x0_q[p] <= s6_x0_q[p];
 
-        s8_m1_high_q[p] <= s7_h1_high[p] * HornerPartW'(s7_mu);
-        s8_m1_low_q[p] <= s7_h1_low[p] * HornerPartW'(s7_mu);
+        s8_m1_q[p] <= ProductW'(s7_h1_q[p]) * ProductW'(s7_mu);
         s8_x0_q[p] <= s7_x0_q[p];
 
-        s9_m1_q[p] <= HornerW'(((HornerSumW'(s8_m1_high_q[p]) <<< HornerSplit)
-            + HornerSumW'(s8_m1_low_q[p])) >>> MuMulW);
+        s9_m1_q[p] <= HornerW'(s8_m1_q[p] >>> MuMulW);
         s9_x0_q[p] <= s8_x0_q[p];
 
-        s10_scaled_high_q[p] <= ScaledPartW'(s9_m1_q[p]) * ScaledPartW'(SixthHigh);
-        s10_scaled_low_q[p] <= ScaledPartW'(s9_m1_q[p]) * ScaledPartW'(SixthLow);
+        s10_scaled_q[p] <= SixthProductW'(s9_m1_q[p]) * SixthProductW'(Sixth);
         s10_x0_q[p] <= s9_x0_q[p];
       end
     end
@@ -488,8 +421,8 @@ module cbm_timing
 
   for (genvar p = 0; p < 2; p++) begin : gen_round
     assign s10_value[p] = sat_sample(
-        ((64'(s10_x0_q[p]) <<< SixthShift) + (64'(s10_scaled_high_q[p]) <<< SixthSplit)
-            + 64'(s10_scaled_low_q[p]) + (64'sd1 <<< (SixthShift - 1))) >>> SixthShift
+        ((64'(s10_x0_q[p]) <<< SixthShift) + 64'(s10_scaled_q[p]) + (64'sd1 <<< (SixthShift - 1)))
+            >>> SixthShift
     );
   end
 
@@ -562,30 +495,20 @@ module cbm_timing
     end
   end
 
-  // detector products, the difference in two parts
+  // detector products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s13_square_q[0] <= '0;
       s13_square_q[1] <= '0;
-      s13_cross_high_q[0] <= '0;
-      s13_cross_high_q[1] <= '0;
-      s13_cross_low_q[0] <= '0;
-      s13_cross_low_q[1] <= '0;
+      s13_cross_q[0] <= '0;
+      s13_cross_q[1] <= '0;
       s13_dot_q[0] <= '0;
       s13_dot_q[1] <= '0;
     end else begin
       s13_square_q[0] <= SquareW'(s12_value_q.re) * SquareW'(s12_value_q.re);
       s13_square_q[1] <= SquareW'(s12_value_q.im) * SquareW'(s12_value_q.im);
-      s13_cross_high_q[0] <= CrossPartW'($signed(
-          s12_diff_q[0][DiffW-1:DiffSplit]
-      )) * CrossPartW'(s12_mid_q.re);
-      s13_cross_high_q[1] <= CrossPartW'($signed(
-          s12_diff_q[1][DiffW-1:DiffSplit]
-      )) * CrossPartW'(s12_mid_q.im);
-      s13_cross_low_q[0] <= CrossPartW'({1'b0, s12_diff_q[0][DiffSplit-1:0]})
-          * CrossPartW'(s12_mid_q.re);
-      s13_cross_low_q[1] <= CrossPartW'({1'b0, s12_diff_q[1][DiffSplit-1:0]})
-          * CrossPartW'(s12_mid_q.im);
+      s13_cross_q[0] <= CrossW'(s12_diff_q[0]) * CrossW'(s12_mid_q.re);
+      s13_cross_q[1] <= CrossW'(s12_diff_q[1]) * CrossW'(s12_mid_q.im);
       s13_dot_q[0] <= SquareW'(s12_last_on_q.re) * SquareW'(s12_value_q.re);
       s13_dot_q[1] <= SquareW'(s12_last_on_q.im) * SquareW'(s12_value_q.im);
     end
@@ -598,8 +521,7 @@ module cbm_timing
       s14_dot_q   <= '0;
     end else begin
       s14_power_q <= PowerSumW'(s13_square_q[0]) + PowerSumW'(s13_square_q[1]);
-      s14_error_q <= (MetricW'(s13_cross_high_q[0]) <<< DiffSplit) + MetricW'(s13_cross_low_q[0])
-          + (MetricW'(s13_cross_high_q[1]) <<< DiffSplit) + MetricW'(s13_cross_low_q[1]);
+      s14_error_q <= MetricW'(s13_cross_q[0]) + MetricW'(s13_cross_q[1]);
       s14_dot_q <= MetricW'(s13_dot_q[0]) + MetricW'(s13_dot_q[1]);
     end
   end
@@ -737,8 +659,8 @@ module cbm_timing
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= times_recip(s15_error_q, s15_scale_q.recip);
-      s16_eye_q <= times_recip(s15_eye_q, s15_scale_q.recip);
+      s16_error_q <= ScaledW'(s15_error_q) * ScaledW'($signed({1'b0, s15_scale_q.recip}));
+      s16_eye_q <= ScaledW'(s15_eye_q) * ScaledW'($signed({1'b0, s15_scale_q.recip}));
       s16_exp_q <= s15_scale_q.exponent;
     end
   end
@@ -752,8 +674,8 @@ module cbm_timing
     end else begin
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
-      s17_error_q <= normalize(join_parts(s16_error_q), s16_exp_q);
-      s17_eye_q <= normalize(join_parts(s16_eye_q), s16_exp_q);
+      s17_error_q <= normalize(s16_error_q, s16_exp_q);
+      s17_eye_q <= normalize(s16_eye_q, s16_exp_q);
     end
   end
 
