@@ -35,6 +35,10 @@ module cbm_epoch_arith
   localparam int unsigned SqrtOutW = SqrtInW / 2;
   localparam int unsigned RemW = SqrtOutW + 2;
   localparam int unsigned CountW = 7;
+  localparam int unsigned MulSumW = MulAW + 2;
+  localparam int unsigned MulLowW = MulSumW / 2;
+  localparam int unsigned MulDigits = MulBW / 2;
+  localparam int unsigned MulCountW = $clog2(MulDigits);
 
   // fixed-point formats
   localparam int unsigned NumW = SumW + 10;
@@ -117,15 +121,105 @@ module cbm_epoch_arith
   logic [2*MulBW-1:0] m2_square_q;
   logic signed [SqrtInW-1:0] diff_q;
 
-  // shift-add multiplier, one bit of b per cycle
+  // radix-4 shift-add multiplier, two bits of b in two cycles, started by the sequence
+  typedef enum logic [2:0] {
+    MulIdle,
+    MulTripleLow,
+    MulTripleHigh,
+    MulStepLow,
+    MulStepHigh
+  } mul_state_e;
+
+  mul_state_e mul_state_q;
+  logic [MulCountW-1:0] mul_count_q;
   logic [MulAW-1:0] mul_a_q;
+  logic [MulSumW-1:0] mul_triple_q;
   logic [MulAW-1:0] mul_hi_q;
   logic [MulBW-1:0] mul_b_q;
-  logic [MulAW:0] mul_sum;
+  logic [MulLowW-1:0] mul_low_q;
+  logic mul_carry_q;
+  logic mul_start;
+  logic [MulAW-1:0] mul_a_start;
+  logic [MulBW-1:0] mul_b_start;
+  logic mul_done;
+  logic [MulSumW-1:0] mul_a_wide;
+  logic [MulSumW-1:0] mul_double;
+  logic [MulSumW-1:0] mul_addend;
+  logic [MulSumW-1:0] mul_hi_wide;
+  logic [MulSumW-1:0] mul_sum;
   logic [MulAW+MulBW-1:0] mul_product;
 
-  assign mul_sum = {1'b0, mul_hi_q} + {1'b0, (mul_b_q[0] ? mul_a_q : '0)};
+  assign mul_a_wide = MulSumW'(mul_a_q);
+  assign mul_double = mul_a_wide << 1;
+  assign mul_hi_wide = MulSumW'(mul_hi_q);
+
+  always_comb begin
+    unique case (mul_b_q[1:0])
+      2'd0: mul_addend = '0;
+      2'd1: mul_addend = mul_a_wide;
+      2'd2: mul_addend = mul_double;
+      default: mul_addend = mul_triple_q;
+    endcase
+  end
+
+  assign mul_sum = {mul_hi_wide[MulSumW-1:MulLowW] + mul_addend[MulSumW-1:MulLowW]
+                    + (MulSumW - MulLowW)'(mul_carry_q), mul_low_q};
   assign mul_product = {mul_hi_q, mul_b_q};
+  assign mul_done = (mul_state_q == MulStepHigh) && (mul_count_q == MulCountW'(MulDigits - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_state_q <= MulIdle;
+      mul_count_q <= '0;
+      mul_a_q <= '0;
+      mul_triple_q <= '0;
+      mul_hi_q <= '0;
+      mul_b_q <= '0;
+      mul_low_q <= '0;
+      mul_carry_q <= 1'b0;
+    end else begin
+      unique case (mul_state_q)
+        MulIdle: begin
+          if (mul_start) begin
+            mul_a_q <= mul_a_start;
+            mul_b_q <= mul_b_start;
+            mul_hi_q <= '0;
+            mul_count_q <= '0;
+            mul_state_q <= MulTripleLow;
+          end
+        end
+
+        // 3 a for the digit 3, in two steps
+        MulTripleLow: begin
+          {mul_carry_q, mul_triple_q[MulLowW-1:0]} <= {1'b0, mul_a_wide[MulLowW-1:0]}
+                                                    + {1'b0, mul_double[MulLowW-1:0]};
+          mul_state_q <= MulTripleHigh;
+        end
+
+        MulTripleHigh: begin
+          mul_triple_q[MulSumW-1:MulLowW] <= mul_a_wide[MulSumW-1:MulLowW]
+                                          + mul_double[MulSumW-1:MulLowW]
+                                          + (MulSumW - MulLowW)'(mul_carry_q);
+          mul_state_q <= MulStepLow;
+        end
+
+        MulStepLow: begin
+          {mul_carry_q, mul_low_q} <= {1'b0, mul_hi_wide[MulLowW-1:0]}
+                                    + {1'b0, mul_addend[MulLowW-1:0]};
+          mul_state_q <= MulStepHigh;
+        end
+
+        MulStepHigh: begin
+          mul_hi_q <= mul_sum[MulSumW-1:2];
+          mul_b_q <= {mul_sum[1:0], mul_b_q[MulBW-1:2]};
+          mul_count_q <= mul_count_q + 1'b1;
+          mul_state_q <= mul_done ? MulIdle : MulStepLow;
+        end
+
+        default: mul_state_q <= MulIdle;
+      endcase
+    end
+  end
 
   // restoring divider, quotient shifts into the dividend register
   logic [DivNW-1:0] div_n_q;
@@ -186,6 +280,33 @@ module cbm_epoch_arith
   // the rounding half is added to the stamp ahead of time
   assign time_sum = $signed(stamp_round_q) + offset_q;
 
+  // each product starts in the first cycle of its step
+  always_comb begin
+    mul_start = 1'b0;
+    mul_a_start = '0;
+    mul_b_start = '0;
+    if (count_q == '0) begin
+      unique case (state_q)
+        StConvMultiply: begin
+          mul_start = 1'b1;
+          mul_a_start = MulAW'(increment_q);
+          mul_b_start = conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
+        end
+        StSquareM2: begin
+          mul_start = 1'b1;
+          mul_a_start = MulAW'(moments_q.m2);
+          mul_b_start = MulBW'(moments_q.m2);
+        end
+        StScaleM4: begin
+          mul_start = 1'b1;
+          mul_a_start = MulAW'(moments_q.m4);
+          mul_b_start = MulBW'(moments_q.count);
+        end
+        default: ;
+      endcase
+    end
+  end
+
   assign rel0_wide = NumW'(rel0_q);
   assign rel1_wide = NumW'(rel1_q);
 
@@ -228,9 +349,6 @@ module cbm_epoch_arith
       sec_q <= '0;
       m2_square_q <= '0;
       diff_q <= '0;
-      mul_a_q <= '0;
-      mul_hi_q <= '0;
-      mul_b_q <= '0;
       div_trial_q <= '0;
       div_phase_q <= 1'b0;
       div_n_q <= '0;
@@ -372,16 +490,8 @@ module cbm_epoch_arith
 
         // |D| times the increment
         StConvMultiply: begin
-          if (count_q == '0) begin
-            mul_a_q  <= MulAW'(increment_q);
-            mul_b_q  <= conv_q[DeltaW-1] ? MulBW'(-conv_q) : MulBW'(conv_q);
-            mul_hi_q <= '0;
-          end else begin
-            mul_hi_q <= mul_sum[MulAW:1];
-            mul_b_q  <= {mul_sum[0], mul_b_q[MulBW-1:1]};
-            if (count_q == CountW'(MulBW)) begin
-              state_q <= StOffset;
-            end
+          if (mul_done) begin
+            state_q <= StOffset;
           end
         end
 
@@ -449,17 +559,9 @@ module cbm_epoch_arith
 
         // m2 squared
         StSquareM2: begin
-          if (count_q == '0) begin
-            mul_a_q  <= MulAW'(moments_q.m2);
-            mul_b_q  <= MulBW'(moments_q.m2);
-            mul_hi_q <= '0;
-          end else begin
-            mul_hi_q <= mul_sum[MulAW:1];
-            mul_b_q  <= {mul_sum[0], mul_b_q[MulBW-1:1]};
-            if (count_q == CountW'(MulBW)) begin
-              state_q <= StScaleM4;
-              count_q <= '0;
-            end
+          if (mul_done) begin
+            state_q <= StScaleM4;
+            count_q <= '0;
           end
         end
 
@@ -467,15 +569,9 @@ module cbm_epoch_arith
         StScaleM4: begin
           if (count_q == '0) begin
             m2_square_q <= mul_product[2*MulBW-1:0];
-            mul_a_q <= MulAW'(moments_q.m4);
-            mul_b_q <= MulBW'(moments_q.count);
-            mul_hi_q <= '0;
-          end else begin
-            mul_hi_q <= mul_sum[MulAW:1];
-            mul_b_q  <= {mul_sum[0], mul_b_q[MulBW-1:1]};
-            if (count_q == CountW'(MulBW)) begin
-              state_q <= StDifference;
-            end
+          end
+          if (mul_done) begin
+            state_q <= StDifference;
           end
         end
 
@@ -570,6 +666,7 @@ module cbm_epoch_arith
   assign busy_o = (state_q != StIdle);
 
   `CBM_ASSERT_NEVER(a_start_busy, start_i && busy_o, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_mul_start_busy, mul_start && mul_state_q != MulIdle, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_divisor_zero,
                     (state_q == StIcptDivide || state_q == StRatioDivide) && div_d_q == '0, clk_i,
