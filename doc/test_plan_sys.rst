@@ -7,9 +7,9 @@ seeded backpressure, three converter models on the PPS, 10 MHz and programmable 
 and two master carriers on one ADC input, built on the transmitter and ADC models. The
 carriers carry the same master on bins 3 and 5 with cable delays of 200 and 240 ns, and
 either can be given a failing CRC or a wrong index in chosen epochs. The channels use the
-loop settings that the loop specification recommends for the symbol rate, a sync threshold
-of 1,000 (a correlation of 2,000 soft-symbol LSBs, which the sync word at 20 dB Es/N0
-exceeds), a flywheel half-window of 4 and a miss limit of 3. The selector's outlier
+loop settings that the loop specification recommends for the symbol rate, the sync
+threshold at its reset value (0x999A, 0.6 of a full match), a flywheel half-window of 4 and
+a miss limit of 3. The selector's outlier
 threshold is 100 ns, because single-epoch ToAs scatter by a few ns at 2.5 MBd, and this is
 still far below the error of a whole epoch. A test is selected with
 ``+CASE``, and every test ends with a ``N passed, N failed`` line and a non-zero exit on any

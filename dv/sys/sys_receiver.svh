@@ -7,7 +7,7 @@ localparam real BinSpacingHz = 333.333333e6 / 32.0;
 localparam real BinRate = 333.333333e6 / 16.0;
 localparam longint unsigned MasterSeconds = 64'd1_700_000_000;
 localparam real CableDelayNs[2] = '{200.0, 240.0};
-localparam int unsigned SyncThresh = 1000;
+localparam int unsigned SyncThresh = 'h999A;
 localparam int unsigned FlyWindow = 4;
 localparam int unsigned MissLimit = 3;
 
