@@ -27,8 +27,10 @@ The accumulator is a one-cycle recurrence on the nanoseconds and fraction taken 
 by side, and the sign of the second picks one. The seconds count takes the wrap one cycle
 later, and the published time is the realigned copy delayed to match the edge
 generators, so every published value is a consistent (seconds, ns, fraction) triple.
-``nominal_inc`` and ``code_scale`` are registered once inside the NCO before use, so a new
-nominal increment takes one cycle longer to reach ``increment_o`` than a new loop word.
+The sum of the nominal increment and the loop word is formed over two register stages,
+the low half and its carry first. ``nominal_inc`` and ``code_scale`` are registered once
+inside the NCO before use, so a new nominal increment takes one cycle longer to reach
+``increment_o`` than a new loop word.
 
 The NCO publishes ``time_o`` and ``increment_o``, the increment of the interval that
 starts at ``time_o``. In a cycle that is not a step cycle (below), the next cycle's
@@ -130,10 +132,10 @@ the NCO, keep the load and drop the jam.
      - Cycles
    * - ``freq_i`` changes
      - ``increment_o`` shows the new increment
-     - 8
+     - 9
    * - ``nominal_inc`` changes
      - ``increment_o`` shows the new increment
-     - 9
+     - 10
    * - ``code_scale`` changes
      - first strobe whose code uses the new scale
      - 4
@@ -296,7 +298,7 @@ Holdover. Each applied update also runs two averages with shift h = ``hold_avg_s
     D <- D + ((I - I_prev) - D) >> h
 
 seeded with A = I and D = 0 by the first update after the soft reset. The averages are
-computed while the update waits for its release, so h is read seven cycles before the
+computed while the update waits for its release, so h is read six cycles before the
 update is applied. On entry, the holdover value H is set to A (to I if no update has been
 applied), and each epoch tick adds D, saturated to 64 bits. F is the top 40 bits of H. When the selector has a live reference
 again, the next update leaves holdover: I is set to H, the state becomes ``LoopTrack`` and
@@ -344,12 +346,12 @@ effect.
      - 1024
    * - ``update_o`` (``update_i`` of the loop)
      - ``freq_o`` takes the new word
-     - 65
+     - 64
    * - ``update_i`` with ``jam_ok``
      - ``jam_o``
      - 1
    * - record of the reference
-     - NCO increment (sum of the above and the NCO's 8)
+     - NCO increment (sum of the above and the NCO's 9)
      - 1097
 
 Configuration

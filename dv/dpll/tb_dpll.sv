@@ -4,7 +4,7 @@ module tb_dpll;
   import cbm_pkg::*;
   import cbm_nco_pkg::*;
 
-  localparam int unsigned DpllLatency = 64;
+  localparam int unsigned DpllLatency = 63;
   localparam real EpochNs = 1.0e6;
   localparam real NominalNs = 3.0;
   localparam real NoiseNs = 0.3;
@@ -466,7 +466,7 @@ module tb_dpll;
     @(negedge clk);
     preload = 1'b0;
 
-    // the new word lands exactly 65 cycles after the update
+    // the new word lands exactly 64 cycles after the update
     begin
       logic signed [FreqW-1:0] word_before;
       word_before = freq;

@@ -9,7 +9,7 @@ module tb_nco;
   localparam longint unsigned WatchdogCycles = 400_000;
   localparam logic [IncW-1:0] NominalInc = IncW'(3) << NsFracW;
   localparam logic [31:0] NominalScale = 32'h5555_5555;
-  localparam int unsigned IncLatency = 8;
+  localparam int unsigned IncLatency = 9;
   localparam int unsigned ScaleLatency = 5;
 
   logic clk;

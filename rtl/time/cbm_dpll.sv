@@ -34,7 +34,7 @@ module cbm_dpll
 
   `include "cbm_assert.svh"
 
-  localparam int unsigned DpllLatency = 64;
+  localparam int unsigned DpllLatency = 63;
   localparam int unsigned LatencyW = 7;
   localparam int unsigned ProductW = PhaseErrW + GainMantW;
   localparam int unsigned LiftedW = ProductW + GainLift;
