@@ -120,88 +120,184 @@ generator strobes in the first cycle of local time, so the first PPS strobe afte
 the testbench time of local time zero, and a ToA converts to testbench time by adding it.
 The channel's group delay register holds the nominal delay from an on-time point at the ADC
 to the position grid, (16 x 16 + 255.5 - 15) x 3 ns = 1,489.5 ns, which the model subtracts
-as well. The error of an epoch is its ToA less the transmitter's on-time point.
+as well. The channelizer's delay is the same in every bin. The error of an epoch is its ToA
+less the transmitter's on-time point.
 
 Each ToA run measures the first 25 epochs with a valid ToA in both the block and the model on
 every channel from the tenth epoch after onset, running three epochs beyond that count so
 that an epoch with a CRC failure (which carries no valid ToA) can be passed over. Eight
 seeded runs per Es/N0 point make 200 epochs per channel, on the two channels of the small
 build and again on the eight channels of the large build. The runs use a noise RMS of 0.0611
-of full scale, which puts the average on-time interpolant power near the middle of an octave
-at both points (2^22.6 at 20 dB, 2^19.4 at 10 dB). The loops normalize their detectors by the
-power of two below that average, so at a power close to a power of two the block and the
-model can settle on normalizations a factor of two apart and their timing loops then run
-with different gains. With the default noise RMS of 0.05 the power at 20 dB is 2^22.02, and
-the model's timing integrator wandered 2.7 times as much as the block's.
+of full scale, which puts the average on-time interpolant power near 2^19.4 at 10 dB and
+2^22.6 at 20 dB.
 
-``dv/rx/toa_target.py`` adds the runs up and computes per channel the RMS error about its
-mean for the block and the model. The target holds when the RMS over all channels of the
-block is at most 1.25 times the model's. The script also reports the difference of the means and the ratio of the block's
-error to the modified Cramer-Rao bound of ``dv/rx/mcrb.py``: the bound for a delay common to
-64 known symbols, and the bound over the 1 / (2 BL T) = 200 symbols that the timing loop
-averages at its tracking bandwidth of 0.0025. The ToA takes its positions from the timing
-loop, so its error can lie below the 64-symbol bound.
+A user calibrates each channel once, through its group delay register, and the target is
+measured the same way. ``dv/rx/toa_target.py`` gives the block and the model one constant
+per channel each, the mean of their errors over both Es/N0 points with equal weight, and
+takes the RMS error about that constant at each point. The target holds when, at each point,
+the RMS over all channels of the block is at most 1.25 times the model's. A mean error that
+moves with Es/N0 therefore counts against the block, because one group delay cannot remove
+it. The script reports every channel's mean error against the transmitter at both points,
+and the ratio of the block's RMS error to the modified Cramer-Rao bound of
+``dv/rx/mcrb.py``: the bound for a delay common to 64 known symbols, and the bound over the
+1 / (2 BL T) = 200 symbols that the timing loop averages at its tracking bandwidth of
+0.0025. The ToA takes its positions from the timing loop, so its error can lie below the
+64-symbol bound.
+
+The same target requires, for every channel, that the change of the block's mean error from
+10 dB to 20 dB equals the model's within three standard errors of their difference. The
+standard error is taken from the run means of the block's error less the model's, over the
+eight runs at each point, because the epochs of one run are correlated through the loops.
+A missing result file, an unparsed line, or a channel without 200 epochs at both points
+fails the target.
 
 ToA results
 ^^^^^^^^^^^
 
-Measured by ``make test-rx_toa_target`` over the sixteen seeded runs, 200 epochs per channel
-and point. RMS errors are about each channel's mean.
+Measured by ``make test-rx_toa_target`` on the small build. The block and the model share
+the loop rules of the specification, so their errors follow each other closely. The block's
+means include 3 ns from the testbench's reading of local time zero. The sample count steps
+in the same clock edge in which the PPS strobe is sampled, and this simulator steps it first,
+so local time zero is taken one sample late.
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0
-     - Channel
+     - Channel (bin)
      - Block RMS
      - Model RMS
      - Ratio
-     - Block mean less model mean
+     - Block mean
+     - Model mean
      - MCRB, 64 symbols
      - MCRB, 200 symbols
    * - 10 dB
-     - 0
-     - 5.67 ns
-     - 6.35 ns
-     - 0.89
-     - -2.0 ns
+     - 0 (3)
+     - 6.25 ns
+     - 6.25 ns
+     - 1.001
+     - 4.17 ns
+     - 1.28 ns
      - 6.06 ns
      - 3.43 ns
    * - 10 dB
-     - 1
-     - 5.50 ns
-     - 5.78 ns
-     - 0.95
-     - -1.9 ns
+     - 1 (7)
+     - 5.86 ns
+     - 5.86 ns
+     - 1.000
+     - 5.38 ns
+     - 2.50 ns
      - 6.06 ns
      - 3.43 ns
    * - 20 dB
-     - 0
-     - 2.11 ns
-     - 2.27 ns
-     - 0.93
-     - 2.5 ns
+     - 0 (3)
+     - 2.39 ns
+     - 2.39 ns
+     - 1.001
+     - 3.24 ns
+     - 0.36 ns
      - 1.92 ns
      - 1.08 ns
    * - 20 dB
-     - 1
-     - 1.97 ns
-     - 2.30 ns
-     - 0.86
-     - 2.7 ns
+     - 1 (7)
+     - 2.23 ns
+     - 2.22 ns
+     - 1.002
+     - 4.90 ns
+     - 2.01 ns
      - 1.92 ns
      - 1.08 ns
 
-Over both channels the ratio is 0.92 at 10 dB and 0.89 at 20 dB, within the target of 1.25.
-The block's error is 1.6 to 1.9 times the bound over the timing loop's 200 symbols.
+Over both channels the ratio is 1.000 at 10 dB and 1.001 at 20 dB, within the target of
+1.25. The block's error is 1.77 times the bound over the timing loop's 200 symbols at 10 dB
+and 2.13 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.93 and -0.48 ns
+and the model's by -0.92 and -0.50 ns, so the differences (-0.002 and 0.023 ns) lie within
+three standard errors (0.030 and 0.029 ns), and the target passes.
 
 On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
-block RMS of 5.63 ns against the model's 6.57 ns at 10 dB (ratio 0.86) and 2.08 ns against
-2.26 ns at 20 dB (ratio 0.92). Every channel's block RMS lies between 5.22 and 5.98 ns at
-10 dB and between 1.92 and 2.19 ns at 20 dB. At 10 dB the model's error on channels 4 and 5
-(bin 11 of both inputs) is 7.80 and 8.41 ns with a mean 5.5 and 6.8 ns above the block's,
-where the other channels' models lie within 2.3 ns of the block's mean. The cause was not
-found.
+block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.000) and 2.32 ns against
+2.31 ns at 20 dB (ratio 1.002). The change of the mean fails on channel 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel (bin)
+     - Block mean, 10 dB
+     - Model mean, 10 dB
+     - Block mean, 20 dB
+     - Model mean, 20 dB
+     - Change, block less model
+     - Three standard errors
+   * - 0 (3)
+     - 4.15 ns
+     - 1.28 ns
+     - 3.24 ns
+     - 0.35 ns
+     - 0.023 ns
+     - 0.025 ns
+   * - 1 (3)
+     - 3.16 ns
+     - 0.29 ns
+     - 3.45 ns
+     - 0.55 ns
+     - 0.028 ns
+     - 0.031 ns
+   * - 2 (7)
+     - 4.25 ns
+     - 1.37 ns
+     - 4.65 ns
+     - 1.77 ns
+     - -0.001 ns
+     - 0.034 ns
+   * - 3 (7)
+     - 5.77 ns
+     - 2.89 ns
+     - 4.91 ns
+     - 2.02 ns
+     - 0.020 ns
+     - 0.026 ns
+   * - 4 (11)
+     - 0.67 ns
+     - -2.20 ns
+     - 1.09 ns
+     - -1.81 ns
+     - 0.028 ns
+     - 0.018 ns
+   * - 5 (11)
+     - 1.11 ns
+     - -1.79 ns
+     - 1.69 ns
+     - -1.21 ns
+     - 0.002 ns
+     - 0.030 ns
+   * - 6 (15)
+     - 2.37 ns
+     - -0.50 ns
+     - 3.10 ns
+     - 0.21 ns
+     - 0.023 ns
+     - 0.027 ns
+   * - 7 (15)
+     - 3.94 ns
+     - 1.06 ns
+     - 3.17 ns
+     - 0.28 ns
+     - 0.014 ns
+     - 0.038 ns
+
+Every channel's block RMS lies between 5.49 and 6.35 ns at 10 dB and between 2.16 and
+2.48 ns at 20 dB, within 0.6% of its model's. The block's mean moves with Es/N0 by up to
+0.03 ns more than the model's, and seven of the eight differences are positive. The
+difference is small against the RMS error, but it exceeds three standard errors on channel 4,
+so the target fails and is listed as a known issue.
+
+The mean error depends on the bin through the 40 ns echo, whose phase relative to the direct
+path is 2 pi f 40 ns at carrier frequency f. In bins 3 and 15 that phase is near 90 degrees
+and the echo adds no delay. In bin 7 it is near -30 degrees and in bin 11 near 210 degrees,
+which moves the mean by about +1.7 and -1.7 ns. The model's means follow this at both points.
+The error is in the signal and the same for the block and the model, and a channel's group
+delay removes it.
 
 Cases
 ^^^^^
@@ -229,7 +325,9 @@ Cases
      - as ``rx_frames``, 25 ToA pairs per channel written to the build folder
    * - ``rx_toa_target``
      - the sixteen result files
-     - 200 epochs per channel and point, block RMS at most 1.25 times the model's
+     - 200 epochs per channel and point, block RMS about one constant per channel at most 1.25
+       times the model's, and the change of each channel's mean from 10 to 20 dB within three
+       standard errors of the model's
    * - ``rx_toa_large_10db_s1`` to ``_s8``, ``rx_toa_large_20db_s1`` to ``_s8``,
        ``rx_toa_large_target``
      - the same on the large build, eight channels over two inputs
@@ -460,6 +558,5 @@ The epoch's master start time, seconds + n P, is taken as its on-time point, the
 its first sync symbol. The sample of frame 0 is taken as the one presented two cycles after
 ``rst_ni`` rises, which places the model's frame grid and its ToA conversion. Local time zero
 is taken from the first PPS strobe, which falls seven cycles after frame 0 in every run so
-far. The ToA target is read as the RMS error about each channel's mean, because a constant
-delay is calibrated out through the group delay register, and the difference of the means
-is reported beside it.
+far. The ToA target is read as the RMS error about one constant per channel that serves both
+Es/N0 points, because a user writes one group delay per channel.
