@@ -5,13 +5,13 @@ module tb_refmodel;
   import cbm_adc_model_pkg::*;
   import cbm_refmodel_pkg::*;
 
-  localparam int unsigned Channels = 2;
+  localparam int unsigned MaxChannels = 4;
 
   int unsigned passed = 0;
   int unsigned failed = 0;
 
   cbm_tx_model tx;
-  cbm_tx_carrier carriers[Channels];
+  cbm_tx_carrier carriers[MaxChannels];
   cbm_adc_model adc;
   cbm_refmodel model;
 
@@ -28,17 +28,25 @@ module tb_refmodel;
     real esn0_db;
     real symbol_rate;
     int unsigned epochs;
-    real offsets[Channels];
-    real error_sum[Channels];
-    real error_square[Channels];
-    int unsigned error_count[Channels];
-    int unsigned matched[Channels];
+    int unsigned channels;
+    int unsigned settle;
+    real offset;
+    real bias_limit;
+    real error_sum[MaxChannels];
+    real error_square[MaxChannels];
+    int unsigned error_count[MaxChannels];
+    int unsigned record_count[MaxChannels];
+    int unsigned matched[MaxChannels];
     longint cycles;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 10.0;
     if (!$value$plusargs("rate=%f", symbol_rate)) symbol_rate = 2.5e6;
     if (!$value$plusargs("epochs=%d", epochs)) epochs = 6;
+    if (!$value$plusargs("channels=%d", channels)) channels = 2;
+    if (channels < 1 || channels > MaxChannels) $fatal(1, "channels must be 1 to %0d", MaxChannels);
+    if (!$value$plusargs("settle=%d", settle)) settle = 0;
+    if (!$value$plusargs("offset=%f", offset)) offset = 180.0e3;
 
     // checks on the format helpers
     begin
@@ -47,8 +55,9 @@ module tb_refmodel;
     end
 
     tx = new(seed);
+    void'($value$plusargs("noise=%f", tx.noise_sigma));
     adc = new();
-    model = new(1, Channels);
+    model = new(1, channels);
     begin
       logic [17:0] words[512];
       real coef[];
@@ -57,16 +66,16 @@ module tb_refmodel;
       foreach (words[n]) coef[n] = real'($signed(words[n]));
       model.chz[0].load_prototype(coef);
     end
-    if (!$value$plusargs("offset=%f", offsets[0])) offsets[0] = 180.0e3;
-    offsets[1] = -offsets[0];
-    for (int c = 0; c < Channels; c++) begin
+
+    // bins 3, 7, 11 and 15, offsets and ppm of alternating sign
+    for (int c = 0; c < channels; c++) begin
       cbm_tx_rng rng;
       rng = new(seed * 7 + c);
       carriers[c] = new();
       carriers[c].symbol_rate = symbol_rate;
       if (!$value$plusargs("ppm=%f", carriers[c].rate_ppm)) carriers[c].rate_ppm = 5.0;
-      if (c == 1) carriers[c].rate_ppm = -carriers[c].rate_ppm;
-      carriers[c].carrier_hz = (3 + 4 * c) * 333.333333333e6 / 32.0 + offsets[c];
+      if (c % 2 == 1) carriers[c].rate_ppm = -carriers[c].rate_ppm;
+      carriers[c].carrier_hz = (3 + 4 * c) * 333.333333333e6 / 32.0 + ((c % 2 == 0) ? offset : -offset);
       carriers[c].carrier_phase = 2.0 * cbm_tx_model_pkg::Pi * rng.uniform();
       carriers[c].master_offset_ns = -1.0e9 / symbol_rate * (20.0 + 100.0 * rng.uniform());
       carriers[c].first_symbol = 0;
@@ -83,11 +92,12 @@ module tb_refmodel;
       error_sum[c] = 0.0;
       error_square[c] = 0.0;
       error_count[c] = 0;
+      record_count[c] = 0;
       matched[c] = 0;
     end
 
     cycles = longint'((epochs + 1) * 250.0 / symbol_rate * 1.0e9 / 3.0);
-    for (int c = 0; c < Channels; c++) model.channels[c].cfg.enable = 1;
+    for (int c = 0; c < channels; c++) model.channels[c].cfg.enable = 1;
 
     for (longint n = 0; n < cycles; n++) begin
       adc_word_t word;
@@ -119,7 +129,8 @@ module tb_refmodel;
         if (record.crc_ok && record.toa_valid)
           check(cbm_refmodel_pkg::absolute(error) < 100.0, $sformatf(
                 "channel %0d epoch %0d: ToA off by %.1f ns", record.channel, epoch, error));
-        if (record.toa_valid && record.crc_ok) begin
+        record_count[record.channel]++;
+        if (record.toa_valid && record.crc_ok && record_count[record.channel] > settle) begin
           error_sum[record.channel] += error;
           error_square[record.channel] += error * error;
           error_count[record.channel]++;
@@ -127,7 +138,7 @@ module tb_refmodel;
       end
     end
 
-    for (int c = 0; c < Channels; c++) begin
+    for (int c = 0; c < channels; c++) begin
       real mean;
       real rms;
       mean = error_count[c] > 0 ? error_sum[c] / error_count[c] : 0.0;
@@ -135,6 +146,15 @@ module tb_refmodel;
       $display("ch%0d matched %0d toa n %0d mean %.3f ns std %.4f ns", c, matched[c],
                error_count[c], mean, rms);
       check(matched[c] >= epochs - 4, $sformatf("channel %0d decoded %0d frames", c, matched[c]));
+
+      // mean error against the transmitter in steady state, without the echo's delay
+      if ($value$plusargs("bias_limit=%f", bias_limit)) begin
+        check(error_count[c] + settle + 4 >= epochs,
+              $sformatf("channel %0d: %0d ToA values after settling", c, error_count[c]));
+        check(cbm_refmodel_pkg::absolute(mean) <= bias_limit,
+              $sformatf("channel %0d (bin %0d): mean ToA error %.2f ns, limit %.1f ns", c,
+                        3 + 4 * c, mean, bias_limit));
+      end
     end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
