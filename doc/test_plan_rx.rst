@@ -151,6 +151,13 @@ eight runs at each point, because the epochs of one run are correlated through t
 A missing result file, an unparsed line, or a channel without 200 epochs at both points
 fails the target.
 
+``rx_toa_model_bins`` checks the model alone against the transmitter. Four carriers in bins
+3, 7, 11 and 15 of one input run at 10 dB without the echo, whose delay differs by bin, and
+each channel's mean error over the records after the tenth must lie within 4 ns of the
+on-time point, about three standard errors of a mean over 26 epochs. The means are 1.05,
+0.34, 2.47 and 2.02 ns. A model whose timing detectors took the scale of the strobe's own
+average fails the check, with means of -5.7 to -7.2 ns.
+
 ToA results
 ^^^^^^^^^^^
 
@@ -332,6 +339,10 @@ Cases
        ``rx_toa_large_target``
      - the same on the large build, eight channels over two inputs
      - as ``rx_toa_*`` and ``rx_toa_target``
+   * - ``rx_toa_model_bins``
+     - the model alone, four carriers in bins 3, 7, 11 and 15 at 10 dB, no echo, 36 epochs
+     - every channel's mean ToA error from the eleventh record on within 4 ns of the
+       transmitter's on-time point
    * - ``rx_slip``
      - 12 dB, the transmitter inverts channel 0 from symbol 200 of an epoch on
      - the next record has ``slip`` and the other polarity, no slip after it, the cycle slip
