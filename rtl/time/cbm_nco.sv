@@ -271,7 +271,8 @@ module cbm_nco
       end
       sec_add_q <= add_sec_q;
       sec_load_q <= add_load_q;
-      sec_q <= (sec_load_q ? '0 : sec_q) + sec_add_q + SecW'(wrap_q);
+      // a load cycle never wraps, so the loaded seconds pass around the add
+      sec_q <= sec_load_q ? sec_add_q : sec_q + sec_add_q + SecW'(wrap_q);
     end
   end
 
