@@ -179,7 +179,7 @@ module cbm_refsel
   logic signed [PhaseErrW:0] ramped;
   logic [EpochIndexW-1:0] index_next;
   logic index_follows;
-  logic [(1<<IndexCountW)-1:0] index_wide;
+  logic [EpochIndexW-1:0] index_shift_q;
 
   assign period_work = chan_cfg_i[chan_q].epoch_period;
   assign half_period = WideW'(period_work >> 1);
@@ -230,7 +230,6 @@ module cbm_refsel
                           && (work_q.timecode.index == index_next))
                       || ((work_q.timecode.sec == last_sec_q[chan_q] + 1'b1)
                           && work_q.timecode.status[TcStatusSos] && (work_q.timecode.index == '0));
-  assign index_wide = {{((1 << IndexCountW) - EpochIndexW) {1'b0}}, work_q.timecode.index};
   assign pair_next_second = (work_q.toa.sec == last_toa_q[chan_q].sec + 1'b1);
   assign pair_ns = (pair_next_second ? SecondNs : '0) + WideW'(work_q.toa.ns)
                  - WideW'(last_toa_q[chan_q].ns);
@@ -294,6 +293,7 @@ module cbm_refsel
       work_q <= '0;
       due_q <= '0;
       count_q <= '0;
+      index_shift_q <= '0;
       base_q <= '0;
       span_q <= '0;
       rest_q <= '0;
@@ -422,6 +422,7 @@ module cbm_refsel
             ref_lost_q <= 1'b1;
           end
           count_q <= IndexCountW'(EpochIndexW - 1);
+          index_shift_q <= work_q.timecode.index;
           base_q <= '0;
           span_q <= WideW'(period_work) << EpochIndexW;
           known_q <= 1'b0;
@@ -441,7 +442,8 @@ module cbm_refsel
 
         // index times period, one index bit per cycle
         SelProduct: begin
-          base_q <= (base_q << 1) + (index_wide[count_q] ? WideW'(period_work) : '0);
+          base_q <= (base_q << 1) + (index_shift_q[EpochIndexW-1] ? WideW'(period_work) : '0);
+          index_shift_q <= index_shift_q << 1;
           count_q <= count_q - 1'b1;
           if (count_q == '0) begin
             state_q <= SelAlign;
