@@ -52,6 +52,7 @@ module cbm_epoch_arith
   localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
 
   // wide sums take two steps, the low part and its carry first
+  localparam int unsigned SumLowW = SumW / 2;
   localparam int unsigned NumLowW = NumW / 2;
   localparam int unsigned DivLowW = DivNW / 2;
   localparam int unsigned DeltaFullW = PosW + 5;
@@ -62,6 +63,7 @@ module cbm_epoch_arith
   typedef enum logic [4:0] {
     StIdle,
     StRelative,
+    StRelativeHigh,
     StRelative2,
     StNumerator,
     StNumeratorHigh,
@@ -257,6 +259,8 @@ module cbm_epoch_arith
   logic signed [OffsetW-1:0] time_sum;
   logic signed [NumW-1:0] rel0_wide;
   logic signed [NumW-1:0] rel1_wide;
+  logic [SumW-1:0] newest_times64;
+  logic [SumW-1:0] newest_times2048;
   logic [NumW-1:0] num_shift8;
   logic [NumW-1:0] num_shift1;
   logic [NumW-1:0] part_shift2;
@@ -309,6 +313,9 @@ module cbm_epoch_arith
 
   assign rel0_wide = NumW'(rel0_q);
   assign rel1_wide = NumW'(rel1_q);
+
+  assign newest_times64 = SumW'(newest_q) << 6;
+  assign newest_times2048 = SumW'(newest_q) << 11;
 
   // 254 S0 = 256 S0 - 2 S0 and 6 S1 = 4 S1 + 2 S1
   assign num_shift8 = rel0_wide <<< 8;
@@ -384,11 +391,21 @@ module cbm_epoch_arith
 
         // sums relative to the newest position: S0 - 64 p, S1 - 2016 p
         StRelative: begin
-          rel0_q <= sum0_q - (SumW'(newest_q) << 6);
-          rel1_q <= sum1_q - (SumW'(newest_q) << 11);
+          {carry_q[0], rel0_q[SumLowW-1:0]} <= {1'b0, sum0_q[SumLowW-1:0]}
+                                             - {1'b0, newest_times64[SumLowW-1:0]};
+          {carry_q[1], rel1_q[SumLowW-1:0]} <= {1'b0, sum1_q[SumLowW-1:0]}
+                                             - {1'b0, newest_times2048[SumLowW-1:0]};
           delta_q <= newest_q - {stamp_frame_q, MuW'(0)};
           stamp_round_q <= OffsetW'({stamp_time_q.ns, stamp_time_q.frac})
                          + (OffsetW'(1) << (NsFracW - ToaFracW - 1));
+          state_q <= StRelativeHigh;
+        end
+
+        StRelativeHigh: begin
+          rel0_q[SumW-1:SumLowW] <= sum0_q[SumW-1:SumLowW] - newest_times64[SumW-1:SumLowW]
+                                  - (SumW - SumLowW)'(carry_q[0]);
+          rel1_q[SumW-1:SumLowW] <= sum1_q[SumW-1:SumLowW] - newest_times2048[SumW-1:SumLowW]
+                                  - (SumW - SumLowW)'(carry_q[1]);
           state_q <= StRelative2;
         end
 
