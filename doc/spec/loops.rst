@@ -350,23 +350,24 @@ Latencies and loop delay
    * - ``interp_i`` to ``symbol_o`` and ``lock_loss_o``
      - 5
    * - on-time token at ``interp_i`` to the new ``corr_o``
-     - 13
+     - 14
    * - on-time token at ``mf_i`` to the new ``corr_o``
-     - 24
+     - 25
    * - reset token at ``interp_i`` to ``corr_o`` cleared
-     - 13
+     - 14
 
 With the front end's 14 cycles from the mixer's ``token_i`` to the filter output, the
 correction made at the on-time strobe of matched-filter token n is first read by the
 mixer with token n + 3 of the channel. The phase correction then applies to that token's
 sample and the frequency correction from token n + 4. The interpolant itself lies between
 samples n - 2 and n - 1, and the matched filter adds its group delay of 16 samples. A
-reset token clears the corrections 38 cycles after it entered the mixer, which the mixer's
+reset token clears the corrections 39 cycles after it entered the mixer, which the mixer's
 hold of three tokens covers.
 
-Each per-channel state is read one or two cycles before it is written back and is
+Each per-channel state is read one to three cycles before it is written back and is
 complete long before the channel's next token 16 cycles later, so no stage adds a
-sample of delay. Reading early is safe because a channel's tokens are 16 cycles apart
+sample of delay. The wide integrator sums are registered before their saturation, and
+the timing integrator and the carrier drift integrator take two cycles for their sums. Reading early is safe because a channel's tokens are 16 cycles apart
 and tokens with ``slot`` = 1 never arrive on consecutive cycles, which both units
 assert. Only the timing correction crosses stages, and it is defined to apply from
 token n + 2. ``sym_lock`` and ``car_lock`` on a token reflect the strobes of the

@@ -18,7 +18,7 @@ module tb_loops;
   localparam int WatchdogCycles = RunFrames * 16 + 1000;
   localparam int TimingLatency = 11;
   localparam int CarrierLatency = 5;
-  localparam int CorrLatency = 13;
+  localparam int CorrLatency = 14;
   localparam real FreqErrorLimitHz = 3000.0;
   // the mixer reads the corrections this many cycles before its token reaches the loops,
   // and reads them as zero for the reset token and the next two tokens

@@ -103,23 +103,23 @@ module cbm_carrier
   logic [PhaseAccW-1:0] phase_q[NumChannels];
 
   // pipeline registers, cN valid N cycles after interp_i
-  interp_token_t token_q[1:12];
+  interp_token_t token_q[1:13];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int g = 1; g <= 12; g++) token_q[g] <= '0;
+      for (int g = 1; g <= 13; g++) token_q[g] <= '0;
     end else begin
       token_q[1] <= interp_i;
-      for (int g = 2; g <= 12; g++) token_q[g] <= token_q[g-1];
+      for (int g = 2; g <= 13; g++) token_q[g] <= token_q[g-1];
     end
   end
 
-  logic   active_c [1:12];
-  logic   reset_c  [1:12];
-  logic   on_time_c[1:12];
-  index_t index_c  [1:12];
+  logic   active_c [1:13];
+  logic   reset_c  [1:13];
+  logic   on_time_c[1:13];
+  index_t index_c  [1:13];
 
-  for (genvar g = 1; g <= 12; g++) begin : gen_stage_flags
+  for (genvar g = 1; g <= 13; g++) begin : gen_stage_flags
     assign active_c[g]  = active(token_q[g].slot, token_q[g].channel);
     assign reset_c[g]   = active_c[g] && token_q[g].channel_reset;
     assign on_time_c[g] = active_c[g] && token_q[g].strobe && token_q[g].on_time;
@@ -524,9 +524,9 @@ module cbm_carrier
   end
 
   // drift and frequency integrators
-  // Each sum is registered before its saturation, so that no saturating
-  // select follows a wide add in one cycle. The channel's next read comes
-  // 16 cycles later, long after the write-back at c10 or c12.
+  // Every wide sum has a cycle of its own and is registered before its saturation, and
+  // the drift sum takes two. The channel's state is read at c8 and c10 and written back
+  // at c11 and c13, long before its next token 16 cycles later.
   loop_t c9_drift_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,55 +536,64 @@ module cbm_carrier
           : drift_q[index_c[8]];
   end
 
+  logic c11_drift_valid;
+  logic [DriftSumW-1:0] c11_drift_sum;
+
+  cbm_add_pipe #(
+      .Width(DriftSumW),
+      .Stages(2)
+  ) u_drift_sum (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(c9_update_q && c9_third_q),
+      .a_i(DriftSumW'(c9_drift_read_q)),
+      .b_i(DriftSumW'(c9_drift_q)),
+      .valid_o(c11_drift_valid),
+      .sum_o(c11_drift_sum),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .carry_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   logic c10_update_q;
-  logic c10_drift_update_q;
+  logic c10_restart_q;
   logic [PhaseAccW-1:0] c10_prop_q;
-  loop_t c10_integ_q;
-  loop_t c10_fll_q;
-  logic signed [DriftSumW-1:0] c10_drift_sum_q;
+  logic signed [DriftSumW-1:0] c10_gain_sum_q;
   loop_t c10_drift_keep_q;
-  loop_t c10_freq_q;
-  logic [PhaseAccW-1:0] c10_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c10_update_q <= 1'b0;
-      c10_drift_update_q <= 1'b0;
+      c10_restart_q <= 1'b0;
       c10_prop_q <= '0;
-      c10_integ_q <= '0;
-      c10_fll_q <= '0;
-      c10_drift_sum_q <= '0;
+      c10_gain_sum_q <= '0;
       c10_drift_keep_q <= '0;
-      c10_freq_q <= '0;
-      c10_phase_q <= '0;
     end else begin
       c10_update_q <= c9_update_q;
-      c10_drift_update_q <= c9_update_q && c9_third_q;
+      c10_restart_q <= c9_restart_q;
       c10_prop_q <= c9_prop_q;
-      c10_integ_q <= c9_integ_q;
-      c10_fll_q <= c9_fll_q;
-      c10_drift_sum_q <= DriftSumW'(c9_drift_read_q) + DriftSumW'(c9_drift_q);
+      c10_gain_sum_q <= DriftSumW'(c9_integ_q) + DriftSumW'(c9_fll_q);
       c10_drift_keep_q <= c9_drift_read_q;
-      c10_freq_q <= (reset_c[9] || c9_restart_q) ? '0 : freq_q[index_c[9]];
-      c10_phase_q <= (reset_c[9] || c9_restart_q) ? '0 : phase_q[index_c[9]];
     end
   end
 
-  loop_t c10_drift;
-
-  assign c10_drift = c10_drift_update_q ? sat_loop(64'(c10_drift_sum_q)) : c10_drift_keep_q;
+  // frequency and phase state, read a cycle before the sums that use it
+  logic c10_third_q;
+  loop_t c10_freq;
+  logic [PhaseAccW-1:0] c10_phase;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
-    end else if (active_c[10]) begin
-      drift_q[index_c[10]] <= c10_drift;
-    end
+    if (!rst_ni) c10_third_q <= 1'b0;
+    else c10_third_q <= c9_third_q;
   end
 
+  assign c10_freq  = (reset_c[10] || c10_restart_q) ? '0 : freq_q[index_c[10]];
+  assign c10_phase = (reset_c[10] || c10_restart_q) ? '0 : phase_q[index_c[10]];
+
   logic c11_update_q;
+  logic c11_drift_update_q;
   logic signed [FreqSumW-1:0] c11_freq_part_q;
-  loop_t c11_drift_q;
+  loop_t c11_drift_keep_q;
   loop_t c11_freq_q;
   logic [PhaseAccW-1:0] c11_phase_q;
   logic [PhaseAccW-1:0] c11_prop_q;
@@ -592,23 +601,38 @@ module cbm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c11_update_q <= 1'b0;
+      c11_drift_update_q <= 1'b0;
       c11_freq_part_q <= '0;
-      c11_drift_q <= '0;
+      c11_drift_keep_q <= '0;
       c11_freq_q <= '0;
       c11_phase_q <= '0;
       c11_prop_q <= '0;
     end else begin
       c11_update_q <= c10_update_q;
-      c11_freq_part_q <= FreqSumW'(c10_freq_q) + FreqSumW'(c10_integ_q) + FreqSumW'(c10_fll_q);
-      c11_drift_q <= c10_drift;
-      c11_freq_q <= c10_freq_q;
-      c11_phase_q <= c10_phase_q;
+      c11_drift_update_q <= c10_update_q && c10_third_q;
+      c11_freq_part_q <= FreqSumW'(c10_freq) + FreqSumW'(c10_gain_sum_q);
+      c11_drift_keep_q <= c10_drift_keep_q;
+      c11_freq_q <= c10_freq;
+      c11_phase_q <= c10_phase;
       c11_prop_q <= c10_prop_q;
     end
   end
 
+  loop_t c11_drift;
+
+  assign c11_drift = c11_drift_update_q ? sat_loop(64'($signed(c11_drift_sum))) : c11_drift_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) drift_q[c] <= '0;
+    end else if (active_c[11]) begin
+      drift_q[index_c[11]] <= c11_drift;
+    end
+  end
+
   logic c12_update_q;
-  logic signed [FreqSumW-1:0] c12_freq_sum_q;
+  logic signed [FreqSumW-1:0] c12_freq_part_q;
+  loop_t c12_drift_q;
   loop_t c12_freq_q;
   logic [PhaseAccW-1:0] c12_phase_q;
   logic [PhaseAccW-1:0] c12_phase_sum_q;
@@ -616,16 +640,40 @@ module cbm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c12_update_q <= 1'b0;
-      c12_freq_sum_q <= '0;
+      c12_freq_part_q <= '0;
+      c12_drift_q <= '0;
       c12_freq_q <= '0;
       c12_phase_q <= '0;
       c12_phase_sum_q <= '0;
     end else begin
       c12_update_q <= c11_update_q;
-      c12_freq_sum_q <= c11_freq_part_q + FreqSumW'(c11_drift_q);
+      c12_freq_part_q <= c11_freq_part_q;
+      c12_drift_q <= c11_drift;
       c12_freq_q <= c11_freq_q;
       c12_phase_q <= c11_phase_q;
       c12_phase_sum_q <= c11_phase_q + c11_prop_q;
+    end
+  end
+
+  logic c13_update_q;
+  logic signed [FreqSumW-1:0] c13_freq_sum_q;
+  loop_t c13_freq_q;
+  logic [PhaseAccW-1:0] c13_phase_q;
+  logic [PhaseAccW-1:0] c13_phase_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c13_update_q <= 1'b0;
+      c13_freq_sum_q <= '0;
+      c13_freq_q <= '0;
+      c13_phase_q <= '0;
+      c13_phase_sum_q <= '0;
+    end else begin
+      c13_update_q <= c12_update_q;
+      c13_freq_sum_q <= c12_freq_part_q + FreqSumW'(c12_drift_q);
+      c13_freq_q <= c12_freq_q;
+      c13_phase_q <= c12_phase_q;
+      c13_phase_sum_q <= c12_phase_sum_q;
     end
   end
 
@@ -636,13 +684,13 @@ module cbm_carrier
         freq_q[c]  <= '0;
         phase_q[c] <= '0;
       end
-    end else if (active_c[12]) begin
-      if (c12_update_q) begin
-        freq_q[index_c[12]]  <= sat_loop(64'(c12_freq_sum_q));
-        phase_q[index_c[12]] <= c12_phase_sum_q;
+    end else if (active_c[13]) begin
+      if (c13_update_q) begin
+        freq_q[index_c[13]]  <= sat_loop(64'(c13_freq_sum_q));
+        phase_q[index_c[13]] <= c13_phase_sum_q;
       end else begin
-        freq_q[index_c[12]]  <= c12_freq_q;
-        phase_q[index_c[12]] <= c12_phase_q;
+        freq_q[index_c[13]]  <= c13_freq_q;
+        phase_q[index_c[13]] <= c13_phase_q;
       end
     end
   end
@@ -663,5 +711,6 @@ module cbm_carrier
   `CBM_COVER(c_lock_loss, |lock_loss_o, clk_i, rst_ni)
   `CBM_ASSERT(a_restart_unlocked, c8_restart_q |-> c8_update_q && !c8_car_lock, clk_i, rst_ni)
   `CBM_COVER(c_restart, c8_restart_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_drift_sum_aligned, c11_drift_valid == c11_drift_update_q, clk_i, rst_ni)
 
 endmodule

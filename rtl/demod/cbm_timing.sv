@@ -125,7 +125,7 @@ module cbm_timing
   logic sym_lock_q[NumChannels];
 
   // pipeline registers, sN valid N cycles after mf_i
-  header_t header_q[1:21];
+  header_t header_q[1:23];
   logic strobe_q[3:20];
   logic on_time_q[3:20];
   logic [MuW-1:0] mu_pipe_q[3:10];
@@ -189,13 +189,6 @@ module cbm_timing
   logic s19_update_q;
   logic signed [CorrW-1:0] s19_prop_q;
   logic signed [CorrW-1:0] s19_integ_q;
-  logic s20_update_q;
-  logic signed [CorrW-1:0] s20_prop_q;
-  logic signed [IntegSumW-1:0] s20_integ_sum_q;
-  logic signed [CorrW-1:0] s20_integ_read_q;
-  logic s21_update_q;
-  logic signed [CorrW-1:0] s21_prop_q;
-  logic signed [CorrW-1:0] s21_integ_q;
 
   function automatic logic active(input logic slot, input channel_t channel);
     return slot && (32'(channel) < NumChannels);
@@ -392,7 +385,7 @@ module cbm_timing
   // token header and schedule pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int g = 1; g <= 21; g++) header_q[g] <= '0;
+      for (int g = 1; g <= 23; g++) header_q[g] <= '0;
       for (int g = 3; g <= 20; g++) begin
         strobe_q[g]  <= 1'b0;
         on_time_q[g] <= 1'b0;
@@ -400,7 +393,7 @@ module cbm_timing
       for (int g = 3; g <= 10; g++) mu_pipe_q[g] <= '0;
     end else begin
       header_q[1] <= mf_header;
-      for (int g = 2; g <= 21; g++) header_q[g] <= header_q[g-1];
+      for (int g = 2; g <= 23; g++) header_q[g] <= header_q[g-1];
       strobe_q[3]  <= s2_strobe;
       on_time_q[3] <= s2_on_time;
       mu_pipe_q[3] <= s2_mu;
@@ -801,76 +794,116 @@ module cbm_timing
     else s19_integ_read_q <= s18_reset ? '0 : integ_q[s18_index];
   end
 
-  // The sum is registered before the clamp and the write-back, which the
-  // channel's next read 16 cycles later leaves time for.
+  // The integrator sum takes two cycles and the correction sum one, each registered
+  // before its clamp. The channel's next read 16 cycles later leaves time for both.
+  logic s21_integ_valid;
+  logic [IntegSumW-1:0] s21_integ_sum;
+
+  cbm_add_pipe #(
+      .Width(IntegSumW),
+      .Stages(2)
+  ) u_integ_sum (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s19_update_q),
+      .a_i(IntegSumW'(s19_integ_read_q)),
+      .b_i(IntegSumW'(s19_integ_q)),
+      .valid_o(s21_integ_valid),
+      .sum_o(s21_integ_sum),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .carry_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic s20_update_q;
+  logic signed [CorrW-1:0] s20_prop_q;
+  logic signed [CorrW-1:0] s20_integ_read_q;
+  logic s21_update_q;
+  logic signed [CorrW-1:0] s21_prop_q;
+  logic signed [CorrW-1:0] s21_integ_read_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s20_update_q <= 1'b0;
       s20_prop_q <= '0;
-      s20_integ_sum_q <= '0;
       s20_integ_read_q <= '0;
+      s21_update_q <= 1'b0;
+      s21_prop_q <= '0;
+      s21_integ_read_q <= '0;
     end else begin
       s20_update_q <= s19_update_q;
       s20_prop_q <= s19_prop_q;
-      s20_integ_sum_q <= IntegSumW'(s19_integ_read_q) + IntegSumW'(s19_integ_q);
       s20_integ_read_q <= s19_integ_read_q;
+      s21_update_q <= s20_update_q;
+      s21_prop_q <= s20_prop_q;
+      s21_integ_read_q <= s20_integ_read_q;
     end
   end
 
-  logic s20_active;
-  index_t s20_index;
-  logic signed [CorrW-1:0] s20_integ_next;
+  logic s21_active;
+  index_t s21_index;
+  logic signed [IntegSumW-1:0] s21_integ_signed;
+  logic signed [CorrW-1:0] s21_integ_next;
 
-  assign s20_active = active(header_q[20].slot, header_q[20].channel);
-  assign s20_index  = index_t'(header_q[20].channel);
+  assign s21_active = active(header_q[21].slot, header_q[21].channel);
+  assign s21_index = index_t'(header_q[21].channel);
+  assign s21_integ_signed = $signed(s21_integ_sum);
 
   // the integrator only has to carry the symbol-rate offset, so it is held
   // to a small range to keep acquisition transients from winding it up
   always_comb begin
-    s20_integ_next = s20_integ_read_q;
-    if (s20_update_q) begin
-      if (64'(s20_integ_sum_q) > IntegLimit) s20_integ_next = CorrW'(IntegLimit);
-      else if (64'(s20_integ_sum_q) < -IntegLimit) s20_integ_next = CorrW'(-IntegLimit);
-      else s20_integ_next = s20_integ_sum_q[CorrW-1:0];
+    s21_integ_next = s21_integ_read_q;
+    if (s21_update_q) begin
+      if (64'(s21_integ_signed) > IntegLimit) s21_integ_next = CorrW'(IntegLimit);
+      else if (64'(s21_integ_signed) < -IntegLimit) s21_integ_next = CorrW'(-IntegLimit);
+      else s21_integ_next = s21_integ_signed[CorrW-1:0];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) integ_q[c] <= '0;
-    end else if (s20_active) begin
-      integ_q[s20_index] <= s20_integ_next;
+    end else if (s21_active) begin
+      integ_q[s21_index] <= s21_integ_next;
     end
   end
 
+  logic s22_update_q;
+  logic signed [CorrW-1:0] s22_prop_q;
+  logic signed [CorrW-1:0] s22_integ_q;
+  logic s23_update_q;
+  logic signed [IntegSumW-1:0] s23_corr_sum_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s21_update_q <= 1'b0;
-      s21_prop_q   <= '0;
-      s21_integ_q  <= '0;
+      s22_update_q <= 1'b0;
+      s22_prop_q <= '0;
+      s22_integ_q <= '0;
+      s23_update_q <= 1'b0;
+      s23_corr_sum_q <= '0;
     end else begin
-      s21_update_q <= s20_update_q;
-      s21_prop_q   <= s20_prop_q;
-      s21_integ_q  <= s20_integ_next;
+      s22_update_q <= s21_update_q;
+      s22_prop_q <= s21_prop_q;
+      s22_integ_q <= s21_integ_next;
+      s23_update_q <= s22_update_q;
+      s23_corr_sum_q <= IntegSumW'(s22_prop_q) + IntegSumW'(s22_integ_q);
     end
   end
 
   // correction, read back by the step stage
-  logic s21_active;
-  index_t s21_index;
-  logic signed [63:0] s21_corr_sum;
-  logic signed [CorrW-1:0] s21_corr;
-  logic s21_current;
+  logic s23_active;
+  index_t s23_index;
+  logic signed [CorrW-1:0] s23_corr;
+  logic s23_current;
 
-  assign s21_active = active(header_q[21].slot, header_q[21].channel);
-  assign s21_index = index_t'(header_q[21].channel);
-  assign s21_corr_sum = 64'(s21_prop_q) + 64'(s21_integ_q);
-  assign s21_corr = (s21_corr_sum > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
-      : (s21_corr_sum < -CorrLimit) ? CorrW'(-CorrLimit) : s21_corr_sum[CorrW-1:0];
+  assign s23_active = active(header_q[23].slot, header_q[23].channel);
+  assign s23_index = index_t'(header_q[23].channel);
+  assign s23_corr = (64'(s23_corr_sum_q) > CorrLimit - 1) ? CorrW'(CorrLimit - 1)
+      : (64'(s23_corr_sum_q) < -CorrLimit) ? CorrW'(-CorrLimit) : s23_corr_sum_q[CorrW-1:0];
 
   // a write from the generation before a reset would land after the reset
   // cleared the correction, so it is dropped
-  assign s21_current = s21_active && (header_q[21].gen == gen_q[s21_index]);
+  assign s23_current = s23_active && (header_q[23].gen == gen_q[s23_index]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -879,7 +912,7 @@ module cbm_timing
         gen_q[c]  <= '0;
       end
     end else begin
-      if (s21_current && s21_update_q) corr_q[s21_index] <= s21_corr;
+      if (s23_current && s23_update_q) corr_q[s23_index] <= s23_corr;
       if (s1_active) gen_q[s1_index] <= header_q[1].gen;
       if (s1_reset) corr_q[s1_index] <= '0;
     end
@@ -896,5 +929,6 @@ module cbm_timing
   `CBM_COVER(c_strobe_mid, interp_o.strobe && !interp_o.on_time, clk_i, rst_ni)
   `CBM_COVER(c_strobe_adjacent, s2_strobe && s2_sum[StepW:MuW] == 1, clk_i, rst_ni)
   `CBM_COVER(c_sym_lock, interp_o.sym_lock, clk_i, rst_ni)
+  `CBM_ASSERT(a_integ_sum_aligned, s21_integ_valid == s21_update_q, clk_i, rst_ni)
 
 endmodule
