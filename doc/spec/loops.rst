@@ -180,6 +180,8 @@ separately:
    y  = sat18(b + floor((k + 2^21) / 2^22))
 
 The coefficients are six times the Lagrange coefficients, and 43691 is 2^18 / 6 rounded.
+The real part passes through the Horner steps in the first cycle of the slot and the
+imaginary part in the second, so both parts share one multiplier per step.
 The widths come from the word-length sweep in the loops' sizing section. The interpolant
 matches the exact curve within two output LSBs, which the loop testbench checks on every
 interpolant, and ``make test-loops_farrow_exact`` checks it bit for bit against the

@@ -133,28 +133,38 @@ module cbm_timing
   demod_sample_t s1_sample_q;
   logic [StepW-1:0] s2_step_q;
   demod_sample_t s2_sample_q;
-  logic signed [CoefW-1:0] s3_c1_q[2];
-  logic signed [CoefW-1:0] s3_c2_q[2];
-  logic signed [CoefW-1:0] s3_c3_q[2];
-  sample_t s3_x0_q[2];
-  logic signed [CoefW-1:0] s4_c1_q[2];
-  logic signed [CoefW-1:0] s4_c2_q[2];
-  logic signed [CoefProductW-1:0] s4_m3_q[2];
-  sample_t s4_x0_q[2];
-  logic signed [CoefW-1:0] s5_c1_q[2];
-  logic signed [HornerW-1:0] s5_h2_q[2];
-  sample_t s5_x0_q[2];
-  logic signed [CoefW-1:0] s6_c1_q[2];
-  logic signed [ProductW-1:0] s6_m2_q[2];
-  sample_t s6_x0_q[2];
-  logic signed [HornerW-1:0] s7_h1_q[2];
-  sample_t s7_x0_q[2];
-  logic signed [ProductW-1:0] s8_m1_q[2];
-  sample_t s8_x0_q[2];
-  logic signed [HornerW-1:0] s9_m1_q[2];
-  sample_t s9_x0_q[2];
-  logic signed [SixthProductW-1:0] s10_scaled_q[2];
-  sample_t s10_x0_q[2];
+  logic signed [MuSignedW-1:0] s2_mu_signed;
+  logic signed [CoefW-1:0] s3_c1_q;
+  logic signed [CoefW-1:0] s3_c2_q;
+  logic signed [CoefW-1:0] s3_c3_q;
+  sample_t s3_x0_q;
+  logic signed [MuSignedW-1:0] s3_mu_q;
+  logic signed [CoefW-1:0] s3_spare_c1_q;
+  logic signed [CoefW-1:0] s3_spare_c2_q;
+  logic signed [CoefW-1:0] s3_spare_c3_q;
+  sample_t s3_spare_x0_q;
+  logic signed [MuSignedW-1:0] s3_spare_mu_q;
+  logic signed [CoefW-1:0] s4_c1_q;
+  logic signed [CoefW-1:0] s4_c2_q;
+  logic signed [CoefProductW-1:0] s4_m3_q;
+  sample_t s4_x0_q;
+  logic signed [MuSignedW-1:0] s4_mu_q;
+  logic signed [CoefW-1:0] s5_c1_q;
+  logic signed [HornerW-1:0] s5_h2_q;
+  sample_t s5_x0_q;
+  logic signed [MuSignedW-1:0] s5_mu_q;
+  logic signed [CoefW-1:0] s6_c1_q;
+  logic signed [ProductW-1:0] s6_m2_q;
+  sample_t s6_x0_q;
+  logic signed [MuSignedW-1:0] s6_mu_q;
+  logic signed [HornerW-1:0] s7_h1_q;
+  sample_t s7_x0_q;
+  logic signed [MuSignedW-1:0] s7_mu_q;
+  logic signed [ProductW-1:0] s8_m1_q;
+  sample_t s8_x0_q;
+  logic signed [SixthProductW-1:0] s9_scaled_q;
+  sample_t s9_x0_q;
+  sample_t s10_re_q;
   interp_token_t s11_q;
   demod_sample_t s12_value_q;
   logic signed [DiffW-1:0] s12_diff_q[2];
@@ -311,74 +321,90 @@ module cbm_timing
   end
 
   // horner steps in mu
-  logic signed [MuSignedW-1:0] s3_mu;
-  logic signed [MuSignedW-1:0] s5_mu;
-  logic signed [MuSignedW-1:0] s7_mu;
-
-  assign s3_mu = $signed({1'b0, mu_pipe_q[3][MuW-1-:MuMulW]});
-  assign s5_mu = $signed({1'b0, mu_pipe_q[5][MuW-1-:MuMulW]});
-  assign s7_mu = $signed({1'b0, mu_pipe_q[7][MuW-1-:MuMulW]});
+  // The real part enters the chain in the slot's first cycle and the imaginary part in
+  // its second, so that both share every multiplier. The imaginary part's coefficients
+  // wait a cycle in the spare registers.
+  assign s2_mu_signed = $signed({1'b0, s2_mu[MuW-1-:MuMulW]});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < 2; p++) begin
-        s3_c1_q[p] <= '0;
-        s3_c2_q[p] <= '0;
-        s3_c3_q[p] <= '0;
-        s3_x0_q[p] <= '0;
-        s4_c1_q[p] <= '0;
-        s4_c2_q[p] <= '0;
-        s4_m3_q[p] <= '0;
-        s4_x0_q[p] <= '0;
-        s5_c1_q[p] <= '0;
-        s5_h2_q[p] <= '0;
-        s5_x0_q[p] <= '0;
-        s6_c1_q[p] <= '0;
-        s6_m2_q[p] <= '0;
-        s6_x0_q[p] <= '0;
-        s7_h1_q[p] <= '0;
-        s7_x0_q[p] <= '0;
-        s8_m1_q[p] <= '0;
-        s8_x0_q[p] <= '0;
-        s9_m1_q[p] <= '0;
-        s9_x0_q[p] <= '0;
-        s10_scaled_q[p] <= '0;
-        s10_x0_q[p] <= '0;
-      end
+      s3_c1_q <= '0;
+      s3_c2_q <= '0;
+      s3_c3_q <= '0;
+      s3_x0_q <= '0;
+      s3_mu_q <= '0;
+      s3_spare_c1_q <= '0;
+      s3_spare_c2_q <= '0;
+      s3_spare_c3_q <= '0;
+      s3_spare_x0_q <= '0;
+      s3_spare_mu_q <= '0;
+      s4_c1_q <= '0;
+      s4_c2_q <= '0;
+      s4_m3_q <= '0;
+      s4_x0_q <= '0;
+      s4_mu_q <= '0;
+      s5_c1_q <= '0;
+      s5_h2_q <= '0;
+      s5_x0_q <= '0;
+      s5_mu_q <= '0;
+      s6_c1_q <= '0;
+      s6_m2_q <= '0;
+      s6_x0_q <= '0;
+      s6_mu_q <= '0;
+      s7_h1_q <= '0;
+      s7_x0_q <= '0;
+      s7_mu_q <= '0;
+      s8_m1_q <= '0;
+      s8_x0_q <= '0;
+      s9_scaled_q <= '0;
+      s9_x0_q <= '0;
     end else begin
-      for (int p = 0; p < 2; p++) begin
-        s3_c1_q[p] <= s2_c1[p];
-        s3_c2_q[p] <= s2_c2[p];
-        s3_c3_q[p] <= s2_c3[p];
-        s3_x0_q[p] <= s2_x[p][1];
-
-        s4_c1_q[p] <= s3_c1_q[p];
-        s4_c2_q[p] <= s3_c2_q[p];
-        s4_m3_q[p] <= CoefProductW'(s3_c3_q[p]) * CoefProductW'(s3_mu);
-        s4_x0_q[p] <= s3_x0_q[p];
-
-        s5_c1_q[p] <= s4_c1_q[p];
-        s5_h2_q[p] <= HornerW'(((HornerSumW'(s4_c2_q[p]) <<< MuMulW) + HornerSumW'(s4_m3_q[p]))
-            >>> (MuMulW - GuardW));
-        s5_x0_q[p] <= s4_x0_q[p];
-
-        s6_c1_q[p] <= s5_c1_q[p];
-        s6_m2_q[p] <= ProductW'(s5_h2_q[p]) * ProductW'(s5_mu);
-        s6_x0_q[p] <= s5_x0_q[p];
-
-        s7_h1_q[p] <= HornerW'(((HornerSumW'(s6_c1_q[p]) <<< (MuMulW + GuardW))
-            + HornerSumW'(s6_m2_q[p])) >>> MuMulW);
-        s7_x0_q[p] <= s6_x0_q[p];
-
-        s8_m1_q[p] <= ProductW'(s7_h1_q[p]) * ProductW'(s7_mu);
-        s8_x0_q[p] <= s7_x0_q[p];
-
-        s9_m1_q[p] <= HornerW'(s8_m1_q[p] >>> MuMulW);
-        s9_x0_q[p] <= s8_x0_q[p];
-
-        s10_scaled_q[p] <= SixthProductW'(s9_m1_q[p]) * SixthProductW'(Sixth);
-        s10_x0_q[p] <= s9_x0_q[p];
+      if (header_q[2].slot) begin
+        s3_c1_q <= s2_c1[0];
+        s3_c2_q <= s2_c2[0];
+        s3_c3_q <= s2_c3[0];
+        s3_x0_q <= s2_x[0][1];
+        s3_mu_q <= s2_mu_signed;
+      end else begin
+        s3_c1_q <= s3_spare_c1_q;
+        s3_c2_q <= s3_spare_c2_q;
+        s3_c3_q <= s3_spare_c3_q;
+        s3_x0_q <= s3_spare_x0_q;
+        s3_mu_q <= s3_spare_mu_q;
       end
+      s3_spare_c1_q <= s2_c1[1];
+      s3_spare_c2_q <= s2_c2[1];
+      s3_spare_c3_q <= s2_c3[1];
+      s3_spare_x0_q <= s2_x[1][1];
+      s3_spare_mu_q <= s2_mu_signed;
+
+      s4_c1_q <= s3_c1_q;
+      s4_c2_q <= s3_c2_q;
+      s4_m3_q <= CoefProductW'(s3_c3_q) * CoefProductW'(s3_mu_q);
+      s4_x0_q <= s3_x0_q;
+      s4_mu_q <= s3_mu_q;
+
+      s5_c1_q <= s4_c1_q;
+      s5_h2_q <= HornerW'(((HornerSumW'(s4_c2_q) <<< MuMulW) + HornerSumW'(s4_m3_q))
+          >>> (MuMulW - GuardW));
+      s5_x0_q <= s4_x0_q;
+      s5_mu_q <= s4_mu_q;
+
+      s6_c1_q <= s5_c1_q;
+      s6_m2_q <= ProductW'(s5_h2_q) * ProductW'(s5_mu_q);
+      s6_x0_q <= s5_x0_q;
+      s6_mu_q <= s5_mu_q;
+
+      s7_h1_q <= HornerW'(((HornerSumW'(s6_c1_q) <<< (MuMulW + GuardW)) + HornerSumW'(s6_m2_q))
+          >>> MuMulW);
+      s7_x0_q <= s6_x0_q;
+      s7_mu_q <= s6_mu_q;
+
+      s8_m1_q <= ProductW'(s7_h1_q) * ProductW'(s7_mu_q);
+      s8_x0_q <= s7_x0_q;
+
+      s9_scaled_q <= SixthProductW'(HornerW'(s8_m1_q >>> MuMulW)) * SixthProductW'(Sixth);
+      s9_x0_q <= s8_x0_q;
     end
   end
 
@@ -406,18 +432,25 @@ module cbm_timing
   end
 
   // interpolant and output token
+  sample_t s9_value;
   sample_t s10_value[2];
   logic s10_active;
   logic s10_reset;
   index_t s10_index;
   interp_token_t s10_token;
 
-  for (genvar p = 0; p < 2; p++) begin : gen_round
-    assign s10_value[p] = sat_sample(
-        ((64'(s10_x0_q[p]) <<< SixthShift) + 64'(s10_scaled_q[p]) + (64'sd1 <<< (SixthShift - 1)))
-            >>> SixthShift
-    );
+  assign s9_value = sat_sample(
+      ((64'(s9_x0_q) <<< SixthShift) + 64'(s9_scaled_q) + (64'sd1 <<< (SixthShift - 1)))
+          >>> SixthShift
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s10_re_q <= '0;
+    else s10_re_q <= s9_value;
   end
+
+  assign s10_value[0] = s10_re_q;
+  assign s10_value[1] = s9_value;
 
   assign s10_active = active(header_q[10].slot, header_q[10].channel);
   assign s10_reset  = s10_active && header_q[10].channel_reset;
