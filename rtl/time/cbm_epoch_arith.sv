@@ -65,6 +65,7 @@ module cbm_epoch_arith
     StRelative,
     StRelativeHigh,
     StRelative2,
+    StRelative2High,
     StNumerator,
     StNumeratorHigh,
     StNumerator2,
@@ -261,6 +262,7 @@ module cbm_epoch_arith
   logic signed [NumW-1:0] rel1_wide;
   logic [SumW-1:0] newest_times64;
   logic [SumW-1:0] newest_times2048;
+  logic [SumW-1:0] newest_times32;
   logic [NumW-1:0] num_shift8;
   logic [NumW-1:0] num_shift1;
   logic [NumW-1:0] part_shift2;
@@ -316,6 +318,7 @@ module cbm_epoch_arith
 
   assign newest_times64 = SumW'(newest_q) << 6;
   assign newest_times2048 = SumW'(newest_q) << 11;
+  assign newest_times32 = SumW'(newest_q) << 5;
 
   // 254 S0 = 256 S0 - 2 S0 and 6 S1 = 4 S1 + 2 S1
   assign num_shift8 = rel0_wide <<< 8;
@@ -410,7 +413,14 @@ module cbm_epoch_arith
         end
 
         StRelative2: begin
-          rel1_q  <= rel1_q + (SumW'(newest_q) << 5);
+          {carry_q[0], rel1_q[SumLowW-1:0]} <= {1'b0, rel1_q[SumLowW-1:0]}
+                                             + {1'b0, newest_times32[SumLowW-1:0]};
+          state_q <= StRelative2High;
+        end
+
+        StRelative2High: begin
+          rel1_q[SumW-1:SumLowW] <= rel1_q[SumW-1:SumLowW] + newest_times32[SumW-1:SumLowW]
+                                  + (SumW - SumLowW)'(carry_q[0]);
           state_q <= StNumerator;
         end
 
