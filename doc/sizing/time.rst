@@ -1,13 +1,13 @@
 Time-side word lengths
 ======================
 
-Every multiplication of the time units is listed below with the sweep that sized it. Three
-of them round: the discipline loop's proportional and integral terms and the edge
-generators' code product. The others are exact integer products whose result width was
-swept until no error remains. Each sweep models the specified arithmetic bit for bit,
-varies one width at a time around the chosen point and scores the result against a
-double-precision model by its maximum absolute and RMS error. The loop, code and frame
-benches check that the RTL matches that arithmetic exactly.
+Every multiplication of the time units is listed below with the sweep that sized it. Each
+sweep models the specified arithmetic bit for bit, varies one width at a time around the
+chosen point and scores the result against a double-precision model by its maximum
+absolute and RMS error. The discipline loop's terms and the edge generators' code product
+round. The selector's index product and the ToA sliding sums are exact, and their sweep
+narrows the result until an error appears. The loop, code and frame benches check that
+the RTL matches the modeled arithmetic exactly.
 
 .. list-table::
    :header-rows: 1

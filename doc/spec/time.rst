@@ -97,8 +97,9 @@ so every period must be at least 16 ns.
 
 After reset every generator's next edge is 0 s, so all four strobe in the first cycle of
 local time with code 0. Before the first reset the outputs follow the power-up state of the
-registers and can strobe at the first clock edge, so only strobes after reset count. When a generator's period changes, its next edge becomes the next
-whole second, and it is silent until then.
+registers and can strobe at the first clock edge, so only strobes after reset count. When
+a generator's period changes, its next edge becomes the next whole second, and it is
+silent until then.
 
 Jam and software load
 ^^^^^^^^^^^^^^^^^^^^^
