@@ -107,9 +107,11 @@ A soft symbol near zero can be decided differently in fixed point and in double 
 The model therefore records, for every frame, the smallest magnitude among its 112 timecode
 and CRC symbols relative to the frame's mean soft-symbol magnitude. Where that margin is
 above 0.2, ``timecode``, ``crc_rx``, ``crc_ok``, ``slip`` and ``toa_valid`` must equal the
-model's, and the block's CRC must pass. Where it is not, or the model has no record, a CRC
-failure of the block is allowed, and frames that differ from the model are counted in the
-log. At 6 dB most frames fall below the margin, at 10 dB a few percent, and at 15 dB and
+model's, so the block's CRC must pass wherever the model's does. A wrong decision at 6 dB
+can still lie above the margin, and ``rx_large_acq_1m25`` has such a frame, which fails the
+CRC in the block and the model with the same bits. Where the margin is not reached, or the
+model has no record, a CRC failure of the block is allowed, and frames that differ from the
+model are counted in the log. At 6 dB most frames fall below the margin, at 10 dB a few percent, and at 15 dB and
 above none were seen.
 
 Time of arrival

@@ -122,7 +122,8 @@
   // block records against the transmitted frames: every epoch present with all three locks, a
   // valid CRC on the right timecode, a valid ToA after the first locked epoch, and the polarity
   // steady except at a slip. A CRC failure is allowed where the model decided the frame without
-  // margin or has no record, because bit errors are expected there.
+  // margin or has no record, because bit errors are expected there, and where the model's CRC
+  // fails as well, since a wrong decision at 6 dB can still have margin.
   task automatic check_block(input int unsigned channel, input longint from_epoch,
                              input longint to_epoch);
     cbm_tx_carrier carrier;
@@ -137,7 +138,8 @@
       end
       r = rtl_records[0][channel][e];
       if (!r.crc_ok) crc_failures++;
-      check(r.car_lock && r.sym_lock && r.frame_lock && (r.crc_ok || !decided(channel, e)),
+      check(r.car_lock && r.sym_lock && r.frame_lock &&
+                (r.crc_ok || !decided(channel, e) || !model_records[channel][e].crc_ok),
             $sformatf("channel %0d epoch %0d: crc %0d locks %0d%0d%0d", channel, e, r.crc_ok,
                       r.car_lock, r.sym_lock, r.frame_lock));
       if (e > from_epoch && r.crc_ok)
