@@ -23,6 +23,7 @@ COLUMNS = (
     ("DRC errors", "drc_errors"),
     ("Unrouted nets", "unrouted_nets"),
     ("Result", "result"),
+    ("Make target", "target"),
 )
 
 
@@ -154,7 +155,10 @@ def read_result(unit_dir):
     result = {}
     for line in path.read_text().splitlines():
         key, _, value = line.partition(" ")
-        result[key] = value
+        if key == "fault" and key in result:
+            result[key] += f", {value}"
+        else:
+            result[key] = value
     return result
 
 
@@ -164,6 +168,12 @@ def table(unit_dirs):
         result = read_result(unit_dir)
         if result is None:
             result = {"unit": unit_dir.name, "result": "not run"}
+        result["target"] = f"``pnr-{unit_dir.parent.name}-{unit_dir.name}``"
+        for key in ("cells", "area_um2"):
+            if key in result:
+                result[key] = f"{int(result[key]):,}"
+        if "fault" in result:
+            result["result"] += f" ({result['fault']})"
         rows.append([result.get(key, "") for _, key in COLUMNS])
     print(".. list-table::\n   :header-rows: 1\n")
     for row in [[title for title, _ in COLUMNS]] + rows:
