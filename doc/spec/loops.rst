@@ -257,6 +257,11 @@ yp (zero after a reset):
    ef    = norm(dot < 0 ? -cross : cross)               frequency error
    eb    = norm(I^2 - Q^2)                              lock metric
 
+The unit forms I^2, Q^2 and I * Q in the first cycle of the slot and the four products
+with yp in the second, on the same multipliers. The frequency error then trails the
+phase error by one cycle and shares its reciprocal multiplier, and its gain product
+shares the multiplier of ``cr_k3``. None of this changes a result or a latency.
+
 Loop
 """"
 

@@ -146,55 +146,59 @@ module cbm_carrier
     else c2_last_on_q <= c1_last_on;
   end
 
-  // products
-  logic signed [SquareW-1:0] c3_ii_q;
-  logic signed [SquareW-1:0] c3_qq_q;
-  logic signed [SquareW-1:0] c3_iq_q;
-  logic signed [SquareW-1:0] c3_dot_re_q;
-  logic signed [SquareW-1:0] c3_dot_im_q;
-  logic signed [SquareW-1:0] c3_cross_a_q;
-  logic signed [SquareW-1:0] c3_cross_b_q;
+  // products, shared over the two cycles of a slot
+  // In the slot's first cycle the multipliers form the power and phase terms of the new
+  // interpolant, and in its second cycle its dot and cross products with the previous
+  // on-time interpolant, whose results come a cycle later.
+  demod_sample_t c3_last_on_q;
+  logic signed [SampleW-1:0] c2_left[4];
+  logic signed [SampleW-1:0] c2_right[4];
+  logic signed [SquareW-1:0] c3_product_q[4];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c3_ii_q <= '0;
-      c3_qq_q <= '0;
-      c3_iq_q <= '0;
-      c3_dot_re_q <= '0;
-      c3_dot_im_q <= '0;
-      c3_cross_a_q <= '0;
-      c3_cross_b_q <= '0;
+    if (!rst_ni) c3_last_on_q <= '0;
+    else c3_last_on_q <= c2_last_on_q;
+  end
+
+  always_comb begin
+    if (token_q[2].slot) begin
+      c2_left  = '{token_q[2].sample.re, token_q[2].sample.im, token_q[2].sample.re, '0};
+      c2_right = '{token_q[2].sample.re, token_q[2].sample.im, token_q[2].sample.im, '0};
     end else begin
-      c3_ii_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.re);
-      c3_qq_q <= SquareW'(token_q[2].sample.im) * SquareW'(token_q[2].sample.im);
-      c3_iq_q <= SquareW'(token_q[2].sample.re) * SquareW'(token_q[2].sample.im);
-      c3_dot_re_q <= SquareW'(token_q[2].sample.re) * SquareW'(c2_last_on_q.re);
-      c3_dot_im_q <= SquareW'(token_q[2].sample.im) * SquareW'(c2_last_on_q.im);
-      c3_cross_a_q <= SquareW'(token_q[2].sample.im) * SquareW'(c2_last_on_q.re);
-      c3_cross_b_q <= SquareW'(token_q[2].sample.re) * SquareW'(c2_last_on_q.im);
+      c2_left  = '{token_q[3].sample.re, token_q[3].sample.im, token_q[3].sample.im,
+                   token_q[3].sample.re};
+      c2_right = '{c3_last_on_q.re, c3_last_on_q.im, c3_last_on_q.re, c3_last_on_q.im};
     end
   end
 
-  // sums
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < 4; k++) c3_product_q[k] <= '0;
+    end else begin
+      for (int k = 0; k < 4; k++) c3_product_q[k] <= SquareW'(c2_left[k]) * SquareW'(c2_right[k]);
+    end
+  end
+
+  // sums, the dot and cross products a cycle after the others
   logic [SumW-1:0] c4_power_q;
   logic signed [MetricW-1:0] c4_balance_q;
   logic signed [MetricW-1:0] c4_iq_q;
-  logic signed [MetricW-1:0] c4_dot_q;
-  logic signed [MetricW-1:0] c4_cross_q;
+  logic signed [MetricW-1:0] c5_dot_q;
+  logic signed [MetricW-1:0] c5_cross_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c4_power_q <= '0;
       c4_balance_q <= '0;
       c4_iq_q <= '0;
-      c4_dot_q <= '0;
-      c4_cross_q <= '0;
+      c5_dot_q <= '0;
+      c5_cross_q <= '0;
     end else begin
-      c4_power_q <= SumW'(MetricW'(c3_ii_q) + MetricW'(c3_qq_q));
-      c4_balance_q <= MetricW'(c3_ii_q) - MetricW'(c3_qq_q);
-      c4_iq_q <= MetricW'(c3_iq_q);
-      c4_dot_q <= MetricW'(c3_dot_re_q) + MetricW'(c3_dot_im_q);
-      c4_cross_q <= MetricW'(c3_cross_a_q) - MetricW'(c3_cross_b_q);
+      c4_power_q <= SumW'(MetricW'(c3_product_q[0]) + MetricW'(c3_product_q[1]));
+      c4_balance_q <= MetricW'(c3_product_q[0]) - MetricW'(c3_product_q[1]);
+      c4_iq_q <= MetricW'(c3_product_q[2]);
+      c5_dot_q <= MetricW'(c3_product_q[0]) + MetricW'(c3_product_q[1]);
+      c5_cross_q <= MetricW'(c3_product_q[2]) - MetricW'(c3_product_q[3]);
     end
   end
 
@@ -297,7 +301,6 @@ module cbm_carrier
   logic c5_update_q;
   norm_scale_t c5_scale_q;
   logic signed [MetricW-1:0] c5_iq_q;
-  logic signed [MetricW-1:0] c5_freq_error_q;
   logic signed [MetricW-1:0] c5_balance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -307,7 +310,6 @@ module cbm_carrier
       c5_update_q <= 1'b0;
       c5_scale_q <= '0;
       c5_iq_q <= '0;
-      c5_freq_error_q <= '0;
       c5_balance_q <= '0;
     end else begin
       c5_symbol_q <= c4_symbol;
@@ -316,7 +318,6 @@ module cbm_carrier
       c5_update_q <= on_time_c[4] && c4_ready;
       c5_scale_q <= power_scale(c4_power_avg);
       c5_iq_q <= c4_iq_q;
-      c5_freq_error_q <= c4_dot_q[MetricW-1] ? -c4_cross_q : c4_cross_q;
       c5_balance_q <= c4_balance_q;
     end
   end
@@ -328,12 +329,16 @@ module cbm_carrier
   loop_cfg_t c7_cfg_q;
   loop_cfg_t c8_cfg_q;
   logic c9_third_q;
+  logic c9_fll_enable_q;
+  logic [ShiftW-1:0] c9_fll_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c7_cfg_q   <= '0;
-      c8_cfg_q   <= '0;
+      c7_cfg_q <= '0;
+      c8_cfg_q <= '0;
       c9_third_q <= 1'b0;
+      c9_fll_enable_q <= 1'b0;
+      c9_fll_shift_q <= '0;
     end else begin
       c7_cfg_q <= '{
           kp: cfg_i[index_c[6]].cr_kp,
@@ -347,48 +352,62 @@ module cbm_carrier
       };
       c8_cfg_q <= c7_cfg_q;
       c9_third_q <= c8_cfg_q.third_enable;
+      c9_fll_enable_q <= c8_cfg_q.fll_enable;
+      c9_fll_shift_q <= c8_cfg_q.kf[GainW-1-:ShiftW];
     end
   end
 
   // scale by the reciprocal of the power mantissa, then by its exponent
+  // The frequency error follows the phase error by a cycle and shares its multiplier.
   logic c6_update_q;
   logic [NormExpW-1:0] c6_exp_q;
-  logic signed [ScaledW-1:0] c6_iq_q;
-  logic signed [ScaledW-1:0] c6_freq_error_q;
+  logic [RecipW-1:0] c6_recip_q;
+  logic signed [MetricW-1:0] c6_freq_error_q;
+  logic signed [MetricW-1:0] c5_shared_metric;
+  logic [RecipW-1:0] c5_shared_recip;
+  logic signed [ScaledW-1:0] c6_shared_q;
   logic signed [ScaledW-1:0] c6_balance_q;
+
+  assign c5_shared_metric = token_q[5].slot ? c5_iq_q : c6_freq_error_q;
+  assign c5_shared_recip = token_q[5].slot ? c5_scale_q.recip : c6_recip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c6_update_q <= 1'b0;
       c6_exp_q <= '0;
-      c6_iq_q <= '0;
+      c6_recip_q <= '0;
       c6_freq_error_q <= '0;
+      c6_shared_q <= '0;
       c6_balance_q <= '0;
     end else begin
       c6_update_q <= c5_update_q;
       c6_exp_q <= c5_scale_q.exponent;
-      c6_iq_q <= ScaledW'(c5_iq_q) * ScaledW'($signed({1'b0, c5_scale_q.recip}));
-      c6_freq_error_q <= ScaledW'(c5_freq_error_q) * ScaledW'($signed({1'b0, c5_scale_q.recip}));
+      c6_recip_q <= c5_scale_q.recip;
+      c6_freq_error_q <= c5_dot_q[MetricW-1] ? -c5_cross_q : c5_cross_q;
+      c6_shared_q <= ScaledW'(c5_shared_metric) * ScaledW'($signed({1'b0, c5_shared_recip}));
       c6_balance_q <= ScaledW'(c5_balance_q) * ScaledW'($signed({1'b0, c5_scale_q.recip}));
     end
   end
 
   logic c7_update_q;
+  logic [NormExpW-1:0] c7_exp_q;
   logic signed [NormW-1:0] c7_phase_error_q;
-  logic signed [NormW-1:0] c7_freq_error_q;
   logic signed [NormW-1:0] c7_balance_q;
+  logic signed [NormW-1:0] c8_freq_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c7_update_q <= 1'b0;
+      c7_exp_q <= '0;
       c7_phase_error_q <= '0;
-      c7_freq_error_q <= '0;
       c7_balance_q <= '0;
+      c8_freq_error_q <= '0;
     end else begin
       c7_update_q <= c6_update_q;
-      c7_phase_error_q <= normalize(c6_iq_q, c6_exp_q);
-      c7_freq_error_q <= normalize(c6_freq_error_q, c6_exp_q);
+      c7_exp_q <= c6_exp_q;
+      c7_phase_error_q <= normalize(c6_shared_q, c6_exp_q);
       c7_balance_q <= normalize(c6_balance_q, c6_exp_q);
+      c8_freq_error_q <= normalize(c6_shared_q, c7_exp_q);
     end
   end
 
@@ -430,11 +449,11 @@ module cbm_carrier
     end
   end
 
+  // the drift product in the slot's first cycle, the frequency-locked aid's in its second
   logic c8_update_q;
   logic signed [GainProductW-1:0] c8_prop_q;
   logic signed [GainProductW-1:0] c8_integ_q;
-  logic signed [GainProductW-1:0] c8_fll_q;
-  logic signed [GainProductW-1:0] c8_drift_q;
+  logic signed [GainProductW-1:0] c8_shared_q;
   logic signed [LockAvgW-1:0] c8_lock_avg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,15 +461,14 @@ module cbm_carrier
       c8_update_q <= 1'b0;
       c8_prop_q <= '0;
       c8_integ_q <= '0;
-      c8_fll_q <= '0;
-      c8_drift_q <= '0;
+      c8_shared_q <= '0;
       c8_lock_avg_q <= '0;
     end else begin
       c8_update_q <= c7_update_q;
       c8_prop_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.kp[MantW-1:0]);
       c8_integ_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.ki[MantW-1:0]);
-      c8_fll_q <= times_mantissa(c7_freq_error_q, c7_cfg_q.kf[MantW-1:0]);
-      c8_drift_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.k3[MantW-1:0]);
+      c8_shared_q <= token_q[7].slot ? times_mantissa(c7_phase_error_q, c7_cfg_q.k3[MantW-1:0])
+          : times_mantissa(c8_freq_error_q, c8_cfg_q.kf[MantW-1:0]);
       c8_lock_avg_q <= c7_lock_avg_next;
     end
   end
@@ -498,35 +516,33 @@ module cbm_carrier
 
   logic c9_update_q;
   logic c9_restart_q;
+  logic c9_car_lock_q;
   logic [PhaseAccW-1:0] c9_prop_q;
   loop_t c9_integ_q;
-  loop_t c9_fll_q;
   loop_t c9_drift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c9_update_q <= 1'b0;
       c9_restart_q <= 1'b0;
+      c9_car_lock_q <= 1'b0;
       c9_prop_q <= '0;
       c9_integ_q <= '0;
-      c9_fll_q <= '0;
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
       c9_restart_q <= c8_restart_q;
+      c9_car_lock_q <= c8_car_lock;
       c9_prop_q <= PhaseAccW'(apply_gain(c8_prop_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
       c9_integ_q <= apply_gain(c8_integ_q, c8_cfg_q.ki[GainW-1-:ShiftW]);
-      c9_fll_q <= (c8_cfg_q.fll_enable && !c8_car_lock) ? apply_gain(
-          c8_fll_q, c8_cfg_q.kf[GainW-1-:ShiftW]
-      ) : '0;
-      c9_drift_q <= apply_gain(c8_drift_q, c8_cfg_q.k3[GainW-1-:ShiftW]);
+      c9_drift_q <= apply_gain(c8_shared_q, c8_cfg_q.k3[GainW-1-:ShiftW]);
     end
   end
 
   // drift and frequency integrators
   // Every wide sum has a cycle of its own and is registered before its saturation, and
-  // the drift sum takes two. The channel's state is read at c8 and c10 and written back
-  // at c11 and c13, long before its next token 16 cycles later.
+  // the drift sum takes two. The channel's state is read at c8, c10 and c11 and written
+  // back at c11 and c13, long before its next token 16 cycles later.
   loop_t c9_drift_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -558,7 +574,8 @@ module cbm_carrier
   logic c10_update_q;
   logic c10_restart_q;
   logic [PhaseAccW-1:0] c10_prop_q;
-  logic signed [DriftSumW-1:0] c10_gain_sum_q;
+  loop_t c10_integ_q;
+  loop_t c10_fll_q;
   loop_t c10_drift_keep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,20 +583,22 @@ module cbm_carrier
       c10_update_q <= 1'b0;
       c10_restart_q <= 1'b0;
       c10_prop_q <= '0;
-      c10_gain_sum_q <= '0;
+      c10_integ_q <= '0;
+      c10_fll_q <= '0;
       c10_drift_keep_q <= '0;
     end else begin
       c10_update_q <= c9_update_q;
       c10_restart_q <= c9_restart_q;
       c10_prop_q <= c9_prop_q;
-      c10_gain_sum_q <= DriftSumW'(c9_integ_q) + DriftSumW'(c9_fll_q);
+      c10_integ_q <= c9_integ_q;
+      c10_fll_q <= (c9_fll_enable_q && !c9_car_lock_q) ? apply_gain(c8_shared_q, c9_fll_shift_q)
+          : '0;
       c10_drift_keep_q <= c9_drift_read_q;
     end
   end
 
-  // frequency and phase state, read a cycle before the sums that use it
+  // phase and frequency state, read a cycle before the sums that use it
   logic c10_third_q;
-  loop_t c10_freq;
   logic [PhaseAccW-1:0] c10_phase;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -587,38 +606,40 @@ module cbm_carrier
     else c10_third_q <= c9_third_q;
   end
 
-  assign c10_freq  = (reset_c[10] || c10_restart_q) ? '0 : freq_q[index_c[10]];
   assign c10_phase = (reset_c[10] || c10_restart_q) ? '0 : phase_q[index_c[10]];
 
   logic c11_update_q;
+  logic c11_restart_q;
   logic c11_drift_update_q;
-  logic signed [FreqSumW-1:0] c11_freq_part_q;
+  logic signed [DriftSumW-1:0] c11_gain_sum_q;
   loop_t c11_drift_keep_q;
-  loop_t c11_freq_q;
   logic [PhaseAccW-1:0] c11_phase_q;
   logic [PhaseAccW-1:0] c11_prop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c11_update_q <= 1'b0;
+      c11_restart_q <= 1'b0;
       c11_drift_update_q <= 1'b0;
-      c11_freq_part_q <= '0;
+      c11_gain_sum_q <= '0;
       c11_drift_keep_q <= '0;
-      c11_freq_q <= '0;
       c11_phase_q <= '0;
       c11_prop_q <= '0;
     end else begin
       c11_update_q <= c10_update_q;
+      c11_restart_q <= c10_restart_q;
       c11_drift_update_q <= c10_update_q && c10_third_q;
-      c11_freq_part_q <= FreqSumW'(c10_freq) + FreqSumW'(c10_gain_sum_q);
+      c11_gain_sum_q <= DriftSumW'(c10_integ_q) + DriftSumW'(c10_fll_q);
       c11_drift_keep_q <= c10_drift_keep_q;
-      c11_freq_q <= c10_freq;
       c11_phase_q <= c10_phase;
       c11_prop_q <= c10_prop_q;
     end
   end
 
+  loop_t c11_freq;
   loop_t c11_drift;
+
+  assign c11_freq = (reset_c[11] || c11_restart_q) ? '0 : freq_q[index_c[11]];
 
   assign c11_drift = c11_drift_update_q ? sat_loop(64'($signed(c11_drift_sum))) : c11_drift_keep_q;
 
@@ -647,9 +668,9 @@ module cbm_carrier
       c12_phase_sum_q <= '0;
     end else begin
       c12_update_q <= c11_update_q;
-      c12_freq_part_q <= c11_freq_part_q;
+      c12_freq_part_q <= FreqSumW'(c11_freq) + FreqSumW'(c11_gain_sum_q);
       c12_drift_q <= c11_drift;
-      c12_freq_q <= c11_freq_q;
+      c12_freq_q <= c11_freq;
       c12_phase_q <= c11_phase_q;
       c12_phase_sum_q <= c11_phase_q + c11_prop_q;
     end
