@@ -150,8 +150,10 @@ The same target requires, for every channel, that the change of the block's mean
 10 dB to 20 dB equals the model's within three standard errors of their difference. The
 standard error is taken from the run means of the block's error less the model's, over the
 eight runs at each point, because the epochs of one run are correlated through the loops.
-A missing result file, an unparsed line, or a channel without 200 epochs at both points
-fails the target.
+Because each standard error comes from eight run means, a channel whose block and model
+move alike still fails this check in about 1% of measurements, and the eight-channel target
+in about 7%. A missing result file, an unparsed line, or a channel without 200 epochs at
+both points fails the target.
 
 ``rx_toa_model_bins`` checks the model alone against the transmitter. Four carriers in bins
 3, 7, 11 and 15 of one input run at 10 dB without the echo, whose delay differs by bin, and
@@ -300,6 +302,12 @@ Every channel's block RMS lies between 5.49 and 6.35 ns at 10 dB and between 2.1
 0.03 ns more than the model's, and seven of the eight differences are positive. The
 difference is small against the RMS error, but it exceeds three standard errors on channel 4,
 so the target fails and is listed as a known issue.
+
+The block rounds its normalized detector outputs down. In a probe run of the model with the
+same rounding, its mean moved by -0.11 ns at both points, which is the block's offset from
+the model once the 3 ns of local time zero are taken off, and its change from 10 dB to
+20 dB moved by 0.006 ns, about a third of the block's excess. The other roundings of the
+block were not probed.
 
 The mean error depends on the bin through the 40 ns echo, whose phase relative to the direct
 path is 2 pi f 40 ns at carrier frequency f. In bins 3 and 15 that phase is near 90 degrees
