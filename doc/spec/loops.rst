@@ -211,7 +211,8 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
    integ = clamp(integ + gain(e, tr_ki, 4 * boost), -2^28, 2^28)
    corr  = clamp(gain(e, tr_kp, 2 * boost) + integ, -2^40, 2^40 - 1)
 
-The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units of
+The real parts of the detector's products are formed a cycle ahead of the imaginary
+parts on the same multipliers. The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units of
 2^-40 sample, so a normalized error of 1.0 with mantissa m and shift s moves the step by
 m * 2^(s-28) samples. The integrator carries only the symbol-rate offset, so it is held
 to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock`` is

@@ -166,18 +166,25 @@ module cbm_timing
   sample_t s9_x0_q;
   sample_t s10_re_q;
   interp_token_t s11_q;
-  demod_sample_t s12_value_q;
-  logic signed [DiffW-1:0] s12_diff_q[2];
-  demod_sample_t s12_mid_q;
-  demod_sample_t s12_last_on_q;
-  logic signed [SquareW-1:0] s13_dot_q[2];
+  sample_t s11_value_re_q;
+  logic signed [DiffW-1:0] s11_diff_re_q;
+  sample_t s11_mid_re_q;
+  sample_t s11_last_on_re_q;
+  sample_t s12_value_im_q;
+  logic signed [DiffW-1:0] s12_diff_im_q;
+  sample_t s12_mid_im_q;
+  sample_t s12_last_on_im_q;
+  logic signed [SquareW-1:0] s13_dot_q;
+  logic signed [SquareW-1:0] s13_dot_re_q;
   logic signed [MetricW-1:0] s14_dot_q;
   logic s15_eye_update_q;
   logic s17_eye_update_q;
   logic s18_eye_update_q;
   logic [PowerSumW-1:0] last_on_power_q[NumChannels];
-  logic [SquareW-1:0] s13_square_q[2];
-  logic signed [CrossW-1:0] s13_cross_q[2];
+  logic [SquareW-1:0] s13_square_q;
+  logic [SquareW-1:0] s13_square_re_q;
+  logic signed [CrossW-1:0] s13_cross_q;
+  logic signed [CrossW-1:0] s13_cross_re_q;
   logic [PowerSumW-1:0] s14_power_q;
   logic signed [MetricW-1:0] s14_error_q;
   logic s15_update_q;
@@ -481,12 +488,18 @@ module cbm_timing
   assign interp_o = s11_q;
 
   // gardner operands
+  // The real parts are read and multiplied a cycle ahead of the imaginary parts, in the
+  // second cycle of the previous slot, so that both share the detector's multipliers.
+  sample_t s10_last_on_re;
+  sample_t s10_last_mid_re;
   logic s11_active;
   logic s11_reset;
   index_t s11_index;
   demod_sample_t s11_last_on;
   demod_sample_t s11_last_mid;
 
+  assign s10_last_on_re = s10_reset ? '0 : last_on_q[s10_index].re;
+  assign s10_last_mid_re = s10_reset ? '0 : last_mid_q[s10_index].re;
   assign s11_active = active(header_q[11].slot, header_q[11].channel);
   assign s11_reset = s11_active && header_q[11].channel_reset;
   assign s11_index = index_t'(header_q[11].channel);
@@ -507,36 +520,61 @@ module cbm_timing
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s12_value_q <= '0;
-      s12_diff_q[0] <= '0;
-      s12_diff_q[1] <= '0;
-      s12_mid_q <= '0;
-      s12_last_on_q <= '0;
+      s11_value_re_q <= '0;
+      s11_diff_re_q <= '0;
+      s11_mid_re_q <= '0;
+      s11_last_on_re_q <= '0;
+      s12_value_im_q <= '0;
+      s12_diff_im_q <= '0;
+      s12_mid_im_q <= '0;
+      s12_last_on_im_q <= '0;
     end else begin
-      s12_value_q <= s11_q.sample;
-      s12_diff_q[0] <= DiffW'(s11_last_on.re) - DiffW'(s11_q.sample.re);
-      s12_diff_q[1] <= DiffW'(s11_last_on.im) - DiffW'(s11_q.sample.im);
-      s12_mid_q <= s11_last_mid;
-      s12_last_on_q <= s11_last_on;
+      s11_value_re_q <= s10_token.sample.re;
+      s11_diff_re_q <= DiffW'(s10_last_on_re) - DiffW'(s10_token.sample.re);
+      s11_mid_re_q <= s10_last_mid_re;
+      s11_last_on_re_q <= s10_last_on_re;
+      s12_value_im_q <= s11_q.sample.im;
+      s12_diff_im_q <= DiffW'(s11_last_on.im) - DiffW'(s11_q.sample.im);
+      s12_mid_im_q <= s11_last_mid.im;
+      s12_last_on_im_q <= s11_last_on.im;
     end
   end
 
-  // detector products
+  // detector products, the real parts first
+  sample_t s12_value;
+  logic signed [DiffW-1:0] s12_diff;
+  sample_t s12_mid;
+  sample_t s12_last_on;
+
+  always_comb begin
+    if (header_q[11].slot) begin
+      s12_value = s11_value_re_q;
+      s12_diff = s11_diff_re_q;
+      s12_mid = s11_mid_re_q;
+      s12_last_on = s11_last_on_re_q;
+    end else begin
+      s12_value = s12_value_im_q;
+      s12_diff = s12_diff_im_q;
+      s12_mid = s12_mid_im_q;
+      s12_last_on = s12_last_on_im_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s13_square_q[0] <= '0;
-      s13_square_q[1] <= '0;
-      s13_cross_q[0] <= '0;
-      s13_cross_q[1] <= '0;
-      s13_dot_q[0] <= '0;
-      s13_dot_q[1] <= '0;
+      s13_square_q <= '0;
+      s13_cross_q <= '0;
+      s13_dot_q <= '0;
+      s13_square_re_q <= '0;
+      s13_cross_re_q <= '0;
+      s13_dot_re_q <= '0;
     end else begin
-      s13_square_q[0] <= SquareW'(s12_value_q.re) * SquareW'(s12_value_q.re);
-      s13_square_q[1] <= SquareW'(s12_value_q.im) * SquareW'(s12_value_q.im);
-      s13_cross_q[0] <= CrossW'(s12_diff_q[0]) * CrossW'(s12_mid_q.re);
-      s13_cross_q[1] <= CrossW'(s12_diff_q[1]) * CrossW'(s12_mid_q.im);
-      s13_dot_q[0] <= SquareW'(s12_last_on_q.re) * SquareW'(s12_value_q.re);
-      s13_dot_q[1] <= SquareW'(s12_last_on_q.im) * SquareW'(s12_value_q.im);
+      s13_square_q <= SquareW'(s12_value) * SquareW'(s12_value);
+      s13_cross_q <= CrossW'(s12_diff) * CrossW'(s12_mid);
+      s13_dot_q <= SquareW'(s12_last_on) * SquareW'(s12_value);
+      s13_square_re_q <= s13_square_q;
+      s13_cross_re_q <= s13_cross_q;
+      s13_dot_re_q <= s13_dot_q;
     end
   end
 
@@ -546,9 +584,9 @@ module cbm_timing
       s14_error_q <= '0;
       s14_dot_q   <= '0;
     end else begin
-      s14_power_q <= PowerSumW'(s13_square_q[0]) + PowerSumW'(s13_square_q[1]);
-      s14_error_q <= MetricW'(s13_cross_q[0]) + MetricW'(s13_cross_q[1]);
-      s14_dot_q <= MetricW'(s13_dot_q[0]) + MetricW'(s13_dot_q[1]);
+      s14_power_q <= PowerSumW'(s13_square_re_q) + PowerSumW'(s13_square_q);
+      s14_error_q <= MetricW'(s13_cross_re_q) + MetricW'(s13_cross_q);
+      s14_dot_q <= MetricW'(s13_dot_re_q) + MetricW'(s13_dot_q);
     end
   end
 
