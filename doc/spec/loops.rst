@@ -211,13 +211,14 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
    integ = clamp(integ + gain(e, tr_ki, 4 * boost), -2^28, 2^28)
    corr  = clamp(gain(e, tr_kp, 2 * boost) + integ, -2^40, 2^40 - 1)
 
-The real parts of the detector's products are formed a cycle ahead of the imaginary
-parts on the same multipliers. The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units of
-2^-40 sample, so a normalized error of 1.0 with mantissa m and shift s moves the step by
-m * 2^(s-28) samples. The integrator carries only the symbol-rate offset, so it is held
-to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock`` is
-clear the proportional shift is raised by 2 and the integral shift by 4, to speed
-acquisition and to leave the Gardner detector's unstable point quickly.
+The real parts of the detector's products are formed a cycle ahead of the imaginary parts
+on the same multipliers. The gains saturate to 42 bits before the sums. ``corr`` and
+``integ`` are in units of 2^-40 sample, so a normalized error of 1.0 with mantissa m and
+shift s moves the step by m * 2^(s-28) samples. The integrator carries only the
+symbol-rate offset, so it is held to 2^-12 sample per step, about 29 ppm at the longest
+interval. While ``sym_lock`` is clear the proportional shift is raised by 2 and the
+integral shift by 4, to speed acquisition and to leave the Gardner detector's unstable
+point quickly.
 
 A ``corr`` computed at the on-time strobe of data token n is used for the first time by
 the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
@@ -373,13 +374,13 @@ reset token clears the corrections 39 cycles after it entered the mixer, which t
 hold of three tokens covers.
 
 Each per-channel state is read one to three cycles before it is written back and is
-complete long before the channel's next token 16 cycles later, so no stage adds a
-sample of delay. The wide integrator sums are registered before their saturation, and
-the timing integrator and the carrier drift integrator take two cycles for their sums. Reading early is safe because a channel's tokens are 16 cycles apart
-and tokens with ``slot`` = 1 never arrive on consecutive cycles, which both units
-assert. Only the timing correction crosses stages, and it is defined to apply from
-token n + 2. ``sym_lock`` and ``car_lock`` on a token reflect the strobes of the
-channel's earlier tokens, never its own.
+complete long before the channel's next token 16 cycles later, so no stage adds a sample
+of delay. The wide integrator sums are registered before their saturation, and the timing
+integrator and the carrier drift integrator take two cycles for their sums. Reading early
+is safe because a channel's tokens are 16 cycles apart and tokens with ``slot`` = 1 never
+arrive on consecutive cycles, which both units assert. Only the timing correction crosses
+stages, and it is defined to apply from token n + 2. ``sym_lock`` and ``car_lock`` on a
+token reflect the strobes of the channel's earlier tokens, never its own.
 
 Recommended settings
 ^^^^^^^^^^^^^^^^^^^^
