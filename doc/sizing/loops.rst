@@ -15,8 +15,9 @@ Farrow interpolator
 
 Errors are in LSBs of the 18-bit interpolant against the exact cubic Lagrange value on
 the same 18-bit inputs. Rounding the output alone gives 0.5 LSB maximum and 0.289 LSB RMS,
-which is the floor of every table. The interpolator has three multipliers per part in its
-Horner chain (coefficient by fraction) and one constant multiplier by one sixth.
+which is the floor of every table. The interpolator has three multipliers in its Horner
+chain (coefficient by fraction) and one constant multiplier by one sixth, each shared by
+the real and imaginary parts.
 
 .. list-table::
    :header-rows: 1
