@@ -188,13 +188,12 @@ module cbm_timing
   logic [PowerSumW-1:0] s14_power_q;
   logic signed [MetricW-1:0] s14_error_q;
   logic s15_update_q;
-  logic signed [MetricW-1:0] s15_error_q;
+  logic signed [ScaledW-1:0] s15_shared_q;
   logic signed [MetricW-1:0] s15_eye_q;
   norm_scale_t s15_scale_q;
   logic s16_update_q;
   logic s16_eye_update_q;
   logic signed [ScaledW-1:0] s16_error_q;
-  logic signed [ScaledW-1:0] s16_eye_q;
   logic [NormExpW-1:0] s16_exp_q;
   logic s17_update_q;
   logic signed [NormW-1:0] s17_error_q;
@@ -674,16 +673,25 @@ module cbm_timing
     end
   end
 
+  // scale by the reciprocal of the power mantissa, then by its exponent
+  // The error takes the multiplier in the slot's first cycle and the eye metric, which is
+  // ready a cycle later, in its second.
+  logic signed [MetricW-1:0] s14_shared_metric;
+  logic [RecipW-1:0] s14_shared_recip;
+
+  assign s14_shared_metric = header_q[14].slot ? s14_error_q : s15_eye_q;
+  assign s14_shared_recip = header_q[14].slot ? s14_scale_q.recip : s15_scale_q.recip;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s15_update_q <= 1'b0;
       s15_eye_update_q <= 1'b0;
-      s15_error_q <= '0;
+      s15_shared_q <= '0;
       s15_eye_q <= '0;
       s15_scale_q <= '0;
     end else begin
       s15_update_q <= s14_on_time && s14_ready;
-      s15_error_q <= s14_error_q;
+      s15_shared_q <= ScaledW'(s14_shared_metric) * ScaledW'($signed({1'b0, s14_shared_recip}));
       s15_eye_update_q <= s14_on_time && s14_ready && s14_dot_q[MetricW-1];
       s15_eye_q <= MetricW'(s14_on_power_sum >> 1) - MetricW'(s14_mid_power);
       s15_scale_q <= s14_scale_q;
@@ -712,19 +720,16 @@ module cbm_timing
     end
   end
 
-  // scale by the reciprocal of the power mantissa, then by its exponent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s16_update_q <= 1'b0;
       s16_eye_update_q <= 1'b0;
       s16_error_q <= '0;
-      s16_eye_q <= '0;
       s16_exp_q <= '0;
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= ScaledW'(s15_error_q) * ScaledW'($signed({1'b0, s15_scale_q.recip}));
-      s16_eye_q <= ScaledW'(s15_eye_q) * ScaledW'($signed({1'b0, s15_scale_q.recip}));
+      s16_error_q <= s15_shared_q;
       s16_exp_q <= s15_scale_q.exponent;
     end
   end
@@ -739,7 +744,7 @@ module cbm_timing
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
       s17_error_q <= normalize(s16_error_q, s16_exp_q);
-      s17_eye_q <= normalize(s16_eye_q, s16_exp_q);
+      s17_eye_q <= normalize(s15_shared_q, s16_exp_q);
     end
   end
 
