@@ -117,9 +117,12 @@ pnr-small pnr-large:
 	$(MAKE) --no-print-directory -k $(addprefix $@-,$(PNR_UNITS_$(subst pnr-,,$@)))
 	$(PYTHON) flow/check_pnr.py --table $(addprefix $(BUILD)/pnr/$(subst pnr-,,$@)/,$(PNR_UNITS_$(subst pnr-,,$@)))
 
+# the unit keeps a copy of the RTL that it was built from, which its equivalence check reads
 pnr-synth-%: SYNTH_THREADS = $(PNR_CORES)
 pnr-synth-%:
-	$(call synth_cmd,rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_dir,$*)/synth,$(PNR_SYNTH_SDC),$(call pnr_parameters,$*),$(call pnr_dir,$*)/synth/stages)
+	rm -rf $(call pnr_dir,$*)/rtl && mkdir -p $(call pnr_dir,$*) && cp -r rtl $(call pnr_dir,$*)/rtl
+	git describe --always --dirty > $(call pnr_dir,$*)/rtl/source.txt
+	$(call synth_cmd,$(call pnr_dir,$*)/rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_dir,$*)/synth,$(PNR_SYNTH_SDC),$(call pnr_parameters,$*),$(call pnr_dir,$*)/synth/stages)
 
 pnr-layout-%:
 	rm -rf $(call pnr_dir,$*)/flow
@@ -145,7 +148,7 @@ equivalence-small equivalence-large:
 	$(MAKE) --no-print-directory -k $(addprefix $@-,$(PNR_UNITS_$(subst equivalence-,,$@)))
 
 equivalence-%:
-	$(call equivalence_cmd,rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_parameters,$*),\
+	$(call equivalence_cmd,$(call pnr_dir,$*)/rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_parameters,$*),\
 		$(call pnr_dir,$*)/flow/results/asap7/$(call pnr_unit,$*)/base/6_final.v,\
 		$(call pnr_dir,$*)/synth/stages,$(call pnr_dir,$*)/equivalence)
 
