@@ -212,13 +212,14 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
    corr  = clamp(gain(e, tr_kp, 2 * boost) + integ, -2^40, 2^40 - 1)
 
 The real parts of the detector's products are formed a cycle ahead of the imaginary parts
-on the same multipliers. The gains saturate to 42 bits before the sums. ``corr`` and
-``integ`` are in units of 2^-40 sample, so a normalized error of 1.0 with mantissa m and
-shift s moves the step by m * 2^(s-28) samples. The integrator carries only the
-symbol-rate offset, so it is held to 2^-12 sample per step, about 29 ppm at the longest
-interval. While ``sym_lock`` is clear the proportional shift is raised by 2 and the
-integral shift by 4, to speed acquisition and to leave the Gardner detector's unstable
-point quickly.
+on the same multipliers. The error and the eye metric share one reciprocal multiplier,
+and the proportional and integral gain products one gain multiplier, the error's a cycle
+ahead. The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units
+of 2^-40 sample, so a normalized error of 1.0 with mantissa m and shift s moves the step
+by m * 2^(s-28) samples. The integrator carries only the symbol-rate offset, so it is
+held to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock``
+is clear the proportional shift is raised by 2 and the integral shift by 4, to speed
+acquisition and to leave the Gardner detector's unstable point quickly.
 
 A ``corr`` computed at the on-time strobe of data token n is used for the first time by
 the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and

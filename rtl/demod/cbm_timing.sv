@@ -193,14 +193,15 @@ module cbm_timing
   norm_scale_t s15_scale_q;
   logic s16_update_q;
   logic s16_eye_update_q;
-  logic signed [ScaledW-1:0] s16_error_q;
+  logic signed [NormW-1:0] s16_error_q;
+  logic [MantW-1:0] s16_kp_q;
   logic [NormExpW-1:0] s16_exp_q;
   logic s17_update_q;
   logic signed [NormW-1:0] s17_error_q;
   logic signed [NormW-1:0] s17_eye_q;
   logic s18_update_q;
+  logic signed [GainProductW-1:0] s17_gain_q;
   logic signed [GainProductW-1:0] s18_prop_q;
-  logic signed [GainProductW-1:0] s18_integ_q;
   logic signed [LockAvgW-1:0] s18_lock_avg_q;
   logic s19_update_q;
   logic signed [CorrW-1:0] s19_prop_q;
@@ -720,16 +721,24 @@ module cbm_timing
     end
   end
 
+  // the error is normalized a cycle ahead of the eye metric, and its proportional gain
+  // product a cycle ahead of the integral one, which shares the multiplier
+  index_t s15_index;
+
+  assign s15_index = index_t'(header_q[15].channel);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s16_update_q <= 1'b0;
       s16_eye_update_q <= 1'b0;
       s16_error_q <= '0;
+      s16_kp_q <= '0;
       s16_exp_q <= '0;
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= s15_shared_q;
+      s16_error_q <= normalize(s15_shared_q, s15_scale_q.exponent);
+      s16_kp_q <= cfg_i[s15_index].tr_kp[MantW-1:0];
       s16_exp_q <= s15_scale_q.exponent;
     end
   end
@@ -743,7 +752,7 @@ module cbm_timing
     end else begin
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
-      s17_error_q <= normalize(s16_error_q, s16_exp_q);
+      s17_error_q <= s16_error_q;
       s17_eye_q <= normalize(s15_shared_q, s16_exp_q);
     end
   end
@@ -786,19 +795,17 @@ module cbm_timing
     if (!rst_ni) begin
       s18_update_q <= 1'b0;
       s18_eye_update_q <= 1'b0;
+      s17_gain_q <= '0;
       s18_prop_q <= '0;
-      s18_integ_q <= '0;
       s18_lock_avg_q <= '0;
       s18_sym_lock_q <= 1'b0;
     end else begin
       s18_update_q <= s17_update_q;
       s18_eye_update_q <= s17_eye_update_q;
-      s18_prop_q <= GainProductW'(s17_error_q) * GainProductW'($signed(
-          {1'b0, s17_cfg_q.kp[MantW-1:0]}
-      ));
-      s18_integ_q <= GainProductW'(s17_error_q) * GainProductW'($signed(
-          {1'b0, s17_cfg_q.ki[MantW-1:0]}
-      ));
+      s17_gain_q <= header_q[16].slot
+          ? GainProductW'(s16_error_q) * GainProductW'($signed({1'b0, s16_kp_q}))
+          : GainProductW'(s17_error_q) * GainProductW'($signed({1'b0, s17_cfg_q.ki[MantW-1:0]}));
+      s18_prop_q <= s17_gain_q;
       s18_lock_avg_q <= s17_lock_avg_next;
       s18_sym_lock_q <= !s17_reset && sym_lock_q[s17_index];
     end
@@ -855,7 +862,7 @@ module cbm_timing
     end else begin
       s19_update_q <= s18_update_q;
       s19_prop_q   <= apply_gain(s18_prop_q, s18_prop_shift);
-      s19_integ_q  <= apply_gain(s18_integ_q, s18_integ_shift);
+      s19_integ_q  <= apply_gain(s17_gain_q, s18_integ_shift);
     end
   end
 
