@@ -73,11 +73,14 @@ module cbm_pps_capture
     real   error;
     real   remainder;
 
-    if (!rst_ni) begin
+    // a start state drawn at random runs one edge before the reset is known
+    if (rst_ni === 1'b0) begin
       if (strobe_i !== 1'b0) begin
         error_count++;
         if (report) $error("%s: strobe is %b during reset", Name, strobe_i);
       end
+    end else if (rst_ni !== 1'b1) begin
+      have_last = 1'b0;
     end else if ($isunknown(strobe_i)) begin
       error_count++;
       if (report) $error("%s: strobe unknown", Name);
