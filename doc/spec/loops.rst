@@ -263,7 +263,8 @@ yp (zero after a reset):
 The unit forms I^2, Q^2 and I * Q in the first cycle of the slot and the four products
 with yp in the second, on the same multipliers. The frequency error then trails the
 phase error by one cycle and shares its reciprocal multiplier, and its gain product
-shares the multiplier of ``cr_k3``. None of this changes a result or a latency.
+shares the multiplier of ``cr_k3``. The ``cr_ki`` product likewise follows the ``cr_kp``
+product on one multiplier. None of this changes a result or a latency.
 
 Loop
 """"

@@ -449,24 +449,26 @@ module cbm_carrier
     end
   end
 
-  // the drift product in the slot's first cycle, the frequency-locked aid's in its second
+  // the proportional and drift products in the slot's first cycle, the integral and
+  // frequency-locked aid's in its second
   logic c8_update_q;
-  logic signed [GainProductW-1:0] c8_prop_q;
-  logic signed [GainProductW-1:0] c8_integ_q;
+  logic signed [NormW-1:0] c8_phase_error_q;
+  logic signed [GainProductW-1:0] c8_phase_gain_q;
   logic signed [GainProductW-1:0] c8_shared_q;
   logic signed [LockAvgW-1:0] c8_lock_avg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c8_update_q <= 1'b0;
-      c8_prop_q <= '0;
-      c8_integ_q <= '0;
+      c8_phase_error_q <= '0;
+      c8_phase_gain_q <= '0;
       c8_shared_q <= '0;
       c8_lock_avg_q <= '0;
     end else begin
       c8_update_q <= c7_update_q;
-      c8_prop_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.kp[MantW-1:0]);
-      c8_integ_q <= times_mantissa(c7_phase_error_q, c7_cfg_q.ki[MantW-1:0]);
+      c8_phase_error_q <= c7_phase_error_q;
+      c8_phase_gain_q <= token_q[7].slot ? times_mantissa(c7_phase_error_q, c7_cfg_q.kp[MantW-1:0])
+          : times_mantissa(c8_phase_error_q, c8_cfg_q.ki[MantW-1:0]);
       c8_shared_q <= token_q[7].slot ? times_mantissa(c7_phase_error_q, c7_cfg_q.k3[MantW-1:0])
           : times_mantissa(c8_freq_error_q, c8_cfg_q.kf[MantW-1:0]);
       c8_lock_avg_q <= c7_lock_avg_next;
@@ -518,7 +520,7 @@ module cbm_carrier
   logic c9_restart_q;
   logic c9_car_lock_q;
   logic [PhaseAccW-1:0] c9_prop_q;
-  loop_t c9_integ_q;
+  logic [ShiftW-1:0] c9_integ_shift_q;
   loop_t c9_drift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -527,14 +529,14 @@ module cbm_carrier
       c9_restart_q <= 1'b0;
       c9_car_lock_q <= 1'b0;
       c9_prop_q <= '0;
-      c9_integ_q <= '0;
+      c9_integ_shift_q <= '0;
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
       c9_restart_q <= c8_restart_q;
       c9_car_lock_q <= c8_car_lock;
-      c9_prop_q <= PhaseAccW'(apply_gain(c8_prop_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
-      c9_integ_q <= apply_gain(c8_integ_q, c8_cfg_q.ki[GainW-1-:ShiftW]);
+      c9_prop_q <= PhaseAccW'(apply_gain(c8_phase_gain_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
+      c9_integ_shift_q <= c8_cfg_q.ki[GainW-1-:ShiftW];
       c9_drift_q <= apply_gain(c8_shared_q, c8_cfg_q.k3[GainW-1-:ShiftW]);
     end
   end
@@ -590,7 +592,7 @@ module cbm_carrier
       c10_update_q <= c9_update_q;
       c10_restart_q <= c9_restart_q;
       c10_prop_q <= c9_prop_q;
-      c10_integ_q <= c9_integ_q;
+      c10_integ_q <= apply_gain(c8_phase_gain_q, c9_integ_shift_q);
       c10_fll_q <= (c9_fll_enable_q && !c9_car_lock_q) ? apply_gain(c8_shared_q, c9_fll_shift_q)
           : '0;
       c10_drift_keep_q <= c9_drift_read_q;
