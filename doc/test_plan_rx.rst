@@ -420,7 +420,8 @@ symbols before the target's sync word, the target's sync word is sent with symbo
 (near 0.62 of a full match at 12 dB), and the collection of its candidate covers the real
 sync word. The case requires carrier and symbol lock without frame lock 120 symbols before
 the target's sync word. The target epoch must then have a record with all three locks, a
-valid CRC and the transmitted timecode, and no record may belong to the epoch before it.
+valid CRC and the transmitted timecode, and neither the block nor the model may give a record
+for the epoch before it.
 
 The retune cases run two large builds on the same samples, with a ninth carrier in bin 9 of
 input 0 that both receive. Only the first block is written after start-up. Shortly before

@@ -168,6 +168,9 @@
                     target));
     check(!rtl_records[0][0].exists(target - 1),
           $sformatf("channel 0: a record for epoch %0d, where only the false word was sent", target - 1));
+    check(!model_records[0].exists(target - 1),
+          $sformatf("channel 0: a model record for epoch %0d, where only the false word was sent",
+                    target - 1));
     check_block(0, target, last_done(0));
     compare_model(0, target, last_done(0));
     check_acquired(1, rtl_locked, model_locked);
