@@ -117,6 +117,11 @@ Cases
        step per epoch and reaches zero; local time less master time comes within half the
        drift of its value before the loss, and within a quarter of it 400 epochs after the
        takeover; no outlier or index mismatch
+   * - ``sys_buildout_switch``
+     - as ``sys_buildout``, with channel 1 enabled and its delay matched; carrier 1 stopped
+       after the CRC of epoch 15 and carrier 0 after that of epoch 17; only carrier 1
+       returns
+     - as ``sys_buildout``, with channel 1 taken at the takeover and a switch flagged
    * - ``sys_drift_half_epoch``
      - 5 MBd, 250-symbol epochs (P = 50 us); both carriers stopped; in holdover the nominal
        increment raised to 3.0075 ns until local time has drifted 20 us, then both channels
@@ -140,6 +145,16 @@ Cases
      - local time drifts more than 120 ns, beyond the 100 ns threshold; no reference at
        epoch 34; channel 1 taken and tracked by epoch 38 with a switch flagged; on channel 1
        no outlier or index mismatch and two CRC errors; no outlier on channel 0
+   * - ``sys_reseed``
+     - 5 MBd, 250-symbol epochs, the second cable's extra delay taken out; carrier 1's cable
+       one symbol longer for epochs 14 to 16, then from epoch 21 to 30, each change in a PN
+       fill
+     - three outliers on channel 1 and no reseed, so channel 1 stays eligible; seven
+       outliers by epoch 29, the fourth in a row having reseeded the average, so channel 1
+       is no longer eligible (one symbol from the reference); eleven after the return and
+       eligible again; channel 1's ToA 200 ns late against channel 0's while shifted; no
+       outlier on channel 0, no index mismatch or CRC error; no switch, loss or holdover;
+       build-out zero; local time moves by at most 2 ns
    * - ``sys_retune_pending``
      - 5 MBd, 250-symbol epochs; channel 1 retuned by a committed one-LSB change of its
        tuning word 42 us into epochs 12 and 20, after the last CRC symbol and before the
@@ -161,6 +176,15 @@ Cases
      - 5 MBd, 250-symbol epochs; both carriers stopped after the CRC of epoch 10 and returned
        160 epochs (8 ms) later
      - both channels locked, with a record, within five epochs of the return
+   * - ``sys_time_valid_4k``
+     - 15 ns nominal increment, 1 MBd, 250-symbol epochs (4,000 per second), master epochs
+       from n = 3994; jam at the start-of-second epoch
+     - jam; TIME_VALID low and no PPS strobe until the next whole second, then one PPS strobe
+       and TIME_VALID in the cycle after it, with the interrupt; local time read just after
+       it lies in that second; three index wraps on each channel and the second's rollover,
+       with a marker from every epoch and no gap; no index mismatch, outlier, switch, loss or
+       holdover; tracking channel 0; local time less master time within 50 ns of its value
+       after the jam
 
 Carrier loss
 ^^^^^^^^^^^^
@@ -181,9 +205,29 @@ later (51.2 ms at 20,000 epochs per second, 102.4 ms at 10,000). ``sys_index_wra
 Both channels must record every epoch with consecutive indexes through 1023 and 0, count no
 index mismatch or outlier, keep channel 0 as the reference without a switch, loss or
 holdover, and hold local time less master time within 10 ns of its value after the jam.
-TIME_VALID rises one second after the jam, beyond the budget, so the wrap is run after the
-jam and before TIME_VALID. The selector takes n from local time from the jam on, so the
-rule under test is the same.
+The selector takes n from local time from the jam on, so the rule under test does not
+depend on TIME_VALID.
+
+TIME_VALID above 1,024 epochs per second
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+TIME_VALID rises at the first PPS strobe after the jam's step cycle. Above 1,024 epochs
+per second the jam follows the start-of-second marker, so it rises almost a whole second
+later, which is 333 million cycles at 3 ns. ``sys_time_valid_4k`` therefore runs local time
+at a nominal increment of 15 ns (code scale 0x1111_1111), which the specification allows,
+and one second of local time takes 66.7 million cycles.
+
+Every time in the carrier models is stretched by the same factor of five. The sample
+stream is then the same as in a 5 MBd run at 3 ns, and the block sees 1 MBd symbols, 250 us
+epochs and 4,000 epochs per second. Channel and NCO epoch periods are 250,000 ns, the
+second cable's extra delay, the outlier threshold and the loop's natural frequency are
+scaled to match, and the loop gains, which depend on the product of natural frequency and
+epoch period and on the ratio of increment to epoch period, come out as in the 3 ns runs.
+The block works in cycles and in nanoseconds of local time, and every rule that this test
+checks (n from the index after the jam, the index wrap, the second rollover, TIME_VALID at
+the PPS strobe) is stated in nanoseconds and epochs, so the scaled run exercises the same
+logic. The ToA scatter in nanoseconds grows by five, so local time less master time is
+held to 50 ns instead of 10 ns.
 
 Holdover, build-out and drift
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -205,6 +249,16 @@ It is listed as a known failure.
 
 The takeover in ``sys_buildout`` is the first of the reads, one per epoch, that finds the
 loop in track. The 2 ns bound applies between it and the last read in holdover.
+``sys_buildout_switch`` stops carrier 1 two epochs before carrier 0, so that channel 1 is
+no longer eligible when the reference is lost and cannot be taken before the holdover.
+Its build-out is then set from channel 1's phase and the error last passed to the loop
+from channel 0.
+
+``sys_reseed`` moves channel 1 by one symbol (200 ns), twice the outlier threshold. Three
+outliers followed by an agreeing marker must leave the average alone. Four in a row
+reseed it, which the test sees twice: channel 1 drops out of the eligible set, because its
+average is then 200 ns from the reference's, and the return to the old delay gives four
+outliers more.
 
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -238,7 +292,14 @@ Cycle budget
 Cycles are simulated cycles of ``clk_i`` as each test prints them. The wall time is one run
 of ``make test-<name>`` with the ten system tests running side by side on the small build.
 The rows from ``sys_buildout`` on were measured with the six tests from ``sys_buildout`` to
-``sys_sync_reset`` running side by side.
+``sys_sync_reset`` running side by side, and the last three rows one at a time while the
+machine carried other work.
+
+Every test's length is set by its own waits on the carrier models' time, so it takes the
+same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that number.
+With a watchdog of 4,000,000 cycles, as in the coverage run list, ``sys_jam`` stops before
+its last checks with 148,520 passed and one failed, the watchdog itself. The simulator
+gives exactly the figures that the coverage run recorded under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -323,3 +384,15 @@ The rows from ``sys_buildout`` on were measured with the six tests from ``sys_bu
      - 178 of 50 us
      - 2,981,759
      - 68 (alone)
+   * - ``sys_reseed``
+     - 42 of 50 us
+     - 690,078
+     - 6
+   * - ``sys_buildout_switch``
+     - 437 of 50 us
+     - 7,306,742
+     - 35
+   * - ``sys_time_valid_4k``
+     - 4,008 of 250 us
+     - 66,806,753
+     - 475

@@ -9,10 +9,12 @@ package cbm_sys_tx_pkg;
   class cbm_sys_carrier extends cbm_tx_carrier;
     bit crc_bad[longint];
     int unsigned index_override[longint];
+    // local time ns per model ns, which sets the epochs in a timecode second
+    real time_scale = 1.0;
 
     // a cast to an integer rounds already, so nothing is added before it
     function longint unsigned epochs_per_second();
-      return longint'(1.0e9 / period_ns());
+      return longint'(1.0e9 / (period_ns() * time_scale));
     endfunction
 
     function tx_epoch_t epoch_info(longint epoch);

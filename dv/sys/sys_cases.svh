@@ -333,13 +333,16 @@ task automatic run_case(input string name);
     "reset_stream": case_reset_stream();
     "index_wrap_20k": case_index_wrap(5.0e6);
     "index_wrap_10k": case_index_wrap(2.5e6);
-    "buildout": case_buildout();
+    "buildout": case_buildout(1'b0);
     "drift_half_epoch": case_drift_half_epoch();
     "outlier_ref": case_outlier_ref();
     "outlier_holdover": case_outlier_holdover();
     "retune_pending": case_retune_pending();
     "sync_reset": case_sync_reset();
     "gap_reacquire": case_gap_reacquire();
+    "reseed": case_reseed();
+    "buildout_switch": case_buildout(1'b1);
+    "time_valid_4k": case_time_valid();
     default: begin
       failed++;
       $error("unknown case %s", name);

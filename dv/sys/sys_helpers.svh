@@ -1,4 +1,8 @@
 int load_latency = 0;
+logic [31:0] code_scale_word = NcoCodeScaleReset;
+// grid that the first 10 MHz edge after a reset or load is measured against; it must
+// exceed twice the model's largest offset in ns
+real align_grid_ns = 100.0;
 bit load_latency_known = 1'b0;
 longint load_done_cycle = 0;
 longint time_read_cycle = 0;
@@ -68,14 +72,14 @@ endtask
 // captures check spacing and the grid once the model is aligned
 `define SYS_CAPTURE_OFF(capture) \
   capture.use_local_time = 1'b1; \
-  capture.code_scale = real'(NcoCodeScaleReset) / 65536.0; \
+  capture.code_scale = real'(code_scale_word) / 65536.0; \
   capture.period_ns = 0.0; \
   capture.align_ns = 0.0; \
   capture.restart();
 
 `define SYS_CAPTURE_ON(capture, tolerance) \
   capture.use_local_time = 1'b1; \
-  capture.code_scale = real'(NcoCodeScaleReset) / 65536.0; \
+  capture.code_scale = real'(code_scale_word) / 65536.0; \
   capture.tolerance_ns = tolerance; \
   capture.restart();
 
@@ -148,7 +152,7 @@ task automatic align_model(input string what, output int offset);
   while (u_ten.edge_count == count) @(posedge clk);
   @(negedge clk);
   rebuilt = u_ten.edges[$].ns;
-  residual = rebuilt - 100.0 * $floor(rebuilt / 100.0 + 0.5);
+  residual = rebuilt - align_grid_ns * $floor(rebuilt / align_grid_ns + 0.5);
   step = inc_ns(model_inc);
   offset = int'($floor(residual / step + 0.5));
   check(offset >= -int'(MaxLoadLatency) && offset <= int'(MaxLoadLatency),

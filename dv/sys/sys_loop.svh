@@ -22,7 +22,7 @@ task automatic configure_loop(input real natural_rad, input bit enable);
   real kp;
   real ki;
   period_s = real'(period_ns_value()) * 1.0e-9;
-  scale = NominalNs * (2.0 ** NsFracW) / real'(period_ns_value());
+  scale = NominalNs * time_scale * (2.0 ** NsFracW) / real'(period_ns_value());
   kp = 2.0 * natural_rad * period_s * scale;
   ki = (natural_rad * period_s) * (natural_rad * period_s) * scale;
   reg_write(RegDpllKp, dpll_gain_word(kp));
@@ -35,7 +35,7 @@ task automatic configure_loop(input real natural_rad, input bit enable);
   reg_write(RegDpllCtrl, 32'h0000_0400 | 32'(enable));
   // ToAs of single epochs scatter by a few ns at 2.5 MBd, so the outlier and
   // agreement threshold is 100 ns, still far below any error of a whole epoch
-  reg_write(RegSelOutlierThresh, 32'd100 << 16);
+  reg_write(RegSelOutlierThresh, 32'(longint'(100.0 * time_scale)) << 16);
   commit_now();
 endtask
 
@@ -43,12 +43,16 @@ endtask
 task automatic preload_ppm(input real ppm);
   logic signed [FreqW-1:0] freq;
   logic signed [FreqW-1:0] wanted;
-  wanted = FreqW'(longint'(ppm * 1.0e-6 * NominalNs * (2.0 ** NsFracW)));
+  wanted = FreqW'(longint'(ppm * 1.0e-6 * NominalNs * time_scale * (2.0 ** NsFracW)));
   preload_integrator(64'(signed'(wanted)) <<< IntegFreqShift, freq);
   check(freq == wanted, $sformatf("frequency word 0x%010h after the preload, 0x%010h expected",
                                   freq, wanted));
-  model_inc = NominalInc + IncW'(wanted);
+  model_inc = nominal_inc() + IncW'(wanted);
 endtask
+
+function automatic logic [IncW-1:0] nominal_inc();
+  return IncW'(longint'(NominalNs * time_scale * (2.0 ** 24))) << (NsFracW - 24);
+endfunction
 
 // master time at a cycle, in whole seconds and ns, before the cable
 function automatic void master_time(input int unsigned c, input longint at_cycle,
@@ -56,7 +60,7 @@ function automatic void master_time(input int unsigned c, input longint at_cycle
   real total;
   longint whole;
   total = real'(carrier[c].start_n) * real'(period_ns_value()) +
-      carrier[c].master_now_ns(real'(at_cycle) * NominalNs);
+      carrier[c].master_now_ns(real'(at_cycle) * NominalNs) * time_scale;
   whole = longint'($floor(total / 1.0e9));
   sec = longint'(carrier[c].start_seconds) + whole;
   ns = total - real'(whole) * 1.0e9;
@@ -109,7 +113,7 @@ task automatic anchor_model_on_read();
   reg_read(RegDpllFreqLo, low);
   reg_read(RegDpllFreqHi, high);
   freq = {high[FreqW-33:0], low};
-  model_inc = NominalInc + IncW'(freq);
+  model_inc = nominal_inc() + IncW'(freq);
   read_time(value, expected);
   @(negedge clk);
   sub = (80'(value.ns) << NsFracW) + 80'(value.frac) +
@@ -142,6 +146,26 @@ task automatic read_status(output int unsigned state, output bit ref_valid,
   ref_channel = (data >> StatusRefChannelShift) & 7;
 endtask
 
+// a longer nominal increment and the code scale that goes with it
+task automatic scale_local_time();
+  logic [IncW-1:0] inc;
+  captures_off();
+  inc = nominal_inc();
+  code_scale_word = 32'(longint'((2.0 ** 32) / (NominalNs * time_scale)));
+  code_step_ns = 65536.0 / real'(code_scale_word);
+  edge_tolerance_ns = 0.5 * code_step_ns + 1.0e-6;
+  reg_write(RegNcoCodeScale, code_scale_word);
+  reg_write(RegNcoIncLo, inc[31:0]);
+  reg_write(RegNcoIncHi, 32'(inc[IncW-1:32]));
+  commit_now();
+  model_inc = inc;
+  captures_off();
+
+  // 16 cycles are 240 ns, so the first edge after the load, which falls on the second,
+  // is measured against a 1 us grid
+  align_grid_ns = 1000.0;
+endtask
+
 // receiver, loop and local time set up for a run; local time is loaded just
 // before a second so the epoch tick runs on the new period
 task automatic setup_time_run(input real rate, input int unsigned length,
@@ -153,6 +177,7 @@ task automatic setup_time_run(input real rate, input int unsigned length,
   epoch_len = length;
   apply_reset(8);
   align_model("after reset", offset);
+  if (time_scale != 1.0) scale_local_time();
   start_signal(start_n, ppm);
   load_window(0);
   reg_write(chz_reg(0, ChzCtrl), chz_ctrl_running);
@@ -215,6 +240,10 @@ bit check_record_age = 1'b1;
 int last_index[NumChannels] = '{default: -1};
 int unsigned index_gaps = 0;
 int unsigned index_wraps = 0;
+int unsigned markers[NumChannels] = '{default: 0};
+// index of the last epoch of a second, where the next start-of-second record has
+// index 0; -1 when no run crosses a second after its start
+int second_last_index = -1;
 real record_age_min_ns = 10_000.0;
 real record_age_max_ns = 400_000.0;
 sys_record_t record_log[$];
@@ -232,8 +261,11 @@ always @(posedge clk) begin
         real'(model_sub[NsFracW+:NsW]) - record.toa_ns;
     if (record.crc_ok && record.channel < NumChannels) begin
       if (last_index[record.channel] >= 0 &&
-          record.index != (last_index[record.channel] + 1) % 1024)
+          record.index != (last_index[record.channel] + 1) % 1024 &&
+          !(record.start_of_second && record.index == 0 &&
+            last_index[record.channel] == second_last_index))
         index_gaps++;
+      if (record.toa_valid) markers[record.channel]++;
       if (record.index == 0 && last_index[record.channel] == 1023) index_wraps++;
       last_index[record.channel] = record.index;
     end

@@ -13,10 +13,12 @@ localparam int unsigned MissLimit = 3;
 
 real symbol_rate = 5.0e6;
 int unsigned epoch_len = 250;
+// ns of local time per ns of the carrier models' time, which is cycles times 3 ns
+real time_scale = 1.0;
 logic [WinCoefW-1:0] prototype[ProtoTaps];
 
 function automatic logic [31:0] period_ns_value();
-  return 32'(longint'(real'(epoch_len) * 1.0e9 / symbol_rate));
+  return 32'(longint'(real'(epoch_len) * 1.0e9 / symbol_rate * time_scale));
 endfunction
 
 function automatic logic [31:0] chan_route_value(int unsigned c);
@@ -73,6 +75,7 @@ task automatic start_signal(input longint unsigned start_n, input real rate_ppm)
     carrier[c].start_n = start_n;
     carrier[c].rate_ppm = rate_ppm;
     carrier[c].delay_ns = CableDelayNs[c];
+    carrier[c].time_scale = time_scale;
     carrier[c].set_esn0(20.0, tx.noise_sigma);
   end
   signal_on = 1'b1;
@@ -102,7 +105,7 @@ task automatic configure_receiver(input bit match_delays);
     reg_write(chan_reg(c, ChanSync), {4'h0, 4'(MissLimit), 8'(FlyWindow), 16'(SyncThresh)});
     // the second channel's extra cable delay taken out, so both offsets agree
     reg_write(chan_reg(c, ChanGroupDelay), (match_delays && c == 1) ?
-              32'(longint'((CableDelayNs[1] - CableDelayNs[0]) * 65536.0)) : 32'h0);
+              32'(longint'((CableDelayNs[1] - CableDelayNs[0]) * time_scale * 65536.0)) : 32'h0);
     load_matched_filter(c, 0.25);
   end
   reg_write(RegNcoEpochPeriod, period_ns_value());

@@ -121,10 +121,12 @@ function automatic real toa_diff(int i, int j);
       record_log[i].toa_ns - record_log[j].toa_ns;
 endfunction
 
-// the only reference drops out, local time drifts in holdover on a wrong preloaded
-// frequency, and the build-out taken at its return ramps back to zero
+// the reference drops out, local time drifts in holdover on a wrong preloaded
+// frequency, and the build-out taken when a channel returns ramps back to zero; that
+// channel is the last reference, or with other set channel 1, whose carrier stops
+// two epochs before the reference's
 
-task automatic case_buildout();
+task automatic case_buildout(input bit other);
   localparam real DriftPpm = 100.0;
   localparam int unsigned DriftCycles = 200_000;
   localparam real StepNs = 1.0;
@@ -151,10 +153,16 @@ task automatic case_buildout();
   int zero_epoch;
   int limit;
   int ramp_faults;
+  int unsigned taken;
+  logic [31:0] status;
+  real other_saved;
 
+  taken = other ? 1 : 0;
   setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 10.0, 1'b1);
-  carrier[1].amplitude = 0.0;
-  reg_write(chan_reg(1, ChanCtrl), 32'h0);
+  if (!other) begin
+    carrier[1].amplitude = 0.0;
+    reg_write(chan_reg(1, ChanCtrl), 32'h0);
+  end
   reg_write(RegSelBuildoutStep, 32'(longint'(StepNs * 65536.0)));
   commit_now();
 
@@ -164,7 +172,13 @@ task automatic case_buildout();
   $display("before the loss: local time less master time %.3f ns, build-out %.3f ns", before_ns,
            buildout_before_ns);
 
+  if (other) begin
+    wait_tb_ns(carrier[1].on_time_tb_ns(15) + 40_000.0);
+    other_saved = carrier[1].amplitude;
+    carrier[1].amplitude = 0.0;
+  end
   lose_carriers(2'b01, 17, saved);
+  if (other) saved[1] = other_saved;
   read_status(loop_state, ref_valid, ref_channel, valid);
   check(loop_state == LoopHoldover && !ref_valid, $sformatf(
         "holdover without a reference (state %0d, reference %0b)", loop_state, ref_valid));
@@ -186,7 +200,8 @@ task automatic case_buildout();
   // the carrier returns in the PN fill of the next epoch
   back_epoch += 2;
   wait_tb_ns(carrier[0].on_time_tb_ns(back_epoch) + 40_000.0);
-  carrier[0].amplitude = saved[0];
+  if (other) take_interrupts(status);
+  carrier[taken].amplitude = saved[taken];
   last_held_ns = held_ns;
   takeover_epoch = -1;
   for (int e = back_epoch + 1; e < back_epoch + 16 && takeover_epoch < 0; e++) begin
@@ -200,8 +215,14 @@ task automatic case_buildout();
   if (takeover_epoch < 0) return;
   $display("back in track at epoch %0d, %0d epochs after the carrier returned", takeover_epoch,
            takeover_epoch - back_epoch);
-  check(ref_valid && ref_channel == 0, $sformatf("channel 0 is the reference again (%0b on %0d)",
-                                                 ref_valid, ref_channel));
+  check(ref_valid && ref_channel == taken, $sformatf("channel %0d is the reference (%0b on %0d)",
+                                                     taken, ref_valid, ref_channel));
+  if (other) begin
+    take_interrupts(status);
+    check(status[IntRefSwitch], $sformatf("switch flagged at the takeover (status 0x%08h)",
+                                          status));
+  end
+  $display("local time step at the takeover %.3f ns", error_ns - last_held_ns);
   check(magnitude(error_ns - last_held_ns) <= 2.0, $sformatf(
         "local time moved %.3f ns at the takeover, at most 2 ns", error_ns - last_held_ns));
 
@@ -250,8 +271,9 @@ task automatic case_buildout();
   check(magnitude(residual_ns) < 0.25 * drift_ns, $sformatf(
         "offset within a quarter of the drift after %0d epochs (%.3f ns)", SettleEpochs,
         residual_ns));
-  reg_expect(chan_reg(0, ChanOutliers), 32'h0, "channel 0 outliers");
-  reg_expect(chan_reg(0, ChanIndexMismatches), 32'h0, "channel 0 index mismatches");
+  reg_expect(chan_reg(taken, ChanOutliers), 32'h0, $sformatf("channel %0d outliers", taken));
+  reg_expect(chan_reg(taken, ChanIndexMismatches), 32'h0, $sformatf(
+             "channel %0d index mismatches", taken));
 endtask
 
 // local time drifts in holdover first by less and then by more than half an epoch
@@ -747,4 +769,90 @@ task automatic case_gap_reacquire();
     check(first_record[c] >= 0, $sformatf(
           "channel %0d gives a record within five epochs of the signal's return", c));
   end
+endtask
+
+// a channel's markers move by one symbol for three epochs, then for good, then back;
+// the fourth outlier in a row reseeds that channel's average and the third does not
+
+task automatic shift_carrier(input int unsigned c, input int epoch, input real shift_ns);
+  wait_tb_ns(carrier[c].on_time_tb_ns(epoch) + 40_000.0);
+  carrier[c].delay_ns += shift_ns;
+endtask
+
+task automatic expect_outliers(input int epoch, input int unsigned count,
+                               input logic [7:0] eligible, input string what);
+  logic [31:0] data;
+  wait_tb_ns(carrier[0].on_time_tb_ns(epoch) + 45_000.0);
+  show_selector(what);
+  reg_expect(chan_reg(1, ChanOutliers), 32'(count), $sformatf("%s: channel 1 outliers", what));
+  reg_expect(chan_reg(0, ChanOutliers), 32'h0, $sformatf("%s: channel 0 outliers", what));
+  reg_read(RegSelEligible, data);
+  check(data[7:0] == eligible, $sformatf("%s: eligible 0x%02h, 0x%02h expected", what, data[7:0],
+                                         eligible));
+endtask
+
+task automatic case_reseed();
+  logic [31:0] status;
+  int unsigned loop_state;
+  int unsigned ref_channel;
+  bit ref_valid;
+  bit valid;
+  real before_ns;
+  real after_ns;
+  real buildout_ns;
+  int plain[2];
+  int shifted[2];
+
+  setup_time_run(5.0e6, 250, 19_994, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  monitor_records = 1'b1;
+  check_record_age = 1'b0;
+  wait_jam_and_track(0);
+  mean_error(11, 2, before_ns);
+  take_interrupts(status);
+  expect_outliers(12, 0, 8'h03, "epoch 12");
+
+  // three outliers, then an agreeing marker
+  shift_carrier(1, 13, SymbolNs5M);
+  shift_carrier(1, 16, -SymbolNs5M);
+  expect_outliers(19, 3, 8'h03, "after three outliers");
+
+  // four in a row reseed the average, which then sits one symbol from the reference's
+  shift_carrier(1, 20, SymbolNs5M);
+  expect_outliers(29, 7, 8'h01, "after the reseed");
+  plain[0] = find_record(0, epoch_index(0, 12), 0);
+  plain[1] = find_record(1, epoch_index(1, 12), 0);
+  shifted[0] = find_record(0, epoch_index(0, 27), 0);
+  shifted[1] = find_record(1, epoch_index(1, 27), 0);
+  check(plain[0] >= 0 && plain[1] >= 0 && shifted[0] >= 0 && shifted[1] >= 0,
+        "records of epochs 12 and 27 on both channels");
+  if (plain[0] >= 0 && plain[1] >= 0 && shifted[0] >= 0 && shifted[1] >= 0) begin
+    real step_ns;
+    step_ns = toa_diff(shifted[1], shifted[0]) - toa_diff(plain[1], plain[0]);
+    $display("channel 1's ToA in epoch 27 moved %.3f ns against channel 0", step_ns);
+    check(magnitude(step_ns - SymbolNs5M) < 20.0 && record_log[shifted[1]].toa_valid &&
+          record_log[shifted[1]].crc_ok, $sformatf("channel 1's markers %.3f ns late", step_ns));
+  end
+
+  // back to the old delay, four more outliers and a reseed, and eligible again
+  shift_carrier(1, 30, -SymbolNs5M);
+  expect_outliers(39, 11, 8'h03, "after the return");
+
+  for (int c = 0; c < NumChannels; c++) begin
+    reg_expect(chan_reg(c, ChanIndexMismatches), 32'h0, $sformatf("channel %0d index mismatches",
+                                                                  c));
+    reg_expect(chan_reg(c, ChanCrcErrors), 32'h0, $sformatf("channel %0d CRC errors", c));
+  end
+  take_interrupts(status);
+  check(!status[IntRefSwitch] && !status[IntRefLost] && !status[IntHoldover], $sformatf(
+        "reference kept through the reseeds (status 0x%08h)", status));
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(ref_valid && ref_channel == 0 && loop_state == LoopTrack, $sformatf(
+        "tracking channel 0 (state %0d, reference %0b on %0d)", loop_state, ref_valid,
+        ref_channel));
+  read_buildout(buildout_ns);
+  check(buildout_ns == 0.0, $sformatf("no build-out without a switch (%.5f ns)", buildout_ns));
+  mean_error(40, 2, after_ns);
+  $display("local time less master time %.3f ns before, %.3f ns after", before_ns, after_ns);
+  check(magnitude(after_ns - before_ns) <= 2.0, $sformatf(
+        "the other channel's reseeds do not move local time (%.3f ns)", after_ns - before_ns));
 endtask

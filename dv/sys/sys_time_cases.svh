@@ -388,3 +388,110 @@ task automatic case_index_wrap(input real rate);
            first_error_ns, error_ns);
   check(magnitude(error_ns - first_error_ns) < 10.0, "local time held to the master across the wrap");
 endtask
+
+// TIME_VALID at 4,000 epochs per second, one second after the jam, with three index
+// wraps and a second rollover in between. Local time runs at 15 ns per cycle and
+// every time in the carrier models is stretched by five, so the block sees 1 MBd
+// and 250 us epochs from the same sample stream as a 5 MBd run at 3 ns.
+
+task automatic case_time_valid();
+  localparam int FirstEpoch = 10;
+  logic [31:0] status;
+  logic [31:0] collected;
+  int unsigned loop_state;
+  int unsigned ref_channel;
+  bit ref_valid;
+  bit valid;
+  real first_error_ns;
+  real error_ns;
+  longint unsigned per_second;
+  int last_epoch;
+  int unsigned pps_count;
+  longint jam_cycle;
+  local_time_t value;
+  local_time_t expected;
+  real second_ns;
+
+  time_scale = 5.0;
+  per_second = longint'(5.0e6 / 250.0 / time_scale);
+  setup_time_run(5.0e6, 250, per_second - 6, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0 / time_scale,
+                 1'b1);
+  check(period_ns_value() == 32'd250_000 && per_second == 4000, $sformatf(
+        "epoch period %0d ns, %0d epochs per second", period_ns_value(), per_second));
+  check_record_age = 1'b0;
+  monitor_records = 1'b1;
+  second_last_index = int'((per_second - 1) % 1024);
+
+  // jam on the start-of-second epoch (epoch 6, n = 0)
+  wait_tb_ns(carrier[0].on_time_tb_ns(6) + 100_000.0);
+  take_interrupts(status);
+  check(status[IntJam], $sformatf("loop jammed at the start-of-second epoch (status 0x%08h)",
+                                  status));
+  jam_cycle = cycle;
+  pps_count = u_pps.edge_count;
+  captures_off();
+  check(time_valid === 1'b0 && time_valid_rise_cycle < 0, "TIME_VALID low after the jam");
+
+  wait_tb_ns(carrier[0].on_time_tb_ns(FirstEpoch));
+  local_error(first_error_ns);
+  take_interrupts(collected);
+  index_gaps = 0;
+  index_wraps = 0;
+  markers = '{default: 0};
+
+  // the local second after the jam's second starts with master epoch 4006; the 10 MHz
+  // edges are dropped as the run goes, because only their count is used
+  last_epoch = int'(2 * per_second) - int'(per_second - 6);
+  for (int e = 400; e < last_epoch; e += 400) begin
+    wait_tb_ns(carrier[0].on_time_tb_ns(e));
+    u_ten.edges.delete();
+    $display("epoch %0d: %0d records, %0d wraps, TIME_VALID %b", e, records_seen, index_wraps,
+             time_valid);
+  end
+  wait_tb_ns(carrier[0].on_time_tb_ns(last_epoch - 1) + 20_000.0);
+  check(time_valid === 1'b0 && u_pps.edge_count == pps_count, $sformatf(
+        "TIME_VALID low and no PPS strobe in the epoch before the second (%0d strobes)",
+        u_pps.edge_count - pps_count));
+
+  wait_tb_ns(carrier[0].on_time_tb_ns(last_epoch) + 20_000.0);
+  check(u_pps.edge_count == pps_count + 1, $sformatf("one PPS strobe after the jam, %0d seen",
+                                                     u_pps.edge_count - pps_count));
+  check(time_valid === 1'b1 && time_valid_rise_cycle == last_pps_cycle + 1, $sformatf(
+        "TIME_VALID rises in the cycle after the PPS strobe (rise %0d, strobe %0d)",
+        time_valid_rise_cycle, last_pps_cycle));
+  $display("TIME_VALID %.6f s of local time after the jam request",
+           real'(time_valid_rise_cycle - jam_cycle) * inc_ns(model_inc) * 1.0e-9);
+  read_time(value, expected);
+  second_ns = real'(time_read_cycle - read_offset_cycles - last_pps_cycle) * inc_ns(model_inc);
+  check(value.sec == 48'(MasterSeconds + 2) &&
+        magnitude(real'(value.ns) - second_ns) <= 2.0 * inc_ns(model_inc), $sformatf(
+        "PPS at local second %0d: read %0d ns into it, %.1f ns expected from the strobe",
+        value.sec, value.ns, second_ns));
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(valid && ref_valid && ref_channel == 0 && loop_state == LoopTrack, $sformatf(
+        "status: TIME_VALID %0b, state %0d, reference %0b on %0d", valid, loop_state, ref_valid,
+        ref_channel));
+  take_interrupts(status);
+  collected |= status;
+  check(collected[IntTimeValid], $sformatf("TIME_VALID interrupt (status 0x%08h)", collected));
+  check(!collected[IntRefSwitch] && !collected[IntRefLost] && !collected[IntHoldover], $sformatf(
+        "reference kept through the second (status 0x%08h)", collected));
+
+  // the records of the next second's first epoch follow the rollover
+  wait_tb_ns(carrier[0].on_time_tb_ns(last_epoch + 2) + 20_000.0);
+  check(index_wraps == 6, $sformatf("three index wraps on each channel (%0d)", index_wraps));
+  check(index_gaps == 0, $sformatf("no epoch missing from the records (%0d gaps)", index_gaps));
+  for (int c = 0; c < NumChannels; c++) begin
+    check(markers[c] == last_epoch + 2 - FirstEpoch, $sformatf(
+          "channel %0d: %0d markers from epoch %0d to %0d", c, markers[c], FirstEpoch,
+          last_epoch + 1));
+    reg_expect(chan_reg(c, ChanIndexMismatches), 32'h0, $sformatf("channel %0d index mismatches",
+                                                                  c));
+    reg_expect(chan_reg(c, ChanOutliers), 32'h0, $sformatf("channel %0d outliers", c));
+  end
+  local_error(error_ns);
+  $display("local time less master time: %.3f ns after the jam, %.3f ns at TIME_VALID",
+           first_error_ns, error_ns);
+  check(magnitude(error_ns - first_error_ns) < 10.0 * time_scale, $sformatf(
+        "local time held to the master through the second (%.3f ns)", error_ns - first_error_ns));
+endtask

@@ -56,3 +56,12 @@ sys_sync_reset_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,18,+CASE=sync_reset +WATCHD
 
 TESTS += sys_gap_reacquire
 sys_gap_reacquire_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,19,+CASE=gap_reacquire +WATCHDOG=4000000)
+
+TESTS += sys_reseed
+sys_reseed_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,20,+CASE=reseed +WATCHDOG=900000)
+
+TESTS += sys_buildout_switch
+sys_buildout_switch_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,21,+CASE=buildout_switch +WATCHDOG=9000000)
+
+TESTS += sys_time_valid_4k
+sys_time_valid_4k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,22,+CASE=time_valid_4k +WATCHDOG=70500000)
