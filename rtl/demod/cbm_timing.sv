@@ -488,8 +488,8 @@ module cbm_timing
   assign interp_o = s11_q;
 
   // gardner operands
-  // The real parts are read and multiplied a cycle ahead of the imaginary parts, in the
-  // second cycle of the previous slot, so that both share the detector's multipliers.
+  // The real parts are read a stage early and multiplied a cycle ahead of the imaginary
+  // parts, so that both share the detector's multipliers.
   sample_t s10_last_on_re;
   sample_t s10_last_mid_re;
   logic s11_active;
