@@ -300,11 +300,11 @@ Holdover. Each applied update also runs two averages with shift h = ``hold_avg_s
     D <- D + ((I - I_prev) - D) >> h
 
 seeded with A = I and D = 0 by the first update after the soft reset. The averages are
-computed while the update waits for its release, so h is read six cycles before the
+computed while the update waits for its release, so h is read eight cycles before the
 update is applied. On entry, the holdover value H is set to A (to I if no update has been
-applied), and each epoch tick adds D, saturated to 64 bits. F is the top 40 bits of H. When the selector has a live reference
-again, the next update leaves holdover: I is set to H, the state becomes ``LoopTrack`` and
-the update is applied as usual.
+applied), and each epoch tick adds D, saturated to 64 bits. F is the top 40 bits of H.
+When the selector has a live reference again, the next update leaves holdover: I is set
+to H, the state becomes ``LoopTrack`` and the update is applied as usual.
 
 Preload. A preload (``preload_i``) loads I, A and H with the value, clears D and the
 saturation flag and sets F to the value's top 40 bits at once. An update in progress is

@@ -39,8 +39,6 @@ module cbm_dpll
   localparam int unsigned ProductW = PhaseErrW + GainMantW;
   localparam int unsigned LiftedW = ProductW + GainLift;
   localparam int unsigned TermW = LoopIntegW + 2;
-  localparam int unsigned TermLowW = TermW / 2;
-  localparam int unsigned IntegLowW = LoopIntegW / 2;
   localparam int unsigned MantCountW = 5;
   localparam int unsigned AcqIndexW = 2;
   localparam logic signed [LoopIntegW-1:0] IntegMax = {1'b0, {(LoopIntegW - 1) {1'b1}}};
@@ -58,12 +56,9 @@ module cbm_dpll
     CalcCombine,
     CalcFreq,
     CalcDrift,
-    CalcDriftHigh,
     CalcDriftDiff,
-    CalcDriftDiffHigh,
     CalcScale,
     CalcAverage,
-    CalcAverageHigh,
     CalcWait
   } calc_e;
 
@@ -93,11 +88,6 @@ module cbm_dpll
   logic signed [LoopIntegW-1:0] avg_drift_step_q;
   logic signed [LoopIntegW-1:0] avg_freq_next_q;
   logic signed [LoopIntegW-1:0] avg_drift_next_q;
-  logic [1:0] carry_q;
-  logic [TermW-1:0] next_wide;
-  logic [TermW-1:0] integ_wide;
-  logic [TermW-1:0] avg_freq_wide;
-  logic [TermW-1:0] avg_drift_wide;
 
   logic signed [LoopIntegW-1:0] integ_q;
   logic integ_sat_q;
@@ -196,7 +186,6 @@ module cbm_dpll
       avg_drift_step_q <= '0;
       avg_freq_next_q <= '0;
       avg_drift_next_q <= '0;
-      carry_q <= '0;
       apply_q <= 1'b0;
     end else if (soft_rst_i || preload_i || time_load_i) begin
       calc_q <= CalcIdle;
@@ -265,31 +254,13 @@ module cbm_dpll
         end
 
         // holdover averages, ready before the update is applied
-        // the wide sums take two steps, the low part and its carry first
         CalcDrift: begin
-          {carry_q[0], drift_q[TermLowW-1:0]} <= {1'b0, next_wide[TermLowW-1:0]}
-                                               - {1'b0, integ_wide[TermLowW-1:0]};
-          {carry_q[1], freq_diff_q[TermLowW-1:0]} <= {1'b0, next_wide[TermLowW-1:0]}
-                                                   - {1'b0, avg_freq_wide[TermLowW-1:0]};
-          calc_q <= CalcDriftHigh;
-        end
-        CalcDriftHigh: begin
-          drift_q[TermW-1:TermLowW] <= next_wide[TermW-1:TermLowW] - integ_wide[TermW-1:TermLowW]
-                                     - (TermW - TermLowW)'(carry_q[0]);
-          freq_diff_q[TermW-1:TermLowW] <= next_wide[TermW-1:TermLowW]
-                                         - avg_freq_wide[TermW-1:TermLowW]
-                                         - (TermW - TermLowW)'(carry_q[1]);
+          drift_q <= TermW'(integ_next_q) - TermW'(integ_q);
+          freq_diff_q <= TermW'(integ_next_q) - TermW'(avg_freq_q);
           calc_q <= CalcDriftDiff;
         end
         CalcDriftDiff: begin
-          {carry_q[0], drift_diff_q[TermLowW-1:0]} <= {1'b0, drift_q[TermLowW-1:0]}
-                                                    - {1'b0, avg_drift_wide[TermLowW-1:0]};
-          calc_q <= CalcDriftDiffHigh;
-        end
-        CalcDriftDiffHigh: begin
-          drift_diff_q[TermW-1:TermLowW] <= drift_q[TermW-1:TermLowW]
-                                          - avg_drift_wide[TermW-1:TermLowW]
-                                          - (TermW - TermLowW)'(carry_q[0]);
+          drift_diff_q <= drift_q - TermW'(avg_drift_q);
           calc_q <= CalcScale;
         end
         CalcScale: begin
@@ -298,19 +269,8 @@ module cbm_dpll
           calc_q <= CalcAverage;
         end
         CalcAverage: begin
-          {carry_q[0], avg_freq_next_q[IntegLowW-1:0]} <= {1'b0, avg_freq_q[IntegLowW-1:0]}
-                                                        + {1'b0, avg_freq_step_q[IntegLowW-1:0]};
-          {carry_q[1], avg_drift_next_q[IntegLowW-1:0]} <= {1'b0, avg_drift_q[IntegLowW-1:0]}
-                                                         + {1'b0, avg_drift_step_q[IntegLowW-1:0]};
-          calc_q <= CalcAverageHigh;
-        end
-        CalcAverageHigh: begin
-          avg_freq_next_q[LoopIntegW-1:IntegLowW] <= avg_freq_q[LoopIntegW-1:IntegLowW]
-                                                   + avg_freq_step_q[LoopIntegW-1:IntegLowW]
-                                                   + (LoopIntegW - IntegLowW)'(carry_q[0]);
-          avg_drift_next_q[LoopIntegW-1:IntegLowW] <= avg_drift_q[LoopIntegW-1:IntegLowW]
-                                                    + avg_drift_step_q[LoopIntegW-1:IntegLowW]
-                                                    + (LoopIntegW - IntegLowW)'(carry_q[1]);
+          avg_freq_next_q <= avg_freq_q + avg_freq_step_q;
+          avg_drift_next_q <= avg_drift_q + avg_drift_step_q;
           calc_q <= CalcWait;
         end
         default: begin
@@ -322,10 +282,6 @@ module cbm_dpll
     end
   end
 
-  assign next_wide = TermW'(integ_next_q);
-  assign integ_wide = TermW'(integ_q);
-  assign avg_freq_wide = TermW'(avg_freq_q);
-  assign avg_drift_wide = TermW'(avg_drift_q);
   assign hold_sum = TermW'(hold_q) + TermW'(avg_drift_q);
 
   always_comb begin
