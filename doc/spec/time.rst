@@ -27,10 +27,10 @@ The accumulator is a one-cycle recurrence on the nanoseconds and fraction taken 
 by side, and the sign of the second picks one. The seconds count takes the wrap one cycle
 later, and the published time is the realigned copy delayed to match the edge
 generators, so every published value is a consistent (seconds, ns, fraction) triple.
-The sum of the nominal increment and the loop word is formed over two register stages,
-the low half and its carry first. ``nominal_inc`` and ``code_scale`` are registered once
-inside the NCO before use, so a new nominal increment takes one cycle longer to reach
-``increment_o`` than a new loop word.
+The sum of the nominal increment and the loop word is registered and clamped in the next
+stage. ``nominal_inc`` and ``code_scale`` are registered once inside the NCO before use,
+so a new nominal increment takes one cycle longer to reach ``increment_o`` than a new loop
+word.
 
 The NCO publishes ``time_o`` and ``increment_o``, the increment of the interval that
 starts at ``time_o``. In a cycle that is not a step cycle (below), the next cycle's

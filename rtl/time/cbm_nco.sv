@@ -31,9 +31,7 @@ module cbm_nco
   `include "cbm_assert.svh"
 
   localparam int unsigned EdgeLatency = 5;
-  localparam int unsigned SumW = IncW + 1;
-  localparam int unsigned IncLowW = (SumW + 1) / 2;
-  localparam int unsigned IncHighW = SumW + 1 - IncLowW;
+  localparam int unsigned SumW = IncW + 2;
   localparam int unsigned WrapW = NsW + 2;
   localparam logic [PeriodW-1:0] PpsPeriod = PeriodW'(NsPerSecond);
   localparam logic [PeriodW-1:0] TenMegPeriod = PeriodW'(100);
@@ -54,14 +52,7 @@ module cbm_nco
   // increment in force
   logic [IncW-1:0] nominal_q;
   logic [31:0] code_scale_q;
-  logic [SumW:0] nominal_wide;
-  logic [SumW:0] freq_wide;
-  logic [IncLowW-1:0] inc_low_q;
-  logic inc_carry_q;
-  logic [IncHighW-1:0] nominal_high_q;
-  logic [IncHighW-1:0] freq_high_q;
-  logic signed [IncHighW-1:0] inc_high;
-  logic [SumW:0] inc_sum;
+  logic signed [SumW-1:0] inc_sum_q;
   logic [IncW-1:0] inc_q;
 
   // jam pipeline
@@ -130,36 +121,24 @@ module cbm_nco
     end
   end
 
-  // nominal plus loop word over two stages, the low part and its carry first
-  assign nominal_wide = {2'b00, nominal_q};
-  assign freq_wide = (SumW + 1)'(freq_i);
-
+  // nominal plus loop word, clamped in the next stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inc_low_q <= ResetInc[IncLowW-1:0];
-      inc_carry_q <= 1'b0;
-      nominal_high_q <= IncHighW'({2'b00, ResetInc} >> IncLowW);
-      freq_high_q <= '0;
+      inc_sum_q <= SumW'(ResetInc);
     end else begin
-      {inc_carry_q, inc_low_q} <= {1'b0, nominal_wide[IncLowW-1:0]} + {1'b0, freq_wide[IncLowW-1:0]};
-      nominal_high_q <= nominal_wide[SumW:IncLowW];
-      freq_high_q <= freq_wide[SumW:IncLowW];
+      inc_sum_q <= $signed({2'b00, nominal_q}) + SumW'(freq_i);
     end
   end
-
-  // the sum is kept above zero and below 16 ns
-  assign inc_high = nominal_high_q + freq_high_q + IncHighW'(inc_carry_q);
-  assign inc_sum = {inc_high, inc_low_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_q <= ResetInc;
-    end else if (inc_high < 0 || (inc_high == '0 && inc_low_q == '0)) begin
+    end else if (inc_sum_q <= 0) begin
       inc_q <= IncW'(1);
-    end else if (inc_sum[SumW:IncW] != '0) begin
+    end else if (inc_sum_q[SumW-2:IncW] != '0) begin
       inc_q <= IncMax;
     end else begin
-      inc_q <= inc_sum[IncW-1:0];
+      inc_q <= inc_sum_q[IncW-1:0];
     end
   end
 
