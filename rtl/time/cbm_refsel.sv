@@ -44,7 +44,6 @@ module cbm_refsel
   localparam int unsigned IndexCountW = 4;
   localparam int unsigned ScanW = $clog2(NumChannels + 1);
   localparam int unsigned DiffW = NsW + 3 + ToaFracW;
-  localparam int unsigned SecLowW = (SecW + 1) / 2;
   localparam logic signed [WideW-1:0] SecondNs = WideW'(NsPerSecond);
   localparam logic signed [PhaseErrW-1:0] PhaseMax = {1'b0, {(PhaseErrW - 1) {1'b1}}};
   localparam logic signed [PhaseErrW-1:0] PhaseMin = {1'b1, {(PhaseErrW - 1) {1'b0}}};
@@ -159,8 +158,6 @@ module cbm_refsel
   logic signed [DiffW-1:0] pair_threshold;
   logic signed [WideW-1:0] pair_ns;
   logic work_lock;
-  logic [SecLowW:0] sec_low_q;
-  logic [SecW-SecLowW:0] sec_high;
   logic signed [SecW:0] sec_diff_q;
   logic [SecW-1:0] sec_before_q;
   logic signed [WideW-1:0] sec_term;
@@ -213,10 +210,6 @@ module cbm_refsel
   assign ref_lost = ref_live_q && lost_now[ref_q];
 
   // master time of the marker and its offset
-  // the seconds difference takes two cycles, the low part and its borrow first
-  assign sec_high = (SecW + 1 - SecLowW)'(work_q.toa.sec[SecW-1:SecLowW])
-                  - (SecW + 1 - SecLowW)'(work_q.timecode.sec[SecW-1:SecLowW])
-                  - (SecW + 1 - SecLowW)'(sec_low_q[SecLowW]);
   assign sec_near = (sec_diff_q >= -1) && (sec_diff_q <= 1);
   assign sec_term = (sec_diff_q == 1) ? SecondNs : ((sec_diff_q == -1) ? -SecondNs : '0);
   assign toa_rel = sec_term + WideW'(work_q.toa.ns);
@@ -305,7 +298,6 @@ module cbm_refsel
       below_q <= 1'b0;
       base_cleared_q <= 1'b0;
       sec_diff_q <= '0;
-      sec_low_q <= '0;
       sec_before_q <= '0;
       average_read_q <= '0;
       deviation_q <= '0;
@@ -360,8 +352,7 @@ module cbm_refsel
       eligible_q <= eligible;
 
       // operands that hold still during service, registered a cycle ahead of use
-      sec_low_q <= {1'b0, work_q.toa.sec[SecLowW-1:0]} - {1'b0, work_q.timecode.sec[SecLowW-1:0]};
-      sec_diff_q <= {sec_high, sec_low_q[SecLowW-1:0]};
+      sec_diff_q <= (SecW + 1)'(work_q.toa.sec) - (SecW + 1)'(work_q.timecode.sec);
       sec_before_q <= SecW'(sec_diff_q - 1'b1);
       toa_rel_q <= toa_rel;
       limit_q <= WideW'(NsPerSecond) - span_q;
