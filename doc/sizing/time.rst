@@ -44,8 +44,8 @@ the RTL matches the modeled arithmetic exactly.
      - ``make test-frame_sweep``
    * - ``cbm_epoch_arith``
      - ``mul_hi_q``, ``mul_b_q`` into ``offset_q``, ``m2_square_q`` and ``diff_q``
-     - radix-4 shift-add multiplier, two bits of b in two cycles: offset D times the
-       increment, m2 squared, n times m4
+     - shift-add multiplier, one bit of b per cycle: offset D times the increment, m2
+       squared, n times m4
      - 64 x 40 bits
      - ``make test-frame_sweep``
 

@@ -333,11 +333,11 @@ which the channel's record leaves is accepted. The record of a request leaves ex
 ``EpochLatency`` cycles after ``request_i`` (4,096 in both builds), so records leave in the
 order of their requests, and because frame sync emits one event per cycle no two records
 leave in the same cycle. One shared sequential unit serves the pending entries, lowest
-channel first, in 384 cycles each. Eight requests that arrive within 16 cycles are all
-served 3,074 cycles after the first (``make test-frame_epoch_queue``), well inside
-``EpochLatency``. A channel reset does not touch a pending entry,
-whose record carries the old ``gen``. At legal epoch rates an entry is free long before
-the channel's next request, because an epoch lasts at least 16,667 cycles.
+channel first, in at most 418 cycles each. Eight requests that arrive within 16 cycles are
+all served 3,346 cycles after the first (``make test-frame_epoch_queue``), well inside
+``EpochLatency``. A channel reset does not touch a pending entry, whose record carries the
+old ``gen``. At legal epoch rates an entry is free long before the channel's next request,
+because an epoch lasts at least 16,667 cycles.
 
 **Intercept.** With P the snapshot's ``newest`` and F its stamp's frame,
 

@@ -35,10 +35,7 @@ module cbm_epoch_arith
   localparam int unsigned SqrtOutW = SqrtInW / 2;
   localparam int unsigned RemW = SqrtOutW + 2;
   localparam int unsigned CountW = 7;
-  localparam int unsigned MulSumW = MulAW + 2;
-  localparam int unsigned MulLowW = MulSumW / 2;
-  localparam int unsigned MulDigits = MulBW / 2;
-  localparam int unsigned MulCountW = $clog2(MulDigits);
+  localparam int unsigned MulCountW = $clog2(MulBW);
 
   // fixed-point formats
   localparam int unsigned NumW = SumW + 10;
@@ -50,44 +47,28 @@ module cbm_epoch_arith
   localparam logic [DivNW-1:0] IcptHalf = DivNW'(130);
   localparam int unsigned IcptRemW = 9;
   localparam logic signed [TimeW-1:0] SecondUnits = TimeW'(64'(NsPerSecond) << ToaFracW);
-
-  // wide sums take two steps, the low part and its carry first
-  localparam int unsigned SumLowW = SumW / 2;
-  localparam int unsigned NumLowW = NumW / 2;
-  localparam int unsigned DivLowW = DivNW / 2;
   localparam int unsigned DeltaFullW = PosW + 5;
-  localparam int unsigned DeltaLowW = DeltaFullW / 2;
-  localparam int unsigned OffsetLowW = OffsetW / 2;
-  localparam int unsigned DiffLowW = SqrtInW / 2;
 
   typedef enum logic [4:0] {
     StIdle,
     StRelative,
-    StRelativeHigh,
     StRelative2,
-    StRelative2High,
     StNumerator,
-    StNumeratorHigh,
     StNumerator2,
-    StNumerator2High,
     StIcptStart,
     StIcptDivide,
     StIntercept,
     StDelta,
-    StDeltaHigh,
     StRange,
     StConvMultiply,
     StOffset,
-    StOffsetHigh,
     StOffset2,
-    StOffset2High,
     StTimeSum,
     StTimeStore,
     StTimeWrap,
     StSquareM2,
     StScaleM4,
     StDifference,
-    StDifferenceHigh,
     StSqrt,
     StRatio,
     StRatioDivide,
@@ -115,7 +96,6 @@ module cbm_epoch_arith
   logic signed [NumW-1:0] num_q;
   logic signed [PosW-1:0] delta_q;
   logic signed [DeltaFullW-1:0] delta_full_q;
-  logic [1:0] carry_q;
   logic signed [DeltaW-1:0] conv_q;
   logic signed [OffsetW-1:0] offset_q;
   logic signed [TimeW-1:0] time_q;
@@ -124,103 +104,41 @@ module cbm_epoch_arith
   logic [2*MulBW-1:0] m2_square_q;
   logic signed [SqrtInW-1:0] diff_q;
 
-  // radix-4 shift-add multiplier, two bits of b in two cycles, started by the sequence
-  typedef enum logic [2:0] {
-    MulIdle,
-    MulTripleLow,
-    MulTripleHigh,
-    MulStepLow,
-    MulStepHigh
-  } mul_state_e;
-
-  mul_state_e mul_state_q;
+  // shift-add multiplier, one bit of b per cycle, started by the sequence
+  logic mul_busy_q;
   logic [MulCountW-1:0] mul_count_q;
   logic [MulAW-1:0] mul_a_q;
-  logic [MulSumW-1:0] mul_triple_q;
   logic [MulAW-1:0] mul_hi_q;
   logic [MulBW-1:0] mul_b_q;
-  logic [MulLowW-1:0] mul_low_q;
-  logic mul_carry_q;
   logic mul_start;
   logic [MulAW-1:0] mul_a_start;
   logic [MulBW-1:0] mul_b_start;
   logic mul_done;
-  logic [MulSumW-1:0] mul_a_wide;
-  logic [MulSumW-1:0] mul_double;
-  logic [MulSumW-1:0] mul_addend;
-  logic [MulSumW-1:0] mul_hi_wide;
-  logic [MulSumW-1:0] mul_sum;
+  logic [MulAW:0] mul_sum;
   logic [MulAW+MulBW-1:0] mul_product;
 
-  assign mul_a_wide = MulSumW'(mul_a_q);
-  assign mul_double = mul_a_wide << 1;
-  assign mul_hi_wide = MulSumW'(mul_hi_q);
-
-  always_comb begin
-    unique case (mul_b_q[1:0])
-      2'd0: mul_addend = '0;
-      2'd1: mul_addend = mul_a_wide;
-      2'd2: mul_addend = mul_double;
-      default: mul_addend = mul_triple_q;
-    endcase
-  end
-
-  assign mul_sum = {mul_hi_wide[MulSumW-1:MulLowW] + mul_addend[MulSumW-1:MulLowW]
-                    + (MulSumW - MulLowW)'(mul_carry_q), mul_low_q};
+  assign mul_sum = {1'b0, mul_hi_q} + {1'b0, (mul_b_q[0] ? mul_a_q : '0)};
   assign mul_product = {mul_hi_q, mul_b_q};
-  assign mul_done = (mul_state_q == MulStepHigh) && (mul_count_q == MulCountW'(MulDigits - 1));
+  assign mul_done = mul_busy_q && (mul_count_q == MulCountW'(MulBW - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_state_q <= MulIdle;
+      mul_busy_q <= 1'b0;
       mul_count_q <= '0;
       mul_a_q <= '0;
-      mul_triple_q <= '0;
       mul_hi_q <= '0;
       mul_b_q <= '0;
-      mul_low_q <= '0;
-      mul_carry_q <= 1'b0;
-    end else begin
-      unique case (mul_state_q)
-        MulIdle: begin
-          if (mul_start) begin
-            mul_a_q <= mul_a_start;
-            mul_b_q <= mul_b_start;
-            mul_hi_q <= '0;
-            mul_count_q <= '0;
-            mul_state_q <= MulTripleLow;
-          end
-        end
-
-        // 3 a for the digit 3, in two steps
-        MulTripleLow: begin
-          {mul_carry_q, mul_triple_q[MulLowW-1:0]} <= {1'b0, mul_a_wide[MulLowW-1:0]}
-                                                    + {1'b0, mul_double[MulLowW-1:0]};
-          mul_state_q <= MulTripleHigh;
-        end
-
-        MulTripleHigh: begin
-          mul_triple_q[MulSumW-1:MulLowW] <= mul_a_wide[MulSumW-1:MulLowW]
-                                          + mul_double[MulSumW-1:MulLowW]
-                                          + (MulSumW - MulLowW)'(mul_carry_q);
-          mul_state_q <= MulStepLow;
-        end
-
-        MulStepLow: begin
-          {mul_carry_q, mul_low_q} <= {1'b0, mul_hi_wide[MulLowW-1:0]}
-                                    + {1'b0, mul_addend[MulLowW-1:0]};
-          mul_state_q <= MulStepHigh;
-        end
-
-        MulStepHigh: begin
-          mul_hi_q <= mul_sum[MulSumW-1:2];
-          mul_b_q <= {mul_sum[1:0], mul_b_q[MulBW-1:2]};
-          mul_count_q <= mul_count_q + 1'b1;
-          mul_state_q <= mul_done ? MulIdle : MulStepLow;
-        end
-
-        default: mul_state_q <= MulIdle;
-      endcase
+    end else if (mul_start) begin
+      mul_busy_q <= 1'b1;
+      mul_count_q <= '0;
+      mul_a_q <= mul_a_start;
+      mul_b_q <= mul_b_start;
+      mul_hi_q <= '0;
+    end else if (mul_busy_q) begin
+      mul_busy_q <= !mul_done;
+      mul_count_q <= mul_count_q + 1'b1;
+      mul_hi_q <= mul_sum[MulAW:1];
+      mul_b_q <= {mul_sum[0], mul_b_q[MulBW-1:1]};
     end
   end
 
@@ -276,7 +194,7 @@ module cbm_epoch_arith
   logic signed [MulBW+1:0] ratio_den;
   logic [DivNW:0] ratio_rounded;
 
-  // |num| + 130, rounding half away from zero in the divide below
+  // intercept sign and dividend
   assign num_negative = num_q[NumW-1];
   assign num_extended = DivNW'(num_q);
 
@@ -351,7 +269,6 @@ module cbm_epoch_arith
       num_q <= '0;
       delta_q <= '0;
       delta_full_q <= '0;
-      carry_q <= '0;
       conv_q <= '0;
       offset_q <= '0;
       time_q <= '0;
@@ -394,96 +311,47 @@ module cbm_epoch_arith
 
         // sums relative to the newest position: S0 - 64 p, S1 - 2016 p
         StRelative: begin
-          {carry_q[0], rel0_q[SumLowW-1:0]} <= {1'b0, sum0_q[SumLowW-1:0]}
-                                             - {1'b0, newest_times64[SumLowW-1:0]};
-          {carry_q[1], rel1_q[SumLowW-1:0]} <= {1'b0, sum1_q[SumLowW-1:0]}
-                                             - {1'b0, newest_times2048[SumLowW-1:0]};
+          rel0_q <= sum0_q - newest_times64;
+          rel1_q <= sum1_q - newest_times2048;
           delta_q <= newest_q - {stamp_frame_q, MuW'(0)};
           stamp_round_q <= OffsetW'({stamp_time_q.ns, stamp_time_q.frac})
                          + (OffsetW'(1) << (NsFracW - ToaFracW - 1));
-          state_q <= StRelativeHigh;
-        end
-
-        StRelativeHigh: begin
-          rel0_q[SumW-1:SumLowW] <= sum0_q[SumW-1:SumLowW] - newest_times64[SumW-1:SumLowW]
-                                  - (SumW - SumLowW)'(carry_q[0]);
-          rel1_q[SumW-1:SumLowW] <= sum1_q[SumW-1:SumLowW] - newest_times2048[SumW-1:SumLowW]
-                                  - (SumW - SumLowW)'(carry_q[1]);
           state_q <= StRelative2;
         end
 
         StRelative2: begin
-          {carry_q[0], rel1_q[SumLowW-1:0]} <= {1'b0, rel1_q[SumLowW-1:0]}
-                                             + {1'b0, newest_times32[SumLowW-1:0]};
-          state_q <= StRelative2High;
-        end
-
-        StRelative2High: begin
-          rel1_q[SumW-1:SumLowW] <= rel1_q[SumW-1:SumLowW] + newest_times32[SumW-1:SumLowW]
-                                  + (SumW - SumLowW)'(carry_q[0]);
+          rel1_q <= rel1_q + newest_times32;
           state_q <= StNumerator;
         end
 
         // 254 S0 - 6 S1
         StNumerator: begin
-          {carry_q[0], num_q[NumLowW-1:0]} <= {1'b0, num_shift8[NumLowW-1:0]}
-                                            - {1'b0, num_shift1[NumLowW-1:0]};
-          {carry_q[1], part_q[NumLowW-1:0]} <= {1'b0, part_shift2[NumLowW-1:0]}
-                                             + {1'b0, part_shift1[NumLowW-1:0]};
-          state_q <= StNumeratorHigh;
-        end
-
-        StNumeratorHigh: begin
-          num_q[NumW-1:NumLowW] <= num_shift8[NumW-1:NumLowW] - num_shift1[NumW-1:NumLowW]
-                                 - (NumW - NumLowW)'(carry_q[0]);
-          part_q[NumW-1:NumLowW] <= part_shift2[NumW-1:NumLowW] + part_shift1[NumW-1:NumLowW]
-                                  + (NumW - NumLowW)'(carry_q[1]);
+          num_q <= num_shift8 - num_shift1;
+          part_q <= part_shift2 + part_shift1;
           state_q <= StNumerator2;
         end
 
         StNumerator2: begin
-          {carry_q[0], num_q[NumLowW-1:0]} <= {1'b0, num_q[NumLowW-1:0]} - {1'b0, part_q[NumLowW-1:0]};
-          state_q <= StNumerator2High;
-        end
-
-        StNumerator2High: begin
-          num_q[NumW-1:NumLowW] <= num_q[NumW-1:NumLowW] - part_q[NumW-1:NumLowW]
-                                 - (NumW - NumLowW)'(carry_q[0]);
+          num_q <= num_q - part_q;
           state_q <= StIcptStart;
         end
 
         // |num| + 130, which rounds half away from zero in the divide below
         StIcptStart: begin
-          if (num_negative) begin
-            {carry_q[0], div_n_q[DivLowW-1:0]} <= {1'b0, IcptHalf[DivLowW-1:0]}
-                                                - {1'b0, num_extended[DivLowW-1:0]};
-          end else begin
-            {carry_q[0], div_n_q[DivLowW-1:0]} <= {1'b0, num_extended[DivLowW-1:0]}
-                                                + {1'b0, IcptHalf[DivLowW-1:0]};
-          end
-          state_q <= StIcptDivide;
-          count_q <= '0;
+          div_n_q <= num_negative ? IcptHalf - num_extended : num_extended + IcptHalf;
           div_rem_q <= '0;
           div_d_q <= IcptDivisor;
+          count_q <= '0;
+          state_q <= StIcptDivide;
         end
 
         // (|num| + 130) / 260
         StIcptDivide: begin
-          if (count_q == '0) begin
-            if (num_negative) begin
-              div_n_q[DivNW-1:DivLowW] <= IcptHalf[DivNW-1:DivLowW] - num_extended[DivNW-1:DivLowW]
-                                        - (DivNW - DivLowW)'(carry_q[0]);
-            end else begin
-              div_n_q[DivNW-1:DivLowW] <= num_extended[DivNW-1:DivLowW] + IcptHalf[DivNW-1:DivLowW]
-                                        + (DivNW - DivLowW)'(carry_q[0]);
-            end
-          end else begin
-            div_n_q <= {div_n_q[DivNW-2:0], !icpt_trial[IcptRemW+1]};
-            div_rem_q <= icpt_trial[IcptRemW+1] ? DivDW'(div_shifted[IcptRemW:0])
-                                                : DivDW'(icpt_trial[IcptRemW:0]);
-            if (count_q == CountW'(DivNW)) begin
-              state_q <= StIntercept;
-            end
+          div_n_q <= {div_n_q[DivNW-2:0], !icpt_trial[IcptRemW+1]};
+          div_rem_q <= icpt_trial[IcptRemW+1] ? DivDW'(div_shifted[IcptRemW:0])
+                                              : DivDW'(icpt_trial[IcptRemW:0]);
+          if (count_q == CountW'(DivNW - 1)) begin
+            state_q <= StIntercept;
           end
         end
 
@@ -495,15 +363,7 @@ module cbm_epoch_arith
 
         // 16 D plus the intercept
         StDelta: begin
-          {carry_q[0], delta_full_q[DeltaLowW-1:0]} <= {1'b0, delta_scaled[DeltaLowW-1:0]}
-                                                     + {1'b0, conv_extended[DeltaLowW-1:0]};
-          state_q <= StDeltaHigh;
-        end
-
-        StDeltaHigh: begin
-          delta_full_q[DeltaFullW-1:DeltaLowW] <= delta_scaled[DeltaFullW-1:DeltaLowW]
-                                                + conv_extended[DeltaFullW-1:DeltaLowW]
-                                                + (DeltaFullW - DeltaLowW)'(carry_q[0]);
+          delta_full_q <= delta_scaled + conv_extended;
           state_q <= StRange;
         end
 
@@ -524,37 +384,13 @@ module cbm_epoch_arith
 
         // the product with the sign of D
         StOffset: begin
-          if (conv_q[DeltaW-1]) begin
-            {carry_q[0], offset_q[OffsetLowW-1:0]} <= (OffsetLowW + 1)'(0)
-                                                    - {1'b0, conv_scaled[OffsetLowW-1:0]};
-          end else begin
-            {carry_q[0], offset_q[OffsetLowW-1:0]} <= {1'b0, conv_scaled[OffsetLowW-1:0]};
-          end
-          state_q <= StOffsetHigh;
-        end
-
-        StOffsetHigh: begin
-          if (conv_q[DeltaW-1]) begin
-            offset_q[OffsetW-1:OffsetLowW] <= (OffsetW - OffsetLowW)'(0)
-                                            - conv_scaled[OffsetW-1:OffsetLowW]
-                                            - (OffsetW - OffsetLowW)'(carry_q[0]);
-          end else begin
-            offset_q[OffsetW-1:OffsetLowW] <= conv_scaled[OffsetW-1:OffsetLowW];
-          end
+          offset_q <= conv_q[DeltaW-1] ? -$signed(conv_scaled) : $signed(conv_scaled);
           state_q <= StOffset2;
         end
 
         // group delay is in 2^-16 ns, the offset in 2^-48 ns
         StOffset2: begin
-          {carry_q[0], offset_q[OffsetLowW-1:0]} <= {1'b0, offset_q[OffsetLowW-1:0]}
-                                                  - {1'b0, delay_scaled[OffsetLowW-1:0]};
-          state_q <= StOffset2High;
-        end
-
-        StOffset2High: begin
-          offset_q[OffsetW-1:OffsetLowW] <= offset_q[OffsetW-1:OffsetLowW]
-                                          - delay_scaled[OffsetW-1:OffsetLowW]
-                                          - (OffsetW - OffsetLowW)'(carry_q[0]);
+          offset_q <= offset_q - $signed(delay_scaled);
           state_q <= StTimeSum;
         end
 
@@ -604,15 +440,7 @@ module cbm_epoch_arith
 
         // 2 m2^2 - n m4
         StDifference: begin
-          {carry_q[0], diff_q[DiffLowW-1:0]} <= {1'b0, square_doubled[DiffLowW-1:0]}
-                                              - {1'b0, m4_scaled[DiffLowW-1:0]};
-          state_q <= StDifferenceHigh;
-        end
-
-        StDifferenceHigh: begin
-          diff_q[SqrtInW-1:DiffLowW] <= square_doubled[SqrtInW-1:DiffLowW]
-                                      - m4_scaled[SqrtInW-1:DiffLowW]
-                                      - (SqrtInW - DiffLowW)'(carry_q[0]);
+          diff_q <= square_doubled - m4_scaled;
           state_q <= StSqrt;
           count_q <= '0;
         end
@@ -693,7 +521,7 @@ module cbm_epoch_arith
   assign busy_o = (state_q != StIdle);
 
   `CBM_ASSERT_NEVER(a_start_busy, start_i && busy_o, clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(a_mul_start_busy, mul_start && mul_state_q != MulIdle, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_mul_start_busy, mul_start && mul_busy_q, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_divisor_zero,
                     (state_q == StIcptDivide || state_q == StRatioDivide) && div_d_q == '0, clk_i,
