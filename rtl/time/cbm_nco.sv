@@ -66,7 +66,6 @@ module cbm_nco
   logic signed [SecW-1:0] jam2_sec_q;
   logic [NsW-1:0] jam2_ns_q;
   logic [NsFracW-1:0] jam2_frac_q;
-  logic [NsFracW:0] jam_frac_sum;
   logic signed [WrapW-1:0] jam_ns_wrap;
 
   // accumulator operands
@@ -143,8 +142,7 @@ module cbm_nco
   end
 
   // jam step plus one increment, normalized
-  assign jam_frac_sum = {1'b0, step0_q.frac} + {1'b0, inc_q[NsFracW-1:0]};
-  assign jam_ns_wrap  = $signed({1'b0, jam1_ns_q}) - SecondNs;
+  assign jam_ns_wrap = $signed({1'b0, jam1_ns_q}) - SecondNs;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,9 +163,7 @@ module cbm_nco
       end
       jam1_q <= jam0_q && !load_i;
       jam1_sec_q <= step0_q.sec;
-      jam1_ns_q <= (NsW + 1)'(step0_q.ns) + (NsW + 1)'(inc_q[IncW-1:NsFracW])
-                 + (NsW + 1)'(jam_frac_sum[NsFracW]);
-      jam1_frac_q <= jam_frac_sum[NsFracW-1:0];
+      {jam1_ns_q, jam1_frac_q} <= {1'b0, step0_q.ns, step0_q.frac} + (NsW + 1 + NsFracW)'(inc_q);
       jam2_q <= jam1_q && !load_i;
       if (jam_ns_wrap >= 0) begin
         jam2_sec_q <= jam1_sec_q + 1'b1;
