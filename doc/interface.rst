@@ -229,6 +229,23 @@ The epoch period P = L / symbol rate must be a whole number of nanoseconds that 
 one second. Epoch n of a second starts at master time seconds + n P, and the on-time point
 of an epoch is the center of its first sync symbol.
 
+Time of arrival reference
+-------------------------
+
+An ADC sample is numbered by the cycle in which it is on the ADC data pins, and the
+sample on the pins in the cycle in which the frame counter steps to frame F is sample 16F.
+Local time is that of ``time_o`` in the same cycle. A record's ToA is the local time of the
+on-time point as the position grid sees it, less the channel's ``group_delay``.
+
+The position grid lags the pins by a fixed nominal delay of 496.5 ADC samples, which is
+1,489.5 ns at the nominal 3.0 ns cycle. The polyphase bank contributes 240.5 samples (its
+group delay of 255.5 samples less the 15 by which the frame's stamp precedes its newest
+sample) and the matched filter 256 samples (16 bin samples). The mixer, the interpolator
+and the carrier loop add none, and the DC notch adds at most 0.025 samples in bin 1 at the
+smallest ``dc_shift``. With ``group_delay`` set to 1,489.5 ns (0x05D1_8000 in 2^-16 ns)
+the ToA refers to the ADC pins. Delays before the pins, such as the cable, the analog
+front end and the converter's pipeline, are added to the same register.
+
 Units
 -----
 
