@@ -332,16 +332,37 @@ Output token and lock loss
 """"""""""""""""""""""""""
 
 ``symbol_o`` carries the header of the input token and its ``position``. ``strobe`` is 1
-only for on-time interpolants. On a strobe:
+only for on-time interpolants. The block has no gain control ahead of the loops, so the
+soft symbols are scaled by the reciprocal square root of the channel's own signal level.
+At an Es/N0 of 6 dB their RMS then stays near 27 LSB from the default input level down
+to at least 30 dB below it. The level ``Pl`` is a slower average of the same
+power p as ``Pf``, with six fraction bits, so that the scale moves little from symbol to
+symbol. At an on-time strobe, with ``warm`` the count before the strobe and ``Pl`` before
+the strobe's own update:
 
 .. code-block:: text
 
-   soft_symbol = sat12(floor((I + 32) / 64))
-   power       = min(floor((I^2 + Q^2 + 2048) / 4096), 2^24 - 1)
+   if warm == 0:
+     A = 0, h = 0
+   else:
+     E = floor(log2(floor(Pl / 64))), or 0 when floor(Pl / 64) = 0
+     i = floor(Pl / 2^(E + 2)) mod 16      the four bits below the leading one
+     A = round(448 / sqrt((1 + E mod 2) * (1 + (i + 0.5) / 16)))
+     h = floor(E / 2)
+   Pl = (warm == 0) ? 64 * p : Pl + p - floor(Pl / 64)
+   Is = sat16(floor(I * A / 2^h))
+   Qs = sat16(floor(Q * A / 2^h))
+   soft_symbol = sat12(floor((Is + 8) / 16))
+   power       = floor((Is^2 + Qs^2 + 128) / 256)
 
-so one LSB of ``soft_symbol`` is 64 interpolant LSBs and ``power`` has the scale of
-``soft_symbol`` squared. Without a strobe both are 0. ``car_lock`` is the channel's flag
-(0 on the reset token) and ``sym_lock`` is passed through.
+The table A holds 441, 428, 417, 406, 396, 386, 378, 370, 362, 355, 348, 342, 336, 330,
+324 and 319 for even E and 312, 303, 295, 287, 280, 273, 267, 261, 256, 251, 246, 242,
+237, 233, 229 and 226 for odd E, for i = 0 to 15. ``Is`` is 16 * 28 * I / sqrt(Pl / 64)
+within 1.6%, and the scale changes by at most 3.1% between neighbouring entries,
+including those on either side of an octave boundary. ``power`` has the scale of ``soft_symbol``
+squared and is at most 2^23. The first on-time strobe after a reset gives zero for both,
+and without a strobe both are 0. ``car_lock`` is the channel's flag (0 on the reset token)
+and ``sym_lock`` is passed through. A channel reset clears ``Pl`` together with ``Pf``.
 
 ``lock_loss_o[c]`` pulses in the cycle in which ``symbol_o`` carries a token of channel
 c whose ``car_lock`` or ``sym_lock`` is 0 while the channel's previous token had it at 1.
