@@ -174,7 +174,7 @@ gate-sys: gate-netlist
 
 # formal: proofs at small sizes, then the same properties as concurrent assertions in simulation
 SBY ?= sby
-FORMAL_PROOFS := seq_isolation seq_isolation_from_reset fifo_order
+FORMAL_PROOFS := seq_isolation seq_isolation_stop seq_isolation_from_reset seq_isolation_other_cut fifo_order
 
 .PHONY: formal formal-sim
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim

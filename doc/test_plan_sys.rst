@@ -260,6 +260,56 @@ reseed it, which the test sees twice: channel 1 drops out of the eligible set, b
 average is then 200 ns from the reference's, and the return to the old delay gives four
 outliers more.
 
+Sequencer isolation with a stopped channelizer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``formal/seq_isolation_stop.sby`` runs the isolation properties of the sequencer with two
+inputs and three channels while one input's channelizer stops in copy b only:
+``large_ch1_stop0`` observes channel 1 and stops input 0, and ``large_ch0_stop1`` observes
+channel 0 and stops input 1. The stopped input's pairs are held back in copy b from any
+pair on and come back with a whole frame, which is how a disabled or soft-reset
+channelizer behaves, and the observed channel is never routed to that input. Because the
+copies no longer share every input's valid, the channelizers' contract is assumed: every
+input follows one frame counter that steps every cycle, valid inputs show the same pair,
+and a channelizer starts delivering only with the first pair of a frame. The three
+assertions are those of the shared-grid proof.
+
+These tasks are bounded to 48 cycles from reset, which covers the first realignment of the
+output frame, a stop and a return, and the observed channel's tokens around them. They
+cannot be unbounded, because the property is false for a long enough run. The sequencer
+keeps the number of the last frame it saw over a gap, so a copy that saw no pair for a
+multiple of 2^32 frames (206 s) takes the next frame as a continuation of that old frame
+and completes it early, while the other copy, which went on seeing the stopped input,
+completes it on time.
+
+Two more conditions are assumed, and each has a proof of its own without it. Both end in a
+counterexample and are listed in ``dv/known_failing.txt``, so that ``make formal`` passes on
+that counterexample and fails on any other outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Proof without it
+     - Counterexample
+   * - the stop comes after both copies have realigned their output frame
+     - ``seq_isolation_from_reset`` (unbounded)
+     - Input 0 delivers the first frame after reset in copy a but stops halfway through it
+       in copy b. Copy a realigns its output frame at the end of that frame and copy b does
+       not, so the two issue different slots (step 26).
+   * - the other input ends its frames whole
+     - ``seq_isolation_other_cut`` (64 cycles)
+     - After the realignment the observed channel takes its bin from input 1 early in a
+       frame. Input 1 is then cut at pair 7 in both copies, and input 0 at the same pair in
+       copy b only. Copy a completes the frame on input 0 and issues the observed channel's
+       sample as data, while copy b never completes it and issues the token without data
+       (step 38).
+
+``make formal-sim`` runs the same properties as concurrent assertions with ``STOP``
+defined, where input 0 of copy b stops at random pairs once the output frame is aligned
+and returns with whole frames. That run passed 5,004 comparisons of the observed channel's
+tokens with input 0 held back for 12,137 pairs and restarted 339 times.
+
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -298,8 +348,9 @@ machine carried other work.
 Every test's length is set by its own waits on the carrier models' time, so it takes the
 same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that number.
 With a watchdog of 4,000,000 cycles, as in the coverage run list, ``sys_jam`` stops before
-its last checks with 148,520 passed and one failed, the watchdog itself. The simulator
-gives exactly the figures that the coverage run recorded under Verilator.
+its last checks with 148,520 passed and one failed, the watchdog itself. The simulator and
+Verilator 5.052 both give exactly these figures, with the jam in the same cycle
+(3,029,149) and the same local time less master time after it (-1,693.140 ns).
 
 .. list-table::
    :header-rows: 1

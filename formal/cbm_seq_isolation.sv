@@ -3,7 +3,13 @@ module cbm_seq_isolation
 #(
     parameter int unsigned NumInputs   = 2,
     parameter int unsigned NumChannels = 3,
-    parameter int unsigned Observed    = 0
+    parameter int unsigned Observed    = 0,
+    // input whose channelizer may stop in copy b only; NumInputs for none
+    parameter int unsigned Stopped     = NumInputs,
+    // the stop may come before the first frame has realigned the output frame
+    parameter bit          FromReset   = 1'b0,
+    // the other inputs may cut a frame too, in both copies
+    parameter bit          OtherCut    = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,16 +23,26 @@ module cbm_seq_isolation
     input logic [NumChannels-1:0] reset_a_i,
     input logic [NumChannels-1:0] reset_b_i,
 
+    input frame_t frame_i,
+    input logic [$clog2(FrameCycles)-1:0] frame_phase_i,
+    input logic [NumInputs-1:0] run_b_i,
+
     output token_t token_a_o,
     output token_t token_b_o
 );
 
-  // copy b sees the same frame grid with its own sample values
+  localparam bit StopCase = (Stopped < NumInputs);
+  localparam int unsigned StopIndex = StopCase ? Stopped : 0;
+  localparam int unsigned FramePhaseW = $clog2(FrameCycles);
+
+  // copy b sees the same frame grid with its own sample values, and the stopped
+  // input's pairs only while run_b_i is high
   bin_pair_t bins_b[NumInputs];
 
   for (genvar i = 0; i < NumInputs; i++) begin : g_bins_b
     always_comb begin
       bins_b[i] = bins_i[i];
+      bins_b[i].valid = bins_i[i].valid && (run_b_i[i] || (i != Stopped));
       bins_b[i].sample_even = sample_even_b_i[i];
       bins_b[i].sample_odd = sample_odd_b_i[i];
     end
@@ -98,6 +114,82 @@ module cbm_seq_isolation
   assign same_token = (token_a_o == token_b_o);
   assign same_gen = (gen_a[Observed] == gen_b[Observed]);
 
+  // channelizer contract: every input follows the shared frame counter, both
+  // valid inputs show the same pair, and a frame starts only at its first pair,
+  // so a stop or soft reset cuts a frame and delivery resumes with a whole one
+  frame_t grid_frame_q;
+  logic [FramePhaseW-1:0] grid_phase_q;
+  logic grid_seen_q;
+  logic [NumInputs-1:0] valid_a_q;
+  logic [NumInputs-1:0] valid_b_q;
+  logic [NumInputs-1:0] valid_a;
+  logic [NumInputs-1:0] valid_b;
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_valid
+    assign valid_a[i] = bins_i[i].valid;
+    assign valid_b[i] = bins_b[i].valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_frame_q <= '0;
+      grid_phase_q <= '0;
+      grid_seen_q <= 1'b0;
+      valid_a_q <= '0;
+      valid_b_q <= '0;
+    end else begin
+      grid_frame_q <= frame_i;
+      grid_phase_q <= frame_phase_i;
+      grid_seen_q <= 1'b1;
+      valid_a_q <= valid_a;
+      valid_b_q <= valid_b;
+    end
+  end
+
+  logic grid_steps;
+  logic pairs_on_grid;
+  logic pairs_lockstep;
+  logic frames_whole;
+  logic contract;
+
+  assign grid_steps = !grid_seen_q || ((frame_phase_i == grid_phase_q + 1'b1)
+      && (frame_i == grid_frame_q + FrameW'(grid_phase_q == '1)));
+
+  always_comb begin
+    pairs_on_grid = 1'b1;
+    pairs_lockstep = 1'b1;
+    frames_whole = 1'b1;
+    for (int i = 0; i < NumInputs; i++) begin
+      if (valid_a[i] && bins_i[i].frame != frame_i) pairs_on_grid = 1'b0;
+      if (valid_a[i] && valid_a[0] && bins_i[i].bin_even != bins_i[0].bin_even) begin
+        pairs_lockstep = 1'b0;
+      end
+      if ((valid_a[i] && !valid_a_q[i]) || (valid_b[i] && !valid_b_q[i])) begin
+        if (frame_phase_i != '0) frames_whole = 1'b0;
+      end
+    end
+  end
+
+  // a copy realigns its output frame on the first frame that one of its own inputs
+  // completes, so the stop waits for that realignment unless FromReset is set
+  logic stop_allowed;
+  logic others_whole;
+
+  assign stop_allowed = FromReset || run_b_i[StopIndex]
+      || (u_seq_a.grid_locked_q && u_seq_b.grid_locked_q);
+
+  always_comb begin
+    others_whole = 1'b1;
+    for (int i = 0; i < NumInputs; i++) begin
+      if (i != Stopped && valid_a_q[i] && !valid_a[i] && frame_phase_i != '0) begin
+        others_whole = OtherCut;
+      end
+    end
+  end
+
+  assign contract = !StopCase || (grid_steps && pairs_on_grid && pairs_lockstep && frames_whole
+      && stop_allowed && others_whole && (int'(observed_cfg.input_sel) != Stopped));
+
 `ifdef FORMAL
   logic started = 1'b0;
 
@@ -111,6 +203,9 @@ module cbm_seq_isolation
     end
     assume (same_config);
     assume (same_sample);
+    if (rst_ni) begin
+      assume (contract);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -126,6 +221,8 @@ module cbm_seq_isolation
   assume property (@(posedge clk_i) disable iff (!rst_ni) same_config);
   m_same_sample :
   assume property (@(posedge clk_i) disable iff (!rst_ni) same_sample);
+  m_contract :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) contract);
 
   a_same_grid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_a_o.channel == token_b_o.channel)

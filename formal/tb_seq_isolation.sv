@@ -11,6 +11,11 @@ module tb_seq_isolation
   localparam int unsigned NumChannels = 3;
   localparam int unsigned Observed = 1;
 `endif
+`ifdef STOP
+  localparam int unsigned Stopped = 0;
+`else
+  localparam int unsigned Stopped = NumInputs;
+`endif
   localparam int unsigned Cycles = 40000;
 
   logic clk = 1'b0;
@@ -25,11 +30,15 @@ module tb_seq_isolation
   logic [NumChannels-1:0] reset_b;
   token_t token_a;
   token_t token_b;
+  frame_t frame_label;
+  logic [$clog2(FrameCycles)-1:0] phase_label;
+  logic [NumInputs-1:0] run_b;
 
   cbm_seq_isolation #(
       .NumInputs  (NumInputs),
       .NumChannels(NumChannels),
-      .Observed   (Observed)
+      .Observed   (Observed),
+      .Stopped    (Stopped)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -40,6 +49,9 @@ module tb_seq_isolation
       .cfg_b_i        (cfg_b),
       .reset_a_i      (reset_a),
       .reset_b_i      (reset_b),
+      .frame_i        (frame_label),
+      .frame_phase_i  (phase_label),
+      .run_b_i        (run_b),
       .token_a_o      (token_a),
       .token_b_o      (token_b)
   );
@@ -51,6 +63,16 @@ module tb_seq_isolation
     sample.re = BinSampleW'($urandom);
     sample.im = BinSampleW'($urandom);
     return sample;
+  endfunction
+
+  // the observed channel stays off the input that may stop
+  function automatic chan_cfg_t observed_cfg();
+    chan_cfg_t cfg;
+    cfg = random_cfg();
+    if (Stopped < NumInputs && int'(cfg.input_sel) == Stopped) begin
+      cfg.input_sel = InputW'((Stopped + 1) % NumInputs);
+    end
+    return cfg;
   endfunction
 
   function automatic chan_cfg_t random_cfg();
@@ -70,6 +92,21 @@ module tb_seq_isolation
   task automatic drive();
     chan_cfg_t   observed;
     int unsigned sel;
+    frame_label = frame;
+    phase_label = ($clog2(FrameCycles))'(phase);
+
+    // the stopped input's channelizer in copy b stops at any pair once the output
+    // frame has been realigned, and comes back with a whole frame
+    for (int i = 0; i < NumInputs; i++) begin
+      if (i != Stopped || !u_dut.u_seq_a.grid_locked_q) begin
+        run_b[i] = 1'b1;
+      end else if (run_b[i]) begin
+        run_b[i] = ($urandom_range(0, 59) != 0);
+      end else if (phase == 0) begin
+        run_b[i] = ($urandom_range(0, 3) == 0);
+      end
+    end
+
     for (int i = 0; i < NumInputs; i++) begin
       pairs[i].valid = input_on[i];
       pairs[i].frame = frame;
@@ -81,7 +118,7 @@ module tb_seq_isolation
     end
 
     if ($urandom_range(0, 299) == 0) begin
-      cfg_a[Observed] = random_cfg();
+      cfg_a[Observed] = observed_cfg();
     end
     for (int c = 0; c < NumChannels; c++) begin
       if (c != Observed) begin
@@ -109,10 +146,17 @@ module tb_seq_isolation
     phase = (phase + 1) % FrameCycles;
     if (phase == 0) begin
       frame = frame + 1'b1;
-      if ($urandom_range(0, 49) == 0) begin
+      if ($urandom_range(0, 49) == 0 || (Stopped < NumInputs && input_on == '0)) begin
         input_on = NumInputs'($urandom);
       end
     end
+  endtask
+
+  // with a stopped input the channelizers follow their contract: quiet after a
+  // reset and back with a whole frame
+  task automatic pulse_reset();
+    rst_n = 1'b0;
+    if (Stopped < NumInputs) input_on = '0;
   endtask
 
   // checks
@@ -121,6 +165,17 @@ module tb_seq_isolation
   int unsigned observed_data = 0;
   int unsigned observed_resets = 0;
   int unsigned others_differ = 0;
+  int unsigned stopped_pairs = 0;
+  int unsigned restarts = 0;
+  logic [NumInputs-1:0] run_b_last = '1;
+
+  always @(posedge clk) begin
+    if (rst_n && Stopped < NumInputs) begin
+      if (pairs[Stopped].valid && !run_b[Stopped]) stopped_pairs++;
+      if (run_b[Stopped] && !run_b_last[Stopped]) restarts++;
+    end
+    run_b_last <= run_b;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -145,13 +200,15 @@ module tb_seq_isolation
     void'($urandom(seed));
     frame = FrameW'($urandom);
     phase = $urandom_range(0, FrameCycles - 1);
-    input_on = '1;
+    input_on = (Stopped < NumInputs) ? '0 : '1;
     for (int c = 0; c < NumChannels; c++) begin
       cfg_a[c] = random_cfg();
       cfg_b[c] = random_cfg();
     end
+    if (Stopped < NumInputs) cfg_a[Observed] = observed_cfg();
     reset_a = '0;
     reset_b = '0;
+    run_b = '1;
     drive();
 
     repeat (4) @(negedge clk);
@@ -160,7 +217,7 @@ module tb_seq_isolation
       @(negedge clk);
       drive();
       if (cycle == Cycles / 2) begin
-        rst_n = 1'b0;
+        pulse_reset();
         @(negedge clk);
         drive();
         rst_n = 1'b1;
@@ -180,8 +237,16 @@ module tb_seq_isolation
       failed++;
       $error("the other slots never differed, so the run shows nothing");
     end
+    if (Stopped < NumInputs && (stopped_pairs == 0 || restarts == 0)) begin
+      failed++;
+      $error("input %0d never stopped and came back in copy b", Stopped);
+    end
     $display("observed tokens %0d, with data %0d, with reset %0d, other tokens that differed %0d",
              passed + failed, observed_data, observed_resets, others_differ);
+    if (Stopped < NumInputs) begin
+      $display("input %0d in copy b: %0d pairs held back, %0d restarts", Stopped, stopped_pairs,
+               restarts);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "isolation check failed");
     $finish;
