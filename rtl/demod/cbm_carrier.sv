@@ -37,8 +37,10 @@ module cbm_carrier
   localparam int unsigned DriftSumW = LoopW + 1;
   localparam int unsigned FreqSumW = LoopW + 2;
   localparam int unsigned PhaseAccW = 40;
-  localparam int unsigned SoftShift = SampleW - SoftW;
-  localparam int unsigned PowerShift = 12;
+  localparam int unsigned AmpProductW = SampleW + AmpW + 1;
+  localparam int unsigned ScaledSymbolW = 16;
+  localparam int unsigned ScaledFracW = 4;
+  localparam int unsigned ScaledSquareW = 2 * ScaledSymbolW;
   localparam int unsigned RestartStrobes = 1024;
   localparam int unsigned MissW = $clog2(RestartStrobes);
 
@@ -79,6 +81,13 @@ module cbm_carrier
     return sat_norm(wide >>> (32'(exponent) + RecipFracW));
   endfunction
 
+  function automatic logic signed [ScaledSymbolW-1:0] sat_scaled(
+      input logic signed [AmpProductW-1:0] v);
+    if (v > AmpProductW'(32767)) return 16'sh7fff;
+    if (v < -AmpProductW'(32768)) return 16'sh8000;
+    return v[ScaledSymbolW-1:0];
+  endfunction
+
   function automatic loop_t apply_gain(input logic signed [GainProductW-1:0] v,
                                        input logic [ShiftW-1:0] shift);
     return sat_loop(64'(v) <<< shift);
@@ -92,6 +101,8 @@ module cbm_carrier
   // per-channel state
   demod_sample_t last_on_q[NumChannels];
   logic [PowerAvgW-1:0] power_avg_q[NumChannels];
+  logic [LevelAvgW-1:0] level_avg_q[NumChannels];
+  amp_scale_t amp_scale_q[NumChannels];
   logic [WarmupW-1:0] warmup_q[NumChannels];
   logic last_car_lock_q[NumChannels];
   logic last_sym_lock_q[NumChannels];
@@ -144,6 +155,42 @@ module cbm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c2_last_on_q <= '0;
     else c2_last_on_q <= c1_last_on;
+  end
+
+  // soft symbol scaling
+  // The channel's scale is read as the token enters and written back at c5 of its
+  // on-time strobe, which is safe because a channel's tokens are 16 cycles apart.
+  amp_scale_t c1_amp_scale_q;
+  logic signed [AmpProductW-1:0] c2_amp_product_q[2];
+  logic [AmpShiftW-1:0] c2_amp_shift_q;
+  logic signed [ScaledSymbolW-1:0] c3_scaled_q[2];
+  logic signed [ScaledSymbolW-1:0] c4_scaled_q;
+  logic [ScaledSquareW-1:0] c4_scaled_square_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_amp_scale_q <= '0;
+      c2_amp_product_q <= '{default: '0};
+      c2_amp_shift_q <= '0;
+      c3_scaled_q <= '{default: '0};
+      c4_scaled_q <= '0;
+      c4_scaled_square_q <= '{default: '0};
+    end else begin
+      c1_amp_scale_q <= (active(interp_i.slot, interp_i.channel) && !interp_i.channel_reset)
+          ? amp_scale_q[index_t'(interp_i.channel)] : '0;
+
+      c2_amp_product_q[0] <= AmpProductW'(token_q[1].sample.re)
+          * AmpProductW'($signed({1'b0, c1_amp_scale_q.amp}));
+      c2_amp_product_q[1] <= AmpProductW'(token_q[1].sample.im)
+          * AmpProductW'($signed({1'b0, c1_amp_scale_q.amp}));
+      c2_amp_shift_q <= c1_amp_scale_q.shift;
+
+      for (int k = 0; k < 2; k++) c3_scaled_q[k] <= sat_scaled(c2_amp_product_q[k] >>> c2_amp_shift_q);
+
+      c4_scaled_q <= c3_scaled_q[0];
+      for (int k = 0; k < 2; k++)
+        c4_scaled_square_q[k] <= ScaledSquareW'(ScaledSquareW'(c3_scaled_q[k]) * ScaledSquareW'(c3_scaled_q[k]));
+    end
   end
 
   // products, shared over the two cycles of a slot
@@ -208,17 +255,23 @@ module cbm_carrier
   logic [PowerAvgW-1:0] c3_power_avg;
   logic [PowerAvgW-1:0] c4_power_avg_q;
   logic [PowerAvgW-1:0] c4_power_decay_q;
+  logic [LevelAvgW-1:0] c3_level_avg;
+  logic [LevelAvgW-1:0] c4_level_avg_q;
+  logic [LevelAvgW-1:0] c4_level_decay_q;
   logic [WarmupW-1:0] c4_warmup_q;
   logic c4_car_lock_q;
   logic c4_last_car_lock_q;
   logic c4_last_sym_lock_q;
 
   assign c3_power_avg = power_avg_q[index_c[3]];
+  assign c3_level_avg = level_avg_q[index_c[3]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c4_power_avg_q <= '0;
       c4_power_decay_q <= '0;
+      c4_level_avg_q <= '0;
+      c4_level_decay_q <= '0;
       c4_warmup_q <= '0;
       c4_car_lock_q <= 1'b0;
       c4_last_car_lock_q <= 1'b0;
@@ -226,6 +279,8 @@ module cbm_carrier
     end else begin
       c4_power_avg_q <= reset_c[3] ? '0 : c3_power_avg;
       c4_power_decay_q <= reset_c[3] ? '0 : c3_power_avg - (c3_power_avg >> PowerFracW);
+      c4_level_avg_q <= reset_c[3] ? '0 : c3_level_avg;
+      c4_level_decay_q <= reset_c[3] ? '0 : c3_level_avg - (c3_level_avg >> LevelFracW);
       c4_warmup_q <= reset_c[3] ? '0 : warmup_q[index_c[3]];
       c4_car_lock_q <= active_c[3] && !reset_c[3] && car_lock_q[index_c[3]];
       c4_last_car_lock_q <= last_car_lock_q[index_c[3]];
@@ -240,8 +295,9 @@ module cbm_carrier
   logic [PowerAvgW-1:0] c4_power_avg_next;
   logic c4_car_lock;
   logic c4_sym_lock;
-  logic signed [SampleW:0] c4_soft_wide;
-  logic [SumW:0] c4_power_wide;
+  logic [LevelAvgW-1:0] c4_level_avg_next;
+  logic signed [ScaledSymbolW:0] c4_soft_wide;
+  logic [PowerW-1:0] c4_power;
   symbol_token_t c4_symbol;
   logic c4_lost;
 
@@ -252,11 +308,15 @@ module cbm_carrier
   assign c4_power_avg_next = c4_primed
       ? c4_power_decay_q + PowerAvgW'(c4_power_q)
       : PowerAvgW'(c4_power_q) << PowerFracW;
+  assign c4_level_avg_next = c4_primed
+      ? c4_level_decay_q + LevelAvgW'(c4_power_q)
+      : LevelAvgW'(c4_power_q) << LevelFracW;
   assign c4_car_lock = c4_car_lock_q;
   assign c4_sym_lock = token_q[4].sym_lock;
-  assign c4_soft_wide = ((SampleW + 1)'(token_q[4].sample.re) + (SampleW + 1)'(1 <<< (SoftShift - 1)))
-      >>> SoftShift;
-  assign c4_power_wide = ((SumW + 1)'(c4_power_q) + (SumW + 1)'(1 << (PowerShift - 1))) >> PowerShift;
+  assign c4_soft_wide = ((ScaledSymbolW + 1)'(c4_scaled_q) + (ScaledSymbolW + 1)'(1 <<< (ScaledFracW - 1)))
+      >>> ScaledFracW;
+  assign c4_power = PowerW'((c4_scaled_square_q[0] + c4_scaled_square_q[1]
+      + ScaledSquareW'(1 << (2 * ScaledFracW - 1))) >> (2 * ScaledFracW));
   assign c4_lost = active_c[4] && !reset_c[4]
       && ((c4_last_car_lock_q && !c4_car_lock) || (c4_last_sym_lock_q && !c4_sym_lock));
 
@@ -271,12 +331,12 @@ module cbm_carrier
     c4_symbol.car_lock = c4_car_lock;
     c4_symbol.sym_lock = c4_sym_lock;
     if (on_time_c[4]) begin
-      if (c4_soft_wide > (SampleW + 1)'((1 <<< (SoftW - 1)) - 1))
+      if (c4_soft_wide > (ScaledSymbolW + 1)'((1 <<< (SoftW - 1)) - 1))
         c4_symbol.soft_symbol = {1'b0, {(SoftW - 1) {1'b1}}};
-      else if (c4_soft_wide < -(SampleW + 1)'(1 <<< (SoftW - 1)))
+      else if (c4_soft_wide < -(ScaledSymbolW + 1)'(1 <<< (SoftW - 1)))
         c4_symbol.soft_symbol = {1'b1, {(SoftW - 1) {1'b0}}};
       else c4_symbol.soft_symbol = c4_soft_wide[SoftW-1:0];
-      c4_symbol.power = (c4_power_wide >= (SumW + 1)'(1 << PowerW)) ? '1 : c4_power_wide[PowerW-1:0];
+      c4_symbol.power = c4_power;
     end
   end
 
@@ -284,12 +344,14 @@ module cbm_carrier
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         power_avg_q[c] <= '0;
+        level_avg_q[c] <= '0;
         warmup_q[c] <= '0;
         last_car_lock_q[c] <= 1'b0;
         last_sym_lock_q[c] <= 1'b0;
       end
     end else if (active_c[4]) begin
       power_avg_q[index_c[4]] <= on_time_c[4] ? c4_power_avg_next : c4_power_avg;
+      level_avg_q[index_c[4]] <= on_time_c[4] ? c4_level_avg_next : c4_level_avg_q;
       warmup_q[index_c[4]] <= (on_time_c[4] && !c4_ready) ? c4_warmup + 1'b1 : c4_warmup;
       last_car_lock_q[index_c[4]] <= c4_car_lock;
       last_sym_lock_q[index_c[4]] <= c4_sym_lock;
@@ -300,6 +362,7 @@ module cbm_carrier
   logic [NumChannels-1:0] c5_lost_q;
   logic c5_update_q;
   norm_scale_t c5_scale_q;
+  logic [LevelAvgW-1:0] c5_level_avg_q;
   logic signed [MetricW-1:0] c5_iq_q;
   logic signed [MetricW-1:0] c5_balance_q;
 
@@ -309,6 +372,7 @@ module cbm_carrier
       c5_lost_q <= '0;
       c5_update_q <= 1'b0;
       c5_scale_q <= '0;
+      c5_level_avg_q <= '0;
       c5_iq_q <= '0;
       c5_balance_q <= '0;
     end else begin
@@ -317,12 +381,23 @@ module cbm_carrier
       if (c4_lost) c5_lost_q[index_c[4]] <= 1'b1;
       c5_update_q <= on_time_c[4] && c4_ready;
       c5_scale_q <= power_scale(c4_power_avg);
+      c5_level_avg_q <= c4_level_avg_next;
       c5_iq_q <= c4_iq_q;
       c5_balance_q <= c4_balance_q;
     end
   end
 
   assign symbol_o = c5_symbol_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) amp_scale_q[c] <= '0;
+    end else if (on_time_c[5]) begin
+      amp_scale_q[index_c[5]] <= level_scale(c5_level_avg_q);
+    end else if (reset_c[5]) begin
+      amp_scale_q[index_c[5]] <= '0;
+    end
+  end
   assign lock_loss_o = c5_lost_q;
 
   // loop settings of the channel, read a stage ahead of use
