@@ -20,6 +20,8 @@ module tb_loops;
   localparam int CarrierLatency = 5;
   localparam int CorrLatency = 14;
   localparam real FreqErrorLimitHz = 3000.0;
+  localparam real SoftRmsLow = 22.0;
+  localparam real SoftRmsHigh = 32.0;
   // the mixer reads the corrections this many cycles before its token reaches the loops,
   // and reads them as zero for the reset token and the next two tokens
   localparam int MixerToMf = 14;
@@ -179,6 +181,12 @@ module tb_loops;
   int sent_frame[NumChannels][$];
   mf_token_t mf_history[32];
   interp_token_t interp_history[32];
+  longint soft_level[NumChannels];
+  bit soft_warm[NumChannels];
+  real soft_sum_sq[NumChannels];
+  int soft_count[NumChannels];
+  int soft_checked;
+  int soft_errors;
   int latency_errors;
   int reset_pulses;
   int interp_errors;
@@ -194,6 +202,43 @@ module tb_loops;
     return -mu * (mu - 1.0) * (mu - 2.0) / 6.0 * xm1 + (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0 * x0
         - (mu + 1.0) * mu * (mu - 2.0) / 2.0 * x1 + (mu + 1.0) * mu * (mu - 1.0) / 6.0 * x2;
   endfunction
+
+  function automatic longint saturate(longint v, int width);
+    longint top;
+    top = (64'sd1 <<< (width - 1)) - 1;
+    if (v > top) return top;
+    if (v < -top - 1) return -top - 1;
+    return v;
+  endfunction
+
+  // soft symbol and power of one on-time interpolant under the level rule
+  task automatic expected_symbol(int c, longint re, longint im, output longint expected_soft,
+                                 output longint expected_power);
+    longint level;
+    longint amp;
+    longint scaled_re;
+    longint scaled_im;
+    int exponent;
+    int index;
+    amp = 0;
+    exponent = 0;
+    if (soft_warm[c]) begin
+      level = soft_level[c] >>> 6;
+      while (level > 1) begin
+        level = level >>> 1;
+        exponent++;
+      end
+      index = int'((soft_level[c] >>> (exponent + 2)) & 15);
+      amp = longint'(448.0 / $sqrt((1.0 + exponent % 2) * (1.0 + (index + 0.5) / 16.0)));
+    end
+    scaled_re = saturate((re * amp) >>> (exponent / 2), 16);
+    scaled_im = saturate((im * amp) >>> (exponent / 2), 16);
+    expected_soft = saturate((scaled_re + 8) >>> 4, 12);
+    expected_power = (scaled_re * scaled_re + scaled_im * scaled_im + 128) >>> 8;
+    if (soft_warm[c]) soft_level[c] = soft_level[c] + re * re + im * im - (soft_level[c] >>> 6);
+    else soft_level[c] = (re * re + im * im) <<< 6;
+    soft_warm[c] = 1;
+  endtask
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
@@ -299,6 +344,36 @@ module tb_loops;
       end
       if (cycle >= ResetFrame * 16 && cycle < ResetFrame * 16 + 64 && lock_loss[ResetChannel])
         reset_pulses++;
+    end
+    if (rst_n && cycle > CarrierLatency) begin
+      source = interp_history[(cycle-CarrierLatency)%32];
+      if (source.slot && int'(source.channel) < NumChannels) begin
+        int c;
+        longint expected_soft;
+        longint expected_power;
+        c = int'(source.channel);
+        if (source.channel_reset) begin
+          soft_level[c] = 0;
+          soft_warm[c] = 0;
+        end
+        if (source.strobe && source.on_time) begin
+          expected_symbol(c, longint'(source.sample.re), longint'(source.sample.im),
+                          expected_soft, expected_power);
+          soft_checked++;
+          if (longint'(symbol.soft_symbol) != expected_soft || longint'(symbol.power) != expected_power) begin
+            if (soft_errors < 5)
+              $display("channel %0d soft symbol %0d power %0d, expected %0d and %0d", c,
+                       symbol.soft_symbol, symbol.power, expected_soft, expected_power);
+            soft_errors++;
+          end
+          if (locked[c]) begin
+            soft_sum_sq[c] += real'(expected_soft) * real'(expected_soft);
+            soft_count[c]++;
+          end
+        end else if (symbol.soft_symbol != '0 || symbol.power != '0) begin
+          soft_errors++;
+        end
+      end
     end
     if (rst_n) begin
       mf_history[cycle%32] = mf;
@@ -467,6 +542,8 @@ module tb_loops;
     passed = 0;
     failed = 0;
     interp_errors = 0;
+    soft_checked = 0;
+    soft_errors = 0;
     dump_fd = 0;
     if ($value$plusargs("dump=%s", dump_name)) begin
       dump_fd = $fopen(dump_name, "w");
@@ -493,6 +570,7 @@ module tb_loops;
       real freq_error;
       real phase_mean;
       real timing_mean;
+      real soft_rms;
       if (c == IdleChannel) begin
         check(idle_strobes == 0 && strobe_count[c] == 0, "idle channel produced strobes");
         continue;
@@ -516,6 +594,11 @@ module tb_loops;
       check(loss_count[c] == 0 && loss_pulses[c] == 0, $sformatf(
             "channel %0d lost lock after acquiring it", c));
       check(spacing_errors[c] == 0, $sformatf("channel %0d strobe spacing errors", c));
+      soft_rms = (soft_count[c] > 0) ? $sqrt(soft_sum_sq[c] / soft_count[c]) : 0.0;
+      $display("channel %0d soft symbol rms %0.2f over %0d locked symbols", c, soft_rms,
+               soft_count[c]);
+      check(soft_rms > SoftRmsLow && soft_rms < SoftRmsHigh, $sformatf(
+            "channel %0d soft symbol rms %0.2f", c, soft_rms));
       if (c == DriftChannel)
         check(loops_channel::magnitude(phase_mean) < DriftPhaseLimitDeg, $sformatf(
               "channel %0d mean phase error %0.2f deg under drift", c, phase_mean));
@@ -530,6 +613,8 @@ module tb_loops;
           IsolatedChannel
           ));
     check(reset_pulses == 0, "lock loss reported for a channel reset");
+    $display("soft symbols checked %0d, mismatches %0d", soft_checked, soft_errors);
+    check(soft_checked > 10000 && soft_errors == 0, "soft symbol or power mismatches");
     check(interp_checked > 10000 && interp_errors == 0, "interpolant mismatches");
     if (dump_fd != 0) $fclose(dump_fd);
     $display("%0d passed, %0d failed", passed, failed);

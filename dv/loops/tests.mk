@@ -22,3 +22,6 @@ loops-sweep:
 TESTS += loops_acq_level_low loops_acq_level_high
 loops_acq_level_low_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=10 +level=13000)
 loops_acq_level_high_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=11 +level=21299)
+
+TESTS += loops_acq_level_m30
+loops_acq_level_m30_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=12 +level=518)
