@@ -124,18 +124,40 @@ package cbm_refmodel_pkg;
   localparam int unsigned Reciprocal[16] = '{248, 234, 221, 210, 200, 191, 182, 174, 167, 161,
                                              155, 149, 144, 139, 134, 130};
 
-  // scale from a detector output to a Q3.12 value in units of the average power
-  function automatic real norm_scale(real average);
+  // reciprocal square root of the mantissa, for even and odd exponents
+  localparam int unsigned RootReciprocal[2][16] = '{
+      '{441, 428, 417, 406, 396, 386, 378, 370, 362, 355, 348, 342, 336, 330, 324, 319},
+      '{312, 303, 295, 287, 280, 273, 267, 261, 256, 251, 246, 242, 237, 233, 229, 226}};
+
+  // exponent of the leading one of an average, 0 below 1
+  function automatic int octave(real average);
     int exponent;
-    int index;
     exponent = 0;
     if (average >= 1.0) begin
       exponent = int'($floor($ln(average) / $ln(2.0)));
       if (2.0 ** exponent > average) exponent--;
       else if (2.0 ** (exponent + 1) <= average) exponent++;
     end
-    index = int'($floor(16.0 * average / (2.0 ** exponent))) % 16;
-    return real'(Reciprocal[index]) / (2.0 ** (exponent + 8));
+    return exponent;
+  endfunction
+
+  function automatic int mantissa_index(real average, int exponent);
+    return int'($floor(16.0 * average / (2.0 ** exponent))) % 16;
+  endfunction
+
+  // scale from a detector output to a Q3.12 value in units of the average power
+  function automatic real norm_scale(real average);
+    int exponent;
+    exponent = octave(average);
+    return real'(Reciprocal[mantissa_index(average, exponent)]) / (2.0 ** (exponent + 8));
+  endfunction
+
+  // soft-symbol scale, near 448 over the square root of the average power
+  function automatic real soft_scale(real average);
+    int exponent;
+    exponent = octave(average);
+    return real'(RootReciprocal[exponent%2][mantissa_index(average, exponent)]) /
+        (2.0 ** (exponent / 2));
   endfunction
 
   function automatic real normalize(real value, real scale);
@@ -249,6 +271,7 @@ package cbm_refmodel_pkg;
     complex_t last_on;
     complex_t last_mid;
     real power_avg;
+    real soft_avg;
     real timing_scale;
     int warm;
     real sym_level;
@@ -307,6 +330,7 @@ package cbm_refmodel_pkg;
       last_on = '{0.0, 0.0};
       last_mid = '{0.0, 0.0};
       power_avg = 0.0;
+      soft_avg = 0.0;
       timing_scale = norm_scale(0.0);
       warm = 0;
       sym_level = 0.0;
@@ -400,6 +424,7 @@ package cbm_refmodel_pkg;
 
     function void strobe(complex_t y, bit on_time, real position, longint frame);
       real scale;
+      real soft_gain;
       bit  ready;
       bit  car_lock_in;
       bit  sym_lock_in;
@@ -423,10 +448,14 @@ package cbm_refmodel_pkg;
       end
       timing_scale = scale;
 
+      // the first strobe after a reset gives a zero soft symbol
+      soft_gain = (warm == 0) ? 0.0 : soft_scale(soft_avg / 64.0);
+      soft_avg = (warm == 0) ? 64.0 * cnorm(y) : soft_avg + cnorm(y) - soft_avg / 64.0;
+
       power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
       if (warm < 16) warm++;
       last_on = y;
-      symbol_step(y, position, frame, car_lock_in, sym_lock_in);
+      symbol_step(y, soft_gain, position, frame, car_lock_in, sym_lock_in);
     endfunction
 
     // gardner detector, proportional-integral loop and the eye-opening lock detector
@@ -481,12 +510,15 @@ package cbm_refmodel_pkg;
     endfunction
 
     // soft symbol and moments of one on-time strobe, then frame sync
-    function void symbol_step(complex_t y, real position, longint frame, bit car_lock_in,
-                              bit sym_lock_in);
+    function void symbol_step(complex_t y, real soft_gain, real position, longint frame,
+                              bit car_lock_in, bit sym_lock_in);
+      complex_t scaled;
       real soft_value;
       real power;
-      soft_value = clamp(y.re / 64.0, -2048.0, 2047.0);
-      power = cnorm(y) / 4096.0;
+      scaled.re = clamp(y.re * soft_gain, -32768.0, 32767.0);
+      scaled.im = clamp(y.im * soft_gain, -32768.0, 32767.0);
+      soft_value = clamp(scaled.re / 16.0, -2048.0, 2047.0);
+      power = cnorm(scaled) / 256.0;
       moment2 += power;
       moment4 += power * power;
       moment_count++;
