@@ -22,3 +22,11 @@ frame_sync_rates_CMD = $(PYTHON) dv/frame/sync_rates.py --seed 1
 # frame sync against a model of its rules: threshold, candidates, lock on the CRC, flywheel
 TESTS += frame_sync_rules
 frame_sync_rules_CMD = $(call sim_cmd,dv/frame/framesync_tb.f,tb_framesync,5,+seed=5)
+
+# detection exactly at the threshold, and the flywheel window with fly_window equal to epoch_len
+TESTS += frame_sync_edges
+frame_sync_edges_CMD = $(call sim_cmd,dv/frame/framesync_edge_tb.f,tb_framesync_edge,6,)
+
+# the ToA window's restart on a strobe gap or a step backwards, its run count and the wrap of the frame counter
+TESTS += frame_toa_window
+frame_toa_window_CMD = $(call sim_cmd,dv/frame/toa_window_tb.f,tb_toa_window,7,)
