@@ -514,6 +514,162 @@ module tb_dpll;
     check(integ == '0 && !jammed && state == LoopAcquire, "soft reset clears the loop");
   endtask
 
+
+  task automatic do_preload(input logic signed [LoopIntegW-1:0] value);
+    @(negedge clk);
+    preload_value = value;
+    preload = 1'b1;
+    @(negedge clk);
+    preload = 1'b0;
+  endtask
+
+  // correction clamps at their limits, holdover at the low limit, and leaving the loop's states
+  task automatic run_limits();
+    logic [31:0] widest;
+    logic signed [PhaseErrW-1:0] most_negative;
+    logic signed [PhaseErrW-1:0] most_positive;
+    logic signed [LoopIntegW-1:0] preset;
+    logic signed [127:0] avg_freq;
+    logic signed [127:0] avg_drift;
+    logic signed [127:0] hold;
+    logic signed [127:0] previous;
+    logic [3:0] avg_shift;
+    int saturation_before;
+
+    widest = {2'b00, 6'd0, 24'hFFFFFF};
+    most_negative = {1'b1, {(PhaseErrW - 1) {1'b0}}};
+    most_positive = {1'b0, {(PhaseErrW - 1) {1'b1}}};
+    for (int i = 0; i < AcqSteps; i++) cfg.acq[i] = '0;
+
+    // integral term at both limits of its clamp
+    cfg.kp = '0;
+    cfg.ki = widest;
+    start_loop();
+    check(state == LoopTrack, "an empty table leads straight to tracking");
+    saturation_before = events_saturation;
+    exact_update(most_positive, cfg.kp, cfg.ki, "integral term at its high clamp");
+    check(integ == {1'b1, {63{1'b0}}}, "integrator at its low limit exactly");
+    check(!integ_sat && events_saturation == saturation_before,
+          "reaching the limit exactly is no saturation");
+    exact_update(most_negative, cfg.kp, cfg.ki, "integral term at its low clamp");
+    check(integ == 64'sd1, "low clamp of the term is one below -2^63");
+    exact_update(most_negative, cfg.kp, cfg.ki, "integral term past the high limit");
+    check(integ == {1'b0, {63{1'b1}}} && integ_sat, "integrator clipped at its high limit");
+    check(events_saturation == saturation_before + 1, "one saturation event");
+    do_preload('0);
+    check(!integ_sat, "preload clears the saturation flag");
+
+    // frequency word at both limits of its clamp, the integrator unchanged
+    cfg.kp = widest;
+    cfg.ki = '0;
+    preset = {1'b0, {63{1'b1}}} - 64'sd5;
+    do_preload(preset);
+    exact_update(most_negative, cfg.kp, cfg.ki, "frequency word past its high limit");
+    check(freq == {1'b0, {(FreqW - 1) {1'b1}}} && integ == preset, "frequency word held high");
+    preset = {1'b1, {63{1'b0}}} + 64'sd5;
+    do_preload(preset);
+    exact_update(most_positive, cfg.kp, cfg.ki, "frequency word past its low limit");
+    check(freq == {1'b1, {(FreqW - 1) {1'b0}}} && integ == preset, "frequency word held low");
+    do_preload('0);
+    exact_update(most_positive, cfg.kp, cfg.ki, "frequency word at its low limit exactly");
+    check(!integ_sat, "frequency clamp leaves the saturation flag");
+
+    // a preload drops the update in progress
+    cfg.kp = encode_gain(2.0e6);
+    cfg.ki = encode_gain(5.0e4);
+    pulse_update(PhaseErrW'(40'sd7_000_000), 1'b0, '0);
+    idle(20);
+    preset = 64'sh0000_0456_789A_BCDE;
+    do_preload(preset);
+    idle(DpllLatency + 4);
+    check(integ == preset && freq == FreqW'(preset >>> 24), "update dropped by the preload");
+
+    // holdover value held at the integrator's low limit
+    avg_shift = 4'd2;
+    cfg.hold_avg_shift = avg_shift;
+    start_loop();
+    exact_update('0, cfg.kp, cfg.ki, "seed of the averages");
+    do_preload({1'b1, {63{1'b0}}} + (64'sd1 <<< 58));
+    avg_freq  = 128'(integ);
+    avg_drift = 0;
+    for (int k = 0; k < 6; k++) begin
+      previous = 128'(integ);
+      exact_update(PhaseErrW'(40'sd1 <<< 30), cfg.kp, cfg.ki, "toward the low limit");
+      avg_freq  = avg_freq + ((128'(integ) - avg_freq) >>> avg_shift);
+      avg_drift = avg_drift + (((128'(integ) - previous) - avg_drift) >>> avg_shift);
+    end
+    @(negedge clk);
+    ref_live = 1'b0;
+    idle(3);
+    hold = avg_freq;
+    check(state == LoopHoldover && freq == FreqW'(hold >>> 24), "holdover toward the low limit");
+    check(avg_drift < 0 && hold + 40 * avg_drift < -(128'sd1 <<< 63),
+          "drift reaches the low limit within 40 epochs");
+    for (int k = 0; k < 40; k++) begin
+      pulse(epoch_tick);
+      idle(2);
+      hold = clamp_integ(hold + avg_drift);
+      check(freq == FreqW'(hold >>> 24), "holdover frequency held at the low limit");
+    end
+    check(hold == -(128'sd1 <<< 63), "holdover value reached the low limit");
+
+    // disabled in holdover, the word follows the integrator and not the holdover value
+    preset = integ;
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    idle(3);
+    check(state == LoopIdle && !jammed, "disable leaves holdover for idle");
+    check(integ == preset && freq == FreqW'(preset >>> 24), "idle word follows the integrator");
+
+    // enabled again, a jam in the first cycle, then tracking and disabled from tracking
+    do_preload('0);
+    @(negedge clk);
+    ref_live = 1'b1;
+    cfg.enable = 1'b1;
+    update = '0;
+    update.valid = 1'b1;
+    update.jam_ok = 1'b1;
+    @(negedge clk);
+    update = '0;
+    idle(8);
+    check(jammed && state == LoopTrack, "jam taken in the cycle after the enable");
+    exact_update(PhaseErrW'(40'sd5_000_000), cfg.kp, cfg.ki, "before the disable");
+    check(freq != FreqW'(integ >>> 24), "proportional term seen in the word");
+    preset = integ;
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    idle(3);
+    check(state == LoopIdle && integ == preset && freq == FreqW'(preset >>> 24),
+          "disable from tracking");
+    pulse_update(PhaseErrW'(40'sd5_000_000), 1'b0, '0);
+    idle(DpllLatency + 4);
+    check(integ == preset, "no update taken while disabled");
+
+    // a soft reset while disabled stays idle
+    pulse(soft_rst);
+    idle(2);
+    check(state == LoopIdle && integ == '0 && freq == '0, "soft reset while disabled");
+
+    // holdover from acquisition before any update, left to tracking by the next update
+    cfg.acq[0] = '{kp: encode_gain(9.0e6), ki: encode_gain(8.0e4), dwell: 16'd4};
+    start_loop();
+    check(state == LoopAcquire && acq_index == 0, "acquisition step 0 after the jam");
+    preset = 64'sh0000_0123_4567_89AB;
+    do_preload(preset);
+    @(negedge clk);
+    ref_live = 1'b0;
+    idle(3);
+    check(state == LoopHoldover && freq == FreqW'(preset >>> 24),
+          "holdover from acquisition holds the integrator");
+    pulse(epoch_tick);
+    idle(2);
+    check(freq == FreqW'(preset >>> 24), "no drift before the first update");
+    @(negedge clk);
+    ref_live = 1'b1;
+    exact_update('0, cfg.kp, cfg.ki, "leaving holdover");
+    check(state == LoopTrack && integ == preset, "holdover left to tracking");
+  endtask
+
   initial begin
     string test;
     passed = 0;
@@ -543,6 +699,8 @@ module tb_dpll;
     if (!$value$plusargs("test=%s", test)) test = "functions";
     if (test == "target") begin
       run_target();
+    end else if (test == "limits") begin
+      run_limits();
     end else begin
       run_functions();
     end

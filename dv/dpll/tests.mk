@@ -27,3 +27,7 @@ dpll_product_sweep_CMD = $(PYTHON) dv/dpll/product_sweep.py --check
 
 TESTS += dpll_random_state
 dpll_random_state_CMD = $(call sim_cmd_random,dv/dpll/dpll_tb.f,tb_dpll,4,+test=functions,cbm_dpll)
+
+# term and frequency clamps at their limits, holdover at the low limit, disable and preload cases
+TESTS += dpll_limits
+dpll_limits_CMD = $(call sim_cmd,dv/dpll/dpll_tb.f,tb_dpll,1,+test=limits)
