@@ -64,6 +64,15 @@ module tb_demod
     return value >>> shift;
   endfunction
 
+  // $abs is not in every simulator
+  function automatic real abs_real(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic longint abs_int(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
   // design under test
   token_t token;
   chan_cfg_t chan_cfg[NumChannels];
@@ -193,7 +202,7 @@ module tb_demod
     im_unsat = longint'($floor((x_im * cos_value - x_re * sin_value + 4194304.0) / 8388608.0));
 
     // the table is within 1.5 LSB of the sine, and the rounding may move one step
-    e.tolerance = longint'($ceil(1.5 * ($abs(x_re) + $abs(x_im)) / 8388608.0)) + 1;
+    e.tolerance = longint'($ceil(1.5 * (abs_real(x_re) + abs_real(x_im)) / 8388608.0)) + 1;
     e.cycle = cycle + MixerLatency;
     e.channel = c;
     e.data_valid = t.data_valid;
@@ -327,13 +336,13 @@ module tb_demod
         got_im = longint'(mixed.sample.im);
         error_re = got_re - e.re;
         error_im = got_im - e.im;
-        if ($abs(error_re) > mixer_error_max) mixer_error_max = $abs(error_re);
-        if ($abs(error_im) > mixer_error_max) mixer_error_max = $abs(error_im);
+        if (abs_int(error_re) > mixer_error_max) mixer_error_max = abs_int(error_re);
+        if (abs_int(error_im) > mixer_error_max) mixer_error_max = abs_int(error_im);
         check(cycle == e.cycle, $sformatf("ch%0d mixer latency", e.channel));
         check(int'(mixed.channel) == e.channel && mixed.data_valid == e.data_valid &&
               mixed.channel_reset == e.channel_reset && int'(mixed.gen) == e.gen &&
               longint'(mixed.frame) == e.frame, $sformatf("ch%0d mixer header", e.channel));
-        check($abs(error_re) <= e.tolerance && $abs(error_im) <= e.tolerance, $sformatf(
+        check(abs_int(error_re) <= e.tolerance && abs_int(error_im) <= e.tolerance, $sformatf(
               "ch%0d mixer sample %0d %0d, model %0d %0d within %0d", e.channel, got_re,
               got_im, e.re, e.im, e.tolerance));
         if (!e.data_valid) check(got_re == 0 && got_im == 0, "mixer sample without data");

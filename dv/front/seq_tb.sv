@@ -3,7 +3,6 @@ module tb_seq
 ();
 
   localparam int Latency = 18;
-  localparam int StartDelay = 21;
   localparam int RunCycles = 24000;
   localparam int Watchdog = 40000;
   localparam int IsolatedChannel = 3;
@@ -11,6 +10,7 @@ module tb_seq
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  int StartDelay = 21;
   int   cycle = 0;
   logic active = 1'b0;
 
@@ -232,6 +232,7 @@ module tb_seq
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    void'($value$plusargs("start_delay=%d", StartDelay));
     lcg_state = seed;
     for (int c = 0; c < 8; c++) begin
       cfg_a[c] = route(c != 6, c % 2, (3 + 5 * c) % 32);

@@ -20,3 +20,8 @@ front-formal:
 # mixer and matched filter against a model of their arithmetic, with overdriven channels
 TESTS += front_demod
 front_demod_CMD = $(call sim_cmd,dv/front/demod_tb.f,tb_demod,1,+seed=1)
+
+# the first input frame completing off the output grid, which holds a token back
+TESTS += front_seq_offset
+front_seq_offset_CMD = $(call sim_cmd,dv/front/seq_tb.f,tb_seq,1,+seed=1 +start_delay=22) && \
+  $(call sim_cmd,dv/front/seq_tb.f,tb_seq,2,+seed=2 +start_delay=23)
