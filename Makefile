@@ -117,11 +117,12 @@ pnr-small pnr-large:
 	$(MAKE) --no-print-directory -k $(addprefix $@-,$(PNR_UNITS_$(subst pnr-,,$@)))
 	$(PYTHON) flow/check_pnr.py --table $(addprefix $(BUILD)/pnr/$(subst pnr-,,$@)/,$(PNR_UNITS_$(subst pnr-,,$@)))
 
-# the unit keeps a copy of the RTL that it was built from, which its equivalence check reads
+# the unit is built from the committed RTL, and keeps that copy for its equivalence check
 pnr-synth-%: SYNTH_THREADS = $(PNR_CORES)
 pnr-synth-%:
-	rm -rf $(call pnr_dir,$*)/rtl && mkdir -p $(call pnr_dir,$*) && cp -r rtl $(call pnr_dir,$*)/rtl
-	git describe --always --dirty > $(call pnr_dir,$*)/rtl/source.txt
+	rm -rf $(call pnr_dir,$*)/rtl && mkdir -p $(call pnr_dir,$*)
+	git archive HEAD rtl | tar -x -C $(call pnr_dir,$*)
+	git rev-parse --short HEAD > $(call pnr_dir,$*)/rtl/commit.txt
 	$(call synth_cmd,$(call pnr_dir,$*)/rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_dir,$*)/synth,$(PNR_SYNTH_SDC),$(call pnr_parameters,$*),$(call pnr_dir,$*)/synth/stages)
 
 pnr-layout-%:
@@ -135,7 +136,7 @@ pnr-check-%:
 
 # the checker runs after a failed step as well, so that the unit is recorded as failing
 pnr-%:
-	rm -f $(call pnr_dir,$*)/pnr_result.txt
+	rm -rf $(call pnr_dir,$*)/pnr_result.txt $(call pnr_dir,$*)/flow $(call pnr_dir,$*)/equivalence
 	$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$*; status=$$?; \
 	$(PYTHON) flow/check_pnr.py $(call pnr_dir,$*) && exit $$status
 
