@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/common/cbm_mul_pipe.sv
+rtl/demod/cbm_mf.sv
+dv/kill/tb_mf_kill.sv
