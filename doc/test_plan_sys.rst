@@ -277,10 +277,10 @@ assertions are those of the shared-grid proof.
 These tasks are bounded to 48 cycles from reset, which covers the first realignment of the
 output frame, a stop and a return, and the observed channel's tokens around them. They
 cannot be unbounded, because the property is false for a long enough run. The sequencer
-keeps the number of the last frame it saw over a gap, so a copy that saw no pair for a
-multiple of 2^32 frames (206 s) takes the next frame as a continuation of that old frame
-and completes it early, while the other copy, which went on seeing the stopped input,
-completes it on time.
+keeps the number of the last frame it saw over a gap. If a copy sees no pair for a
+multiple of 2^32 frames (206 s), the next frame has that old number, and the copy takes it
+as a continuation and completes it early, while the other copy, which went on seeing the
+stopped input, completes it on time.
 
 Two more conditions are assumed, and each has a proof of its own without it. Both end in a
 counterexample and are listed in ``dv/known_failing.txt``, so that ``make formal`` passes on
@@ -293,7 +293,7 @@ that counterexample and fails on any other outcome.
      - Proof without it
      - Counterexample
    * - the stop comes after both copies have realigned their output frame
-     - ``seq_isolation_from_reset`` (unbounded)
+     - ``seq_isolation_from_reset``
      - Input 0 delivers the first frame after reset in copy a but stops halfway through it
        in copy b. Copy a realigns its output frame at the end of that frame and copy b does
        not, so the two issue different slots (step 26).
@@ -305,10 +305,16 @@ that counterexample and fails on any other outcome.
        sample as data, while copy b never completes it and issues the token without data
        (step 38).
 
+A deliberate test bug applied to a copy of ``cbm_seq``, which completes frames on input 0
+alone (the frame tracking's loop over the inputs starts at 0 instead of ``NumInputs`` - 1), is
+caught by ``large_ch1_stop0`` at step 38, while the shared-grid task ``large_ch1`` still
+proves on it.
+
 ``make formal-sim`` runs the same properties as concurrent assertions with ``STOP``
 defined, where input 0 of copy b stops at random pairs once the output frame is aligned
 and returns with whole frames. That run passed 5,004 comparisons of the observed channel's
-tokens with input 0 held back for 12,137 pairs and restarted 339 times.
+tokens with input 0 held back for 12,137 pairs and restarted 339 times, and the same
+testbench passed 5,000 under Verilator.
 
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -350,7 +356,8 @@ same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that n
 With a watchdog of 4,000,000 cycles, as in the coverage run list, ``sys_jam`` stops before
 its last checks with 148,520 passed and one failed, the watchdog itself. The simulator and
 Verilator 5.052 both give exactly these figures, with the jam in the same cycle
-(3,029,149) and the same local time less master time after it (-1,693.140 ns).
+(3,029,149) and the same local time less master time after it (-1,693.140 ns). With the
+5,000,000 cycles of ``dv/sys/tests.mk`` both pass all 148,546 checks.
 
 .. list-table::
    :header-rows: 1
