@@ -1,3 +1,12 @@
 # matched filter against its formula: rounding steps, reset tokens, absent channel windows
 TESTS += kill_mf
 kill_mf_CMD = $(call sim_cmd,dv/kill/mf_kill_tb.f,tb_mf_kill,1,+seed=1)
+
+# reference selection by priority once the loop has jammed, small build
+KILL_SYS_TB := dv/kill/sys_kill_tb.f
+
+TESTS += kill_sys_priority_up
+kill_sys_priority_up_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,21,+CASE=priority_up +WATCHDOG=2000000)
+
+TESTS += kill_sys_priority_over_esn0
+kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,22,+CASE=priority_over_esn0 +WATCHDOG=2000000)
