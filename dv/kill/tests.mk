@@ -10,3 +10,7 @@ kill_sys_priority_up_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,21,+CASE=pr
 
 TESTS += kill_sys_priority_over_esn0
 kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,22,+CASE=priority_over_esn0 +WATCHDOG=2000000)
+
+# timing unit after reset tokens: first strobe on time, kinds alternating, idle loop steps
+TESTS += kill_timing_reset
+kill_timing_reset_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,1,+seed=1)

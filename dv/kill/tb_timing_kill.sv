@@ -1,0 +1,172 @@
+module tb_timing_kill
+  import cbm_pkg::*;
+();
+
+  localparam int NumChannels = 2;
+  localparam int Slots = 8;
+  localparam longint Interval = 64'h42AAAB;
+  localparam int IdleOnTime = 17;
+  localparam longint Watchdog = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $error("%0d: %s", cycle, what);
+    end
+  endtask
+
+  chan_cfg_t cfg[NumChannels];
+  mf_token_t mf;
+  interp_token_t interp;
+
+  cbm_timing #(
+      .NumChannels(NumChannels)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .mf_i(mf),
+      .interp_o(interp)
+  );
+
+  // per channel, from its latest reset token at the output
+  bit seen_reset[NumChannels];
+  bit next_on_time[NumChannels];
+  int on_time_count[NumChannels];
+  bit have_last[NumChannels];
+  longint last_position[NumChannels];
+  int strobes_checked = 0;
+  int resets_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && interp.slot && int'(interp.channel) < NumChannels) begin
+      int c;
+      c = int'(interp.channel);
+      if (interp.channel_reset) begin
+        check(!interp.sym_lock, $sformatf("ch%0d sym_lock set on the reset token", c));
+        seen_reset[c] = 1'b1;
+        next_on_time[c] = 1'b1;
+        on_time_count[c] = 0;
+        have_last[c] = 1'b0;
+        resets_seen++;
+      end
+      if (seen_reset[c] && interp.strobe) begin
+        longint position;
+        position = (longint'(interp.position.frame) <<< MuW) + longint'(interp.position.frac);
+        check(interp.on_time == next_on_time[c], $sformatf(
+              "ch%0d strobe %0s after %0d on-time strobes since the reset, expected %0s", c,
+              interp.on_time ? "on-time" : "mid", on_time_count[c],
+              next_on_time[c] ? "on-time" : "mid"));
+        // the loop stays idle up to its first ready strobe, so the step is the interval
+        if (have_last[c] && on_time_count[c] < IdleOnTime) begin
+          check(position - last_position[c] == Interval, $sformatf(
+                "ch%0d strobe step %0d, interval %0d, %0d on-time strobes after the reset", c,
+                position - last_position[c], Interval, on_time_count[c]));
+          strobes_checked++;
+        end
+        if (interp.on_time) on_time_count[c]++;
+        next_on_time[c] = !interp.on_time;
+        last_position[c] = position;
+        have_last[c] = 1'b1;
+      end else if (!interp.strobe) begin
+        check(!interp.on_time && interp.position.frac == '0 && interp.sample == '0,
+              $sformatf("ch%0d fields of a token without a strobe", c));
+      end
+    end
+  end
+
+  // BPSK symbols at the interval's symbol rate, so the detector sees transitions
+  function automatic longint symbol_sample(longint frame, int channel);
+    longint symbol;
+    symbol = (frame * (longint'(1) << 20)) / (2 * Interval);
+    return ((((symbol * 7 + channel * 3) >> 1) ^ (symbol * 13)) & 1) ? 60000 : -60000;
+  endfunction
+
+  task automatic run_frames(input int count, input longint first_frame,
+                            input bit [NumChannels-1:0] resets, inout int gen[NumChannels]);
+    for (int f = 0; f < count; f++) begin
+      for (int s = 0; s < Slots; s++) begin
+        bit reset_now;
+        reset_now = (f == 0) && s < NumChannels && resets[s];
+        if (reset_now) gen[s] = (gen[s] + 1) % 16;
+        mf <= '0;
+        mf.slot <= 1'b1;
+        mf.channel <= channel_t'(s);
+        mf.frame <= frame_t'(first_frame + f);
+        mf.data_valid <= s < NumChannels;
+        mf.channel_reset <= reset_now;
+        mf.gen <= gen_t'(s < NumChannels ? gen[s] : 0);
+        if (s < NumChannels) begin
+          mf.sample.re <= DemodW'(symbol_sample(first_frame + f, s) + $signed($urandom % 2001) - 1000);
+          mf.sample.im <= DemodW'($signed($urandom % 2001) - 1000);
+        end
+        @(posedge clk);
+        mf.slot <= 1'b0;
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  initial begin
+    int gen[NumChannels];
+    longint frame;
+
+    mf = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      cfg[c] = '0;
+      cfg[c].enable = 1'b1;
+      cfg[c].interval = IntervalW'(Interval);
+      cfg[c].tr_kp = 16'h6C71;
+      cfg[c].tr_ki = 16'h27AC;
+      cfg[c].cr_kp = 16'h6C71;
+      cfg[c].cr_ki = 16'h27AC;
+      cfg[c].sym_lock_on = 16'h0800;
+      cfg[c].sym_lock_off = 16'h0400;
+      cfg[c].car_lock_on = 16'h0800;
+      cfg[c].car_lock_off = 16'h0400;
+      gen[c] = 0;
+      seen_reset[c] = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // channels started by a reset token, then reset again while running
+    frame = 100;
+    run_frames(400, frame, 2'b11, gen);
+    frame += 400;
+    run_frames(300, frame, 2'b01, gen);
+    frame += 300;
+    run_frames(300, frame, 2'b10, gen);
+    frame += 300;
+    run_frames(200, frame, 2'b11, gen);
+
+    repeat (64) @(posedge clk);
+    check(resets_seen == 6, $sformatf("%0d reset tokens came out, 6 went in", resets_seen));
+    check(strobes_checked > 6 * 2 * (IdleOnTime - 2), $sformatf("only %0d strobe steps checked",
+                                                              strobes_checked));
+    check(cycle < Watchdog, "cycle watchdog");
+    $display("timing reset checks: %0d passed, %0d failed, %0d strobe steps", passed, failed,
+             strobes_checked);
+    if (failed != 0) $fatal(1, "timing reset test failed");
+    $finish;
+  end
+
+  initial begin
+    #(2 * Watchdog);
+    $fatal(1, "cycle watchdog");
+  end
+
+endmodule

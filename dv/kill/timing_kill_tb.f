@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/demod/cbm_norm_pkg.sv
+rtl/common/cbm_add_pipe.sv
+rtl/demod/cbm_timing.sv
+dv/kill/tb_timing_kill.sv
