@@ -23,6 +23,7 @@ COLUMNS = (
     ("DRC errors", "drc_errors"),
     ("Unrouted nets", "unrouted_nets"),
     ("Result", "result"),
+    ("RTL", "rtl"),
     ("Make target", "target"),
 )
 
@@ -169,6 +170,8 @@ def table(unit_dirs):
         if result is None:
             result = {"unit": unit_dir.name, "result": "not run"}
         result["target"] = f"``pnr-{unit_dir.parent.name}-{unit_dir.name}``"
+        commit = unit_dir / "rtl" / "commit.txt"
+        result["rtl"] = commit.read_text().strip() if commit.is_file() else "working tree"
         for key in ("cells", "area_um2"):
             if key in result:
                 result[key] = f"{int(result[key]):,}"
