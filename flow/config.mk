@@ -32,8 +32,8 @@ export POST_CTS_TCL = $(FLOW_CONFIG_DIR)/hold_repair.tcl
 # pins on every track, because the wide units have more ports than every second track holds
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The 2048-word macro is 167 um tall, more than a square core of the units that hold it,
-# so those units get a core twice as tall as it is wide.
+# the 2048-word macro is 167 um tall, more than a square core of the units that hold it,
+# so those units get a core twice as tall as it is wide
 ifneq ($(filter fakeram7_2048x39,$(UNIT_MACROS)),)
 export CORE_ASPECT_RATIO = 2
 endif

@@ -1,4 +1,3 @@
-# unit constraints, the block's clock with budgets on every port but the clock
 set clock_period 3000
 set input_max 600
 set input_min 50
@@ -8,7 +7,7 @@ set output_min 50
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 60 [get_clocks clk]
 
-# A unit's rst_ni comes from the block's reset synchronizer, so it is timed like any other input.
+# a unit's rst_ni comes from the block's reset synchronizer, so it is timed like any other input
 set unit_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -clock clk -max $input_max $unit_inputs
 set_input_delay -clock clk -min $input_min $unit_inputs
