@@ -475,9 +475,8 @@ half-symbol interval at 2.5 MBd.
 
 The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
 in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
-their own settings. ``sync_thresh`` resets to 512, so a hit needs a correlation of at least
-1024 soft-symbol LSBs. That is about 0.6 of a full match for soft symbols of 27 LSBs, and
-software should scale it to the soft-symbol level expected on the channel.
+their own settings. ``sync_thresh`` resets to 0x999A, so a hit needs a correlation of about
+0.6 of a full match at the channel's measured soft-symbol level, whatever the input level.
 
 Reference selector registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
