@@ -14,3 +14,7 @@ kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,22,+
 # timing unit after reset tokens: first strobe on time, kinds alternating, idle loop steps
 TESTS += kill_timing_reset
 kill_timing_reset_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,1,+seed=1)
+
+# channelizer bins exactly zero for a zero input after a soft reset
+TESTS += kill_chz_soft_reset
+kill_chz_soft_reset_CMD = $(call sim_cmd,dv/kill/chz_kill_tb.f,tb_chz_kill,1,+seed=1)
