@@ -49,12 +49,61 @@ task automatic late_channel_run(input int unsigned first, input int unsigned lat
         ref_valid, ref_channel));
 endtask
 
+// a loop soft reset between the last marker of a second and the start-of-second marker
+// leaves the latter without a pair, so the loop must not jam on it
+task automatic soft_reset_pair_run();
+  logic [31:0] status;
+  bit seen[NumChannels];
+  int checked;
+  longint reset_cycle;
+  bit start_after_reset;
+
+  setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  check_record_age = 1'b0;
+  monitor_records = 1'b1;
+  for (int c = 0; c < NumChannels; c++) seen[c] = 1'b0;
+  checked = 0;
+  while (!(seen[0] && seen[1]) && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(7)) begin
+    @(posedge clk);
+    for (; checked < record_log.size(); checked++) begin
+      sys_record_t record;
+      record = record_log[checked];
+      if (record.channel < NumChannels && record.crc_ok && record.toa_valid
+          && record.index == epoch_index(record.channel, 5))
+        seen[record.channel] = 1'b1;
+    end
+  end
+  check(seen[0] && seen[1], "markers of the epoch before the start of the second arrived");
+  // the selector serves a record a little after the stream shows it
+  wait_cycles(3000);
+  take_interrupts(status);
+  check(!status[IntJam], $sformatf("no jam before the start-of-second marker (status 0x%08h)",
+                                   status));
+
+  captures_off();
+  reset_cycle = cycle;
+  reg_write(RegSoftReset, SoftResetDpll);
+  wait_tb_ns(carrier[0].on_time_tb_ns(8) + 100_000.0);
+  start_after_reset = 1'b0;
+  foreach (record_log[i]) begin
+    if (record_log[i].arrival_cycle > reset_cycle && record_log[i].start_of_second
+        && record_log[i].crc_ok && record_log[i].toa_valid)
+      start_after_reset = 1'b1;
+  end
+  check(start_after_reset, "a start-of-second marker arrived after the soft reset");
+  take_interrupts(status);
+  check(!status[IntJam], $sformatf(
+        "no jam on a start-of-second marker without a pair since the soft reset (status 0x%08h)",
+        status));
+endtask
+
 task automatic run_kill_case(input string name);
   case (name)
     // equal Es/N0, the later channel in scan order has the higher priority
     "priority_up": late_channel_run(0, 1, 20.0, 20.0);
     // the reference has the better Es/N0 but the lower priority
     "priority_over_esn0": late_channel_run(1, 0, 20.0, 26.0);
+    "soft_reset_pair": soft_reset_pair_run();
     default: begin
       failed++;
       $error("unknown case %s", name);

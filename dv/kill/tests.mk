@@ -18,3 +18,6 @@ kill_timing_reset_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,1
 # channelizer bins exactly zero for a zero input after a soft reset
 TESTS += kill_chz_soft_reset
 kill_chz_soft_reset_CMD = $(call sim_cmd,dv/kill/chz_kill_tb.f,tb_chz_kill,1,+seed=1)
+
+TESTS += kill_sys_soft_reset_pair
+kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
