@@ -79,6 +79,7 @@ def main():
     parser.add_argument("--survivors", default="dv/mutants/known_survivors.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--rows", nargs="*", default=[], help="run these rows only")
     args = parser.parse_args()
 
     root = pathlib.Path(".").resolve()
@@ -91,6 +92,8 @@ def main():
         return 1
     with open(args.table) as handle:
         rows = [row for row in csv.DictReader(handle) if row["unit"] in enabled]
+    if args.rows:
+        rows = [row for row in rows if row["id"] in args.rows]
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
