@@ -7,6 +7,10 @@ module tb_timing_kill
   localparam longint Interval = 64'h42AAAB;
   localparam int IdleOnTime = 17;
   localparam longint Watchdog = 400000;
+  localparam longint CorrMax = (longint'(1) << 40) - 1;
+  localparam longint CorrMin = -(longint'(1) << 40);
+  localparam longint IntegLimit = longint'(1) << 28;
+  localparam longint corr_values[5] = '{CorrMin, CorrMax, -IntegLimit, IntegLimit, 0};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,6 +54,37 @@ module tb_timing_kill
   int strobes_checked = 0;
   int resets_seen = 0;
 
+  // clamp run: full-scale gains, so every correction sits at a limit of corr or integ;
+  // integral run: no proportional gain and an integral gain that reaches the integrator's
+  // limit from an error of one LSB, with shift 14 on one channel and 16 on the other
+  bit clamp_run = 1'b0;
+  bit integ_run = 1'b0;
+  longint intervals[NumChannels];
+  int at_upper[NumChannels];
+  int at_lower[NumChannels];
+  int at_step_floor[NumChannels];
+
+  function automatic longint step_of(int c, longint corr);
+    longint step;
+    step = intervals[c] + (corr >>> 20);
+    if (step < (longint'(1) << 20)) step = longint'(1) << 20;
+    if (step > 17 * (longint'(1) << 20)) step = 17 * (longint'(1) << 20);
+    return step;
+  endfunction
+
+  task automatic check_clamped_step(input int c, input longint step);
+    bit known;
+    known = 1'b0;
+    foreach (corr_values[i]) begin
+      if (!integ_run || (corr_values[i] != CorrMin && corr_values[i] != CorrMax))
+        known |= step == step_of(c, corr_values[i]);
+    end
+    check(known, $sformatf("ch%0d step %0d is no clamp value of corr or integ", c, step));
+    if (step == step_of(c, integ_run ? IntegLimit : CorrMax)) at_upper[c]++;
+    if (step == step_of(c, integ_run ? -IntegLimit : CorrMin)) at_lower[c]++;
+    if (step == longint'(1) << 20) at_step_floor[c]++;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && interp.slot && int'(interp.channel) < NumChannels) begin
       int c;
@@ -70,10 +105,13 @@ module tb_timing_kill
               interp.on_time ? "on-time" : "mid", on_time_count[c],
               next_on_time[c] ? "on-time" : "mid"));
         // the loop stays idle up to its first ready strobe, so the step is the interval
+        if (clamp_run && have_last[c] && on_time_count[c] >= IdleOnTime + 2) begin
+          check_clamped_step(c, position - last_position[c]);
+        end
         if (have_last[c] && on_time_count[c] < IdleOnTime) begin
-          check(position - last_position[c] == Interval, $sformatf(
+          check(position - last_position[c] == intervals[c], $sformatf(
                 "ch%0d strobe step %0d, interval %0d, %0d on-time strobes after the reset", c,
-                position - last_position[c], Interval, on_time_count[c]));
+                position - last_position[c], intervals[c], on_time_count[c]));
           strobes_checked++;
         end
         if (interp.on_time) on_time_count[c]++;
@@ -123,13 +161,20 @@ module tb_timing_kill
     int gen[NumChannels];
     longint frame;
 
+    integ_run = $test$plusargs("integ");
+    clamp_run = $test$plusargs("clamp") || integ_run;
     mf = '0;
     for (int c = 0; c < NumChannels; c++) begin
+      // the second channel's interval is short enough for the step to reach one sample
+      intervals[c] = (clamp_run && !integ_run && c == 1) ? 64'h180000 : Interval;
+      at_upper[c] = 0;
+      at_lower[c] = 0;
+      at_step_floor[c] = 0;
       cfg[c] = '0;
       cfg[c].enable = 1'b1;
-      cfg[c].interval = IntervalW'(Interval);
-      cfg[c].tr_kp = 16'h6C71;
-      cfg[c].tr_ki = 16'h27AC;
+      cfg[c].interval = IntervalW'(intervals[c]);
+      cfg[c].tr_kp = integ_run ? 16'h0000 : (clamp_run ? 16'hFFFF : 16'h6C71);
+      cfg[c].tr_ki = integ_run ? ((c == 0) ? 16'h77FF : 16'h87FF) : (clamp_run ? 16'hFFFF : 16'h27AC);
       cfg[c].cr_kp = 16'h6C71;
       cfg[c].cr_ki = 16'h27AC;
       cfg[c].sym_lock_on = 16'h0800;
@@ -154,6 +199,14 @@ module tb_timing_kill
     run_frames(200, frame, 2'b11, gen);
 
     repeat (64) @(posedge clk);
+    if (clamp_run) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        $display("ch%0d steps at the upper and lower limit %0d and %0d, at one sample %0d", c,
+                 at_upper[c], at_lower[c], at_step_floor[c]);
+        check(at_upper[c] > 0 && at_lower[c] > 0, $sformatf("ch%0d reached both limits", c));
+      end
+      if (!integ_run) check(at_step_floor[1] > 0, "ch1 step held at one sample");
+    end
     check(resets_seen == 6, $sformatf("%0d reset tokens came out, 6 went in", resets_seen));
     check(strobes_checked > 6 * 2 * (IdleOnTime - 2), $sformatf("only %0d strobe steps checked",
                                                               strobes_checked));

@@ -21,3 +21,11 @@ kill_chz_soft_reset_CMD = $(call sim_cmd,dv/kill/chz_kill_tb.f,tb_chz_kill,1,+se
 
 TESTS += kill_sys_soft_reset_pair
 kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
+
+# timing loop driven to its limits by full-scale gains: every step a clamp value
+TESTS += kill_timing_clamp
+kill_timing_clamp_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,2,+seed=2 +clamp)
+
+# integrator alone, at a gain that reaches its limit from one LSB of error
+TESTS += kill_timing_integ
+kill_timing_integ_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,3,+seed=3 +integ)
