@@ -22,6 +22,8 @@ module tb_loops;
   localparam real FreqErrorLimitHz = 3000.0;
   localparam real SoftRmsLow = 22.0;
   localparam real SoftRmsHigh = 32.0;
+  localparam int TraceSymbols = 1500;
+  localparam int FirstSymbols = 250;
   // the mixer reads the corrections this many cycles before its token reaches the loops,
   // and reads them as zero for the reset token and the next two tokens
   localparam int MixerToMf = 14;
@@ -186,11 +188,16 @@ module tb_loops;
   real soft_sum_sq[NumChannels];
   int soft_count[NumChannels];
   int soft_checked;
+  int agree_first[NumChannels];
+  int differ_first[NumChannels];
+  int agree_late[NumChannels];
+  int differ_late[NumChannels];
   int soft_errors;
   int latency_errors;
   int reset_pulses;
   int interp_errors;
   int dump_fd;
+  int trace_fd;
   int interp_checked;
   int idle_strobes;
   int passed;
@@ -286,6 +293,10 @@ module tb_loops;
           timing_sum[slot_index] = 0.0;
           freq_sum[slot_index] = 0.0;
           last_position[slot_index] = -1.0;
+          agree_first[slot_index] = 0;
+          differ_first[slot_index] = 0;
+          agree_late[slot_index] = 0;
+          differ_late[slot_index] = 0;
           mf.gen <= gen[slot_index];
         end
         mf.channel_reset <= reset_pending[slot_index];
@@ -390,6 +401,8 @@ module tb_loops;
     real symbol_phase;
     real timing_error;
     real phase_error;
+    longint symbol_index;
+    bit agree;
     if (rst_n && interp.slot) begin
       c = int'(interp.channel);
       if (c == IdleChannel && interp.strobe) idle_strobes++;
@@ -472,6 +485,23 @@ module tb_loops;
         symbol_phase = model[c].symbol_phase(position);
         timing_error = symbol_phase - $floor(symbol_phase + 0.5);
         phase_error = model[c].residual_phase(position);
+        if (trace_fd != 0 && symbol_count[c] < TraceSymbols)
+          $fdisplay(trace_fd, "%0d %0d %0d %0d %0.5f %0.5f %0.1f %0d", c, symbol_count[c],
+                    interp.sym_lock, u_carrier.car_lock_q[c], timing_error, phase_error,
+                    real'(corr[c].freq) / 4294967296.0 * loops_channel::SampleRate
+                    - model[c].frequency_now(), u_carrier.lock_avg_q[c] >>> 6);
+        symbol_index = longint'($floor(symbol_phase + 0.5));
+        if (locked[c] && symbol_index >= 0) begin
+          agree = (interp.sample.re >= 0) == (model[c].symbol(int'(symbol_index)) > 0);
+          if (symbol_count[c] < lock_symbol[c] + FirstSymbols) begin
+            if (agree) agree_first[c]++;
+            else differ_first[c]++;
+          end
+          if (symbol_count[c] >= StatStart) begin
+            if (agree) agree_late[c]++;
+            else differ_late[c]++;
+          end
+        end
         if (symbol_count[c] >= StatStart) begin
           phase_sum_sq[c] += phase_error * phase_error;
           phase_sum[c] += phase_error;
@@ -545,6 +575,11 @@ module tb_loops;
     soft_checked = 0;
     soft_errors = 0;
     dump_fd = 0;
+    trace_fd = 0;
+    if ($value$plusargs("trace=%s", dump_name)) begin
+      trace_fd = $fopen(dump_name, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open %s", dump_name);
+    end
     if ($value$plusargs("dump=%s", dump_name)) begin
       dump_fd = $fopen(dump_name, "w");
       if (dump_fd == 0) $fatal(1, "cannot open %s", dump_name);
@@ -599,6 +634,12 @@ module tb_loops;
                soft_count[c]);
       check(soft_rms > SoftRmsLow && soft_rms < SoftRmsHigh, $sformatf(
             "channel %0d soft symbol rms %0.2f", c, soft_rms));
+      // the carrier phase is ambiguous by pi, so the smaller count is the error count
+      $display("channel %0d decision errors %0d of the first %0d symbols after lock, %0d of %0d from symbol %0d",
+               c, (agree_first[c] < differ_first[c]) ? agree_first[c] : differ_first[c],
+               agree_first[c] + differ_first[c],
+               (agree_late[c] < differ_late[c]) ? agree_late[c] : differ_late[c],
+               agree_late[c] + differ_late[c], StatStart);
       if (c == DriftChannel)
         check(loops_channel::magnitude(phase_mean) < DriftPhaseLimitDeg, $sformatf(
               "channel %0d mean phase error %0.2f deg under drift", c, phase_mean));
@@ -617,6 +658,7 @@ module tb_loops;
     check(soft_checked > 10000 && soft_errors == 0, "soft symbol or power mismatches");
     check(interp_checked > 10000 && interp_errors == 0, "interpolant mismatches");
     if (dump_fd != 0) $fclose(dump_fd);
+    if (trace_fd != 0) $fclose(trace_fd);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "loop acquisition test failed");
     $finish;

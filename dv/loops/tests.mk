@@ -25,3 +25,16 @@ loops_acq_level_high_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_
 
 TESTS += loops_acq_level_m30
 loops_acq_level_m30_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=12 +level=518)
+
+LOOPS_SWEEP_SEEDS := 0 1 2 3 4 5 6 7 $(shell seq 20 39)
+
+.PHONY: loops-acq-seeds
+loops-acq-seeds:
+	mkdir -p $(BUILD)/loops_seeds
+	for seed in $(LOOPS_SWEEP_SEEDS); do \
+	  $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=$$seed) > $(BUILD)/loops_seeds/seed_$$seed.log 2>&1; \
+	done; \
+	$(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=10 +level=13000) > $(BUILD)/loops_seeds/seed_10.log 2>&1; \
+	$(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=11 +level=21299) > $(BUILD)/loops_seeds/seed_11.log 2>&1; \
+	$(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=12 +level=518) > $(BUILD)/loops_seeds/seed_12.log 2>&1; \
+	$(PYTHON) dv/loops/acq_seeds.py $(BUILD)/loops_seeds/seed_*.log
