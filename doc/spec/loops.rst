@@ -89,7 +89,7 @@ covers all rates without a divider.
      - unsigned, 0 to 2047
 
 In the equations below, ``gain(x, g, b)`` is the signed product x * m shifted left by
-min(s + b, 31) and saturated to the width of the register it feeds, and ``gain(x, g)``
+s + b, limited to 0 to 31, and saturated to the width of the register it feeds, and ``gain(x, g)``
 is the same with b = 0. The lock thresholds are unsigned Q4.12 numbers (4096 is 1.0)
 compared with the lock levels defined below.
 
@@ -270,19 +270,28 @@ Loop
 """"
 
 At a ready on-time strobe, in this order, with ``car_lock`` the flag before the strobe's
-own lock update:
+own lock update and ``level`` the carrier lock level after it:
 
 .. code-block:: text
 
-   D   = third_enable ? sat48(D + gain(ep, cr_k3)) : 0
-   fll = (fll_enable && !car_lock) ? gain(ef, cr_kf) : 0
-   F   = sat48(F + gain(ep, cr_ki) + fll + D)
-   Ph  = (Ph + gain(ep, cr_kp)) mod 2^40
+   near = level > floor(car_lock_off / 2)
+   D    = third_enable ? sat48(D + gain(ep, cr_k3)) : 0
+   fll  = (fll_enable && !car_lock) ? gain(ef, cr_kf, near ? -1 : 0) : 0
+   F    = sat48(F + gain(ep, cr_ki) + fll + D)
+   Ph   = (Ph + gain(ep, cr_kp)) mod 2^40
 
 ``F`` and ``D`` are signed, in units of 2^-48 cycle per token, and the gains saturate to
 48 bits. ``Ph`` wraps and is in units of 2^-40 cycle. While ``third_enable`` is 0, ``D``
 is held at zero. The frequency-locked aid runs only until carrier lock, so that its noise
 does not reach the tracking loop.
+
+The aid runs at half the ``cr_kf`` gain once the lock level has passed half of
+``car_lock_off``. At 6 dB the normalized frequency error often reaches several units on a
+single symbol. At the full gain near lock such a symbol moved ``F`` by tens of kHz within
+a few symbols, while the proportional path kept the phase error small. Carrier lock could
+then be declared with ``F`` far from the carrier, and lost again once the aid stopped. The
+lower gain near lock lets the integral path bring ``F`` to the carrier before lock is
+declared.
 
 .. code-block:: text
 
@@ -487,6 +496,8 @@ integrator. Each run checks, per channel:
   seed 0),
 * on-time strobes one symbol apart, every interpolant against the Lagrange curve, the
   latencies above, no strobe on the idle channel and no lock loss at the reset,
+* every ``soft_symbol`` and ``power`` against the rule above, and a soft symbol RMS
+  between 22 and 32 LSB after lock,
 * that channel 0's outputs and corrections are bit-identical to those of a second pair of
   units whose other channels carry different samples and extra resets.
 
@@ -499,55 +510,63 @@ integrator. Each run checks, per channel:
      - Worst timing RMS (symbol)
      - Worst mean frequency error (Hz)
      - Mean phase error under drift (degrees)
+     - Decision errors in the first 250 symbols after lock (of 1750)
      - Result
    * - ``loops_acq_0``
-     - 489
+     - 497
      - 7.72
-     - 0.0328
-     - 76
-     - 0.04
+     - 0.0327
+     - 71
+     - 0.03
+     - 6
      - pass
    * - ``loops_acq_1``
-     - 346
+     - 317
      - 7.95
      - 0.0301
      - 34
-     - -0.02
+     - -0.04
+     - 4
      - pass
    * - ``loops_acq_2``
      - 312
      - 8.25
      - 0.0269
      - 84
-     - 0.53
+     - 0.56
+     - 4
      - pass
    * - ``loops_acq_3``
-     - 360
+     - 301
      - 6.95
      - 0.0231
      - 63
-     - -0.01
+     - -0.02
+     - 4
      - pass
    * - ``loops_acq_4``
-     - 328
+     - 411
      - 7.16
      - 0.0380
-     - 51
-     - -0.42
-     - fails, carrier lock lost on the 5 MBd channel at alpha 0.35
+     - 58
+     - -0.41
+     - 7
+     - pass
    * - ``loops_acq_5``
-     - 336
+     - 335
      - 6.93
      - 0.0258
      - 55
      - 0.33
+     - 4
      - pass
    * - ``loops_acq_6``
      - 337
      - 8.06
      - 0.0226
      - 42
-     - 0.29
+     - 0.39
+     - 6
      - pass
    * - ``loops_acq_7``
      - 327
@@ -555,44 +574,101 @@ integrator. Each run checks, per channel:
      - 0.0317
      - 26
      - -0.36
+     - 8
      - pass
    * - ``loops_acq_level_low``
-     - 306
+     - 305
      - 7.84
      - 0.0290
      - 47
-     - 0.53
+     - 0.54
+     - 9
      - pass
    * - ``loops_acq_level_high``
-     - 602
+     - 545
      - 7.45
-     - 0.0279
-     - 72
+     - 0.0280
+     - 71
      - 0.36
-     - fails, 1.25 MBd channel locks at symbol 602
+     - 11
+     - pass
+   * - ``loops_acq_level_m30``
+     - 355
+     - 7.18
+     - 0.0324
+     - 34
+     - -0.04
+     - 5
+     - pass
    * - ``loops_acq_random_timing``
-     - 329
+     - 326
      - 7.68
      - 0.0228
-     - 90
-     - 0.27
+     - 74
+     - 0.20
+     - 5
      - pass
    * - ``loops_acq_random_carrier``
-     - 380
+     - 371
      - 7.82
      - 0.0208
      - 25
-     - 0.17
+     - 0.22
+     - 7
      - pass
 
-At 6 dB the frequency-locked aid can swing by tens of kHz during acquisition. Carrier lock
-is then sometimes declared within the swing and lost again when the aid stops, as on the
-5 MBd channel of ``loops_acq_4``, or it is reached late, as on the 1.25 MBd channel of
-``loops_acq_level_high``. A lower aid gain lengthens the pull-in at 1.25 MBd past the
-600-symbol limit, so the recommended gains are unchanged.
+The testbench also counts decision errors on the interpolant's real part against the sent
+symbols, taking the smaller of the two counts because the carrier phase is ambiguous by
+half a cycle. Over the seven channels of each run these were 0.26% to 0.43% from symbol
+700 on, against 0.23% for ideal BPSK at 6 dB. In the first 250 symbols after lock they
+were 0.23% to 0.63%, so the loops leave the first frames after lock with few more errors
+than later ones.
 
-``loops_acq_level_low`` and ``loops_acq_level_high`` repeat the run at matched-filter
-levels of 13,000 and 21,299 per unit symbol instead of 16,384 (seeds 10 and 11), and
+``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the
+three level runs, and gives the mean and latest lock per rate over 62 channels at 1.25
+MBd, 93 at 2.5 MBd and 62 at 5 MBd. The second row below is the present design. The
+first is the design before the aid was geared down, and the last a variant that was not
+adopted, both run on the same seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frequency-locked aid
+     - 1.25 MBd (symbols)
+     - 2.5 MBd (symbols)
+     - 5 MBd (symbols)
+     - Failed runs
+   * - ``cr_kf`` until lock
+     - 342, 602
+     - 244, 416
+     - 278, 566
+     - 4
+   * - half ``cr_kf`` near lock
+     - 339, 545
+     - 242, 408
+     - 266, 538
+     - 2
+   * - twice ``cr_kf`` far from lock, half near it
+     - 242, 373
+     - 182, 354
+     - 213, 422
+     - 1
+
+With ``cr_kf`` until lock, seeds 4 and 32 lost carrier lock on a 5 MBd channel after it
+was declared within a swing of the aid, and seed 11 locked a 1.25 MBd channel at symbol
+602. With the aid geared down near lock, seed 38 still loses carrier lock on a 5 MBd
+channel. Seed 25 fails under all three, with a mean phase error of 1.25 degrees on the
+drifting channel.
+
+The faster aid far from lock was not adopted. In the receive tests the aid drives ``F``
+away from the carrier before symbol lock (to -390 kHz on a 5 MBd channel whose carrier is
+at +200 kHz, in ``make test-rx_large_acq_5m``), and at twice the gain it went past 2 MHz
+on another channel of that test, which then never locked. The loop testbench does not
+show this drift.
+
+``loops_acq_level_low``, ``loops_acq_level_high`` and ``loops_acq_level_m30`` repeat the
+run at matched-filter levels of 13,000, 21,299 and 518 per unit symbol instead of 16,384
+(seeds 10, 11 and 12), and
 ``loops_acq_random_timing`` and ``loops_acq_random_carrier`` from a random initial state
 of one unit (seeds 8 and 9). The requirement's acquisition target
 includes frame lock and is measured at the top level. A lock within 600 symbols leaves

@@ -93,6 +93,13 @@ module cbm_carrier
     return sat_loop(64'(v) <<< shift);
   endfunction
 
+  // the frequency-locked aid runs one shift slower near lock
+  function automatic logic [ShiftW-1:0] aid_shift(input logic [ShiftW-1:0] shift,
+                                                  input logic near);
+    if (near && shift != '0) return shift - 1'b1;
+    return shift;
+  endfunction
+
   function automatic logic signed [GainProductW-1:0] times_mantissa(
       input logic signed [NormW-1:0] v, input logic [MantW-1:0] mantissa);
     return GainProductW'(v) * GainProductW'($signed({1'b0, mantissa}));
@@ -405,7 +412,6 @@ module cbm_carrier
   loop_cfg_t c8_cfg_q;
   logic c9_third_q;
   logic c9_fll_enable_q;
-  logic [ShiftW-1:0] c9_fll_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,7 +419,6 @@ module cbm_carrier
       c8_cfg_q <= '0;
       c9_third_q <= 1'b0;
       c9_fll_enable_q <= 1'b0;
-      c9_fll_shift_q <= '0;
     end else begin
       c7_cfg_q <= '{
           kp: cfg_i[index_c[6]].cr_kp,
@@ -428,7 +433,6 @@ module cbm_carrier
       c8_cfg_q <= c7_cfg_q;
       c9_third_q <= c8_cfg_q.third_enable;
       c9_fll_enable_q <= c8_cfg_q.fll_enable;
-      c9_fll_shift_q <= c8_cfg_q.kf[GainW-1-:ShiftW];
     end
   end
 
@@ -554,6 +558,7 @@ module cbm_carrier
   logic signed [LockAvgW-LockFracW-1:0] c8_lock_level;
   logic c8_car_lock;
   logic c8_car_lock_next;
+  logic [ShiftW-1:0] c9_fll_shift_q;
 
   assign c8_lock_level = (LockAvgW - LockFracW)'(c8_lock_avg_q >>> LockFracW);
   assign c8_car_lock   = !reset_c[8] && car_lock_q[index_c[8]];
@@ -566,6 +571,13 @@ module cbm_carrier
       else if (c8_car_lock && c8_lock_level < $signed({1'b0, c8_cfg_q.lock_off}))
         c8_car_lock_next = 1'b0;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) c9_fll_shift_q <= '0;
+    else
+      c9_fll_shift_q <= aid_shift(c8_cfg_q.kf[GainW-1-:ShiftW],
+                                  c8_lock_level > $signed({2'b0, c8_cfg_q.lock_off[LockThreshW-1:1]}));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
