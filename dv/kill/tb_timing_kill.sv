@@ -126,9 +126,19 @@ module tb_timing_kill
   end
 
   // BPSK symbols at the interval's symbol rate, so the detector sees transitions
+  // misaligned run: no loop gain, and symbol edges on the on-time strobes from the reset on,
+  // so the eye level stays negative
+  bit misaligned_run = 1'b0;
+  longint align_frame = 0;
+  int lock_tokens = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && interp.slot && interp.sym_lock) lock_tokens++;
+  end
+
   function automatic longint symbol_sample(longint frame, int channel);
     longint symbol;
-    symbol = (frame * (longint'(1) << 20)) / (2 * Interval);
+    symbol = ((frame - align_frame) * (longint'(1) << 20)) / (2 * intervals[channel]);
     return ((((symbol * 7 + channel * 3) >> 1) ^ (symbol * 13)) & 1) ? 60000 : -60000;
   endfunction
 
@@ -160,8 +170,10 @@ module tb_timing_kill
   initial begin
     int gen[NumChannels];
     longint frame;
+    int resets_sent;
 
     integ_run = $test$plusargs("integ");
+    misaligned_run = $test$plusargs("misaligned");
     clamp_run = $test$plusargs("clamp") || integ_run;
     mf = '0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -173,8 +185,8 @@ module tb_timing_kill
       cfg[c] = '0;
       cfg[c].enable = 1'b1;
       cfg[c].interval = IntervalW'(intervals[c]);
-      cfg[c].tr_kp = integ_run ? 16'h0000 : (clamp_run ? 16'hFFFF : 16'h6C71);
-      cfg[c].tr_ki = integ_run ? ((c == 0) ? 16'h77FF : 16'h87FF) : (clamp_run ? 16'hFFFF : 16'h27AC);
+      cfg[c].tr_kp = misaligned_run ? 16'h0000 : integ_run ? 16'h0000 : (clamp_run ? 16'hFFFF : 16'h6C71);
+      cfg[c].tr_ki = misaligned_run ? 16'h0000 : integ_run ? ((c == 0) ? 16'h77FF : 16'h87FF) : (clamp_run ? 16'hFFFF : 16'h27AC);
       cfg[c].cr_kp = 16'h6C71;
       cfg[c].cr_ki = 16'h27AC;
       cfg[c].sym_lock_on = 16'h0800;
@@ -190,13 +202,18 @@ module tb_timing_kill
 
     // channels started by a reset token, then reset again while running
     frame = 100;
-    run_frames(400, frame, 2'b11, gen);
-    frame += 400;
-    run_frames(300, frame, 2'b01, gen);
-    frame += 300;
-    run_frames(300, frame, 2'b10, gen);
-    frame += 300;
-    run_frames(200, frame, 2'b11, gen);
+    if (misaligned_run) begin
+      align_frame = frame - 2;
+      run_frames(1200, frame, 2'b11, gen);
+    end else begin
+      run_frames(400, frame, 2'b11, gen);
+      frame += 400;
+      run_frames(300, frame, 2'b01, gen);
+      frame += 300;
+      run_frames(300, frame, 2'b10, gen);
+      frame += 300;
+      run_frames(200, frame, 2'b11, gen);
+    end
 
     repeat (64) @(posedge clk);
     if (clamp_run) begin
@@ -207,9 +224,15 @@ module tb_timing_kill
       end
       if (!integ_run) check(at_step_floor[1] > 0, "ch1 step held at one sample");
     end
-    check(resets_seen == 6, $sformatf("%0d reset tokens came out, 6 went in", resets_seen));
-    check(strobes_checked > 6 * 2 * (IdleOnTime - 2), $sformatf("only %0d strobe steps checked",
-                                                              strobes_checked));
+    if (misaligned_run) begin
+      check(lock_tokens == 0, $sformatf("symbol lock on %0d tokens with the eye closed",
+                                        lock_tokens));
+    end
+    resets_sent = misaligned_run ? 2 : 6;
+    check(resets_seen == resets_sent, $sformatf("%0d reset tokens came out, %0d went in",
+                                               resets_seen, resets_sent));
+    check(strobes_checked > resets_sent * 2 * (IdleOnTime - 2), $sformatf(
+          "only %0d strobe steps checked", strobes_checked));
     check(cycle < Watchdog, "cycle watchdog");
     $display("timing reset checks: %0d passed, %0d failed, %0d strobe steps", passed, failed,
              strobes_checked);

@@ -29,3 +29,7 @@ kill_timing_clamp_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,2
 # integrator alone, at a gain that reaches its limit from one LSB of error
 TESTS += kill_timing_integ
 kill_timing_integ_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,3,+seed=3 +integ)
+
+# symbol edges on the on-time strobes and no loop gain: the eye level stays negative
+TESTS += kill_timing_eye_closed
+kill_timing_eye_closed_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,4,+seed=4 +misaligned)
