@@ -61,6 +61,18 @@ def run_one(root, build, row):
     if check.returncode != 0:
         return row["id"], "does not build", check.stdout[-400:] + check.stderr[-400:]
     for test in tests:
+        # eqy:<module>:<target>+<target> proves the fault equivalent instead of killing it
+        if test.startswith("eqy:"):
+            _, module, targets = test.split(":")
+            proof = subprocess.run(
+                [sys.executable, str(root / "dv/kill/equiv.py"), "--gold", str(root), "--gate", str(work),
+                 "--top", module, "--targets", *targets.split("+"), "--work", str(work / "equiv")],
+                capture_output=True,
+                text=True,
+            )
+            if proof.returncode == 0:
+                return row["id"], "proved equivalent by eqy", ""
+            return row["id"], "survived", "equivalence not proved: " + proof.stdout.strip()[-300:]
         result = subprocess.run(
             ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"test-{test}"],
             capture_output=True,
@@ -104,6 +116,7 @@ def main():
     failed = 0
     known = 0
     killed = 0
+    proved = 0
     for (identifier, outcome, detail), row in zip(outcomes, rows):
         note = ""
         if outcome == "survived" and identifier in waivers:
@@ -116,6 +129,8 @@ def main():
             failed += 1
         if outcome.startswith("killed"):
             killed += 1
+        if outcome.startswith("proved"):
+            proved += 1
         print(f"{identifier} {row['unit']:12s} {row['file']}:{row['line']} {outcome}{note}")
         if detail:
             print("   " + detail.replace("\n", "\n   "))
@@ -123,7 +138,7 @@ def main():
                   if identifier in survivors and outcome.startswith("killed")]
     if unexpected:
         print("listed as known survivors but killed: " + " ".join(unexpected))
-    print(f"{killed} passed, {failed} failed")
+    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {failed} failed")
     return 1 if failed > known else 0
 
 
