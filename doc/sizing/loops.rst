@@ -243,6 +243,20 @@ sample, 20 bits below the interval, so the smallest recommended integral step (a
 16 bits below the mixer's 32-bit word and the phase accumulator 16 bits below the 24-bit
 correction, for the same reason. These accumulator widths were not swept.
 
+Soft symbol scale
+-----------------
+
+The soft symbol scale takes four mantissa bits of the level, as the detector
+normalization does. The mantissa step alone then leaves the scale within 1.6% of
+16 * 28 / sqrt(level), and neighbouring entries differ by at most 3.1%. The 9-bit table
+adds at most 0.2% by its rounding (half an LSB of the smallest entry, 226). The scaled
+symbol keeps four fraction bits below the soft symbol in 16 bits, which is exactly the
+12-bit soft symbol's range, so its saturation and the soft symbol's agree. The level
+averages over 64 strobes where the detector normalization uses 16, so that the scale
+moves by about 2.6% RMS at 6 dB instead of 5.4%. None of these widths was swept. The
+loop testbench checks every soft symbol against the rule, and its RMS at four levels down
+to 30 dB below the nominal one.
+
 What was not swept
 ------------------
 
