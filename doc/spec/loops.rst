@@ -89,9 +89,9 @@ covers all rates without a divider.
      - unsigned, 0 to 2047
 
 In the equations below, ``gain(x, g, b)`` is the signed product x * m shifted left by
-s + b, limited to 0 to 31, and saturated to the width of the register it feeds, and ``gain(x, g)``
-is the same with b = 0. The lock thresholds are unsigned Q4.12 numbers (4096 is 1.0)
-compared with the lock levels defined below.
+s + b, limited to 0 to 31, and saturated to the width of the register it feeds, and
+``gain(x, g)`` is the same with b = 0. The lock thresholds are unsigned Q4.12 numbers
+(4096 is 1.0) compared with the lock levels defined below.
 
 Normalization
 ^^^^^^^^^^^^^
@@ -343,11 +343,11 @@ Output token and lock loss
 ``symbol_o`` carries the header of the input token and its ``position``. ``strobe`` is 1
 only for on-time interpolants. The block has no gain control ahead of the loops, so the
 soft symbols are scaled by the reciprocal square root of the channel's own signal level.
-At an Es/N0 of 6 dB their RMS then stays near 27 LSB from the default input level down
-to at least 30 dB below it. The level ``Pl`` is a slower average of the same
-power p as ``Pf``, with six fraction bits, so that the scale moves little from symbol to
-symbol. At an on-time strobe, with ``warm`` the count before the strobe and ``Pl`` before
-the strobe's own update:
+At an Es/N0 of 6 dB their RMS then stays near 27 LSB from the default input level down to
+at least 30 dB below it. The level ``Pl`` is a slower average of the same power p as
+``Pf``, with six fraction bits, so that the scale moves little from symbol to symbol. At
+an on-time strobe, with ``warm`` the count before the strobe and ``Pl`` before the
+strobe's own update:
 
 .. code-block:: text
 
@@ -367,8 +367,8 @@ the strobe's own update:
 The table A holds 441, 428, 417, 406, 396, 386, 378, 370, 362, 355, 348, 342, 336, 330,
 324 and 319 for even E and 312, 303, 295, 287, 280, 273, 267, 261, 256, 251, 246, 242,
 237, 233, 229 and 226 for odd E, for i = 0 to 15. ``Is`` is 16 * 28 * I / sqrt(Pl / 64)
-within 1.6%, and the scale changes by at most 3.1% between neighbouring entries,
-including those on either side of an octave boundary. ``power`` has the scale of ``soft_symbol``
+within 1.6%, and the scale changes by at most 3.1% between neighbouring entries, including
+those on either side of an octave boundary. ``power`` has the scale of ``soft_symbol``
 squared and is at most 2^23. The first on-time strobe after a reset gives zero for both,
 and without a strobe both are 0. ``car_lock`` is the channel's flag (0 on the reset token)
 and ``sym_lock`` is passed through. A channel reset clears ``Pl`` together with ``Pf``.
