@@ -2,25 +2,13 @@
 TESTS += kill_mf
 kill_mf_CMD = $(call sim_cmd,dv/kill/mf_kill_tb.f,tb_mf_kill,1,+seed=1)
 
-# reference selection by priority once the loop has jammed, small build
-KILL_SYS_TB := dv/kill/sys_kill_tb.f
-
-TESTS += kill_sys_priority_up
-kill_sys_priority_up_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,21,+CASE=priority_up +WATCHDOG=2000000)
-
-TESTS += kill_sys_priority_over_esn0
-kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,22,+CASE=priority_over_esn0 +WATCHDOG=2000000)
-
-# timing unit after reset tokens: first strobe on time, kinds alternating, idle loop steps
-TESTS += kill_timing_reset
-kill_timing_reset_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,1,+seed=1)
-
 # channelizer bins exactly zero for a zero input after a soft reset
 TESTS += kill_chz_soft_reset
 kill_chz_soft_reset_CMD = $(call sim_cmd,dv/kill/chz_kill_tb.f,tb_chz_kill,1,+seed=1)
 
-TESTS += kill_sys_soft_reset_pair
-kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
+# timing unit after reset tokens: first strobe on time, kinds alternating, idle loop steps
+TESTS += kill_timing_reset
+kill_timing_reset_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,1,+seed=1)
 
 # timing loop driven to its limits by full-scale gains: every step a clamp value
 TESTS += kill_timing_clamp
@@ -33,3 +21,15 @@ kill_timing_integ_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,3
 # symbol edges on the on-time strobes and no loop gain: the eye level stays negative
 TESTS += kill_timing_eye_closed
 kill_timing_eye_closed_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,4,+seed=4 +misaligned)
+
+# selector cases on the small build
+KILL_SYS_TB := dv/kill/sys_kill_tb.f
+
+TESTS += kill_sys_priority_up
+kill_sys_priority_up_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,21,+CASE=priority_up +WATCHDOG=2000000)
+
+TESTS += kill_sys_priority_over_esn0
+kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,22,+CASE=priority_over_esn0 +WATCHDOG=2000000)
+
+TESTS += kill_sys_soft_reset_pair
+kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
