@@ -192,11 +192,12 @@ module cbm_carrier
           * AmpProductW'($signed({1'b0, c1_amp_scale_q.amp}));
       c2_amp_shift_q <= c1_amp_scale_q.shift;
 
-      for (int k = 0; k < 2; k++) c3_scaled_q[k] <= sat_scaled(c2_amp_product_q[k] >>> c2_amp_shift_q);
+      for (int k = 0; k < 2; k++)
+        c3_scaled_q[k] <= sat_scaled(c2_amp_product_q[k] >>> c2_amp_shift_q);
 
       c4_scaled_q <= c3_scaled_q[0];
       for (int k = 0; k < 2; k++)
-        c4_scaled_square_q[k] <= ScaledSquareW'(ScaledSquareW'(c3_scaled_q[k]) * ScaledSquareW'(c3_scaled_q[k]));
+        c4_scaled_square_q[k] <= ScaledSquareW'(c3_scaled_q[k]) * ScaledSquareW'(c3_scaled_q[k]);
     end
   end
 
@@ -320,8 +321,8 @@ module cbm_carrier
       : LevelAvgW'(c4_power_q) << LevelFracW;
   assign c4_car_lock = c4_car_lock_q;
   assign c4_sym_lock = token_q[4].sym_lock;
-  assign c4_soft_wide = ((ScaledSymbolW + 1)'(c4_scaled_q) + (ScaledSymbolW + 1)'(1 <<< (ScaledFracW - 1)))
-      >>> ScaledFracW;
+  assign c4_soft_wide = ((ScaledSymbolW + 1)'(c4_scaled_q)
+      + (ScaledSymbolW + 1)'(1 <<< (ScaledFracW - 1))) >>> ScaledFracW;
   assign c4_power = PowerW'((c4_scaled_square_q[0] + c4_scaled_square_q[1]
       + ScaledSquareW'(1 << (2 * ScaledFracW - 1))) >> (2 * ScaledFracW));
   assign c4_lost = active_c[4] && !reset_c[4]
@@ -576,8 +577,10 @@ module cbm_carrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c9_fll_shift_q <= '0;
     else
-      c9_fll_shift_q <= aid_shift(c8_cfg_q.kf[GainW-1-:ShiftW],
-                                  c8_lock_level > $signed({2'b0, c8_cfg_q.lock_off[LockThreshW-1:1]}));
+      c9_fll_shift_q <= aid_shift(
+          c8_cfg_q.kf[GainW-1-:ShiftW],
+          c8_lock_level > $signed({2'b0, c8_cfg_q.lock_off[LockThreshW-1:1]})
+      );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
