@@ -660,11 +660,15 @@ was declared within a swing of the aid, and seed 11 locked a 1.25 MBd channel at
 channel. Seed 25 fails under all three, with a mean phase error of 1.25 degrees on the
 drifting channel.
 
-The faster aid far from lock was not adopted. In the receive tests the aid drives ``F``
-away from the carrier before symbol lock (to -390 kHz on a 5 MBd channel whose carrier is
-at +200 kHz, in ``make test-rx_large_acq_5m``), and at twice the gain it went past 2 MHz
-on another channel of that test, which then never locked. The loop testbench does not
-show this drift.
+The faster aid far from lock was not adopted because of the receive tests. Their channels
+carry noise alone for up to a few hundred symbols before the signal starts, and on that
+noise the aid walks ``F`` away from zero. A probe on the carrier unit's ports in the run of
+``make test-rx_large_acq_5m`` showed the interpolant power rise fivefold near symbol 230 on
+a channel whose carrier is at +200 kHz, with ``F`` at -416 kHz by then. At twice the gain another channel of that test walked past
+2 MHz and never locked. Clearing the loop when the 16-strobe power average passed 1.5
+times the 64-strobe level, to restart it at the onset, lengthened acquisition in both
+testbenches and was not adopted either. The loop testbench starts its signals at the
+first sample and does not show the walk.
 
 ``loops_acq_level_low``, ``loops_acq_level_high`` and ``loops_acq_level_m30`` repeat the
 run at matched-filter levels of 13,000, 21,299 and 518 per unit symbol instead of 16,384
