@@ -543,30 +543,27 @@ symbol late, while the block decodes every frame. The on-time power there lies c
 against an earlier revision of the block, the block lost symbol lock in the same case and
 decoded a frame one symbol late.
 
-Twelve of the new cases fail, and each is listed as a known issue. Their other checks pass,
-so every failure is a missed four-epoch limit, at the lowest level through CRC failures.
+Twelve of the new cases fail, each on one channel, and each is listed as a known issue.
+Their other checks pass, and in every one the channel's first frame with a valid CRC comes
+after the four-epoch limit in the block and in the model alike.
 
-- In ``rx_level_0`` channel 1 holds carrier and symbol lock from epoch 1, but its frames
-  of epochs 1 and 2 fail the CRC in the block and in the model alike, and the first valid
-  CRC comes in epoch 3, one after the limit. ``rx_level_m4``, ``rx_level_m3``,
-  ``rx_level_m1``, ``rx_level_p2`` and ``rx_level_p3`` fail on the same channel, with the
-  model's first valid CRC also in epoch 3, and the other three levels pass with the same
-  seed. ``rx_large_acq_1m25`` (channel 7) and ``rx_large_acq_5m`` (channel 4) fail in the
-  same way, with the model's first valid CRC after the limit as well. At 6 dB 23.5% of
-  frames fail their CRC, and frame lock waits for a passing one.
-- In ``rx_sync_0db_inv`` (channel 0) and ``rx_large_acq_2m5`` (channel 4) the model has a
-  valid CRC in epoch 1 and the block first in epoch 3, with its carrier loop at the other
-  lock point. On channel 4 of ``rx_large_acq_2m5`` the block's record of epoch 1 has
-  carrier lock without symbol lock. On channel 0 of ``rx_sync_0db_inv`` the block holds
-  both loop locks in epoch 1, but that frame fails its CRC and reports an Es/N0 of 0.14.
-- At 20 dB below the default level both channels fail. In ``rx_sync_m20db`` they reach
-  carrier and symbol lock and detect a sync word in every epoch, but every frame fails its
-  CRC and reports an Es/N0 of 0, where the model has a valid CRC from epoch 1. In
-  ``rx_sync_m20db_inv`` the model's first valid CRCs come in epochs 4 and 2.
+- In every level case channel 1 has its first valid CRC in epoch 3, one after the limit,
+  and so has the model (in ``rx_level_0`` the block holds carrier and symbol lock from
+  epoch 1, but the frames of epochs 1 and 2 fail their CRC). The result does not change
+  with the level.
+- ``rx_large_acq_1m25`` (channel 7, first valid CRC in epoch 5, limit 3),
+  ``rx_large_acq_5m`` (channel 4, epoch 3, limit 2) and ``rx_sync_0db_inv`` (channel 0,
+  epoch 3 against the model's 4, limit 2) fail in the same way.
 
-Detected polarity 1 was seen with the sync word sent normal (``rx_level_0``, channel 0)
-and with it sent inverted (``rx_sync_0db_inv``, channel 1), and polarity 0 likewise, so the
-sync cases cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
+At 6 dB 23.5% of frames fail their CRC, and frame lock waits for a passing one. With the
+loops locking in the first or second epoch after onset, only one or two frames can remain
+before the limit, so a single seed per case fails often. These results are from the
+committed tree. Runs on a tree with loop changes in progress missed the limit on other
+channels as well.
+
+In ``rx_sync_m20db`` and ``rx_sync_m20db_inv`` channel 0 was detected with polarity 0 and
+channel 1 with polarity 1, with the sync word sent normal and inverted, so the sync cases
+cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
 target's sync word spoiled as well gave a record with a failing CRC for the epoch before
 the target, in the block and the model, which shows that the false word crosses the reset
 threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
