@@ -555,10 +555,9 @@ after the four-epoch limit in the block and in the model alike.
   ``rx_large_acq_5m`` (channel 4, epoch 3, limit 2) and ``rx_sync_0db_inv`` (channel 0,
   epoch 3 against the model's 4, limit 2) fail in the same way.
 
-At 6 dB 23.5% of frames fail their CRC, and frame lock waits for a passing one. With the
-loops locking in the first or second epoch after onset, only one or two frames can remain
-before the limit, so a single seed per case fails often. These results are from the
-committed tree. Runs on a tree with loop changes in progress missed the limit on other
+At 6 dB 23.5% of frames fail their CRC, and frame lock waits for a passing one, so a late
+carrier lock leaves few frames before the limit. These results are from the committed
+tree. Runs on a tree with loop changes in progress missed the limit on other
 channels as well.
 
 In ``rx_sync_m20db`` and ``rx_sync_m20db_inv`` channel 0 was detected with polarity 0 and
