@@ -89,7 +89,14 @@ def words(text, word):
     return len(re.findall(rf"\b{word}\b", text))
 
 
-def logic_lines(path):
+def source_text(path, revision):
+    if revision:
+        return subprocess.run(["git", "show", f"{revision}:{path}"], capture_output=True, text=True,
+                              check=True).stdout
+    return path.read_text()
+
+
+def logic_lines(path, revision=None):
     """Return (number, line) for every line of design logic in a file.
 
     Left out: comments and declarations, the asynchronous reset branch, generate
@@ -97,7 +104,7 @@ def logic_lines(path):
     and sequences), `ifndef SYNTHESIS blocks, and always_comb defaults that a later line of
     the same block assigns again.
     """
-    lines = path.read_text().splitlines()
+    lines = source_text(path, revision).splitlines()
     kept = []
     synthesis_off = []
     check_depth = 0
@@ -202,7 +209,7 @@ def comb_logic(block):
     return kept
 
 
-def candidates(root, units):
+def candidates(root, units, revision=None):
     rows = []
     sizes = {}
     for path in sorted((root / "rtl").rglob("*.sv")):
@@ -213,7 +220,7 @@ def candidates(root, units):
         unit, tests = owner
         if units and unit not in units:
             continue
-        for number, line in logic_lines(path):
+        for number, line in logic_lines(relative if revision else path, revision):
             sizes[unit] = sizes.get(unit, 0) + 1
             if mutate(line) is None:
                 continue
@@ -278,10 +285,11 @@ def main():
     parser.add_argument("--units", nargs="*", default=[], help="draw from these units only")
     parser.add_argument("--exclude", nargs="*", default=[], help="leave these units out")
     parser.add_argument("--sizes", action="store_true", help="print lines of logic per unit")
+    parser.add_argument("--revision", help="draw from this commit rather than the working tree")
     args = parser.parse_args()
 
     root = pathlib.Path(".")
-    items, sizes = candidates(root, args.units)
+    items, sizes = candidates(root, args.units, args.revision)
     for unit in args.exclude:
         sizes.pop(unit, None)
     items = [item for item in items if item[0] in sizes]
