@@ -22,6 +22,7 @@ module tb_rx #(
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   longint sample_count = 0;
+  longint bus_sample = -1;
   longint model_start = -1;
   longint watchdog_cycles = 64'd50_000_000;
   int unsigned passed = 0;
@@ -181,6 +182,7 @@ module tb_rx #(
         rst_n <= 1'b1;
         release_sample = sample_count;
       end
+      bus_sample <= sample_count;
       sample_count++;
       if (sample_count > watchdog_cycles) begin
         $fatal(1, "watchdog: %0d cycles without finishing the case", watchdog_cycles);
@@ -188,11 +190,13 @@ module tb_rx #(
     end
   end
 
-  // record collection from each dut's stream; the first pps strobe marks local time zero
+  // record collection from each dut's stream; the first pps strobe marks local time zero.
+  // the strobe seen at an edge belongs to the sample on the bus before it, which bus_sample
+  // still holds there whatever the order of the two blocks at that edge
   for (genvar d = 0; d < 2; d++) begin : g_collect
     always @(posedge clk) begin
       if (rst_n && pps_strobe[d] === 1'b1 && local_zero_sample[d] < 0)
-        local_zero_sample[d] = sample_count - 1;
+        local_zero_sample[d] = bus_sample;
       while (g_agent[d].u_sink.records.size() > 0) begin
         rx_record_t record;
         record = decode_record(g_agent[d].u_sink.records.pop_front());
