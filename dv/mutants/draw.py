@@ -74,7 +74,7 @@ SKIP = re.compile(
 )
 DEFAULT = re.compile(r"^([A-Za-z_]\w*)(\.\w+|\[[^\]]*\])*\s*=[^=]")
 WIRE = re.compile(r"^\.\w+\s*\(\s*[\w.\[\]:']*\s*\)\s*,?$")
-ASSIGNED = re.compile(r"(?:^|[;:]\s*|\bbegin\s+)([A-Za-z_]\w*)(?:\.\w+|\[[^\]]*\])*\s*=[^=]")
+ASSIGNED = re.compile(r"(?<![<>!=])\b([A-Za-z_]\w*)(?:\.\w+|\[[^\]]*\])*\s*=(?!=)")
 
 
 def unit_of(path):
