@@ -10,7 +10,7 @@ module tb_timing_kill
   localparam longint CorrMax = (longint'(1) << 40) - 1;
   localparam longint CorrMin = -(longint'(1) << 40);
   localparam longint IntegLimit = longint'(1) << 28;
-  localparam longint corr_values[5] = '{CorrMin, CorrMax, -IntegLimit, IntegLimit, 0};
+  localparam longint CorrValues[5] = '{CorrMin, CorrMax, -IntegLimit, IntegLimit, 0};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -75,9 +75,9 @@ module tb_timing_kill
   task automatic check_clamped_step(input int c, input longint step);
     bit known;
     known = 1'b0;
-    foreach (corr_values[i]) begin
-      if (!integ_run || (corr_values[i] != CorrMin && corr_values[i] != CorrMax))
-        known |= step == step_of(c, corr_values[i]);
+    foreach (CorrValues[i]) begin
+      if (!integ_run || (CorrValues[i] != CorrMin && CorrValues[i] != CorrMax))
+        known |= step == step_of(c, CorrValues[i]);
     end
     check(known, $sformatf("ch%0d step %0d is no clamp value of corr or integ", c, step));
     if (step == step_of(c, integ_run ? IntegLimit : CorrMax)) at_upper[c]++;
@@ -104,10 +104,11 @@ module tb_timing_kill
               "ch%0d strobe %0s after %0d on-time strobes since the reset, expected %0s", c,
               interp.on_time ? "on-time" : "mid", on_time_count[c],
               next_on_time[c] ? "on-time" : "mid"));
-        // the loop stays idle up to its first ready strobe, so the step is the interval
         if (clamp_run && have_last[c] && on_time_count[c] >= IdleOnTime + 2) begin
           check_clamped_step(c, position - last_position[c]);
         end
+
+        // the loop stays idle up to its first ready strobe, so the step is the interval
         if (have_last[c] && on_time_count[c] < IdleOnTime) begin
           check(position - last_position[c] == intervals[c], $sformatf(
                 "ch%0d strobe step %0d, interval %0d, %0d on-time strobes after the reset", c,
@@ -125,7 +126,6 @@ module tb_timing_kill
     end
   end
 
-  // BPSK symbols at the interval's symbol rate, so the detector sees transitions
   // misaligned run: no loop gain, and symbol edges on the on-time strobes from the reset on,
   // so the eye level stays negative
   bit misaligned_run = 1'b0;
@@ -136,6 +136,7 @@ module tb_timing_kill
     if (rst_n && interp.slot && interp.sym_lock) lock_tokens++;
   end
 
+  // BPSK symbols at the interval's symbol rate, so the detector sees transitions
   function automatic longint symbol_sample(longint frame, int channel);
     longint symbol;
     symbol = ((frame - align_frame) * (longint'(1) << 20)) / (2 * intervals[channel]);
