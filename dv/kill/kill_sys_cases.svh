@@ -1,6 +1,6 @@
 // one channel held off until the loop has jammed on the other, then given the higher priority
 task automatic late_channel_run(input int unsigned first, input int unsigned late,
-                                input real late_esn0_db, input real first_esn0_db);
+                                input real first_esn0_db, input real late_esn0_db);
   logic [31:0] status;
   int unsigned loop_state;
   int unsigned ref_channel;
@@ -102,7 +102,7 @@ task automatic run_kill_case(input string name);
     // equal Es/N0, the later channel in scan order has the higher priority
     "priority_up": late_channel_run(0, 1, 20.0, 20.0);
     // the reference has the better Es/N0 but the lower priority
-    "priority_over_esn0": late_channel_run(1, 0, 20.0, 26.0);
+    "priority_over_esn0": late_channel_run(1, 0, 26.0, 20.0);
     "soft_reset_pair": soft_reset_pair_run();
     default: begin
       failed++;
