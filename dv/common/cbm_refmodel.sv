@@ -113,6 +113,7 @@ package cbm_refmodel_pkg;
     int shift;
     shift = int'(word[15:11]) + boost;
     if (shift > 31) shift = 31;
+    if (shift < 0) shift = 0;
     return value * 4096.0 * real'(word[10:0]) * (2.0 ** shift);
   endfunction
 
@@ -485,6 +486,7 @@ package cbm_refmodel_pkg;
       real cross_product;
       real freq_error;
       real level;
+      bit  near;
       phase_error = normalize(y.re * y.im, scale);
       cross_product = last_on.re * y.im - last_on.im * y.re;
       freq_error =
@@ -499,12 +501,17 @@ package cbm_refmodel_pkg;
       end else begin
         unlocked++;
       end
-      drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
-      freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
-      if (cfg.fll_enable && !lock_before) freq += gain(freq_error, cfg.cr_kf, 0) / FreqUnit;
-      phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
+      // the aid runs at half gain once the lock level, already updated, nears lock
       car_level += normalize(y.re * y.re - y.im * y.im, scale) - car_level / 64.0;
       level = car_level / 64.0;
+      near = level > real'(cfg.car_lock_off >> 1) / 4096.0;
+
+      drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
+      freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
+      if (cfg.fll_enable && !lock_before)
+        freq += gain(freq_error, cfg.cr_kf, near ? -1 : 0) / FreqUnit;
+      phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
+
       if (!car_lock && level > real'(cfg.car_lock_on) / 4096.0) car_lock = 1;
       else if (car_lock && level < real'(cfg.car_lock_off) / 4096.0) car_lock = 0;
     endfunction
