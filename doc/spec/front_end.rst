@@ -72,26 +72,47 @@ Channel sequencer
 A pair carries bin ``bin_even`` in ``sample_even`` and bin ``bin_even`` + 1 in
 ``sample_odd``. The order of the pairs within a frame is free. A disabled channelizer holds
 ``valid`` low, and inputs that are both valid must present the same ``frame`` and
-``bin_even``, which an assertion checks. A frame is complete when the sixteenth pair with
-the same frame number has been presented on any running input.
+``bin_even``, which an assertion checks.
+
+The output frame follows the shared frame counter alone. The sequencer keeps a copy of the
+counter, delayed by ``BinsDelay`` cycles, that starts with the counter at ``rst_ni``.
+``BinsDelay`` is the channelizer's delay from a step of the counter to the pair that it
+names at ``bins_i`` and must be changed with the channelizer's pipeline. A
+pair belongs to frame m when it is presented in the 16 cycles that the delayed counter
+gives to frame m and carries frame number m. An input completes frame m when it presents
+all 16 pairs of the frame. No input can move the output frame, so a channel's slots and
+frame numbers never depend on the traffic of another input.
 
 A pair presented in cycle t is routed by the ``enable``, ``input_sel`` and ``bin``
 presented in the same cycle. Channel c takes its bin if it is enabled, ``input_sel`` names
 an existing input and ``bin`` lies in the pair. When a bin is taken twice in one frame
-(after a retune), the later one is kept. At the completion of frame m every channel's
-sample moves to the issue buffer, and the output frame restarts so that the token of
-channel c for frame m leaves ``token_o`` exactly 18 + 2c cycles after the first pair of
-frame m was presented. This latency is the same for every bin and input.
+(after a retune), the later one is kept. At the end of frame m every channel's sample
+moves to the issue buffer, and the token of channel c for frame m leaves ``token_o``
+18 + 2c cycles after the first pair of frame m was presented. This latency is the same for
+every bin and input. The token carries ``data_valid`` = 1 only if the input that the
+sample was taken from completed frame m. A sample from a frame that its input cut short is
+dropped, whatever the other inputs delivered.
 
-The output frame runs freely from reset, and the first completed frame realigns it. That
-realignment can cut one output frame short. A token whose slot would begin in the cycle of
-the realignment is not issued, because the new frame's first slot follows at once, so two
-slots are never adjacent. A reset flag held for that token goes out with the channel's
-next token. Before the realignment, and in any output frame that follows no completed
-input frame, every token carries ``data_valid`` = 0 and the frame number counts on by one
-per output frame. After the realignment the grid never moves,
-because the channelizers follow the shared frame counter, and an assertion checks this.
-A channel routed to a disabled channelizer receives tokens with ``data_valid`` = 0.
+Tokens of the output frame that follows frame m carry frame number m, whether or not any
+input delivered frame m. Before the first completed frame every token carries
+``data_valid`` = 0. A channel routed to a disabled channelizer receives tokens with
+``data_valid`` = 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``NumInputs``
+     - 2
+     - channelizer inputs
+   * - ``NumChannels``
+     - 8
+     - channels with a slot of their own
+   * - ``BinsDelay``
+     - 59
+     - cycles from a step of the shared frame counter to its pair at ``bins_i``
 
 Reset and retune
 """"""""""""""""
@@ -109,8 +130,9 @@ A pulse on ``chan_reset_i[c]`` in cycle r acts on channel c alone, in three ways
 The new routing must be presented no later than the pulse. A pair taken under the old
 routing after the pulse would otherwise be issued as data of the retuned channel. ``enable`` = 0 stops new
 captures, and a sample already taken still leaves with ``data_valid`` = 1. The testbench
-``front_seq`` checks these rules for every bin of both inputs and checks that the other
-channels' tokens are bit-identical to those of a sequencer that received no reset.
+``front_seq`` checks these rules for every bin of both inputs, checks that samples from
+frames that one input cuts after seven pairs leave with ``data_valid`` = 0, and checks that
+the other channels' tokens are bit-identical to those of a sequencer that received no reset.
 ``make front-formal`` proves the same isolation without a depth bound for two channels on
 one input and on two inputs.
 

@@ -41,6 +41,11 @@ module seq_model
   int reset_count[NumChannels];
   int last_token_cycle[NumChannels];
 
+  // pairs per input and frame, since a sample counts only from a whole frame of its input
+  int pair_count[NumInputs][Frames];
+  frame_t pair_tag[NumInputs][Frames];
+  int cut_tokens = 0;
+
   // bins seen with valid data at the expected cycle, per input
   bit [NumBins-1:0] bins_checked[NumInputs];
   int input_of_capture[NumChannels][Frames];
@@ -109,6 +114,19 @@ module seq_model
         end
       end
 
+      // pair counts
+      for (int i = 0; i < NumInputs; i++) begin
+        if (bins_i[i].valid) begin
+          int slot;
+          slot = bins_i[i].frame % Frames;
+          if (pair_tag[i][slot] != bins_i[i].frame || pair_count[i][slot] == 0) begin
+            pair_tag[i][slot]   = bins_i[i].frame;
+            pair_count[i][slot] = 0;
+          end
+          pair_count[i][slot]++;
+        end
+      end
+
       // captures under the configuration presented with the pair
       for (int c = 0; c < NumChannels; c++) begin
         int sel;
@@ -144,6 +162,8 @@ module seq_model
           bit expect_reset;
           int gen;
           bit presented;
+          bit captured;
+          bit whole;
           c = int'(token_i.channel);
           f = token_i.frame % Frames;
           presented = frame_tag[f] == token_i.frame;
@@ -171,8 +191,14 @@ module seq_model
                       token_i.sample == '0,
                 "idle slot carries data");
           end else begin
-            expect_valid = presented && capture_valid[c][f] && capture_tag[c][f] == token_i.frame &&
+            captured = presented && capture_valid[c][f] && capture_tag[c][f] == token_i.frame &&
                 resets_in(c, capture_cycle[c][f], cycle_i - ResetDelay) == 0;
+            whole = captured && pair_tag[input_of_capture[c][f]][f] == token_i.frame &&
+                pair_count[input_of_capture[c][f]][f] == FrameCycles;
+            expect_valid = captured && whole;
+            if (captured && !whole) begin
+              cut_tokens++;
+            end
             expect_reset =
                 resets_in(c, last_token_cycle[c] - ResetDelay + 1, cycle_i - ResetDelay) != 0;
             gen = resets_in(c, -1, cycle_i - ResetDelay);

@@ -3,6 +3,7 @@ module tb_seq
 ();
 
   localparam int Latency = 18;
+  localparam int BinsDelay = 59;
   localparam int RunCycles = 24000;
   localparam int Watchdog = 40000;
   localparam int IsolatedChannel = 3;
@@ -133,36 +134,43 @@ module tb_seq
     return 2 * ((position * 5 + 3) % 16);
   endfunction
 
-  frame_t frame = 32'd5;
-
   // whole frames in which a channelizer is disabled, one input, the other, then both
   function automatic bit stopped(int input_index, frame_t at);
     if (at >= 900 && at < 1000) return input_index == 0;
     if (at >= 1100 && at < 1150) return input_index == 1;
     return at >= 1200 && at < 1210;
   endfunction
-  int position = 0;
 
+  // frames that one input cuts after seven pairs, then frames with a gap of two pairs
+  function automatic bit cut(int input_index, frame_t at, int position);
+    if (input_index != (at / 10) % 2 || at % 10 != 0) return 1'b0;
+    if (at >= 1300 && at < 1340) return position >= 7;
+    if (at >= 1340 && at < 1380) return position == 3 || position == 4;
+    return 1'b0;
+  endfunction
+
+  // the channelizers follow the shared frame counter, which starts with the sequencer at
+  // reset, and start delivering with the first whole frame after StartDelay
   task automatic drive_bins(int next_cycle);
-    if (next_cycle < StartDelay) begin
+    logic [FrameW+3:0] grid_position;
+    frame_t frame;
+    int position;
+    grid_position = (FrameW + 4)'(next_cycle - BinsDelay);
+    frame = grid_position[FrameW+3:4];
+    position = int'(grid_position[3:0]);
+    if (next_cycle - position < StartDelay) begin
       for (int i = 0; i < 2; i++) begin
         pairs[i] <= '0;
       end
     end else begin
       for (int i = 0; i < 2; i++) begin
         bin_pair_t pair;
-        pair.valid = !stopped(i, frame);
+        pair.valid = !stopped(i, frame) && !cut(i, frame, position);
         pair.frame = frame;
         pair.bin_even = BinW'(pair_bin(position));
         pair.sample_even = encode(i, frame, pair_bin(position));
         pair.sample_odd = encode(i, frame, pair_bin(position) + 1);
         pairs[i] <= pair;
-      end
-      if (position == 15) begin
-        position = 0;
-        frame++;
-      end else begin
-        position++;
       end
     end
   endtask
@@ -306,15 +314,15 @@ module tb_seq
         $error("input %0d pairs never checked: %b", i, ~u_model_a.bins_checked[i]);
       end
     end
-    if (isolation_events >= 10 && u_model_a.valid_tokens > 1000) begin
+    if (isolation_events >= 10 && u_model_a.valid_tokens > 1000 && u_model_a.cut_tokens > 0) begin
       passed++;
     end else begin
       failed++;
-      $error("too little traffic: %0d isolation events, %0d valid tokens", isolation_events,
-             u_model_a.valid_tokens);
+      $error("too little traffic: %0d isolation events, %0d valid tokens, %0d from cut frames",
+             isolation_events, u_model_a.valid_tokens, u_model_a.cut_tokens);
     end
-    $display("%0d isolation events, %0d events, %0d valid tokens on a", isolation_events,
-             event_count, u_model_a.valid_tokens);
+    $display("%0d isolation events, %0d events, %0d valid tokens on a, %0d from cut frames",
+             isolation_events, event_count, u_model_a.valid_tokens, u_model_a.cut_tokens);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "sequencer test failed");

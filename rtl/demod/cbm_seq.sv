@@ -2,7 +2,10 @@ module cbm_seq
   import cbm_pkg::*;
 #(
     parameter int unsigned NumInputs   = 2,
-    parameter int unsigned NumChannels = 8
+    parameter int unsigned NumChannels = 8,
+    // cycles from a step of the shared frame counter to the pair it names at bins_i, which
+    // is the channelizer's pipeline delay and must follow it
+    parameter int unsigned BinsDelay   = 59
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,7 +23,9 @@ module cbm_seq
 
   localparam int unsigned PhaseCountW = $clog2(FrameCycles);
   localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned PositionW = FrameW + PhaseCountW;
   localparam logic [PhaseCountW-1:0] LastPhase = PhaseCountW'(FrameCycles - 1);
+  localparam logic [PositionW-1:0] StartPosition = PositionW'(0) - PositionW'(BinsDelay + 1);
 
   // input register
   bin_pair_t bins_q[NumInputs];
@@ -37,78 +42,65 @@ module cbm_seq
     end
   end
 
-  // input frame tracking on any running input, because a disabled
-  // channelizer holds its valid low
-  logic in_valid;
-  frame_t in_frame;
-  frame_t in_frame_q;
-  logic in_frame_seen_q;
-  logic [PhaseCountW-1:0] pair_count_q;
-  logic new_frame;
-  logic [PhaseCountW-1:0] pair_index;
-  logic frame_done;
-
-  always_comb begin
-    in_valid = 1'b0;
-    in_frame = bins_q[0].frame;
-    for (int i = NumInputs - 1; i >= 0; i--) begin
-      if (bins_q[i].valid) begin
-        in_valid = 1'b1;
-        in_frame = bins_q[i].frame;
-      end
-    end
-  end
-
-  assign new_frame  = in_valid && (!in_frame_seen_q || (in_frame != in_frame_q));
-  assign pair_index = new_frame ? '0 : pair_count_q + 1'b1;
-  assign frame_done = in_valid && (pair_index == LastPhase);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_frame_q <= '0;
-      in_frame_seen_q <= 1'b0;
-      pair_count_q <= '0;
-    end else if (in_valid) begin
-      in_frame_q <= in_frame;
-      in_frame_seen_q <= 1'b1;
-      pair_count_q <= pair_index;
-    end
-  end
-
-  // output frame phase, realigned by every completed input frame
-  logic [PhaseCountW-1:0] out_phase_q;
-  logic grid_locked_q;
-  logic grid_steady_q;
+  // frame grid at bins_q, a delayed copy of the shared frame counter
+  logic [PositionW-1:0] position_q;
+  frame_t grid_frame;
+  logic [PhaseCountW-1:0] grid_phase;
   logic out_wrap;
 
-  assign out_wrap = (out_phase_q == LastPhase);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_phase_q   <= '0;
-      grid_locked_q <= 1'b0;
-      grid_steady_q <= 1'b0;
+      position_q <= StartPosition;
     end else begin
-      out_phase_q <= frame_done ? '0 : out_phase_q + 1'b1;
-      if (frame_done) begin
-        grid_locked_q <= 1'b1;
-      end
-      if (grid_locked_q && out_wrap) begin
-        grid_steady_q <= 1'b1;
-      end
+      position_q <= position_q + 1'b1;
     end
   end
 
-  // issued frame number, counting on through frames that never arrived
+  assign grid_frame = position_q[PositionW-1:PhaseCountW];
+  assign grid_phase = position_q[PhaseCountW-1:0];
+  assign out_wrap = (grid_phase == LastPhase);
+
+  // whole frames per input
+  logic [NumInputs-1:0] on_grid;
+  logic [NumInputs-1:0] whole_d;
+  logic [NumInputs-1:0] whole_q;
+  logic [NumInputs-1:0] frame_done;
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_whole
+    assign on_grid[i] = bins_q[i].valid && (bins_q[i].frame == grid_frame);
+    assign whole_d[i] = on_grid[i] && ((grid_phase == '0) || whole_q[i]);
+    assign frame_done[i] = out_wrap && whole_d[i];
+
+    `CBM_COVER(c_off_grid, bins_q[i].valid && !on_grid[i], clk_i, rst_ni)
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= '0;
+    end else begin
+      whole_q <= whole_d;
+    end
+  end
+
+  // set by the first whole frame, used by the checks only
+  logic grid_locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_locked_q <= 1'b0;
+    end else if (|frame_done) begin
+      grid_locked_q <= 1'b1;
+    end
+  end
+
+  // frame number of the tokens, counting on whether or not the frame arrived
   frame_t issue_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_frame_q <= '0;
-    end else if (frame_done) begin
-      issue_frame_q <= in_frame;
+      issue_frame_q <= StartPosition[PositionW-1:PhaseCountW] - 1'b1;
     end else if (out_wrap) begin
-      issue_frame_q <= issue_frame_q + 1'b1;
+      issue_frame_q <= grid_frame;
     end
   end
 
@@ -120,13 +112,9 @@ module cbm_seq
 
   logic [SlotW-1:0] out_slot;
   logic out_first;
-  logic out_cut;
 
-  // A token that would start in the cycle of a realignment is held back, because
-  // the new frame's first slot follows at once and slots must never be adjacent.
-  assign out_slot  = out_phase_q[PhaseCountW-1:1];
-  assign out_cut   = frame_done && !out_wrap;
-  assign out_first = !out_phase_q[0] && !out_cut;
+  assign out_slot  = grid_phase[PhaseCountW-1:1];
+  assign out_first = !grid_phase[0];
 
   // channel context
   for (genvar c = 0; c < NumSlots; c++) begin : g_chan
@@ -139,6 +127,8 @@ module cbm_seq
       logic hit;
       bin_sample_t picked;
       logic issue_now;
+      logic pair_done;
+      logic capture_done;
 
       bin_sample_t capture_q;
       logic capture_valid_q;
@@ -170,26 +160,41 @@ module cbm_seq
 
       if (NumInputs > 1) begin : g_sel
         logic [InputW-1:0] sel;
+        logic [InputW-1:0] capture_input_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            capture_input_q <= '0;
+          end else if (hit && !reset_q && !out_wrap) begin
+            capture_input_q <= sel;
+          end
+        end
+
         assign sel = input_sel_q;
         assign input_ok = (int'(sel) < NumInputs);
         assign pair_valid = bins_q[sel].valid;
         assign pair_bin = bins_q[sel].bin_even[BinW-1:1];
         assign pair_even = bins_q[sel].sample_even;
         assign pair_odd = bins_q[sel].sample_odd;
+        assign pair_done = frame_done[sel];
+        assign capture_done = frame_done[capture_input_q];
       end else begin : g_single
         assign input_ok   = (input_sel_q == '0);
         assign pair_valid = bins_q[0].valid;
         assign pair_bin   = bins_q[0].bin_even[BinW-1:1];
         assign pair_even  = bins_q[0].sample_even;
         assign pair_odd   = bins_q[0].sample_odd;
+        assign pair_done  = frame_done[0];
+        assign capture_done = frame_done[0];
       end
 
       assign hit = enable_q && input_ok && pair_valid && (pair_bin == bin_q[BinW-1:1]);
       assign picked = bin_q[0] ? pair_odd : pair_even;
       assign issue_now = out_first && (out_slot == SlotW'(c));
 
-      // a reset drops whatever was captured or waits to issue, so every
-      // sample after the flagged token comes from the new configuration
+      // A reset drops whatever was captured or waits to issue, so every sample after the
+      // flagged token comes from the new configuration. A sample is issued as data only
+      // when the input it came from delivered the whole frame.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           capture_q <= '0;
@@ -199,18 +204,13 @@ module cbm_seq
         end else if (reset_q) begin
           capture_valid_q <= 1'b0;
           issue_valid_q   <= 1'b0;
-        end else if (frame_done) begin
+        end else if (out_wrap) begin
           issue_q <= hit ? picked : capture_q;
-          issue_valid_q <= hit || capture_valid_q;
+          issue_valid_q <= hit ? pair_done : (capture_valid_q && capture_done);
           capture_valid_q <= 1'b0;
-        end else begin
-          if (hit) begin
-            capture_q <= picked;
-            capture_valid_q <= 1'b1;
-          end
-          if (out_wrap) begin
-            issue_valid_q <= 1'b0;
-          end
+        end else if (hit) begin
+          capture_q <= picked;
+          capture_valid_q <= 1'b1;
         end
       end
 
@@ -277,17 +277,14 @@ module cbm_seq
                 clk_i, rst_ni)
   end
 
-  `CBM_ASSERT(a_grid_fixed, !(frame_done && grid_locked_q) || out_wrap, clk_i, rst_ni)
-  // the first realignment may cut an output frame short
-  `CBM_ASSERT(a_slot_spacing, token_o.slot |=> !token_o.slot, clk_i, rst_ni)
-  `CBM_ASSERT(a_slot_alternates, grid_steady_q && token_o.slot |=> !token_o.slot, clk_i, rst_ni)
-  `CBM_ASSERT(a_slot_returns, grid_steady_q && !token_o.slot |=> token_o.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_slot_alternates, token_o.slot |=> !token_o.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_slot_returns, token_o.slot |-> ##2 token_o.slot, clk_i, rst_ni)
   `CBM_ASSERT(a_flags_on_slot, !token_o.slot |-> !token_o.data_valid && !token_o.channel_reset,
               clk_i, rst_ni)
   `CBM_ASSERT(a_idle_slots, (int'(token_o.channel) >= NumChannels) |-> !token_o.data_valid, clk_i,
               rst_ni)
+  `CBM_ASSERT(a_data_after_frame, token_o.data_valid |-> grid_locked_q, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_token_known, token_o, clk_i, rst_ni)
-  `CBM_COVER(c_frame_done, frame_done, clk_i, rst_ni)
-  `CBM_COVER(c_token_held_back, frame_done && !out_wrap && !out_phase_q[0], clk_i, rst_ni)
+  `CBM_COVER(c_frame_done, |frame_done, clk_i, rst_ni)
 
 endmodule
