@@ -34,6 +34,20 @@ def copy_tree(root, target):
             shutil.copy2(source, target / name)
 
 
+def builds(work, logs, test):
+    """Whether a failed test's own sources build.
+
+    Only a test that is one simulator command can be built alone. Others count as built,
+    and the whole large build has been built before them.
+    """
+    make = ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}"]
+    check = subprocess.run(make + ["-n", f"build-check-{test}"], capture_output=True, text=True).stdout.strip()
+    recipe = subprocess.run(make + ["-n", "-B", f"{logs}/logs/{test}.log"], capture_output=True, text=True).stdout
+    if not check or check in recipe or any(mark in check for mark in ("&&", ";", "|")):
+        return True
+    return subprocess.run(make + [f"build-check-{test}"], capture_output=True, text=True).returncode == 0
+
+
 def run_one(root, build, row):
     work = build / row["id"]
     copy_tree(root, work)
@@ -79,6 +93,8 @@ def run_one(root, build, row):
             text=True,
         )
         if result.returncode != 0:
+            if not builds(work, logs, test):
+                return row["id"], f"does not build for {test}", ""
             return row["id"], f"killed by {test}", ""
     return row["id"], "survived", ""
 
@@ -125,7 +141,7 @@ def main():
             note = f" [known issue] {survivors[identifier]}"
             failed += 1
             known += 1
-        elif outcome in ("survived", "line gone", "does not build"):
+        elif outcome in ("survived", "line gone") or outcome.startswith("does not build"):
             failed += 1
         if outcome.startswith("killed"):
             killed += 1
