@@ -1,21 +1,247 @@
 Mutation testing
 ================
 
-The rows of ``dv/mutants/mutants.csv`` are deliberate test bugs. Each is a one-line fault
-that is applied to a copy of the tree, never to the product, and run against the tests
-named in its row. A fault is killed when one of those tests fails, its cycle watchdog
-included. A fault that does not build, or whose line no longer holds the old text, counts
-as a failure of the target, because it measures nothing.
+The rows of ``dv/mutants/mutants.csv`` are deliberate test bugs. Each is a one-line RTL
+fault, given as the old and the new text of one line, that is applied to a copy of the
+tree and never to the product. The copy is built as the large build and then run against
+the tests named in the row, the fastest first. A fault is killed when one of those tests
+fails, its cycle watchdog included. A fault that does not build, whose line no longer holds
+the old text, or that a build error or a wall-clock time-out would stop, measures nothing
+and is never counted as killed.
 
-``dv/mutants/draw.py`` drew the 30 lines once with ``shuf`` from a fixed random source,
-half from control logic and half from datapath logic, across the channelizer, the front
-end, the loops, frame sync and the epoch unit, the time side and the register block. It
-leaves out reset values and generate conditions, because the first only set state that the
-next cycles overwrite and the second are fixed by parameters. Each drawn line takes the
-first operator of a fixed list that applies to it (``==`` and ``!=`` swapped, ``&&`` and
-``||`` swapped, a comparison made inclusive, a constant bit inverted, an arithmetic shift
-made logical, an add made a subtract, a negation removed). Later draws only add rows.
+.. list-table::
+   :header-rows: 1
 
-``make mutants`` runs the rows of the units listed in ``dv/mutants/enabled_units.txt``,
-which are the units whose own tests pass, and fails on any fault that survives unless it
-is listed in ``dv/mutants/waivers.txt`` with a reason. At most two may be waived.
+   * - Column
+     - Content
+   * - ``id``
+     - row name, in the order of drawing
+   * - ``unit``
+     - group of RTL files that the row was drawn for
+   * - ``kind``
+     - ``control`` or ``datapath``
+   * - ``file``, ``line``
+     - the line as drawn; a line that has moved is found by its text when that text is
+       unique in the file
+   * - ``old``, ``new``
+     - the line's text without indentation, before and after the fault
+   * - ``test``
+     - the tests that run the line, fastest first
+
+Drawing
+-------
+
+``dv/mutants/draw.py`` draws lines with ``shuf`` from a random source fixed by a seed, and
+each drawn line takes the first operator of a fixed list that applies to it (``==`` and
+``!=`` swapped, ``&&`` and ``||`` swapped, a comparison made inclusive, a constant bit
+inverted, an arithmetic shift made logical, an add made a subtract and the reverse, a
+fill of zeros made ones, a negation removed). Later draws only add rows, and a line that a
+row already holds is not drawn again.
+
+A line is drawn from design logic only. The script leaves out comments and declarations,
+the asynchronous reset branch, generate conditions, assertion macros and their continuation
+lines, ``assert``, ``assume`` and ``cover`` statements, properties and sequences, lines
+inside an ```ifndef SYNTHESIS`` block, and a default in an ``always_comb`` block that a
+later line of the same block assigns again. The lines that remain are the unit's lines of
+logic. Each unit takes a share of the rows in proportion to its lines of logic, by largest
+remainder, and half of every share is control and half datapath. A line counts as control
+when it holds a condition, a comparison, a logical operator or a flag name.
+
+.. list-table:: Draws
+   :header-rows: 1
+
+   * - Rows
+     - Seed
+     - Units
+     - Rule
+   * - M01 to M30
+     - ``cimbalom-psk``
+     - every unit
+     - before the rule for design logic; some rows sit in a cover property and in
+       defaults
+   * - M31 to M60
+     - ``cimbalom-psk-logic``
+     - every unit but the loops
+     - design logic, shares by lines of logic
+   * - M61 on
+     - ``cimbalom-psk-loops``
+     - loops
+     - the loops' share at the same density, drawn from their files of that time
+
+.. list-table:: Lines of logic at the second draw
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Lines of logic
+     - Rows
+   * - channelizer
+     - ``rtl/chz``
+     - 234
+     - 4
+   * - front end
+     - sequencer, sine table, mixer, matched filter
+     - 221
+     - 4
+   * - frame
+     - frame sync, ToA window, epoch unit
+     - 467
+     - 7
+   * - time
+     - NCO, edges, discipline loop, selector
+     - 598
+     - 9
+   * - registers
+     - ``rtl/regs``
+     - 330
+     - 5
+   * - common
+     - FIFO, pipelined adder and multiplier, RAM wrappers, reset synchronizer
+     - 46
+     - 1
+   * - top
+     - ``rtl/top``
+     - 13
+     - 0
+
+Running
+-------
+
+``make mutants`` runs every row of the units listed in ``dv/mutants/enabled_units.txt``,
+``JOBS`` rows at a time (the number of cores unless set), each in its own copy below
+``$(BUILD)/mutants``. It
+fails on a row that survives, does not build or has lost its line. A survivor listed in
+``dv/mutants/known_survivors.txt`` is reported as a known issue and does not fail the
+target. A survivor listed in ``dv/mutants/waivers.txt`` passes, and at most two may be
+listed there. ``python3 dv/mutants/run.py --rows M31 M32`` runs chosen rows alone.
+
+Proofs
+------
+
+A test entry of the form ``eqy:<module>:<signal>+<signal>`` proves the row's fault
+equivalent instead of killing it. ``dv/kill/equiv.py`` reads the module from the tree and
+from the faulted copy as for synthesis, with its submodules as black boxes, and cuts both
+to the combinational fan-in of the named signals, up to registers and ports. Only the
+ports of the two cuts are matched, and eqy proves every named signal equal. The named
+signals must be all that the faulted line reaches before a register, which is checked by
+reading when the entry is written. A cut whose ports differ, or a signal that is not
+found, fails the row.
+
+Directed tests
+--------------
+
+The tests in ``dv/kill`` were written for faults that the unit and system tests missed.
+Their expected values come from the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``kill_mf``
+     - matched filter output against its formula, bit for bit, with odd samples on the
+       rounding step, reset tokens into full delay lines, refused accesses and the
+       windows of absent channels
+   * - ``kill_timing_reset``
+     - timing unit after reset tokens: first strobe on time, kinds alternating, the
+       interval as the strobe step while the loop is idle, ``sym_lock`` clear on the
+       reset token
+   * - ``kill_timing_clamp``
+     - full-scale timing gains, so that every strobe step is a clamp value of ``corr``
+       or ``integ``, both limits of ``corr`` and the one-sample floor of W reached
+   * - ``kill_timing_integ``
+     - integral gain alone, reaching the integrator limit of 2^28 from one LSB of error
+       while unlocked, so that every step is the interval or the interval +-256
+   * - ``kill_timing_eye_closed``
+     - no timing gain and symbol edges on the on-time strobes, so that the eye level
+       stays negative and ``sym_lock`` never sets
+   * - ``kill_chz_soft_reset``
+     - every channelizer bin exactly zero for a zero input after a soft reset
+   * - ``kill_sys_priority_up``
+     - a channel of higher priority enabled after the jam becomes the reference
+   * - ``kill_sys_priority_over_esn0``
+     - priority ranks ahead of a higher Es/N0
+   * - ``kill_sys_soft_reset_pair``
+     - a loop soft reset between the last marker of a second and the start-of-second
+       marker leaves the latter unpaired, so the loop does not jam on it
+
+Removed rows
+------------
+
+A row leaves the table only when it does not build or its line is gone. The RTL rewrites
+of the sequencer, the ToA window, the channelizer arithmetic, frame sync and the timing
+loop removed the lines of six rows of the first draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Reason
+   * - M01
+     - ``rtl/demod/cbm_seq.sv``
+     - output frame now run from a delayed copy of the shared frame counter
+   * - M05
+     - ``rtl/time/cbm_toa.sv``
+     - spacing check rewritten from registered reads
+   * - M07
+     - ``rtl/chz/cbm_chz_cmul.sv``
+     - carry-in of the split product replaced by plain operators
+   * - M14
+     - ``rtl/demod/cbm_framesync.sv``
+     - threshold registered per channel and compared squared
+   * - M20
+     - ``rtl/demod/cbm_framesync.sv``
+     - flywheel window bounds registered
+   * - M29
+     - ``rtl/demod/cbm_timing.sv``
+     - correction clamp moved to a later stage, on a registered sum
+
+Results
+-------
+
+``make mutants`` with ``JOBS=4`` gave the following for the 54 rows of the first two
+draws, in 145 s on a shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed by a test
+     - 46
+   * - proved equivalent by eqy (M21, M23, M25)
+     - 3
+   * - waived
+     - 2
+   * - known survivor
+     - 3
+
+.. list-table:: Survivors
+   :header-rows: 1
+
+   * - Row
+     - State
+     - Reason
+   * - M06
+     - waived
+     - The fault sits in a cover property, which synthesis leaves out.
+   * - M26
+     - waived
+     - The mid sample forced on a reset token reaches the Gardner error only at strobes
+       before the first ready one, where the loop does not update, and the first mid strobe
+       overwrites it. ``kill_timing_reset`` runs this path.
+   * - M08
+     - known issue
+     - The carrier loop's saturation bound made inclusive returns the same value at the
+       bound. The function feeds several registers, and no proof covers them yet.
+   * - M39
+     - known issue
+     - The ToA run count set to all ones on a reset token is overwritten at the channel's
+       next strobe, which always restarts the window, and 0 and all ones both read as an
+       incomplete window. This is a sequential argument that no proof checks yet.
+   * - M45
+     - known issue
+     - The matched filter's out-of-range channel compare is always true in the large
+       build. In the small build it differs only for a token of an absent channel with
+       data, which the sequencer never issues. Not yet proved.
