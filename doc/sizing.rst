@@ -52,12 +52,12 @@ that reruns it. Rows marked not swept are multipliers that no sweep covers yet.
      - Matched-filter multipliers
      - ``make front-sweep``
    * - loops
-     - ``cbm_timing``, ``s4_m3``, ``s6_m2``, ``s8_m1`` (high and low parts)
+     - ``cbm_timing``, ``s4_m3_q``, ``s6_m2_q``, ``s8_m1_q``, each shared by both parts
      - Horner sum x upper 16 bits of the fraction, 28 x 17 bits
      - Farrow interpolator
      - ``make loops-sweep``
    * - loops
-     - ``cbm_timing``, ``s10_scaled`` (high and low parts)
+     - ``cbm_timing``, ``s9_scaled_q``
      - Horner result x 18-bit one sixth
      - Farrow interpolator
      - ``make loops-sweep``
@@ -67,22 +67,32 @@ that reruns it. Rows marked not swept are multipliers that no sweep covers yet.
      - not swept
      - none
    * - loops
-     - ``cbm_timing``, ``s13_square``, ``s13_cross``, ``s13_dot``; ``cbm_carrier``,
-       ``c3_ii``, ``c3_qq``, ``c3_iq``, ``c3_dot_re``, ``c3_dot_im``, ``c3_cross_a``,
-       ``c3_cross_b``
+     - ``cbm_timing``, ``s13_square_q``, ``s13_cross_q``, ``s13_dot_q``; ``cbm_carrier``,
+       ``c3_product_q``
      - 18-bit interpolants, 36 and 37 bits kept whole
      - Detector normalization (full width)
      - ``make loops-sweep``
    * - loops
-     - ``cbm_timing`` and ``cbm_carrier``, ``times_recip``
+     - ``cbm_timing``, ``s15_shared_q``; ``cbm_carrier``, ``c6_shared_q``, ``c6_balance_q``
      - 39-bit detector sum x 8-bit reciprocal, kept whole
      - Detector normalization
      - ``make loops-sweep``
    * - loops
-     - ``cbm_timing``, ``s18_prop_q``, ``s18_integ_q``; ``cbm_carrier``, ``times_mantissa``
+     - ``cbm_timing``, ``s17_gain_q``; ``cbm_carrier``, ``c8_phase_gain_q``, each shared by
+       the proportional and integral terms
      - 16-bit normalized error x 11-bit mantissa, 28 bits kept whole
      - Loop arithmetic (full width)
      - ``make loops-sweep``
+   * - loops
+     - ``cbm_carrier``, ``c2_amp_product_q``
+     - 18-bit sample x 9-bit soft symbol scale, shifted and saturated to 16 bits
+     - not swept (Soft symbol scale gives the widths)
+     - none
+   * - loops
+     - ``cbm_carrier``, ``c4_scaled_square_q``
+     - 16-bit scaled soft symbol squared, 32 bits, rounded to the soft symbol power
+     - not swept
+     - none
    * - frame
      - ``cbm_framesync``, ``u_power_square``
      - 24-bit power squared, 48 bits kept whole
