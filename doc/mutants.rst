@@ -119,13 +119,16 @@ Proofs
 ------
 
 A test entry of the form ``eqy:<module>:<signal>+<signal>`` proves the row's fault
-equivalent instead of killing it. ``dv/kill/equiv.py`` reads the module from the tree and
+equivalent instead of killing it. A signal written ``q:<register>`` stands for the next
+state of that register. ``dv/kill/equiv.py`` reads the module from the tree and
 from the faulted copy as for synthesis, with its submodules as black boxes, and cuts both
 to the combinational fan-in of the named signals, up to registers and ports. Only the
 ports of the two cuts are matched, and eqy proves every named signal equal. The named
 signals must be all that the faulted line reaches before a register, which is checked by
-reading when the entry is written. A cut whose ports differ, or a signal that is not
-found, fails the row.
+reading when the entry is written, and again whenever the module changes. A cut whose
+ports differ, or a signal that is not found, fails the row. Each proof was also run
+against a fault that does change the cut (M51 for the register image, and an off-by-one
+saturation bound and compare for the carrier loop and the matched filter), and failed.
 
 Directed tests
 --------------
@@ -210,12 +213,12 @@ draws, in 145 s on a shared eight-core machine.
      - Rows
    * - killed by a test
      - 46
-   * - proved equivalent by eqy (M21, M23, M25)
-     - 3
+   * - proved equivalent by eqy (M08, M21, M23, M25)
+     - 4
    * - waived
      - 2
    * - known survivor
-     - 3
+     - 2
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -231,10 +234,6 @@ draws, in 145 s on a shared eight-core machine.
      - The mid sample forced on a reset token reaches the Gardner error only at strobes
        before the first ready one, where the loop does not update, and the first mid strobe
        overwrites it. ``kill_timing_reset`` runs this path.
-   * - M08
-     - known issue
-     - The carrier loop's saturation bound made inclusive returns the same value at the
-       bound. The function feeds several registers, and no proof covers them yet.
    * - M39
      - known issue
      - The ToA run count set to all ones on a reset token is overwritten at the channel's
@@ -243,5 +242,6 @@ draws, in 145 s on a shared eight-core machine.
    * - M45
      - known issue
      - The matched filter's out-of-range channel compare is always true in the large
-       build. In the small build it differs only for a token of an absent channel with
-       data, which the sequencer never issues. Not yet proved.
+       build, where eqy proves the fault equivalent. In the small build it differs only for
+       a token of an absent channel with data, which the sequencer never issues, and no
+       proof covers that build.

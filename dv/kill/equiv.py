@@ -16,7 +16,10 @@ FLOPS = ["$adff", "$aldff", "$dff", "$dffe", "$adffe", "$aldffe", "$sdff", "$sdf
 
 
 def cone_script(root, top, targets, output):
-    wires = " ".join(f"w:{name}" for name in targets) + " %u" * (len(targets) - 1)
+    # q:<register> takes the register itself and the fan-in of its D input
+    parts = [f"w:{name[2:]} %ci1 %ci1:+[D]" if name.startswith("q:") else f"w:{name}"
+             for name in targets]
+    wires = " ".join(parts) + " %u" * (len(parts) - 1)
     stops = "".join(f":-{cell}" for cell in FLOPS)
     flops = " ".join(f"t:{cell}" for cell in FLOPS) + " %u" * (len(FLOPS) - 1)
     return "\n".join([
@@ -27,12 +30,13 @@ def cone_script(root, top, targets, output):
         "flatten",
         "opt_clean",
         f"select -set cone {wires} %ci*{stops}",
-        f"select -set cone @cone {flops} %d",
+        f"select -set cone @cone {flops} %d " + " ".join(f"w:{name[2:]} %ci1 %u" for name in targets
+                                                         if name.startswith("q:")),
         "submod -name cone @cone",
         "cd cone",
         # only the targets leave the cone, so that no internal net needs a matching name
         "delete -port o:*",
-        "expose " + " ".join(f"w:{name}" for name in targets),
+        "expose " + " ".join(f"w:{name.removeprefix('q:')}" for name in targets),
         "opt_clean",
         "cd ..",
         "hierarchy -top cone",
@@ -78,7 +82,7 @@ def main():
     if gold_ports != ports(work / "gate.il"):
         print("the cones have different ports")
         return 1
-    missing = [name for name in args.targets if name not in gold_ports]
+    missing = [name for name in args.targets if name.removeprefix("q:") not in gold_ports]
     if missing:
         print("targets not found in the cone: " + " ".join(missing))
         return 1

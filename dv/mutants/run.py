@@ -77,7 +77,7 @@ def run_one(root, build, row):
     for test in tests:
         # eqy:<module>:<target>+<target> proves the fault equivalent instead of killing it
         if test.startswith("eqy:"):
-            _, module, targets = test.split(":")
+            _, module, targets = test.split(":", 2)
             proof = subprocess.run(
                 [sys.executable, str(root / "dv/kill/equiv.py"), "--gold", str(root), "--gate", str(work),
                  "--top", module, "--targets", *targets.split("+"), "--work", str(work / "equiv")],
