@@ -24,7 +24,7 @@ UNIT_FILES = [
     ("front_end", "rtl/demod/cbm_sincos", "front_sfdr front_demod"),
     ("front_end", "rtl/demod/cbm_mixer", "front_demod rx_frames"),
     ("front_end", "rtl/demod/cbm_mf", "front_demod rx_frames"),
-    ("loops", "rtl/demod/cbm_timing", "loops_acq_0 loops_farrow_exact"),
+    ("loops", "rtl/demod/cbm_timing", "kill_timing_reset loops_acq_0 loops_farrow_exact"),
     ("loops", "rtl/demod/cbm_carrier", "loops_acq_0 loops_acq_3"),
     ("frame", "rtl/demod/cbm_framesync", "frame_sync_rules frame_chain"),
     ("frame", "rtl/time/cbm_toa", "frame_chain frame_chain_small"),
