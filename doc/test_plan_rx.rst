@@ -159,17 +159,14 @@ both points fails the target.
 3, 7, 11 and 15 of one input run at 10 dB without the echo, whose delay differs by bin, and
 each channel's mean error over the records after the tenth must lie within 4 ns of the
 on-time point, about three standard errors of a mean over 26 epochs. The means are 1.05,
-0.34, 2.47 and 2.02 ns. A model whose timing detectors took the scale of the strobe's own
+0.34, 2.47 and 1.98 ns. A model whose timing detectors took the scale of the strobe's own
 average fails the check, with means of -5.7 to -7.2 ns.
 
 ToA results
 ^^^^^^^^^^^
 
 Measured by ``make test-rx_toa_target`` on the small build. The block and the model share
-the loop rules of the specification, so their errors follow each other closely. The block's
-means include 3 ns from the testbench's reading of local time zero. The sample count steps
-in the same clock edge in which the PPS strobe is sampled, and this simulator steps it first,
-so local time zero is taken one sample late.
+the loop rules of the specification, so their errors follow each other closely.
 
 .. list-table::
    :header-rows: 1
@@ -185,10 +182,10 @@ so local time zero is taken one sample late.
      - MCRB, 200 symbols
    * - 10 dB
      - 0 (3)
+     - 6.26 ns
      - 6.25 ns
-     - 6.25 ns
-     - 1.001
-     - 4.17 ns
+     - 1.002
+     - 1.16 ns
      - 1.28 ns
      - 6.06 ns
      - 3.43 ns
@@ -197,7 +194,7 @@ so local time zero is taken one sample late.
      - 5.86 ns
      - 5.86 ns
      - 1.000
-     - 5.38 ns
+     - 2.38 ns
      - 2.50 ns
      - 6.06 ns
      - 3.43 ns
@@ -205,8 +202,8 @@ so local time zero is taken one sample late.
      - 0 (3)
      - 2.39 ns
      - 2.39 ns
-     - 1.001
-     - 3.24 ns
+     - 1.000
+     - 0.24 ns
      - 0.36 ns
      - 1.92 ns
      - 1.08 ns
@@ -214,21 +211,21 @@ so local time zero is taken one sample late.
      - 1 (7)
      - 2.23 ns
      - 2.22 ns
-     - 1.002
-     - 4.90 ns
+     - 1.003
+     - 1.90 ns
      - 2.01 ns
      - 1.92 ns
      - 1.08 ns
 
-Over both channels the ratio is 1.000 at 10 dB and 1.001 at 20 dB, within the target of
+Over both channels the ratio is 1.001 at 10 dB and 1.001 at 20 dB, within the target of
 1.25. The block's error is 1.77 times the bound over the timing loop's 200 symbols at 10 dB
-and 2.13 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.93 and -0.48 ns
-and the model's by -0.92 and -0.50 ns, so the differences (-0.002 and 0.023 ns) lie within
-three standard errors (0.030 and 0.029 ns), and the target passes.
+and 2.13 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.92 and -0.48 ns
+and the model's by -0.92 and -0.50 ns, so the differences (0.006 and 0.020 ns) lie within
+three standard errors (0.033 and 0.025 ns), and the target passes.
 
 On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
 block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.000) and 2.32 ns against
-2.31 ns at 20 dB (ratio 1.002). The change of the mean fails on channel 4.
+2.31 ns at 20 dB (ratio 1.002). The change of the mean fails on channels 0, 4 and 6.
 
 .. list-table::
    :header-rows: 1
@@ -241,73 +238,72 @@ block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.000) and 2.32
      - Change, block less model
      - Three standard errors
    * - 0 (3)
-     - 4.15 ns
+     - 1.15 ns
      - 1.28 ns
-     - 3.24 ns
+     - 0.25 ns
      - 0.35 ns
-     - 0.023 ns
-     - 0.025 ns
+     - 0.024 ns
+     - 0.019 ns
    * - 1 (3)
-     - 3.16 ns
+     - 0.17 ns
      - 0.29 ns
-     - 3.45 ns
+     - 0.45 ns
      - 0.55 ns
-     - 0.028 ns
-     - 0.031 ns
-   * - 2 (7)
-     - 4.25 ns
-     - 1.37 ns
-     - 4.65 ns
-     - 1.77 ns
-     - -0.001 ns
-     - 0.034 ns
-   * - 3 (7)
-     - 5.77 ns
-     - 2.89 ns
-     - 4.91 ns
-     - 2.02 ns
-     - 0.020 ns
-     - 0.026 ns
-   * - 4 (11)
-     - 0.67 ns
-     - -2.20 ns
-     - 1.09 ns
-     - -1.81 ns
-     - 0.028 ns
+     - 0.016 ns
      - 0.018 ns
-   * - 5 (11)
-     - 1.11 ns
-     - -1.79 ns
-     - 1.69 ns
-     - -1.21 ns
-     - 0.002 ns
-     - 0.030 ns
-   * - 6 (15)
-     - 2.37 ns
-     - -0.50 ns
-     - 3.10 ns
-     - 0.21 ns
-     - 0.023 ns
+   * - 2 (7)
+     - 1.25 ns
+     - 1.37 ns
+     - 1.66 ns
+     - 1.77 ns
+     - -0.003 ns
+     - 0.036 ns
+   * - 3 (7)
+     - 2.77 ns
+     - 2.89 ns
+     - 1.91 ns
+     - 2.02 ns
+     - 0.018 ns
      - 0.027 ns
+   * - 4 (11)
+     - -2.32 ns
+     - -2.20 ns
+     - -1.91 ns
+     - -1.81 ns
+     - 0.016 ns
+     - 0.015 ns
+   * - 5 (11)
+     - -1.91 ns
+     - -1.79 ns
+     - -1.31 ns
+     - -1.21 ns
+     - 0.013 ns
+     - 0.034 ns
+   * - 6 (15)
+     - -0.64 ns
+     - -0.50 ns
+     - 0.10 ns
+     - 0.21 ns
+     - 0.033 ns
+     - 0.024 ns
    * - 7 (15)
-     - 3.94 ns
+     - 0.94 ns
      - 1.06 ns
-     - 3.17 ns
+     - 0.17 ns
      - 0.28 ns
-     - 0.014 ns
-     - 0.038 ns
+     - 0.018 ns
+     - 0.036 ns
 
-Every channel's block RMS lies between 5.49 and 6.35 ns at 10 dB and between 2.16 and
-2.48 ns at 20 dB, within 0.6% of its model's. The block's mean moves with Es/N0 by up to
-0.03 ns more than the model's, and seven of the eight differences are positive. The
-difference is small against the RMS error, but it exceeds three standard errors on channel 4,
-so the target fails and is listed as a known issue.
+Every channel's block RMS lies between 5.48 and 6.35 ns at 10 dB and between 2.17 and
+2.48 ns at 20 dB, within 0.4% of its model's. The block's mean moves with Es/N0 by up to
+0.033 ns more than the model's, and seven of the eight differences are positive. The
+difference is small against the RMS error, but it exceeds three standard errors on channels
+0, 4 and 6, so the target fails and is listed as a known issue.
 
 The block rounds its normalized detector outputs down. In a probe run of the model with the
 same rounding, its mean moved by -0.11 ns at both points, which is the block's offset from
-the model once the 3 ns of local time zero are taken off, and its change from 10 dB to
-20 dB moved by 0.006 ns, about a third of the block's excess. The other roundings of the
-block were not probed.
+the model here (-0.10 to -0.14 ns), and its change from 10 dB to 20 dB moved by 0.006 ns,
+about a third of the block's excess. The other roundings of the block were not probed.
 
 The mean error depends on the bin through the 40 ns echo, whose phase relative to the direct
 path is 2 pi f 40 ns at carrier frequency f. In bins 3 and 15 that phase is near 90 degrees
