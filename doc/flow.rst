@@ -9,13 +9,17 @@ Synthesis
 runs one build alone. The tool that runs each step of this flow and its version are
 listed in ``tools/README.rst``, and every target writes below ``$(BUILD)``.
 
-Both builds use the constraints in ``syn/cbm.sdc`` unchanged (a 3000 ps clock with 60 ps
-uncertainty and 600 ps port budgets), the slow-corner (SS) RVT libraries of ASAP7 and the
-Liberty views of the fakeram macros that ``cbm_ram_macro`` instantiates.
-The macro libraries are read last because the first library sets the time unit. The
-period is taken from the constraints alone and is never freed or relaxed by the
-synthesis step. The cells that the platform's own flow leaves out (the ``xp`` and ``x1p``
-drive strengths, scan flops and clock gates) are not used.
+Both builds read the block constraints in ``syn/cbm.sdc`` (a 3000 ps clock with 60 ps
+uncertainty and 600 ps port budgets) and then ``syn/synth_margin.sdc``, which raises the
+clock uncertainty to 200 ps for synthesis alone. The extra 140 ps is held back for the
+wires, clock skew and buffers that layout adds. The period and the port budgets are the
+same in both steps, and layout and sign-off time against ``syn/cbm.sdc`` with its 60 ps.
+Synthesis uses the slow-corner (SS) RVT libraries of ASAP7 and the Liberty views of the
+fakeram macros that ``cbm_ram_macro`` instantiates. The macro libraries are read last
+because the first library sets the time unit. The period is taken from the constraints
+alone and is never freed or relaxed by the synthesis step. The cells that the platform's
+own flow leaves out (the ``xp`` and ``x1p`` drive strengths, scan flops and clock gates)
+are not used.
 
 Each build leaves its results in ``$(BUILD)/synth/<build>/``:
 
@@ -46,7 +50,8 @@ there has little margin left for layout, but they do not fail the target. ``syn/
 well when ``timing.txt`` is missing, lacks one of its figures or holds a line that it
 cannot read.
 
-Results of ``make synth`` at 3000 ps:
+Results of ``make synth`` at 3000 ps on commit ``e155f64``. The slacks are measured with
+the 200 ps synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
 
 .. list-table::
    :header-rows: 1
@@ -59,23 +64,23 @@ Results of ``make synth`` at 3000 ps:
      - Worst slack, ideal clock (ps)
      - Failing endpoints, ideal clock
    * - small
-     - 229,767
-     - 50,659
-     - 44,398
-     - +3.3
-     - -262.1
-     - 501
+     - 235,468
+     - 55,194
+     - 45,848
+     - +0.3
+     - -387.1
+     - 239
    * - large
-     - 435,079
-     - 102,085
-     - 87,554
-     - +43.8
-     - -224.0
-     - 95
+     - 442,674
+     - 109,239
+     - 90,183
+     - +3.8
+     - -170.9
+     - 132
 
-Both builds meet the clock by the layout estimate. The small build does so with 3 ps to
-spare, on the path from the frame sync's ``in_q`` into the ToA sliding sum ``sum1_part_q``.
-The paths that fail with an ideal clock end in these modules:
+Both builds meet the clock by the layout estimate. The small build does so with 0.3 ps
+to spare, on the epoch arithmetic's ``part_q``, and the large build with 3.8 ps on the
+DPLL's ``freq_diff_q``. The paths that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -83,48 +88,617 @@ The paths that fail with an ideal clock end in these modules:
    * - Module
      - Failing endpoints (small / large)
      - Worst slack, ideal clock (ps, small / large)
-     - Path
-   * - ``cbm_chz_cmul``
-     - 46 / 42
-     - -262.1 / -224.0
-     - FFT twiddle products ``product_q`` from ``twiddle_q`` and ``split_twiddle_q``, through
-       nets that fan out to 61 loads, then a long carry chain
-   * - ``cbm_epoch_arith``
-     - 7 / 1
-     - -218.9 / -52.4
-     - ``offset_q`` from ``conv_q``, and ``toa_range_ok_o`` from ``div_n_q``
-   * - ``cbm_toa``
-     - 13 / 4
-     - -140.2 / -89.2
-     - ``write_pointer_q`` and ``sum1_part_q`` from the frame sync's ``in_q``
-   * - ``cbm_dpll``
-     - 146 / 7
-     - -124.0 / -88.9
-     - the averages ``avg_drift_q`` and ``avg_freq_q``
+     - Worst path
+   * - ``cbm_mul_pipe`` (FFT twiddle products)
+     - 134 / 84
+     - -387.1 / -111.4
+     - ``product_q`` of the FFT's complex multipliers, from the twiddle ``factor_q``
+   * - ``cbm_chz_input``
+     - 5 / 4
+     - -216.1 / -90.2
+     - ``estimate_q`` from ``dc_shift2_q``
    * - ``cbm_carrier``
-     - 141 / 0
-     - -122.8 / none
-     - loop integrator ``drift_q`` from ``c9_drift_read_q``
-   * - ``cbm_refsel``
-     - 31 / 40
-     - -119.0 / -106.7
-     - ``average_step_q`` and ``average_q`` from the selected channel ``chan_q``
-   * - ``cbm_mf``
-     - 19 / 0
-     - -117.0 / none
-     - ``product_q2`` from ``coef_q1``
-   * - ``cbm_nco``
-     - 24 / 0
-     - -57.5 / none
-     - ``inc_q`` from the register block's ``nco_active_q``
-   * - ``cbm_edge``
-     - 4 / 1
-     - -50.7 / -2.9
-     - ``product_high4_q`` and ``product_low4_q`` from ``nco_active_q``
+     - 24 / 15
+     - -211.3 / -133.4
+     - ``c6_shared_q`` from ``c5_scale_q`` (small), ``c3_product_q`` from the input token (large)
+   * - ``cbm_epoch_arith``
+     - 15 / 3
+     - -195.5 / -20.4
+     - ``offset_q`` from the multiplier operand ``mul_b_q``
    * - ``cbm_timing``
-     - 70 / 0
-     - -50.4 / none
-     - loop integrator ``integ_q`` from ``s19_integ_read_q``
+     - 21 / 10
+     - -184.2 / -53.1
+     - ``s8_m1_q`` from ``s7_mu_q`` (small), ``s13_dot_q`` from the carrier loop's token (large)
+   * - ``cbm_dpll``
+     - 18 / 6
+     - -124.0 / -170.9
+     - ``avg_drift_next_q`` from ``avg_drift_q`` (small), ``freq_diff_q`` from ``avg_freq_q`` (large)
+   * - ``cbm_refsel``
+     - 11 / 3
+     - -90.2 / -32.0
+     - ``sec_diff_q`` from ``work_q`` (small), ``excess_q`` from ``state_q`` (large)
+   * - ``cbm_add_pipe``
+     - 2 / 0
+     - -52.2 / none
+     - the carrier loop's ``u_drift_sum`` from ``c9_drift_q``
+   * - ``cbm_nco``
+     - 2 / 4
+     - -41.7 / -85.0
+     - ``sec_q`` from ``aligned_q``
+   * - ``cbm_toa``
+     - 7 / 0
+     - -30.6 / none
+     - ``write_pointer_q`` from ``s1_q``
+   * - ``cbm_mf``
+     - 0 / 3
+     - none / -10.3
+     - ``group_q4`` from the product pipeline ``product_q``
+
+Against the sign-off uncertainty, 49 of the small build's endpoints would still fail
+(33 in ``cbm_mul_pipe``, 5 in ``cbm_carrier``, 4 each in ``cbm_epoch_arith`` and
+``cbm_timing`` and 3 in ``cbm_chz_input``), down to -247.1 ps, and 2 of the large
+build's, both in ``cbm_dpll``.
+
+Place and route
+---------------
+
+The small build holds about 250,000 cells and the large one about 440,000, so ``make pnr``
+lays them out unit by unit. A unit is one module instance directly below ``cbm_top``. It
+is synthesized on its own as the top, with the build's ``NumInputs`` and ``NumChannels``
+where the module takes them, and then placed and routed from that netlist to GDS by the
+stock OpenROAD-flow-scripts flow for ASAP7. Every unit uses the same settings,
+``flow/config.mk``, and the same constraints, ``flow/unit.sdc``.
+
+``flow/unit.sdc`` puts the block clock (3000 ps, 60 ps uncertainty) on ``clk_i`` and the
+block's port budgets on every other port: 600 ps maximum and 50 ps minimum delay on
+inputs and outputs alike. The unit's ``rst_ni`` is timed like any other input, because
+inside the block it comes from the reset synchronizer. Synthesis of a unit also reads
+``syn/synth_margin.sdc``, as for the builds, while layout and the checks use
+``flow/unit.sdc`` alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - corners
+     - WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C), both timed in every step
+   * - RAM macros
+     - the fakeram macros that the unit's netlist instantiates, with their LEF and Liberty
+       views at both corners, a 2 um halo and empty GDS cells allowed
+   * - floorplan
+     - 45% core utilization, placement density 0.60, pins on every track, and a core
+       twice as tall as wide for units that hold the 167 um tall 2048-word macro
+   * - hold repair
+     - 10 ps margin, and a second repair after the clock tree (``flow/hold_repair.tcl``)
+
+The 60 ps uncertainty of the block constraints also applies to hold. At the fast corner
+nearly every short register-to-register path then needs padding, and the flow's own
+repair stops once it has added buffers for 20% of the instances. ``flow/hold_repair.tcl``
+therefore repeats the hold repair after the clock tree without that cap. Hold buffers are
+a large share of every unit. The NCO, for example, has 12,674 cells after synthesis and
+25,221 after layout, of which about 9,600 are hold buffers.
+
+After the final report of the flow, ``flow/signoff_report.tcl`` writes ``6_signoff.rpt``
+with the worst setup and hold path at each corner, the slew, capacitance and fanout
+violations, and the number of signal nets that have two or more pins and no wire.
+``flow/check_pnr.py`` reads this report, the router's DRC report and DRC count and the
+final metrics. It fails the unit on any of these:
+
+- negative setup or hold slack at either corner,
+- a DRC error left by the router, or a DRC count that differs from the report,
+- an unrouted net,
+- a slew, capacitance or fanout violation,
+- a missing report, section, figure, final netlist or GDS, or a line that it cannot read.
+
+The checker writes ``pnr_result.txt`` into the unit's folder
+``$(BUILD)/pnr/<build>/<unit>/``, and ``make pnr-small`` and ``make pnr-large`` end by
+printing the table of that build's units from these files. A unit alone is run by
+``make pnr-<build>-<unit>`` (for example ``make pnr-small-timing``), which synthesizes,
+lays out and checks it, and runs the checker after a failed step too. Units without size
+parameters (``chz``, ``chz_frame``, ``record``, ``dpll`` and ``nco``) are identical in both
+builds and are laid out with the small build only. Each layout run takes 4 cores
+(``PNR_CORES``).
+
+Two parts of the block are not laid out as units. The reset synchronizer
+``cbm_rst_sync`` holds two flip-flops and no logic, and its input is the asynchronous
+``rst_ni``, which the unit constraints do not describe. The glue in ``cbm_top`` itself (the
+per-channel event merge and the lock flags) is a few registers per channel. The units are
+not assembled into one layout of the block, so the wires between them are timed only
+through the port budgets.
+
+Every unit of both builds passes the checker. The cells are those of the placed netlist
+without fillers (hold and repair buffers and tap cells included), and the area is their
+area with the macros. The worst setup slack at BC and the worst hold slack at WC are
+larger than those shown and are checked as well.
+
+Results of ``make pnr-small``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Utilization (%)
+     - Worst setup slack, WC (ps)
+     - Worst hold slack, BC (ps)
+     - DRC errors
+     - Unrouted nets
+     - Result
+     - RTL
+     - Make target
+   * - chz
+     - 125,885
+     - 22,691
+     - 54.7
+     - 462.2
+     - 6.7
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-chz``
+   * - timing
+     - 32,791
+     - 4,542
+     - 56.5
+     - 503.3
+     - 8.1
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-timing``
+   * - carrier
+     - 25,689
+     - 3,453
+     - 56.9
+     - 396.2
+     - 8.1
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-carrier``
+   * - mf
+     - 44,238
+     - 6,122
+     - 58.0
+     - 292.0
+     - 8.2
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-mf``
+   * - mixer
+     - 11,691
+     - 1,485
+     - 60.1
+     - 494.4
+     - 9.5
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-mixer``
+   * - framesync
+     - 25,108
+     - 3,291
+     - 58.3
+     - 338.8
+     - 9.1
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-framesync``
+   * - toa
+     - 20,281
+     - 3,160
+     - 66.6
+     - 239.6
+     - 7.2
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-toa``
+   * - nco
+     - 25,221
+     - 3,257
+     - 65.9
+     - 274.6
+     - 7.4
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-nco``
+   * - dpll
+     - 12,054
+     - 1,492
+     - 62.4
+     - 190.3
+     - 8.3
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-dpll``
+   * - refsel
+     - 18,156
+     - 2,289
+     - 61.8
+     - 241.9
+     - 8.3
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-refsel``
+   * - epoch
+     - 28,766
+     - 3,697
+     - 67.0
+     - 259.0
+     - 7.6
+     - 0
+     - 0
+     - pass
+     - a8f84bb
+     - ``pnr-small-epoch``
+   * - regs
+     - 27,169
+     - 3,328
+     - 65.0
+     - 957.5
+     - 7.1
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-regs``
+   * - seq
+     - 3,717
+     - 449
+     - 72.1
+     - 1358.3
+     - 9.4
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-seq``
+   * - record
+     - 14,552
+     - 1,733
+     - 73.0
+     - 1598.2
+     - 10.0
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-record``
+   * - chz_frame
+     - 319
+     - 33
+     - 70.8
+     - 1643.6
+     - 9.6
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-small-chz_frame``
+
+Results of ``make pnr-large``, for the units with size parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Utilization (%)
+     - Worst setup slack, WC (ps)
+     - Worst hold slack, BC (ps)
+     - DRC errors
+     - Unrouted nets
+     - Result
+     - RTL
+     - Make target
+   * - timing
+     - 42,349
+     - 5,723
+     - 59.5
+     - 250.1
+     - 8.3
+     - 0
+     - 0
+     - pass
+     - c000a7a
+     - ``pnr-large-timing``
+   * - carrier
+     - 37,560
+     - 5,052
+     - 59.1
+     - 308.6
+     - 9.0
+     - 0
+     - 0
+     - pass
+     - 3223a8d
+     - ``pnr-large-carrier``
+   * - mf
+     - 99,500
+     - 13,266
+     - 58.8
+     - 307.9
+     - 5.9
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-mf``
+   * - mixer
+     - 13,740
+     - 1,732
+     - 61.0
+     - 479.8
+     - 9.4
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-mixer``
+   * - framesync
+     - 64,881
+     - 8,339
+     - 60.4
+     - 328.0
+     - 8.6
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-framesync``
+   * - toa
+     - 44,049
+     - 8,970
+     - 56.1
+     - 281.9
+     - 9.4
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-toa``
+   * - refsel
+     - 36,663
+     - 4,803
+     - 60.1
+     - 185.7
+     - 7.7
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-refsel``
+   * - epoch
+     - 62,135
+     - 8,059
+     - 67.2
+     - 284.9
+     - 7.9
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-epoch``
+   * - regs
+     - 65,665
+     - 8,079
+     - 65.6
+     - 599.2
+     - 9.1
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-regs``
+   * - seq
+     - 10,456
+     - 1,277
+     - 68.3
+     - 931.7
+     - 9.1
+     - 0
+     - 0
+     - pass
+     - working tree
+     - ``pnr-large-seq``
+
+Summed over the units, the small build has 61,022 um². The large build, with the
+size-independent units of the small build added and its second channelizer counted, has
+117,197 um². The worst slacks of either build are +185.7 ps for setup at WC (the large
+build's ``refsel``) and +5.9 ps for hold at BC (the large build's ``mf``).
+
+The units were laid out while the RTL was still being changed for timing. A unit whose
+RTL column names a commit was built from that commit. The others were built from the
+working tree at the time of their run, before ``make pnr`` took the committed RTL, and
+may hold edits that were not committed.
+
+Equivalence
+-----------
+
+``make equivalence`` proves each routed unit netlist (``6_final.v`` of the flow) equal to
+its RTL, with the same parameters, and ``make equivalence-<build>-<unit>`` proves one.
+``make pnr`` synthesizes each unit from the committed RTL (``git archive HEAD``) and keeps
+that copy in the unit's folder with the commit in ``rtl/commit.txt``. The proof reads the
+same copy, so that later edits of the RTL cannot make the two differ. The reference is
+written from the RTL with the RAM macros as black boxes, which are compared at their
+pins. The synthesis stages of the unit guide the proof. The job compares the designs from
+power-up with registers matched freely (mode ``replace``), and an unknown value of the RTL
+may take any value. Only an exit code of 0 is a pass. Each
+run leaves its job, log and exit code in ``$(BUILD)/pnr/<build>/<unit>/equivalence/``.
+
+Results of ``make equivalence``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Result
+     - Make target
+   * - small
+     - chz
+     - equivalent (exit 0)
+     - ``equivalence-small-chz``
+   * - small
+     - timing
+     - equivalent (exit 0)
+     - ``equivalence-small-timing``
+   * - small
+     - carrier
+     - equivalent (exit 0)
+     - ``equivalence-small-carrier``
+   * - small
+     - mf
+     - equivalent (exit 0)
+     - ``equivalence-small-mf``
+   * - small
+     - mixer
+     - equivalent (exit 0)
+     - ``equivalence-small-mixer``
+   * - small
+     - framesync
+     - equivalent (exit 0)
+     - ``equivalence-small-framesync``
+   * - small
+     - toa
+     - equivalent (exit 0)
+     - ``equivalence-small-toa``
+   * - small
+     - nco
+     - equivalent (exit 0)
+     - ``equivalence-small-nco``
+   * - small
+     - dpll
+     - equivalent (exit 0)
+     - ``equivalence-small-dpll``
+   * - small
+     - refsel
+     - equivalent (exit 0)
+     - ``equivalence-small-refsel``
+   * - small
+     - epoch
+     - equivalent (exit 0)
+     - ``equivalence-small-epoch``
+   * - small
+     - regs
+     - equivalent (exit 0)
+     - ``equivalence-small-regs``
+   * - small
+     - seq
+     - equivalent (exit 0)
+     - ``equivalence-small-seq``
+   * - small
+     - record
+     - equivalent (exit 0)
+     - ``equivalence-small-record``
+   * - small
+     - chz_frame
+     - equivalent (exit 0)
+     - ``equivalence-small-chz_frame``
+   * - large
+     - timing
+     - equivalent (exit 0)
+     - ``equivalence-large-timing``
+   * - large
+     - carrier
+     - equivalent (exit 0)
+     - ``equivalence-large-carrier``
+   * - large
+     - mf
+     - equivalent (exit 0)
+     - ``equivalence-large-mf``
+   * - large
+     - mixer
+     - equivalent (exit 0)
+     - ``equivalence-large-mixer``
+   * - large
+     - framesync
+     - equivalent (exit 0)
+     - ``equivalence-large-framesync``
+   * - large
+     - toa
+     - equivalent (exit 0)
+     - ``equivalence-large-toa``
+   * - large
+     - refsel
+     - equivalent (exit 0)
+     - ``equivalence-large-refsel``
+   * - large
+     - epoch
+     - equivalent (exit 0)
+     - ``equivalence-large-epoch``
+   * - large
+     - regs
+     - equivalent (exit 0)
+     - ``equivalence-large-regs``
+   * - large
+     - seq
+     - equivalent (exit 0)
+     - ``equivalence-large-seq``
+
+Every routed unit is equivalent to its RTL. In earlier runs the small build's ``chz`` was
+found not equivalent and its ``epoch`` undecided (exit 2), because their RTL had changed
+between synthesis and the check. Both passed once they were built again from one copy of
+the RTL.
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs the small build's synthesized netlist, ``$(BUILD)/synth/small/cbm_top_small.v``
+from ``make synth-small``, in the simulator with the ASAP7 platform's cell models and
+the project's fakeram models, with timing off. The netlist stands in for ``cbm_top`` by
+``flow/gate/cbm_top_netlist.sv``.
+
+``make gate-sys`` runs the system testbench's ``outputs`` case (``tb_sys``, ``+CASE=outputs``)
+on the netlist. ``make gate-reset`` runs ``flow/gate/tb_gate_reset.sv``, which starts the
+netlist with every register unknown and first checks that some control output is unknown
+before reset. It then holds ``rst_ni`` low for 16 cycles and checks in each of the 2,000
+cycles after the synchronized release that every control output (``pready_o``,
+``pslverr_o``, ``rec_tvalid_o``, ``rec_tlast_o``, the three strobes, ``time_valid_o`` and
+``irq_o``) is known. The data outputs are counted but not checked, because registers
+without reset may hold unknown data until they are first written.
+
+Results of ``make gate`` on the netlist of ``make synth-small`` at commit ``e155f64``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Testbench
+     - Cycles
+     - Result
+   * - ``gate-sys``
+     - ``tb_sys``, case ``outputs``
+     - 22,643
+     - 127 passed, 0 failed
+   * - ``gate-reset``
+     - ``tb_gate_reset``
+     - 2,000 after the release
+     - 2,000 passed, 0 failed
+
+The control outputs were unknown before the first reset, as expected. After the
+release the codes and ``prdata_o`` were known, while ``rec_tdata_o`` held 126 unknown bits
+in every checked cycle. The record data registers have no reset, and ``rec_tvalid_o``
+stays low while no record is sent.
 
 Formal proofs
 -------------
