@@ -8,6 +8,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 
 BUILD_FLAGS = [
     "--cc",
@@ -23,13 +24,22 @@ BUILD_FLAGS = [
 ]
 
 
-def read_runs(path):
+COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+
+
+def read_runs(path, build_dir):
     runs = []
+    prepare = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.split("#")[0].strip()
         if not line:
             continue
-        words = shlex.split(line)
+        words = [word.replace("{build}", str(build_dir)) for word in shlex.split(line)]
+        if words[0] == "prepare":
+            if len(words) < 2:
+                sys.exit(f"{path}:{number}: prepare needs a command")
+            prepare.append(words[1:])
+            continue
         if len(words) < 4:
             sys.exit(f"{path}:{number}: expected name, file list, top and seed")
         runs.append(
@@ -38,14 +48,19 @@ def read_runs(path):
                 "file_list": words[1],
                 "top": words[2],
                 "seed": int(words[3]),
-                "args": words[4:],
+                "options": tuple(word for word in words[4:] if word.startswith(COMPILE_PREFIXES)),
+                "args": [word for word in words[4:] if not word.startswith(COMPILE_PREFIXES)],
             }
         )
-    return runs
+    names = [case["name"] for case in runs]
+    if len(set(names)) != len(names):
+        sys.exit(f"{path}: run names must be unique")
+    return runs, prepare
 
 
 def read_exclusions(path):
-    exclusions = []
+    files = []
+    covers = {}
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
@@ -53,21 +68,25 @@ def read_exclusions(path):
         pattern, _, reason = line.partition(" ")
         if not reason.strip():
             sys.exit(f"{path}:{number}: every exclusion needs a reason")
-        exclusions.append((pattern, reason.strip()))
-    return exclusions
+        if pattern.startswith("cover:"):
+            covers[pattern[len("cover:") :]] = reason.strip()
+        else:
+            files.append((pattern, reason.strip()))
+    return files, covers
 
 
-def build(model, verilator, build_dir, jobs):
-    file_list, top = model
-    target = build_dir / f"obj_{top}"
-    log = build_dir / f"build_{top}.log"
+def build(model, label, verilator, build_dir, jobs):
+    file_list, top, options = model
+    target = build_dir / f"obj_{label}"
+    log = build_dir / f"build_{label}.log"
     main = pathlib.Path(__file__).with_name("coverage_main.cpp").resolve()
-    command = [verilator, *BUILD_FLAGS, "-f", file_list, "--top-module", top, str(main)]
+    command = [verilator, *BUILD_FLAGS, *options, "-f", file_list, "--top-module", top, str(main)]
     command += ["-CFLAGS", f"-DTOP_CLASS=V{top}"]
     command += ["-Mdir", str(target), "-o", "sim", "-j", str(jobs)]
+    started = time.monotonic()
     with log.open("w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-    return model, result.returncode, target / "sim", log
+    return model, result.returncode, target / "sim", log, time.monotonic() - started
 
 
 def run(case, binary, build_dir, timeout):
@@ -76,6 +95,7 @@ def run(case, binary, build_dir, timeout):
     data.unlink(missing_ok=True)
     command = [str(binary), f"+verilator+seed+{case['seed']}", f"+verilator+coverage+file+{data}"]
     command += case["args"]
+    started = time.monotonic()
     with log.open("w") as handle:
         try:
             result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
@@ -83,11 +103,11 @@ def run(case, binary, build_dir, timeout):
         except subprocess.TimeoutExpired:
             code = "time-out"
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", log.read_text(errors="replace"), re.M)
-    return case["name"], code, data, summary[-1] if summary else None
+    return case["name"], code, data, summary[-1] if summary else None, time.monotonic() - started
 
 
 def parse_points(path):
-    """Coverage points keyed by file, type, kind, line span and comment, merged over instances."""
+    """Coverage points keyed by file, type, comment, line, column and span, merged over instances."""
     points = collections.defaultdict(int)
     for raw in path.read_text(errors="replace").splitlines():
         if not raw.startswith("C '"):
@@ -99,6 +119,7 @@ def parse_points(path):
             fields.get("t", ""),
             fields.get("o", ""),
             int(fields.get("l", "0")),
+            int(fields.get("n", "0")),
             fields.get("S", ""),
         )
         points[key] = max(points[key], int(count))
@@ -126,35 +147,51 @@ def rtl_name(file_name):
     return None
 
 
-def build_and_run(args, runs, problems):
-    models = sorted({(case["file_list"], case["top"]) for case in runs})
+def build_and_run(args, runs, prepare, problems):
+    for command in prepare:
+        if subprocess.run(command).returncode != 0:
+            problems.append(f"prepare step failed: {shlex.join(command)}")
+            return None, None
 
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(models)) as pool:
-        per_build = args.jobs
-        for model, code, binary, log in pool.map(
-            lambda m: build(m, args.verilator, args.build, per_build), models
-        ):
-            if code != 0:
-                problems.append(f"build of {model[1]} failed, see {log}")
-            else:
-                binaries[model] = binary
-    if problems:
-        return None, None
+    # builds in the order of their first run, each build's runs as soon as it is ready
+    models = list(dict.fromkeys((case["file_list"], case["top"], case["options"]) for case in runs))
+    labels = {}
+    for model in models:
+        label = model[1]
+        while label in labels.values():
+            label += "_" + str(len(labels))
+        labels[model] = label
 
+    results = []
+    build_lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [
-            pool.submit(run, case, binaries[(case["file_list"], case["top"])], args.build, args.timeout)
-            for case in runs
-        ]
-        results = [future.result() for future in futures]
+        pending = {pool.submit(build, model, labels[model], args.verilator, args.build, 1): ("build", model) for model in models}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                if kind == "run":
+                    results.append(future.result())
+                    continue
+                model, code, binary, log, seconds = future.result()
+                build_lines.append(f"build {labels[model]}: exit {code}, {seconds:.0f} s")
+                if code != 0:
+                    problems.append(f"build of {labels[model]} failed, see {log}")
+                    continue
+                for case in runs:
+                    if (case["file_list"], case["top"], case["options"]) == model:
+                        pending[pool.submit(run, case, binary, args.build, args.timeout)] = ("run", case)
+    if problems:
+        return None, build_lines
+
     # a run whose checks fail still counts, because the test target judges it; one that
     # stops without its summary line or its data does not
+    order = {case["name"]: index for index, case in enumerate(runs)}
     data_files = []
-    run_lines = []
-    for name, code, data, summary in results:
+    run_lines = list(build_lines)
+    for name, code, data, summary, seconds in sorted(results, key=lambda result: order[result[0]]):
         verdict = f"{summary[0]} passed, {summary[1]} failed" if summary else "no summary line"
-        run_lines.append(f"run {name}: exit {code}, {verdict}")
+        run_lines.append(f"run {name}: exit {code}, {verdict}, {seconds:.0f} s")
         if summary is None or code == "time-out":
             problems.append(f"run {name} ended without its result (exit {code})")
         if data.exists():
@@ -163,6 +200,10 @@ def build_and_run(args, runs, problems):
             problems.append(f"run {name} wrote no coverage data")
 
     return data_files, run_lines
+
+
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
 def main():
@@ -175,23 +216,31 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--merge-tool", default="verilator_coverage")
+    parser.add_argument("--only", nargs="+", help="build and run these runs alone; the target is not judged")
     parser.add_argument("--report-only", action="store_true", help="merge the data of the last runs")
     args = parser.parse_args()
 
-    runs = read_runs(args.runs)
-    exclusions = read_exclusions(args.exclusions)
+    runs, prepare = read_runs(args.runs, args.build)
+    file_exclusions, cover_exclusions = read_exclusions(args.exclusions)
+    if args.only:
+        unknown = set(args.only) - {case["name"] for case in runs}
+        if unknown:
+            sys.exit(f"no such runs: {' '.join(sorted(unknown))}")
+        runs = [case for case in runs if case["name"] in args.only]
     for sub in ("data", "logs"):
         (args.build / sub).mkdir(parents=True, exist_ok=True)
 
     problems = []
+    started = time.monotonic()
     if args.report_only:
         data_files = sorted(str(path) for path in (args.build / "data").glob("*.dat"))
         run_lines = [f"report of {len(data_files)} earlier runs"]
     else:
-        data_files, run_lines = build_and_run(args, runs, problems)
+        data_files, run_lines = build_and_run(args, runs, prepare, problems)
         if data_files is None:
-            print("\n".join(problems))
+            print("\n".join((run_lines or []) + problems))
             return 1
+        run_lines.append(f"builds and runs took {time.monotonic() - started:.0f} s")
 
     merged = args.build / "merged.dat"
     merge = subprocess.run([args.merge_tool, "--write", str(merged), *data_files])
@@ -207,13 +256,17 @@ def main():
 
     # lines from the merged report, branch arms and cover points from the merged data
     per_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "user": [0, 0]})
+    covers = collections.defaultdict(int)
     excluded = collections.Counter()
+
+    def excluded_file(name):
+        return next((reason for pattern, reason in file_exclusions if fnmatch.fnmatch(name, pattern)), None)
 
     def tally(file_name, kind, count):
         name = rtl_name(file_name)
         if name is None:
             return
-        if any(fnmatch.fnmatch(name, pattern) for pattern, _ in exclusions):
+        if excluded_file(name):
             excluded[name] += 1
             return
         per_file[name][kind][1] += 1
@@ -223,45 +276,73 @@ def main():
     for file_name, counts in parse_lines(args.build / "merged.info").items():
         for count in counts.values():
             tally(file_name, "line", count)
-    for (file_name, kind, _comment, _line, _span), count in parse_points(merged).items():
-        if kind in ("branch", "user"):
+    user_points = collections.defaultdict(int)
+    for (file_name, kind, comment, line, column, _span), count in parse_points(merged).items():
+        if kind == "branch":
             tally(file_name, kind, count)
+        elif kind == "user":
+            name = rtl_name(file_name)
+            if name is not None and not excluded_file(name):
+                user_points[(name, comment)] = max(user_points[(name, comment)], count)
+    for (name, comment), count in user_points.items():
+        tally(name, "user", count)
+        covers[f"{name}:{comment}"] = count
 
-    def percent(pair):
-        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
-
+    # one row per unit, then the totals
     totals = {"line": [0, 0], "branch": [0, 0], "user": [0, 0]}
-    lines = [f"{'file':<34} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'covers':>9}"]
+    lines = [f"{'unit':<34} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'covers':>9}"]
     for file_name in sorted(per_file):
         entry = per_file[file_name]
         for kind in totals:
             totals[kind][0] += entry[kind][0]
             totals[kind][1] += entry[kind][1]
+        under = [kind for kind in ("line", "branch") if percent(entry[kind]) < args.target]
         lines.append(
             f"{file_name:<34} {entry['line'][0]:>6}/{entry['line'][1]:<6} {percent(entry['line']):6.1f} "
             f"{entry['branch'][0]:>6}/{entry['branch'][1]:<6} {percent(entry['branch']):6.1f} "
-            f"{entry['user'][0]:>4}/{entry['user'][1]:<4}"
+            f"{entry['user'][0]:>4}/{entry['user'][1]:<4}" + (f"  under {args.target:.0f}%" if under else "")
         )
+        for kind in under:
+            label = "branches" if kind == "branch" else "lines"
+            problems.append(f"{file_name}: {label} at {percent(entry[kind]):.1f}% are under {args.target:.0f}%")
     lines.append(
         f"{'total':<34} {totals['line'][0]:>6}/{totals['line'][1]:<6} {percent(totals['line']):6.1f} "
         f"{totals['branch'][0]:>6}/{totals['branch'][1]:<6} {percent(totals['branch']):6.1f} "
         f"{totals['user'][0]:>4}/{totals['user'][1]:<4}"
     )
     for file_name, count in sorted(excluded.items()):
-        reason = next(r for pattern, r in exclusions if fnmatch.fnmatch(file_name, pattern))
-        lines.append(f"excluded {file_name} ({count} points): {reason}")
+        lines.append(f"excluded {file_name} ({count} points): {excluded_file(file_name)}")
+
+    # cover points, missed ones only with a listed reason
+    lines.append("")
+    for point in sorted(covers):
+        count = covers[point]
+        if count > 0:
+            lines.append(f"cover {point}: hit {count}")
+            if point in cover_exclusions:
+                problems.append(f"cover {point} is hit but still listed as an exclusion")
+        elif point in cover_exclusions:
+            lines.append(f"cover {point}: missed, excluded: {cover_exclusions[point]}")
+        else:
+            lines.append(f"cover {point}: missed")
+            problems.append(f"cover {point} is missed and not listed with a reason")
+    if not args.only:
+        for point in sorted(set(cover_exclusions) - set(covers)):
+            problems.append(f"exclusion names cover {point}, which is not in the RTL")
+
     report = "\n".join(run_lines + [""] + lines) + "\n"
     (args.build / "coverage.txt").write_text(report)
     print(report, end="")
 
     if not per_file:
         problems.append("no RTL coverage points found")
-    for kind in ("line", "branch"):
-        if percent(totals[kind]) < args.target:
-            problems.append(f"{kind} coverage {percent(totals[kind]):.1f}% is under {args.target:.0f}%")
+    if args.only:
+        print(f"{len(problems)} findings; a partial run is not judged")
+        return 1
     if problems:
         print("\n".join(problems))
         return 1
+    print(f"coverage: every unit at {args.target:.0f}% or more of lines and branches, every cover point hit or listed")
     return 0
 
 
