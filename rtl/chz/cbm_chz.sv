@@ -19,18 +19,8 @@ module cbm_chz
     output chz_events_t                 events_o
 );
 
-  // cycles from the last sample of a frame at the ports to that frame's first bin pair
-  localparam int unsigned InputLatency = 4;
-  localparam int unsigned WindowLatency = 5 + WinMulStages;
-  localparam int unsigned SplitLatency = 1 + CmulLatency;
-  localparam int unsigned SdfLatency = (8 + 1 + CmulLatency) + (4 + 1 + CmulLatency)
-      + (2 + 1 + CmulLatency) + (1 + 1);
-  localparam int unsigned OutputLatency = 1;
-  localparam int unsigned Latency = InputLatency + WindowLatency + SplitLatency + SdfLatency
-      + OutputLatency;
   localparam int unsigned PositionW = FrameW + FftIndexW;
-  localparam int unsigned OffsetCycles = FrameCycles - 1 + Latency;
-  localparam logic [PositionW-1:0] PositionOffset = PositionW'(OffsetCycles);
+  localparam logic [PositionW-1:0] PositionOffset = PositionW'(ChzOffsetCycles);
 
   function automatic logic [FftIndexW-1:0] reverse(logic [FftIndexW-1:0] value);
     for (int position = 0; position < FftIndexW; position++) begin

@@ -45,4 +45,18 @@ package cbm_chz_pkg;
     logic signed [TwW-1:0] im;
   } twiddle_t;
 
+  // cycles from the last sample of a frame at the ports to that frame's first bin pair
+  localparam int unsigned ChzInputLatency = 4;
+  localparam int unsigned ChzWindowLatency = 5 + WinMulStages;
+  localparam int unsigned ChzSplitLatency = 1 + CmulLatency;
+  localparam int unsigned ChzSdfLatency = (8 + 1 + CmulLatency) + (4 + 1 + CmulLatency)
+      + (2 + 1 + CmulLatency) + (1 + 1);
+  localparam int unsigned ChzOutputLatency = 1;
+  localparam int unsigned ChzLatency = ChzInputLatency + ChzWindowLatency + ChzSplitLatency
+      + ChzSdfLatency + ChzOutputLatency;
+
+  // cycles from a sample on the ports to the first bin pair of the frame it ends, which the
+  // sequencer's slot grid must follow
+  localparam int unsigned ChzOffsetCycles = cbm_pkg::FrameCycles - 1 + ChzLatency;
+
 endpackage

@@ -112,7 +112,8 @@ module cbm_top
 
   cbm_seq #(
       .NumInputs  (NumInputs),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .BinsDelay  (cbm_chz_pkg::ChzOffsetCycles)
   ) u_seq (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
