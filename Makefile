@@ -177,8 +177,12 @@ gate-sys: gate-netlist
 SBY ?= sby
 FORMAL_PROOFS := seq_isolation seq_isolation_stop seq_isolation_from_reset seq_isolation_other_cut fifo_order
 
-.PHONY: formal formal-sim
-formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+.PHONY: formal formal-sim proofs
+formal: proofs formal-sim
+
+# the proofs are independent, so they run side by side
+proofs:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-sim:
 	$(call sim_cmd,formal/seq_isolation_tb.f,tb_seq_isolation,1,+seed=1)

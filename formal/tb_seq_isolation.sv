@@ -17,6 +17,8 @@ module tb_seq_isolation
   localparam int unsigned Stopped = NumInputs;
 `endif
   localparam int unsigned Cycles = 40000;
+  localparam int unsigned BinsDelay = 59;
+  localparam int unsigned PositionW = FrameW + $clog2(FrameCycles);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -85,6 +87,8 @@ module tb_seq_isolation
   endfunction
 
   // stimulus
+  // the shared frame counter as the pairs show it, restarting with the sequencers
+  logic [PositionW-1:0] grid_position;
   frame_t frame;
   int unsigned phase;
   logic [NumInputs-1:0] input_on;
@@ -92,6 +96,8 @@ module tb_seq_isolation
   task automatic drive();
     chan_cfg_t   observed;
     int unsigned sel;
+    frame = grid_position[PositionW-1:$clog2(FrameCycles)];
+    phase = grid_position[$clog2(FrameCycles)-1:0];
     frame_label = frame;
     phase_label = ($clog2(FrameCycles))'(phase);
 
@@ -143,9 +149,8 @@ module tb_seq_isolation
       end
     end
 
-    phase = (phase + 1) % FrameCycles;
-    if (phase == 0) begin
-      frame = frame + 1'b1;
+    grid_position = grid_position + 1'b1;
+    if (grid_position[$clog2(FrameCycles)-1:0] == 0) begin
       if ($urandom_range(0, 49) == 0 || (Stopped < NumInputs && input_on == '0)) begin
         input_on = NumInputs'($urandom);
       end
@@ -156,6 +161,7 @@ module tb_seq_isolation
   // reset and back with a whole frame
   task automatic pulse_reset();
     rst_n = 1'b0;
+    grid_position = '0 - PositionW'(BinsDelay);
     if (Stopped < NumInputs) input_on = '0;
   endtask
 
@@ -198,8 +204,7 @@ module tb_seq_isolation
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    frame = FrameW'($urandom);
-    phase = $urandom_range(0, FrameCycles - 1);
+    grid_position = '0 - PositionW'(BinsDelay);
     input_on = (Stopped < NumInputs) ? '0 : '1;
     for (int c = 0; c < NumChannels; c++) begin
       cfg_a[c] = random_cfg();
