@@ -274,36 +274,33 @@ input follows one frame counter that steps every cycle, valid inputs show the sa
 and a channelizer starts delivering only with the first pair of a frame. The three
 assertions are those of the shared-grid proof.
 
-These tasks are bounded to 48 cycles from reset, which covers the first realignment of the
-output frame, a stop and a return, and the observed channel's tokens around them. They
-cannot be unbounded, because the property is false for a long enough run. The sequencer
-keeps the number of the last frame it saw over a gap. If a copy sees no pair for a
-multiple of 2^32 frames (206 s), the next frame has that old number, and the copy takes it
-as a continuation and completes it early, while the other copy, which went on seeing the
-stopped input, completes it on time.
+Both tasks are unbounded proofs. The sequencer's slot grid runs from the shared frame
+counter alone, starting at reset, and a channel's sample is issued as data only when its
+own input completed the frame, so neither a stop nor the other input's frames can move the
+observed channel's tokens.
 
-Two more conditions are assumed, and each has a proof of its own without it. Both end in a
-counterexample and are listed in ``dv/known_failing.txt``, so that ``make formal`` passes on
-that counterexample and fails on any other outcome.
+Two more conditions of the stop contract have proofs of their own without them, and both
+prove unbounded.
 
 .. list-table::
    :header-rows: 1
 
    * - Condition
      - Proof without it
-     - Counterexample
-   * - the stop comes after both copies have realigned their output frame
+     - Case it covers
+   * - the stop comes after both copies have seen a whole frame
      - ``seq_isolation_from_reset``
      - Input 0 delivers the first frame after reset in copy a but stops halfway through it
-       in copy b. Copy a realigns its output frame at the end of that frame and copy b does
-       not, so the two issue different slots (step 26).
+       in copy b. Both copies must issue the same slots.
    * - the other input ends its frames whole
-     - ``seq_isolation_other_cut`` (64 cycles)
-     - After the realignment the observed channel takes its bin from input 1 early in a
-       frame. Input 1 is then cut at pair 7 in both copies, and input 0 at the same pair in
-       copy b only. Copy a completes the frame on input 0 and issues the observed channel's
-       sample as data, while copy b never completes it and issues the token without data
-       (step 38).
+     - ``seq_isolation_other_cut``
+     - The observed channel takes its bin from input 1. Input 1 is cut at pair 7 in both
+       copies, and input 0 at the same pair in copy b only. Both copies must issue the
+       observed token without data.
+
+An earlier sequencer realigned its output frame on the first frame that any input completed
+and issued a sample as data when any input completed the frame. Both proofs ended in a
+counterexample on it (steps 26 and 38).
 
 A deliberate test bug applied to a copy of ``cbm_seq``, which completes frames on input 0
 alone (the frame tracking's loop over the inputs starts at 0 instead of ``NumInputs`` - 1), is

@@ -170,8 +170,7 @@ module cbm_seq_isolation
     end
   end
 
-  // a copy realigns its output frame on the first frame that one of its own inputs
-  // completes, so the stop waits for that realignment unless FromReset is set
+  // the stop waits until both copies have seen a whole frame, unless FromReset is set
   logic stop_allowed;
   logic others_whole;
 

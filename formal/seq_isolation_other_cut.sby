@@ -2,11 +2,10 @@
 large_ch1_stop0
 
 [options]
-mode bmc
-depth 64
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 large_ch1_stop0: read_slang -DSYNTHESIS -DFORMAL -I. cbm_pkg.sv cbm_seq.sv cbm_seq_isolation.sv --top cbm_seq_isolation -G NumInputs=2 -G NumChannels=3 -G Observed=1 -G Stopped=0 -G OtherCut=1
