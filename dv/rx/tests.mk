@@ -45,6 +45,11 @@ rx_toa_large_target_CMD = $(PYTHON) dv/rx/toa_target.py --channels 8 --epochs 20
   $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(BUILD)/rx/toa_large_$(p)db_s$(s).txt))
 $(BUILD)/logs/rx_toa_large_target.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_LARGE_RUNS)))
 
+# the ratio alone, so that it stays guarded while the change-of-mean check is a known failure
+TESTS += rx_toa_large_ratio
+rx_toa_large_ratio_CMD = $(subst --report $(BUILD)/rx/toa_large_target.txt,--checks ratio,$(rx_toa_large_target_CMD))
+$(BUILD)/logs/rx_toa_large_ratio.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_TOA_LARGE_RUNS)))
+
 # the model alone in bins 3, 7, 11 and 15 at 10 dB without the echo, mean ToA error against the transmitter
 TESTS += rx_toa_model_bins
 rx_toa_model_bins_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=10 +noise=0.0611 +channels=4 +echo=0 +epochs=36 +settle=10 +bias_limit=4)

@@ -67,6 +67,8 @@ def main():
     parser.add_argument("--rate", type=float, default=2.5e6)
     parser.add_argument("--alpha", type=float, default=0.25)
     parser.add_argument("--report")
+    parser.add_argument("--checks", choices=["all", "ratio"], default="all",
+                        help="ratio leaves the change-of-mean check out of the outcome")
     args = parser.parse_args()
 
     lines = []
@@ -155,7 +157,8 @@ def main():
         error = math.sqrt(errors[low] ** 2 + errors[high] ** 2)
         limit = args.sigmas * error
         passed = abs(difference) <= limit
-        ok &= passed
+        if args.checks == "all":
+            ok &= passed
         lines.append(f"{channel:3d} {block_change:9.3f} {model_change:9.3f} {difference:8.3f} {error:8.3f} "
                      f"{limit:7.3f} {'pass' if passed else 'FAIL'}")
 
