@@ -160,6 +160,10 @@ Their expected values come from the specification.
        stays negative and ``sym_lock`` never sets
    * - ``kill_chz_soft_reset``
      - every channelizer bin exactly zero for a zero input after a soft reset
+   * - ``kill_carrier_restart``
+     - timing and carrier units on noise alone: no carrier lock, and the loop cleared
+       exactly at every 1024th ready on-time strobe after the reset, found as the largest
+       step of ``corr_o.freq``
    * - ``kill_sys_priority_up``
      - a channel of higher priority enabled after the jam becomes the reference
    * - ``kill_sys_priority_over_esn0``

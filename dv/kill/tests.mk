@@ -33,3 +33,7 @@ kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,22,+
 
 TESTS += kill_sys_soft_reset_pair
 kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys_kill,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
+
+# carrier loop on noise alone: restarts exactly every 1024 ready strobes, never locked
+TESTS += kill_carrier_restart
+kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,1,)

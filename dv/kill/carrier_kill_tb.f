@@ -1,0 +1,7 @@
++incdir+rtl/common
+rtl/common/cbm_pkg.sv
+rtl/demod/cbm_norm_pkg.sv
+rtl/common/cbm_add_pipe.sv
+rtl/demod/cbm_timing.sv
+rtl/demod/cbm_carrier.sv
+dv/kill/tb_carrier_kill.sv
