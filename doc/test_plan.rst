@@ -57,8 +57,321 @@ Unit testbenches and checks
        cycle, counter clear with an increment, W1C clear with an event), stream backpressure
        and drops, resets in traffic
 
-The formal proofs (``make formal``) and the coverage and mutation runs are described in
-the flow and mutation documents.
+The formal proofs (``make formal``) and the mutation runs are described in the flow and
+mutation documents.
+
+Coverage
+--------
+
+Line, branch and cover-point coverage is measured by Verilator on the same testbenches,
+because the simulator counts none. ``make coverage`` builds every testbench named in
+``dv/coverage/runs.txt``, runs its cases with their seeds and plusargs, merges the data and
+writes ``coverage.txt`` with one row per RTL file (a unit) below ``$(BUILD)/coverage``. The
+runs are the receive and system cases of ``tb_rx`` and ``tb_sys`` and the unit testbenches
+of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco`` and
+``dv/regs``. The large and twin receive benches are not built, because none of their cases
+reached a line, branch or cover point that the other runs miss, and each costs as much to
+build as ``tb_rx``.
+
+A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
+The target fails when any of the following holds:
+
+* a unit has less than 90% of its lines or less than 90% of its branches covered,
+* a cover point is not hit and is not listed with a reason in
+  ``dv/coverage/exclusions.txt``, or a listed cover point is hit or no longer exists,
+* a testbench does not build, or a run ends without its ``N passed, N failed`` line or
+  without coverage data.
+
+A run whose checks fail still counts, because ``make test`` judges it. Files under
+``rtl/models`` are excluded, because they are behavioral stand-ins for the RAM macros.
+
+Directed tests for coverage
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These tests were added where the earlier runs left a branch or a cover point unreached, or
+where a fault could pass every other test. Their expected values come from the
+specification, not from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Unit
+     - What it checks
+   * - ``frame_sync_edges``
+     - frame sync
+     - A noise-free sync word whose power is four times its squared amplitude meets
+       C^2 x 2^26 = T^2 x E exactly at T = 0x8000, so it must be detected at both
+       polarities, lock on its CRC, and must not be detected at T = 0x8001. With
+       ``fly_window`` equal to ``epoch_len`` (250 and 255) a sync word right after the
+       frame and one ending exactly at count L + W are accepted, and the misses fall at
+       counts 2L and, after the count drops by L, 2L again, where frame lock is lost.
+   * - ``frame_toa_window``
+     - ToA estimator
+     - Sums, newest position, stamp, ``window_valid`` and the oldest strobe's jam count
+       of each snapshot against a model of the 64-strobe window: a restart after a gap of
+       33 bin samples and after a step backwards, no restart after a repeated position or
+       a spacing of one unit below 32 bin samples, a run cleared by a strobe without
+       symbol lock, and a window across the wrap of the frame counter.
+   * - ``dpll_limits``
+     - discipline loop
+     - Both clamps of the loop term with the widest gain word and the most positive and
+       most negative error, the integrator reaching its low limit exactly without a
+       saturation event and clipping at its high limit, the frequency word held at both
+       limits, holdover running into the integrator's low limit, a preload dropping an
+       update in progress, disable from holdover and from tracking, and holdover entered
+       from acquisition before any update.
+   * - ``front_seq_offset``
+     - sequencer
+     - The sequencer test with the first input frame delayed by 22 and 23 cycles, so that
+       the first realignment falls inside an output slot and its token is held back.
+
+``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
+the matched filter.
+
+Cases without a unit test
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two cases of the same kind have no directed test, because no testbench in ``dv/frame``,
+``dv/front`` or ``dv/dpll`` can drive them. The first Gardner error after a channel reset
+needs the timing loop behind the matched filter. The matched filter's part of it, a delay
+line that is zero after the reset token, is checked by ``front_demod``, and
+``kill_timing_reset`` checks the first strobe and the idle loop steps after a reset token,
+but neither compares the first Gardner error with one formed from post-reset samples only.
+A loop jam in the cycles in which the reference selector pairs a marker with the previous
+one needs the selector, which only the system testbenches drive. ``kill_sys_soft_reset_pair``
+places a loop soft reset between two markers, which clears the same history, but not a jam
+during the pairing itself. The timing loop's correction and integrator clamps are driven to
+their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
+
+Results
+^^^^^^^
+
+Results of ``make coverage`` over 39 runs, on the committed tree with the unit
+testbenches above, all targets met:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Lines (%)
+     - Branches
+     - Branches (%)
+     - Cover points
+   * - ``cbm_chz.sv``
+     - 24 of 24
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 1 of 1
+   * - ``cbm_chz_cmul.sv``
+     - 23 of 23
+     - 100.0
+     - 6 of 6
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_coef.sv``
+     - 58 of 59
+     - 98.3
+     - 14 of 14
+     - 100.0
+     - 2 of 2
+   * - ``cbm_chz_fft.sv``
+     - 38 of 38
+     - 100.0
+     - 4 of 4
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_frame.sv``
+     - 8 of 8
+     - 100.0
+     - 4 of 4
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_hist.sv``
+     - 31 of 31
+     - 100.0
+     - 6 of 6
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_input.sv``
+     - 71 of 71
+     - 100.0
+     - 18 of 18
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_round.sv``
+     - 9 of 9
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_sdf.sv``
+     - 44 of 44
+     - 100.0
+     - 13 of 14
+     - 92.9
+     - 0 of 0
+   * - ``cbm_chz_twiddle.sv``
+     - 10 of 10
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_chz_window.sv``
+     - 42 of 42
+     - 100.0
+     - 12 of 12
+     - 100.0
+     - 1 of 1
+   * - ``cbm_add_pipe.sv``
+     - 11 of 11
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_fifo.sv``
+     - 14 of 14
+     - 100.0
+     - 12 of 12
+     - 100.0
+     - 0 of 0
+   * - ``cbm_mul_pipe.sv``
+     - 11 of 11
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_rst_sync.sv``
+     - 5 of 5
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_carrier.sv``
+     - 377 of 378
+     - 99.7
+     - 133 of 140
+     - 95.0
+     - 3 of 3
+   * - ``cbm_framesync.sv``
+     - 208 of 208
+     - 100.0
+     - 54 of 56
+     - 96.4
+     - 5 of 5
+   * - ``cbm_mf.sv``
+     - 114 of 114
+     - 100.0
+     - 42 of 42
+     - 100.0
+     - 2 of 2
+   * - ``cbm_mixer.sv``
+     - 80 of 81
+     - 98.8
+     - 31 of 32
+     - 96.9
+     - 1 of 1
+   * - ``cbm_seq.sv``
+     - 102 of 102
+     - 100.0
+     - 34 of 34
+     - 100.0
+     - 3 of 3
+   * - ``cbm_sincos.sv``
+     - 58 of 58
+     - 100.0
+     - 8 of 8
+     - 100.0
+     - 0 of 0
+   * - ``cbm_timing.sv``
+     - 432 of 432
+     - 100.0
+     - 150 of 158
+     - 94.9
+     - 4 of 4
+   * - ``cbm_record.sv``
+     - 33 of 33
+     - 100.0
+     - 6 of 6
+     - 100.0
+     - 2 of 2
+   * - ``cbm_regs.sv``
+     - 416 of 417
+     - 99.8
+     - 69 of 70
+     - 98.6
+     - 3 of 3
+   * - ``cbm_regs_counter.sv``
+     - 12 of 12
+     - 100.0
+     - 4 of 4
+     - 100.0
+     - 1 of 1
+   * - ``cbm_dpll.sv``
+     - 225 of 225
+     - 100.0
+     - 53 of 54
+     - 98.1
+     - 2 of 2
+   * - ``cbm_edge.sv``
+     - 62 of 62
+     - 100.0
+     - 16 of 16
+     - 100.0
+     - 2 of 2
+   * - ``cbm_epoch.sv``
+     - 86 of 86
+     - 100.0
+     - 18 of 18
+     - 100.0
+     - 2 of 2
+   * - ``cbm_epoch_arith.sv``
+     - 223 of 224
+     - 99.6
+     - 41 of 42
+     - 97.6
+     - 1 of 1
+   * - ``cbm_nco.sv``
+     - 163 of 163
+     - 100.0
+     - 32 of 32
+     - 100.0
+     - 2 of 2
+   * - ``cbm_refsel.sv``
+     - 324 of 335
+     - 96.7
+     - 58 of 62
+     - 93.5
+     - 2 of 2
+   * - ``cbm_toa.sv``
+     - 121 of 121
+     - 100.0
+     - 32 of 32
+     - 100.0
+     - 2 of 2
+   * - ``cbm_top.sv``
+     - 16 of 16
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - total
+     - 3451 of 3467
+     - 99.5
+     - 884 of 910
+     - 97.1
+     - 41 of 41
+
+Every one of the 41 cover points is hit, so ``dv/coverage/exclusions.txt`` lists no cover
+point. Two runs end with failed checks, ``sys_random_init`` (a listed known issue) and
+``sys_jam`` (one check under Verilator), and their coverage counts up to their end. The arm of
+``cbm_chz_round.sv`` for a value that does not fit before rounding, and the clip of the
+FFT stage in ``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. With
+four jobs on a shared machine the step took 1,839 s, of which 1,662 s went to building
+``tb_sys``, whose model compiles as one C++ file of 18 MB on one core. The step
+is only as fast as that build and the ``sys_jam`` run that follows it (176 s).
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
