@@ -123,8 +123,10 @@ specification, not from the RTL.
        from acquisition before any update.
    * - ``front_seq_offset``
      - sequencer
-     - The sequencer test with the first input frame delayed by 22 and 23 cycles, so that
-       the first realignment falls inside an output slot and its token is held back.
+     - The sequencer test with the first input frame delayed by 22 and 23 cycles. It was
+       added for the token held back at an off-grid realignment, which the sequencer no
+       longer has since its output frame follows the shared frame counter, and it stays
+       as a check of other start offsets.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
@@ -372,6 +374,12 @@ FFT stage in ``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. With
 four jobs on a shared machine the step took 1,839 s, of which 1,662 s went to building
 ``tb_sys``, whose model compiles as one C++ file of 18 MB on one core. The step
 is only as fast as that build and the ``sys_jam`` run that follows it (176 s).
+
+These results were measured before the sequencer's output frame was moved onto the shared
+frame counter. That change removed ``c_token_held_back`` and added ``c_off_grid``, which
+the three sequencer runs alone do not hit (``cbm_seq.sv`` 88 of 89 lines and 28 of 28
+branches in those runs). Whether the receive and system runs hit it has not been measured
+yet, so ``make coverage`` on the current tree may fail on that cover point.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
