@@ -63,10 +63,11 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - ``cimbalom-psk-logic``
      - every unit but the loops
      - design logic, shares by lines of logic
-   * - M61 on
+   * - M61 to M67
      - ``cimbalom-psk-loops``
      - loops
-     - the loops' share at the same density, drawn from their files of that time
+     - the loops' share at the same density, drawn from their committed files of that
+       time
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
@@ -103,6 +104,10 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - ``rtl/top``
      - 13
      - 0
+
+The other units held 1909 lines of logic at the second draw. The loops (carrier and timing
+recovery) held 416 at the third, so their share at the same density is 30 x 416 / 1909 =
+6.5, rounded to seven rows.
 
 Running
 -------
@@ -207,8 +212,8 @@ loop removed the lines of six rows of the first draw.
 Results
 -------
 
-``make mutants`` with ``JOBS=4`` gave the following for the 54 rows of the first two
-draws, in 145 s on a shared eight-core machine.
+``make mutants`` with ``JOBS=4`` gave the following for the 61 rows of the three draws, in
+98 s on a shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -216,13 +221,13 @@ draws, in 145 s on a shared eight-core machine.
    * - Outcome
      - Rows
    * - killed by a test
-     - 46
+     - 52
    * - proved equivalent by eqy (M08, M21, M23, M25)
      - 4
    * - waived
      - 2
    * - known survivor
-     - 2
+     - 3
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -249,3 +254,7 @@ draws, in 145 s on a shared eight-core machine.
        build, where eqy proves the fault equivalent. In the small build it differs only for
        a token of an absent channel with data, which the sequencer never issues, and no
        proof covers that build.
+   * - M61
+     - known issue
+     - The carrier aid's near-lock compare made inclusive differs only for a lock level
+       exactly at half the lock-off threshold, which no test reaches yet.
