@@ -176,8 +176,8 @@ The 60 ps uncertainty of the block constraints also applies to hold. At the fast
 nearly every short register-to-register path then needs padding, and the flow's own
 repair stops once it has added buffers for 20% of the instances. ``flow/hold_repair.tcl``
 therefore repeats the hold repair after the clock tree without that cap. Hold buffers are
-a large share of every unit. The NCO, for example, has 12,674 cells after synthesis and
-25,221 after layout, of which about 9,600 are hold buffers.
+a large share of every unit. The NCO, for example, has 12,777 cells after synthesis and
+25,307 after layout, of which about 9,700 are hold buffers.
 
 After the final report of the flow, ``flow/signoff_report.tcl`` writes ``6_signoff.rpt``
 with the worst setup and hold path at each corner, the slew, capacitance and fanout
@@ -237,106 +237,106 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - working tree
+     - 8ac13ff
      - ``pnr-small-chz``
    * - timing
-     - 32,791
-     - 4,542
-     - 56.5
-     - 503.3
-     - 8.1
+     - 26,645
+     - 3,621
+     - 59.7
+     - 308.2
+     - 6.6
      - 0
      - 0
      - pass
-     - working tree
+     - c80f1a4
      - ``pnr-small-timing``
    * - carrier
-     - 25,689
-     - 3,453
-     - 56.9
-     - 396.2
-     - 8.1
+     - 25,355
+     - 3,440
+     - 58.3
+     - 273.2
+     - 9.3
      - 0
      - 0
      - pass
-     - working tree
+     - c80f1a4
      - ``pnr-small-carrier``
    * - mf
-     - 44,238
-     - 6,122
+     - 44,243
+     - 6,115
      - 58.0
-     - 292.0
+     - 301.0
      - 8.2
      - 0
      - 0
      - pass
-     - working tree
+     - c80f1a4
      - ``pnr-small-mf``
    * - mixer
-     - 11,691
-     - 1,485
-     - 60.1
-     - 494.4
-     - 9.5
+     - 11,683
+     - 1,484
+     - 60.0
+     - 526.9
+     - 8.5
      - 0
      - 0
      - pass
-     - working tree
+     - c80f1a4
      - ``pnr-small-mixer``
    * - framesync
-     - 25,108
-     - 3,291
+     - 25,146
+     - 3,288
      - 58.3
-     - 338.8
-     - 9.1
+     - 322.1
+     - 7.9
      - 0
      - 0
      - pass
-     - working tree
+     - c22c16a
      - ``pnr-small-framesync``
    * - toa
-     - 20,281
-     - 3,160
-     - 66.6
-     - 239.6
-     - 7.2
+     - 19,852
+     - 3,128
+     - 65.9
+     - 242.0
+     - 7.6
      - 0
      - 0
      - pass
-     - working tree
+     - c22c16a
      - ``pnr-small-toa``
    * - nco
-     - 25,221
-     - 3,257
+     - 25,307
+     - 3,256
      - 65.9
-     - 274.6
-     - 7.4
+     - 256.4
+     - 8.2
      - 0
      - 0
      - pass
-     - working tree
+     - c22c16a
      - ``pnr-small-nco``
    * - dpll
-     - 12,054
-     - 1,492
-     - 62.4
-     - 190.3
-     - 8.3
+     - 11,969
+     - 1,486
+     - 61.2
+     - 229.7
+     - 8.7
      - 0
      - 0
      - pass
-     - working tree
+     - 81b90a1
      - ``pnr-small-dpll``
    * - refsel
-     - 18,156
-     - 2,289
-     - 61.8
-     - 241.9
-     - 8.3
+     - 17,724
+     - 2,254
+     - 61.0
+     - 205.9
+     - 7.8
      - 0
      - 0
      - pass
-     - working tree
+     - 81b90a1
      - ``pnr-small-refsel``
    * - epoch
      - 28,766
@@ -347,51 +347,51 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - a8f84bb
+     - 81b90a1
      - ``pnr-small-epoch``
    * - regs
-     - 27,169
-     - 3,328
-     - 65.0
-     - 957.5
-     - 7.1
+     - 27,283
+     - 3,347
+     - 65.3
+     - 1066.9
+     - 8.2
      - 0
      - 0
      - pass
-     - working tree
+     - 1eb547e
      - ``pnr-small-regs``
    * - seq
-     - 3,717
-     - 449
-     - 72.1
-     - 1358.3
-     - 9.4
+     - 3,581
+     - 440
+     - 72.2
+     - 1665.5
+     - 9.8
      - 0
      - 0
      - pass
-     - working tree
+     - 63794b8
      - ``pnr-small-seq``
    * - record
-     - 14,552
-     - 1,733
-     - 73.0
-     - 1598.2
-     - 10.0
+     - 14,393
+     - 1,722
+     - 72.5
+     - 1598.1
+     - 9.8
      - 0
      - 0
      - pass
-     - working tree
+     - 1aef388
      - ``pnr-small-record``
    * - chz_frame
-     - 319
+     - 320
      - 33
-     - 70.8
-     - 1643.6
-     - 9.6
+     - 71.0
+     - 1634.9
+     - 10.4
      - 0
      - 0
      - pass
-     - working tree
+     - 3e00f7d
      - ``pnr-small-chz_frame``
 
 Results of ``make pnr-large``, for the units with size parameters:
@@ -521,15 +521,16 @@ Results of ``make pnr-large``, for the units with size parameters:
      - working tree
      - ``pnr-large-seq``
 
-Summed over the units, the small build has 61,022 um². The large build, with the
+Summed over the units, the small build has 60,002 um². The large build, with the
 size-independent units of the small build added and its second channelizer counted, has
-117,197 um². The worst slacks of either build are +185.7 ps for setup at WC (the large
+117,179 um². The worst slacks of either build are +185.7 ps for setup at WC (the large
 build's ``refsel``) and +5.9 ps for hold at BC (the large build's ``mf``).
 
-The units were laid out while the RTL was still being changed for timing. A unit whose
-RTL column names a commit was built from that commit. The others were built from the
-working tree at the time of their run, before ``make pnr`` took the committed RTL, and
-may hold edits that were not committed.
+The units were laid out while the RTL was still being changed for timing, so the RTL
+column names the commit that each unit was built from. The large build's units marked
+working tree were built before ``make pnr`` took the committed RTL, and may hold edits
+that were not committed. The large build's ``mf`` was placed before the pins were put on
+every track.
 
 Equivalence
 -----------
