@@ -708,8 +708,8 @@ Formal proofs
 same properties as concurrent assertions in the simulator (``make formal-sim``). Every
 proof is in prove mode with the PDR engine, so a pass holds for every reachable state and
 not only to a depth. A proof that fails, times out or ends undecided makes SymbiYosys
-exit non-zero, and the target fails with it. The tasks of one file run in parallel, and
-the whole target took about 6 minutes on 8 cores.
+exit non-zero, and the target fails with it. The proofs and their tasks run in parallel,
+and the whole target took about 9 minutes on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -722,7 +722,20 @@ the whole target took about 6 minutes on 8 cores.
      - channel isolation of the sequencer
      - 1 input and 2 channels, observing channel 0 and channel 1; 2 inputs and 3 channels,
        observing channel 1
-     - 3 to 5.5 minutes each
+     - 3 to 6 minutes each
+   * - ``seq_isolation_stop``
+     - the same, with one input's channelizer stopping in copy b only
+     - 2 inputs and 3 channels, observing channel 1 with input 0 stopped and channel 0 with
+       input 1 stopped
+     - 4 to 8 minutes each
+   * - ``seq_isolation_from_reset``
+     - the same, with the stop allowed from reset
+     - 2 inputs and 3 channels
+     - 8 to 11 minutes
+   * - ``seq_isolation_other_cut``
+     - the same, with the other input cutting its frames in copy b only
+     - 2 inputs and 3 channels
+     - 5 to 8 minutes
    * - ``fifo_order``
      - order of ``cbm_fifo``, nothing lost or duplicated
      - depth 8 and depth 5, 4-bit words
@@ -741,9 +754,10 @@ each copy except the one that the observed channel captures. The proof asserts t
 - every token of the observed channel is bit-identical in both copies, and
 - the observed channel's generation count is the same in both.
 
-Because the frame grid is shared, the proof does not cover an input whose channelizer
-stops or changes its frame numbering in one copy only. Those are properties of the
-channelizer, not of other channels.
+The shared-grid proof lets both copies see every input's valid alike. The three further
+proofs let one input stop in copy b only, under the channelizers' frame contract (every
+input follows the one frame counter, and a channelizer starts and resumes with the first
+pair of a frame), and the system test plan gives their cases.
 
 FIFO order
 ~~~~~~~~~~
@@ -780,6 +794,8 @@ under Verilator.
      - 5006 passed, 0 failed
    * - ``tb_fifo_order``
      - 10673 passed, 0 failed
+   * - ``tb_seq_isolation`` (``STOP``)
+     - 4998 passed, 0 failed
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -811,95 +827,9 @@ RTL outside the source tree and run through the proofs and the testbenches above
 Coverage
 --------
 
-``make coverage`` builds the top-level testbenches (``tb_rx``, ``tb_rx_twin`` and
-``tb_rx_large`` from ``dv/rx``, ``tb_sys`` from ``dv/sys``) under Verilator with line and
-user coverage and without toggle coverage. It runs the cases listed in
-``dv/coverage/runs.txt``, which are the receive and system tests' own cases with their
-seeds and plusargs, merges the data with ``verilator_coverage`` and reports every RTL file.
-The ToA accuracy runs and the 2.5 MBd acquisition case are left out because they repeat
-the frame cases at other noise levels and rates. The harness ``dv/coverage/coverage_main.cpp`` lets a run continue after
-``$error``, as the simulator does, and writes the coverage of a run that ends on
-``$fatal``. A run whose checks fail still counts towards coverage, because ``make test``
-judges it, and the report lists its result.
-
-The figures are defined as follows:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Counted
-   * - lines
-     - source lines inside procedural blocks that ran at least once, merged over all
-       instances of a module (Verilator gives continuous assignments no line points)
-   * - branches
-     - arms of ``if``, ``else`` and ``case`` items that ran at least once
-   * - covers
-     - ``CBM_COVER`` properties that were hit at least once
-
-The target is 90% of lines and 90% of branches over all RTL files. The target fails when
-either figure is lower, when a testbench does not build, or when a run ends without its
-``passed`` and ``failed`` line or without coverage data. Every exclusion is listed with its
-reason in ``dv/coverage/exclusions.txt``. The only one is ``rtl/models/``, which holds the
-behavioral stand-ins for the RAM macros. ``make coverage`` writes ``coverage.txt`` and an
-annotated copy of every source below ``$(BUILD)/coverage``, and
-``dv/coverage/run_coverage.py --report-only`` merges the data of the last runs again.
-
-Results of ``make coverage`` over 19 runs:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Covered
-     - Total
-     - Percent
-     - Target
-   * - lines
-     - 3,093
-     - 3,249
-     - 95.2
-     - 90
-   * - branches
-     - 779
-     - 833
-     - 93.5
-     - 90
-   * - covers
-     - 25
-     - 37
-     - 67.6
-     - none
-
-Both targets are met. Three of the 19 runs end with failed checks (``rx_wrap_5m``,
-``sys_random_init`` and ``sys_jam``), and their coverage counts up to the end of the run.
-The files under 90% in either figure are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Lines (%)
-     - Branches (%)
-     - Not reached
-   * - ``rtl/time/cbm_dpll.sv``
-     - 82.0
-     - 77.1
-     - clipping of the integrator, frequency and holdover terms, the later acquisition
-       steps, and a jam by a whole number of seconds or nanoseconds
-   * - ``rtl/regs/cbm_regs_counter.sv``
-     - 75.0
-     - 100.0
-     - clear of a counter
-   * - ``rtl/chz/cbm_chz_round.sv``
-     - 88.9
-     - 100.0
-     - positive saturation
-   * - ``rtl/regs/cbm_regs.sv``
-     - 90.1
-     - 85.3
-     - reads of the interrupt enable, frame counter and channelizer flag registers
-   * - ``rtl/demod/cbm_mixer.sv``
-     - 96.8
-     - 87.5
-     - output saturation
+``make coverage`` builds the top-level testbenches and the unit testbenches under
+Verilator with line and user coverage, runs the cases of ``dv/coverage/runs.txt``, merges
+the data and reports lines, branches and cover points for every RTL file. It fails when a
+file is under 90% of lines or of branches, or when a cover point is neither hit nor listed
+with its reason in ``dv/coverage/exclusions.txt``. The runs, the directed tests added for
+coverage and the measured figures are given in the test plan's Coverage section.
