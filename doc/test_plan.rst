@@ -28,11 +28,14 @@ Unit testbenches and checks
        full-scale and -40 dBFS tones and white noise (``make chz-report``), the response
        against ``scipy.signal.freqz``, bit-exact agreement with a fixed-point model,
        saturation and overflow flags, invalid and overrange pulses, coefficient RAM access
-       rules, soft reset in traffic, random start state
+       rules, soft reset in traffic, random start state, the group delay of every used bin
+       (``chz_group_delay``)
    * - ``dv/front``
-     - sequencer, sine table
-     - slot timing and fixed latency for every bin, retune and reset of one channel with
-       bit-identical tokens on the others, sine and cosine SFDR
+     - sequencer, sine table, mixer, matched filter
+     - slot timing and fixed latency for every bin, tokens of cut frames without data,
+       retune and reset of one channel with bit-identical tokens on the others, sine and
+       cosine SFDR, the mixer and matched filter against a model of the same arithmetic
+       with an overdriven input that sets each saturation flag (``front_demod``)
    * - ``dv/loops``
      - timing and carrier recovery
      - acquisition and tracking on synthetic matched-filter samples at three symbol rates,
@@ -40,7 +43,10 @@ Unit testbenches and checks
    * - ``dv/frame``
      - frame sync, ToA estimator, epoch unit
      - detection, flywheel, slip, CRC, ToA intercept against a double-precision fit, Es/N0,
-       queue wait and overrun, channel reset inside a sync word
+       queue wait and overrun, channel reset inside a sync word, every event and lock state
+       against a model of the relative threshold, candidate and CRC-gated lock rules
+       (``frame_sync_rules``), the threshold's miss and false-hit rates
+       (``frame_sync_rates``)
    * - ``dv/nco``
      - time NCO and edge generators
      - time continuity, codes against an independent prediction, rollover, saturation,
@@ -57,8 +63,9 @@ Unit testbenches and checks
        cycle, counter clear with an increment, W1C clear with an event), stream backpressure
        and drops, resets in traffic
 
-The formal proofs (``make formal``) and the mutation runs are described in the flow and
-mutation documents.
+``dv/kill`` holds directed tests written for rows of the mutant table that no other test
+reaches. The formal proofs (``make formal``) and the mutation runs are described in the
+flow and mutation documents.
 
 Coverage
 --------
