@@ -10,98 +10,100 @@ Failing tests
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 30 70
 
    * - Test
      - Reason
-   * - ``loops_acq_4``, ``loops_acq_5``, ``loops_acq_7``
-     - The loop testbench's timing error reaches 0.071, 0.052 and 0.056 symbol RMS on these
-       seeds against its 0.05 limit. The timing error wanders slowly at roll-off 0.25, most
-       likely Gardner self-noise at high samples per symbol. A change of loop bandwidth did
-       not remove it.
-   * - ``sys_random_init``
-     - From some random two-state start states of the simulator's trial mode the first PPS or
-       10 MHz strobe at local time zero is missed. The periods of those two generators are
-       constants on nets, and the trial mode appears to keep a drawn value on a net that
-       only a constant drives. Every register of the time NCO and the edge generators has a
-       reset, and the same case passes from a normal start and from other seeds.
-   * - ``rx_wrap_5m``
-     - The reference model, not the block, slips a symbol in epochs 1 and 2 at 5 MBd when
-       the average on-time power sits near an octave boundary of the loops' power
-       normalization. The block decodes every frame. The same case at mid-octave power
-       (``rx_wrap_5m_mid``) passes.
+   * - ``rx_level_m4`` to ``rx_level_p4``, ``rx_sync_0db_inv``, ``rx_large_acq_1m25``,
+       ``rx_large_acq_2m5``, ``rx_large_acq_5m``
+     - At 6 dB Es/N0 one channel's first frame with a passing CRC comes one to three epochs
+       after the four-epoch limit, in the block and in the reference model alike. These
+       tests enable the channels up to about 400 symbols before the carrier starts, and on
+       noise alone the frequency-locked aid walks the frequency integrator far from zero
+       (to -416 kHz in one 5 MBd run), so the loop must first return from there or wait for
+       the restart after 1,024 ready strobes. Frame lock also needs a passing CRC, and at
+       exactly 6 dB 23.5% of frames fail theirs. The nine level runs share one seed and
+       one noise record, so they show one such acquisition nine times. A signal-presence
+       rule for the aid is not built.
+   * - ``rx_toa_large_target``
+     - The ToA ratio passes (1.000 at 10 dB and 1.002 at 20 dB, judged alone by
+       ``rx_toa_large_ratio``), but from 10 to 20 dB the block's mean ToA error moves up to
+       0.033 ns more than the model's, beyond three standard errors of the difference on
+       channels 0, 4 and 6. About a third of it comes from the block rounding its
+       normalized detector outputs down. With eight runs per point, a channel without a
+       real difference also fails this check about 1% of the time.
 
 Targets and checks not met
 --------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 30 70
 
    * - Item
      - State
-   * - Mutation testing
-     - 14 of the 30 deliberate faults are killed (``make mutants``). The other 16 are listed
-       in ``dv/mutants/known_survivors.txt`` with their reasons. Five are equivalent by
-       reading but not proved, and the others need a directed test or a proof. The
-       requirement is that
-       every survivor gets a test or a proof, with at most two waived.
+   * - Acquisition within four epochs at 6 dB
+     - Met by ``rx_acq_1m25``, ``rx_acq_2m5`` and ``rx_acq_5m`` (one seed per rate) and by
+       the loop testbench, and missed by the tests listed above. Because frame lock waits
+       for a passing CRC, even loops that lock within the first epoch leave about a 1.3%
+       chance per channel that no frame passes in the three epochs that remain at exactly
+       6 dB.
    * - Timing with an ideal clock
-     - ``make synth`` meets 3.0 ns at the slow corner by the synthesis step's layout
-       estimate in both builds. Timed with an ideal clock and unbuffered wires, the small
-       build still has about 100 failing endpoints, worst about -310 ps, in the time NCO's
-       nanosecond and seconds adds, the discipline loop's holdover sums, the edge
-       generators' code product from a configuration register, the DC stage from its
-       configuration register and the selector's channel-agreement compare. The figure
-       moves by 100 to 250 ps from run to run on the same RTL, because synthesis trades
-       estimate slack for area.
-   * - Place and route, equivalence, gate-level simulation
-     - Not run. ``make pnr``, the equivalence check of the routed netlists and the
-       gate-level run from X belong to the release flow and have not been built.
-   * - Coverage cover points
-     - Line and branch coverage are 95.6% and 93.3% (``make coverage``), but not every cover
-       point of the RTL is hit (26 of 38), and the discipline loop (87.3% of lines, 76.0% of
-       branches) and the register counters (75.0% of lines) are below 90% on their own.
-   * - ``sys_jam`` under Verilator
-     - The coverage run of ``sys_jam`` under Verilator ends with one failed check of 148,520,
-       where the simulator passes all of them. The difference between the two simulators
-       has not been traced.
+     - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
+       (small +0.3 ps, large +3.8 ps). Timed with an ideal clock, unbuffered wires and the
+       60 ps sign-off uncertainty, 49 endpoints of the small build still fail, worst
+       -247 ps, mostly in the FFT twiddle products (33), and 2 of the large build, in the
+       discipline loop. The synthesis step does not retime the shared pipelined multiplier
+       and adder, so their stages do not shorten the products, and it merges the duplicated
+       twiddle registers. Two closure passes were made, and every unit meets timing after
+       layout (below).
+   * - Place and route of the whole block
+     - ``make pnr`` lays the block out unit by unit, and every unit of both builds passes
+       with all nets routed, no DRC error and positive setup and hold slack at both corners.
+       The units were laid out from RTL of several commits of this release while it was
+       still being changed for timing, not from one release commit. The units are never
+       assembled into one layout, so the wires between them are timed only through the
+       port budgets, and the reset synchronizer and the glue logic of ``cbm_top`` are not
+       laid out.
+   * - Gate-level runs
+     - ``make gate`` runs the synthesized netlist of the small build, not a routed one.
+       After reset the record stream's data holds unknown bits while ``rec_tvalid_o`` is
+       low, because the record data registers have no reset.
+   * - Mutation testing
+     - See ``doc/mutants.rst`` for the table's state. Survivors are listed in
+       ``dv/mutants/known_survivors.txt`` with their reasons.
+   * - Coverage run time
+     - ``make coverage`` took about 30 minutes on a loaded machine, most of it the
+       single-threaded compile of the system testbench under Verilator, against an aim of
+       10 minutes.
 
 Weaknesses
 ----------
 
-- The sync threshold is an absolute soft-symbol level and the block has no AGC, so software
-  must set the threshold for the input level. The loops normalize their detectors by a power
-  of two below the average power, so their gains step by a factor of two across an octave
-  boundary of the signal power.
-- The carrier loop restarts after 1024 on-time strobes without carrier lock, a fixed count
+- The carrier loop restarts after 1,024 ready strobes without carrier lock, a fixed count
   with no register. A signal that returns just after the frequency integrator has walked
-  out of the aid's pull-in range waits for the next restart, up to 1024 symbols, which at
-  1.25 MBd with 250-symbol epochs could exceed the four-epoch acquisition target. Signal
-  gaps were run at 5 MBd only.
+  out of the aid's pull-in range waits for the next restart.
 - Symbol lock can toggle on noise alone during a signal gap, because the eye level then sits
   between the lock thresholds, and a strong return can set carrier lock for a few strobes
   before the power average settles.
+- The frame sync's level average follows the signal with a time constant of 64 symbols, so
+  a step in input level moves the effective sync threshold until it has settled.
 - The discipline loop's ``third_enable`` is reserved and does nothing, and the timecode's
   leap field is passed to software but not acted on.
 - The record stream carries bits 6:0 of the timecode's status field. Bits 19:7 are zero in
   the signal format and are not carried.
-- A 2 to 3 ns difference between the block's and the model's mean ToA is not explained, and
-  bin 11 of the large build shows the largest one.
 - The timing loop's integrator clamp limits the symbol-rate offset to about 29 ppm at an
   8.5-sample half-symbol interval.
-- The timing and carrier loops use their multipliers on every cycle rather than sharing them
-  over the two cycles of a slot, which costs area.
-- A hunt-mode detection sets frame lock even when that frame's CRC then fails. Only
-  flywheel misses clear such a lock.
-- The mixer and the matched filter report no saturation flag, and have no unit test. They are
-  tested through the top-level tests only.
 - A coefficient RAM access waits for the unit's acknowledge without a time-out. Every unit
   acknowledges within a few cycles.
-- The selector's reseed of a channel's average after four outliers in a row is not
-  exercised, and a build-out taken on a switch to another channel after holdover is not
-  tested.
-- TIME_VALID above 1,024 epochs per second comes one simulated second after the jam and is
-  not reached by the tests.
-- The isolation proof of the sequencer does not cover one input's channelizer stopping in
-  one copy only.
+- The 60 ps clock uncertainty of the block constraints also applies to hold, so hold
+  buffers roughly double the cell count of some units after layout.
+- The inverted-polarity receive cases cannot force the detected polarity, because the
+  carrier loop picks its lock point. Each run logs the polarity it saw.
+- The false sync word of ``rx_false_hit`` is the sync word with six symbols inverted, not
+  random noise, so it crosses the threshold every time.
+- The new receive tests of the level sweep, the sync threshold, the false hit and the large
+  build have not been run under Verilator.
+- The sequencer's slot grid is set from the channelizer's delay constant. The
+  ``c_off_grid`` cover point, which guards a mismatch of the two, cannot be reached in the
+  block and is excluded from coverage with that reason.
