@@ -343,6 +343,11 @@ task automatic run_case(input string name);
     "reseed": case_reseed();
     "buildout_switch": case_buildout(1'b1);
     "time_valid_4k": case_time_valid();
+    // equal Es/N0, the later channel in scan order has the higher priority
+    "priority_up": late_channel_run(0, 1, 20.0, 20.0);
+    // the reference has the better Es/N0 but the lower priority
+    "priority_over_esn0": late_channel_run(1, 0, 26.0, 20.0);
+    "soft_reset_pair": soft_reset_pair_run();
     default: begin
       failed++;
       $error("unknown case %s", name);

@@ -285,6 +285,7 @@ module tb_sys;
   `include "sys_cases.svh"
   `include "sys_time_cases.svh"
   `include "sys_select_cases.svh"
+  `include "sys_select_order_cases.svh"
 
   initial begin
     // reset asserted before the first edge, so no state is ever unknown at an edge

@@ -96,17 +96,3 @@ task automatic soft_reset_pair_run();
         "no jam on a start-of-second marker without a pair since the soft reset (status 0x%08h)",
         status));
 endtask
-
-task automatic run_kill_case(input string name);
-  case (name)
-    // equal Es/N0, the later channel in scan order has the higher priority
-    "priority_up": late_channel_run(0, 1, 20.0, 20.0);
-    // the reference has the better Es/N0 but the lower priority
-    "priority_over_esn0": late_channel_run(1, 0, 26.0, 20.0);
-    "soft_reset_pair": soft_reset_pair_run();
-    default: begin
-      failed++;
-      $error("unknown case %s", name);
-    end
-  endcase
-endtask

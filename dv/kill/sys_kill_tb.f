@@ -1,14 +1,0 @@
--F rtl/cbm_small.f
--F rtl/cbm_models.f
-+incdir+rtl/common
-+incdir+dv/sys
-+incdir+dv/kill
-dv/common/cbm_tx_format.sv
-dv/common/cbm_tx_model.sv
-dv/common/cbm_adc_model.sv
-dv/common/cbm_apb_master.sv
-dv/common/cbm_axis_sink.sv
-dv/common/cbm_pps_capture.sv
-dv/sys/cbm_sys_regs_pkg.sv
-dv/sys/cbm_sys_tx_pkg.sv
-dv/kill/tb_sys_kill.sv
