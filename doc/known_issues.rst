@@ -70,8 +70,14 @@ Targets and checks not met
        After reset the record stream's data holds unknown bits while ``rec_tvalid_o`` is
        low, because the record data registers have no reset.
    * - Mutation testing
-     - See ``doc/mutants.rst`` for the table's state. Survivors are listed in
-       ``dv/mutants/known_survivors.txt`` with their reasons.
+     - Of the 61 rows of the mutant table, 52 are killed by a test and 4 are proved
+       equivalent, and 2 are waived (M06, a fault in a cover property, and M26, a forced
+       value that the loop overwrites before its first update). Three survive: M39 (a ToA
+       run count forced on a reset token, always overwritten by the next strobe, with no
+       proof yet), M45 (equivalent in the large build only, and in the small build it
+       differs only for absent-channel tokens that the sequencer never sends) and M61 (the
+       near-lock compare made inclusive, which differs only when the lock level sits
+       exactly at half the lock-off threshold).
    * - Coverage run time
      - ``make coverage`` took about 30 minutes on a loaded machine, most of it the
        single-threaded compile of the system testbench under Verilator, against an aim of

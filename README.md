@@ -36,13 +36,17 @@ converter.
 - Channel sequencer: any channel on any input and bin, eight slots in 16 cycles, retune
   or reset of one channel without disturbing the others.
 - Demodulator per channel, time-shared: 32-bit phase NCO with an interpolated sine table,
-  33-tap symmetric RRC matched filter, cubic Farrow interpolator with a Gardner loop and a
-  20-bit fractional interval (4.17 to 16.67 samples per symbol), Costas loop with a
-  frequency-locked aid and an optional third order, lock detectors, M2M4 moments.
-- Frame sync with a soft 64-symbol correlator on both polarities, flywheel, slip
-  detection and CRC-16 check.
+  33-tap symmetric RRC matched filter with saturation flags, cubic Farrow interpolator with
+  a Gardner loop and a 20-bit fractional interval (4.17 to 16.67 samples per symbol),
+  Costas loop with a frequency-locked aid and an optional third order, detectors
+  normalized by a mantissa reciprocal of the signal power, soft symbols scaled to the
+  signal level, lock detectors, M2M4 moments.
+- Frame sync with a soft 64-symbol correlator on both polarities, a threshold relative to
+  the measured signal level, frame lock only on a passing CRC, flywheel, slip detection
+  and CRC-16 check.
 - Time of arrival from a least-squares fit over the 64 sync strobes, reported in local
-  time to 2^-16 ns after the channel's calibrated group delay.
+  time to 2^-16 ns after the channel's calibrated group delay, with the nominal delay
+  from the ADC pins stated in the specification.
 - Reference selection with outlier rejection, hysteresis and phase build-out, a type-2
   discipline loop with stepped acquisition, time jam on first lock and holdover, and a
   time NCO with 2^-48 ns resolution.
@@ -60,15 +64,17 @@ build. The RAM wrapper maps arrays above 4,096 bits to the ASAP7 fakeram macros,
 
 `make ci` runs what CI runs: `lint` (Verilator -Wall and slang on both builds), `elab`
 (the synthesis tool's elaboration check for latches, loops and undriven or multiply driven
-nets) and `test` (every registered test, in parallel, ending with a `N passed, N failed`
-line). `.ci/run` installs NumPy and SciPy and runs `make ci`. `make test-NAME` runs one
+nets), `test` (every registered test, in parallel, ending with a `N passed, N failed`
+line), `formal` (the proofs and their simulation twins), `coverage` (lines, branches and
+cover points per RTL file) and `mutants` (the deliberate one-line faults). `.ci/run` installs NumPy and SciPy and runs `make ci`. `make test-NAME` runs one
 test, and `make list-tests` names them all. Tests listed in `dv/known_failing.txt` are
 reported but do not fail the run. Each is described in `doc/known_issues.rst`.
 
 Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
-(discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make formal`
-(proofs), `make coverage` and `make mutants`. The tools behind each step are named in
-`tools/README.rst`.
+(discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make pnr`
+(place and route unit by unit), `make equivalence` (routed units against their RTL) and
+`make gate` (the synthesized small build in simulation). These run outside CI. The tools
+behind each step are named in `tools/README.rst`.
 
 ## Measured results
 
@@ -78,19 +84,25 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise) | at least 12 dB | `make chz-report` |
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
-| Epoch ToA RMS error over the double-precision model's, small build, two channels | 0.92 at 10 dB, 0.89 at 20 dB Es/N0 | at most 1.25 | `make test-rx_toa_target` |
-| The same, large build, eight channels | 0.86 at 10 dB, 0.92 at 20 dB Es/N0 | at most 1.25 | `make test-rx_toa_large_target` |
-| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m` |
+| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.001 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's | at most 1.25 | `make test-rx_toa_target` |
+| The same, large build, eight channels | 1.000 at 10 dB, 1.002 at 20 dB; change of mean beyond three standard errors on channels 0, 4 and 6 (known issue) | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
+| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed on one channel in the level sweep and in two of three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_large_acq_*` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
-| Local time step at a reference switch | 0.002 ns | at most 2 ns | `make test-sys_switch` |
-| Line and branch coverage | 95.6% and 93.3% | 90% | `make coverage` |
-| Formal proofs (sequencer isolation, FIFO order) | all proved, unbounded | | `make formal` |
-| Deliberate one-line faults killed | 14 of 30 | all, at most two waived | `make mutants` |
+| Local time step at a reference switch | 0.002 ns, and 0.004 ns at a switch to another channel after holdover | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
+| Line and branch coverage, worst RTL file | 99.5% and 97.1% over the block, at least 92.9% in every file; 41 of 41 cover points | 90% per file | `make coverage` |
+| Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all proved, unbounded | | `make formal` |
+| Deliberate one-line faults killed or proved equivalent | 56 of 61 (52 killed by a test, 4 proved equivalent); 2 waived, 3 known survivors | all, at most two waived | `make mutants` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +185.7 ps and +5.9 ps, all nets routed, no DRC error | no negative slack | `make pnr` |
+| Layout area summed over units, and utilization | small 60,002 um2, large 117,179 um2; 54.7% to 72.5% per unit | | `make pnr` |
+| Routed units equal to their RTL | 25 of 25 | all | `make equivalence` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds. Its figures, and the paths that still fail when timed with an ideal clock and
-unbuffered wires, are in `doc/flow.rst`. Place and route has not been run. The misses and
-open items are listed in `doc/known_issues.rst`.
+both builds (small 235,468 cells and 45,848 um2, large 442,674 cells and 90,183 um2).
+`make pnr` takes both builds unit by unit, because each is far past 40,000 cells, from one
+`flow/config.mk` and one `flow/unit.sdc`. The units were laid out from RTL of several
+commits of this release, and the assembled block has not been laid out. `doc/flow.rst`
+gives the figures per unit and the paths that still fail when timed with an ideal clock.
+The misses and open items are listed in `doc/known_issues.rst`.
 
 Python checks use NumPy and SciPy from PyPI. Every other tool is preinstalled on the build
 machine, as `tools/README.rst` describes.
