@@ -139,6 +139,27 @@ Against the sign-off uncertainty, 49 of the small build's endpoints would still 
 ``cbm_timing`` and 3 in ``cbm_chz_input``), down to -247.1 ps, and 2 of the large
 build's, both in ``cbm_dpll``.
 
+The timing and carrier loops share their multipliers over the two cycles of a slot. The
+area of each unit before and after the change was measured by synthesizing the unit
+alone, with eight channels and the same constraints, not by ``make synth`` of a whole
+build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area before sharing (um²)
+     - Area after sharing (um²)
+     - Change
+   * - ``cbm_timing``
+     - 5,048
+     - 4,330
+     - -14.2%
+   * - ``cbm_carrier``
+     - 3,552
+     - 3,262
+     - -8.1%
+
 Place and route
 ---------------
 
