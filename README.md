@@ -89,7 +89,7 @@ Each figure names the make target that measured it.
 | Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed on one channel in the level sweep and in two of three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_large_acq_*` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
 | Local time step at a reference switch | 0.002 ns, and 0.004 ns at a switch to another channel after holdover | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
-| Line and branch coverage, worst RTL file | 99.5% and 97.1% over the block, at least 92.9% in every file; 41 of 41 cover points | 90% per file | `make coverage` |
+| Line and branch coverage, worst RTL file | 99.5% and 97.1% over the block, at least 96.7% of lines and 92.9% of branches in every file; 40 of 41 cover points hit, the other excluded as unreachable with its reason | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all proved, unbounded | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 56 of 61 (52 killed by a test, 4 proved equivalent); 2 waived, 3 known survivors | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +185.7 ps and +5.9 ps, all nets routed, no DRC error | no negative slack | `make pnr` |
