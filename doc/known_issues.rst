@@ -33,6 +33,14 @@ Failing tests
        normalized detector outputs down. With eight runs per point, a channel without a
        real difference also fails this check about 1% of the time.
 
+The coverage run also executes ``sys_random_init`` under Verilator with random initial
+values, where it fails 2 of its 127 checks: the 10 MHz and programmable outputs show no
+strobe with code 0 at the start of local time. The same test passes in the simulator.
+The coverage target counts the run and does not judge it, so CI does not fail on it. The
+difference is not traced. A likely cause is the checkers' reset register of ``tb_sys``,
+which a two-state simulator can start at 1, so that the edge captures take the first
+cycle's outputs as released.
+
 Targets and checks not met
 --------------------------
 
