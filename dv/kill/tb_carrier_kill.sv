@@ -10,11 +10,22 @@ module tb_carrier_kill
   localparam int CorrLatency = 14;
   localparam longint Watchdog = 4000000;
 
+  // near-lock case
+  localparam int ResetFrame = 100;
+  localparam longint SignalI = 16000;
+  localparam longint SignalQ = 7000;
+  localparam int StillStrobes = 128;
+  localparam int PhaseStrobes = 32;
+  localparam int Phases = 5;
+  localparam int LockOffDelta[Phases] = '{0, 1, -1, -2, 2};
+  localparam bit PhaseNear[Phases] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
   int passed = 0;
   int failed = 0;
+  bit near_lock_case;
 
   always #1 clk = !clk;
 
@@ -86,31 +97,237 @@ module tb_carrier_kill
     if (rst_n && symbol.slot && symbol.car_lock) lock_tokens++;
   end
 
-  initial begin
+  // reference model of channel 0's carrier recovery
+  function automatic longint sat(input longint v, input int width);
+    longint high;
+    high = (longint'(1) <<< (width - 1)) - 1;
+    if (v > high) return high;
+    if (v < -high - 1) return -high - 1;
+    return v;
+  endfunction
+
+  function automatic longint norm(input longint v, input int exponent, input longint recip);
+    return sat((v * recip * 4096) >>> (exponent + 8), 16);
+  endfunction
+
+  function automatic longint gain(input longint x, input logic [15:0] word, input int bias);
+    int shift;
+    shift = int'(word[15:11]) + bias;
+    if (shift < 0) shift = 0;
+    if (shift > 31) shift = 31;
+    return sat((x * longint'(word[10:0])) <<< shift, 48);
+  endfunction
+
+  longint model_pf;
+  longint model_lf;
+  longint model_f;
+  longint model_d;
+  longint model_prev_i;
+  longint model_prev_q;
+  int model_warm;
+  int model_miss;
+  bit model_car_lock;
+  longint model_level;
+  int ready_strobes = 0;
+  int level_still = 0;
+  int phase = -1;
+
+  typedef struct {
+    longint due;
+    int strobe;
+    int phase;
+    bit restart;
+    bit near;
+    longint lock_off;
+    longint level;
+    longint f_before;
+    longint f_expected;
+    longint f_full;
+    longint f_half;
+  } expected_t;
+
+  expected_t expected[$];
+
+  task automatic model_clear();
+    model_pf = 0;
+    model_lf = 0;
+    model_f = 0;
+    model_d = 0;
+    model_prev_i = 0;
+    model_prev_q = 0;
+    model_warm = 0;
+    model_miss = 0;
+    model_car_lock = 1'b0;
+    model_level = 0;
+    ready_strobes = 0;
+    level_still = 0;
+  endtask
+
+  task automatic model_strobe(input longint i, input longint q, input chan_cfg_t c);
+    longint top;
+    int exponent;
+    longint recip;
+    bit ready;
+    longint ep;
+    longint ef;
+    longint eb;
+    longint cross_term;
+    longint dot_term;
+    longint level;
+    bit restart;
+    bit near;
+    longint aid_full;
+    longint aid_half;
+    longint base;
+    expected_t e;
+
+    // scale from the average before this strobe
+    top = model_pf >> 4;
+    exponent = 0;
+    while ((top >> (exponent + 1)) != 0) exponent++;
+    recip = (16384 + 33 + 2 * ((model_pf >> exponent) % 16))
+        / (2 * (33 + 2 * ((model_pf >> exponent) % 16)));
+    ready = (model_warm == 16);
+    model_pf = (model_warm == 0) ? 16 * (i * i + q * q)
+        : model_pf + i * i + q * q - (model_pf >> 4);
+    if (model_warm < 16) model_warm++;
+
+    if (ready) begin
+      ep = norm(i * q, exponent, recip);
+      cross_term = model_prev_i * q - model_prev_q * i;
+      dot_term = model_prev_i * i + model_prev_q * q;
+      ef = norm((dot_term < 0) ? -cross_term : cross_term, exponent, recip);
+      eb = norm(i * i - q * q, exponent, recip);
+
+      model_lf = model_lf + eb - (model_lf >>> 6);
+      level = model_lf >>> 6;
+      level_still = (level == model_level) ? level_still + 1 : 0;
+      model_level = level;
+
+      restart = !model_car_lock && model_miss == RestartStrobes - 1;
+      model_miss = (model_car_lock || restart) ? 0 : model_miss + 1;
+      e.f_before = model_f;
+      if (restart) begin
+        model_f = 0;
+        model_d = 0;
+      end
+
+      near = level > (longint'(c.car_lock_off) >> 1);
+      model_d = c.third_enable ? sat(model_d + gain(ep, c.cr_k3, 0), 48) : 0;
+      aid_full = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, 0) : 0;
+      aid_half = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, -1) : 0;
+      base = model_f + gain(ep, c.cr_ki, 0) + model_d;
+      model_f = sat(base + (near ? aid_half : aid_full), 48);
+
+      if (!model_car_lock && level > longint'(c.car_lock_on)) model_car_lock = 1'b1;
+      else if (model_car_lock && level < longint'(c.car_lock_off)) model_car_lock = 1'b0;
+
+      ready_strobes++;
+      e.due = cycle + CorrLatency + 2;
+      e.strobe = ready_strobes;
+      e.phase = phase;
+      e.restart = restart;
+      e.near = near;
+      e.lock_off = longint'(c.car_lock_off);
+      e.level = level;
+      e.f_expected = model_f;
+      e.f_full = sat(base + aid_full, 48);
+      e.f_half = sat(base + aid_half, 48);
+      expected.push_back(e);
+    end
+
+    model_prev_i = i;
+    model_prev_q = q;
+  endtask
+
+  // interpolants as driven: I constant, Q alternating in sign on the on-time points
+  int premise_checked = 0;
+
+  always @(posedge clk) begin
+    if (near_lock_case && rst_n && interp.slot && interp.channel == '0) begin
+      if (interp.channel_reset) model_clear();
+      if (interp.strobe && interp.on_time) begin
+        if (model_warm == 16) begin
+          int symbol_index;
+          symbol_index = (int'(interp.position.frame) - (ResetFrame - 2)) / 4;
+          check(interp.position.frac == '0
+                && (int'(interp.position.frame) - (ResetFrame - 2)) % 4 == 0
+                && longint'(interp.sample.re) == SignalI
+                && longint'(interp.sample.im) == (symbol_index % 2 == 0 ? SignalQ : -SignalQ),
+                $sformatf("on-time interpolant (%0d, %0d) at frame %0d fraction %0d, not as driven",
+                          interp.sample.re, interp.sample.im, interp.position.frame,
+                          interp.position.frac));
+          premise_checked++;
+        end
+        model_strobe(longint'(interp.sample.re), longint'(interp.sample.im), cfg[0]);
+      end
+    end
+  end
+
+  // frequency word and lock level after each ready strobe
+  int phase_strobes[Phases];
+  int phase_full[Phases];
+  int phase_half[Phases];
+  longint phase_lock_off[Phases];
+  longint phase_level[Phases];
+  longint phase_step[Phases][3];
+  longint held_level;
+  int held_after;
+  longint last_freq = 0;
+
+  always @(posedge clk) begin
+    if (expected.size() != 0 && expected[0].due == cycle) begin
+      expected_t e;
+      longint freq;
+      longint step;
+      longint step_expected;
+      longint step_full;
+      longint step_half;
+      longint rtl_level;
+
+      e = expected.pop_front();
+      freq = longint'($signed(corr[0].freq));
+      rtl_level = longint'($signed(u_carrier.lock_avg_q[0])) >>> 6;
+      step = freq - last_freq;
+      step_expected = (e.f_expected >>> 16) - (e.f_before >>> 16);
+      step_full = (e.f_full >>> 16) - (e.f_before >>> 16);
+      step_half = (e.f_half >>> 16) - (e.f_before >>> 16);
+
+      check(rtl_level == e.level, $sformatf("strobe %0d: lock level %0d, expected %0d", e.strobe,
+                                            rtl_level, e.level));
+      check(freq == (e.f_expected >>> 16), $sformatf(
+            "strobe %0d (car_lock_off %0d, level %0d): frequency %0d, expected %0d with the %s aid",
+            e.strobe, e.lock_off, e.level, freq, e.f_expected >>> 16,
+            e.near ? "half-gain" : "full-gain"));
+
+      if (e.phase >= 0 && !e.restart) begin
+        phase_strobes[e.phase]++;
+        phase_lock_off[e.phase] = e.lock_off;
+        phase_level[e.phase] = e.level;
+        phase_step[e.phase] = '{step, step_full, step_half};
+        check(step_full != step_half, $sformatf(
+              "strobe %0d: full and half gain give the same step %0d", e.strobe, step_full));
+        check(e.level == held_level, $sformatf(
+              "strobe %0d: lock level %0d moved from %0d", e.strobe, e.level, held_level));
+        check(e.near == PhaseNear[e.phase], $sformatf(
+              "strobe %0d: near %0d at car_lock_off %0d and level %0d", e.strobe, e.near,
+              e.lock_off, e.level));
+        // within an LSB, because the word drops the low 16 bits of F
+        if (step >= step_full - 1 && step <= step_full + 1) phase_full[e.phase]++;
+        if (step >= step_half - 1 && step <= step_half + 1) phase_half[e.phase]++;
+        if (step != step_expected && phase_strobes[e.phase] <= 2)
+          $display("strobe %0d: step %0d, expected %0d, full gain %0d, half gain %0d", e.strobe,
+                   step, step_expected, step_full, step_half);
+      end
+      last_freq = freq;
+    end
+  end
+
+  task automatic run_restart();
     int gen;
     longint frame;
     longint jump_max;
     int jump_at;
-
-    mf = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      cfg[c] = '0;
-      cfg[c].enable = 1'b1;
-      cfg[c].interval = IntervalW'(64'h215555);
-      cfg[c].tr_kp = 16'h6471;
-      cfg[c].tr_ki = 16'h1FAC;
-      cfg[c].cr_kp = 16'h5C86;
-      cfg[c].cr_ki = 16'h5F68;
-      cfg[c].cr_kf = 16'h7E85;
-      cfg[c].fll_enable = 1'b1;
-      cfg[c].sym_lock_on = 16'h0800;
-      cfg[c].sym_lock_off = 16'h0400;
-      cfg[c].car_lock_on = 16'h0800;
-      cfg[c].car_lock_off = 16'h0400;
-    end
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
 
     // noise alone, so carrier lock never comes and the loop restarts every 1024 ready strobes
     gen = 0;
@@ -157,10 +374,120 @@ module tb_carrier_kill
       check(jump_at == r * RestartStrobes, $sformatf(
             "restart %0d at ready strobe %0d, expected %0d", r, jump_at, r * RestartStrobes));
     end
+  endtask
+
+  task automatic run_near_lock();
+    longint frame;
+    int offset;
+
+    frame = ResetFrame;
+    while (cycle < Watchdog) begin
+      offset = int'(frame) - (ResetFrame - 2);
+
+      // the settings change only between channel 0's on-time tokens
+      if (offset % 4 == 0 && frame > ResetFrame) begin
+        if (phase < 0 && ready_strobes > 0 && level_still >= StillStrobes) begin
+          held_level = model_level;
+          held_after = ready_strobes;
+          phase = 0;
+        end else if (phase >= 0 && phase_strobes[phase] >= PhaseStrobes
+                     && expected.size() == 0) begin
+          phase++;
+        end
+        if (phase >= Phases) break;
+        if (phase >= 0) cfg[0].car_lock_off <= LockThreshW'(2 * held_level + LockOffDelta[phase]);
+      end
+
+      for (int s = 0; s < Slots; s++) begin
+        mf <= '0;
+        mf.slot <= 1'b1;
+        mf.channel <= channel_t'(s);
+        mf.frame <= frame_t'(frame);
+        mf.data_valid <= s < NumChannels;
+        mf.channel_reset <= (frame == ResetFrame) && s < NumChannels;
+        mf.gen <= gen_t'(1);
+        if (s == 0) begin
+          mf.sample.re <= DemodW'(SignalI);
+          if (offset % 4 != 0) mf.sample.im <= '0;
+          else if ((offset / 4) % 2 == 0) mf.sample.im <= DemodW'(SignalQ);
+          else mf.sample.im <= DemodW'(-SignalQ);
+        end else begin
+          mf.sample.re <= DemodW'($signed($urandom % 40001) - 20000);
+          mf.sample.im <= DemodW'($signed($urandom % 40001) - 20000);
+        end
+        @(posedge clk);
+        mf.slot <= 1'b0;
+        @(posedge clk);
+      end
+      frame++;
+    end
+    repeat (CorrLatency + 8) @(posedge clk);
+
+    $display("lock level held at %0d after %0d ready strobes", held_level, held_after);
+    check(held_level >= 2 && 2 * held_level + 2 < 65536, $sformatf(
+          "lock level %0d leaves no room for the thresholds", held_level));
+    check(premise_checked > 0, "no ready on-time interpolant");
+    check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
+    for (int p = 0; p < Phases; p++) begin
+      $write("car_lock_off %0d, half %0d, level %0d: %0d strobes, %0d at full gain, %0d at half",
+             phase_lock_off[p], phase_lock_off[p] >> 1, phase_level[p], phase_strobes[p],
+             phase_full[p], phase_half[p]);
+      $display(", last step %0d against %0d at full gain and %0d at half", phase_step[p][0],
+               phase_step[p][1], phase_step[p][2]);
+      check(phase_strobes[p] >= PhaseStrobes, $sformatf(
+            "car_lock_off step %0d ran %0d strobes", p, phase_strobes[p]));
+      if (PhaseNear[p])
+        check(phase_half[p] == phase_strobes[p], $sformatf(
+              "car_lock_off %0d: %0d of %0d strobes at half gain", phase_lock_off[p],
+              phase_half[p], phase_strobes[p]));
+      else
+        check(phase_full[p] == phase_strobes[p], $sformatf(
+              "car_lock_off %0d: %0d of %0d strobes at full gain", phase_lock_off[p],
+              phase_full[p], phase_strobes[p]));
+    end
+  endtask
+
+  initial begin
+    near_lock_case = $test$plusargs("near_lock");
+    mf = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      cfg[c] = '0;
+      cfg[c].enable = 1'b1;
+      cfg[c].interval = IntervalW'(64'h215555);
+      cfg[c].tr_kp = 16'h6471;
+      cfg[c].tr_ki = 16'h1FAC;
+      cfg[c].cr_kp = 16'h5C86;
+      cfg[c].cr_ki = 16'h5F68;
+      cfg[c].cr_kf = 16'h7E85;
+      cfg[c].fll_enable = 1'b1;
+      cfg[c].sym_lock_on = 16'h0800;
+      cfg[c].sym_lock_off = 16'h0400;
+      cfg[c].car_lock_on = 16'h0800;
+      cfg[c].car_lock_off = 16'h0400;
+    end
+
+    // Channel 0's on-time interpolants fall exactly on samples of constant power and
+    // I^2 - Q^2, so the lock level settles while the frequency error stays large. Carrier
+    // lock is out of reach, so the aid runs on every ready strobe.
+    if (near_lock_case) begin
+      cfg[0].interval = IntervalW'(64'h200000);
+      cfg[0].car_lock_on = 16'hFFFF;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    if (near_lock_case) run_near_lock();
+    else run_restart();
 
     check(cycle < Watchdog, "cycle watchdog");
-    $display("carrier restart checks: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "carrier restart test failed");
+    if (near_lock_case) begin
+      $display("carrier near-lock checks: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "carrier near-lock test failed");
+    end else begin
+      $display("carrier restart checks: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "carrier restart test failed");
+    end
     $finish;
   end
 

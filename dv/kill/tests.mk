@@ -37,3 +37,7 @@ kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,23,+CASE=sof
 # carrier loop on noise alone: restarts exactly every 1024 ready strobes, never locked
 TESTS += kill_carrier_restart
 kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,1,)
+
+# lock level held at exactly half the lock-off threshold, where the aid keeps its full gain, and one above it, where the gain halves
+TESTS += kill_carrier_near_lock
+kill_carrier_near_lock_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,2,+near_lock)
