@@ -1,19 +1,22 @@
 #!/usr/bin/env python3
-"""Word-length sweep of the timing and carrier loops against double precision.
-
-Prints reStructuredText tables of maximum absolute and RMS error for the Farrow
-interpolator, the reciprocal table and the normalized detector outputs, one
-width varied at a time around the chosen point, and the open-loop lock point of
-the timing detector under the newest and the previous power scale.
-"""
+"""Word-length sweep of the timing and carrier loops against double precision."""
 import argparse
 
 import numpy as np
 
 DEMOD_W = 18
 MU_W = 20
+COEF_W = 23
 CHOSEN = {"guard_w": 4, "sixth_w": 18, "mu_w": 16, "norm_frac_w": 12, "index_w": 4,
-          "recip_w": 8}
+          "recip_w": 8, "amp_w": 9, "scaled_frac_w": 4, "square_w": 32}
+SOFT_W = 12
+LEVEL_FRAC_W = 6
+LEVELS = (518, 13000, 16384, 21299)
+ESN0_DB = (6.0, 10.0, 20.0, 40.0)
+RATES = ((1.25e6, 0.25), (2.5e6, 0.35), (5.0e6, 0.25))
+SETTLE_STROBES = 64
+AMPLITUDE = (441, 428, 417, 406, 396, 386, 378, 370, 362, 355, 348, 342, 336, 330, 324, 319,
+             312, 303, 295, 287, 280, 273, 267, 261, 256, 251, 246, 242, 237, 233, 229, 226)
 SAMPLE_RATE = 1e9 / 3 / 16
 MF_TAPS = 33
 
@@ -21,6 +24,12 @@ MF_TAPS = 33
 def floor_div(value, shift):
     """Floor of value / 2^shift on int64 arrays, as an arithmetic shift."""
     return value >> shift
+
+
+def wrap(value, width):
+    """Two's complement value of the low width bits."""
+    half = 1 << (width - 1)
+    return ((value + half) & ((1 << width) - 1)) - half
 
 
 def sat(value, width):
@@ -44,7 +53,7 @@ def rrc(t, alpha):
     return out
 
 
-def matched_filter_output(count, rate, alpha, esn0_db, rng):
+def matched_filter_output(count, rate, alpha, esn0_db, rng, scale=16384, phase=None):
     """Quantized matched-filter samples of noisy BPSK, as the timing loop sees them."""
     sps = SAMPLE_RATE / rate
     symbols = rng.choice([-1.0, 1.0], size=int(count / sps) + 40)
@@ -56,27 +65,37 @@ def matched_filter_output(count, rate, alpha, esn0_db, rng):
         k = base + offset
         valid = (k >= 0) & (k < symbols.size)
         signal[valid] += symbols[k[valid]] * rrc(u[valid] - k[valid], alpha)
-    phase = rng.uniform(0, 2 * np.pi)
+    # a given phase still takes its draw, so that the earlier sweeps' stream is unchanged
+    drawn = rng.uniform(0, 2 * np.pi)
+    phase = drawn if phase is None else phase
     sigma = np.sqrt(sps / 10 ** (esn0_db / 10))
     rx = signal * np.exp(1j * phase) + sigma * (
         rng.standard_normal(n.size) + 1j * rng.standard_normal(n.size)) / np.sqrt(2)
     taps = rrc((np.arange(MF_TAPS) - MF_TAPS // 2) / sps, alpha)
-    out = np.convolve(rx, taps)[MF_TAPS:MF_TAPS + count] / np.sum(taps ** 2) * 16384
+    out = np.convolve(rx, taps)[MF_TAPS:MF_TAPS + count] / np.sum(taps ** 2) * scale
     return (sat(np.round(out.real).astype(np.int64), DEMOD_W),
             sat(np.round(out.imag).astype(np.int64), DEMOD_W))
 
 
-def farrow_fixed(x, mu, guard_w, sixth_w, mu_w):
-    """Bit-exact interpolator; x is (4, N) with rows x(n-3) .. x(n), mu has MU_W bits."""
+def farrow_coefficients(x, coef_w=COEF_W):
+    """Coefficients c1, c2, c3 scaled by six, wrapped to coef_w bits as the sums are."""
     a, b, c, d = x
-    c3 = -a + 3 * b - 3 * c + d
-    c2 = 3 * a - 6 * b + 3 * c
     c1 = -2 * a - 3 * b + 6 * c - d
+    c2 = 3 * a - 6 * b + 3 * c
+    c3 = -a + 3 * b - 3 * c + d
+    return wrap(c1, coef_w), wrap(c2, coef_w), wrap(c3, coef_w)
+
+
+def farrow_fixed(x, mu, guard_w, sixth_w, mu_w, coef_w=COEF_W):
+    """Bit-exact interpolator; x is (4, N) with rows x(n-3) .. x(n), mu has MU_W bits."""
+    b = x[1]
+    c1, c2, c3 = farrow_coefficients(x, coef_w)
     m = mu >> (MU_W - mu_w)
-    h2 = (c2 << guard_w) + floor_div(c3 * m, mu_w - guard_w)
-    h1 = (c1 << guard_w) + floor_div(h2 * m, mu_w)
+    horner_w = COEF_W + guard_w + 1
+    h2 = wrap((c2 << guard_w) + floor_div(c3 * m, mu_w - guard_w), horner_w)
+    h1 = wrap((c1 << guard_w) + floor_div(h2 * m, mu_w), horner_w)
     sixth = int(round(2 ** sixth_w / 6))
-    k = floor_div(h1 * m, mu_w) * sixth
+    k = wrap(floor_div(h1 * m, mu_w), horner_w) * sixth
     shift = sixth_w + guard_w
     return sat(b + floor_div(k + (1 << (shift - 1)), shift), DEMOD_W)
 
@@ -246,6 +265,273 @@ def lagrange_at(y, points):
             - (u + 1) * u * (u - 2) / 2 * c + (u + 1) * u * (u - 1) / 6 * d)
 
 
+def quantize(values):
+    return sat(np.round(values).astype(np.int64), DEMOD_W)
+
+
+def loop_waveforms(samples, rng):
+    """Matched-filter outputs at the loop testbench's rates, levels and Es/N0, carrier locked."""
+    waves = []
+    for rate, alpha in RATES:
+        for level in LEVELS:
+            for esn0_db in ESN0_DB:
+                re, im = matched_filter_output(samples, rate, alpha, esn0_db, rng,
+                                               scale=level, phase=0.0)
+                waves.append({"rate": rate, "re": re, "im": im})
+    return waves
+
+
+def windows(values):
+    return np.stack([values[i:values.size - 3 + i] for i in range(4)])
+
+
+def coefficient_sets(waves, rng):
+    """Interpolator inputs: the loop waveforms, and the full-scale set."""
+    loop_signals = np.concatenate(
+        [windows(w[part]) for w in waves for part in ("re", "im")], axis=1)
+    low = -(1 << (DEMOD_W - 1))
+    high = (1 << (DEMOD_W - 1)) - 1
+    corners = np.array([[high if (pattern >> bit) & 1 else low for pattern in range(16)]
+                        for bit in range(4)], dtype=np.int64)
+    corners = np.tile(corners, 64)
+    uniform = rng.integers(low, high + 1, size=(4, 200000), dtype=np.int64)
+    re, im = matched_filter_output(50000, 5.0e6, 0.25, 20.0, rng, scale=4 * high, phase=0.3)
+    extreme = np.concatenate([corners, uniform, windows(re), windows(im)], axis=1)
+    sets = {}
+    for name, x in (("loop signals", loop_signals), ("full scale", extreme)):
+        mu = rng.integers(0, 1 << MU_W, size=x.shape[1], dtype=np.int64)
+        if name == "full scale":
+            mu[:64] = np.repeat([0, 1, 1 << (MU_W - 1), (1 << MU_W) - 1], 16)
+        sets[name] = (x, mu)
+    return sets
+
+
+def coefficient_sweep(sets):
+    exact = {}
+    for name, (x, mu) in sets.items():
+        a, b, c, d = x.astype(float)
+        coefficients = (-2 * a - 3 * b + 6 * c - d, 3 * a - 6 * b + 3 * c,
+                        -a + 3 * b - 3 * c + d)
+        interpolant = np.clip(farrow_double(x, mu), -(1 << (DEMOD_W - 1)),
+                              (1 << (DEMOD_W - 1)) - 1)
+        exact[name] = (coefficients, interpolant)
+
+    rows = []
+    for coef_w in range(16, 25):
+        row = [coef_w]
+        for name, (x, mu) in sets.items():
+            fixed = farrow_coefficients(x, coef_w)
+            error = np.concatenate([f - e for f, e in zip(fixed, exact[name][0])])
+            peak, rms = score(error)
+            row.append(f"{peak:.0f} / {rms:.1f}")
+        for name, (x, mu) in sets.items():
+            interpolant = farrow_fixed(x, mu, CHOSEN["guard_w"], CHOSEN["sixth_w"],
+                                       CHOSEN["mu_w"], coef_w)
+            peak, rms = score(interpolant - exact[name][1])
+            row.append(f"{peak:.3f} / {rms:.4f}")
+        rows.append(row)
+    table("Farrow coefficient width",
+          ["Coefficient bits", "Coefficients, loop signals, max / RMS (LSB)",
+           "Coefficients, full scale, max / RMS (LSB)",
+           "Interpolant, loop signals, max / RMS (LSB)",
+           "Interpolant, full scale, max / RMS (LSB)"], rows)
+
+    x, mu = sets["full scale"]
+    peak, rms = score(farrow_fixed(x, mu, CHOSEN["guard_w"], 24, MU_W) - exact["full scale"][1])
+    print(f"Full scale with all {MU_W} fraction bits and a 24-bit one sixth: "
+          f"{peak:.3f} / {rms:.4f}")
+    print()
+
+    rows = []
+    for name, (x, mu) in sets.items():
+        c1, c2, c3 = (int(np.max(np.abs(c))) for c in exact[name][0])
+        m = mu >> (MU_W - CHOSEN["mu_w"])
+        g = CHOSEN["guard_w"]
+        h2 = (exact[name][0][1].astype(np.int64) << g) + floor_div(
+            exact[name][0][2].astype(np.int64) * m, CHOSEN["mu_w"] - g)
+        h1 = (exact[name][0][0].astype(np.int64) << g) + floor_div(h2 * m, CHOSEN["mu_w"])
+        rows.append([name] + [f"{v:,}" for v in (c1, c2, c3, int(np.max(np.abs(h2))),
+                                                  int(np.max(np.abs(h1))), x.shape[1])])
+    table("Farrow coefficient range",
+          ["Inputs", "c1", "c2", "c3", "h2", "h1", "Interpolants"], rows)
+
+
+def level_sequence(re, im):
+    """Level Pl before each on-time strobe's update, 0 at the first strobe after a reset."""
+    power = re * re + im * im
+    level = np.zeros(power.size, dtype=np.int64)
+    current = 0
+    for k, p in enumerate(power.tolist()):
+        level[k] = current
+        current = current + p - (current >> LEVEL_FRAC_W) if k else p << LEVEL_FRAC_W
+    return level
+
+
+def soft_sets(waves, rng):
+    """On-time interpolants with their level: the loop waveforms once the level has settled,
+    and the full-scale set of every level bin against full-range samples."""
+    re_all, im_all, level_all = [], [], []
+    for wave in waves:
+        y = wave["re"] + 1j * wave["im"]
+        sps = SAMPLE_RATE / wave["rate"]
+        count = int((y.size - MF_TAPS) / sps) - 8
+        on = lagrange_at(y, (np.arange(count) + 4) * sps - MF_TAPS // 2 - 1)
+        re, im = quantize(on.real), quantize(on.imag)
+        level = level_sequence(re, im)
+        re_all.append(re[SETTLE_STROBES:])
+        im_all.append(im[SETTLE_STROBES:])
+        level_all.append(level[SETTLE_STROBES:])
+    loop_signals = tuple(np.concatenate(v) for v in (re_all, im_all, level_all))
+
+    low = -(1 << (DEMOD_W - 1))
+    high = (1 << (DEMOD_W - 1)) - 1
+    exponent = np.repeat(np.arange(0, 2 * DEMOD_W), 16 * 3)
+    index = np.tile(np.repeat(np.arange(16), 3), 2 * DEMOD_W)
+    place = np.tile(np.array([0, 0.5, 1 - 2 ** -20]), 2 * DEMOD_W * 16)
+    level = np.floor(2.0 ** (exponent + LEVEL_FRAC_W) * (1 + (index + place) / 16))
+    level = np.maximum(level.astype(np.int64), 1 << LEVEL_FRAC_W)
+    count = 40
+    level = np.repeat(level, count)
+    re = rng.integers(low, high + 1, size=level.size, dtype=np.int64)
+    im = rng.integers(low, high + 1, size=level.size, dtype=np.int64)
+    re[::count] = low
+    re[1::count] = high
+    im[2::count] = low
+    im[3::count] = high
+    return {"loop signals": loop_signals, "full scale": (re, im, level)}
+
+
+def level_terms(level, index_w):
+    """Exponent of the level and the bits below its leading one."""
+    floor_level = level >> LEVEL_FRAC_W
+    exponent = np.zeros(level.size, dtype=np.int64)
+    for bit in range(1, 64):
+        exponent[(floor_level >> bit) > 0] = bit
+    index = (level >> (exponent + LEVEL_FRAC_W - index_w)) & ((1 << index_w) - 1)
+    return exponent, index
+
+
+def mantissa(exponent, index, index_w):
+    return (1 + exponent % 2) * (1 + (index + 0.5) / 2 ** index_w)
+
+
+def amplitude(exponent, index, amp_w, index_w):
+    return np.round(448 * 2.0 ** (amp_w - 9) / np.sqrt(mantissa(exponent, index, index_w)))
+
+
+def scale_fixed(sample, level, amp_w, frac_w, index_w):
+    """Scaled symbol with frac_w bits below the soft symbol, saturated to SOFT_W + frac_w bits."""
+    exponent, index = level_terms(level, index_w)
+    amp = amplitude(exponent, index, amp_w, index_w).astype(np.int64)
+    shift = exponent // 2 + amp_w - 5 - frac_w
+    value = floor_div((sample * amp) << 16, shift + 16)
+    return sat(value, SOFT_W + frac_w)
+
+
+def scale_rule(sample, level):
+    """The specification's rule, written out with its table, for the chosen widths."""
+    floor_level = level >> LEVEL_FRAC_W
+    exponent = np.array([max(int(v).bit_length() - 1, 0) for v in floor_level])
+    index = (level >> (exponent + 2)) & 15
+    amp = np.array(AMPLITUDE)[16 * (exponent % 2) + index]
+    return sat((sample * amp) >> (exponent // 2), 16)
+
+
+def scale_double(sample, level, index_w):
+    """Scaled symbol in soft symbol LSBs, with the exact table value and with 448 / sqrt(level)."""
+    exponent, index = level_terms(level, index_w)
+    table_scale = 448 / np.sqrt(mantissa(exponent, index, index_w)) / 2.0 ** (exponent // 2)
+    ideal_scale = 448 / np.sqrt(level / 2 ** LEVEL_FRAC_W)
+    return sample * table_scale / 16, sample * ideal_scale / 16
+
+
+def soft_symbol(scaled, frac_w):
+    if frac_w == 0:
+        return sat(scaled, SOFT_W)
+    return sat(floor_div(scaled + (1 << (frac_w - 1)), frac_w), SOFT_W)
+
+
+def soft_scale_sweep(sets):
+    entry = np.arange(32)
+    amp = amplitude(entry >> 4, entry & 15, CHOSEN["amp_w"], CHOSEN["index_w"]).astype(int)
+    if tuple(amp.tolist()) != AMPLITUDE:
+        raise SystemExit(f"scale model gives {amp.tolist()}, not the specified table")
+    for name, (re, im, level) in sets.items():
+        for part in (re, im):
+            model = scale_fixed(part, level, CHOSEN["amp_w"], CHOSEN["scaled_frac_w"],
+                                CHOSEN["index_w"])
+            if np.any(model != scale_rule(part, level)):
+                raise SystemExit(f"scale model departs from the specified rule on the {name} set")
+    top = 1 << (SOFT_W - 1)
+    settings = ([(amp_w, 4, 4) for amp_w in range(6, 13)]
+                + [(9, frac_w, 4) for frac_w in (0, 1, 2, 3, 5, 6, 8)]
+                + [(9, 4, index_w) for index_w in (3, 5, 6)])
+    rows = []
+    for amp_w, frac_w, index_w in settings:
+        row = [amp_w, frac_w, index_w]
+        for name, (re, im, level) in sets.items():
+            fixed = [scale_fixed(part, level, amp_w, frac_w, index_w) for part in (re, im)]
+            same, ideal = zip(*(scale_double(part, level, index_w) for part in (re, im)))
+            word_top = top - 2.0 ** -frac_w
+            scaled_error = np.concatenate([f / 2 ** frac_w - np.clip(e, -top, word_top)
+                                           for f, e in zip(fixed, same)])
+            if name == "full scale":
+                row.append(f"{score(scaled_error)[0]:.2f}")
+                continue
+            soft_error = soft_symbol(fixed[0], frac_w) - np.clip(ideal[0], -top, top - 1)
+            power = (fixed[0] * fixed[0] + fixed[1] * fixed[1]
+                     + (1 << (2 * frac_w) >> 1)) >> (2 * frac_w)
+            power_exact = sum(np.clip(e, -top, word_top) ** 2 for e in same)
+            row += [f"{peak:.3f} / {rms:.3f}" for peak, rms in
+                    map(score, (scaled_error, soft_error, power - power_exact))]
+        rows.append(row)
+    table("Soft symbol scale",
+          ["Scale bits", "Fraction bits", "Index bits",
+           "Scaled symbol, same arithmetic, max / RMS",
+           "Soft symbol, 448 / sqrt(level), max / RMS", "Power, same arithmetic, max / RMS",
+           "Full scale, scaled symbol, same arithmetic, max"], rows)
+
+    re, im, level = sets["loop signals"]
+    fixed = scale_fixed(re, level, CHOSEN["amp_w"], CHOSEN["scaled_frac_w"], CHOSEN["index_w"])
+    soft = soft_symbol(fixed, CHOSEN["scaled_frac_w"]).astype(float)
+    print(f"Loop signals: {re.size} on-time interpolants, soft symbol RMS "
+          f"{np.sqrt(np.mean(soft ** 2)):.1f} LSB, largest soft symbol {np.max(np.abs(soft)):.0f}")
+    print()
+
+
+def square_sweep(sets):
+    scaled = {}
+    for name, (re, im, level) in sets.items():
+        scaled[name] = [scale_fixed(part, level, CHOSEN["amp_w"], CHOSEN["scaled_frac_w"],
+                                    CHOSEN["index_w"]) for part in (re, im)]
+    low = -(1 << 15)
+    high = (1 << 15) - 1
+    corners = np.array([[low, low], [low, high], [high, low], [high, high], [0, 0], [1, -1]],
+                       dtype=np.int64).T
+    scaled["full scale"] = [np.concatenate([part, corner]) for part, corner
+                            in zip(scaled["full scale"], corners)]
+    frac_w = CHOSEN["scaled_frac_w"]
+    rows = []
+    for dropped in (0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12):
+        row = [CHOSEN["square_w"] - dropped, dropped]
+        for name, (re, im) in scaled.items():
+            kept = [((part * part) >> dropped) << dropped for part in (re, im)]
+            power = (kept[0] + kept[1] + (1 << (2 * frac_w - 1))) >> (2 * frac_w)
+            exact = (re.astype(float) ** 2 + im.astype(float) ** 2) / 2 ** (2 * frac_w)
+            peak, rms = score(power - exact)
+            row.append(f"{peak:.3f} / {rms:.3f}")
+        rows.append(row)
+    table("Soft symbol power",
+          ["Kept width", "Low bits dropped", "Loop signals, max / RMS",
+           "Full scale, max / RMS"], rows)
+    for name, (re, im) in scaled.items():
+        square = re * re + im * im
+        print(f"{name}: largest square {np.max(np.maximum(re * re, im * im))}, "
+              f"largest sum {np.max(square)}, largest power "
+              f"{np.max((square + 128) >> 8)}, mean power {np.mean((square + 128) >> 8):.1f}")
+    print()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--samples", type=int, default=200000)
@@ -256,6 +542,11 @@ def main():
     reciprocal_sweep()
     detector_sweep(args.samples // 10, rng)
     lag_sweep(args.samples // 2, rng)
+    waves = loop_waveforms(args.samples // 10, rng)
+    coefficient_sweep(coefficient_sets(waves, rng))
+    carrier_sets = soft_sets(waves, rng)
+    soft_scale_sweep(carrier_sets)
+    square_sweep(carrier_sets)
 
 
 if __name__ == "__main__":
