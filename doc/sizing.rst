@@ -11,7 +11,7 @@ are named constants in the units.
 
 The table lists every multiplier of the RTL. The sweep column names the section of the
 unit's word-length document that holds the figures, and the last column the make target
-that reruns it. Rows marked not swept are multipliers that no sweep covers yet.
+that reruns it.
 
 .. list-table::
    :header-rows: 1
@@ -64,8 +64,8 @@ that reruns it. Rows marked not swept are multipliers that no sweep covers yet.
    * - loops
      - ``cbm_timing``, ``s2_c1``, ``s2_c2``, ``s2_c3``
      - 18-bit samples x constants 2, 3 and 6 into 23-bit coefficients
-     - not swept
-     - none
+     - Farrow coefficients
+     - ``make loops-sweep``
    * - loops
      - ``cbm_timing``, ``s13_square_q``, ``s13_cross_q``, ``s13_dot_q``; ``cbm_carrier``,
        ``c3_product_q``
@@ -86,13 +86,13 @@ that reruns it. Rows marked not swept are multipliers that no sweep covers yet.
    * - loops
      - ``cbm_carrier``, ``c2_amp_product_q``
      - 18-bit sample x 9-bit soft symbol scale, shifted and saturated to 16 bits
-     - not swept (Soft symbol scale gives the widths)
-     - none
+     - Soft symbol scale
+     - ``make loops-sweep``
    * - loops
      - ``cbm_carrier``, ``c4_scaled_square_q``
      - 16-bit scaled soft symbol squared, 32 bits, rounded to the soft symbol power
-     - not swept
-     - none
+     - Soft symbol power
+     - ``make loops-sweep``
    * - frame
      - ``cbm_framesync``, ``u_power_square``
      - 24-bit power squared, 48 bits kept whole
