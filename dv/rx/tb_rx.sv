@@ -192,15 +192,27 @@ module tb_rx #(
 
   // record collection from each dut's stream; the first pps strobe marks local time zero.
   // the strobe seen at an edge belongs to the sample on the bus before it, which bus_sample
-  // still holds there whatever the order of the two blocks at that edge
+  // still holds there whatever the order of the blocks at that edge. a record arrives with
+  // the handshake of its last beat, stamped here from the bus itself, because the sink may
+  // queue the record after this block at the same edge
+  longint record_end_sample[2][$];
+
   for (genvar d = 0; d < 2; d++) begin : g_collect
     always @(posedge clk) begin
       if (rst_n && pps_strobe[d] === 1'b1 && local_zero_sample[d] < 0)
         local_zero_sample[d] = bus_sample;
+      if (rst_n && rec_tvalid[d] === 1'b1 && rec_tready[d] === 1'b1 && rec_tlast[d] === 1'b1)
+        record_end_sample[d].push_back(bus_sample);
       while (g_agent[d].u_sink.records.size() > 0) begin
         rx_record_t record;
         record = decode_record(g_agent[d].u_sink.records.pop_front());
-        record.arrival_ns = real'(sample_count) * ClockNs;
+        if (record_end_sample[d].size() == 0) begin
+          failed++;
+          $error("dut %0d: record queued without a last-beat handshake", d);
+          record.arrival_ns = real'(bus_sample) * ClockNs;
+        end else begin
+          record.arrival_ns = real'(record_end_sample[d].pop_front()) * ClockNs;
+        end
         store_rtl(d, record);
       end
     end
