@@ -8,4 +8,6 @@ rtl/models/fakeram7_256x32.sv
 rtl/models/fakeram7_2048x39.sv
 rtl/time/cbm_epoch_arith.sv
 rtl/time/cbm_epoch.sv
+dv/common/cbm_tb_clock.sv
+dv/common/cbm_tb_checker.sv
 dv/frame/epoch_tb.sv

@@ -6,24 +6,19 @@ module tb_epoch
   localparam int Latency = 4096;
   localparam longint Watchdog = 40000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock #(
+      .CountInReset(1'b0)
+  ) u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker u_check (.cycle_i(cycle));
 
   logic request = 1'b0;
   frame_event_t request_event = '0;
@@ -95,13 +90,13 @@ module tb_epoch
       for (int i = 0; i < expected.size(); i++) begin
         if (expected[i].due == cycle && index < 0) index = i;
       end
-      check(index >= 0, $sformatf("unexpected record for channel %0d", record.channel));
+      u_check.check(index >= 0, $sformatf("unexpected record for channel %0d", record.channel));
       if (index >= 0) begin
         e = expected[index];
         expected.delete(index);
-        check(int'(record.channel) == e.channel, "record channel");
-        check(record.timecode == e.timecode, "record timecode");
-        check(int'(record.gen) == e.channel, "record gen");
+        u_check.check(int'(record.channel) == e.channel, "record channel");
+        u_check.check(record.timecode == e.timecode, "record timecode");
+        u_check.check(int'(record.gen) == e.channel, "record gen");
       end
     end
   end
@@ -122,7 +117,7 @@ module tb_epoch
       @(posedge clk);
     end
     while (u_epoch.done_q != '1 && cycle < burst_start + Latency) @(posedge clk);
-    check(u_epoch.done_q == '1, "burst served before its records are due");
+    u_check.check(u_epoch.done_q == '1, "burst served before its records are due");
     $display("burst of %0d requests served in %0d cycles", NumChannels, cycle - burst_start);
 
     // a second request while pending is dropped and the first record is kept
@@ -135,13 +130,11 @@ module tb_epoch
 
     while (expected.size() != 0 && cycle < Watchdog) @(posedge clk);
     repeat (4) @(posedge clk);
-    check(cycle < Watchdog, "cycle watchdog");
-    check(expected.size() == 0, $sformatf("%0d records missing", expected.size()));
-    check(overruns == overrun_expected, $sformatf(
+    u_check.check(cycle < Watchdog, "cycle watchdog");
+    u_check.check(expected.size() == 0, $sformatf("%0d records missing", expected.size()));
+    u_check.check(overruns == overrun_expected, $sformatf(
           "overruns %0d expected %0d", overruns, overrun_expected));
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "epoch test failed");
-    $finish;
+    u_check.report("epoch");
   end
 
 endmodule

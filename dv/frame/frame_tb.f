@@ -11,4 +11,8 @@ rtl/demod/cbm_framesync.sv
 rtl/time/cbm_toa.sv
 rtl/time/cbm_epoch_arith.sv
 rtl/time/cbm_epoch.sv
+dv/common/cbm_tx_format.sv
+dv/common/cbm_tb_pkg.sv
+dv/common/cbm_tb_clock.sv
+dv/common/cbm_tb_checker.sv
 dv/frame/frame_tb.sv

@@ -1,5 +1,7 @@
 module tb_frame
   import cbm_pkg::*;
+  import cbm_tb_pkg::*;
+  import cbm_tx_format_pkg::crc16_bits;
 #(
     parameter int NumChannels = 8,
     parameter int Active = 5,
@@ -24,50 +26,20 @@ module tb_frame
   localparam longint Inc = (64'd3 << 48) + 64'd12345678;
   localparam real NsPerUnit = 1.0 / 281474976710656.0;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
   longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
-  always #1 clk = !clk;
+  cbm_tb_clock u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o()
+  );
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker u_check (.cycle_i(cycle));
 
   // seeded generator, shared by both simulators
   int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_rand();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
-  endfunction
-
-  function automatic real gauss();
-    real u1, u2;
-    u1 = (real'(next_rand() % 1000000) + 0.5) / 1000000.0;
-    u2 = real'(next_rand() % 1000000) / 1000000.0;
-    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
-  endfunction
-
-  // reference CRC, bit serial as the format defines it
-  function automatic logic [15:0] crc16(input logic [95:0] data);
-    logic [15:0] crc;
-    crc = 16'hFFFF;
-    for (int i = 95; i >= 0; i--) begin
-      if (crc[15] ^ data[i]) crc = {crc[14:0], 1'b0} ^ 16'h8005;
-      else crc = {crc[14:0], 1'b0};
-    end
-    return crc;
-  endfunction
 
   // per-channel streams
   bit            sym_bit           [Scenarios] [MaxSymbols];
@@ -111,7 +83,7 @@ module tb_frame
       expect_misses[c] = 0;
       expect_losses[c] = 0;
       for (int k = 0; k < Lead; k++) begin
-        sym_bit[c][n++] = next_rand() % 2;
+        sym_bit[c][n++] = next_rand(rng) % 2;
       end
       for (int e = 0; e < Epochs; e++) begin
         // flywheel edges: channel 2 at the window's late and early limits, channel 4 past it
@@ -120,13 +92,13 @@ module tb_frame
         if (Impair && c == 2 && e == 8) extra = -FlyWindow;
         if (Impair && c == 4 && e == 6) extra = FlyWindow + 1;
         if (extra > 0) begin
-          for (int k = 0; k < extra; k++) sym_bit[c][n++] = next_rand() % 2;
+          for (int k = 0; k < extra; k++) sym_bit[c][n++] = next_rand(rng) % 2;
         end else begin
           n = n + extra;
         end
         tc_sent[c][e] = {48'(1000 + e), 10'(e), 16'(16'hA500 + c), 2'(0), 20'(e == 0)};
-        tc_sent[c][e][47] = next_rand() % 2;
-        crc_sent[c][e] = crc16(tc_sent[c][e]);
+        tc_sent[c][e][47] = next_rand(rng) % 2;
+        crc_sent[c][e] = crc16_bits(tc_sent[c][e]);
         for (int k = 0; k < 64; k++) sym_bit[c][n++] = SyncWord[63-k];
         sync_end[c][e] = n - 1;
         for (int k = 0; k < 96; k++) sym_bit[c][n++] = tc_sent[c][e][95-k];
@@ -209,11 +181,11 @@ module tb_frame
       if (c == 1)
         t = real'(sym_pos[0][sync_end[0][8]]) / 1048576.0 + 200.0 - sync_end[1][6] * sps[1];
       for (int k = 0; k < num_symbols[c]; k++) begin
-        sym_pos[c][k] = longint'($floor(t * 1048576.0 + 0.5)) + longint'(gauss() * 20000.0);
+        sym_pos[c][k] = longint'($floor(t * 1048576.0 + 0.5)) + longint'(gauss(rng) * 20000.0);
         t = t + sps[c];
         y_re = (sym_bit[c][k] ? -1.0 : 1.0) * Amplitude * (sym_invert[c][k] ? -1.0 : 1.0)
-             + 100.0 * gauss();
-        y_im = 100.0 * gauss();
+             + 100.0 * gauss(rng);
+        y_im = 100.0 * gauss(rng);
         // channel 3 is noise free, so Es/N0 saturates
         if (Impair && c == 3)
           y_re = (sym_bit[c][k] ? -1.0 : 1.0) * Amplitude * (sym_invert[c][k] ? -1.0 : 1.0);
@@ -483,12 +455,12 @@ module tb_frame
       c = int'(fs_event.channel);
       k = strobe_index[c];
       e = epoch_of(c, k);
-      check(cycle == strobe_cycle[c] + EventDelay, $sformatf("ch%0d detect latency", c));
-      check(fs_event.frame_lock == locked_model[c], $sformatf(
+      u_check.check(cycle == strobe_cycle[c] + EventDelay, $sformatf("ch%0d detect latency", c));
+      u_check.check(fs_event.frame_lock == locked_model[c], $sformatf(
             "ch%0d detect at symbol %0d frame_lock %0d", c, k, fs_event.frame_lock));
       // a stronger hit in hunt replaces the candidate whose frame is still collected
       if (detect_index[c].size() > 0 && k < detect_index[c][$] + 112) begin
-        check(!locked_model[c] && detect_index[c][$] == false_end[c], $sformatf(
+        u_check.check(!locked_model[c] && detect_index[c][$] == false_end[c], $sformatf(
               "ch%0d detect at symbol %0d replaces the one at %0d", c, k, detect_index[c][$]));
         void'(detect_index[c].pop_back());
         void'(detect_cycle[c].pop_back());
@@ -506,10 +478,12 @@ module tb_frame
       c = int'(fs_event.channel);
       k = strobe_index[c];
       e = epoch_of(c, k);
-      check(e >= 0 && expect_detect[c][e], $sformatf("ch%0d detect at symbol %0d", c, k));
+      u_check.check(e >= 0 && expect_detect[c][e], $sformatf("ch%0d detect at symbol %0d", c, k));
       if (e >= 0) begin
-        check(fs_event.slip == expect_slip[c][e], $sformatf("ch%0d epoch %0d slip flag", c, e));
-        check(fs_event.polarity == sym_invert[c][k], $sformatf("ch%0d epoch %0d polarity", c, e));
+        u_check.check(fs_event.slip == expect_slip[c][e], $sformatf(
+              "ch%0d epoch %0d slip flag", c, e));
+        u_check.check(fs_event.polarity == sym_invert[c][k], $sformatf(
+              "ch%0d epoch %0d polarity", c, e));
         expect_detect[c][e] = 1'b0;
       end
       detect_index[c].push_back(k);
@@ -523,15 +497,18 @@ module tb_frame
       k = strobe_index[c];
       d = detect_index[c].pop_front();
       e = epoch_of(c, d);
-      check(k == d + 112, $sformatf("ch%0d complete at symbol %0d after detect %0d", c, k, d));
-      check(cycle == strobe_cycle[c] + EventDelay, $sformatf("ch%0d complete latency", c));
-      check(fs_event.timecode == tc_sent[c][e], $sformatf("ch%0d epoch %0d timecode", c, e));
-      check(fs_event.crc_ok == expect_crc_ok[c][e], $sformatf("ch%0d epoch %0d crc_ok", c, e));
-      check(fs_event.crc_rx == crc_sent[c][e], $sformatf("ch%0d epoch %0d crc_rx", c, e));
+      u_check.check(k == d + 112, $sformatf(
+            "ch%0d complete at symbol %0d after detect %0d", c, k, d));
+      u_check.check(cycle == strobe_cycle[c] + EventDelay, $sformatf("ch%0d complete latency", c));
+      u_check.check(fs_event.timecode == tc_sent[c][e], $sformatf(
+            "ch%0d epoch %0d timecode", c, e));
+      u_check.check(fs_event.crc_ok == expect_crc_ok[c][e], $sformatf(
+            "ch%0d epoch %0d crc_ok", c, e));
+      u_check.check(fs_event.crc_rx == crc_sent[c][e], $sformatf("ch%0d epoch %0d crc_rx", c, e));
       if (expect_crc_ok[c][e]) locked_model[c] = 1'b1;
-      check(fs_event.frame_lock == locked_model[c], $sformatf(
+      u_check.check(fs_event.frame_lock == locked_model[c], $sformatf(
             "ch%0d epoch %0d complete frame_lock %0d", c, e, fs_event.frame_lock));
-      check(
+      u_check.check(
           fs_event.moments.m2 == M2W'(m2_acc[c]) && fs_event.moments.m4 == M4W'(m4_acc[c])
             && fs_event.moments.count == SymCountW'(count_acc[c]),
           $sformatf("ch%0d epoch %0d moments", c, e));
@@ -593,19 +570,19 @@ module tb_frame
       int expected_esn0;
       records_seen++;
       if (records.size() == 0) begin
-        check(0, "record without a request");
+        u_check.check(0, "record without a request");
       end else begin
         r = records.pop_front();
-        check(cycle == r.due, $sformatf("ch%0d record at %0d, expected %0d", r.channel, cycle, r.due
-              ));
-        check(int'(record.channel) == r.channel, "record channel");
-        check(record.timecode == r.timecode, "record timecode");
-        check(record.crc_ok == r.crc_ok, "record crc_ok");
-        check(record.slip == r.slip, "record slip");
-        check(record.frame_lock == r.frame_lock, "record frame_lock");
-        check(int'(record.gen) == r.gen, $sformatf("ch%0d record gen", r.channel));
-        check(record.epoch_count == r.stamp.epoch_count, "record epoch count");
-        check(record.toa_valid == r.toa_ok, $sformatf(
+        u_check.check(cycle == r.due, $sformatf(
+              "ch%0d record at %0d, expected %0d", r.channel, cycle, r.due));
+        u_check.check(int'(record.channel) == r.channel, "record channel");
+        u_check.check(record.timecode == r.timecode, "record timecode");
+        u_check.check(record.crc_ok == r.crc_ok, "record crc_ok");
+        u_check.check(record.slip == r.slip, "record slip");
+        u_check.check(record.frame_lock == r.frame_lock, "record frame_lock");
+        u_check.check(int'(record.gen) == r.gen, $sformatf("ch%0d record gen", r.channel));
+        u_check.check(record.epoch_count == r.stamp.epoch_count, "record epoch count");
+        u_check.check(record.toa_valid == r.toa_ok, $sformatf(
               "ch%0d epoch %0d toa_valid %0d", r.channel, r.epoch, record.toa_valid));
 
         // ToA against a double-precision fit, in 2^-16 ns
@@ -614,9 +591,9 @@ module tb_frame
         got_ns = real'(record.toa.ns) + real'(record.toa.frac) / 65536.0
                + (real'(record.toa.sec) - real'(r.stamp.time_stamp.sec)) * 1.0e9;
         err_lsb = (got_ns - exp_total_ns) * 65536.0;
-        check(err_lsb < 1.0 && err_lsb > -1.0, $sformatf(
+        u_check.check(err_lsb < 1.0 && err_lsb > -1.0, $sformatf(
               "ch%0d epoch %0d toa error %f lsb", r.channel, r.epoch, err_lsb));
-        check(record.toa.ns < 30'(1000000000), "toa ns below one second");
+        u_check.check(record.toa.ns < 30'(1000000000), "toa ns below one second");
         if (record.toa.sec > r.stamp.time_stamp.sec) wraps_forward++;
         if (record.toa.sec < r.stamp.time_stamp.sec) wraps_back++;
         if (record.esn0 == '1) esn0_saturated++;
@@ -632,8 +609,9 @@ module tb_frame
           q = (m2 - s <= 0.0) ? 65535.0 : 256.0 * s / (m2 - s);
           expected_esn0 = (q > 65535.0) ? 65535 : int'($floor(q + 0.5));
         end
-        check(int'(record.esn0) - expected_esn0 <= 1 && expected_esn0 - int'(record.esn0) <= 1,
-              $sformatf("ch%0d esn0 %0d expected %0d", r.channel, record.esn0, expected_esn0));
+        u_check.check(
+            int'(record.esn0) - expected_esn0 <= 1 && expected_esn0 - int'(record.esn0) <= 1,
+            $sformatf("ch%0d esn0 %0d expected %0d", r.channel, record.esn0, expected_esn0));
         $display("record ch%0d epoch %0d toa %0d.%09d+%0d/65536 err %f lsb esn0 %0d valid %0d",
                  r.channel, r.epoch, record.toa.sec, record.toa.ns, record.toa.frac, err_lsb,
                  record.esn0, record.toa_valid);
@@ -686,40 +664,40 @@ module tb_frame
       if (end_cycle > last_cycle) last_cycle = end_cycle;
     end
     while (cycle < last_cycle + Latency + 40 && cycle < Watchdog) @(posedge clk);
-    check(cycle < Watchdog, "cycle watchdog");
+    u_check.check(cycle < Watchdog, "cycle watchdog");
 
     for (int c = 0; c < Active; c++) begin
       for (int e = 0; e < Epochs; e++) begin
-        check(!expect_detect[c][e], $sformatf("ch%0d epoch %0d sync word not detected", c, e));
+        u_check.check(!expect_detect[c][e], $sformatf(
+              "ch%0d epoch %0d sync word not detected", c, e));
       end
-      check(misses_seen[c] == expect_misses[c], $sformatf(
+      u_check.check(misses_seen[c] == expect_misses[c], $sformatf(
             "ch%0d misses %0d expected %0d", c, misses_seen[c], expect_misses[c]));
-      check(losses_seen[c] == expect_losses[c], $sformatf(
+      u_check.check(losses_seen[c] == expect_losses[c], $sformatf(
             "ch%0d frame lock losses %0d", c, losses_seen[c]));
-      check(slips_seen[c] == ((Impair && c == 1) ? 1 : 0), $sformatf(
+      u_check.check(slips_seen[c] == ((Impair && c == 1) ? 1 : 0), $sformatf(
             "ch%0d slips %0d", c, slips_seen[c]));
-      check(crc_errors_seen[c] == ((Impair && c == 3) ? 2 : 0), $sformatf(
+      u_check.check(crc_errors_seen[c] == ((Impair && c == 3) ? 2 : 0), $sformatf(
             "ch%0d crc errors %0d", c, crc_errors_seen[c]));
-      check(replaced_seen[c] == ((Impair && c == 2) ? 1 : 0), $sformatf(
+      u_check.check(replaced_seen[c] == ((Impair && c == 2) ? 1 : 0), $sformatf(
             "ch%0d candidates replaced %0d", c, replaced_seen[c]));
-      check(frame_lock[c] == locked_model[c], $sformatf("ch%0d final frame lock", c));
-      check(lock_losses_seen[c] == expect_lock_losses[c], $sformatf(
+      u_check.check(frame_lock[c] == locked_model[c], $sformatf("ch%0d final frame lock", c));
+      u_check.check(lock_losses_seen[c] == expect_lock_losses[c], $sformatf(
             "ch%0d lock losses %0d", c, lock_losses_seen[c]));
     end
-    check(wraps_forward > 0 && wraps_back > 0, $sformatf(
+    u_check.check(wraps_forward > 0 && wraps_back > 0, $sformatf(
           "second wraps %0d forward, %0d back", wraps_forward, wraps_back));
     if (Impair && Active == Scenarios) begin
-      check(esn0_saturated > 0 && esn0_zero > 0, $sformatf(
+      u_check.check(esn0_saturated > 0 && esn0_zero > 0, $sformatf(
             "Es/N0 %0d saturated, %0d zero", esn0_saturated, esn0_zero));
     end
-    if (ResetSymbol >= 0) check(first_after_reset == 1, "strobe in the first cycle after reset");
-    check(overruns_seen == 0, $sformatf("%0d request overruns", overruns_seen));
-    check(records.size() == 0, $sformatf("%0d records not delivered", records.size()));
-    check(records_seen > 6 * Active, $sformatf("only %0d records", records_seen));
+    if (ResetSymbol >= 0)
+      u_check.check(first_after_reset == 1, "strobe in the first cycle after reset");
+    u_check.check(overruns_seen == 0, $sformatf("%0d request overruns", overruns_seen));
+    u_check.check(records.size() == 0, $sformatf("%0d records not delivered", records.size()));
+    u_check.check(records_seen > 6 * Active, $sformatf("only %0d records", records_seen));
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "frame test failed");
-    $finish;
+    u_check.report("frame");
   end
 
 endmodule

@@ -1,5 +1,7 @@
 module tb_framesync_edge
   import cbm_pkg::*;
+  import cbm_tb_pkg::*;
+  import cbm_tx_format_pkg::crc16_bits;
 ();
 
   localparam int NumChannels = 2;
@@ -9,27 +11,19 @@ module tb_framesync_edge
   localparam int MaxStrobes = 4096;
   localparam longint Watchdog = 64'd16 * 64'd20000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock #(
+      .WatchdogCycles(Watchdog)
+  ) u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "watchdog: %0d cycles", cycle);
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker u_check (.cycle_i(cycle));
 
   symbol_token_t sym;
   chan_cfg_t cfg[NumChannels];
@@ -69,23 +63,6 @@ module tb_framesync_edge
   gen_t gen;
   int unsigned rng = 32'h3C6E_F372;
 
-  function automatic int unsigned next_rand();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
-  endfunction
-
-  function automatic logic [15:0] crc16(input logic [95:0] data);
-    logic [15:0] crc;
-    crc = 16'hFFFF;
-    for (int i = 95; i >= 0; i--) begin
-      if (crc[15] ^ data[i]) crc = {crc[14:0], 1'b0} ^ 16'h8005;
-      else crc = {crc[14:0], 1'b0};
-    end
-    return crc;
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n && (fs_event.detect || fs_event.complete || chan_events[0].sync_miss
                   || chan_events[0].frame_lock_loss)) begin
@@ -101,7 +78,7 @@ module tb_framesync_edge
       s.crc_ok = fs_event.crc_ok;
       s.sync_miss = chan_events[0].sync_miss;
       s.lock_loss = chan_events[0].frame_lock_loss;
-      check(s.strobe >= 0, "event without a strobe of channel 0");
+      u_check.check(s.strobe >= 0, "event without a strobe of channel 0");
       seen.push_back(s);
     end
   end
@@ -146,15 +123,15 @@ module tb_framesync_edge
   task automatic send_frame(input bit invert);
     logic [95:0] timecode;
     logic [15:0] crc;
-    timecode = {next_rand(), next_rand(), next_rand()};
-    crc = crc16(timecode);
+    timecode = {next_rand(rng), next_rand(rng), next_rand(rng)};
+    crc = crc16_bits(timecode);
     for (int k = 95; k >= 0; k--) send(timecode[k] ^ invert, 1'b0);
     for (int k = 15; k >= 0; k--) send(crc[k] ^ invert, 1'b0);
   endtask
 
   // fill never matches the whole sync word, and only a whole match reaches the threshold
   task automatic send_fill(input int count);
-    for (int k = 0; k < count; k++) send(next_rand() % 2, 1'b0);
+    for (int k = 0; k < count; k++) send(next_rand(rng) % 2, 1'b0);
   endtask
 
   function automatic int count_seen(input bit detect, input bit complete, input bit miss,
@@ -185,17 +162,20 @@ module tb_framesync_edge
     repeat (Latency + 2) @(negedge clk);
     index = find_seen(SyncLen - 1);
     if (expect_hit) begin
-      check(index >= 0 && seen[index].detect && !seen[index].frame_lock
+      u_check.check(
+          index >= 0 && seen[index].detect && !seen[index].frame_lock
             && seen[index].polarity == invert,
             $sformatf("threshold %h: candidate at the last sync symbol", thresh));
-      check(count_seen(1, 0, 0, 0) == 1, $sformatf("threshold %h: one detection", thresh));
+      u_check.check(count_seen(1, 0, 0, 0) == 1, $sformatf("threshold %h: one detection", thresh));
       index = find_seen(SyncLen + 111);
-      check(index >= 0 && seen[index].complete && seen[index].crc_ok && seen[index].frame_lock,
-            $sformatf("threshold %h: frame lock on the CRC", thresh));
-      check(frame_lock[0], $sformatf("threshold %h: frame lock held", thresh));
+      u_check.check(
+          index >= 0 && seen[index].complete && seen[index].crc_ok && seen[index].frame_lock,
+          $sformatf("threshold %h: frame lock on the CRC", thresh));
+      u_check.check(frame_lock[0], $sformatf("threshold %h: frame lock held", thresh));
     end else begin
-      check(seen.size() == 0, $sformatf("threshold %h: no event below the threshold", thresh));
-      check(!frame_lock[0], $sformatf("threshold %h: no frame lock", thresh));
+      u_check.check(seen.size() == 0, $sformatf(
+            "threshold %h: no event below the threshold", thresh));
+      u_check.check(!frame_lock[0], $sformatf("threshold %h: no frame lock", thresh));
     end
   endtask
 
@@ -209,7 +189,7 @@ module tb_framesync_edge
     // lock on a candidate
     send_sync(1'b0, 1'b1);
     send_frame(1'b0);
-    check(frame_lock[0], "window: frame lock on the first frame");
+    u_check.check(frame_lock[0], "window: frame lock on the first frame");
 
     // a sync word right after the frame, ending at count 176, far before the nominal L
     detect_at = strobes + SyncLen - 1;
@@ -217,8 +197,8 @@ module tb_framesync_edge
     send_frame(1'b0);
     repeat (Latency + 2) @(negedge clk);
     index = find_seen(detect_at);
-    check(index >= 0 && seen[index].detect && seen[index].frame_lock,
-          $sformatf("window: hit at count 176 accepted with L = W = %0d", epoch_len));
+    u_check.check(index >= 0 && seen[index].detect && seen[index].frame_lock, $sformatf(
+          "window: hit at count 176 accepted with L = W = %0d", epoch_len));
 
     // a sync word ending exactly at count L + W, the last count of the window
     send_fill(2 * epoch_len - 112 - SyncLen);
@@ -227,8 +207,8 @@ module tb_framesync_edge
     send_frame(1'b0);
     repeat (Latency + 2) @(negedge clk);
     index = find_seen(detect_at);
-    check(index >= 0 && seen[index].detect && !seen[index].sync_miss,
-          "window: hit at count L + W accepted without a miss");
+    u_check.check(index >= 0 && seen[index].detect && !seen[index].sync_miss,
+                  "window: hit at count L + W accepted without a miss");
 
     // no more sync words, so misses at counts 2L and, after the count drops by L, at 2L again
     misses_at[0] = detect_at + 2 * epoch_len;
@@ -236,15 +216,15 @@ module tb_framesync_edge
     send_fill(3 * epoch_len + 8 - 112);
     repeat (Latency + 2) @(negedge clk);
     index = find_seen(misses_at[0]);
-    check(index >= 0 && seen[index].sync_miss && !seen[index].lock_loss,
-          $sformatf("window: first miss at strobe %0d", misses_at[0]));
+    u_check.check(index >= 0 && seen[index].sync_miss && !seen[index].lock_loss, $sformatf(
+          "window: first miss at strobe %0d", misses_at[0]));
     index = find_seen(misses_at[1]);
-    check(index >= 0 && seen[index].sync_miss && seen[index].lock_loss,
-          $sformatf("window: second miss drops frame lock at strobe %0d", misses_at[1]));
-    check(count_seen(0, 0, 1, 0) == 2, "window: exactly two misses");
-    check(!frame_lock[0], "window: frame lock cleared");
-    check(count_seen(1, 0, 0, 0) == 3 && count_seen(0, 1, 0, 0) == 3,
-          "window: three detections and three frames");
+    u_check.check(index >= 0 && seen[index].sync_miss && seen[index].lock_loss, $sformatf(
+          "window: second miss drops frame lock at strobe %0d", misses_at[1]));
+    u_check.check(count_seen(0, 0, 1, 0) == 2, "window: exactly two misses");
+    u_check.check(!frame_lock[0], "window: frame lock cleared");
+    u_check.check(count_seen(1, 0, 0, 0) == 3 && count_seen(0, 1, 0, 0) == 3,
+                  "window: three detections and three frames");
   endtask
 
   initial begin
@@ -262,9 +242,7 @@ module tb_framesync_edge
     window_case(250);
     window_case(255);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "frame sync edge test failed");
-    $finish;
+    u_check.report("frame sync edge");
   end
 
 endmodule

@@ -1,5 +1,7 @@
 module tb_framesync
   import cbm_pkg::*;
+  import cbm_tb_pkg::*;
+  import cbm_tx_format_pkg::crc16_bits;
 #(
     parameter int NumChannels = 8
 ) ();
@@ -11,51 +13,20 @@ module tb_framesync
   localparam longint Watchdog = 64'd16 * (Symbols + 200);
   localparam int SinceMax = 32767;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker #(.ErrorLimit(20)) u_check (.cycle_i(cycle));
 
   // seeded generator, shared by both simulators
   int unsigned rng = 32'h6A09_E667;
-
-  function automatic int unsigned next_rand();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
-  endfunction
-
-  function automatic real gauss();
-    real u1, u2;
-    u1 = (real'(next_rand() % 1000000) + 0.5) / 1000000.0;
-    u2 = real'(next_rand() % 1000000) / 1000000.0;
-    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
-  endfunction
-
-  function automatic logic [15:0] crc16(input logic [95:0] data);
-    logic [15:0] crc;
-    crc = 16'hFFFF;
-    for (int i = 95; i >= 0; i--) begin
-      if (crc[15] ^ data[i]) crc = {crc[14:0], 1'b0} ^ 16'h8005;
-      else crc = {crc[14:0], 1'b0};
-    end
-    return crc;
-  endfunction
 
   // channel streams: sent bits, inversion and lock flags per symbol
   bit sent_bit[NumChannels][Symbols];
@@ -79,24 +50,24 @@ module tb_framesync
     for (int c = 0; c < NumChannels; c++) begin
       int n;
       n = 0;
-      amplitude[c] = 40.0 * (1 + c % 4) + real'(next_rand() % 100);
+      amplitude[c] = 40.0 * (1 + c % 4) + real'(next_rand(rng) % 100);
       noise[c] = amplitude[c] * (0.15 + 0.05 * real'(c % 3));
       // the last channel is noise free, and its false sync words are whole, so a hit of equal
       // strength meets the candidate and must not replace it
       if (c == NumChannels - 1) noise[c] = 0.0;
-      for (int k = 0; k < 45; k++) sent_bit[c][n++] = next_rand() % 2;
+      for (int k = 0; k < 45; k++) sent_bit[c][n++] = next_rand(rng) % 2;
       for (int e = 0; n < Symbols; e++) begin
         logic [95:0] timecode;
         logic [15:0] crc;
         int start;
         int kind;
-        kind = next_rand() % 16;
+        kind = next_rand(rng) % 16;
         if (kind == 1 || kind == 3) kind = 5;
         if (e % 8 >= 3 && e % 8 <= 5) kind = (e % 8 == 5) ? 3 : 1;
         if (e % 16 == 6) kind = 0;
         start = n;
-        timecode = {next_rand(), next_rand(), next_rand()};
-        crc = crc16(timecode);
+        timecode = {next_rand(rng), next_rand(rng), next_rand(rng)};
+        crc = crc16_bits(timecode);
         if (kind == 0) crc = crc ^ 16'h0100;
 
         // the sync word, lost in kind 1 and weakened in kind 2
@@ -111,7 +82,7 @@ module tb_framesync
 
         // fill, with a weak false sync word in kind 3 ending 100 symbols before the next one
         while (n < start + EpochLen + ((kind == 4) ? 2 : 0) && n < Symbols) begin
-          sent_bit[c][n++] = next_rand() % 2;
+          sent_bit[c][n++] = next_rand(rng) % 2;
         end
         if (kind == 3 && n + 64 <= Symbols) begin
           for (int k = 0; k < 64; k++) begin
@@ -120,7 +91,7 @@ module tb_framesync
         end
         if (kind == 5 && n + 64 <= Symbols && n - 100 > start + 176) begin
           for (int k = 0; k < 64; k++) begin
-            sent_bit[c][n-100+k] = SyncWord[63-k] ^ ((next_rand() % 5) == 0);
+            sent_bit[c][n-100+k] = SyncWord[63-k] ^ ((next_rand(rng) % 5) == 0);
           end
         end
       end
@@ -128,9 +99,9 @@ module tb_framesync
       // carrier slips, lock drops and a channel reset
       for (int k = 0; k < Symbols; k++) begin
         inverted[c][k] = (k > 0) ? inverted[c][k-1] : (c % 2 == 1);
-        if (next_rand() % 4000 == 0) inverted[c][k] = !inverted[c][k];
-        car_flag[c][k] = (next_rand() % 700) != 0;
-        sym_flag[c][k] = (next_rand() % 900) != 0;
+        if (next_rand(rng) % 4000 == 0) inverted[c][k] = !inverted[c][k];
+        car_flag[c][k] = (next_rand(rng) % 700) != 0;
+        sym_flag[c][k] = (next_rand(rng) % 900) != 0;
         reset_at[c][k] = (k == 5000 + 731 * c);
       end
     end
@@ -372,10 +343,10 @@ module tb_framesync
         end
         sym.gen = gen_t'(gen[c]);
         // one token in nine carries no strobe
-        if (next_rand() % 9 != 0) begin
+        if (next_rand(rng) % 9 != 0) begin
           y_re = ((sent_bit[c][k] ^ inverted[c][k]) ? -1.0 : 1.0) * amplitude[c] +
-              noise[c] * gauss();
-          y_im = noise[c] * gauss();
+              noise[c] * gauss(rng);
+          y_im = noise[c] * gauss(rng);
           soft_value = longint'($floor(y_re + 0.5));
           if (soft_value > 2047) soft_value = 2047;
           if (soft_value < -2048) soft_value = -2048;
@@ -402,22 +373,22 @@ module tb_framesync
         c = int'(e.event_bits.channel);
         if (e.event_bits.detect || e.event_bits.complete) begin
           match = fs_event == e.event_bits;
-          check(match, $sformatf(
+          u_check.check(match, $sformatf(
                 "ch%0d event detect %0d complete %0d lock %0d crc_ok %0d, model %0d %0d %0d %0d",
                 c, fs_event.detect, fs_event.complete, fs_event.frame_lock, fs_event.crc_ok,
                 e.event_bits.detect, e.event_bits.complete, e.event_bits.frame_lock,
                 e.event_bits.crc_ok));
         end else begin
-          check(!fs_event.detect && !fs_event.complete, $sformatf(
+          u_check.check(!fs_event.detect && !fs_event.complete, $sformatf(
                 "ch%0d event detect %0d complete %0d where the model has none", c,
                 fs_event.detect, fs_event.complete));
         end
-        check(chan_events[c] == e.chan_bits, $sformatf("ch%0d counter events %b, model %b", c,
-              chan_events[c], e.chan_bits));
-        check(frame_lock[c] == e.lock_after, $sformatf("ch%0d frame lock %0d, model %0d", c,
-              frame_lock[c], e.lock_after));
+        u_check.check(chan_events[c] == e.chan_bits, $sformatf(
+              "ch%0d counter events %b, model %b", c, chan_events[c], e.chan_bits));
+        u_check.check(frame_lock[c] == e.lock_after, $sformatf(
+              "ch%0d frame lock %0d, model %0d", c, frame_lock[c], e.lock_after));
       end else begin
-        check(!fs_event.detect && !fs_event.complete, "event without a token");
+        u_check.check(!fs_event.detect && !fs_event.complete, "event without a token");
       end
     end
   end
@@ -459,25 +430,24 @@ module tb_framesync
       if (cycle > start_cycle + Watchdog) break;
     end
     repeat (Latency + 2) @(posedge clk);
-    check(cycle <= start_cycle + Watchdog + Latency + 3, "cycle watchdog");
+    u_check.check(cycle <= start_cycle + Watchdog + Latency + 3, "cycle watchdog");
 
     // the stream must reach every rule
     for (int c = 0; c < NumChannels; c++) begin
       $display("ch%0d: %0d detections, %0d frames, %0d replaced, %0d failed candidates, %0d locks",
                c, detects[c], completes[c], replaced[c], candidate_failures[c], locks_on_crc[c]);
-      check(completes[c] > Epochs / 2, $sformatf("ch%0d: only %0d frames", c, completes[c]));
+      u_check.check(completes[c] > Epochs / 2, $sformatf(
+            "ch%0d: only %0d frames", c, completes[c]));
     end
-    check(replaced.sum() > 0, "no candidate was replaced");
-    check(candidate_failures.sum() > 0, "no candidate failed its CRC");
-    check(locks_on_crc.sum() > NumChannels, "too few locks on a CRC");
+    u_check.check(replaced.sum() > 0, "no candidate was replaced");
+    u_check.check(candidate_failures.sum() > 0, "no candidate failed its CRC");
+    u_check.check(locks_on_crc.sum() > NumChannels, "too few locks on a CRC");
     $display("%0d positions within 1/64 of the threshold", near_threshold);
-    check(near_threshold > 0, "no position near the threshold");
+    u_check.check(near_threshold > 0, "no position near the threshold");
     $display("%0d hits as strong as their candidate", equal_kept);
-    check(equal_kept > 0, "no hit as strong as its candidate");
+    u_check.check(equal_kept > 0, "no hit as strong as its candidate");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "frame sync rules test failed");
-    $finish;
+    u_check.report("frame sync rules");
   end
 
 endmodule

@@ -9,27 +9,19 @@ module tb_toa_window
   localparam longint Spacing = 64'd8_734_638;
   localparam longint Watchdog = 64'd200_000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock #(
+      .WatchdogCycles(Watchdog)
+  ) u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) $fatal(1, "watchdog: %0d cycles", cycle);
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker u_check (.cycle_i(cycle));
 
   symbol_token_t sym;
   frame_event_t fs_event;
@@ -154,19 +146,21 @@ module tb_toa_window
     stamp.jam_count = stamp.jam_count + 8'd3;
     @(negedge clk);
     fs_event = '0;
-    check(request, $sformatf("%s: request in the cycle after the complete event", what));
-    check(request_snapshot.sum0 == sum0 && request_snapshot.sum1 == 64'(sum1), $sformatf(
+    u_check.check(request, $sformatf("%s: request in the cycle after the complete event", what));
+    u_check.check(request_snapshot.sum0 == sum0 && request_snapshot.sum1 == 64'(sum1), $sformatf(
           "%s: sums %h %h, model %h %h", what, request_snapshot.sum0, request_snapshot.sum1,
           sum0, sum1));
-    check({request_snapshot.newest.frame, request_snapshot.newest.frac} == 52'(last),
-          $sformatf("%s: newest position", what));
-    check(request_snapshot.window_valid == valid, $sformatf(
+    u_check.check({request_snapshot.newest.frame, request_snapshot.newest.frac} == 52'(last),
+                  $sformatf("%s: newest position", what));
+    u_check.check(request_snapshot.window_valid == valid, $sformatf(
           "%s: window_valid %0d, model %0d", what, request_snapshot.window_valid, valid));
-    check(request_snapshot.stamp == detect_stamp, $sformatf("%s: stamp of the detection", what));
-    check(request_jam == stamp.jam_count, $sformatf("%s: jam count at the complete event", what));
+    u_check.check(request_snapshot.stamp == detect_stamp, $sformatf(
+          "%s: stamp of the detection", what));
+    u_check.check(request_jam == stamp.jam_count, $sformatf(
+          "%s: jam count at the complete event", what));
     // the jam count of a copied position is not specified, so only whole windows check it
     if (copies == 0) begin
-      check(request_snapshot.first_jam_count == first_jam, $sformatf(
+      u_check.check(request_snapshot.first_jam_count == first_jam, $sformatf(
             "%s: jam count of the oldest strobe %0d, model %0d", what,
             request_snapshot.first_jam_count, first_jam));
     end
@@ -192,11 +186,11 @@ module tb_toa_window
     stamp.jam_count = 8'd2;
     advance(Spacing, 59);
     detect_and_check("full window");
-    check(restarts == 1, "one restart at the channel reset");
+    u_check.check(restarts == 1, "one restart at the channel reset");
 
     // a gap of 33 bin samples restarts the window
     advance(33 * BinSample, 1);
-    check(restarts == 2, "restart on a gap of 33 bin samples");
+    u_check.check(restarts == 2, "restart on a gap of 33 bin samples");
     advance(Spacing, 9);
     detect_and_check("ten strobes after a gap");
     advance(Spacing, 52);
@@ -208,15 +202,15 @@ module tb_toa_window
     advance(32 * BinSample - 1, 1);
     advance(0, 1);
     advance(Spacing, 4);
-    check(restarts == 2, "no restart below 32 bin samples or on a repeated position");
+    u_check.check(restarts == 2, "no restart below 32 bin samples or on a repeated position");
     detect_and_check("wide and zero spacings");
 
     // just above 32 bin samples, and a step backwards, restart it
     advance(32 * BinSample + 1, 1);
-    check(restarts == 3, "restart just above 32 bin samples");
+    u_check.check(restarts == 3, "restart just above 32 bin samples");
     advance(Spacing, 70);
     advance(PositionMod - 1, 1);
-    check(restarts == 4, "restart on a step backwards");
+    u_check.check(restarts == 4, "restart on a step backwards");
     advance(Spacing, 3);
     detect_and_check("three strobes after a step backwards");
 
@@ -232,13 +226,11 @@ module tb_toa_window
     position = PositionMod - 20 * Spacing;
     send(position, 1'b0, 1'b1);
     advance(Spacing, 70);
-    check(restarts == 5, "no restart at the wrap of the frame counter");
+    u_check.check(restarts == 5, "no restart at the wrap of the frame counter");
     detect_and_check("window across the wrap");
 
     $display("%0d restarts", restarts);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "toa window test failed");
-    $finish;
+    u_check.report("toa window");
   end
 
 endmodule
