@@ -1,5 +1,6 @@
 module tb_demod
   import cbm_pkg::*;
+  import cbm_tb_pkg::*;
 #(
     parameter int NumChannels = 8
 ) ();
@@ -21,37 +22,23 @@ module tb_demod
   localparam int MfOverdrive = 2;
   localparam int Restarted = 3;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker #(.ErrorLimit(20)) u_check (.cycle_i(cycle));
 
   // seeded generator, shared by both simulators
   int unsigned rng = 32'h2545_F491;
 
-  function automatic int unsigned next_rand();
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return rng;
-  endfunction
-
   function automatic longint uniform(input longint low, input longint high);
-    return low + longint'({next_rand(), next_rand()} % 64'(high - low + 1));
+    return low + longint'({next_rand(rng), next_rand(rng)} % 64'(high - low + 1));
   endfunction
 
   function automatic longint sat18(input longint value);
@@ -120,7 +107,8 @@ module tb_demod
     ram_req.wdata = ApbDataW'(value);
     @(negedge clk);
     ram_req = '0;
-    check(ram_rsp.ack && !ram_rsp.err, $sformatf("coefficient %0d of channel %0d written", k, c));
+    u_check.check(ram_rsp.ack && !ram_rsp.err, $sformatf(
+          "coefficient %0d of channel %0d written", k, c));
   endtask
 
   // mixer model state
@@ -274,7 +262,7 @@ module tb_demod
     t.slot = 1'b1;
     t.channel = channel_t'(c);
     t.frame = frame_t'(frame);
-    t.data_valid = (next_rand() % 16) != 0;
+    t.data_valid = (next_rand(rng) % 16) != 0;
     t.channel_reset = (frame == 2) || (c == Restarted && frame == ResetFrame);
     if (t.channel_reset) gen[c]++;
     t.gen = gen_t'(gen[c]);
@@ -285,8 +273,8 @@ module tb_demod
       t.sample.re = BinSampleW'(2_000_000);
       t.sample.im = BinSampleW'(-1_000_000);
     end else if (c == MixerOverdrive && frame >= 200 && frame < 400) begin
-      t.sample.re = (next_rand() % 2) ? BinSampleW'(8_388_607) : BinSampleW'(-8_388_608);
-      t.sample.im = (next_rand() % 2) ? BinSampleW'(8_388_607) : BinSampleW'(-8_388_608);
+      t.sample.re = (next_rand(rng) % 2) ? BinSampleW'(8_388_607) : BinSampleW'(-8_388_608);
+      t.sample.im = (next_rand(rng) % 2) ? BinSampleW'(8_388_607) : BinSampleW'(-8_388_608);
     end else begin
       t.sample.re = BinSampleW'(uniform(-amplitude, amplitude - 1));
       t.sample.im = BinSampleW'(uniform(-amplitude, amplitude - 1));
@@ -311,9 +299,9 @@ module tb_demod
       end
       if ((cycle - start_cycle) % 2 == 1) begin
         for (int k = 0; k < NumChannels; k++) begin
-          if (next_rand() % 64 == 0) begin
+          if (next_rand(rng) % 64 == 0) begin
             corr[k].freq = PhaseW'(uniform(-20000, 20000));
-            corr[k].phase = CarrierPhaseW'(next_rand());
+            corr[k].phase = CarrierPhaseW'(next_rand(rng));
           end
         end
       end
@@ -329,7 +317,7 @@ module tb_demod
     longint error_im;
     if (rst_n && mixed.slot) begin
       if (mixer_queue.size() == 0) begin
-        check(0, "mixer token without a token in");
+        u_check.check(0, "mixer token without a token in");
       end else begin
         e = mixer_queue.pop_front();
         got_re = longint'(mixed.sample.re);
@@ -338,34 +326,38 @@ module tb_demod
         error_im = got_im - e.im;
         if (abs_int(error_re) > mixer_error_max) mixer_error_max = abs_int(error_re);
         if (abs_int(error_im) > mixer_error_max) mixer_error_max = abs_int(error_im);
-        check(cycle == e.cycle, $sformatf("ch%0d mixer latency", e.channel));
-        check(int'(mixed.channel) == e.channel && mixed.data_valid == e.data_valid &&
+        u_check.check(cycle == e.cycle, $sformatf("ch%0d mixer latency", e.channel));
+        u_check.check(
+            int'(mixed.channel) == e.channel && mixed.data_valid == e.data_valid &&
               mixed.channel_reset == e.channel_reset && int'(mixed.gen) == e.gen &&
               longint'(mixed.frame) == e.frame, $sformatf("ch%0d mixer header", e.channel));
-        check(abs_int(error_re) <= e.tolerance && abs_int(error_im) <= e.tolerance, $sformatf(
-              "ch%0d mixer sample %0d %0d, model %0d %0d within %0d", e.channel, got_re,
-              got_im, e.re, e.im, e.tolerance));
-        if (!e.data_valid) check(got_re == 0 && got_im == 0, "mixer sample without data");
-        check(mixer_saturation == (NumChannels'(mixer_saturation[e.channel]) << e.channel),
-              "mixer flag of another channel");
+        u_check.check(abs_int(error_re) <= e.tolerance && abs_int(error_im) <= e.tolerance,
+                      $sformatf("ch%0d mixer sample %0d %0d, model %0d %0d within %0d", e.channel,
+                                got_re, got_im, e.re, e.im, e.tolerance));
+        if (!e.data_valid) u_check.check(got_re == 0 && got_im == 0, "mixer sample without data");
+        u_check.check(mixer_saturation == (NumChannels'(mixer_saturation[e.channel]) << e.channel),
+                      "mixer flag of another channel");
         if (e.saturate_must) begin
-          check(mixer_saturation[e.channel], $sformatf("ch%0d mixer flag missing", e.channel));
+          u_check.check(mixer_saturation[e.channel], $sformatf(
+                "ch%0d mixer flag missing", e.channel));
           mixer_flags_forced[e.channel]++;
         end
         if (!e.saturate_may) begin
-          check(!mixer_saturation[e.channel], $sformatf("ch%0d mixer flag raised", e.channel));
+          u_check.check(!mixer_saturation[e.channel], $sformatf(
+                "ch%0d mixer flag raised", e.channel));
         end
         // a flag always marks a sample at a rail
         if (mixer_saturation[e.channel]) begin
           mixer_flags_seen[e.channel]++;
-          check(got_re == OutMax || got_re == OutMin || got_im == OutMax || got_im == OutMin,
-                $sformatf("ch%0d mixer flag off the rails", e.channel));
+          u_check.check(
+              got_re == OutMax || got_re == OutMin || got_im == OutMax || got_im == OutMin,
+              $sformatf("ch%0d mixer flag off the rails", e.channel));
         end
         tokens_checked++;
       end
       predict_mf(mixed);
     end else if (rst_n) begin
-      check(mixer_saturation == '0, "mixer flag outside a token");
+      u_check.check(mixer_saturation == '0, "mixer flag outside a token");
     end
   end
 
@@ -376,19 +368,19 @@ module tb_demod
     if (rst_n && filtered.slot) begin
       c = int'(filtered.channel);
       if (mf_queue.size() == 0) begin
-        check(0, "filter token without a token in");
+        u_check.check(0, "filter token without a token in");
       end else begin
         e = mf_queue.pop_front();
-        check(cycle == e.cycle, $sformatf("ch%0d filter latency", c));
-        check(longint'(filtered.sample.re) == e.re && longint'(filtered.sample.im) == e.im,
+        u_check.check(cycle == e.cycle, $sformatf("ch%0d filter latency", c));
+        u_check.check(longint'(filtered.sample.re) == e.re && longint'(filtered.sample.im) == e.im,
               $sformatf("ch%0d filter sample %0d %0d, model %0d %0d", c, filtered.sample.re,
                         filtered.sample.im, e.re, e.im));
-        check(mf_saturation == (NumChannels'(e.saturate) << c), $sformatf(
+        u_check.check(mf_saturation == (NumChannels'(e.saturate) << c), $sformatf(
               "ch%0d filter flag %0b, model %0b", c, mf_saturation, e.saturate));
         if (e.saturate) mf_flags_seen[c]++;
       end
     end else if (rst_n) begin
-      check(mf_saturation == '0, "filter flag outside a token");
+      u_check.check(mf_saturation == '0, "filter flag outside a token");
     end
   end
 
@@ -399,7 +391,7 @@ module tb_demod
     ram_req = '0;
     for (int c = 0; c < NumChannels; c++) begin
       chan_cfg[c] = '0;
-      chan_cfg[c].tune = PhaseW'(next_rand());
+      chan_cfg[c].tune = PhaseW'(next_rand(rng));
       corr[c] = '0;
       acc[c] = 0;
       hold[c] = 0;
@@ -432,26 +424,27 @@ module tb_demod
     start_cycle = cycle;
     running = 1'b1;
     while (cycle < start_cycle + longint'(Frames) * 16 + 64 && cycle < Watchdog) @(posedge clk);
-    check(cycle < Watchdog, "cycle watchdog");
-    check(mixer_queue.size() == 0 && mf_queue.size() == 0, "tokens still in flight");
-    check(tokens_checked == Frames * NumChannels, $sformatf("%0d tokens checked", tokens_checked));
+    u_check.check(cycle < Watchdog, "cycle watchdog");
+    u_check.check(mixer_queue.size() == 0 && mf_queue.size() == 0, "tokens still in flight");
+    u_check.check(tokens_checked == Frames * NumChannels, $sformatf(
+          "%0d tokens checked", tokens_checked));
 
     // every flag was seen where the input forces it, and never on the quiet channel
-    check(mixer_flags_forced[MixerOverdrive] > 100, $sformatf(
+    u_check.check(mixer_flags_forced[MixerOverdrive] > 100, $sformatf(
           "%0d forced mixer saturations", mixer_flags_forced[MixerOverdrive]));
-    check(mf_flags_seen[MfOverdrive] > 100, $sformatf(
+    u_check.check(mf_flags_seen[MfOverdrive] > 100, $sformatf(
           "%0d filter saturations on the overdriven filter", mf_flags_seen[MfOverdrive]));
-    check(mixer_flags_seen[MfOverdrive] == 0, "mixer flag on the overdriven filter's channel");
-    check(mixer_flags_seen[Quiet] == 0 && mf_flags_seen[Quiet] == 0, "flag on the quiet channel");
+    u_check.check(mixer_flags_seen[MfOverdrive] == 0,
+                  "mixer flag on the overdriven filter's channel");
+    u_check.check(mixer_flags_seen[Quiet] == 0 && mf_flags_seen[Quiet] == 0,
+                  "flag on the quiet channel");
     $display("mixer error at most %0d LSB, %0d tokens", mixer_error_max, tokens_checked);
     for (int c = 0; c < NumChannels; c++) begin
       $display("ch%0d mixer flags %0d (%0d forced), filter flags %0d", c, mixer_flags_seen[c],
                mixer_flags_forced[c], mf_flags_seen[c]);
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "mixer and matched filter test failed");
-    $finish;
+    u_check.report("mixer and matched filter");
   end
 
 endmodule
