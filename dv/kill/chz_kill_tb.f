@@ -20,4 +20,6 @@ rtl/chz/cbm_chz_cmul.sv
 rtl/chz/cbm_chz_sdf.sv
 rtl/chz/cbm_chz_fft.sv
 rtl/chz/cbm_chz.sv
+dv/common/cbm_tb_clock.sv
+dv/common/cbm_tb_checker.sv
 dv/kill/tb_chz_kill.sv

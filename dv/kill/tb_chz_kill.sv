@@ -9,24 +9,19 @@ module tb_chz_kill
   localparam int Trials = 4;
   localparam longint Watchdog = 200000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock #(
+      .WatchdogCycles(Watchdog)
+  ) u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker #(.ErrorLimit(20)) u_check (.cycle_i(cycle));
 
   logic soft_rst = 1'b0;
   chz_cfg_t cfg;
@@ -90,7 +85,7 @@ module tb_chz_kill
     ram_req.addr <= RamAddrW'(tap);
     ram_req.wdata <= ApbDataW'(value);
     do @(negedge clk); while (!ram_rsp.ack);
-    check(!ram_rsp.err, $sformatf("write of tap %0d refused", tap));
+    u_check.check(!ram_rsp.err, $sformatf("write of tap %0d refused", tap));
     ram_req <= '0;
     @(negedge clk);
   endtask
@@ -129,21 +124,14 @@ module tb_chz_kill
       repeat (45 * FrameCycles) @(negedge clk);
     end
 
-    check(loud_nonzero > 0, "no nonzero bins from the loud input");
-    check(quiet_pairs >= Trials * 40 * FrameCycles, $sformatf(
+    u_check.check(loud_nonzero > 0, "no nonzero bins from the loud input");
+    u_check.check(quiet_pairs >= Trials * 40 * FrameCycles, $sformatf(
           "only %0d bin pairs after the soft resets", quiet_pairs));
-    check(quiet_nonzero == 0, $sformatf(
+    u_check.check(quiet_nonzero == 0, $sformatf(
           "%0d bin pairs nonzero with a zero input after a soft reset", quiet_nonzero));
-    check(cycle < Watchdog, "cycle watchdog");
-    $display("channelizer soft reset checks: %0d passed, %0d failed, %0d quiet bin pairs", passed,
-             failed, quiet_pairs);
-    if (failed != 0) $fatal(1, "channelizer soft reset test failed");
-    $finish;
-  end
-
-  initial begin
-    #(2 * Watchdog);
-    $fatal(1, "cycle watchdog");
+    u_check.check(cycle < Watchdog, "cycle watchdog");
+    u_check.report("channelizer soft reset", "channelizer soft reset checks: ", $sformatf(
+                   ", %0d quiet bin pairs", quiet_pairs));
   end
 
 endmodule

@@ -11,24 +11,19 @@ module tb_mf_kill
   localparam longint OutMin = -131072;
   localparam longint Watchdog = 200000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock #(
+      .WatchdogCycles(Watchdog)
+  ) u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker #(.ErrorLimit(20)) u_check (.cycle_i(cycle));
 
   mf_token_t token_in;
   mf_token_t token_out;
@@ -99,10 +94,10 @@ module tb_mf_kill
     bit err;
     longint rdata;
     ram_access(1'b1, channel, tap, 0, value, err, rdata);
-    check(!err, $sformatf("coefficient write ch%0d tap%0d refused", channel, tap));
+    u_check.check(!err, $sformatf("coefficient write ch%0d tap%0d refused", channel, tap));
     ram_access(1'b0, channel, tap, 0, 0, err, rdata);
-    check(!err && rdata == value,
-          $sformatf("coefficient ch%0d tap%0d reads %0d, wrote %0d", channel, tap, rdata, value));
+    u_check.check(!err && rdata == value, $sformatf(
+          "coefficient ch%0d tap%0d reads %0d, wrote %0d", channel, tap, rdata, value));
     coef[channel][tap] = value;
   endtask
 
@@ -162,25 +157,26 @@ module tb_mf_kill
     if (rst_n && token_out.slot) begin
       expect_t item;
       if (expected.size() == 0) begin
-        check(1'b0, "output token with none expected");
+        u_check.check(1'b0, "output token with none expected");
       end else begin
         item = expected.pop_front();
-        check(cycle == item.due, $sformatf("token of ch%0d out at %0d, due %0d", item.channel, cycle,
-                                          item.due));
-        check(int'(token_out.channel) == item.channel, "output channel");
-        check(token_out.data_valid == item.data_valid, "output data_valid");
-        check(token_out.channel_reset == item.channel_reset, "output channel_reset");
-        check(longint'(token_out.sample.re) == item.re && longint'(token_out.sample.im) == item.im,
+        u_check.check(cycle == item.due, $sformatf(
+              "token of ch%0d out at %0d, due %0d", item.channel, cycle, item.due));
+        u_check.check(int'(token_out.channel) == item.channel, "output channel");
+        u_check.check(token_out.data_valid == item.data_valid, "output data_valid");
+        u_check.check(token_out.channel_reset == item.channel_reset, "output channel_reset");
+        u_check.check(
+            longint'(token_out.sample.re) == item.re && longint'(token_out.sample.im) == item.im,
               $sformatf("ch%0d%s sample %0d,%0d, expected %0d,%0d", item.channel,
                         item.channel_reset ? " reset token" : "", token_out.sample.re,
                         token_out.sample.im, item.re, item.im));
         for (int c = 0; c < NumChannels; c++) begin
-          check(saturation[c] == (item.clipped && c == item.channel),
-                $sformatf("saturation flag of ch%0d", c));
+          u_check.check(saturation[c] == (item.clipped && c == item.channel), $sformatf(
+                "saturation flag of ch%0d", c));
         end
       end
     end else if (rst_n) begin
-      check(saturation == '0, "saturation flag outside a token");
+      u_check.check(saturation == '0, "saturation flag outside a token");
     end
   end
 
@@ -224,22 +220,23 @@ module tb_mf_kill
     // absent channel windows read as zero and take writes without error
     for (int c = NumChannels; c < Slots; c++) begin
       ram_access(1'b1, c, 3, 0, 12345, err, rdata);
-      check(!err, $sformatf("write to absent ch%0d refused", c));
+      u_check.check(!err, $sformatf("write to absent ch%0d refused", c));
       ram_access(1'b0, c, 3, 0, 0, err, rdata);
-      check(!err && rdata == 0, $sformatf("absent ch%0d reads %0d, err %0d", c, rdata, err));
+      u_check.check(!err && rdata == 0, $sformatf(
+            "absent ch%0d reads %0d, err %0d", c, rdata, err));
     end
 
     // refused accesses: tap past the center, upper address bits, enabled channel
     ram_access(1'b1, 0, Unique, 0, 5, err, rdata);
-    check(err && rdata == 0, "write to tap 17 accepted");
+    u_check.check(err && rdata == 0, "write to tap 17 accepted");
     ram_access(1'b0, 1, 2, 3, 0, err, rdata);
-    check(err && rdata == 0, "read with address bits 11:8 set accepted");
+    u_check.check(err && rdata == 0, "read with address bits 11:8 set accepted");
     set_enable(1'b1);
     ram_access(1'b1, 0, 4, 0, 77, err, rdata);
-    check(err && rdata == 0, "write to an enabled channel accepted");
+    u_check.check(err && rdata == 0, "write to an enabled channel accepted");
     set_enable(1'b0);
     ram_access(1'b0, 0, 4, 0, 0, err, rdata);
-    check(!err && rdata == 0, "write to an enabled channel changed the coefficient");
+    u_check.check(!err && rdata == 0, "write to an enabled channel changed the coefficient");
 
     // center tap of one half, so odd samples sit exactly on the rounding step
     write_coef(0, Unique - 1, 32768);
@@ -274,16 +271,9 @@ module tb_mf_kill
     end
 
     repeat (Latency + 4) @(posedge clk);
-    check(expected.size() == 0, $sformatf("%0d tokens never came out", expected.size()));
-    check(cycle < Watchdog, "cycle watchdog");
-    $display("matched filter checks: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "matched filter test failed");
-    $finish;
-  end
-
-  initial begin
-    #(2 * Watchdog);
-    $fatal(1, "cycle watchdog");
+    u_check.check(expected.size() == 0, $sformatf("%0d tokens never came out", expected.size()));
+    u_check.check(cycle < Watchdog, "cycle watchdog");
+    u_check.report("matched filter", "matched filter checks: ");
   end
 
 endmodule

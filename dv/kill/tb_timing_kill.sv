@@ -15,21 +15,14 @@ module tb_timing_kill
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
+  // the clock stays here, because the stimulus draws from the process random streams, which
+  // are numbered in the order of the processes in this module
   always #1 clk = !clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker #(.ErrorLimit(20)) u_check (.cycle_i(cycle));
 
   chan_cfg_t cfg[NumChannels];
   mf_token_t mf;
@@ -79,7 +72,7 @@ module tb_timing_kill
       if (!integ_run || (CorrValues[i] != CorrMin && CorrValues[i] != CorrMax))
         known |= step == step_of(c, CorrValues[i]);
     end
-    check(known, $sformatf("ch%0d step %0d is no clamp value of corr or integ", c, step));
+    u_check.check(known, $sformatf("ch%0d step %0d is no clamp value of corr or integ", c, step));
     if (step == step_of(c, integ_run ? IntegLimit : CorrMax)) at_upper[c]++;
     if (step == step_of(c, integ_run ? -IntegLimit : CorrMin)) at_lower[c]++;
     if (step == longint'(1) << 20) at_step_floor[c]++;
@@ -90,7 +83,7 @@ module tb_timing_kill
       int c;
       c = int'(interp.channel);
       if (interp.channel_reset) begin
-        check(!interp.sym_lock, $sformatf("ch%0d sym_lock set on the reset token", c));
+        u_check.check(!interp.sym_lock, $sformatf("ch%0d sym_lock set on the reset token", c));
         seen_reset[c] = 1'b1;
         next_on_time[c] = 1'b1;
         on_time_count[c] = 0;
@@ -100,7 +93,7 @@ module tb_timing_kill
       if (seen_reset[c] && interp.strobe) begin
         longint position;
         position = (longint'(interp.position.frame) <<< MuW) + longint'(interp.position.frac);
-        check(interp.on_time == next_on_time[c], $sformatf(
+        u_check.check(interp.on_time == next_on_time[c], $sformatf(
               "ch%0d strobe %0s after %0d on-time strobes since the reset, expected %0s", c,
               interp.on_time ? "on-time" : "mid", on_time_count[c],
               next_on_time[c] ? "on-time" : "mid"));
@@ -110,7 +103,7 @@ module tb_timing_kill
 
         // the loop stays idle up to its first ready strobe, so the step is the interval
         if (have_last[c] && on_time_count[c] < IdleOnTime) begin
-          check(position - last_position[c] == intervals[c], $sformatf(
+          u_check.check(position - last_position[c] == intervals[c], $sformatf(
                 "ch%0d strobe step %0d, interval %0d, %0d on-time strobes after the reset", c,
                 position - last_position[c], intervals[c], on_time_count[c]));
           strobes_checked++;
@@ -120,8 +113,8 @@ module tb_timing_kill
         last_position[c] = position;
         have_last[c] = 1'b1;
       end else if (!interp.strobe) begin
-        check(!interp.on_time && interp.position.frac == '0 && interp.sample == '0,
-              $sformatf("ch%0d fields of a token without a strobe", c));
+        u_check.check(!interp.on_time && interp.position.frac == '0 && interp.sample == '0,
+                      $sformatf("ch%0d fields of a token without a strobe", c));
       end
     end
   end
@@ -221,24 +214,23 @@ module tb_timing_kill
       for (int c = 0; c < NumChannels; c++) begin
         $display("ch%0d steps at the upper and lower limit %0d and %0d, at one sample %0d", c,
                  at_upper[c], at_lower[c], at_step_floor[c]);
-        check(at_upper[c] > 0 && at_lower[c] > 0, $sformatf("ch%0d reached both limits", c));
+        u_check.check(at_upper[c] > 0 && at_lower[c] > 0, $sformatf(
+              "ch%0d reached both limits", c));
       end
-      if (!integ_run) check(at_step_floor[1] > 0, "ch1 step held at one sample");
+      if (!integ_run) u_check.check(at_step_floor[1] > 0, "ch1 step held at one sample");
     end
     if (misaligned_run) begin
-      check(lock_tokens == 0, $sformatf("symbol lock on %0d tokens with the eye closed",
-                                        lock_tokens));
+      u_check.check(lock_tokens == 0, $sformatf(
+            "symbol lock on %0d tokens with the eye closed", lock_tokens));
     end
     resets_sent = misaligned_run ? 2 : 6;
-    check(resets_seen == resets_sent, $sformatf("%0d reset tokens came out, %0d went in",
-                                               resets_seen, resets_sent));
-    check(strobes_checked > resets_sent * 2 * (IdleOnTime - 2), $sformatf(
+    u_check.check(resets_seen == resets_sent, $sformatf(
+          "%0d reset tokens came out, %0d went in", resets_seen, resets_sent));
+    u_check.check(strobes_checked > resets_sent * 2 * (IdleOnTime - 2), $sformatf(
           "only %0d strobe steps checked", strobes_checked));
-    check(cycle < Watchdog, "cycle watchdog");
-    $display("timing reset checks: %0d passed, %0d failed, %0d strobe steps", passed, failed,
-             strobes_checked);
-    if (failed != 0) $fatal(1, "timing reset test failed");
-    $finish;
+    u_check.check(cycle < Watchdog, "cycle watchdog");
+    u_check.report("timing reset", "timing reset checks: ", $sformatf(
+                   ", %0d strobe steps", strobes_checked));
   end
 
   initial begin

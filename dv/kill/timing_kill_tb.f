@@ -3,4 +3,5 @@ rtl/common/cbm_pkg.sv
 rtl/demod/cbm_norm_pkg.sv
 rtl/common/cbm_add_pipe.sv
 rtl/demod/cbm_timing.sv
+dv/common/cbm_tb_checker.sv
 dv/kill/tb_timing_kill.sv
