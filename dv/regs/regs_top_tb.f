@@ -3,4 +3,6 @@
 +incdir+rtl/common
 dv/common/cbm_apb_master.sv
 dv/common/cbm_axis_sink.sv
+dv/common/cbm_tb_regs_pkg.sv
+dv/common/cbm_tb_checker.sv
 dv/regs/tb_regs_top.sv

@@ -1,5 +1,6 @@
 module tb_regs
   import cbm_pkg::*;
+  import cbm_tb_regs_pkg::*;
 ();
 
   timeunit 1ns; timeprecision 10ps;
@@ -14,31 +15,14 @@ module tb_regs
   localparam int unsigned FifoRecords = 8;
   localparam int unsigned WatchdogCycles = 400_000;
 
-  typedef struct {
-    string name;
-    int unsigned window;
-    logic [31:0] offset;
-    int unsigned access;
-    logic [31:0] reset;
-    bit has_reset;
-    logic [31:0] mask;
-  } reg_entry_t;
-
-  localparam int unsigned AccessRw = 0;
-  localparam int unsigned AccessSh = 1;
-  localparam int unsigned AccessRo = 2;
-  localparam int unsigned AccessW1c = 3;
-  localparam int unsigned AccessWc = 4;
-  localparam int unsigned AccessW1p = 5;
-
   `include "regmap.svh"
 
   logic clk = 1'b0;
   logic rst_n;
   int unsigned cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
+  // the clock stays here, because the stimulus draws from the process random streams, which
+  // are numbered in the order of the processes in this module
   always #1 clk = !clk;
 
   always @(posedge clk) begin
@@ -47,6 +31,8 @@ module tb_regs
       $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
     end
   end
+
+  cbm_tb_checker u_check (.cycle_i(cycle));
 
   // apb
   logic psel = 1'b0;
@@ -206,15 +192,6 @@ module tb_regs
     local_time.frac = NsFracW'(cycle) * 48'd7 + 48'h0000_8000_0000;
   end
 
-  function automatic void check(bit condition, string message);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", message);
-    end
-  endfunction
-
   // ram models
   logic [31:0] chz_mem[NumInputs][512];
   logic [31:0] mf_mem[256];
@@ -336,19 +313,19 @@ module tb_regs
     logic [31:0] unused;
     bit err;
     apb(1'b1, addr, data, 4'hF, unused, err);
-    check(!err, $sformatf("write 0x%04h gave PSLVERR", addr));
+    u_check.check(!err, $sformatf("write 0x%04h gave PSLVERR", addr));
   endtask
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data);
     bit err;
     apb(1'b0, addr, '0, 4'h0, data, err);
-    check(!err, $sformatf("read 0x%04h gave PSLVERR", addr));
+    u_check.check(!err, $sformatf("read 0x%04h gave PSLVERR", addr));
   endtask
 
   task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected, string what);
     logic [31:0] data;
     rd(addr, data);
-    check(data === expected, $sformatf(
+    u_check.check(data === expected, $sformatf(
           "%s: 0x%04h read 0x%08h, expected 0x%08h", what, addr, data, expected));
   endtask
 
@@ -357,32 +334,13 @@ module tb_regs
     logic [31:0] data;
     bit err;
     apb(write, addr, 32'hA5A5_5A5A, strb, data, err);
-    check(err, $sformatf(
+    u_check.check(err, $sformatf(
           "%s: %s 0x%04h completed without PSLVERR", what, write ? "write" : "read", addr));
   endtask
 
   task automatic idle(int unsigned cycles);
     repeat (cycles) @(negedge clk);
   endtask
-
-  // addresses
-  function automatic logic [15:0] window_base(int unsigned window, int unsigned index);
-    case (window)
-      0: return 16'h0000;
-      1: return 16'h0100 + 16'(index) * 16'h80;
-      2: return 16'h0400 + 16'(index) * 16'h80;
-      3: return 16'h0800;
-      4: return 16'h0900;
-      5: return 16'h0A00;
-      default: return 16'h0B00;
-    endcase
-  endfunction
-
-  function automatic int unsigned window_count(int unsigned window);
-    if (window == 1) return NumInputs;
-    if (window == 2) return NumChannels;
-    return 1;
-  endfunction
 
   localparam logic [15:0] AddrCommit = 16'h0008;
   localparam logic [15:0] AddrCfgView = 16'h000C;
@@ -401,13 +359,13 @@ module tb_regs
 
   task automatic test_reset_values();
     foreach (map[i]) begin
-      for (int unsigned k = 0; k < window_count(map[i].window); k++) begin
+      for (int unsigned k = 0; k < window_count(map[i].window, NumInputs, NumChannels); k++) begin
         logic [15:0] addr;
         logic [31:0] data;
         addr = window_base(map[i].window, k) + 16'(map[i].offset);
         rd(addr, data);
         if (map[i].has_reset) begin
-          check(data === map[i].reset, $sformatf(
+          u_check.check(data === map[i].reset, $sformatf(
                 "reset of %s[%0d] read 0x%08h, expected 0x%08h", map[i].name, k, data, map[i].reset
                 ));
         end
@@ -426,7 +384,7 @@ module tb_regs
     sel_before  = sel_cfg;
     dpll_before = dpll_cfg;
     foreach (map[i]) begin
-      for (int unsigned k = 0; k < window_count(map[i].window); k++) begin
+      for (int unsigned k = 0; k < window_count(map[i].window, NumInputs, NumChannels); k++) begin
         logic [15:0] addr;
         logic [31:0] data;
         logic [31:0] pattern;
@@ -444,7 +402,8 @@ module tb_regs
           end
           AccessRo: begin
             apb(1'b1, addr, pattern, 4'hF, data, err);
-            check(err, $sformatf("%s: write to a read-only register gave no PSLVERR", map[i].name));
+            u_check.check(err, $sformatf(
+                  "%s: write to a read-only register gave no PSLVERR", map[i].name));
             if (map[i].has_reset) expect_read(addr, map[i].reset, {map[i].name, " after write"});
           end
           AccessW1c, AccessWc: begin
@@ -458,13 +417,14 @@ module tb_regs
         endcase
       end
     end
-    check(chan_cfg[0] == cfg_before,
-          "shadow writes changed the channel configuration without a commit");
-    check(nco_cfg == nco_before,
-          "shadow writes changed the time NCO configuration without a commit");
-    check(sel_cfg == sel_before,
-          "shadow writes changed the selector configuration without a commit");
-    check(dpll_cfg == dpll_before, "shadow writes changed the loop configuration without a commit");
+    u_check.check(chan_cfg[0] == cfg_before,
+                  "shadow writes changed the channel configuration without a commit");
+    u_check.check(nco_cfg == nco_before,
+                  "shadow writes changed the time NCO configuration without a commit");
+    u_check.check(sel_cfg == sel_before,
+                  "shadow writes changed the selector configuration without a commit");
+    u_check.check(dpll_cfg == dpll_before,
+                  "shadow writes changed the loop configuration without a commit");
   endtask
 
   task automatic test_strobes();
@@ -472,7 +432,7 @@ module tb_regs
     bit err;
     wr(chan_addr(0, 8'h08), 32'h1122_3344);
     apb(1'b1, chan_addr(0, 8'h08), 32'hAABB_CCDD, 4'b0101, data, err);
-    check(!err, "partial write gave PSLVERR");
+    u_check.check(!err, "partial write gave PSLVERR");
     expect_read(chan_addr(0, 8'h08), 32'h11BB_33DD, "byte strobes");
     apb(1'b1, chan_addr(0, 8'h08), 32'h0, 4'b0000, data, err);
     expect_read(chan_addr(0, 8'h08), 32'h11BB_33DD, "empty strobe");
@@ -518,22 +478,22 @@ module tb_regs
     expect_error(1'b1, 16'h2000, 4'b0011, "partial RAM write");
     expect_error(1'b1, 16'h4000, 4'b1110, "partial RAM write");
     idle(10);
-    check(ram_requests == requests, "a partial RAM write reached the RAM");
+    u_check.check(ram_requests == requests, "a partial RAM write reached the RAM");
 
     // absent channels and channelizers read zero and ignore writes
     if (NumChannels < MaxChannels) begin
       apb(1'b1, chan_addr(NumChannels, 8'h04), 32'hFFFF_FFFF, 4'hF, data, err);
-      check(!err, "write to an absent channel gave PSLVERR");
+      u_check.check(!err, "write to an absent channel gave PSLVERR");
       expect_read(chan_addr(NumChannels, 8'h04), 32'h0, "absent channel");
       apb(1'b1, 16'h2000 + 16'(NumChannels) * 16'h80, 32'h1, 4'hF, data, err);
-      check(!err, "write to an absent channel's coefficients gave PSLVERR");
+      u_check.check(!err, "write to an absent channel's coefficients gave PSLVERR");
     end
     if (NumInputs < MaxInputs) begin
       expect_read(16'h0180, 32'h0, "absent channelizer");
       apb(1'b1, 16'h4800, 32'h1, 4'hF, data, err);
-      check(!err, "write to an absent channelizer's coefficients gave PSLVERR");
+      u_check.check(!err, "write to an absent channelizer's coefficients gave PSLVERR");
       idle(10);
-      check(ram_requests == requests, "an absent window reached a RAM");
+      u_check.check(ram_requests == requests, "an absent window reached a RAM");
     end
   endtask
 
@@ -551,7 +511,7 @@ module tb_regs
         addresses.push_back(16'h4000 + 16'(n) * 16'h800 + 16'(tap) * 4);
         expected.push_back($urandom());
         wr(addresses[$], expected[$]);
-        check(last_ram_addr == RamAddrW'(tap), $sformatf(
+        u_check.check(last_ram_addr == RamAddrW'(tap), $sformatf(
               "window RAM %0d tap %0d went to 0x%0h", n, tap, last_ram_addr));
       end
     end
@@ -561,7 +521,7 @@ module tb_regs
         addresses.push_back(16'h2000 + 16'(c) * 16'h80 + 16'(t) * 4);
         expected.push_back($urandom());
         wr(addresses[$], expected[$]);
-        check(last_ram_addr == RamAddrW'(c * 32 + t), $sformatf(
+        u_check.check(last_ram_addr == RamAddrW'(c * 32 + t), $sformatf(
               "matched filter %0d tap %0d went to 0x%0h", c, t, last_ram_addr));
       end
     end
@@ -570,9 +530,9 @@ module tb_regs
     // a forbidden access ends in PSLVERR and changes nothing
     ram_forbid = 1'b1;
     apb(1'b1, addresses[0], 32'h0BAD_0BAD, 4'hF, data, err);
-    check(err, "forbidden RAM write gave no PSLVERR");
+    u_check.check(err, "forbidden RAM write gave no PSLVERR");
     apb(1'b0, addresses[0], '0, 4'h0, data, err);
-    check(err, "forbidden RAM read gave no PSLVERR");
+    u_check.check(err, "forbidden RAM read gave no PSLVERR");
     ram_forbid = 1'b0;
     expect_read(addresses[0], expected[0], "RAM after a forbidden write");
     ram_delay = 3;
@@ -587,42 +547,45 @@ module tb_regs
     wr(16'h0800, 32'h0001_2345);
     wr(16'h0904, 32'h0000_0777);
     wr(16'h0900, 32'h0000_0301);
-    check(chan_cfg[0].bin == 5'd1, "bin changed before the commit");
-    check(sel_cfg.outlier_thresh == 32'h000A_0000 && dpll_cfg.kp == 32'h0689_705F &&
-              !dpll_cfg.enable,
-          "selector or loop configuration changed before the commit");
+    u_check.check(chan_cfg[0].bin == 5'd1, "bin changed before the commit");
+    u_check.check(
+        sel_cfg.outlier_thresh == 32'h000A_0000 && dpll_cfg.kp == 32'h0689_705F && !dpll_cfg.enable,
+        "selector or loop configuration changed before the commit");
     fork
       wr(AddrCommit, 32'h2);
       begin
         @(negedge clk);
-        check(chan_cfg[0].bin == 5'd1, "commit now landed at the write's own edge");
+        u_check.check(chan_cfg[0].bin == 5'd1, "commit now landed at the write's own edge");
         @(negedge clk);
-        check(chan_cfg[0].bin == 5'd7, "commit now did not land in the next cycle");
-        check(chan_cfg[0].tune == 32'h1234_5678, "tune not committed");
-        check(nco_cfg.epoch_period == 30'd500_000, "NCO epoch period not committed");
-        check(sel_cfg.outlier_thresh == 32'h0001_2345, "selector threshold not committed");
-        check(dpll_cfg.kp == 32'h777 && dpll_cfg.enable && dpll_cfg.hold_avg_shift == 4'd3,
-              "loop configuration not committed");
-        check(chan_retune[0] === 1'b1, "no retune pulse with the new configuration");
+        u_check.check(chan_cfg[0].bin == 5'd7, "commit now did not land in the next cycle");
+        u_check.check(chan_cfg[0].tune == 32'h1234_5678, "tune not committed");
+        u_check.check(nco_cfg.epoch_period == 30'd500_000, "NCO epoch period not committed");
+        u_check.check(sel_cfg.outlier_thresh == 32'h0001_2345, "selector threshold not committed");
+        u_check.check(dpll_cfg.kp == 32'h777 && dpll_cfg.enable && dpll_cfg.hold_avg_shift == 4'd3,
+                      "loop configuration not committed");
+        u_check.check(chan_retune[0] === 1'b1, "no retune pulse with the new configuration");
       end
     join
     idle(2);
-    check(chan_retune_pulses[0] == 1, "retune pulses on channel 0 != 1");
-    if (NumChannels > 1) check(chan_retune_pulses[1] == 0, "retune on an unchanged channel");
+    u_check.check(chan_retune_pulses[0] == 1, "retune pulses on channel 0 != 1");
+    if (NumChannels > 1) begin
+      u_check.check(chan_retune_pulses[1] == 0, "retune on an unchanged channel");
+    end
 
     // gains alone give no retune
     wr(chan_addr(0, 8'h18), 32'h0010_0020);
     wr(AddrCommit, 32'h2);
     idle(3);
-    check(chan_cfg[0].tr_kp == 16'h0020 && chan_cfg[0].tr_ki == 16'h0010, "gains not committed");
-    check(chan_retune_pulses[0] == 1, "retune pulse for a gain change");
+    u_check.check(chan_cfg[0].tr_kp == 16'h0020 && chan_cfg[0].tr_ki == 16'h0010,
+                  "gains not committed");
+    u_check.check(chan_retune_pulses[0] == 1, "retune pulse for a gain change");
 
     // armed commit waits for the tick
     wr(chan_addr(0, 8'h04), 32'h0001_0900);
     wr(AddrCommit, 32'h1);
     expect_read(AddrCommit, 32'h1, "armed flag");
     idle(20);
-    check(chan_cfg[0].bin == 5'd7, "armed commit landed without a tick");
+    u_check.check(chan_cfg[0].bin == 5'd7, "armed commit landed without a tick");
 
     // a jam with no tick leaves the commit armed
     @(negedge clk);
@@ -630,7 +593,7 @@ module tb_regs
     @(negedge clk);
     time_events.jam = 1'b0;
     idle(20);
-    check(chan_cfg[0].bin == 5'd7, "armed commit landed at a jam");
+    u_check.check(chan_cfg[0].bin == 5'd7, "armed commit landed at a jam");
     expect_read(AddrCommit, 32'h1, "armed across a jam");
     wr(AddrIntStatus, 32'hFFFF_FFFF);
 
@@ -639,10 +602,10 @@ module tb_regs
     @(negedge clk);
     epoch_tick = 1'b0;
     @(negedge clk);
-    check(chan_cfg[0].bin == 5'd9, "armed commit did not land at the tick");
+    u_check.check(chan_cfg[0].bin == 5'd9, "armed commit did not land at the tick");
     expect_read(AddrCommit, 32'h0, "armed flag after the commit");
     expect_read(AddrIntStatus, 32'h0000_0080, "commit interrupt");
-    check(chan_retune_pulses[0] == 2, "no retune at the tick commit");
+    u_check.check(chan_retune_pulses[0] == 2, "no retune at the tick commit");
 
     // a shadow write in the commit cycle lands after the copy
     wr(chan_addr(0, 8'h08), 32'hAAAA_0001);
@@ -656,7 +619,7 @@ module tb_regs
       end
     join
     idle(2);
-    check(chan_cfg[0].tune == 32'hAAAA_0001, $sformatf(
+    u_check.check(chan_cfg[0].tune == 32'hAAAA_0001, $sformatf(
           "commit-cycle write: active tune 0x%08h, expected the older shadow", chan_cfg[0].tune));
     expect_read(chan_addr(0, 8'h08), 32'hBBBB_0002, "commit-cycle write kept in the shadow");
     wr(AddrCfgView, 32'h1);
@@ -668,7 +631,8 @@ module tb_regs
     @(negedge clk);
     epoch_tick = 1'b0;
     idle(2);
-    check(chan_cfg[0].tune == 32'hBBBB_0002, "commit-cycle write not applied at the next commit");
+    u_check.check(chan_cfg[0].tune == 32'hBBBB_0002,
+                  "commit-cycle write not applied at the next commit");
 
     // arming in the tick's cycle waits for the next tick
     wr(chan_addr(0, 8'h08), 32'hCCCC_0003);
@@ -681,22 +645,22 @@ module tb_regs
       end
     join
     idle(2);
-    check(chan_cfg[0].tune == 32'hBBBB_0002, "commit landed at a tick in the arming cycle");
+    u_check.check(chan_cfg[0].tune == 32'hBBBB_0002, "commit landed at a tick in the arming cycle");
     expect_read(AddrCommit, 32'h1, "still armed");
     wr(AddrCommit, 32'h2);
     idle(2);
-    check(chan_cfg[0].tune == 32'hCCCC_0003, "commit now did not land");
+    u_check.check(chan_cfg[0].tune == 32'hCCCC_0003, "commit now did not land");
     expect_read(AddrCommit, 32'h0, "commit now disarms");
 
     // enable acts at once
     wr(chan_addr(0, 8'h00), 32'h1);
     idle(1);
-    check(chan_cfg[0].enable === 1'b1, "channel enable not immediate");
+    u_check.check(chan_cfg[0].enable === 1'b1, "channel enable not immediate");
     wr(chan_addr(0, 8'h00), 32'h0);
     wr(16'h0100, 32'h0000_0A01);
     idle(1);
-    check(chz_cfg[0].enable && !chz_cfg[0].dc_enable && chz_cfg[0].dc_shift == 5'd10,
-          "channelizer control not immediate");
+    u_check.check(chz_cfg[0].enable && !chz_cfg[0].dc_enable && chz_cfg[0].dc_shift == 5'd10,
+                  "channelizer control not immediate");
     wr(16'h0100, 32'h0000_1002);
     wr(AddrIntStatus, 32'hFFFF_FFFF);
   endtask
@@ -710,11 +674,13 @@ module tb_regs
     before_dpll = dpll_reset_pulses;
     wr(AddrSoftReset, 32'h0001_0000 | (32'h1 << (8 + NumChannels - 1)) | 32'h1);
     idle(3);
-    check(chz_reset_pulses[0] == before_chz + 1, "channelizer soft reset is not one pulse");
-    check(chan_reset_pulses[NumChannels-1] == before_chan + 1,
-          "channel soft reset is not one pulse");
-    check(dpll_reset_pulses == before_dpll + 1, "loop soft reset is not one pulse");
-    if (NumChannels > 1) check(chan_reset_pulses[0] == 0, "soft reset reached another channel");
+    u_check.check(chz_reset_pulses[0] == before_chz + 1, "channelizer soft reset is not one pulse");
+    u_check.check(chan_reset_pulses[NumChannels-1] == before_chan + 1,
+                  "channel soft reset is not one pulse");
+    u_check.check(dpll_reset_pulses == before_dpll + 1, "loop soft reset is not one pulse");
+    if (NumChannels > 1) begin
+      u_check.check(chan_reset_pulses[0] == 0, "soft reset reached another channel");
+    end
   endtask
 
   task automatic pulse_chan_event(int unsigned c, int unsigned which);
@@ -835,13 +801,13 @@ module tb_regs
     wr(AddrIntStatus, 32'hFFFF_FFFF);
     wr(AddrIntEnable, 32'h1 << (24 + NumChannels - 1));
     idle(2);
-    check(irq === 1'b0, "irq with no saturation");
+    u_check.check(irq === 1'b0, "irq with no saturation");
     @(negedge clk);
     demod_events[NumChannels-1].mf_saturation = 1'b1;
     @(negedge clk);
     demod_events[NumChannels-1] = '0;
     idle(2);
-    check(irq === 1'b1, "irq not raised by a matched filter saturation");
+    u_check.check(irq === 1'b1, "irq not raised by a matched filter saturation");
     wr(AddrIntStatus, 32'hFFFF_FFFF);
     wr(AddrIntEnable, 32'h0);
     wr(chan_addr(NumChannels - 1, 8'h38), 32'hFFFF_FFFF);
@@ -850,7 +816,7 @@ module tb_regs
   task automatic test_interrupts();
     wr(AddrIntStatus, 32'hFFFF_FFFF);
     expect_read(AddrIntStatus, 32'h0, "status clear");
-    check(irq === 1'b0, "irq with nothing pending");
+    u_check.check(irq === 1'b0, "irq with nothing pending");
 
     @(negedge clk);
     time_events.ref_lost = 1'b1;
@@ -859,11 +825,11 @@ module tb_regs
     time_events.ref_lost = 1'b0;
     chan_events[NumChannels-1] = '0;
     idle(3);
-    check(irq === 1'b0, "irq with the sources disabled");
+    u_check.check(irq === 1'b0, "irq with the sources disabled");
     expect_read(AddrIntStatus, 32'h2 | (32'h1 << (16 + NumChannels - 1)), "status bits");
     wr(AddrIntEnable, 32'h0000_0002);
     idle(2);
-    check(irq === 1'b1, "irq not raised for an enabled bit");
+    u_check.check(irq === 1'b1, "irq not raised for an enabled bit");
 
     // an event in the cycle of its clear keeps the bit
     fork
@@ -878,7 +844,7 @@ module tb_regs
     wr(AddrIntStatus, 32'h0000_0002);
     expect_read(AddrIntStatus, 32'h1 << (16 + NumChannels - 1), "W1C of one bit");
     idle(2);
-    check(irq === 1'b0, "irq not released after the clear");
+    u_check.check(irq === 1'b0, "irq not released after the clear");
     wr(AddrIntStatus, 32'hFFFF_FFFF);
     wr(AddrIntEnable, 32'h0);
   endtask
@@ -897,7 +863,7 @@ module tb_regs
     rd(16'h0A2C, frac_lo);
     rd(16'h0A30, frac_hi);
     at = longint'(ns) / 3;
-    check(
+    u_check.check(
         {sec_hi[15:0], sec_lo} == 48'(at) * 48'd5 + 48'h1234_0000_0000 &&
           {frac_hi[15:0], frac_lo} == 48'(at) * 48'd7 + 48'h0000_8000_0000,
         "local time words are not from one cycle");
@@ -990,11 +956,11 @@ module tb_regs
     wr(16'h0A48, 32'h0000_4567);
     wr(16'h0A4C, 32'h1111_2222);
     wr(16'h0A50, 32'h0000_3333);
-    check(time_load_pulses == loads, "time load without its bit");
+    u_check.check(time_load_pulses == loads, "time load without its bit");
     wr(16'h0A54, 32'h1);
     idle(2);
-    check(time_load_pulses == loads + 1, "time load is not one pulse");
-    check(
+    u_check.check(time_load_pulses == loads + 1, "time load is not one pulse");
+    u_check.check(
         time_load_value.sec == 48'h4567_89AB_CDEF && time_load_value.ns == 30'd123_456_789 &&
           time_load_value.frac == 48'h3333_1111_2222,
         "time load value");
@@ -1002,8 +968,8 @@ module tb_regs
     wr(16'h0964, 32'h8000_0001);
     wr(16'h0968, 32'h1);
     idle(2);
-    check(preload_pulses == preloads + 1, "preload is not one pulse");
-    check(integ_preload_value == 64'h8000_0001_DDDD_EEEE, "preload value");
+    u_check.check(preload_pulses == preloads + 1, "preload is not one pulse");
+    u_check.check(integ_preload_value == 64'h8000_0001_DDDD_EEEE, "preload value");
   endtask
 
   // record stream
@@ -1015,41 +981,6 @@ module tb_regs
   logic [AxisDataW-1:0] first_beat;
   bit stream_check = 1'b1;
 
-  // the beat layout of the specification, written out field by field
-  function automatic logic [2*AxisDataW-1:0] pack(epoch_record_t r);
-    logic [2*AxisDataW-1:0] bits;
-    bits = '0;
-    bits[2:0] = r.channel;
-    bits[6:3] = r.gen;
-    bits[7] = r.crc_ok;
-    bits[8] = r.polarity;
-    bits[9] = r.slip;
-    bits[10] = r.car_lock;
-    bits[11] = r.sym_lock;
-    bits[12] = r.frame_lock;
-    bits[28:13] = r.esn0;
-    bits[44:29] = r.crc_rx;
-    bits[51:45] = r.timecode.status[6:0];
-    bits[53:52] = r.timecode.leap;
-    bits[69:54] = r.timecode.ref_id;
-    bits[79:70] = r.timecode.index;
-    bits[127:80] = r.timecode.sec;
-    bits[143:128] = r.toa.frac;
-    bits[173:144] = r.toa.ns;
-    bits[221:174] = r.toa.sec;
-    bits[253:222] = r.epoch_count;
-    bits[254] = r.toa_valid;
-    return bits;
-  endfunction
-
-  function automatic epoch_record_t random_record();
-    epoch_record_t r;
-    logic [32*9-1:0] raw;
-    for (int i = 0; i < 9; i++) raw[32*i+:32] = $urandom();
-    r = raw[$bits(epoch_record_t)-1:0];
-    return r;
-  endfunction
-
   always @(posedge clk) begin
     if (!rst_n) begin
       model_level <= 0;
@@ -1059,7 +990,7 @@ module tb_regs
       level = model_level;
       if (record_valid) begin
         if (level < FifoRecords) begin
-          expected_records.push_back(pack(record));
+          expected_records.push_back(pack_record(record));
           level++;
         end else begin
           expected_drops++;
@@ -1067,32 +998,21 @@ module tb_regs
       end
       if (tvalid && tready) begin
         if (beat == 0) begin
-          if (tlast !== 1'b0) begin
-            failed++;
-            $error("TLAST on the first beat");
-          end
+          if (tlast !== 1'b0) u_check.fail("TLAST on the first beat");
           first_beat = tdata;
           beat <= 1;
         end else begin
-          if (tlast !== 1'b1) begin
-            failed++;
-            $error("no TLAST on the second beat");
-          end
+          if (tlast !== 1'b1) u_check.fail("no TLAST on the second beat");
           beat <= 0;
           level--;
           received++;
           if (expected_records.size() == 0) begin
-            failed++;
-            $error("record with none expected");
+            u_check.fail("record with none expected");
           end else begin
             logic [2*AxisDataW-1:0] expected;
             expected = expected_records.pop_front();
-            if ({tdata, first_beat} !== expected) begin
-              failed++;
-              $error("record %0d: got %h, expected %h", received, {tdata, first_beat}, expected);
-            end else begin
-              passed++;
-            end
+            u_check.check({tdata, first_beat} === expected, $sformatf(
+                  "record %0d: got %h, expected %h", received, {tdata, first_beat}, expected));
           end
         end
       end
@@ -1109,8 +1029,7 @@ module tb_regs
       held <= 1'b0;
     end else begin
       if (held && (!tvalid || tdata !== held_data || tlast !== held_last)) begin
-        failed++;
-        $error("stream changed while waiting for TREADY");
+        u_check.fail("stream changed while waiting for TREADY");
       end
       held <= tvalid && !tready;
       held_data <= tdata;
@@ -1156,15 +1075,15 @@ module tb_regs
     end
     record_valid = 1'b0;
     idle(3);
-    check(expected_drops == expected_before + 3, "model disagrees on the drop count");
+    u_check.check(expected_drops == expected_before + 3, "model disagrees on the drop count");
     expect_read(AddrRecDrop, drops_before + 3, "drop counter after a full FIFO");
     expect_read(AddrIntStatus, 32'h0000_0040, "drop interrupt");
-    check(tvalid === 1'b1 && tlast === 1'b0, "full FIFO not offering its first beat");
+    u_check.check(tvalid === 1'b1 && tlast === 1'b0, "full FIFO not offering its first beat");
     tready = 1'b1;
     repeat (2 * FifoRecords + 2) @(negedge clk);
     tready = 1'b0;
-    check(expected_records.size() == 0, "records left after draining a full FIFO");
-    check(tvalid === 1'b0, "stream still valid after draining");
+    u_check.check(expected_records.size() == 0, "records left after draining a full FIFO");
+    u_check.check(tvalid === 1'b0, "stream still valid after draining");
     wr(AddrRecDrop, 32'h0);
     wr(AddrIntStatus, 32'hFFFF_FFFF);
   endtask
@@ -1197,13 +1116,14 @@ module tb_regs
       end
     join
     idle(5);
-    check(pready === 1'b0, "RAM access completed too early");
+    u_check.check(pready === 1'b0, "RAM access completed too early");
 
     // reset asserted between edges, held for a few cycles
     #0.5;
     rst_n = 1'b0;
     #0.1;
-    check(pready === 1'b0 && tvalid === 1'b0 && irq === 1'b0, "outputs not quiet at once in reset");
+    u_check.check(pready === 1'b0 && tvalid === 1'b0 && irq === 1'b0,
+                  "outputs not quiet at once in reset");
     psel = 1'b0;
     penable = 1'b0;
     tready = 1'b1;
@@ -1211,7 +1131,7 @@ module tb_regs
     received_before = received;
     repeat (4) begin
       @(negedge clk);
-      check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
+      u_check.check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
     end
     ram_delay = 2;
 
@@ -1228,14 +1148,14 @@ module tb_regs
         record_valid = 1'b0;
       end
     join
-    check(!err && data == 32'h4342_4D01, "first access after reset");
+    u_check.check(!err && data == 32'h4342_4D01, "first access after reset");
     // pushed at the first edge out of reset, its beats leave at the next two edges
     @(negedge clk);
-    check(received == received_before + 1 && expected_records.size() == 0,
-          "record pushed in the first cycle after reset not delivered two cycles later");
+    u_check.check(received == received_before + 1 && expected_records.size() == 0,
+                  "record pushed in the first cycle after reset not delivered two cycles later");
     expect_read(chan_addr(0, 8'h04), 32'h0001_0100, "register back at its reset value");
     expect_read(AddrIntEnable, 32'h0, "interrupt enable back at reset");
-    check(chan_cfg[0].bin == 5'd1, "configuration output not reset");
+    u_check.check(chan_cfg[0].bin == 5'd1, "configuration output not reset");
     tready = 1'b0;
   endtask
 
@@ -1349,7 +1269,7 @@ module tb_regs
     foreach (mf_mem[t]) mf_mem[t] = '0;
 
     repeat (3) @(negedge clk);
-    check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
+    u_check.check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
     rst_n = 1'b1;
     @(negedge clk);
 
@@ -1357,9 +1277,7 @@ module tb_regs
     wait (stage == 17);
     idle(5);
     $display("register map: %0d registers from the header", map.size());
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "register block test failed");
-    $finish;
+    u_check.report("register block");
   end
 
 endmodule

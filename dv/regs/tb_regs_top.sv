@@ -1,5 +1,6 @@
 module tb_regs_top
   import cbm_pkg::*;
+  import cbm_tb_regs_pkg::*;
 ();
 
   timeunit 1ns; timeprecision 10ps;
@@ -9,22 +10,6 @@ module tb_regs_top
   localparam int unsigned FifoRecords = 8;
   localparam int unsigned ResetSyncCycles = 2;
   localparam int unsigned WatchdogCycles = 200_000;
-
-  typedef struct {
-    string name;
-    int unsigned window;
-    logic [31:0] offset;
-    int unsigned access;
-    logic [31:0] reset;
-    bit has_reset;
-    logic [31:0] mask;
-  } reg_entry_t;
-
-  localparam int unsigned AccessRw = 0;
-  localparam int unsigned AccessSh = 1;
-  localparam int unsigned AccessRo = 2;
-  localparam int unsigned AccessW1c = 3;
-  localparam int unsigned AccessWc = 4;
 
   `include "regmap.svh"
 
@@ -53,15 +38,17 @@ module tb_regs_top
   logic clk = 1'b0;
   logic rst_n;
   int unsigned cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
+  // the clock stays here, because the stimulus draws from the process random streams, which
+  // are numbered in the order of the processes in this module
   always #1 clk = !clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
   end
+
+  cbm_tb_checker u_check (.cycle_i(cycle));
 
   logic psel;
   logic penable;
@@ -144,15 +131,6 @@ module tb_regs_top
     force dut.u_top.u_record.record_valid_i = inject_valid;
   end
 
-  function automatic void check(bit condition, string message);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", message);
-    end
-  endfunction
-
   task automatic idle(int unsigned cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -160,19 +138,19 @@ module tb_regs_top
   task automatic wr(input logic [15:0] addr, input logic [31:0] data);
     logic err;
     u_apb.write_err(addr, data, 4'hF, err);
-    check(!err, $sformatf("write 0x%04h gave PSLVERR", addr));
+    u_check.check(!err, $sformatf("write 0x%04h gave PSLVERR", addr));
   endtask
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data);
     logic err;
     u_apb.read(addr, data, err);
-    check(!err, $sformatf("read 0x%04h gave PSLVERR", addr));
+    u_check.check(!err, $sformatf("read 0x%04h gave PSLVERR", addr));
   endtask
 
   task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected, string what);
     logic [31:0] data;
     rd(addr, data);
-    check(data === expected, $sformatf(
+    u_check.check(data === expected, $sformatf(
           "%s: 0x%04h read 0x%08h, expected 0x%08h", what, addr, data, expected));
   endtask
 
@@ -182,60 +160,9 @@ module tb_regs_top
     logic err;
     if (write) u_apb.write_err(addr, 32'h0001_0001, strb, err);
     else u_apb.read(addr, data, err);
-    check(err === 1'b1, $sformatf(
+    u_check.check(err === 1'b1, $sformatf(
           "%s: %s 0x%04h completed without PSLVERR", what, write ? "write" : "read", addr));
   endtask
-
-  function automatic logic [15:0] window_base(int unsigned window, int unsigned index);
-    case (window)
-      0: return 16'h0000;
-      1: return 16'h0100 + 16'(index) * 16'h80;
-      2: return 16'h0400 + 16'(index) * 16'h80;
-      3: return 16'h0800;
-      4: return 16'h0900;
-      5: return 16'h0A00;
-      default: return 16'h0B00;
-    endcase
-  endfunction
-
-  function automatic int unsigned window_count(int unsigned window);
-    if (window == 1) return NumInputs;
-    if (window == 2) return NumChannels;
-    return 1;
-  endfunction
-
-  // the beat layout of the specification
-  function automatic logic [2*AxisDataW-1:0] pack(epoch_record_t r);
-    logic [2*AxisDataW-1:0] bits;
-    bits = '0;
-    bits[2:0] = r.channel;
-    bits[6:3] = r.gen;
-    bits[7] = r.crc_ok;
-    bits[8] = r.polarity;
-    bits[9] = r.slip;
-    bits[10] = r.car_lock;
-    bits[11] = r.sym_lock;
-    bits[12] = r.frame_lock;
-    bits[28:13] = r.esn0;
-    bits[44:29] = r.crc_rx;
-    bits[51:45] = r.timecode.status[6:0];
-    bits[53:52] = r.timecode.leap;
-    bits[69:54] = r.timecode.ref_id;
-    bits[79:70] = r.timecode.index;
-    bits[127:80] = r.timecode.sec;
-    bits[143:128] = r.toa.frac;
-    bits[173:144] = r.toa.ns;
-    bits[221:174] = r.toa.sec;
-    bits[253:222] = r.epoch_count;
-    bits[254] = r.toa_valid;
-    return bits;
-  endfunction
-
-  function automatic epoch_record_t random_record();
-    logic [32*9-1:0] raw;
-    for (int i = 0; i < 9; i++) raw[32*i+:32] = $urandom();
-    return raw[$bits(epoch_record_t)-1:0];
-  endfunction
 
   logic [2*AxisDataW-1:0] sent[$];
 
@@ -244,21 +171,22 @@ module tb_regs_top
       inject_record <= random_record();
       inject_valid  <= 1'b1;
       @(posedge clk);
-      sent.push_back(pack(inject_record));
+      sent.push_back(pack_record(inject_record));
     end
     inject_valid <= 1'b0;
   endtask
 
   task automatic compare_records(string what);
-    check(u_sink.records.size() == sent.size(), $sformatf(
+    u_check.check(u_sink.records.size() == sent.size(), $sformatf(
           "%s: %0d records received, %0d expected", what, u_sink.records.size(), sent.size()));
     while (u_sink.records.size() > 0 && sent.size() > 0) begin
       logic [2*AxisDataW-1:0] got;
       logic [2*AxisDataW-1:0] expected;
       got = u_sink.records.pop_front();
       expected = sent.pop_front();
-      check(got === expected, $sformatf("%s: record %h, expected %h", what, got, expected));
-      check(u_sink.record_beats.pop_front() == 2, $sformatf("%s: record not of two beats", what));
+      u_check.check(got === expected, $sformatf("%s: record %h, expected %h", what, got, expected));
+      u_check.check(u_sink.record_beats.pop_front() == 2, $sformatf(
+            "%s: record not of two beats", what));
     end
     sent.delete();
     u_sink.flush();
@@ -269,7 +197,7 @@ module tb_regs_top
 
   task automatic test_reset_and_access();
     foreach (map[i]) begin
-      for (int unsigned k = 0; k < window_count(map[i].window); k++) begin
+      for (int unsigned k = 0; k < window_count(map[i].window, NumInputs, NumChannels); k++) begin
         logic [15:0] addr;
         logic [31:0] data;
         logic [31:0] pattern;
@@ -277,7 +205,7 @@ module tb_regs_top
         addr = window_base(map[i].window, k) + 16'(map[i].offset);
         rd(addr, data);
         if (map[i].has_reset) begin
-          check(data === map[i].reset, $sformatf(
+          u_check.check(data === map[i].reset, $sformatf(
                 "reset of %s[%0d] read 0x%08h, expected 0x%08h", map[i].name, k, data, map[i].reset
                 ));
         end
@@ -290,7 +218,7 @@ module tb_regs_top
           end
           AccessRo: begin
             u_apb.write_err(addr, pattern, 4'hF, err);
-            check(err === 1'b1, $sformatf(
+            u_check.check(err === 1'b1, $sformatf(
                   "%s: write to a read-only register gave no PSLVERR", map[i].name));
           end
           AccessW1c, AccessWc: wr(addr, 32'hFFFF_FFFF);
@@ -349,7 +277,7 @@ module tb_regs_top
     expect_read(AddrMfCoef + 16'd8, 32'h0000_0567,
                 "matched-filter coefficient after a refused write");
     rd(AddrId, data);
-    check(data == 32'h4342_4D01, "identifier after the error cases");
+    u_check.check(data == 32'h4342_4D01, "identifier after the error cases");
   endtask
 
   task automatic test_commit();
@@ -372,8 +300,10 @@ module tb_regs_top
       rd(AddrIntStatus, data);
       waited++;
     end while (!(data & IntCommit) && waited < 3000);
-    check((data & IntCommit) != 0, "armed commit did not land at the epoch tick after the load");
-    check((data & IntTimeLoad) != 0, "software time load not reported in the interrupt status");
+    u_check.check((data & IntCommit) != 0,
+                  "armed commit did not land at the epoch tick after the load");
+    u_check.check((data & IntTimeLoad) != 0,
+                  "software time load not reported in the interrupt status");
     expect_read(AddrNcoJamCount, 32'd1, "jam count after one software load");
     expect_read(AddrCommit, 32'h0, "armed flag after the tick");
     expect_read(AddrChanTune, 32'h1357_9BDF, "active tune after the tick");
@@ -411,20 +341,20 @@ module tb_regs_top
     idle(4);
     expect_read(AddrRecDrop, 32'd3, "drop counter");
     expect_read(AddrIntStatus, IntRecordDrop, "drop interrupt");
-    check(irq === 1'b1, "no interrupt for a dropped record");
+    u_check.check(irq === 1'b1, "no interrupt for a dropped record");
     u_sink.ready_percent = 100;
     while (u_sink.records.size() < sent.size()) @(posedge clk);
     idle(4);
     compare_records("full FIFO");
-    check(rec_tvalid === 1'b0, "stream valid after the FIFO drained");
+    u_check.check(rec_tvalid === 1'b0, "stream valid after the FIFO drained");
     wr(AddrRecDrop, 32'h0);
     wr(AddrIntStatus, 32'hFFFF_FFFF);
     wr(AddrIntEnable, 32'h0);
     idle(2);
-    check(irq === 1'b0, "interrupt after the clear");
+    u_check.check(irq === 1'b0, "interrupt after the clear");
     rd(AddrRecDrop, data);
     drops = data;
-    check(drops == 0, "drop counter not cleared");
+    u_check.check(drops == 0, "drop counter not cleared");
   endtask
 
   // the block reset between edges, in the middle of an access and with records queued
@@ -447,15 +377,15 @@ module tb_regs_top
     force dut.penable_i = 1'b1;
     @(posedge clk);
     #0.6;
-    check(pready === 1'b0, "coefficient read done before the reset");
+    u_check.check(pready === 1'b0, "coefficient read done before the reset");
     rst_n = 1'b0;
     #0.2;
-    check(pready === 1'b0 && rec_tvalid === 1'b0 && irq === 1'b0,
-          "outputs not quiet at once in reset");
+    u_check.check(pready === 1'b0 && rec_tvalid === 1'b0 && irq === 1'b0,
+                  "outputs not quiet at once in reset");
     sent.delete();
     repeat (3) begin
       @(posedge clk);
-      check(pready === 1'b0 && rec_tvalid === 1'b0, "PREADY or TVALID high in reset");
+      u_check.check(pready === 1'b0 && rec_tvalid === 1'b0, "PREADY or TVALID high in reset");
     end
     release dut.psel_i;
     release dut.penable_i;
@@ -473,10 +403,10 @@ module tb_regs_top
       inject(1);
       begin
         @(negedge clk);
-        check(dut.u_top.rst_n === 1'b1, "synchronized reset not released when expected");
+        u_check.check(dut.u_top.rst_n === 1'b1, "synchronized reset not released when expected");
       end
     join
-    check(err === 1'b0 && data == 32'h4342_4D01, "access in the first cycle after reset");
+    u_check.check(err === 1'b0 && data == 32'h4342_4D01, "access in the first cycle after reset");
     idle(3);
     compare_records("first cycle after reset");
     expect_read(AddrChanRoute, 32'h0001_0100, "register back at its reset value");
@@ -503,9 +433,9 @@ module tb_regs_top
         end
       end
     join
-    check(early_ready == 0, "PREADY before the synchronized release");
-    check(err === 1'b0 && data == 32'h4342_4D01, "access started before the release");
-    check(u_apb.timeout_count == 0, "access started before the release hung the bus");
+    u_check.check(early_ready == 0, "PREADY before the synchronized release");
+    u_check.check(err === 1'b0 && data == 32'h4342_4D01, "access started before the release");
+    u_check.check(u_apb.timeout_count == 0, "access started before the release hung the bus");
   endtask
 
   int unsigned stage = 0;
@@ -551,18 +481,16 @@ module tb_regs_top
     rst_n = 1'b0;
     load_register_map(map);
     repeat (3) @(posedge clk);
-    check(pready === 1'b0 && rec_tvalid === 1'b0, "PREADY or TVALID high in reset");
+    u_check.check(pready === 1'b0 && rec_tvalid === 1'b0, "PREADY or TVALID high in reset");
     rst_n <= 1'b1;
     repeat (ResetSyncCycles + 1) @(posedge clk);
     stage = 1;
     wait (stage == 6);
     idle(5);
-    check(u_apb.timeout_count == 0, "APB time-out");
-    check(u_sink.error_count == 0, "stream protocol fault");
+    u_check.check(u_apb.timeout_count == 0, "APB time-out");
+    u_check.check(u_sink.error_count == 0, "stream protocol fault");
     $display("register map: %0d registers from the header", map.size());
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "top-level register test failed");
-    $finish;
+    u_check.report("top-level register");
   end
 
 endmodule
