@@ -16,15 +16,17 @@ Failing tests
      - Reason
    * - ``rx_level_m4`` to ``rx_level_p4``, ``rx_sync_0db_inv``, ``rx_large_acq_1m25``,
        ``rx_large_acq_2m5``, ``rx_large_acq_5m``
-     - At 6 dB Es/N0 one channel's first frame with a passing CRC comes one to three epochs
-       after the four-epoch limit, in the block and in the reference model alike. These
-       tests enable the channels up to about 400 symbols before the carrier starts, and on
-       noise alone the frequency-locked aid walks the frequency integrator far from zero
-       (to -416 kHz in one 5 MBd run), so the loop must first return from there or wait for
-       the restart after 1,024 ready strobes. Frame lock also needs a passing CRC, and at
-       exactly 6 dB 23.5% of frames fail theirs. The nine level runs share one seed and
-       one noise record, so they show one such acquisition nine times. A signal-presence
-       rule for the aid is not built.
+     - At 6 dB Es/N0 one channel's first frame with a passing CRC comes one or two epochs
+       after the four-epoch limit, in the block and in the reference model alike. Frame lock
+       waits for a passing CRC. In every late channel the frames decoded with carrier and
+       symbol lock before the limit fail their CRC with one to three bit errors, at the same
+       bits in the block and the model. The nine level runs share one seed and one noise
+       record, so they show one acquisition nine times, and they and ``rx_large_acq_1m25``
+       would miss even with lock at the first sync word. In ``rx_sync_0db_inv`` carrier lock
+       comes about 90 symbols after the first sync word. In ``rx_large_acq_2m5`` symbol lock
+       is set on the noise before onset and regained about 500 symbols after it. In
+       ``rx_large_acq_5m`` the frequency-locked aid has walked ``F`` to -400 kHz on the noise
+       before onset, which is the one miss caused by the walk.
    * - ``rx_toa_large_target``
      - The ToA ratio passes (1.000 at 10 dB and 1.002 at 20 dB, judged alone by
        ``rx_toa_large_ratio``), but from 10 to 20 dB the block's mean ToA error moves up to
@@ -52,10 +54,14 @@ Targets and checks not met
      - State
    * - Acquisition within four epochs at 6 dB
      - Met by ``rx_acq_1m25``, ``rx_acq_2m5`` and ``rx_acq_5m`` (one seed per rate) and by
-       the loop testbench, and missed by the tests listed above. Because frame lock waits
-       for a passing CRC, even loops that lock within the first epoch leave about a 1.3%
-       chance per channel that no frame passes in the three epochs that remain at exactly
-       6 dB.
+       the loop testbench, and missed by the tests listed above. Frame lock waits for a
+       passing CRC, and at 6 dB 34% of the frames decoded with both loops locked fail
+       theirs, in the block (34.5%) and the model (34.1%) alike, over 223 frames of eight
+       runs. Ideal BPSK would lose 23.5%, so the loops cost about 0.45 dB, which is not
+       traced. Even a channel that locks within the first epoch then has about a 3.9%
+       chance that none of the three frames left before the limit passes. Holding the
+       frequency integrator within 250 kHz while the aid runs, and even setting it to zero
+       at onset in the testbench, mended none of the listed runs.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
        (small +0.3 ps, large +3.8 ps). Timed with an ideal clock, unbuffered wires and the
@@ -94,6 +100,8 @@ Targets and checks not met
 Weaknesses
 ----------
 
+- Symbol lock can be set on noise before a signal starts. The timing loop then runs
+  without its acquisition gain and can take about 500 symbols after onset to lock.
 - The carrier loop restarts after 1,024 ready strobes without carrier lock, a fixed count
   with no register. A signal that returns just after the frequency integrator has walked
   out of the aid's pull-in range waits for the next restart.

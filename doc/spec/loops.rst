@@ -667,7 +667,12 @@ noise the aid walks ``F`` away from zero. A probe on the carrier unit's ports in
 a channel whose carrier is at +200 kHz, with ``F`` at -416 kHz by then. At twice the gain another channel of that test walked past
 2 MHz and never locked. Clearing the loop when the 16-strobe power average passed 1.5
 times the 64-strobe level, to restart it at the onset, lengthened acquisition in both
-testbenches and was not adopted either. The loop testbench starts its signals at the
+testbenches and was not adopted either. Holding ``F`` within 250 kHz while the aid
+runs changed only the 5 MBd receive runs, mended none of the late acquisitions of the
+receive tests and moved the latest 5 MBd lock of ``make loops-acq-seeds`` from 538 to 569
+symbols, so it was not adopted. Setting ``F`` to zero exactly at onset in the receive
+testbench, which bounds what any such rule can gain, mended none of them either, because
+their frames fail the CRC after lock. The loop testbench starts its signals at the
 first sample and does not show the walk.
 
 ``loops_acq_level_low``, ``loops_acq_level_high`` and ``loops_acq_level_m30`` repeat the
