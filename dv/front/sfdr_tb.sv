@@ -9,10 +9,19 @@ module tb_sfdr
   localparam real Pi = 3.14159265358979323846;
   localparam real MaxErrorLsb = 1.5;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
+  longint cycle;
 
-  always #1 clk = !clk;
+  cbm_tb_clock #(
+      .WatchdogCycles(Samples + 1000)
+  ) u_clock (
+      .rst_ni (rst_n),
+      .clk_o  (clk),
+      .cycle_o(cycle)
+  );
+
+  cbm_tb_checker #(.ErrorLimit(21)) u_check (.cycle_i(cycle));
 
   logic [31:0] phase;
   logic signed [SinW-1:0] sin_value;
@@ -25,20 +34,6 @@ module tb_sfdr
       .sin_o  (sin_value),
       .cos_o  (cos_value)
   );
-
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
-        $error("%s", what);
-      end
-    end
-  endfunction
 
   // the table against double precision, at the truncated phase plus half its LSB
   function automatic real ideal(input logic [31:0] at, input bit cosine);
@@ -90,7 +85,8 @@ module tb_sfdr
       end
     end
     $fclose(fd);
-    check(worst <= MaxErrorLsb, $sformatf("table error %f LSB above %f", worst, MaxErrorLsb));
+    u_check.check(worst <= MaxErrorLsb, $sformatf(
+          "table error %f LSB above %f", worst, MaxErrorLsb));
     $display("largest table error %f LSB over %0d samples", worst, Samples);
 
     // quadrant points
@@ -99,22 +95,13 @@ module tb_sfdr
       phase <= 32'(q) << 30;
       repeat (Latency) @(posedge clk);
       #0.5;
-      check(magnitude(real'(sin_value) - ideal(32'(q) << 30, 0)) <= 1.0, $sformatf(
+      u_check.check(magnitude(real'(sin_value) - ideal(32'(q) << 30, 0)) <= 1.0, $sformatf(
             "sin at quadrant %0d is %0d", q, sin_value));
-      check(magnitude(real'(cos_value) - ideal(32'(q) << 30, 1)) <= 1.0, $sformatf(
+      u_check.check(magnitude(real'(cos_value) - ideal(32'(q) << 30, 1)) <= 1.0, $sformatf(
             "cos at quadrant %0d is %0d", q, cos_value));
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "sine table test failed");
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (Samples + 1000) @(posedge clk);
-    $fatal(1, "watchdog: no result");
+    u_check.report("sine table");
   end
 
 endmodule
