@@ -6,6 +6,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 
@@ -48,6 +49,66 @@ def builds(work, logs, test):
     return subprocess.run(make + [f"build-check-{test}"], capture_output=True, text=True).returncode == 0
 
 
+PROOF_TIMEOUT = 600
+
+
+def sby_job(root, work, name, faulted):
+    """Write the proof's job with its sources resolved, gate/ files from the faulted copy.
+
+    Returns the job file, or None with a reason when the proof does not read the faulted file.
+    """
+    source = root / "formal" / f"{name}.sby"
+    if not source.exists():
+        return None, f"no proof file formal/{name}.sby"
+    lines = []
+    section = ""
+    gate_files = []
+    for line in source.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("[") and stripped.endswith("]"):
+            section = stripped
+        elif section == "[files]" and stripped and not stripped.startswith("#"):
+            fields = stripped.split()
+            path = fields[-1]
+            destination = fields[0] if len(fields) == 2 else pathlib.Path(path).name
+            if destination.startswith("gate/"):
+                gate_files.append(path)
+                line = f"{destination} {work / path}"
+            else:
+                line = f"{destination} {root / path}"
+        lines.append(line)
+    if faulted not in gate_files:
+        return None, f"formal/{name}.sby does not read {faulted} from the faulted copy"
+    job = work / "proofs" / f"{name}.sby"
+    job.parent.mkdir(parents=True, exist_ok=True)
+    job.write_text("\n".join(lines) + "\n")
+    return job, ""
+
+
+def run_sby(root, work, name, faulted):
+    """Run one proof on the faulted copy; every task must end in PASS."""
+    job, reason = sby_job(root, work, name, faulted)
+    if job is None:
+        return False, reason
+    prefix = work / "proofs" / name
+    start = time.monotonic()
+    try:
+        result = subprocess.run(["sby", "-f", "--prefix", str(prefix), str(job)], cwd=job.parent,
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, f"{name} timed out after {PROOF_TIMEOUT} s"
+    except OSError as error:
+        return False, f"{name} did not run: {error}"
+    (work / "proofs" / f"{name}.log").write_text(result.stdout + result.stderr)
+    seconds = time.monotonic() - start
+    statuses = sorted(prefix.parent.glob(prefix.name + "*/status"))
+    verdicts = [path.read_text().split()[0] if path.read_text().split() else "" for path in statuses]
+    if result.returncode != 0 or not verdicts or any(verdict != "PASS" for verdict in verdicts):
+        summary = [line for line in result.stdout.splitlines() if "DONE" in line or "Assert failed" in line]
+        return False, f"{name} not proved: " + " | ".join(summary[-4:])
+    return True, f"{name} proved in {seconds:.0f} s"
+
+
 def run_one(root, build, row):
     work = build / row["id"]
     copy_tree(root, work)
@@ -74,6 +135,16 @@ def run_one(root, build, row):
     )
     if check.returncode != 0:
         return row["id"], "does not build", check.stdout[-400:] + check.stderr[-400:]
+    # sby:<proof> entries must all pass, each reading the faulted file from the copy
+    proofs = [test.split(":", 1)[1] for test in tests if test.startswith("sby:")]
+    if proofs:
+        details = []
+        for name in proofs:
+            passed, detail = run_sby(root, work, name, row["file"])
+            details.append(detail)
+            if not passed:
+                return row["id"], "survived", "; ".join(details)
+        return row["id"], "proved equivalent by sby", "; ".join(details)
     for test in tests:
         # eqy:<module>:<target>+<target> proves the fault equivalent instead of killing it
         if test.startswith("eqy:"):
