@@ -135,6 +135,122 @@ ports differ, or a signal that is not found, fails the row. Each proof was also 
 against a fault that does change the cut (M51 for the register image, and an off-by-one
 saturation bound and compare for the carrier loop and the matched filter), and failed.
 
+Sequential proofs
+-----------------
+
+A test entry of the form ``sby:<proof>`` proves the row's fault equivalent with
+SymbiYosys, using ``formal/<proof>.sby``. A miter holds the unit twice, ``u_gold`` and
+``u_gate``, with the same inputs, and asserts every output equal, unbounded. A
+SystemVerilog configuration at the end of the miter's file binds ``u_gate`` to the
+library ``gate``. The job's file list names that library's files with the destination
+``gate/``, and the runner reads them from the row's faulted copy and every other file from
+the tree. The row's file must be one of them, or the row fails. Every task of the job
+must end in PASS. A failed or undecided proof, an error, or a run longer than 600 s leaves
+the row a survivor. A row with ``sby`` entries is decided by its proofs alone. Run in the
+tree, a job compares the unit with itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Row
+     - Tasks
+     - Size
+     - Method
+   * - ``mutant_toa``
+     - M39
+     - ToA estimator miter
+     - ``NumChannels`` = 2
+     - k-induction, depth 4
+   * - ``mutant_mf``
+     - M45
+     - sequencer guarantee, mixer relay, matched filter miter
+     - ``NumInputs`` = 1, ``NumChannels`` = 2
+     - PDR for the first two, k-induction with depth 3 for the miter
+
+The sizes are those of the small build. Every input is free apart from the assumptions in
+the table below, and reset is asserted in the first cycle.
+
+.. list-table:: Assumptions
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+     - Source
+   * - ``mutant_toa``
+     - at least 16 cycles between two tokens of a channel below ``NumChannels``
+     - Frame sync, time of arrival and epoch unit, introduction and Fixed latencies (a
+       token every 16 cycles per channel)
+   * - ``mutant_mf`` miter
+     - a token with ``data_valid`` set has a channel below ``NumChannels``
+     - Front end, Token stream (the absent channels' slots carry no data), proved by the
+       sequencer and mixer tasks
+   * - ``mutant_mf`` mixer
+     - the same condition at the mixer's input
+     - proved by the sequencer task
+
+The three tasks of ``mutant_mf`` form an assume-guarantee chain. The sequencer task proves
+that every token that ``cbm_seq`` issues with data names a present channel. The mixer
+task proves that ``cbm_mixer`` keeps this property when it holds at its input, and the
+miter uses it as its assumption.
+
+The ToA proof depends on the token spacing. A strobe that followed a reset token of its
+channel by three cycles or less would read the fill count before the reset token clears
+it, and the run counts of the two copies would then stay apart. The unit's own assertions
+check this order only for a strobe ahead, not for a reset token ahead. This was found by
+reading the RTL and was not run.
+
+Two parts are black boxes in both copies, and their outputs are assumed equal in both.
+This holds because both start equal and their inputs are asserted equal, so the first
+cycle in which the inputs would differ fails the proof.
+
+.. list-table:: Black boxes
+   :header-rows: 1
+
+   * - Proof
+     - Part
+     - Inputs asserted equal
+   * - ``mutant_toa``
+     - history RAM tiles
+     - request, write enable, address, and the write data of a write
+   * - ``mutant_mf``
+     - product pipelines
+     - ``operand_valid_q1``, operands and coefficients
+
+The miters strengthen the induction with asserted invariants on both copies. Every
+register of the two copies is equal, except the ToA run counts. A channel's two run counts
+may differ only while its window is empty (fill count 0) and neither is 64, so neither
+reads as a complete window, and the next strobe restarts the window and writes both. A
+token in the ToA pipeline is its channel's latest, which a counter of cycles since each
+channel's token tracks, so its fill count read is current and a strobe that does not
+restart finds a filled window. In the matched filter, a header with data at the start of
+the delay line names a present channel. Defining ``OUTPUTS_ONLY`` leaves these invariants
+out for a bounded search of the outputs.
+
+Each proof was run against a fault that changes the behaviour, with the results below.
+The run count set to 1 instead of all ones on a reset token is proved equivalent by
+``mutant_toa``, because any value other than 64 reads as an incomplete window.
+
+.. list-table:: Faults that fail the proofs
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``mutant_toa``
+     - run count set to 64 on a reset token
+     - not proved, because the run count invariant fails at induction. A bounded run of 12
+       cycles with ``OUTPUTS_ONLY`` finds the request's snapshot differing at step 7.
+   * - ``mutant_mf`` miter
+     - header compare made ``< NumChannels - 1``
+     - not proved, because the product pipelines' valid input differs
+   * - ``mutant_mf`` sequencer
+     - absent slots marked valid in ``cbm_seq``
+     - counterexample at step 2
+   * - ``mutant_mf`` mixer
+     - output ``data_valid`` taken from ``slot`` in ``cbm_mixer``
+     - counterexample at step 9
+
 Directed tests
 --------------
 
@@ -212,8 +328,8 @@ loop removed the lines of six rows of the first draw.
 Results
 -------
 
-``make mutants`` with ``JOBS=4`` gave the following for the 61 rows of the three draws, in
-98 s on a shared eight-core machine.
+``make mutants`` with ``JOBS=3`` gave the following for the 61 rows of the three draws, in
+197 s on a shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -224,10 +340,12 @@ Results
      - 52
    * - proved equivalent by eqy (M08, M21, M23, M25)
      - 4
+   * - proved equivalent by a sequential proof (M39 in 81 s, M45 in 50 s)
+     - 2
    * - waived
      - 2
    * - known survivor
-     - 3
+     - 1
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -243,17 +361,6 @@ Results
      - The mid sample forced on a reset token reaches the Gardner error only at strobes
        before the first ready one, where the loop does not update, and the first mid strobe
        overwrites it. ``kill_timing_reset`` runs this path.
-   * - M39
-     - known issue
-     - The ToA run count set to all ones on a reset token is overwritten at the channel's
-       next strobe, which always restarts the window, and 0 and all ones both read as an
-       incomplete window. This is a sequential argument that no proof checks yet.
-   * - M45
-     - known issue
-     - The matched filter's out-of-range channel compare is always true in the large
-       build, where eqy proves the fault equivalent. In the small build it differs only for
-       a token of an absent channel with data, which the sequencer never issues, and no
-       proof covers that build.
    * - M61
      - known issue
      - The carrier aid's near-lock compare made inclusive differs only for a lock level
