@@ -102,9 +102,10 @@ def run_sby(root, work, name, faulted):
     (work / "proofs" / f"{name}.log").write_text(result.stdout + result.stderr)
     seconds = time.monotonic() - start
     statuses = sorted(prefix.parent.glob(prefix.name + "*/status"))
-    verdicts = [path.read_text().split()[0] if path.read_text().split() else "" for path in statuses]
+    verdicts = [(path.read_text().split() or [""])[0] for path in statuses]
     if result.returncode != 0 or not verdicts or any(verdict != "PASS" for verdict in verdicts):
-        summary = [line for line in result.stdout.splitlines() if "DONE" in line or "Assert failed" in line]
+        summary = [line for line in result.stdout.splitlines()
+                   if "DONE" in line or "Assert failed" in line]
         return False, f"{name} not proved: " + " | ".join(summary[-4:])
     return True, f"{name} proved in {seconds:.0f} s"
 
