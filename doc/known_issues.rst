@@ -83,15 +83,6 @@ Targets and checks not met
      - ``make gate`` runs the synthesized netlist of the small build, not a routed one.
        After reset the record stream's data holds unknown bits while ``rec_tvalid_o`` is
        low, because the record data registers have no reset.
-   * - Mutation testing
-     - Of the 61 rows of the mutant table, 52 are killed by a test and 4 are proved
-       equivalent, and 2 are waived (M06, a fault in a cover property, and M26, a forced
-       value that the loop overwrites before its first update). Three survive: M39 (a ToA
-       run count forced on a reset token, always overwritten by the next strobe, with no
-       proof yet), M45 (equivalent in the large build only, and in the small build it
-       differs only for absent-channel tokens that the sequencer never sends) and M61 (the
-       near-lock compare made inclusive, which differs only when the lock level sits
-       exactly at half the lock-off threshold).
    * - Coverage run time
      - ``make coverage`` took about 30 minutes on a loaded machine, most of it the
        single-threaded compile of the system testbench under Verilator, against an aim of
@@ -126,6 +117,11 @@ Weaknesses
   random noise, so it crosses the threshold every time.
 - The new receive tests of the level sweep, the sync threshold, the false hit and the large
   build have not been run under Verilator.
+- The ToA unit's assertion on token spacing checks a strobe that follows another strobe of
+  its channel too closely, but not one that follows a reset token. A strobe within three
+  cycles after its channel's reset token would read the fill count before the reset clears
+  it. The token spacing of the specification rules this out, and the proof of mutant M39
+  relies on that spacing. This was found by reading the RTL and not run.
 - The sequencer's slot grid is set from the channelizer's delay constant. The
   ``c_off_grid`` cover point, which guards a mismatch of the two, cannot be reached in the
   block and is excluded from coverage with that reason.

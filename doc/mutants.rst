@@ -285,6 +285,11 @@ Their expected values come from the specification.
      - timing and carrier units on noise alone: no carrier lock, and the loop cleared
        exactly at every 1024th ready on-time strobe after the reset, found as the largest
        step of ``corr_o.freq``
+   * - ``kill_carrier_near_lock``
+     - timing and carrier units with a noise-free signal whose carrier lock level holds
+       still, carrier lock never declared, and ``car_lock_off`` set so that half of it is
+       the level, one above and one or two below it; every frequency step of the aid
+       against the specification's gain rule, full gain at equality and half gain above
    * - ``kill_sys_priority_up``
      - a channel of higher priority enabled after the jam becomes the reference
    * - ``kill_sys_priority_over_esn0``
@@ -337,7 +342,7 @@ Results
    * - Outcome
      - Rows
    * - killed by a test
-     - 52
+     - 53
    * - proved equivalent by eqy (M08, M21, M23, M25)
      - 4
    * - proved equivalent by a sequential proof (M39 in 81 s, M45 in 50 s)
@@ -345,7 +350,7 @@ Results
    * - waived
      - 2
    * - known survivor
-     - 1
+     - 0
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -361,7 +366,3 @@ Results
      - The mid sample forced on a reset token reaches the Gardner error only at strobes
        before the first ready one, where the loop does not update, and the first mid strobe
        overwrites it. ``kill_timing_reset`` runs this path.
-   * - M61
-     - known issue
-     - The carrier aid's near-lock compare made inclusive differs only for a lock level
-       exactly at half the lock-off threshold, which no test reaches yet.
