@@ -90,8 +90,9 @@ give the model those values.
 Comparison
 ^^^^^^^^^^
 
-A record is assigned to the epoch whose on-time point precedes its arrival by at least 170
-symbols. For each channel the block must reach a record with a valid CRC and carrier, symbol
+A record arrives with the handshake of its last beat, at the time of the ADC sample on the
+bus in that cycle. It is assigned to the epoch whose on-time point precedes its arrival by
+at least 170 symbols. For each channel the block must reach a record with a valid CRC and carrier, symbol
 and frame lock within four epochs of signal onset, that is, for an epoch whose record
 completes before onset plus four epoch periods. From that epoch on every epoch must have a
 record with all three locks, a valid CRC on the transmitted timecode and, after the first, a
