@@ -15,6 +15,12 @@ still far below the error of a whole epoch. A test is selected with
 ``+CASE``, and every test ends with a ``N passed, N failed`` line and a non-zero exit on any
 failure, a protocol fault or its cycle watchdog.
 
+The checkers take the outputs from the second clock edge on. A simulator that starts flops
+at random values can leave the outputs random until the first edge inside the reset,
+because most flops see the reset through the synchronizer, whose output may already start
+low and then makes no edge. From the second edge until the reset is released, the three
+strobes, ``rec_tvalid_o``, ``pready_o``, ``irq_o`` and ``time_valid_o`` must be low.
+
 Local time model
 ^^^^^^^^^^^^^^^^
 
@@ -74,7 +80,8 @@ Cases
        through every soft reset; configuration kept; after the global reset an access in the
        first cycle after the synchronized release, reset values, local time restarted
    * - ``sys_random_init``
-     - ``sys_outputs`` from the simulator's random two-state start of ``cbm_top``
+     - ``sys_outputs`` from the simulator's random two-state start of ``cbm_top``, and in
+       the coverage run from Verilator's random start of the whole testbench
      - as ``sys_outputs``
    * - ``sys_jam``
      - 2.5 MBd, 2,500-symbol epochs (1,000 per second), master epochs from index 990; the loop

@@ -32,14 +32,21 @@ module tb_sys;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // reset as the checkers see it: from the first edge inside the reset, so a
-  // simulator that starts flops at random values gets one edge to clear them
-  logic check_rst_n;
+  // reset as the checkers see it, low from the start and released with rst_n
+  logic check_rst_n = 1'b0;
 
   always @(posedge clk or posedge rst_n) begin
     if (rst_n) check_rst_n <= 1'b1;
     else check_rst_n <= 1'b0;
   end
+
+  // A simulator that starts flops at random values can hold the outputs at random until
+  // the first edge inside the reset, because the reset reaches most flops through the
+  // synchronizer, whose output may already start low. The checkers therefore take the
+  // outputs from the second edge on.
+  bit outputs_known = 1'b0;
+
+  always @(posedge clk) outputs_known <= 1'b1;
 
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -132,7 +139,7 @@ module tb_sys;
       .clk_i(clk),
       .rst_ni(check_rst_n),
       .tdata_i(rec_tdata),
-      .tvalid_i(rec_tvalid),
+      .tvalid_i(rec_tvalid & outputs_known),
       .tlast_i(rec_tlast),
       .tready_o(rec_tready)
   );
@@ -186,7 +193,7 @@ module tb_sys;
   ) u_pps (
       .clk_i(clk),
       .rst_ni(check_rst_n),
-      .strobe_i(pps_strobe),
+      .strobe_i(pps_strobe & outputs_known),
       .code_i(pps_code),
       .time_i(model_time)
   );
@@ -196,7 +203,7 @@ module tb_sys;
   ) u_ten (
       .clk_i(clk),
       .rst_ni(check_rst_n),
-      .strobe_i(ref10m_strobe),
+      .strobe_i(ref10m_strobe & outputs_known),
       .code_i(ref10m_code),
       .time_i(model_time)
   );
@@ -206,7 +213,7 @@ module tb_sys;
   ) u_prog (
       .clk_i(clk),
       .rst_ni(check_rst_n),
-      .strobe_i(prog_strobe),
+      .strobe_i(prog_strobe & outputs_known),
       .code_i(prog_code),
       .time_i(model_time)
   );
@@ -236,7 +243,7 @@ module tb_sys;
 
   // ports that must hold still in reset
   always @(posedge clk) begin
-    if (!check_rst_n) begin
+    if (outputs_known && !check_rst_n) begin
       if (pready !== 1'b0) begin
         failed++;
         $error("PREADY is %b during reset", pready);
@@ -245,7 +252,7 @@ module tb_sys;
         failed++;
         $error("irq %b or time_valid %b during reset", irq, time_valid);
       end
-    end else if ($isunknown({irq, time_valid, rec_tvalid})) begin
+    end else if (outputs_known && $isunknown({irq, time_valid, rec_tvalid})) begin
       failed++;
       $error("irq, time_valid or rec_tvalid unknown");
     end
@@ -265,9 +272,11 @@ module tb_sys;
   longint last_prog_cycle = -1;
 
   always @(posedge clk) begin
-    if (pps_strobe === 1'b1) last_pps_cycle <= cycle;
-    if (ref10m_strobe === 1'b1) last_ten_cycle <= cycle;
-    if (prog_strobe === 1'b1) last_prog_cycle <= cycle;
+    if (outputs_known) begin
+      if (pps_strobe === 1'b1) last_pps_cycle <= cycle;
+      if (ref10m_strobe === 1'b1) last_ten_cycle <= cycle;
+      if (prog_strobe === 1'b1) last_prog_cycle <= cycle;
+    end
   end
 
   // TIME_VALID rising
@@ -275,8 +284,10 @@ module tb_sys;
   logic   time_valid_last = 1'b0;
 
   always @(posedge clk) begin
-    if (time_valid === 1'b1 && time_valid_last !== 1'b1) time_valid_rise_cycle <= cycle;
-    time_valid_last <= time_valid;
+    if (outputs_known) begin
+      if (time_valid === 1'b1 && time_valid_last !== 1'b1) time_valid_rise_cycle <= cycle;
+      time_valid_last <= time_valid;
+    end
   end
 
   `include "sys_helpers.svh"
