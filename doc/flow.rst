@@ -50,7 +50,7 @@ there has little margin left for layout, but they do not fail the target. ``syn/
 well when ``timing.txt`` is missing, lacks one of its figures or holds a line that it
 cannot read.
 
-Results of ``make synth`` at 3000 ps on commit ``e155f64``. The slacks are measured with
+Results of ``make synth`` at 3000 ps on the release RTL. The slacks are measured with
 the 200 ps synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
 
 .. list-table::
@@ -247,7 +247,6 @@ Results of ``make pnr-small``:
      - DRC errors
      - Unrouted nets
      - Result
-     - RTL
      - Make target
    * - chz
      - 125,885
@@ -258,7 +257,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 8ac13ff
      - ``pnr-small-chz``
    * - timing
      - 26,645
@@ -269,7 +267,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c80f1a4
      - ``pnr-small-timing``
    * - carrier
      - 25,355
@@ -280,7 +277,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c80f1a4
      - ``pnr-small-carrier``
    * - mf
      - 44,243
@@ -291,7 +287,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c80f1a4
      - ``pnr-small-mf``
    * - mixer
      - 11,683
@@ -302,7 +297,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c80f1a4
      - ``pnr-small-mixer``
    * - framesync
      - 25,146
@@ -313,7 +307,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c22c16a
      - ``pnr-small-framesync``
    * - toa
      - 19,852
@@ -324,7 +317,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c22c16a
      - ``pnr-small-toa``
    * - nco
      - 25,307
@@ -335,7 +327,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - c22c16a
      - ``pnr-small-nco``
    * - dpll
      - 11,969
@@ -346,7 +337,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 81b90a1
      - ``pnr-small-dpll``
    * - refsel
      - 17,724
@@ -357,7 +347,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 81b90a1
      - ``pnr-small-refsel``
    * - epoch
      - 28,766
@@ -368,7 +357,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 81b90a1
      - ``pnr-small-epoch``
    * - regs
      - 27,283
@@ -379,7 +367,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 1eb547e
      - ``pnr-small-regs``
    * - seq
      - 3,581
@@ -390,7 +377,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 63794b8
      - ``pnr-small-seq``
    * - record
      - 14,393
@@ -401,7 +387,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 1aef388
      - ``pnr-small-record``
    * - chz_frame
      - 320
@@ -412,7 +397,6 @@ Results of ``make pnr-small``:
      - 0
      - 0
      - pass
-     - 3e00f7d
      - ``pnr-small-chz_frame``
 
 Results of ``make pnr-large``, for the units with size parameters:
@@ -429,7 +413,6 @@ Results of ``make pnr-large``, for the units with size parameters:
      - DRC errors
      - Unrouted nets
      - Result
-     - RTL
      - Make target
    * - timing
      - 42,349
@@ -440,29 +423,26 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - c000a7a
      - ``pnr-large-timing``
    * - carrier
-     - 37,560
-     - 5,052
-     - 59.1
-     - 308.6
-     - 9.0
+     - 37,616
+     - 5,062
+     - 59.0
+     - 289.5
+     - 8.7
      - 0
      - 0
      - pass
-     - 3223a8d
      - ``pnr-large-carrier``
    * - mf
-     - 99,500
-     - 13,266
+     - 99,498
+     - 13,258
      - 58.8
-     - 307.9
-     - 5.9
+     - 468.8
+     - 9.1
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-mf``
    * - mixer
      - 13,740
@@ -473,7 +453,6 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-mixer``
    * - framesync
      - 64,881
@@ -484,7 +463,6 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-framesync``
    * - toa
      - 44,049
@@ -495,7 +473,6 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-toa``
    * - refsel
      - 36,663
@@ -506,7 +483,6 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-refsel``
    * - epoch
      - 62,135
@@ -517,7 +493,6 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-epoch``
    * - regs
      - 65,665
@@ -528,30 +503,26 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-regs``
    * - seq
-     - 10,456
-     - 1,277
-     - 68.3
-     - 931.7
-     - 9.1
+     - 10,319
+     - 1,273
+     - 68.0
+     - 1841.7
+     - 10.0
      - 0
      - 0
      - pass
-     - working tree
      - ``pnr-large-seq``
 
 Summed over the units, the small build has 60,002 um². The large build, with the
 size-independent units of the small build added and its second channelizer counted, has
-117,179 um². The worst slacks of either build are +185.7 ps for setup at WC (the large
-build's ``refsel``) and +5.9 ps for hold at BC (the large build's ``mf``).
+117,177 um². The worst slacks of either build are +185.7 ps for setup at WC (the large
+build's ``refsel``) and +6.6 ps for hold at BC (the small build's ``timing``).
 
-The units were laid out while the RTL was still being changed for timing, so the RTL
-column names the commit that each unit was built from. The large build's units marked
-working tree were built before ``make pnr`` took the committed RTL, and may hold edits
-that were not committed. The large build's ``mf`` was placed before the pins were put on
-every track.
+Every unit of both builds was laid out in one run of ``make pnr`` from the release RTL.
+The run took each unit's RTL from the commit at its start, and the ``rtl/`` tree is the
+same in every one of those commits.
 
 Equivalence
 -----------
@@ -677,10 +648,9 @@ Results of ``make equivalence``:
      - equivalent (exit 0)
      - ``equivalence-large-seq``
 
-Every routed unit is equivalent to its RTL. In earlier runs the small build's ``chz`` was
-found not equivalent and its ``epoch`` undecided (exit 2), because their RTL had changed
-between synthesis and the check. Both passed once they were built again from one copy of
-the RTL.
+Every routed unit of the release is equivalent to its RTL. A unit whose RTL changes
+between its synthesis and the check can end not equivalent or undecided (exit 2), which
+is why each check reads the copy kept by ``make pnr``.
 
 Gate-level simulation
 ---------------------
@@ -699,7 +669,7 @@ cycles after the synchronized release that every control output (``pready_o``,
 ``irq_o``) is known. The data outputs are counted but not checked, because registers
 without reset may hold unknown data until they are first written.
 
-Results of ``make gate`` on the netlist of ``make synth-small`` at commit ``e155f64``:
+Results of ``make gate`` on the netlist of ``make synth-small`` from the release RTL:
 
 .. list-table::
    :header-rows: 1

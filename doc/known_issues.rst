@@ -71,18 +71,6 @@ Targets and checks not met
        and adder, so their stages do not shorten the products, and it merges the duplicated
        twiddle registers. Two closure passes were made, and every unit meets timing after
        layout (below).
-   * - Place and route of the whole block
-     - ``make pnr`` lays the block out unit by unit, and every unit of both builds passes
-       with all nets routed, no DRC error and positive setup and hold slack at both corners.
-       The units were laid out from RTL of several commits of this release while it was
-       still being changed for timing, not from one release commit. The units are never
-       assembled into one layout, so the wires between them are timed only through the
-       port budgets, and the reset synchronizer and the glue logic of ``cbm_top`` are not
-       laid out.
-   * - Gate-level runs
-     - ``make gate`` runs the synthesized netlist of the small build, not a routed one.
-       After reset the record stream's data holds unknown bits while ``rec_tvalid_o`` is
-       low, because the record data registers have no reset.
    * - Coverage run time
      - ``make coverage`` took about 30 minutes on a loaded machine, most of it the
        single-threaded compile of the system testbench under Verilator, against an aim of
@@ -91,6 +79,13 @@ Targets and checks not met
 Weaknesses
 ----------
 
+- ``make pnr`` lays the block out unit by unit, as the rules for a block of this size allow,
+  and the units are never assembled into one layout. The wires between them are timed only
+  through the port budgets, and the reset synchronizer and the glue logic of ``cbm_top``
+  are not laid out.
+- After reset the synthesized netlist's record data holds unknown bits while
+  ``rec_tvalid_o`` is low, because the record data registers have no reset
+  (``make gate-reset``).
 - Symbol lock can be set on noise before a signal starts. The timing loop then runs
   without its acquisition gain and can take about 500 symbols after onset to lock.
 - The carrier loop restarts after 1,024 ready strobes without carrier lock, a fixed count
