@@ -3,6 +3,7 @@ import argparse
 import collections
 import concurrent.futures
 import fnmatch
+import os
 import pathlib
 import re
 import shlex
@@ -10,10 +11,9 @@ import subprocess
 import sys
 import time
 
-BUILD_FLAGS = [
+VERILATE_FLAGS = [
     "--cc",
     "--exe",
-    "--build",
     "--timing",
     "--assert",
     "--coverage-line",
@@ -25,6 +25,12 @@ BUILD_FLAGS = [
 
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+
+# A generated file this large holds one huge function, the testbench's cases inlined into
+# one coroutine, which takes the compiler over 20 minutes at the default optimization. It
+# runs the test sequence rather than the design, so it is compiled at a lower level.
+LARGE_SOURCE_BYTES = 8_000_000
+LARGE_SOURCE_OPT = "-O0"
 
 
 def read_runs(path, build_dir):
@@ -75,18 +81,45 @@ def read_exclusions(path):
     return files, covers
 
 
-def build(model, label, verilator, build_dir, jobs):
+def write_makefile(target, top):
+    """The model's makefile, with a lower optimization for its largest generated files."""
+    large = sorted(
+        path.stem for path in target.glob(f"V{top}*.cpp") if path.stat().st_size > LARGE_SOURCE_BYTES
+    )
+    lines = [f"include V{top}.mk", ""]
+    for stem in large:
+        # the precompiled header is built at the default level, so these read the plain one
+        lines.append(f"{stem}.o: OPT_FAST = {LARGE_SOURCE_OPT}")
+        lines.append(f"{stem}.o: VK_PCH_I_FAST = -include V{top}__pch.h")
+    makefile = target / "coverage.mk"
+    makefile.write_text("\n".join(lines) + "\n")
+    return makefile, len(large)
+
+
+def build(model, label, verilator, build_dir, jobserver):
     file_list, top, options = model
     target = build_dir / f"obj_{label}"
     log = build_dir / f"build_{label}.log"
     main = pathlib.Path(__file__).with_name("coverage_main.cpp").resolve()
-    command = [verilator, *BUILD_FLAGS, *options, "-f", file_list, "--top-module", top, str(main)]
+    command = [verilator, *VERILATE_FLAGS, *options, "-f", file_list, "--top-module", top, str(main)]
     command += ["-CFLAGS", f"-DTOP_CLASS=V{top}"]
-    command += ["-Mdir", str(target), "-o", "sim", "-j", str(jobs)]
+    command += ["-Mdir", str(target), "-o", "sim"]
     started = time.monotonic()
+    large = 0
     with log.open("w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-    return model, result.returncode, target / "sim", log, time.monotonic() - started
+        if result.returncode == 0:
+            # every model's compile draws its jobs from the one pool of the coverage step
+            makefile, large = write_makefile(target, top)
+            environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+            environment["MAKEFLAGS"] = f"-j --jobserver-auth=fifo:{jobserver}"
+            result = subprocess.run(
+                ["make", "-C", str(target), "-f", makefile.name],
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                env=environment,
+            )
+    return model, result.returncode, target / "sim", log, time.monotonic() - started, large
 
 
 def run(case, binary, build_dir, timeout):
@@ -147,6 +180,31 @@ def rtl_name(file_name):
     return None
 
 
+def build_models_and_runs(args, runs, models, labels, jobserver, results, build_lines, problems):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        pending = {
+            pool.submit(build, model, labels[model], args.verilator, args.build, jobserver): ("build", model)
+            for model in models
+        }
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                if kind == "run":
+                    results.append(future.result())
+                    continue
+                model, code, binary, log, seconds, large = future.result()
+                lowered = f", {large} large file{'s' if large > 1 else ''} at {LARGE_SOURCE_OPT}" if large else ""
+                build_lines.append(f"build {labels[model]}: exit {code}, {seconds:.0f} s{lowered}")
+                if code != 0:
+                    problems.append(f"build of {labels[model]} failed, see {log}")
+                    continue
+                for case in runs:
+                    if (case["file_list"], case["top"], case["options"]) == model:
+                        pending[pool.submit(run, case, binary, args.build, args.timeout)] = ("run", case)
+    return not problems
+
+
 def build_and_run(args, runs, prepare, problems):
     for command in prepare:
         if subprocess.run(command).returncode != 0:
@@ -162,26 +220,21 @@ def build_and_run(args, runs, prepare, problems):
             label += "_" + str(len(labels))
         labels[model] = label
 
+    # a jobserver shared by the compiles, each of which also runs one job of its own
+    jobserver = (args.build / "jobserver").resolve()
+    jobserver.unlink(missing_ok=True)
+    os.mkfifo(jobserver)
+    tokens = os.open(jobserver, os.O_RDWR | os.O_NONBLOCK)
+    os.write(tokens, b"+" * max(args.jobs - 1, 0))
+
     results = []
     build_lines = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(build, model, labels[model], args.verilator, args.build, 1): ("build", model) for model in models}
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, item = pending.pop(future)
-                if kind == "run":
-                    results.append(future.result())
-                    continue
-                model, code, binary, log, seconds = future.result()
-                build_lines.append(f"build {labels[model]}: exit {code}, {seconds:.0f} s")
-                if code != 0:
-                    problems.append(f"build of {labels[model]} failed, see {log}")
-                    continue
-                for case in runs:
-                    if (case["file_list"], case["top"], case["options"]) == model:
-                        pending[pool.submit(run, case, binary, args.build, args.timeout)] = ("run", case)
-    if problems:
+    try:
+        finished = build_models_and_runs(args, runs, models, labels, jobserver, results, build_lines, problems)
+    finally:
+        os.close(tokens)
+        jobserver.unlink(missing_ok=True)
+    if not finished:
         return None, build_lines
 
     # a run whose checks fail still counts, because the test target judges it; one that
