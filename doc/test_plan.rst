@@ -80,6 +80,14 @@ of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco``
 reached a line, branch or cover point that the other runs miss, and each costs as much to
 build as ``tb_rx``.
 
+Verilator converts every testbench to C++, and make compiles the models side by side. All
+compiles draw their jobs from one jobserver of ``JOBS`` jobs (the number of cores by
+default), so a large model is compiled file by file in parallel while the small ones fill
+the gaps, and every run starts as soon as its model is built. A generated file above 8 MB
+is compiled at -O0 instead of Verilator's -Os. Only ``tb_sys`` has one. Its test cases are
+inlined into one coroutine of about 400,000 lines of C++ (27 MB), which runs the test
+sequence and not the design, and which took most of the step's time at -Os.
+
 A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
 The target fails when any of the following holds:
 
@@ -156,8 +164,7 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over 39 runs, on the committed tree with the unit
-testbenches above, all targets met:
+Results of ``make coverage`` over 40 runs on the committed tree, all targets met:
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +266,7 @@ testbenches above, all targets met:
      - 100.0
      - 0 of 0
    * - ``cbm_carrier.sv``
-     - 377 of 378
+     - 379 of 380
      - 99.7
      - 133 of 140
      - 95.0
@@ -283,11 +290,11 @@ testbenches above, all targets met:
      - 96.9
      - 1 of 1
    * - ``cbm_seq.sv``
-     - 102 of 102
+     - 88 of 89
+     - 98.9
+     - 28 of 28
      - 100.0
-     - 34 of 34
-     - 100.0
-     - 3 of 3
+     - 2 of 3
    * - ``cbm_sincos.sv``
      - 58 of 58
      - 100.0
@@ -367,26 +374,57 @@ testbenches above, all targets met:
      - 100.0
      - 0 of 0
    * - total
-     - 3451 of 3467
+     - 3439 of 3456
      - 99.5
-     - 884 of 910
+     - 878 of 904
      - 97.1
-     - 41 of 41
+     - 40 of 41
 
-Every one of the 41 cover points is hit, so ``dv/coverage/exclusions.txt`` lists no cover
-point. Two runs end with failed checks, ``sys_random_init`` (a listed known issue) and
-``sys_jam`` (one check under Verilator), and their coverage counts up to their end. The arm of
-``cbm_chz_round.sv`` for a value that does not fit before rounding, and the clip of the
-FFT stage in ``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. With
-four jobs on a shared machine the step took 1,839 s, of which 1,662 s went to building
-``tb_sys``, whose model compiles as one C++ file of 18 MB on one core. The step
-is only as fast as that build and the ``sys_jam`` run that follows it (176 s).
+Of the 41 cover points 40 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
+``dv/coverage/exclusions.txt`` as unreachable in the block, because every channelizer labels
+its pairs from the shared frame counter and the sequencer's grid is set from the same
+channelizer delay. Every run passes all of its checks. The arm of ``cbm_chz_round.sv`` for a
+value that does not fit before rounding, and one arm of the FFT stage's clip in
+``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. Without its data these two
+files fall to 50.0% and 85.7% of their branches.
 
-These results were measured before the sequencer's output frame was moved onto the shared
-frame counter. That change removed ``c_token_held_back`` and added ``c_off_grid``, which
-the three sequencer runs alone do not hit (``cbm_seq.sv`` 88 of 89 lines and 28 of 28
-branches in those runs). Whether the receive and system runs hit it has not been measured
-yet, so ``make coverage`` on the current tree may fail on that cover point.
+The step was timed before and after its compiles were moved onto the shared jobserver with
+the large file at -O0. Before, up to ``JOBS`` models were built at once, each compiled by a
+single job at -Os. Both runs used ``JOBS`` = 8 on the shared 8-core machine while other work
+was running, and the later run overlapped the earlier one throughout, so the load averages
+are given with the times. Both gave the figures above. In the earlier run, which still had
+the previous system testbench, ``sys_random_init`` failed 2 of its 127 checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Before
+     - After
+   * - Wall time of ``make coverage``
+     - 3,949 s
+     - 800 s
+   * - Build of ``tb_sys``
+     - 3,727 s
+     - 469 s
+   * - Build of ``tb_rx``
+     - 2,000 s
+     - 538 s
+   * - Run of ``sys_jam``
+     - 221 s
+     - 329 s
+   * - Processor time, user and system
+     - 4,076 s
+     - 2,378 s
+   * - Load average, mean of one-minute samples (lowest and highest)
+     - 16.8 (2.0 and 40.6)
+     - 18.8 (9.3 and 26.8)
+
+The large file of ``tb_sys`` took 32 minutes of processor time at -Os in the earlier run.
+At -O1 it had taken 13 minutes when the trial was stopped, and a 24 MB version of it from
+an older tree took 72 s at -O0, compiled alone. Run side by side from the two models,
+``sys_jam`` took 221 s from the -Os model and 254 s from the -O0 one. The step now ends with
+``sys_jam``, so the build of ``tb_sys`` and that run set its length.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
