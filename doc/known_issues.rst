@@ -35,14 +35,6 @@ Failing tests
        normalized detector outputs down. With eight runs per point, a channel without a
        real difference also fails this check about 1% of the time.
 
-The coverage run also executes ``sys_random_init`` under Verilator with random initial
-values, where it fails 2 of its 127 checks: the 10 MHz and programmable outputs show no
-strobe with code 0 at the start of local time. The same test passes in the simulator.
-The coverage target counts the run and does not judge it, so CI does not fail on it. The
-difference is not traced. A likely cause is the checkers' reset register of ``tb_sys``,
-which a two-state simulator can start at 1, so that the edge captures take the first
-cycle's outputs as released.
-
 Targets and checks not met
 --------------------------
 
@@ -70,16 +62,12 @@ Targets and checks not met
        discipline loop. The synthesis step does not retime the shared pipelined multiplier
        and adder, so their stages do not shorten the products, and it merges the duplicated
        twiddle registers. Two closure passes were made, and every unit meets timing after
-       layout (below).
-   * - Coverage run time
-     - ``make coverage`` took about 30 minutes on a loaded machine, most of it the
-       single-threaded compile of the system testbench under Verilator, against an aim of
-       10 minutes.
+       layout (``make pnr``).
 
 Weaknesses
 ----------
 
-- ``make pnr`` lays the block out unit by unit, as the rules for a block of this size allow,
+- ``make pnr`` lays out each build unit by unit, because each is far past 40,000 cells,
   and the units are never assembled into one layout. The wires between them are timed only
   through the port budgets, and the reset synchronizer and the glue logic of ``cbm_top``
   are not laid out.
@@ -117,6 +105,9 @@ Weaknesses
   cycles after its channel's reset token would read the fill count before the reset clears
   it. The token spacing of the specification rules this out, and the proof of mutant M39
   relies on that spacing. This was found by reading the RTL and not run.
+- One branch of ``cbm_chz_round.sv`` and one of ``cbm_chz_sdf.sv`` are reached only by
+  ``sys_random_init`` from its random start values. Without that run these files fall to
+  50.0% and 85.7% of branches in ``make coverage``.
 - The sequencer's slot grid is set from the channelizer's delay constant. The
   ``c_off_grid`` cover point, which guards a mismatch of the two, cannot be reached in the
   block and is excluded from coverage with that reason.

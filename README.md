@@ -60,6 +60,22 @@ in `sw/cbm_regs.h`. `rtl/cbm_small.f` and `rtl/cbm_large.f` list the sources of 
 build. The RAM wrapper maps arrays above 4,096 bits to the ASAP7 fakeram macros, and
 `rtl/cbm_models.f` holds behavioral models of those macros for simulation and lint.
 
+## Release 1.0
+
+This is release 1.0 of the block. It holds both builds of the RTL with every feature
+above, the specification with its register map and C header, and the checks and flows
+below. Every figure in the table was measured on the release RTL by the make target that
+it names. Every multiplier is sized by a word-length sweep (`doc/sizing.rst`).
+
+The release misses two of the customer's figures in some tests, and both are listed with
+their causes in `doc/known_issues.rst`. Acquisition within four epochs at 6 dB fails on one
+channel in 13 receive runs, mostly because the frames decoded after lock fail their CRC,
+in the block and the reference model alike. On the large build the change of the mean ToA
+error from 10 to 20 dB exceeds three standard errors on three channels by up to 0.033 ns,
+while the ToA ratio passes. Timed with an ideal clock and unbuffered wires, 49 endpoints of
+the small build and 2 of the large one fail, although every unit meets timing after
+layout. The block is laid out unit by unit and never assembled.
+
 ## Checks
 
 `make ci` runs what CI runs: `lint` (Verilator -Wall and slang on both builds), `elab`
@@ -86,21 +102,22 @@ Each figure names the make target that measured it.
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
 | Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.001 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's | at most 1.25 | `make test-rx_toa_target` |
 | The same, large build, eight channels | 1.000 at 10 dB, 1.002 at 20 dB; change of mean beyond three standard errors on channels 0, 4 and 6 (known issue) | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
-| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed on one channel in the level sweep and in two of three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_large_acq_*` |
+| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed by one or two epochs on one channel in 13 runs, in the block and the model alike: the nine level runs (one acquisition), the inverted sync case and the three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_sync_0db_inv`, `test-rx_large_acq_*` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
-| Local time step at a reference switch | 0.002 ns, and 0.004 ns at a switch to another channel after holdover | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
+| Local time step at a reference switch | 0.030 ns between the four epochs before the loss and the four after the switch, and 0.004 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
 | Line and branch coverage, worst RTL file | 99.5% and 97.1% over the block, at least 96.7% of lines and 92.9% of branches in every file; 40 of 41 cover points hit, the other excluded as unreachable with its reason | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all proved, unbounded | | `make formal` |
-| Deliberate one-line faults killed or proved equivalent | 56 of 61 (52 killed by a test, 4 proved equivalent); 2 waived, 3 known survivors | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +185.7 ps and +5.9 ps, all nets routed, no DRC error | no negative slack | `make pnr` |
-| Layout area summed over units, and utilization | small 60,002 um2, large 117,179 um2; 54.7% to 72.5% per unit | | `make pnr` |
+| Deliberate one-line faults killed or proved equivalent | 59 of 61 (53 killed by a test, 4 proved equivalent by eqy, 2 by sequential proofs); 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +185.7 ps and +6.6 ps, all nets routed, no DRC error | no negative slack | `make pnr` |
+| Layout area summed over units, and utilization | small 60,002 um2, large 117,177 um2; 54.7% to 72.5% per unit | | `make pnr` |
 | Routed units equal to their RTL | 25 of 25 | all | `make equivalence` |
+| Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
 both builds (small 235,468 cells and 45,848 um2, large 442,674 cells and 90,183 um2).
 `make pnr` takes both builds unit by unit, because each is far past 40,000 cells, from one
-`flow/config.mk` and one `flow/unit.sdc`. The units were laid out from RTL of several
-commits of this release, and the assembled block has not been laid out. `doc/flow.rst`
+`flow/config.mk` and one `flow/unit.sdc`. Every unit was laid out from the release RTL in
+one run. The assembled block has not been laid out. `doc/flow.rst`
 gives the figures per unit and the paths that still fail when timed with an ideal clock.
 The misses and open items are listed in `doc/known_issues.rst`.
 
