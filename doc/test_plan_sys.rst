@@ -202,6 +202,34 @@ once, without holdover. ``sys_switch`` therefore stops the carrier after the CRC
 the lock loss takes the reference away and the loop holds over until the other channel's
 next marker.
 
+.. list-table:: Reference switch results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Limit
+     - Target
+   * - local time less master time, mean of the four epochs before the loss
+     - -1,695.414 ns
+     -
+     - ``make test-sys_switch``
+   * - local time less master time, mean of the four epochs after the switch
+     - -1,695.384 ns
+     -
+     - ``make test-sys_switch``
+   * - move of local time less master time across the switch
+     - 0.030 ns
+     - 2 ns
+     - ``make test-sys_switch``
+   * - local time step at the takeover, holdover to channel 1
+     - 0.004 ns
+     - 2 ns
+     - ``make test-sys_buildout_switch``
+   * - local time step at the takeover, holdover to channel 0
+     - 0.004 ns
+     - 2 ns
+     - ``make test-sys_buildout``
+
 Index wrap after the jam
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -250,9 +278,7 @@ and drops the reference.
 After the 8 ms gaps of ``sys_drift_half_epoch`` the channels do not lock again on their own,
 so both channels are soft-reset just before the carriers return. The reset clears the
 channels' averages, so no outlier is expected there. ``sys_gap_reacquire`` checks the return
-without a reset and fails at present: neither channel regains carrier or symbol lock within
-eight epochs of the return, while the 18-epoch gap of ``sys_buildout`` is recovered in four.
-It is listed as a known failure.
+without a reset. Both channels were locked, with a record, from epoch 171 on.
 
 The takeover in ``sys_buildout`` is the first of the reads, one per epoch, that finds the
 loop in track. The 2 ns bound applies between it and the last read in holdover.
@@ -316,9 +342,8 @@ proves on it.
 
 ``make formal-sim`` runs the same properties as concurrent assertions with ``STOP``
 defined, where input 0 of copy b stops at random pairs once the output frame is aligned
-and returns with whole frames. That run passed 5,004 comparisons of the observed channel's
-tokens with input 0 held back for 12,137 pairs and restarted 339 times, and the same
-testbench passed 5,000 under Verilator.
+and returns with whole frames. That run passed 4,998 comparisons of the observed channel's
+tokens, with input 0 held back for 14,347 pairs and restarted 345 times.
 
 Readings of the specification
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -349,19 +374,16 @@ does not state them as cases.
 Cycle budget
 ^^^^^^^^^^^^
 
-Cycles are simulated cycles of ``clk_i`` as each test prints them. The wall time is one run
-of ``make test-<name>`` with the ten system tests running side by side on the small build.
-The rows from ``sys_buildout`` on were measured with the six tests from ``sys_buildout`` to
-``sys_sync_reset`` running side by side, and the last three rows one at a time while the
-machine carried other work.
+Cycles are simulated cycles of ``clk_i`` as each test prints them. The wall time is that of
+the test in ``make test``, which runs every test of the suite side by side.
 
 Every test's length is set by its own waits on the carrier models' time, so it takes the
 same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that number.
-With a watchdog of 4,000,000 cycles, as in the coverage run list, ``sys_jam`` stops before
-its last checks with 148,520 passed and one failed, the watchdog itself. The simulator and
-Verilator 5.052 both give exactly these figures, with the jam in the same cycle
-(3,029,149) and the same local time less master time after it (-1,693.140 ns). With the
-5,000,000 cycles of ``dv/sys/tests.mk`` both pass all 148,546 checks.
+``sys_jam`` has a watchdog of 5,000,000 cycles in ``dv/sys/tests.mk`` and in the coverage
+run list (``dv/coverage/runs.txt``), and it ends after 4,400,092 cycles. It passed all
+148,549 checks in ``make test`` and again under Verilator 5.052 in ``make coverage``, with
+the jam in the same cycle (3,029,155) and the same local time less master time after it
+(-1,694.132 ns).
 
 .. list-table::
    :header-rows: 1
@@ -369,92 +391,115 @@ Verilator 5.052 both give exactly these figures, with the jam in the same cycle
    * - Test
      - Epochs
      - Cycles
+     - Checks passed
      - Wall time (s)
    * - ``sys_agents``
      - none
-     - 15 k
+     - not printed
+     - 132
      - 0
    * - ``sys_outputs``
      - none
      - 22,643
-     - 8
+     - 127
+     - 2
    * - ``sys_saturation``
      - none
      - 28,075
-     - 12
+     - 33
+     - 1
    * - ``sys_rollover_commit``
      - 20 ticks of 50 us
      - 247,945
-     - 12
+     - 221
+     - 3
    * - ``sys_resets``
      - 2 of 50 us
      - 39,868
-     - 11
+     - 620
+     - 3
    * - ``sys_random_init``
      - none
      - 22,643
-     - 7
+     - 127
+     - 3
    * - ``sys_jam``
      - 14 of 1 ms
      - 4,400,092
-     - 48
+     - 148,549
+     - 25
    * - ``sys_switch``
      - 31 of 50 us
      - 516,756
-     - 19
+     - 3,877
+     - 6
    * - ``sys_crc_bad``
      - 40 of 50 us
      - 665,076
-     - 23
+     - 726
+     - 7
    * - ``sys_reset_stream``
      - 42 of 50 us
      - 701,928
-     - 22
+     - 658
+     - 7
    * - ``sys_index_wrap_20k``
      - 1,036 of 50 us
      - 17,266,757
-     - 91 (alone)
+     - 644
+     - 63
    * - ``sys_index_wrap_10k``
      - 1,036 of 100 us
      - 34,533,423
-     - 194 (alone)
+     - 644
+     - 108
    * - ``sys_buildout``
      - 437 of 50 us
-     - 7,290,075
-     - 142
+     - 7,306,742
+     - 4,089
+     - 29
    * - ``sys_drift_half_epoch``
      - 285 of 50 us
      - 4,740,102
-     - 126
+     - 9,200
+     - 20
    * - ``sys_outlier_ref``
      - 21 of 50 us
      - 356,745
-     - 30
+     - 663
+     - 5
    * - ``sys_outlier_holdover``
      - 38 of 50 us
      - 640,082
-     - 43
+     - 3,862
+     - 4
    * - ``sys_retune_pending``
      - 32 of 50 us
      - 533,433
-     - 40
+     - 648
+     - 4
    * - ``sys_sync_reset``
      - 10 of 1 ms
-     - 3,031,163
-     - 120
+     - 3,031,171
+     - 347,853
+     - 16
    * - ``sys_gap_reacquire``
      - 178 of 50 us
      - 2,981,759
-     - 68 (alone)
+     - 718
+     - 15
    * - ``sys_reseed``
      - 42 of 50 us
      - 690,078
-     - 6
+     - 726
+     - 5
    * - ``sys_buildout_switch``
      - 437 of 50 us
-     - 7,306,742
-     - 35
+     - 7,290,075
+     - 4,082
+     - 23
    * - ``sys_time_valid_4k``
      - 4,008 of 250 us
      - 66,806,753
-     - 475
+     - 663
+     - 182
