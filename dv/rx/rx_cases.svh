@@ -226,6 +226,10 @@
     compare_model(channel, from, to_epoch);
   endtask
 
+  function automatic string epoch_text(input longint epoch);
+    return (epoch == NoEpoch) ? "none" : $sformatf("%0d", epoch);
+  endfunction
+
   // acquisition within four epochs of onset; the model's first good frame is searched further
   task automatic check_acquired(input int unsigned channel, output longint rtl_locked,
                                 output longint model_locked);
@@ -235,8 +239,8 @@
     deadline = acquisition_deadline(channel);
     rtl_locked = first_good(0, channel, start, deadline);
     model_locked = first_model_good(channel, start, deadline + 8);
-    $display("channel %0d: onset before epoch %0d, block locked at epoch %0d, model at %0d, deadline %0d",
-             channel, start + 1, rtl_locked, model_locked, deadline);
+    $display("channel %0d: onset before epoch %0d, block locked at epoch %s, model at %s, deadline %0d",
+             channel, start + 1, epoch_text(rtl_locked), epoch_text(model_locked), deadline);
     check(rtl_locked != NoEpoch,
           $sformatf("channel %0d: no locked frame with a valid CRC by epoch %0d", channel, deadline));
   endtask
