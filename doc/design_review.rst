@@ -2,8 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked
-concrete cases through the plan and recomputed its budgets. A second reading of the plan
-against the requirements added rows 11 to 15. Every row below is a fault that was shown
+concrete cases through the plan and recomputed its budgets. Rows 11 to 15 are five further
+cases raised against the plan after design work had started. Every row below is a fault that was shown
 with a failing case, together with the fix now in the design and the test or run that
 covers it.
 

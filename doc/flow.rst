@@ -89,7 +89,7 @@ DPLL's ``freq_diff_q``. The paths that fail with an ideal clock end in these mod
      - Failing endpoints (small / large)
      - Worst slack, ideal clock (ps, small / large)
      - Worst path
-   * - ``cbm_mul_pipe`` (FFT twiddle products)
+   * - ``cbm_mul_pipe`` (FFT twiddle, mixer, NCO code and other products)
      - 134 / 84
      - -387.1 / -111.4
      - ``product_q`` of the FFT's complex multipliers, from the twiddle ``factor_q``
@@ -163,7 +163,7 @@ build:
 Place and route
 ---------------
 
-The small build holds about 250,000 cells and the large one about 440,000, so ``make pnr``
+The small build holds about 235,000 cells and the large one about 443,000, so ``make pnr``
 lays them out unit by unit. A unit is one module instance directly below ``cbm_top``. It
 is synthesized on its own as the top, with the build's ``NumInputs`` and ``NumChannels``
 where the module takes them, and then placed and routed from that netlist to GDS by the
@@ -534,7 +534,7 @@ that copy in the unit's folder with the commit in ``rtl/commit.txt``. The proof 
 same copy, so that later edits of the RTL cannot make the two differ. The reference is
 written from the RTL with the RAM macros as black boxes, which are compared at their
 pins. The synthesis stages of the unit guide the proof. The job compares the designs from
-power-up with registers matched freely (mode ``replace``), and an unknown value of the RTL
+power-up with registers matched freely, and an unknown value of the RTL
 may take any value. Only an exit code of 0 is a pass. Each
 run leaves its job, log and exit code in ``$(BUILD)/pnr/<build>/<unit>/equivalence/``.
 
@@ -649,7 +649,7 @@ Results of ``make equivalence``:
      - ``equivalence-large-seq``
 
 Every routed unit of the release is equivalent to its RTL. A unit whose RTL changes
-between its synthesis and the check can end not equivalent or undecided (exit 2), which
+between its synthesis and the check can end not equivalent or undecided, which
 is why each check reads the copy kept by ``make pnr``.
 
 Gate-level simulation
@@ -688,9 +688,9 @@ Results of ``make gate`` on the netlist of ``make synth-small`` from the release
      - 2,000 passed, 0 failed
 
 The control outputs were unknown before the first reset, as expected. After the
-release the codes and ``prdata_o`` were known, while ``rec_tdata_o`` held 126 unknown bits
-in every checked cycle. The record data registers have no reset, and ``rec_tvalid_o``
-stays low while no record is sent.
+release some data output held unknown bits in each of the 2,000 checked cycles, which the
+testbench counts without checking. The record data registers have no reset, and
+``rec_tvalid_o`` stays low while no record is sent.
 
 Formal proofs
 -------------
@@ -700,7 +700,7 @@ same properties as concurrent assertions in the simulator (``make formal-sim``).
 proof is in prove mode with the PDR engine, so a pass holds for every reachable state and
 not only to a depth. A proof that fails, times out or ends undecided makes SymbiYosys
 exit non-zero, and the target fails with it. The proofs and their tasks run in parallel,
-and the whole target took about 9 minutes on 8 cores.
+and in the release run the proofs took about 4 minutes on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -708,29 +708,29 @@ and the whole target took about 9 minutes on 8 cores.
    * - Proof
      - Property
      - Sizes
-     - Time
+     - Time in the release run
    * - ``seq_isolation``
      - channel isolation of the sequencer
      - 1 input and 2 channels, observing channel 0 and channel 1; 2 inputs and 3 channels,
        observing channel 1
-     - 3 to 6 minutes each
+     - 81 to 139 s each
    * - ``seq_isolation_stop``
      - the same, with one input's channelizer stopping in copy b only
      - 2 inputs and 3 channels, observing channel 1 with input 0 stopped and channel 0 with
        input 1 stopped
-     - 4 to 8 minutes each
+     - 177 and 178 s
    * - ``seq_isolation_from_reset``
      - the same, with the stop allowed from reset
      - 2 inputs and 3 channels
-     - 8 to 11 minutes
+     - 244 s
    * - ``seq_isolation_other_cut``
      - the same, with the other input cutting its frames in copy b only
      - 2 inputs and 3 channels
-     - 5 to 8 minutes
+     - 199 s
    * - ``fifo_order``
      - order of ``cbm_fifo``, nothing lost or duplicated
      - depth 8 and depth 5, 4-bit words
-     - under 20 seconds each
+     - 2 and 8 s
 
 Channel isolation
 ~~~~~~~~~~~~~~~~~
@@ -780,9 +780,9 @@ under Verilator.
    * - Testbench
      - Result of ``make formal-sim``
    * - ``tb_seq_isolation``
-     - 5000 passed, 0 failed
+     - 4998 passed, 0 failed
    * - ``tb_seq_isolation`` (``SMALL``)
-     - 5006 passed, 0 failed
+     - 5002 passed, 0 failed
    * - ``tb_fifo_order``
      - 10673 passed, 0 failed
    * - ``tb_seq_isolation`` (``STOP``)

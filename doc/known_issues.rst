@@ -17,13 +17,16 @@ Failing tests
    * - ``rx_level_m4`` to ``rx_level_p4``, ``rx_sync_0db_inv``, ``rx_large_acq_1m25``,
        ``rx_large_acq_2m5``, ``rx_large_acq_5m``
      - At 6 dB Es/N0 one channel's first frame with a passing CRC comes one or two epochs
-       after the four-epoch limit, in the block and in the reference model alike. Frame lock
+       after the four-epoch limit, in the block and, except in ``rx_sync_0db_inv``, in the
+       reference model alike. Frame lock
        waits for a passing CRC. In every late channel the frames decoded with carrier and
        symbol lock before the limit fail their CRC with one to three bit errors, at the same
        bits in the block and the model. The nine level runs share one seed and one noise
        record, so they show one acquisition nine times, and they and ``rx_large_acq_1m25``
-       would miss even with lock at the first sync word. In ``rx_sync_0db_inv`` carrier lock
-       comes about 90 symbols after the first sync word. In ``rx_large_acq_2m5`` symbol lock
+       would miss even with lock at the first sync word. In ``rx_sync_0db_inv`` the block's
+       carrier lock comes about 90 symbols after the first sync word and 24 symbols after
+       the model's. The block's first frame passes its CRC without carrier lock and its next
+       three fail theirs, so it locks at epoch 4, while the model locks at epoch 0. In ``rx_large_acq_2m5`` symbol lock
        is set on the noise before onset and regained about 500 symbols after it. In
        ``rx_large_acq_5m`` the frequency-locked aid has walked ``F`` to -400 kHz on the noise
        before onset, which is the one miss caused by the walk.
@@ -58,7 +61,8 @@ Targets and checks not met
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
        (small +0.3 ps, large +3.8 ps). Timed with an ideal clock, unbuffered wires and the
        60 ps sign-off uncertainty, 49 endpoints of the small build still fail, worst
-       -247 ps, mostly in the FFT twiddle products (33), and 2 of the large build, in the
+       -247 ps, 33 of them in the shared pipelined multiplier (13 FFT twiddle products), and
+       2 of the large build, in the
        discipline loop. The synthesis step does not retime the shared pipelined multiplier
        and adder, so their stages do not shorten the products, and it merges the duplicated
        twiddle registers. Two closure passes were made, and every unit meets timing after

@@ -70,11 +70,12 @@ it names. Every multiplier is sized by a word-length sweep (`doc/sizing.rst`).
 The release misses two of the customer's figures in some tests, and both are listed with
 their causes in `doc/known_issues.rst`. Acquisition within four epochs at 6 dB fails on one
 channel in 13 receive runs, mostly because the frames decoded after lock fail their CRC,
-in the block and the reference model alike. On the large build the change of the mean ToA
-error from 10 to 20 dB exceeds three standard errors on three channels by up to 0.033 ns,
-while the ToA ratio passes. Timed with an ideal clock and unbuffered wires, 49 endpoints of
-the small build and 2 of the large one fail, although every unit meets timing after
-layout. The block is laid out unit by unit and never assembled.
+in the block and the reference model alike in all but one run. On the large build the
+block's change of the mean ToA error from 10 to 20 dB differs from the model's by up to
+0.033 ns, beyond three standard errors on channels 0, 4 and 6, while the ToA ratio passes.
+Timed with an ideal clock, unbuffered wires and the sign-off clock uncertainty, 49
+endpoints of the small build and 2 of the large one fail, although every unit meets timing
+after layout. The block is laid out unit by unit and never assembled.
 
 ## Checks
 
@@ -102,7 +103,7 @@ Each figure names the make target that measured it.
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
 | Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.001 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's | at most 1.25 | `make test-rx_toa_target` |
 | The same, large build, eight channels | 1.000 at 10 dB, 1.002 at 20 dB; change of mean beyond three standard errors on channels 0, 4 and 6 (known issue) | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
-| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed by one or two epochs on one channel in 13 runs, in the block and the model alike: the nine level runs (one acquisition), the inverted sync case and the three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_sync_0db_inv`, `test-rx_large_acq_*` |
+| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed by one or two epochs on one channel in 13 runs, in the block and, in all but the inverted sync case, the model alike: the nine level runs (one acquisition), the inverted sync case and the three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_sync_0db_inv`, `test-rx_large_acq_*` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
 | Local time step at a reference switch | 0.030 ns between the four epochs before the loss and the four after the switch, and 0.004 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
 | Line and branch coverage, worst RTL file | 99.5% and 97.1% over the block, at least 96.7% of lines and 92.9% of branches in every file; 40 of 41 cover points hit, the other excluded as unreachable with its reason | 90% per file | `make coverage` |
