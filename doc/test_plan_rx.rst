@@ -10,9 +10,9 @@ one ADC model per input, and the reference model. The small build is ``tb_rx`` i
 ``tb_rx_twin`` holds two small builds fed by the same ADC samples, and ``tb_rx_large_twin``
 two large builds. A test is selected with
 ``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
-protocol fault or its cycle watchdog. The same testbenches also build and run under
-Verilator 5.052, where ``rx_frames``, ``rx_isolation``, ``rx_large`` and the model test were
-run and pass.
+protocol fault or its cycle watchdog. ``tb_rx`` also builds under Verilator 5.052, where
+``make coverage`` runs ``rx_frames``, ``rx_acq_1m25``, ``rx_acq_5m``, ``rx_slip``,
+``rx_wrap_5m``, ``rx_chreset``, ``rx_retune`` and ``rx_early_access``, and all of them pass.
 
 Signal models
 ^^^^^^^^^^^^^
@@ -450,117 +450,143 @@ Cycle budget
 ^^^^^^^^^^^^
 
 One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd.
-The cycles below are printed by each run, and the wall times were taken with
-``make BUILD=... JOBS=8`` running the receive tests eight at a time on a shared eight-core
-machine, so they include contention. A small-build run simulates the block and all models
-at about 85,000 cycles per second.
+The cycles below are printed by each run. The wall times are those of ``make test``, which
+runs the tests of the suite side by side, so they include contention. The
+model-only runs print no cycle count.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Cycles
-     - Wall time
+     - Wall time (s)
    * - ``rx_model``
-     - 300,000
-     - 2 s
+     - not printed
+     - 1
    * - ``rx_frames``
-     - 377,176
-     - 6 s
+     - 377,178
+     - 6
    * - ``rx_acq_1m25``
-     - 665,557
-     - 8 s
+     - 665,559
+     - 9
    * - ``rx_acq_2m5``
-     - 325,816
-     - 6 s
+     - 325,818
+     - 7
    * - ``rx_acq_5m``
-     - 160,648
-     - 4 s
+     - 160,650
+     - 4
    * - ``rx_toa_*``, each of 16
-     - 1,277,172 to 1,299,467
-     - 13 to 16 s
+     - 1,377,171 to 1,399,466
+     - 10 to 14
    * - ``rx_toa_large_*``, each of 16
-     - about 1,280,000
-     - 42 s alone
+     - 1,377,231 to 1,399,526
+     - 20 to 26
+   * - ``rx_toa_model_bins``
+     - not printed
+     - 4
    * - ``rx_slip``
      - 361,255
-     - 6 s
-   * - ``rx_wrap_5m``
+     - 6
+   * - ``rx_wrap_5m``, ``rx_wrap_5m_mid``
      - 328,940
-     - 4 s
+     - 5 to 6
    * - ``rx_chreset``
      - 452,059
-     - 6 s
+     - 6
    * - ``rx_retune``
      - 478,488
-     - 7 s
+     - 8
    * - ``rx_isolation`` (two blocks)
      - 435,877
-     - 9 s
+     - 11
    * - ``rx_large``
-     - 349,388
-     - 9 s
+     - 349,392
+     - 12
    * - ``rx_early_access``
      - 222
-     - 1 s
+     - 0
    * - ``rx_level_*``, each of 9
      - 321,341
-     - 6 to 15 s
+     - 5 to 7
    * - ``rx_sync_*``, each of 4
      - 335,638
-     - 10 to 12 s
+     - 6
    * - ``rx_false_hit``
      - 313,974
-     - 12 s
+     - 6
    * - ``rx_large_acq_1m25``
      - 692,035
-     - 45 s
+     - 17
    * - ``rx_large_acq_2m5``
      - 323,069
-     - 15 s
+     - 12
    * - ``rx_large_acq_5m``
      - 164,826
-     - 18 s
+     - 8
    * - ``rx_large_retune`` (two blocks)
      - 716,842
-     - 58 s
+     - 27
    * - ``rx_large_retune_commit`` (two blocks)
      - 1,050,174
-     - 67 s
+     - 33
 
-The wall times from ``rx_level_*`` on were taken with three runs at a time. The whole
-receive suite is about 56 million cycles and about 1,400 s of single-run time, or about
-three minutes on eight parallel jobs.
+The receive tests simulate 56,256,927 cycles in all, which took 826 s of wall time summed over
+the runs.
 
 Open results
 ^^^^^^^^^^^^
 
-``rx_wrap_5m`` fails. The model, running the specified loops in double precision, loses
-symbol lock during its second and third frames after lock on channel 0 and decodes them one
-symbol late, while the block decodes every frame. The on-time power there lies close to
-2^20, and the same case at mid-octave power (``rx_wrap_5m_mid``) passes. In an earlier run
-against an earlier revision of the block, the block lost symbol lock in the same case and
-decoded a frame one symbol late.
+Fourteen receive tests fail in ``make test``, and each is listed as a known issue: the
+thirteen acquisition runs below and ``rx_toa_large_target`` (see ToA results). In each
+acquisition run one channel has its first locked frame with a valid CRC after the
+four-epoch limit, and every other check of the run passes.
 
-Twelve of the new cases fail, each on one channel, and each is listed as a known issue.
-Their other checks pass, and in every one the channel's first frame with a valid CRC comes
-after the four-epoch limit in the block and in the model alike.
+.. list-table::
+   :header-rows: 1
 
-- In every level case channel 1 has its first valid CRC in epoch 3, one after the limit,
-  and so has the model (in ``rx_level_0`` the block holds carrier and symbol lock from
-  epoch 1, but the frames of epochs 1 and 2 fail their CRC). The result does not change
-  with the level.
-- ``rx_large_acq_1m25`` (channel 7, first valid CRC in epoch 5, limit 3),
-  ``rx_large_acq_5m`` (channel 4, epoch 3, limit 2) and ``rx_sync_0db_inv`` (channel 0,
-  epoch 3 against the model's 4, limit 2) fail in the same way.
+   * - Test
+     - Channel
+     - Last epoch allowed
+     - Block's first valid frame
+     - Model's first valid frame
+   * - ``rx_level_m4`` to ``rx_level_p4``
+     - 1
+     - 2
+     - 3
+     - 3
+   * - ``rx_sync_0db_inv``
+     - 0
+     - 2
+     - 4
+     - 0
+   * - ``rx_large_acq_1m25``
+     - 7
+     - 3
+     - 5
+     - 5
+   * - ``rx_large_acq_2m5``
+     - 4
+     - 2
+     - 3
+     - 3
+   * - ``rx_large_acq_5m``
+     - 4
+     - 2
+     - 3
+     - 3
 
-At 6 dB 23.5% of frames fail their CRC, and frame lock waits for a passing one, so a late
-carrier lock leaves few frames before the limit. These results are from the committed
-tree. Runs on a tree with loop changes in progress missed the limit on other
-channels as well.
+The block and the model are late alike in every run but ``rx_sync_0db_inv``. There the
+model's carrier lock comes just before the first sync word ends and the block's about 24
+symbols later, so the model locks at epoch 0 and the block at epoch 4. The nine level runs
+share one seed and one noise record and give the same result at every level.
 
-In ``rx_sync_m20db`` and ``rx_sync_m20db_inv`` channel 0 was detected with polarity 0 and
-channel 1 with polarity 1, with the sync word sent normal and inverted, so the sync cases
+Frame lock waits for a frame with a passing CRC. At 6 dB 34% of the frames decoded with
+both loops locked fail their CRC, in the block (34.5%) and in the model (34.1%) over 223
+frames, against 23.5% for ideal BPSK, so a late carrier lock leaves few frames before the
+limit. ``rx_wrap_5m`` and ``rx_wrap_5m_mid`` pass.
+
+In ``rx_sync_m20db`` and ``rx_sync_m20db_inv`` channel 0 was detected with polarity 1 and
+channel 1 with polarity 0, with the sync word sent normal and inverted, so the sync cases
 cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
 target's sync word spoiled as well gave a record with a failing CRC for the epoch before
 the target, in the block and the model, which shows that the false word crosses the reset
