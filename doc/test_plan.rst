@@ -13,59 +13,331 @@ the run, and each such test is described in the known issues.
 Every testbench prints its own ``N passed, N failed`` line and exits non-zero on a failed
 check, a failed assertion or its cycle watchdog. Assertions are on in every run.
 
-Unit testbenches and checks
----------------------------
+Unit tests
+----------
+
+Each unit testbench drives one unit or a short chain of units through its ports and checks
+it against a model of the specification. A test whose name ends in ``_random``,
+``_random_start`` or ``_random_state`` repeats a case with every register of the named
+unit started from a random value before the reset. The figures in the tables below are from
+the release run of ``make test``.
+
+Channelizer
+^^^^^^^^^^^
+
+The testbench ``tb_chz`` (``dv/chz``) compares every used bin with a double-precision model
+of the same bank, judged against the ADC's quantization noise of 18.22 LSB RMS per bin.
 
 .. list-table::
    :header-rows: 1
 
-   * - Folder
-     - Unit
-     - What it measures or checks
-   * - ``dv/chz``
-     - channelizer
-     - added RMS error per used bin against a double-precision model of the same bank with
-       full-scale and -40 dBFS tones and white noise (``make chz-report``), the response
-       against ``scipy.signal.freqz``, bit-exact agreement with a fixed-point model,
-       saturation and overflow flags, invalid and overrange pulses, coefficient RAM access
-       rules, soft reset in traffic, random start state, the group delay of every used bin
-       (``chz_group_delay``)
-   * - ``dv/front``
-     - sequencer, sine table, mixer, matched filter
-     - slot timing and fixed latency for every bin, tokens of cut frames without data,
-       retune and reset of one channel with bit-identical tokens on the others, sine and
-       cosine SFDR, the mixer and matched filter against a model of the same arithmetic
-       with an overdriven input that sets each saturation flag (``front_demod``)
-   * - ``dv/loops``
-     - timing and carrier recovery
-     - acquisition and tracking on synthetic matched-filter samples at three symbol rates,
-       the interpolator bit for bit against its sizing model, channel isolation
-   * - ``dv/frame``
-     - frame sync, ToA estimator, epoch unit
-     - detection, flywheel, slip, CRC, ToA intercept against a double-precision fit, Es/N0,
-       queue wait and overrun, channel reset inside a sync word, every event and lock state
-       against a model of the relative threshold, candidate and CRC-gated lock rules
-       (``frame_sync_rules``), the threshold's miss and false-hit rates
-       (``frame_sync_rates``)
-   * - ``dv/nco``
-     - time NCO and edge generators
-     - time continuity, codes against an independent prediction, rollover, saturation,
-       jam and load
-   * - ``dv/dpll``
-     - discipline loop
-     - the steady-state time error target at 0.1, 1 and 10 Hz against a double-precision
-       loop (``make dpll-report``), update arithmetic, acquisition steps, saturation,
-       preload, holdover
-   * - ``dv/regs``
-     - register block and record stream
-     - every register's reset value and access type from the register header, PSLVERR
-       cases, the collisions that cannot be timed from the ports (shadow write in the commit
-       cycle, counter clear with an increment, W1C clear with an event), stream backpressure
-       and drops, resets in traffic
+   * - Test
+     - What it checks
+   * - ``chz_tone_fs``, ``chz_tone_m40``
+     - added RMS error of every used bin at least 12 dB below the quantization noise, with a
+       full-scale and a -40 dBFS tone, and no bin off by more than a gross limit
+   * - ``chz_noise``
+     - the same with white noise, and the run replayed bit for bit through the fixed-point
+       model (10,152 bins, none differs)
+   * - ``chz_sweep``
+     - swept tones against the response of ``scipy.signal.freqz`` (1,760 tone and bin
+       points, none outside the bounds)
+   * - ``chz_saturation``
+     - window and FFT saturation and overflow flags on an overdriven input, the flags
+       quiet again on a quiet input, a rounding overflow without saturation
+   * - ``chz_events``
+     - invalid and overrange pulses one cycle after the port, invalid samples taken as
+       zero, bins flowing throughout
+   * - ``chz_ram``
+     - coefficient RAM access in the first cycle after reset, read-back of every tap, an
+       error past the last tap and while running, the store unchanged by refused writes
+       and a soft reset
+   * - ``chz_soft_reset``
+     - output back within four frames of a soft reset and on the frame grid, no bins while
+       disabled, history kept over a disable, accuracy held across soft resets
+   * - ``chz_ram_random_start``, ``chz_soft_reset_random_start``
+     - ``chz_ram`` and ``chz_soft_reset`` from a random start of ``cbm_chz``
+   * - ``chz_group_delay``
+     - delay of every used bin on the bit-level model at DC shifts 10 and 16, 255.5
+       samples with a spread of 0.0002 (limit 0.005)
 
-``dv/kill`` holds directed tests written for rows of the mutant table that no other test
-reaches. The formal proofs (``make formal``) and the mutation runs are described in the
-flow and mutation documents.
+``make chz-report`` runs ``chz_tone_fs``, ``chz_tone_m40`` and ``chz_noise`` and prints the
+error of every bin.
+
+Front end
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``front_seq``
+     - sequencer against a model on two inputs: slot timing and fixed latency of every
+       bin, tokens of cut frames without data, disabled channelizers, and random retunes
+       and resets of one channel with the other channels bit-identical to a second copy
+   * - ``front_seq_random``
+     - ``front_seq`` from a random start of ``cbm_seq``
+   * - ``front_seq_offset``
+     - ``front_seq`` with the first input frame delayed by 22 and by 23 cycles
+   * - ``front_sfdr``
+     - sine table against double precision (largest error 1.46 LSB over 65,536 phases),
+       exact quadrant points, and the SFDR below
+   * - ``front_demod``
+     - mixer and matched filter against a model of the same arithmetic, with overdriven
+       channels that set each saturation flag
+
+.. list-table:: Sine table SFDR (``make test-front_sfdr``)
+   :header-rows: 1
+
+   * - Output
+     - SFDR
+     - Limit
+   * - sine
+     - 120.4 dBc
+     - 90 dBc
+   * - cosine
+     - 120.2 dBc
+     - 90 dBc
+   * - cosine + j sine
+     - 120.3 dBc
+     - 90 dBc
+   * - window floor, double-precision tone
+     - 185.0 dBc
+     - 150 dBc
+
+The window floor is the analysis window's own floor on an exact tone. It shows that the
+measurement can resolve spurs far below the limit.
+
+Timing and carrier recovery
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The testbench ``tb_loops`` (``dv/loops``) feeds synthetic matched-filter samples at 6 dB
+Es/N0 to the timing and carrier units on eight channels: two each at 1.25, 2.5 and 5 MBd
+with carrier offsets of +-200 kHz and +-5 ppm, one of the 2.5 MBd carriers ramping at
+200 kHz per ms, a seventh channel at 2.5 MBd that is reset during the run, and an idle
+eighth channel. Channel 0 is compared with a second pair of units whose other channels
+carry different data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``loops_acq_0`` to ``loops_acq_7``
+     - seeds 0 to 7: lock within 600 symbols, phase RMS below 10 degrees, timing RMS below
+       0.05 symbol, frequency error below 3 kHz, no lock loss, no strobes from the idle
+       channel, soft symbols and interpolants bit for bit against the level rule and the
+       Lagrange model, fixed latencies, isolation of channel 0
+   * - ``loops_acq_random_timing``, ``loops_acq_random_carrier``
+     - the same from a random start of ``cbm_timing`` and of ``cbm_carrier``
+   * - ``loops_farrow_exact``
+     - every interpolant of seed 0 against the bit-exact model in Python (46,081, none
+       differs)
+   * - ``loops_acq_level_low``, ``loops_acq_level_high``, ``loops_acq_level_m30``
+     - the acquisition checks with the input scaled to 13,000, 21,299 and 518 against the
+       nominal 16,384
+
+Frame sync, ToA and epoch unit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The chain testbenches (``dv/frame``) drive frame sync, the ToA estimator and the epoch unit
+with soft symbols and strobes from scripted scenarios, and check every event and record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``frame_chain``
+     - five channels: detection, flywheel window edges, slip, lost sync words, a stronger
+       candidate replacing a weaker one, a CRC error, a reset inside a sync word, symbol
+       lock dropped inside a sync word, the ToA against a least-squares intercept, Es/N0
+       saturated and zero, a block reset in traffic
+   * - ``frame_chain_random``
+     - ``frame_chain`` from a random start of ``cbm_framesync``
+   * - ``frame_chain_small``
+     - the chain with the small build's two channels
+   * - ``frame_chain_reset``
+     - clean channels with a block reset while channel 0 collects a timecode
+   * - ``frame_epoch_queue``
+     - epoch unit: a burst of eight requests served in time, record fields, a second
+       request while one is pending dropped and counted as an overrun, a request in the
+       cycle its channel's record leaves
+   * - ``frame_sweep``
+     - word lengths of the ToA and Es/N0 arithmetic against double precision over 400
+       cases, within one LSB
+   * - ``frame_sync_rates``
+     - miss and false-hit rates of the reset sync threshold at 6 dB from the binomial
+       distribution, checked by simulating the integer rule at lower thresholds
+   * - ``frame_sync_rules``
+     - every event and lock state against a model of the relative threshold, candidate
+       and CRC-gated lock rules
+   * - ``frame_sync_edges``
+     - detection exactly at the threshold and the flywheel window at its limit
+   * - ``frame_toa_window``
+     - the ToA estimator's 64-strobe window, its restarts and the frame counter's wrap
+
+``frame_sync_rates`` also gives the CRC failure rate of ideal BPSK at 6 dB, 23.5% of frames.
+
+Time NCO and edge generators
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The testbench ``tb_nco`` (``dv/nco``) keeps local time as one number and predicts every
+strobe and code from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``nco_edges``
+     - directed sequence: first strobes at local time zero with code 0, the increment from
+       the loop word, second rollover, increment clamps, saturated codes, jams forward and
+       backward, TIME_VALID, a clear from the loop, a reset in traffic, a software load in
+       the first cycle after reset
+   * - ``nco_random_2``, ``nco_random_3``
+     - random loop words, loads near seconds, jams and period changes on seeds 2 and 3
+   * - ``nco_random_state``
+     - ``nco_edges`` from a random start of ``cbm_nco``
+   * - ``nco_start_live_5``, ``nco_start_live_6``
+     - a random power-up state running one clock edge before the reset, then every
+       generator's first strobe after the reset and 400 cycles of checks
+
+Discipline loop
+^^^^^^^^^^^^^^^
+
+The testbench ``tb_dpll`` (``dv/dpll``) drives the loop with phase errors and compares it
+with a double-precision twin and with bit-exact update terms written from the loop
+equations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``dpll_target``
+     - steady-state RMS time error against the double-precision loop at 0.1, 1 and 10 Hz
+   * - ``dpll_functions``
+     - exact update arithmetic, the acquisition steps, the jam step, sticky integrator
+       saturation, holdover on the averaged frequency and drift, the new word 64 cycles
+       after an update, soft reset during an update
+   * - ``dpll_random_state``
+     - ``dpll_functions`` from a random start of ``cbm_dpll``
+   * - ``dpll_limits``
+     - clamps, integrator limits, preload and disable cases (see Directed tests for
+       coverage)
+   * - ``dpll_product_sweep``
+     - word lengths of the gain terms, the selector's index times period and the ToA
+       sliding sums, every chosen width within its limit
+
+.. list-table:: Steady-state time error (``make dpll-report``)
+   :header-rows: 1
+
+   * - Bandwidth
+     - Block RMS
+     - Double-precision RMS
+     - Ratio
+     - Limit
+   * - 0.1 Hz
+     - 4.512 ps
+     - 4.512 ps
+     - 1.0000
+     - 0.95 to 1.05
+   * - 1 Hz
+     - 12.358 ps
+     - 12.358 ps
+     - 1.0000
+     - 0.95 to 1.05
+   * - 10 Hz
+     - 44.207 ps
+     - 44.207 ps
+     - 1.0000
+     - 0.95 to 1.05
+
+Register block and record stream
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The register testbenches (``dv/regs``) take the register map from ``sw/cbm_regs.h`` (87
+registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``regs_unit_small``, ``regs_unit_large``
+     - register block and stream of each build: every register's reset value and access
+       type, strobes, PSLVERR cases, coefficient RAM access, shadow registers and commit,
+       soft resets, counters, saturation flags, interrupts, wide reads, status, loads,
+       stream backpressure and drops, a reset in traffic, and the collisions that cannot
+       be timed from the ports (a shadow write in the commit cycle, a counter clear with an
+       increment, a W1C clear with an event)
+   * - ``regs_unit_random``
+     - ``regs_unit_small`` from a random start of ``cbm_regs`` and of ``cbm_record``
+   * - ``regs_top``
+     - the same map at the small build's top: reset and access, errors, commit, stream, a
+       reset in traffic, an access before the reset release
+   * - ``regs_header_doc``
+     - the header against the register tables of the specification (87 registers, no
+       difference)
+
+Directed tests for mutants
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tests in ``dv/kill`` were written for rows of the mutant table that no other test
+reached. The last column names the rows whose first failing test in ``make mutants`` was
+this one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Rows
+   * - ``kill_mf``
+     - matched filter against its formula bit for bit, odd samples on the rounding step,
+       reset tokens into full delay lines, refused accesses, absent channel windows
+     - M10, M43, M46
+   * - ``kill_chz_soft_reset``
+     - every channelizer bin exactly zero for a zero input after a soft reset
+     - M33
+   * - ``kill_timing_reset``
+     - timing unit after reset tokens: first strobe on time, kinds alternating, idle loop
+       steps, ``sym_lock`` cleared
+     - M13, M28
+   * - ``kill_timing_clamp``
+     - full-scale timing gains, every strobe step a clamp value, both correction limits
+       and the one-sample floor reached
+     - none
+   * - ``kill_timing_integ``
+     - the integral gain alone, reaching the integrator limit from one LSB of error
+     - M19, M27
+   * - ``kill_timing_eye_closed``
+     - no timing gain and symbol edges on the on-time strobes, so the eye level stays
+       negative and ``sym_lock`` never sets
+     - M18
+   * - ``kill_carrier_restart``
+     - carrier loop on noise alone, cleared exactly every 1,024 ready strobes, never locked
+     - M63, M66
+   * - ``kill_carrier_near_lock``
+     - lock level at exactly half the lock-off threshold (full aid gain) and one above
+       it (half gain), every frequency step against the gain rule
+     - M61
+   * - ``kill_sys_priority_up``
+     - system testbench: a channel of higher priority enabled after the jam becomes the
+       reference
+     - M52
+   * - ``kill_sys_priority_over_esn0``
+     - system testbench: priority ranks ahead of a higher Es/N0
+     - M53
+   * - ``kill_sys_soft_reset_pair``
+     - system testbench: a loop soft reset between the last marker of a second and the
+       start-of-second marker leaves the latter unpaired, so the loop does not jam on it
+     - M15
+
+The formal proofs (``make formal``) and the mutation runs are described in the flow and
+mutation documents.
 
 Coverage
 --------
@@ -103,9 +375,9 @@ A run whose checks fail still counts, because ``make test`` judges it. Files und
 Directed tests for coverage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These tests were added where the earlier runs left a branch or a cover point unreached, or
-where a fault could pass every other test. Their expected values come from the
-specification, not from the RTL.
+These tests reach branches and cover points that the other runs leave, or faults that could
+pass every other test. Their expected values come from the specification, not from the
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -138,10 +410,9 @@ specification, not from the RTL.
        from acquisition before any update.
    * - ``front_seq_offset``
      - sequencer
-     - The sequencer test with the first input frame delayed by 22 and 23 cycles. It was
-       added for the token held back at an off-grid realignment, which the sequencer no
-       longer has since its output frame follows the shared frame counter, and it stays
-       as a check of other start offsets.
+     - The sequencer test with the first input frame delayed by 22 and 23 cycles, which
+       checks that the output frame follows the shared frame counter from other start
+       offsets.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
@@ -164,7 +435,7 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over 40 runs on the committed tree, all targets met:
+Results of ``make coverage`` over 40 runs in the release run, all targets met:
 
 .. list-table::
    :header-rows: 1
@@ -388,43 +659,9 @@ value that does not fit before rounding, and one arm of the FFT stage's clip in
 ``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. Without its data these two
 files fall to 50.0% and 85.7% of their branches.
 
-The step was timed before and after its compiles were moved onto the shared jobserver with
-the large file at -O0. Before, up to ``JOBS`` models were built at once, each compiled by a
-single job at -Os. Both runs used ``JOBS`` = 8 on the shared 8-core machine while other work
-was running, and the later run overlapped the earlier one throughout, so the load averages
-are given with the times. Both gave the figures above. In the earlier run, which still had
-the previous system testbench, ``sys_random_init`` failed 2 of its 127 checks.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Before
-     - After
-   * - Wall time of ``make coverage``
-     - 3,949 s
-     - 800 s
-   * - Build of ``tb_sys``
-     - 3,727 s
-     - 469 s
-   * - Build of ``tb_rx``
-     - 2,000 s
-     - 538 s
-   * - Run of ``sys_jam``
-     - 221 s
-     - 329 s
-   * - Processor time, user and system
-     - 4,076 s
-     - 2,378 s
-   * - Load average, mean of one-minute samples (lowest and highest)
-     - 16.8 (2.0 and 40.6)
-     - 18.8 (9.3 and 26.8)
-
-The large file of ``tb_sys`` took 32 minutes of processor time at -Os in the earlier run.
-At -O1 it had taken 13 minutes when the trial was stopped, and a 24 MB version of it from
-an older tree took 72 s at -O0, compiled alone. Run side by side from the two models,
-``sys_jam`` took 221 s from the -Os model and 254 s from the -O0 one. The step now ends with
-``sys_jam``, so the build of ``tb_sys`` and that run set its length.
+In the release run the builds and runs of ``make coverage`` took 400 s with ``JOBS`` = 8. The
+step ends with ``sys_jam``, so the build of ``tb_sys`` (169 s) and that run (231 s) set its
+length. ``tb_rx`` took 204 s to build.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
