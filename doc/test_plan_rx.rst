@@ -348,6 +348,9 @@ Cases
        ``rx_toa_large_target``
      - the same on the large build, eight channels over two inputs
      - as ``rx_toa_*`` and ``rx_toa_target``
+   * - ``rx_toa_large_ratio``
+     - the sixteen result files of the large build
+     - the ratio of block RMS to model RMS alone, at most 1.25 at each point
    * - ``rx_toa_model_bins``
      - the model alone, four carriers in bins 3, 7, 11 and 15 at 10 dB, no echo, 36 epochs
      - every channel's mean ToA error from the eleventh record on within 4 ns of the
@@ -383,7 +386,7 @@ Cases
      - 6 dB, 2.5 MBd, the whole input scaled by 2^(k/4) for k = -4 to 4, loop and sync
        registers at reset
      - as ``rx_acq_2m5``, and the reset values read back
-   * - ``rx_sync_0db``, ``rx_sync_m20db`` and their ``_inv`` variants
+   * - ``rx_sync_0db``, ``rx_sync_0db_inv``, ``rx_sync_m20db``, ``rx_sync_m20db_inv``
      - 6 dB, 2.5 MBd, the input at the default level and 20 dB below, ``CHAN_SYNC`` at
        reset, sync word sent normal or inverted
      - as ``rx_acq_2m5``
