@@ -159,7 +159,7 @@ both points fails the target.
 ``rx_toa_model_bins`` checks the model alone against the transmitter. Four carriers in bins
 3, 7, 11 and 15 of one input run at 10 dB without the echo, whose delay differs by bin, and
 each channel's mean error over the records after the tenth must lie within 4 ns of the
-on-time point, about three standard errors of a mean over 26 epochs. The means are 1.05,
+on-time point, about three standard errors of a mean over 25 epochs. The means are 1.05,
 0.34, 2.47 and 1.98 ns. A model whose timing detectors took the scale of the strobe's own
 average fails the check, with means of -5.7 to -7.2 ns.
 
@@ -603,6 +603,7 @@ Readings of the specification
 The epoch's master start time, seconds + n P, is taken as its on-time point, the centre of
 its first sync symbol. The sample of frame 0 is taken as the one presented two cycles after
 ``rst_ni`` rises, which places the model's frame grid and its ToA conversion. Local time zero
-is taken from the first PPS strobe, which falls seven cycles after frame 0 in every run so
-far. The ToA target is read as the RMS error about one constant per channel that serves both
-Es/N0 points, because a user writes one group delay per channel.
+is taken from the first PPS strobe, which falls six cycles after frame 0 (samples 21 and 27)
+in every receive run of the release. The ToA target is read as the RMS error about one
+constant per channel that serves both Es/N0 points, because a user writes one group delay
+per channel.
