@@ -275,10 +275,11 @@ scale stays at 3.0 ns, and an edge code then stays below the 65,792 codes at whi
 saturation assertion fails. A software time load is not used, because it clears TIME_VALID
 and drops the reference.
 
-After the 8 ms gaps of ``sys_drift_half_epoch`` the channels do not lock again on their own,
-so both channels are soft-reset just before the carriers return. The reset clears the
-channels' averages, so no outlier is expected there. ``sys_gap_reacquire`` checks the return
-without a reset. Both channels were locked, with a record, from epoch 171 on.
+In ``sys_drift_half_epoch`` both channels are soft-reset just before the carriers return
+after each 8 ms gap. The reset clears the channels' averages, so no outlier is expected
+there. ``sys_gap_reacquire`` checks a return after a gap of the same length without a reset,
+and both channels were locked, with a record, from epoch 171 on, the first epoch after the
+return.
 
 The takeover in ``sys_buildout`` is the first of the reads, one per epoch, that finds the
 loop in track. The 2 ns bound applies between it and the last read in holdover.
