@@ -21,7 +21,7 @@ front-formal:
 TESTS += front_demod
 front_demod_CMD = $(call sim_cmd,dv/front/demod_tb.f,tb_demod,1,+seed=1)
 
-# the first input frame completing off the output grid, which holds a token back
+# the first input frame starting 22 and 23 cycles late; the output grid still follows the shared frame counter
 TESTS += front_seq_offset
 front_seq_offset_CMD = $(call sim_cmd,dv/front/seq_tb.f,tb_seq,1,+seed=1 +start_delay=22) && \
   $(call sim_cmd,dv/front/seq_tb.f,tb_seq,2,+seed=2 +start_delay=23)
