@@ -282,6 +282,10 @@ module tb_rx #(
   `include "rx_cases.svh"
   `include "rx_cases_acq.svh"
 
+`ifdef ACQ_PROBE
+  `include "rx_acq_probe.svh"
+`endif
+
   // reset is asserted after time zero, so that every asynchronous reset sees its edge
   initial begin
     #1 rst_n = 1'b0;
