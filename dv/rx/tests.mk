@@ -107,3 +107,5 @@ rx_large_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,26,+CASE=frames +seed=
 TESTS += rx_large_retune rx_large_retune_commit
 rx_large_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15)
 rx_large_retune_commit_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +commit_cycle)
+
+include dv/rx/acq_study.mk
