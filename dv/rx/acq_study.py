@@ -27,7 +27,7 @@ EVENT_ONSET = re.compile(
 EVENT_LOCK = re.compile(r"^(car|sym)([01])@(-?\d+)(?:\(F=(-?[\d.]+)k\))?$")
 EVENT_RESTART = re.compile(r"^restart@(-?\d+)$")
 FRAME_ABSENT = re.compile(r"^e(-?\d+):-$")
-FRAME = re.compile(r"^e(-?\d+):crc([01])/([01])([01])([01])\[(inv|0|(\d+)@(\d+)\.\.(\d+))\]$")
+FRAME = re.compile(r"^e(-?\d+):crc([01])/([01])([01])([01])\[(inv|0|unseen|(\d+)@(\d+)\.\.(\d+))\]$")
 
 
 class ParseError(Exception):
@@ -201,11 +201,12 @@ def frame_text(frame):
         return f"e{frame['epoch']} pass ({locks})"
     if frame["errors"] == "inv":
         errors = "all bits inverted"
-    elif frame["errors"] == "0":
-        errors = "no bit errors"
+    elif frame["errors"] == "unseen":
+        errors = "errors only in status bits the record does not carry"
     else:
         count, first, last = frame["errors"]
-        errors = f"{count} bit errors in bits {first} to {last}"
+        errors = f"1 bit error in bit {first}" if count == 1 else \
+                 f"{count} bit errors in bits {first} to {last}"
     return f"e{frame['epoch']} fail ({locks}, {errors})"
 
 

@@ -108,16 +108,19 @@
     end
   end
 
+  // the record keeps 7 of the 20 status bits, so the block's errors in the other 13 are not seen
+  localparam logic [111:0] ProbeRecorded = ~(112'(13'h1fff) << 23);
+
   // bit errors against the sent timecode and CRC, with the first and last bit in error
   function automatic string probe_errors(int unsigned c, longint e, logic [95:0] timecode,
-                                         logic [15:0] crc_rx);
+                                         logic [15:0] crc_rx, bit crc_ok, logic [111:0] seen);
     logic [111:0] sent;
     logic [111:0] diff;
     int first;
     int last;
     sent = {scenario.carrier_of[c].epoch_info(e).timecode,
             cbm_tx_format_pkg::crc16_bits(scenario.carrier_of[c].epoch_info(e).timecode)};
-    diff = sent ^ {timecode, crc_rx};
+    diff = (sent ^ {timecode, crc_rx}) & seen;
     first = -1;
     last = -1;
     for (int k = 111; k >= 0; k--) begin
@@ -126,8 +129,8 @@
         last = 111 - k;
       end
     end
-    if ($countones(diff) == 112) return "[inv]";
-    if ($countones(diff) == 0) return "[0]";
+    if (diff == seen) return "[inv]";
+    if (diff == '0) return crc_ok ? "[0]" : "[unseen]";
     return $sformatf("[%0d@%0d..%0d]", $countones(diff), first, last);
   endfunction
 
@@ -167,7 +170,8 @@
           line = {line, probe_frame(e, rtl_records[0][c][e].crc_ok, rtl_records[0][c][e].car_lock,
                                     rtl_records[0][c][e].sym_lock, rtl_records[0][c][e].frame_lock,
                                     probe_errors(c, e, rtl_records[0][c][e].timecode,
-                                                 rtl_records[0][c][e].crc_rx))};
+                                                 rtl_records[0][c][e].crc_rx,
+                                                 rtl_records[0][c][e].crc_ok, ProbeRecorded))};
         else line = {line, $sformatf(" e%0d:-", e)};
       end
       $display("PROBE ch%0d block frames:%s", c, line);
@@ -178,7 +182,8 @@
           line = {line, probe_frame(e, model_records[c][e].crc_ok, model_records[c][e].car_lock,
                                     model_records[c][e].sym_lock, model_records[c][e].frame_lock,
                                     probe_errors(c, e, model_records[c][e].timecode,
-                                                 model_records[c][e].crc_rx))};
+                                                 model_records[c][e].crc_rx,
+                                                 model_records[c][e].crc_ok, '1))};
         else line = {line, $sformatf(" e%0d:-", e)};
       end
       $display("PROBE ch%0d model frames:%s", c, line);
