@@ -607,3 +607,189 @@ is taken from the first PPS strobe, which falls six cycles after frame 0 (sample
 in every receive run of the release. The ToA target is read as the RMS error about one
 constant per channel that serves both Es/N0 points, because a user writes one group delay
 per channel.
+
+Acquisition study
+^^^^^^^^^^^^^^^^^
+
+``make rx-acq-study`` runs the thirteen late acquisition runs again with the testbench built
+with ``ACQ_PROBE``, first with their own commands and then with the frequency integrator
+``F`` of the block and the model set to zero at onset (``+onset_freq=zero``), and prints a
+summary of the logs. It is not part of ``make test``. The probe reads the lock flags and
+``F`` of both every cycle. Symbol counts are taken from the onset at the cycle where a flag
+changes, so they include the processing delay ahead of the loops. A lock is given from the
+start of the interval that is held to the end of the run. The first sync word is that of
+epoch 0 as sent. A good frame has a valid CRC and all three locks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - Path
+     - ``F`` at onset (kHz)
+     - Symbol lock
+     - Carrier lock
+     - First sync word
+     - First good frame
+     - Frames before it
+   * - ``rx_level_m4`` to ``rx_level_p4``
+     - 1
+     - block
+     - -166.6 to -144.0
+     - 242 to 269
+     - 284 to 343
+     - 147.5 to 211.5
+     - 3
+     - epochs 1 and 2 fail
+   * -
+     -
+     - model
+     - -127.4 to -125.2
+     - 180 to 241
+     - 235 to 276
+     - 147.5 to 211.5
+     - 3
+     - epochs 0 to 2 fail
+   * - ``rx_sync_0db_inv``
+     - 0
+     - block
+     - -1.0
+     - 19
+     - 242
+     - 151.5 to 215.5
+     - 4
+     - epoch 0 passes without carrier lock, epochs 1 to 3 fail
+   * -
+     -
+     - model
+     - 3.8
+     - 173
+     - 218
+     - 151.5 to 215.5
+     - 0
+     - none
+   * - ``rx_large_acq_1m25``
+     - 7
+     - block
+     - -46.9
+     - 254
+     - 343
+     - 38.5 to 102.5
+     - 5
+     - epochs 1 to 4 fail
+   * -
+     -
+     - model
+     - 10.5
+     - 460
+     - 412
+     - 38.5 to 102.5
+     - 5
+     - epochs 1 to 4 fail
+   * - ``rx_large_acq_2m5``
+     - 4
+     - block
+     - -7.6
+     - 502
+     - 243
+     - 147.5 to 211.5
+     - 3
+     - epochs 0 to 2 fail
+   * -
+     -
+     - model
+     - -14.8
+     - 397
+     - 295
+     - 147.5 to 211.5
+     - 3
+     - epochs 1 and 2 fail
+   * - ``rx_large_acq_5m``
+     - 4
+     - block
+     - -400.2
+     - 17
+     - 342
+     - 80.5 to 144.5
+     - 3
+     - epochs 1 and 2 fail
+   * -
+     -
+     - model
+     - -446.7
+     - 39
+     - 497
+     - 80.5 to 144.5
+     - 3
+     - epochs 1 and 2 fail
+
+The ranges of the level runs are taken over the nine runs. The record carries 7 of the 20
+status bits, so the block's bit errors are counted only in the fields that its record
+carries. Every failing frame above has one to three bit errors where they can be seen,
+except epoch 0 of ``rx_large_acq_2m5`` in the block (20 bit errors, decoded before symbol
+lock). In epoch 1 of every level run the block's CRC fails with no error in the recorded
+fields, and the model's frame has its one error in a status bit that the record does not
+carry. In ``rx_sync_0db_inv`` both carrier locks come after the first sync word has been
+sent. The model's record of epoch 0 shows its lock set when the word was detected, at the
+end of the processing delay, and the block's lock came 24 symbols later.
+
+Among the frames of the thirteen runs decoded with both loops locked, the following fail
+their CRC. Runs whose frames are the same on every channel are counted once, which leaves
+nine distinct runs (the nine level runs give five).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Block
+     - Model
+   * - Nine distinct runs
+     - 34.7% (82 of 236)
+     - 34.6% (81 of 234)
+   * - All thirteen runs
+     - 34.0% (98 of 288)
+     - 33.9% (97 of 286)
+
+With ``F`` set to zero at onset all thirteen runs still miss the limit. In
+``rx_sync_0db_inv`` the block's first good frame moves from epoch 4 to 3 and the model's
+from 0 to 3, and channel 0 of ``rx_large_acq_5m`` becomes late in the block. The other late
+channels give the same epochs as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - Last epoch allowed
+     - Block's first good frame
+     - Model's first good frame
+   * - ``rx_level_m4`` to ``rx_level_p4``
+     - 1
+     - 2
+     - 3
+     - 3
+   * - ``rx_sync_0db_inv``
+     - 0
+     - 2
+     - 3
+     - 3
+   * - ``rx_large_acq_1m25``
+     - 7
+     - 3
+     - 5
+     - 5
+   * - ``rx_large_acq_2m5``
+     - 4
+     - 2
+     - 3
+     - 3
+   * - ``rx_large_acq_5m``
+     - 0
+     - 2
+     - 5
+     - 1
+   * - ``rx_large_acq_5m``
+     - 4
+     - 2
+     - 3
+     - 3
