@@ -18,18 +18,19 @@ Failing tests
        ``rx_large_acq_2m5``, ``rx_large_acq_5m``
      - At 6 dB Es/N0 one channel's first frame with a passing CRC comes one or two epochs
        after the four-epoch limit, in the block and, except in ``rx_sync_0db_inv``, in the
-       reference model alike. Frame lock
-       waits for a passing CRC. In every late channel the frames decoded with carrier and
+       reference model alike. Frame lock waits for a passing CRC. In every late channel the frames decoded with carrier and
        symbol lock before the limit fail their CRC with one to three bit errors, at the same
-       bits in the block and the model. The nine level runs share one seed and one noise
-       record, so they show one acquisition nine times, and they and ``rx_large_acq_1m25``
-       would miss even with lock at the first sync word. In ``rx_sync_0db_inv`` the block's
+       bits in the block and the model. The nine level runs share one seed and reach their
+       first good frame at epoch 3, one epoch late, with carrier lock between 284 and 343
+       symbols after onset. They and ``rx_large_acq_1m25`` would miss even with lock at the
+       first sync word. In ``rx_sync_0db_inv`` the block's
        carrier lock comes about 90 symbols after the first sync word and 24 symbols after
        the model's. The block's first frame passes its CRC without carrier lock and its next
-       three fail theirs, so it locks at epoch 4, while the model locks at epoch 0. In ``rx_large_acq_2m5`` symbol lock
-       is set on the noise before onset and regained about 500 symbols after it. In
+       three fail theirs, so it locks at epoch 4, while the model locks at epoch 0. In
+       ``rx_large_acq_2m5`` symbol lock is set on the noise before onset and regained about 500 symbols after it. In
        ``rx_large_acq_5m`` the frequency-locked aid has walked ``F`` to -400 kHz on the noise
-       before onset, which is the one miss caused by the walk.
+       before onset, which is the one miss caused by the walk. ``make rx-acq-study`` gives
+       these figures per channel.
    * - ``rx_toa_large_target``
      - The ToA ratio passes (1.000 at 10 dB and 1.002 at 20 dB, judged alone by
        ``rx_toa_large_ratio``), but from 10 to 20 dB the block's mean ToA error moves up to
@@ -50,13 +51,14 @@ Targets and checks not met
    * - Acquisition within four epochs at 6 dB
      - Met by ``rx_acq_1m25``, ``rx_acq_2m5`` and ``rx_acq_5m`` (one seed per rate) and by
        the loop testbench, and missed by the tests listed above. Frame lock waits for a
-       passing CRC, and at 6 dB 34% of the frames decoded with both loops locked fail
-       theirs, in the block (34.5%) and the model (34.1%) alike, over 223 frames of eight
-       runs. Ideal BPSK would lose 23.5%, so the loops cost about 0.45 dB, which is not
-       traced. Even a channel that locks within the first epoch then has about a 3.9%
-       chance that none of the three frames left before the limit passes. Holding the
-       frequency integrator within 250 kHz while the aid runs, and even setting it to zero
-       at onset in the testbench, mended none of the listed runs.
+       passing CRC, and at 6 dB about 35% of the frames decoded with both loops locked fail
+       theirs, in the block (34.7%, 236 frames) and the model (34.6%, 234 frames) alike,
+       over nine distinct runs of ``make rx-acq-study``. Ideal BPSK would lose 23.5%, so
+       the demodulator costs about 0.5 dB, which is not traced. Even a channel that locks
+       within the first epoch then has about a 4% chance that none of the three frames
+       left before the limit passes. Setting the frequency integrator to zero at onset in
+       the testbench (``make rx-acq-study``) mended none of the listed runs, and a variant
+       of the design that held it within 250 kHz while the aid runs mended none either.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
        (small +0.3 ps, large +3.8 ps). Timed with an ideal clock, unbuffered wires and the

@@ -662,17 +662,16 @@ drifting channel.
 
 The faster aid far from lock was not adopted because of the receive tests. Their channels
 carry noise alone for up to a few hundred symbols before the signal starts, and on that
-noise the aid walks ``F`` away from zero. A probe on the carrier unit's ports in the run of
-``make test-rx_large_acq_5m`` showed the interpolant power rise fivefold near symbol 230 on
-a channel whose carrier is at +200 kHz, with ``F`` at -416 kHz by then. At twice the gain another channel of that test walked past
-2 MHz and never locked. Clearing the loop when the 16-strobe power average passed 1.5
+noise the aid walks ``F`` away from zero. In ``rx_large_acq_5m`` one channel whose carrier
+is at +200 kHz starts with ``F`` at -400 kHz (``make rx-acq-study``). At twice the gain
+another channel of that test walked past 2 MHz and never locked. Clearing the loop when the 16-strobe power average passed 1.5
 times the 64-strobe level, to restart it at the onset, lengthened acquisition in both
 testbenches and was not adopted either. Holding ``F`` within 250 kHz while the aid
 runs changed only the 5 MBd receive runs, mended none of the late acquisitions of the
 receive tests and moved the latest 5 MBd lock of ``make loops-acq-seeds`` from 538 to 569
 symbols, so it was not adopted. Setting ``F`` to zero exactly at onset in the receive
-testbench, which bounds what any such rule can gain, mended none of them either, because
-their frames fail the CRC after lock. The loop testbench starts its signals at the
+testbench (``make rx-acq-study``), which bounds what any such rule can gain, mended none of
+them either, because their frames fail the CRC after lock. The loop testbench starts its signals at the
 first sample and does not show the walk.
 
 ``loops_acq_level_low``, ``loops_acq_level_high`` and ``loops_acq_level_m30`` repeat the
