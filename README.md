@@ -90,7 +90,8 @@ reported but do not fail the run. Each is described in `doc/known_issues.rst`.
 Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
 (discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make pnr`
 (place and route unit by unit), `make equivalence` (routed units against their RTL) and
-`make gate` (the synthesized small build in simulation). These run outside CI. The tools
+`make gate` (the synthesized small build in simulation), and `make rx-acq-study` (the late
+acquisition runs with a probe of the loops and frames). These run outside CI. The tools
 behind each step are named in `tools/README.rst`.
 
 ## Measured results
