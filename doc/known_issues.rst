@@ -54,7 +54,12 @@ Targets and checks not met
        passing CRC, and at 6 dB about 35% of the frames decoded with both loops locked fail
        theirs, in the block (34.7%, 236 frames) and the model (34.6%, 234 frames) alike,
        over nine distinct runs of ``make rx-acq-study``. Ideal BPSK would lose 23.5%, so
-       the demodulator costs about 0.5 dB, which is not traced. Even a channel that locks
+       the demodulator costs about 0.5 dB. Most of it is the matched filter that the
+       requirements fix at 33 taps, which spans only about two symbols at 1.25 MBd (16.7
+       samples per symbol). By calculation its truncation costs about 1.0 dB at 1.25 MBd,
+       0.2 dB at 2.5 MBd and nothing at 5 MBd, and the loops add little. The stimulus's
+       0.05 echo at 40 ns also moves each channel's signal energy by up to 0.4 dB either
+       way with its carrier frequency, so some channels run below the stated 6 dB. Even a channel that locks
        within the first epoch then has about a 4% chance that none of the three frames
        left before the limit passes. Setting the frequency integrator to zero at onset in
        the testbench (``make rx-acq-study``) mended none of the listed runs, and a variant
