@@ -65,7 +65,7 @@ build. The RAM wrapper maps arrays above 4,096 bits to the ASAP7 fakeram macros,
 This is release 1.0 of the block. It holds both builds of the RTL with every feature
 above, the specification with its register map and C header, and the checks and flows
 below. Every figure in the table was measured on the release RTL by the make target that
-it names. Every multiplier is sized by a word-length sweep (`doc/sizing.rst`).
+it names. Every multiplier is exact or sized by a word-length sweep (`doc/sizing.rst`).
 
 The release misses two of the customer's figures in some tests, and both are listed with
 their causes in `doc/known_issues.rst`. Acquisition within four epochs at 6 dB fails on one
