@@ -4,4 +4,5 @@ rtl/demod/cbm_norm_pkg.sv
 rtl/common/cbm_add_pipe.sv
 rtl/demod/cbm_timing.sv
 rtl/demod/cbm_carrier.sv
+dv/common/cbm_tb_checker.sv
 dv/kill/tb_carrier_kill.sv

@@ -23,22 +23,17 @@ module tb_carrier_kill
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
-  int passed = 0;
-  int failed = 0;
   bit near_lock_case;
 
   always #1 clk = !clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed < 20) $error("%0d: %s", cycle, what);
-    end
-  endtask
+  cbm_tb_checker #(.ErrorLimit(20)) u_check (.cycle_i(cycle));
+
+  function automatic void check(input bit ok, input string what);
+    u_check.check(ok, what);
+  endfunction
 
   chan_cfg_t cfg[NumChannels];
   mf_token_t mf;
@@ -323,31 +318,40 @@ module tb_carrier_kill
     end
   end
 
+  // one frame of slot tokens, noise on every channel but a fixed sample on channel 0 if given
+  task automatic drive_frame(input longint frame, input longint reset_frame, input bit fixed_first,
+                             input longint first_re, input longint first_im);
+    for (int s = 0; s < Slots; s++) begin
+      mf <= '0;
+      mf.slot <= 1'b1;
+      mf.channel <= channel_t'(s);
+      mf.frame <= frame_t'(frame);
+      mf.data_valid <= s < NumChannels;
+      mf.channel_reset <= (frame == reset_frame) && s < NumChannels;
+      mf.gen <= gen_t'(1);
+      if (s == 0 && fixed_first) begin
+        mf.sample.re <= DemodW'(first_re);
+        mf.sample.im <= DemodW'(first_im);
+      end else begin
+        mf.sample.re <= DemodW'($signed($urandom % 40001) - 20000);
+        mf.sample.im <= DemodW'($signed($urandom % 40001) - 20000);
+      end
+      @(posedge clk);
+      mf.slot <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
   task automatic run_restart();
-    int gen;
     longint frame;
     longint jump_max;
     int jump_at;
 
     // noise alone, so carrier lock never comes and the loop restarts every 1024 ready strobes
-    gen = 0;
-    frame = 100;
+    frame = ResetFrame;
     while (on_time_count < WarmStrobes + Restarts * RestartStrobes + 8
            && cycle < Watchdog) begin
-      for (int s = 0; s < Slots; s++) begin
-        mf <= '0;
-        mf.slot <= 1'b1;
-        mf.channel <= channel_t'(s);
-        mf.frame <= frame_t'(frame);
-        mf.data_valid <= s < NumChannels;
-        mf.channel_reset <= (frame == 100) && s < NumChannels;
-        mf.gen <= gen_t'(1);
-        mf.sample.re <= DemodW'($signed($urandom % 40001) - 20000);
-        mf.sample.im <= DemodW'($signed($urandom % 40001) - 20000);
-        @(posedge clk);
-        mf.slot <= 1'b0;
-        @(posedge clk);
-      end
+      drive_frame(frame, ResetFrame, 1'b0, 0, 0);
       frame++;
     end
     repeat (CorrLatency + 8) @(posedge clk);
@@ -398,27 +402,9 @@ module tb_carrier_kill
         if (phase >= 0) cfg[0].car_lock_off <= LockThreshW'(2 * held_level + LockOffDelta[phase]);
       end
 
-      for (int s = 0; s < Slots; s++) begin
-        mf <= '0;
-        mf.slot <= 1'b1;
-        mf.channel <= channel_t'(s);
-        mf.frame <= frame_t'(frame);
-        mf.data_valid <= s < NumChannels;
-        mf.channel_reset <= (frame == ResetFrame) && s < NumChannels;
-        mf.gen <= gen_t'(1);
-        if (s == 0) begin
-          mf.sample.re <= DemodW'(SignalI);
-          if (offset % 4 != 0) mf.sample.im <= '0;
-          else if ((offset / 4) % 2 == 0) mf.sample.im <= DemodW'(SignalQ);
-          else mf.sample.im <= DemodW'(-SignalQ);
-        end else begin
-          mf.sample.re <= DemodW'($signed($urandom % 40001) - 20000);
-          mf.sample.im <= DemodW'($signed($urandom % 40001) - 20000);
-        end
-        @(posedge clk);
-        mf.slot <= 1'b0;
-        @(posedge clk);
-      end
+      if (offset % 4 != 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, 0);
+      else if ((offset / 4) % 2 == 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, SignalQ);
+      else drive_frame(frame, ResetFrame, 1'b1, SignalI, -SignalQ);
       frame++;
     end
     repeat (CorrLatency + 8) @(posedge clk);
@@ -481,14 +467,8 @@ module tb_carrier_kill
     else run_restart();
 
     check(cycle < Watchdog, "cycle watchdog");
-    if (near_lock_case) begin
-      $display("carrier near-lock checks: %0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "carrier near-lock test failed");
-    end else begin
-      $display("carrier restart checks: %0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "carrier restart test failed");
-    end
-    $finish;
+    if (near_lock_case) u_check.report("carrier near-lock", "carrier near-lock checks: ");
+    else u_check.report("carrier restart", "carrier restart checks: ");
   end
 
   initial begin
