@@ -286,8 +286,9 @@ def main():
     for label, names in (("distinct runs", list(distinct.values())), ("all runs", args.runs)):
         parts = []
         for source in SOURCES:
-            total = sum(locked_counts(probe[n], source)[0] for n in names)
-            failed = sum(locked_counts(probe[n], source)[1] for n in names)
+            counts = [locked_counts(probe[n], source) for n in names]
+            total = sum(count[0] for count in counts)
+            failed = sum(count[1] for count in counts)
             if total == 0:
                 print(f"acq_study: no locked frames in the {source}", file=sys.stderr)
                 return 1
