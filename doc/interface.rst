@@ -124,6 +124,14 @@ Every port is synchronous to ``clk_i``.
      - out
      - 1, 16
      - programmable-period edge strobe and sub-cycle code
+   * - ``dac_data_o``
+     - out
+     - 14
+     - transmit DAC sample, offset binary, mid-scale 0x2000 while idle
+   * - ``tx_on_o``
+     - out
+     - 1
+     - a transmitted frame's samples are on ``dac_data_o``
    * - ``time_valid_o``
      - out
      - 1
@@ -142,7 +150,7 @@ so the block has no clock-domain crossing.
 ``rst_ni`` is asserted asynchronously and released through a two-stage synchronizer.
 While it is asserted, and until the synchronized release, the APB slave holds
 ``pready_o`` low, the stream holds ``rec_tvalid_o`` low, the ADC buses are ignored and
-every strobe output and ``irq_o`` are low. Every register then holds its reset value, local
+every strobe output, ``tx_on_o`` and ``irq_o`` are low and ``dac_data_o`` is mid-scale. Every register then holds its reset value, local
 time is zero and the frame counter restarts at zero. An APB access may start in the first
 cycle after the synchronized release.
 
@@ -165,6 +173,10 @@ Soft resets are register bits that act for one cycle. None of them blocks APB or
    * - discipline loop
      - loop integrators, acquisition step, selector state and build-out, holdover averages
      - local time, which keeps running at the nominal increment, and the configuration
+   * - transmitter
+     - framer, shaper, interpolator and output stage; ``dac_data_o`` is mid-scale and
+       ``tx_on_o`` low from the next cycle
+     - configuration, pulse table, ``TX_FLAGS``
 
 A committed configuration that changes a channel's input, bin or tuning word acts as a
 soft reset of that channel (a retune).
@@ -254,5 +266,6 @@ Units
 .. include:: spec/loops.rst
 .. include:: spec/frame.rst
 .. include:: spec/time.rst
+.. include:: spec/transmit.rst
 .. include:: spec/stream.rst
 .. include:: spec/registers.rst

@@ -45,6 +45,14 @@ Address map
      - 0x0B00
      - 0x100
      - drop counter
+   * - transmitter
+     - 0x0C00
+     - 0x100
+     - transmitter configuration, state and flags
+   * - transmit pulse table
+     - 0x3000
+     - 0x800
+     - pulse table words 0 to 511
    * - matched-filter coefficients of channel c
      - 0x2000 + c x 0x80
      - 0x80
@@ -172,7 +180,8 @@ Soft resets, time load and preload
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A 1 written to a bit of ``GLOBAL_SOFT_RESET`` gives a one-cycle pulse to channelizer n
-(bit n), channel c (bit 8 + c) or the discipline loop and selector (bit 16) in the cycle
+(bit n), channel c (bit 8 + c), the discipline loop and selector (bit 16) or the transmitter
+(bit 17) in the cycle
 after the setup edge. Several bits may be written together.
 
 ``NCO_LOAD.GO`` pulses the time NCO's software load for one cycle, with the value held in
@@ -227,6 +236,8 @@ bits are sticky in the same way.
      - channelizer n, any stage saturation or rounding overflow (bit 8 + n)
    * - 10
      - software time load applied by the time NCO
+   * - 11
+     - transmit output saturation
    * - 23:16
      - channel c, lock loss or frame lock loss (bit 16 + c)
    * - 31:24
@@ -283,7 +294,7 @@ Reset values marked "live" follow the block's state and have no fixed value. ``b
      - 0x10
      - W1P
      - 0x00000000
-     - 1:0 channelizer n, 15:8 channel c, 16 discipline loop and selector
+     - 1:0 channelizer n, 15:8 channel c, 16 discipline loop and selector, 17 transmitter
    * - ``GLOBAL_INT_STATUS``
      - 0x14
      - W1C
@@ -510,6 +521,11 @@ Reference selector registers
      - 0x044803FB
      - 15:0 ``min_esn0`` (6 dB after reset), 19:16 ``crc_window``, 23:20 ``offset_avg_shift``,
        31:24 ``lost_epochs``
+   * - ``SEL_REF_ENABLE``
+     - 0x10
+     - SH
+     - 0x000000FF
+     - 7:0 ``ref_enable``, channel c may be taken as reference (bit c)
    * - ``SEL_ELIGIBLE``
      - 0x20
      - RO
@@ -791,6 +807,86 @@ Record stream registers
      - WC
      - 0x00000000
      - 15:0 records dropped because the stream FIFO was full
+
+Transmitter registers
+^^^^^^^^^^^^^^^^^^^^^
+
+Every configuration register of the transmitter is a shadow register. The framer reads the
+active copies at the epoch tick, as the transmitter section describes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Fields
+   * - ``TX_CTRL``
+     - 0x00
+     - SH
+     - 0x00000000
+     - 0 ``enable``
+   * - ``TX_PERIOD_LO``
+     - 0x04
+     - SH
+     - 0x00000000
+     - symbol period T, fraction bits 31:0 (2^-32 ns)
+   * - ``TX_PERIOD_HI``
+     - 0x08
+     - SH
+     - 0x00000190
+     - 9:0 symbol period T, whole nanoseconds (400 ns, 2.5 MBd, after reset)
+   * - ``TX_RECIP``
+     - 0x0C
+     - SH
+     - 0x51EB851F
+     - ``recip``, 1/T in 2^-39 symbols per nanosecond
+   * - ``TX_OFFSET_LO``
+     - 0x10
+     - SH
+     - 0x00000000
+     - ``offset`` bits 31:0, signed, 2^-16 ns
+   * - ``TX_OFFSET_HI``
+     - 0x14
+     - SH
+     - 0x00000000
+     - 7:0 ``offset`` bits 39:32
+   * - ``TX_EPOCH_LEN``
+     - 0x18
+     - SH
+     - 0x000009C4
+     - 13:0 ``epoch_len``, symbols per epoch (2,500 after reset)
+   * - ``TX_TUNE``
+     - 0x1C
+     - SH
+     - 0x00000000
+     - ``tune``, carrier tuning word, 2^-32 cycles per clock
+   * - ``TX_GAIN``
+     - 0x20
+     - SH
+     - 0x00004000
+     - 15:0 ``gain``
+   * - ``TX_TIMECODE``
+     - 0x24
+     - SH
+     - 0x00000000
+     - 15:0 ``ref_id``, 17:16 ``leap``
+   * - ``TX_TC_STATUS``
+     - 0x28
+     - SH
+     - 0x00000000
+     - 19:0 ``status``
+   * - ``TX_STATE``
+     - 0x30
+     - RO
+     - 0x00000004
+     - 0 framing (a frame is latched or being sent), 1 ``tx_on_o``, 2 idle (pulse table open)
+   * - ``TX_FLAGS``
+     - 0x34
+     - W1C
+     - 0x00000000
+     - 0 output saturation
 
 Coefficient windows
 ^^^^^^^^^^^^^^^^^^^

@@ -1,36 +1,40 @@
 Record stream
 ~~~~~~~~~~~~~
 
-The record stream (``cbm_record``) sends every epoch record to software over the 128-bit
-AXI4-Stream master port. Each record is two beats, and ``rec_tlast_o`` is high on the second.
-Records enter a FIFO of eight whole records and leave in the order in which the epoch unit
-issued them.
+The record stream (``cbm_record``) sends every epoch record and every transmit record to
+software over the 128-bit AXI4-Stream master port. Each record is three beats, and
+``rec_tlast_o`` is high on the third. Records enter a FIFO of eight whole records and leave in
+the order in which they entered it.
 
 Flow
 ^^^^
 
-The epoch unit presents at most one record per cycle, with a one-cycle valid. A record
-issued in cycle t is in the FIFO at the end of t, so its first beat is offered from cycle
-t + 1 and its second beat at the earliest in cycle t + 2. ``rec_tvalid_o`` stays high while
-the FIFO holds a record. While ``rec_tready_i`` is low, ``rec_tdata_o`` and ``rec_tlast_o``
-hold their values, and a record is never cut or interleaved with another.
+The epoch unit presents at most one receive record per cycle, and the transmitter at most
+one transmit record per cycle, each with a one-cycle valid. A record issued in cycle t is in
+the FIFO at the end of t, so its first beat is offered from cycle t + 1. When both arrive in
+the same cycle the receive record enters first. ``rec_tvalid_o`` stays high while the FIFO
+holds a record. While ``rec_tready_i`` is low, ``rec_tdata_o`` and ``rec_tlast_o`` hold their
+values, and a record is never cut or interleaved with another.
 
-A record issued while the FIFO holds eight records is dropped whole, even when a record
-leaves in the same cycle. The drop adds one to ``REC_DROP_COUNT`` and sets the stream-drop
-interrupt status bit, both at the end of cycle t + 1. Records already in the FIFO are not
-affected.
+A record that arrives while the FIFO cannot take it whole is dropped whole, even when a
+record leaves in the same cycle. Each drop adds one to ``REC_DROP_COUNT`` and sets the
+stream-drop interrupt status bit, both at the end of cycle t + 1. Records already in the
+FIFO are not affected.
 
 While the block is in reset ``rec_tvalid_o`` is low, and a reset empties the FIFO, including
-a record of which one beat has left. A record issued in the first cycle after the reset
+a record of which some beats have left. A record issued in the first cycle after the reset
 release is offered in the next cycle.
 
 Beat layout
 ^^^^^^^^^^^
 
-Bit numbers are within the 128-bit beat. The fields are those of ``epoch_record_t`` and
-have the meaning that the frame and epoch units give them.
+Bit numbers are within the 128-bit beat. Bits 127:126 of the third beat give the record
+type: 0 for a receive record and 1 for a transmit record. Bits not listed are zero.
 
-.. list-table:: Beat 0, header and timecode (``rec_tlast_o`` low)
+Receive records carry the fields of ``epoch_record_t``, with the meaning that the frame and
+epoch units give them.
+
+.. list-table:: Receive record, beat 0, header and timecode
    :header-rows: 1
 
    * - Bits
@@ -66,7 +70,7 @@ have the meaning that the frame and epoch units give them.
    * - 127:80
      - ``timecode.sec``
 
-.. list-table:: Beat 1, time of arrival (``rec_tlast_o`` high)
+.. list-table:: Receive record, beat 1, time of arrival
    :header-rows: 1
 
    * - Bits
@@ -81,10 +85,57 @@ have the meaning that the frame and epoch units give them.
      - ``epoch_count``, the local epoch count of the snapshot
    * - 126
      - ``toa_valid``
-   * - 127
-     - zero
 
-``epoch_record_t`` is 268 bits wide and two beats hold 256. Status bits 19:7 of the timecode
-are not carried because the signal format sets them to zero. A master that sends other
-values in those bits, with a valid CRC, loses them on the stream, although the CRC check
-covers them.
+.. list-table:: Receive record, beat 2 (``rec_tlast_o`` high)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 12:0
+     - ``timecode.status`` bits 19:7
+   * - 127:126
+     - record type, 0
+
+A transmit record gives the timecode of one transmitted frame and its scheduled on-time
+point in local time (``tx_record_t``). The timecode fields sit where a receive record has
+them.
+
+.. list-table:: Transmit record
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 51:45
+     - ``timecode.status`` bits 6:0
+   * - 0
+     - 53:52
+     - ``timecode.leap``
+   * - 0
+     - 69:54
+     - ``timecode.ref_id``
+   * - 0
+     - 79:70
+     - ``timecode.index``
+   * - 0
+     - 127:80
+     - ``timecode.sec``
+   * - 1
+     - 15:0
+     - ``on_time.frac``, 2^-16 ns
+   * - 1
+     - 45:16
+     - ``on_time.ns``
+   * - 1
+     - 93:46
+     - ``on_time.sec``
+   * - 1
+     - 101:94
+     - ``jam_count``, the time NCO's jam count when the frame was latched
+   * - 2
+     - 12:0
+     - ``timecode.status`` bits 19:7
+   * - 2
+     - 127:126
+     - record type, 1

@@ -91,6 +91,19 @@ package cbm_pkg;
   localparam int unsigned AxisDataW = 128;
   localparam int unsigned RecordBeats = 2;
 
+  // transmitter
+  localparam int unsigned DacW = AdcW;
+  localparam int unsigned TxPeriodIntW = 10;
+  localparam int unsigned TxPeriodFracW = 32;
+  localparam int unsigned TxPeriodW = TxPeriodIntW + TxPeriodFracW;
+  localparam int unsigned TxRecipW = 32;
+  localparam int unsigned TxRecipShift = 39;
+  localparam int unsigned TxOffsetW = 40;
+  localparam int unsigned TxGainW = 16;
+  localparam int unsigned TxBaseW = 18;
+  localparam int unsigned TxInterpW = 18;
+  localparam int unsigned EpochNumW = 15;
+
   typedef logic [ChannelW-1:0] channel_t;
   typedef logic [FrameW-1:0] frame_t;
   typedef logic [GenW-1:0] gen_t;
@@ -184,6 +197,19 @@ package cbm_pkg;
     logic [CarrierPhaseW-1:0] phase;
   } carrier_corr_t;
 
+  typedef enum logic [1:0] {
+    RecordReceive = 2'd0,
+    RecordTransmit = 2'd1
+  } record_type_e;
+
+  // epoch tick with the boundary it marks, aligned to the second
+  typedef struct packed {
+    logic tick;
+    logic [SecW-1:0] sec;
+    logic [NsW-1:0] ns;
+    logic [EpochNumW-1:0] number;
+  } epoch_tick_t;
+
   typedef struct packed {
     logic [M2W-1:0] m2;
     logic [M4W-1:0] m4;
@@ -249,6 +275,26 @@ package cbm_pkg;
     logic toa_valid;
     logic [EpochCountW-1:0] epoch_count;
   } epoch_record_t;
+
+  // one transmitted epoch, issued when its sync word starts
+  typedef struct packed {
+    timecode_t timecode;
+    toa_time_t on_time;
+    logic [JamCountW-1:0] jam_count;
+  } tx_record_t;
+
+  // baseband from the shaper, one sample per frame on the frame grid
+  typedef struct packed {
+    logic valid;
+    logic active;
+    logic signed [TxBaseW-1:0] sample;
+  } tx_base_t;
+
+  // interpolated baseband, one sample per cycle
+  typedef struct packed {
+    logic active;
+    logic signed [TxInterpW-1:0] sample;
+  } tx_interp_t;
 
   // coefficient RAM access from the register block; req holds until ack
   localparam int unsigned RamAddrW = 12;
@@ -365,6 +411,7 @@ package cbm_pkg;
     logic [3:0] crc_window;
     logic [31:0] buildout_step;
     logic [3:0] offset_avg_shift;
+    logic [MaxChannels-1:0] ref_enable;
   } sel_cfg_t;
 
   localparam int unsigned AcqSteps = 4;
@@ -390,5 +437,18 @@ package cbm_pkg;
     logic [PeriodW-1:0] prog_period;
     logic [31:0] code_scale;
   } nco_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic [TxPeriodW-1:0] period;
+    logic [TxRecipW-1:0] recip;
+    logic signed [TxOffsetW-1:0] offset;
+    logic [EpochLenW-1:0] epoch_len;
+    logic [PhaseW-1:0] tune;
+    logic [TxGainW-1:0] gain;
+    logic [RefIdW-1:0] ref_id;
+    logic [LeapW-1:0] leap;
+    logic [TcStatusW-1:0] status;
+  } tx_cfg_t;
 
 endpackage

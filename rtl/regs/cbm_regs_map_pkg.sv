@@ -65,6 +65,7 @@ package cbm_regs_map_pkg;
   localparam logic [7:0] SelSwitch = 8'h04;
   localparam logic [7:0] SelBuildout = 8'h08;
   localparam logic [7:0] SelQuality = 8'h0C;
+  localparam logic [7:0] SelRefEnable = 8'h10;
   localparam logic [7:0] SelEligible = 8'h20;
   localparam logic [7:0] SelBuildoutLo = 8'h24;
   localparam logic [7:0] SelBuildoutHi = 8'h28;
@@ -108,6 +109,21 @@ package cbm_regs_map_pkg;
   // record stream window
   localparam logic [7:0] RecDrop = 8'h00;
 
+  // transmitter window
+  localparam logic [7:0] TxCtrl = 8'h00;
+  localparam logic [7:0] TxPeriodLo = 8'h04;
+  localparam logic [7:0] TxPeriodHi = 8'h08;
+  localparam logic [7:0] TxRecip = 8'h0C;
+  localparam logic [7:0] TxOffsetLo = 8'h10;
+  localparam logic [7:0] TxOffsetHi = 8'h14;
+  localparam logic [7:0] TxEpochLen = 8'h18;
+  localparam logic [7:0] TxTune = 8'h1C;
+  localparam logic [7:0] TxGain = 8'h20;
+  localparam logic [7:0] TxTimecode = 8'h24;
+  localparam logic [7:0] TxTcStatus = 8'h28;
+  localparam logic [7:0] TxState = 8'h30;
+  localparam logic [7:0] TxFlags = 8'h34;
+
   // interrupt status bits
   localparam int unsigned IntRefSwitch = 0;
   localparam int unsigned IntRefLost = 1;
@@ -119,6 +135,7 @@ package cbm_regs_map_pkg;
   localparam int unsigned IntCommit = 7;
   localparam int unsigned IntChzBase = 8;
   localparam int unsigned IntTimeLoad = 10;
+  localparam int unsigned IntTxSaturation = 11;
   localparam int unsigned IntLockBase = 16;
   localparam int unsigned IntErrorBase = 24;
 
@@ -126,6 +143,7 @@ package cbm_regs_map_pkg;
   localparam int unsigned ResetChzBase = 0;
   localparam int unsigned ResetChanBase = 8;
   localparam int unsigned ResetDpll = 16;
+  localparam int unsigned ResetTx = 17;
 
   // reset values
   localparam logic [DcShiftW-1:0] DcShiftReset = 5'd16;
@@ -191,7 +209,8 @@ package cbm_regs_map_pkg;
       min_esn0: 16'h03FB,
       crc_window: 4'd8,
       buildout_step: BuildoutStepReset,
-      offset_avg_shift: 4'd4
+      offset_avg_shift: 4'd4,
+      ref_enable: '1
   };
 
   localparam dpll_cfg_t DpllCfgReset = '{
@@ -208,6 +227,23 @@ package cbm_regs_map_pkg;
       epoch_period: EpochPeriodReset,
       prog_period: ProgPeriodReset,
       code_scale: CodeScaleReset
+  };
+
+  // 400 ns symbols (2.5 MBd) in Q10.32 ns and their reciprocal in 2^-39 symbols per ns
+  localparam logic [TxPeriodW-1:0] TxPeriodReset = 42'h190_0000_0000;
+  localparam logic [TxRecipW-1:0] TxRecipReset = 32'h51EB_851F;
+
+  localparam tx_cfg_t TxCfgReset = '{
+      enable: 1'b0,
+      period: TxPeriodReset,
+      recip: TxRecipReset,
+      offset: '0,
+      epoch_len: EpochLenReset,
+      tune: '0,
+      gain: 16'h4000,
+      ref_id: '0,
+      leap: '0,
+      status: '0
   };
 
   // byte lanes of a write
@@ -313,7 +349,7 @@ package cbm_regs_map_pkg;
   function automatic access_e sel_access(logic [7:0] offset);
     access_e access;
     unique case (offset)
-      SelOutlier, SelSwitch, SelBuildout, SelQuality: access = AccSh;
+      SelOutlier, SelSwitch, SelBuildout, SelQuality, SelRefEnable: access = AccSh;
       SelEligible, SelBuildoutLo, SelBuildoutHi: access = AccRo;
       default: access = AccNone;
     endcase
@@ -333,6 +369,7 @@ package cbm_regs_map_pkg;
         value[23:20] = cfg.offset_avg_shift;
         value[31:24] = cfg.lost_epochs;
       end
+      SelRefEnable: value[MaxChannels-1:0] = cfg.ref_enable;
       default: value = '0;
     endcase
     return value;
@@ -351,6 +388,7 @@ package cbm_regs_map_pkg;
         next.offset_avg_shift = value[23:20];
         next.lost_epochs = value[31:24];
       end
+      SelRefEnable: next.ref_enable = value[MaxChannels-1:0];
       default: next = cfg;
     endcase
     return next;
