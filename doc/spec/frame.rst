@@ -125,34 +125,84 @@ match. The resulting miss and false-hit rates are listed in the Sync threshold s
 Word-length sizing. The polarity of a hit is 0 for C >= 0 and 1 for C < 0, so a sync word received inverted has
 polarity 1. A sync word that straddles a channel reset is never a hit.
 
-**Hunt.** A channel without frame lock accepts a hit at any strobe. The hit is a candidate
-detection: it sets the polarity, emits ``detect`` with ``slip`` = 0 and ``frame_lock`` = 0,
-and starts the collection of the frame, but does not set frame lock. The correlator keeps
-running while a candidate's frame is collected. A hit whose abs(C) is greater than the
-candidate's replaces the candidate. It emits its own ``detect``, restarts the collection
-and the strobe count from its own strobe, and takes precedence over the collection of that
-strobe. The replaced frame produces no ``complete`` event. A false hit up to 112 symbols
-before the sync word is therefore replaced by the sync word itself and does not cost the
-epoch's frame.
+**States.** Each channel is in one of three states.
 
-**Lock on the CRC.** At the candidate's last CRC symbol a passing CRC sets frame lock, and
-the flywheel continues from the candidate's detection. A failing CRC leaves frame lock
-clear, and the channel hunts from its next strobe. Only a frame with a passing CRC can
-therefore set frame lock, and a false hit in hunt costs at most the 112 symbols of its own
-collection.
+.. list-table::
+   :header-rows: 1
 
-**Flywheel.** After a detection the unit counts strobes, starting at 1 with the symbol
-after the sync word's last symbol. With frame lock held, a hit is accepted only while the
-count lies from max(L - W, 0) to L + W inclusive. A hit whose polarity differs from the
-one in force is a cycle slip: ``slip`` = 1, ``cycle_slip`` pulses and the polarity flips.
-If the count reaches L + W without a hit, ``sync_miss`` pulses and the count is reduced by
-L, so the next window is centred one epoch after the missed nominal position. When the
-consecutive misses reach ``miss_limit``, frame lock is cleared, ``frame_lock_loss`` pulses
-and the channel hunts from its next strobe. A detection clears the miss count.
+   * - State
+     - Entered
+     - Left
+   * - hunt
+     - block or channel reset, a dropped candidate, loss of frame lock
+     - at a hit, which makes a candidate
+   * - candidate
+     - a hit in hunt, or a stronger hit that replaces the candidate
+     - to lock at the candidate's passing CRC or at a confirming hit, to hunt when the
+       candidate is dropped
+   * - lock
+     - a passing CRC or a confirming hit
+     - to hunt when the consecutive flywheel misses reach ``miss_limit``
+
+``frame_lock_o`` is 1 in lock only. Every detection starts a count of strobes, starting at
+1 with the symbol after the sync word's last symbol, and the collection of the 112 symbols
+of its frame. The window of a detection is the count range from max(L - W, 0) to L + W
+inclusive, with L and W read for the strobe at hand.
+
+**Hunt.** A channel in hunt accepts a hit at any strobe. The hit becomes the candidate. It
+sets the polarity, keeps abs(C) as the candidate's magnitude and emits ``detect`` with
+``slip`` = 0 and ``frame_lock`` = 0. The correlator keeps running in the candidate state.
+
+**Candidate during its collection.** While the candidate's frame is collected, a hit
+whose abs(C) is greater than the candidate's magnitude replaces the candidate. It is
+handled as a hit in hunt, restarts the collection and the count from its own strobe, and
+takes precedence over the collection of that strobe. The replaced frame produces no
+``complete`` event. A hit whose abs(C) is not greater is ignored, and the window is not
+searched before the collection ends. A false hit up to 112 symbols before the sync word is
+therefore replaced by the sync word itself and does not cost the epoch's frame.
+
+At the candidate's last CRC symbol the frame's ``complete`` event is emitted. A passing CRC
+sets frame lock, the event carries ``frame_lock`` = 1, and the flywheel continues with the
+candidate's count. A failing CRC leaves the candidate waiting for confirmation, and the
+event carries ``frame_lock`` = 0.
+
+**Candidate waiting for confirmation.** Each later strobe, with n the candidate's count
+after its increment, is taken by the first of these rules that applies.
+
+1. A hit with n inside the candidate's window confirms it. Frame lock is set at this strobe
+   and the hit is a detection in lock: it emits ``detect`` with ``frame_lock`` = 1 and
+   ``slip`` = 0, its polarity is taken whether or not it equals the candidate's, and
+   ``cycle_slip`` does not pulse. The flywheel count and the miss count restart from this
+   detection, and its frame's ``complete`` event carries ``frame_lock`` = 1 whatever its CRC.
+2. A hit outside the window whose abs(C) is greater than the candidate's magnitude replaces
+   the candidate as in its collection.
+3. With n at least L + W, the candidate is dropped and the channel hunts from its next
+   strobe. No counter pulses.
+4. Otherwise the strobe changes only the count.
+
+The confirming sync word is thus the one whose 64th symbol lies within W symbols of one
+epoch after the candidate's. A false hit in hunt holds the channel for at most L + W
+strobes unless a stronger hit replaces it, and frame lock does not wait for a frame with a
+passing CRC. No frame's CRC result is changed by its lock state, so the records of frames
+with a failing CRC carry ``crc_ok`` = 0 and ``toa_valid`` = 0 in lock as well.
+
+**Flywheel.** In lock a hit is accepted only while the count lies inside the window, and
+not while a frame is collected. A hit whose polarity differs from the one in force is a
+cycle slip: ``slip`` = 1, ``cycle_slip`` pulses and the polarity flips. If the count
+reaches L + W without a hit, ``sync_miss`` pulses and the count is reduced by L, so the
+next window is centred one epoch after the missed nominal position. When the consecutive
+misses reach ``miss_limit``, frame lock is cleared, ``frame_lock_loss`` pulses and the
+channel hunts from its next strobe. A detection clears the miss count. A failing CRC in
+lock pulses ``crc_error`` and leaves frame lock set.
+
+**Counters.** ``crc_error`` pulses at the ``complete`` event of every frame whose CRC
+fails, in the candidate state and in lock. ``sync_miss`` and ``frame_lock_loss`` pulse only
+in lock, as above, so neither the replacement nor the drop of a candidate is counted.
+``cycle_slip`` pulses only for a detection in lock whose polarity differs from the one in
+force, never for a confirming hit.
 
 **Timecode and CRC.** The 112 strobes after a detection carry the timecode (96 bits, MSB
-first) and the CRC (16 bits, MSB first). With frame lock held no hit is accepted while
-they are collected. The hard decision of a symbol is its sign bit XOR the polarity, so a
+first) and the CRC (16 bits, MSB first). The hard decision of a symbol is its sign bit XOR the polarity, so a
 soft value of 0 decodes as bit 0 at polarity 0. The CRC is computed over the 96 decoded timecode bits (generator
 0x8005, initial value 0xFFFF, MSB first, no reflection, no final XOR) and ``crc_ok`` is 1
 when it equals the 16 received bits. A mismatch pulses ``crc_error``.
@@ -188,8 +238,8 @@ at the last CRC symbol.
      - from that token
      - 1 if held on every strobe from the detection to the last CRC symbol
    * - ``frame_lock``
-     - 1 in frame lock, 0 for a candidate from hunt
-     - frame lock after the frame's CRC check
+     - 1 in lock and for a confirming hit, 0 for a candidate
+     - 1 in lock after the frame's CRC check, so 0 only for a candidate's failing frame
    * - ``timecode``, ``crc_rx``, ``crc_ok``
      - 0
      - decoded fields and check result
