@@ -59,6 +59,7 @@ module tb_frame
   // scenario expectations
   bit            expect_detect     [Scenarios] [    Epochs];
   bit            expect_slip       [Scenarios] [    Epochs];
+  bit            expect_confirm    [Scenarios] [    Epochs];
   bit            expect_crc_ok     [Scenarios] [    Epochs];
   int            expect_misses     [Scenarios];
   int            expect_losses     [Scenarios];
@@ -110,6 +111,7 @@ module tb_frame
         end
         expect_detect[c][e] = 1'b1;
         expect_slip[c][e]   = 1'b0;
+        expect_confirm[c][e] = 1'b0;
         expect_crc_ok[c][e] = 1'b1;
       end
       num_symbols[c] = n;
@@ -147,11 +149,12 @@ module tb_frame
       reset_symbol[3] = sync_end[3][4] - 53;
       expect_detect[3][4] = 1'b0;
 
-      // channel 3: the first frame found in hunt after the reset fails its CRC, so epoch 6
-      // is found in hunt again
+      // channel 3: the first frame found in hunt after the reset fails its CRC, and the sync
+      // word of epoch 6 in its window confirms it
       sym_bit[3][sync_end[3][5]+30] = !sym_bit[3][sync_end[3][5]+30];
       tc_sent[3][5][66] = !tc_sent[3][5][66];
       expect_crc_ok[3][5] = 1'b0;
+      expect_confirm[3][6] = 1'b1;
 
       // channel 4: symbol lock drops inside the sync word of epoch 2
       for (int k = sync_end[4][2] - 30; k < sync_end[4][2] - 25; k++) sym_lockbit[4][k] = 1'b0;
@@ -455,6 +458,7 @@ module tb_frame
       c = int'(fs_event.channel);
       k = strobe_index[c];
       e = epoch_of(c, k);
+      if (e >= 0 && expect_confirm[c][e]) locked_model[c] = 1'b1;
       u_check.check(cycle == strobe_cycle[c] + EventDelay, $sformatf("ch%0d detect latency", c));
       u_check.check(fs_event.frame_lock == locked_model[c], $sformatf(
             "ch%0d detect at symbol %0d frame_lock %0d", c, k, fs_event.frame_lock));

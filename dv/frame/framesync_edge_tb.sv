@@ -52,6 +52,7 @@ module tb_framesync_edge
     bit complete;
     bit frame_lock;
     bit polarity;
+    bit slip;
     bit crc_ok;
     bit sync_miss;
     bit lock_loss;
@@ -75,6 +76,7 @@ module tb_framesync_edge
       s.complete = fs_event.complete;
       s.frame_lock = fs_event.frame_lock;
       s.polarity = fs_event.polarity;
+      s.slip = fs_event.slip;
       s.crc_ok = fs_event.crc_ok;
       s.sync_miss = chan_events[0].sync_miss;
       s.lock_loss = chan_events[0].frame_lock_loss;
@@ -120,11 +122,18 @@ module tb_framesync_edge
     for (int k = 0; k < SyncLen; k++) send(SyncWord[SyncLen-1-k] ^ invert, reset_first && k == 0);
   endtask
 
-  task automatic send_frame(input bit invert);
+  // four symbols wrong leave C = 56 a
+  task automatic send_weak_sync(input bit reset_first);
+    for (int k = 0; k < SyncLen; k++) begin
+      send(SyncWord[SyncLen-1-k] ^ (k % 16 == 5), reset_first && k == 0);
+    end
+  endtask
+
+  task automatic send_frame(input bit invert, input bit bad_crc = 1'b0);
     logic [95:0] timecode;
     logic [15:0] crc;
     timecode = {next_rand(rng), next_rand(rng), next_rand(rng)};
-    crc = crc16_bits(timecode);
+    crc = crc16_bits(timecode) ^ (bad_crc ? 16'h0100 : 16'h0000);
     for (int k = 95; k >= 0; k--) send(timecode[k] ^ invert, 1'b0);
     for (int k = 15; k >= 0; k--) send(crc[k] ^ invert, 1'b0);
   endtask
@@ -227,6 +236,92 @@ module tb_framesync_edge
                   "window: three detections and three frames");
   endtask
 
+  // A candidate whose CRC fails waits for a hit in its window, counts L - W to L + W after
+  // it. The next sync word ends at count L + offset, inverted or not. Inside the window it
+  // confirms the candidate. Equally strong but early, it is ignored and the candidate is
+  // dropped at L + W. Late, it is a new candidate in hunt.
+  task automatic confirm_case(input int offset, input bit invert);
+    localparam int L = 300;
+    localparam int W = 4;
+    int first_end;
+    int next_end;
+    int index;
+    start_case(16'h8000, L, W, 3);
+    send_sync(1'b0, 1'b1);
+    send_frame(1'b0, 1'b1);
+    first_end = SyncLen - 1;
+    repeat (Latency + 2) @(negedge clk);
+    index = find_seen(first_end + 112);
+    u_check.check(index >= 0 && seen[index].complete && !seen[index].crc_ok
+                  && !seen[index].frame_lock && !frame_lock[0],
+                  $sformatf("confirm %0d: candidate fails its CRC without lock", offset));
+
+    send_fill(L + offset - 112 - SyncLen);
+    next_end = strobes + SyncLen - 1;
+    u_check.check(next_end - first_end == L + offset, "confirm: placement");
+    send_sync(invert, 1'b0);
+    send_frame(invert);
+    send_fill(8);
+    repeat (Latency + 2) @(negedge clk);
+    index = find_seen(next_end);
+    if (offset >= -W && offset <= W) begin
+      u_check.check(index >= 0 && seen[index].detect && seen[index].frame_lock
+                    && seen[index].polarity == invert && !seen[index].slip, $sformatf(
+                    "confirm %0d invert %0d: confirming detection in lock", offset, invert));
+      index = find_seen(next_end + 112);
+      u_check.check(index >= 0 && seen[index].complete && seen[index].crc_ok
+                    && seen[index].frame_lock, $sformatf(
+                    "confirm %0d: the confirming frame in lock", offset));
+      u_check.check(frame_lock[0] && polarity[0] == invert, $sformatf(
+                    "confirm %0d: frame lock held with the new polarity", offset));
+    end else if (offset > W) begin
+      u_check.check(index >= 0 && seen[index].detect && !seen[index].frame_lock, $sformatf(
+                    "confirm %0d: a new candidate after the drop", offset));
+      index = find_seen(next_end + 112);
+      u_check.check(index >= 0 && seen[index].complete && seen[index].frame_lock, $sformatf(
+                    "confirm %0d: lock on the new candidate's CRC", offset));
+    end else begin
+      u_check.check(index < 0, $sformatf("confirm %0d: an equal hit outside the window ignored",
+                    offset));
+      u_check.check(count_seen(1, 1, 0, 0) == 2 && !frame_lock[0], $sformatf(
+                    "confirm %0d: candidate dropped without lock", offset));
+    end
+    u_check.check(count_seen(0, 0, 1, 1) == 0, $sformatf("confirm %0d: no miss counted", offset));
+  endtask
+
+  // a weak candidate that fails its CRC is replaced by a whole sync word at count 200, and
+  // that candidate's own sync word one epoch later confirms it
+  task automatic replace_case();
+    localparam int L = 300;
+    int first_end;
+    int next_end;
+    int index;
+    start_case(16'h6000, L, 4, 3);
+    send_weak_sync(1'b1);
+    send_frame(1'b0, 1'b1);
+    first_end = SyncLen - 1;
+    send_fill(200 - 112 - SyncLen);
+    next_end = strobes + SyncLen - 1;
+    send_sync(1'b0, 1'b0);
+    send_frame(1'b0, 1'b1);
+    send_fill(L - 112 - SyncLen);
+    send_sync(1'b1, 1'b0);
+    send_frame(1'b1);
+    repeat (Latency + 2) @(negedge clk);
+    index = find_seen(next_end);
+    u_check.check(next_end - first_end == 200 && index >= 0 && seen[index].detect
+                  && !seen[index].frame_lock, "replace: stronger hit outside the window");
+    index = find_seen(next_end + 112);
+    u_check.check(index >= 0 && seen[index].complete && !seen[index].frame_lock,
+                  "replace: its frame fails without lock");
+    index = find_seen(next_end + L);
+    u_check.check(index >= 0 && seen[index].detect && seen[index].frame_lock
+                  && seen[index].polarity && !seen[index].slip,
+                  "replace: confirmed one epoch later");
+    u_check.check(count_seen(1, 0, 0, 0) == 3 && count_seen(0, 1, 0, 0) == 3 && frame_lock[0],
+                  "replace: three detections, three frames and frame lock");
+  endtask
+
   initial begin
     for (int c = 0; c < NumChannels; c++) cfg[c] = '0;
     sym = '0;
@@ -241,6 +336,12 @@ module tb_framesync_edge
     threshold_case(16'h8001, 1'b1, 1'b0);
     window_case(250);
     window_case(255);
+    confirm_case(0, 1'b0);
+    confirm_case(-4, 1'b0);
+    confirm_case(4, 1'b1);
+    confirm_case(-5, 1'b0);
+    confirm_case(5, 1'b0);
+    replace_case();
 
     u_check.report("frame sync edge");
   end

@@ -45,7 +45,8 @@ module tb_framesync
   // corrupted), and random fill, some with a weak copy of the sync word. Every eighth epoch
   // starts a run of three lost sync words, which drops lock, and the run's last epoch carries
   // a false sync word 100 symbols before the next one; the first frame after every second
-  // run has a bad CRC.
+  // run has a bad CRC. Other candidates after a run have a weakened sync word and a bad CRC
+  // with a whole copy ending 150 symbols after it, or a bad CRC and the next sync word lost.
   task automatic build_streams();
     for (int c = 0; c < NumChannels; c++) begin
       int n;
@@ -65,16 +66,20 @@ module tb_framesync
         if (kind == 1 || kind == 3) kind = 5;
         if (e % 8 >= 3 && e % 8 <= 5) kind = (e % 8 == 5) ? 3 : 1;
         if (e % 16 == 6) kind = 0;
+        if (e % 32 == 14) kind = 6;
+        if (e % 32 == 30) kind = 0;
+        if (e % 32 == 31) kind = 1;
         start = n;
         timecode = {next_rand(rng), next_rand(rng), next_rand(rng)};
         crc = crc16_bits(timecode);
-        if (kind == 0) crc = crc ^ 16'h0100;
+        if (kind == 0 || kind == 6) crc = crc ^ 16'h0100;
 
         // the sync word, lost in kind 1 and weakened in kind 2
         for (int k = 0; k < 64 && n < Symbols; k++) begin
           sent_bit[c][n] = SyncWord[63-k];
           if ((kind == 1 || kind == 3) && k < 24) sent_bit[c][n] = !sent_bit[c][n];
           if (kind == 2 && k % 6 == 1) sent_bit[c][n] = !sent_bit[c][n];
+          if (kind == 6 && k % 10 == 3) sent_bit[c][n] = !sent_bit[c][n];
           n++;
         end
         put_bits(c, n, 128'(timecode), 96);
@@ -88,6 +93,9 @@ module tb_framesync
           for (int k = 0; k < 64; k++) begin
             sent_bit[c][n-100+k] = SyncWord[63-k] ^ ((k % 10 == 5) && c != NumChannels - 1);
           end
+        end
+        if (kind == 6 && n + 64 <= Symbols) begin
+          for (int k = 0; k < 64; k++) sent_bit[c][start+150+k] = SyncWord[63-k];
         end
         if (kind == 5 && n + 64 <= Symbols && n - 100 > start + 176) begin
           for (int k = 0; k < 64; k++) begin
@@ -134,6 +142,7 @@ module tb_framesync
     longint level;
     int history[64];
     bit locked;
+    bit waiting;
     bit polarity;
     bit collecting;
     longint candidate;
@@ -167,6 +176,9 @@ module tb_framesync
   int replaced[NumChannels];
   int candidate_failures[NumChannels];
   int locks_on_crc[NumChannels];
+  int confirmations[NumChannels];
+  int waiting_replaced[NumChannels];
+  int dropped[NumChannels];
   int near_threshold = 0;
   int equal_kept = 0;
 
@@ -184,6 +196,8 @@ module tb_framesync
     bit hit;
     bit negative;
     bit hard;
+    bit detect;
+    bit in_window;
     int low;
     int high;
     longint thresh;
@@ -234,12 +248,17 @@ module tb_framesync
       low = (EpochLen > int'(cfg[c].fly_window)) ? EpochLen - int'(cfg[c].fly_window) : 0;
       high = EpochLen + int'(cfg[c].fly_window);
 
+      in_window = model[c].since >= low && model[c].since <= high;
+      detect = 1'b0;
+
+      // candidate during its collection
       if (model[c].collecting && !model[c].locked && hit && magnitude == model[c].candidate) begin
         equal_kept++;
       end
       if (model[c].collecting && !model[c].locked && hit && magnitude > model[c].candidate) begin
         replaced[c]++;
         model[c].collecting = 0;
+        detect = 1'b1;
       end
 
       if (model[c].collecting) begin
@@ -256,7 +275,10 @@ module tb_framesync
           bit ok;
           ok = model[c].crc == model[c].crc_rx;
           if (!model[c].locked && ok) locks_on_crc[c]++;
-          if (!model[c].locked && !ok) candidate_failures[c]++;
+          if (!model[c].locked && !ok) begin
+            candidate_failures[c]++;
+            model[c].waiting = 1;
+          end
           model[c].locked = model[c].locked || ok;
           model[c].collecting = 0;
           e.event_bits.complete = 1'b1;
@@ -278,8 +300,42 @@ module tb_framesync
           completes[c]++;
         end
         model[c].bit_index++;
-      end else if (hit && (!model[c].locked || (model[c].since >= low && model[c].since <= high)))
-          begin
+      end else if (model[c].locked) begin
+        // flywheel
+        if (hit && in_window) begin
+          detect = 1'b1;
+        end else if (model[c].since >= high) begin
+          e.chan_bits.sync_miss = 1'b1;
+          model[c].since -= EpochLen;
+          model[c].misses++;
+          if (model[c].misses >= ((cfg[c].miss_limit == 0) ? 1 : int'(cfg[c].miss_limit))) begin
+            model[c].locked = 0;
+            model[c].misses = 0;
+            e.chan_bits.frame_lock_loss = 1'b1;
+          end
+        end
+      end else if (model[c].waiting) begin
+        // candidate waiting for its confirmation
+        if (hit && in_window) begin
+          confirmations[c]++;
+          model[c].waiting = 0;
+          model[c].locked = 1;
+          model[c].polarity = negative;
+          detect = 1'b1;
+        end else if (hit && magnitude > model[c].candidate) begin
+          waiting_replaced[c]++;
+          model[c].waiting = 0;
+          detect = 1'b1;
+        end else if (model[c].since >= high) begin
+          dropped[c]++;
+          model[c].waiting = 0;
+        end
+      end else if (hit) begin
+        // hunt
+        detect = 1'b1;
+      end
+
+      if (detect) begin
         model[c].slip = model[c].locked && (negative != model[c].polarity);
         model[c].polarity = negative;
         model[c].collecting = 1;
@@ -300,15 +356,6 @@ module tb_framesync
         e.event_bits.frame_lock = model[c].locked;
         e.chan_bits.cycle_slip = model[c].slip;
         detects[c]++;
-      end else if (model[c].locked && model[c].since >= high) begin
-        e.chan_bits.sync_miss = 1'b1;
-        model[c].since -= EpochLen;
-        model[c].misses++;
-        if (model[c].misses >= ((cfg[c].miss_limit == 0) ? 1 : int'(cfg[c].miss_limit))) begin
-          model[c].locked = 0;
-          model[c].misses = 0;
-          e.chan_bits.frame_lock_loss = 1'b1;
-        end
       end
     end
     e.lock_after = model[c].locked;
@@ -410,6 +457,9 @@ module tb_framesync
       replaced[c] = 0;
       candidate_failures[c] = 0;
       locks_on_crc[c] = 0;
+      confirmations[c] = 0;
+      waiting_replaced[c] = 0;
+      dropped[c] = 0;
     end
     cfg[0].sync_thresh = 16'h999A;
     cfg[1].sync_thresh = 16'h999A;
@@ -436,12 +486,17 @@ module tb_framesync
     for (int c = 0; c < NumChannels; c++) begin
       $display("ch%0d: %0d detections, %0d frames, %0d replaced, %0d failed candidates, %0d locks",
                c, detects[c], completes[c], replaced[c], candidate_failures[c], locks_on_crc[c]);
-      u_check.check(completes[c] > Epochs / 2, $sformatf(
+      $display("ch%0d: %0d confirmed, %0d replaced while waiting, %0d dropped", c,
+               confirmations[c], waiting_replaced[c], dropped[c]);
+      u_check.check(completes[c] > Epochs * 2 / 5, $sformatf(
             "ch%0d: only %0d frames", c, completes[c]));
     end
     u_check.check(replaced.sum() > 0, "no candidate was replaced");
     u_check.check(candidate_failures.sum() > 0, "no candidate failed its CRC");
     u_check.check(locks_on_crc.sum() > NumChannels, "too few locks on a CRC");
+    u_check.check(confirmations.sum() > 0, "no candidate was confirmed");
+    u_check.check(waiting_replaced.sum() > 0, "no waiting candidate was replaced");
+    u_check.check(dropped.sum() > 0, "no candidate was dropped");
     $display("%0d positions within 1/64 of the threshold", near_threshold);
     u_check.check(near_threshold > 0, "no position near the threshold");
     $display("%0d hits as strong as their candidate", equal_kept);

@@ -58,6 +58,7 @@ module cbm_framesync
 
   typedef struct packed {
     logic locked;
+    logic waiting;
     logic polarity;
     logic collecting;
     logic [CorrW-1:0] detect_magnitude;
@@ -379,6 +380,8 @@ module cbm_framesync
   chan_events_t chan_next;
   logic hit;
   logic replace;
+  logic confirm;
+  logic accept;
   logic in_window;
   logic hard_bit;
   logic crc_ok;
@@ -400,8 +403,14 @@ module cbm_framesync
     hard_bit = s5_q.soft_symbol[SoftW-1] ^ state_cur.polarity;
     crc_rx_next = {state_cur.crc_rx[CrcW-2:0], hard_bit};
     crc_ok = (state_cur.crc == crc_rx_next);
-    replace = state_cur.collecting && !state_cur.locked && hit
+    replace = (state_cur.collecting || state_cur.waiting) && !state_cur.locked && hit
             && (magnitude_q > state_cur.detect_magnitude);
+    confirm = state_cur.waiting && hit && in_window;
+    if (state_cur.locked) begin
+      accept = hit && in_window;
+    end else begin
+      accept = replace || (hit && !state_cur.collecting && (!state_cur.waiting || in_window));
+    end
 
     event_next.channel = s5_q.channel;
     event_next.gen = s5_q.gen;
@@ -435,10 +444,11 @@ module cbm_framesync
             state_next.crc_rx = crc_rx_next;
           end
 
-          // a candidate from hunt locks only on its own CRC
+          // a candidate that fails its crc waits for its confirmation
           if (int'(state_cur.bit_index) == LastBit) begin
             state_next.collecting = 1'b0;
             state_next.locked = state_cur.locked || crc_ok;
+            state_next.waiting = !state_next.locked;
             event_next.complete = 1'b1;
             event_next.polarity = state_cur.polarity;
             event_next.slip = state_cur.slip;
@@ -452,8 +462,10 @@ module cbm_framesync
             chan_next.crc_error = !crc_ok;
             state_next.moments = '0;
           end
-        end else if (hit && (!state_cur.locked || in_window)) begin
-          // sync word found, or a stronger candidate in hunt
+        end else if (accept) begin
+          // sync word found, confirmed or replaced by a stronger candidate
+          state_next.locked = state_cur.locked || confirm;
+          state_next.waiting = 1'b0;
           state_next.polarity = negative_q;
           state_next.slip = state_cur.locked && (negative_q != state_cur.polarity);
           state_next.collecting = 1'b1;
@@ -471,7 +483,7 @@ module cbm_framesync
           event_next.slip = state_next.slip;
           event_next.car_lock = s5_q.car_lock;
           event_next.sym_lock = s5_q.sym_lock;
-          event_next.frame_lock = state_cur.locked;
+          event_next.frame_lock = state_next.locked;
           chan_next.cycle_slip = state_next.slip;
         end else if (state_cur.locked && since_next >= window_high_q) begin
           // flywheel miss
@@ -484,6 +496,9 @@ module cbm_framesync
           end else begin
             state_next.misses = misses_next;
           end
+        end else if (state_cur.waiting && since_next >= window_high_q) begin
+          // unconfirmed candidate
+          state_next.waiting = 1'b0;
         end
       end
     end
@@ -511,9 +526,13 @@ module cbm_framesync
     assign frame_lock_o[c] = state_q[c].locked;
     assign polarity_o[c]   = state_q[c].polarity;
 
-    // frame lock rises only with a passing CRC
-    `CBM_ASSERT(a_lock_on_crc, frame_lock_o[c] && !$past(frame_lock_o[c])
-                |-> event_o.complete && int'(event_o.channel) == c && event_o.crc_ok, clk_i, rst_ni)
+    // frame lock rises with a passing crc or a confirming detection
+    `CBM_ASSERT(a_lock_rise, frame_lock_o[c] && !$past(frame_lock_o[c])
+                |-> int'(event_o.channel) == c && event_o.frame_lock
+                    && ((event_o.complete && event_o.crc_ok) || (event_o.detect && !event_o.slip)),
+                clk_i, rst_ni)
+    `CBM_ASSERT_NEVER(a_waiting_state, state_q[c].waiting && (state_q[c].locked
+                      || state_q[c].collecting), clk_i, rst_ni)
   end
 
   `CBM_ASSERT_NEVER(a_slot_spacing, sym_i.slot && $past(sym_i.slot), clk_i, rst_ni)
@@ -527,6 +546,11 @@ module cbm_framesync
   `CBM_COVER(c_detect, event_o.detect, clk_i, rst_ni)
   `CBM_COVER(c_candidate, event_o.detect && !event_o.frame_lock, clk_i, rst_ni)
   `CBM_COVER(c_candidate_replaced, s5_q.valid && s5_q.strobe && replace, clk_i, rst_ni)
+  `CBM_COVER(c_waiting_replaced, s5_q.valid && s5_q.strobe && replace && state_cur.waiting
+             && !confirm, clk_i, rst_ni)
+  `CBM_COVER(c_confirm, s5_q.valid && s5_q.strobe && confirm, clk_i, rst_ni)
+  `CBM_COVER(c_candidate_dropped, s5_q.valid && s5_q.strobe && state_cur.waiting && !accept
+             && since_next >= window_high_q, clk_i, rst_ni)
   `CBM_COVER(c_slip, event_o.detect && event_o.slip, clk_i, rst_ni)
   `CBM_COVER(c_crc_error, event_o.complete && !event_o.crc_ok, clk_i, rst_ni)
 
