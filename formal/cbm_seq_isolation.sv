@@ -53,7 +53,8 @@ module cbm_seq_isolation
 
   cbm_seq #(
       .NumInputs  (NumInputs),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .BinsDelay  (cbm_chz_pkg::ChzOffsetCycles)
   ) u_seq_a (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -66,7 +67,8 @@ module cbm_seq_isolation
 
   cbm_seq #(
       .NumInputs  (NumInputs),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .BinsDelay  (cbm_chz_pkg::ChzOffsetCycles)
   ) u_seq_b (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -17,7 +17,7 @@ module tb_seq_isolation
   localparam int unsigned Stopped = NumInputs;
 `endif
   localparam int unsigned Cycles = 40000;
-  localparam int unsigned BinsDelay = 59;
+  localparam int unsigned BinsDelay = cbm_chz_pkg::ChzOffsetCycles;
   localparam int unsigned PositionW = FrameW + $clog2(FrameCycles);
 
   logic clk = 1'b0;

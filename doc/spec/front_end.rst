@@ -77,11 +77,12 @@ A pair carries bin ``bin_even`` in ``sample_even`` and bin ``bin_even`` + 1 in
 The output frame follows the shared frame counter alone. The sequencer keeps a copy of the
 counter, delayed by ``BinsDelay`` cycles, that starts with the counter at ``rst_ni``.
 ``BinsDelay`` is the channelizer's delay from a step of the counter to the pair that it
-names at ``bins_i`` and must be changed with the channelizer's pipeline. A
-pair belongs to frame m when it is presented in the 16 cycles that the delayed counter
-gives to frame m and carries frame number m. An input completes frame m when it presents
-all 16 pairs of the frame. No input can move the output frame, so a channel's slots and
-frame numbers never depend on the traffic of another input.
+names at ``bins_i``. It has no default, and every instance sets it to ``ChzOffsetCycles``
+of the channelizer's package, so it follows the channelizer's pipeline. A pair belongs to
+frame m when it is presented in the 16 cycles that the delayed counter gives to frame m and
+carries frame number m. An input completes frame m when it presents all 16 pairs of the
+frame. No input can move the output frame, so a channel's slots and frame numbers never
+depend on the traffic of another input.
 
 A pair presented in cycle t is routed by the ``enable``, ``input_sel`` and ``bin``
 presented in the same cycle. Channel c takes its bin if it is enabled, ``input_sel`` names
@@ -111,8 +112,9 @@ input delivered frame m. Before the first completed frame every token carries
      - 8
      - channels with a slot of their own
    * - ``BinsDelay``
-     - 59
-     - cycles from a step of the shared frame counter to its pair at ``bins_i``
+     - none
+     - cycles from a step of the shared frame counter to its pair at ``bins_i``, set to
+       ``cbm_chz_pkg::ChzOffsetCycles``
 
 Reset and retune
 """"""""""""""""
@@ -129,10 +131,10 @@ A pulse on ``chan_reset_i[c]`` in cycle r acts on channel c alone, in three ways
 
 The new routing must be presented no later than the pulse. A pair taken under the old
 routing after the pulse would otherwise be issued as data of the retuned channel. ``enable`` = 0 stops new
-captures, and a sample already taken still leaves with ``data_valid`` = 1. The testbench
-``front_seq`` checks these rules for every bin of both inputs, checks that samples from
-frames that one input cuts after seven pairs leave with ``data_valid`` = 0, and checks that
-the other channels' tokens are bit-identical to those of a sequencer that received no reset.
+captures, and a sample already taken still leaves with ``data_valid`` = 1. The testbench ``front_seq`` checks these rules for every bin of both
+inputs, checks that samples from frames that one input cuts after seven pairs leave with
+``data_valid`` = 0, and checks that the other channels' tokens are bit-identical to those
+of a sequencer that received no reset.
 ``make front-formal`` proves the same isolation without a depth bound for two channels on
 one input and on two inputs.
 

@@ -3,7 +3,7 @@ module tb_seq
 ();
 
   localparam int Latency = 18;
-  localparam int BinsDelay = 59;
+  localparam int BinsDelay = cbm_chz_pkg::ChzOffsetCycles;
   localparam int RunCycles = 24000;
   localparam int Watchdog = 40000;
   localparam int IsolatedChannel = 3;
@@ -32,7 +32,8 @@ module tb_seq
 
   cbm_seq #(
       .NumInputs  (2),
-      .NumChannels(8)
+      .NumChannels(8),
+      .BinsDelay  (BinsDelay)
   ) u_seq_a (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -44,7 +45,8 @@ module tb_seq
 
   cbm_seq #(
       .NumInputs  (2),
-      .NumChannels(8)
+      .NumChannels(8),
+      .BinsDelay  (BinsDelay)
   ) u_seq_b (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -56,7 +58,8 @@ module tb_seq
 
   cbm_seq #(
       .NumInputs  (1),
-      .NumChannels(2)
+      .NumChannels(2),
+      .BinsDelay  (BinsDelay)
   ) u_seq_s (
       .clk_i(clk),
       .rst_ni(rst_n),

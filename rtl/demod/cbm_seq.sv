@@ -3,9 +3,9 @@ module cbm_seq
 #(
     parameter int unsigned NumInputs   = 2,
     parameter int unsigned NumChannels = 8,
-    // cycles from a step of the shared frame counter to the pair it names at bins_i, which
-    // is the channelizer's pipeline delay and must follow it
-    parameter int unsigned BinsDelay   = 59
+    // cycles from a step of the shared frame counter to the pair it names at bins_i, set
+    // from the channelizer's package by every instance
+    parameter int unsigned BinsDelay
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -22,7 +22,8 @@ module seq_iso
   // two sequencers that differ only in one channel's routing and resets
   cbm_seq #(
       .NumInputs  (NumInputs),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .BinsDelay  (cbm_chz_pkg::ChzOffsetCycles)
   ) u_a (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -35,7 +36,8 @@ module seq_iso
 
   cbm_seq #(
       .NumInputs  (NumInputs),
-      .NumChannels(NumChannels)
+      .NumChannels(NumChannels),
+      .BinsDelay  (cbm_chz_pkg::ChzOffsetCycles)
   ) u_b (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
