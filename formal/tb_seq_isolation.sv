@@ -123,19 +123,26 @@ module tb_seq_isolation
       sample_odd_b[i] = random_sample();
     end
 
+    // a new input comes with a reset of the channel, as a commit brings it
+    observed = cfg_a[Observed];
     if ($urandom_range(0, 299) == 0) begin
       cfg_a[Observed] = observed_cfg();
     end
     for (int c = 0; c < NumChannels; c++) begin
       if (c != Observed) begin
+        chan_cfg_t old_a;
+        chan_cfg_t old_b;
+        old_a = cfg_a[c];
+        old_b = cfg_b[c];
         if ($urandom_range(0, 19) == 0) cfg_a[c] = random_cfg();
         if ($urandom_range(0, 19) == 0) cfg_b[c] = random_cfg();
-        reset_a[c] = ($urandom_range(0, 63) == 0);
-        reset_b[c] = ($urandom_range(0, 63) == 0);
+        reset_a[c] = ($urandom_range(0, 63) == 0) || (cfg_a[c].input_sel != old_a.input_sel);
+        reset_b[c] = ($urandom_range(0, 63) == 0) || (cfg_b[c].input_sel != old_b.input_sel);
       end
     end
     cfg_b[Observed] = cfg_a[Observed];
-    reset_a[Observed] = ($urandom_range(0, 499) == 0);
+    reset_a[Observed] = ($urandom_range(0, 499) == 0)
+                      || (cfg_a[Observed].input_sel != observed.input_sel);
     reset_b[Observed] = reset_a[Observed];
 
     // the observed channel's own bin is the one sample both copies share

@@ -129,9 +129,13 @@ A pulse on ``chan_reset_i[c]`` in cycle r acts on channel c alone, in three ways
 * The first token of channel c leaving in cycle r + 3 or later carries
   ``channel_reset`` = 1. Further pulses before that token leaves share it.
 
-The new routing must be presented no later than the pulse. A pair taken under the old
-routing after the pulse would otherwise be issued as data of the retuned channel. ``enable`` = 0 stops new
-captures, and a sample already taken still leaves with ``data_valid`` = 1. The testbench ``front_seq`` checks these rules for every bin of both
+A new ``enable`` or ``bin`` must be presented no later than the pulse. A pair taken under
+the old routing after the pulse would otherwise be issued as data of the retuned channel. A
+new ``input_sel`` must be presented in the same cycle as the pulse, as a commit of the
+channel registers does. The sequencer then checks a held sample against the input selected
+at the end of the frame, which is the input it was taken from, and an assertion checks the
+rule. ``enable`` = 0 stops new captures, and a sample already taken still leaves with
+``data_valid`` = 1. The testbench ``front_seq`` checks these rules for every bin of both
 inputs, checks that samples from frames that one input cuts after seven pairs leave with
 ``data_valid`` = 0, and checks that the other channels' tokens are bit-identical to those
 of a sequencer that received no reset.

@@ -128,7 +128,6 @@ module cbm_seq
       bin_sample_t picked;
       logic issue_now;
       logic pair_done;
-      logic capture_done;
 
       bin_sample_t capture_q;
       logic capture_valid_q;
@@ -160,15 +159,6 @@ module cbm_seq
 
       if (NumInputs > 1) begin : g_sel
         logic [InputW-1:0] sel;
-        logic [InputW-1:0] capture_input_q;
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            capture_input_q <= '0;
-          end else if (hit && !reset_q && !out_wrap) begin
-            capture_input_q <= sel;
-          end
-        end
 
         assign sel = input_sel_q;
         assign input_ok = (int'(sel) < NumInputs);
@@ -177,7 +167,6 @@ module cbm_seq
         assign pair_even = bins_q[sel].sample_even;
         assign pair_odd = bins_q[sel].sample_odd;
         assign pair_done = frame_done[sel];
-        assign capture_done = frame_done[capture_input_q];
       end else begin : g_single
         assign input_ok   = (input_sel_q == '0);
         assign pair_valid = bins_q[0].valid;
@@ -185,7 +174,6 @@ module cbm_seq
         assign pair_even  = bins_q[0].sample_even;
         assign pair_odd   = bins_q[0].sample_odd;
         assign pair_done  = frame_done[0];
-        assign capture_done = frame_done[0];
       end
 
       assign hit = enable_q && input_ok && pair_valid && (pair_bin == bin_q[BinW-1:1]);
@@ -194,7 +182,8 @@ module cbm_seq
 
       // A reset drops whatever was captured or waits to issue, so every sample after the
       // flagged token comes from the new configuration. A sample is issued as data only
-      // when the input it came from delivered the whole frame.
+      // when the input it came from delivered the whole frame. That input is the one
+      // selected now, because input_sel changes only in the cycle of a reset.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           capture_q <= '0;
@@ -206,7 +195,7 @@ module cbm_seq
           issue_valid_q   <= 1'b0;
         end else if (out_wrap) begin
           issue_q <= hit ? picked : capture_q;
-          issue_valid_q <= hit ? pair_done : (capture_valid_q && capture_done);
+          issue_valid_q <= pair_done && (hit || capture_valid_q);
           capture_valid_q <= 1'b0;
         end else if (hit) begin
           capture_q <= picked;
@@ -233,6 +222,8 @@ module cbm_seq
       assign slot_gen[c] = gen_q;
       assign gen_o[c] = gen_q;
 
+      `CBM_ASSERT(a_route_with_reset, input_sel_q != $past(input_sel_q) |-> reset_q
+                  || !capture_valid_q, clk_i, rst_ni)
       `CBM_COVER(c_reset_issued, issue_now && pending_q && !reset_q, clk_i, rst_ni)
     end else begin : g_idle
       assign slot_valid[c] = 1'b0;
