@@ -38,6 +38,8 @@ time/cbm_nco.sv
 time/cbm_refsel.sv
 time/cbm_dpll.sv
 regs/cbm_regs_counter.sv
+regs/cbm_regs_shadow.sv
+regs/cbm_regs_status.sv
 regs/cbm_regs.sv
 regs/cbm_record.sv
 top/cbm_top.sv

@@ -4,6 +4,8 @@ rtl/common/cbm_fifo.sv
 rtl/time/cbm_nco_pkg.sv
 rtl/regs/cbm_regs_map_pkg.sv
 rtl/regs/cbm_regs_counter.sv
+rtl/regs/cbm_regs_shadow.sv
+rtl/regs/cbm_regs_status.sv
 rtl/regs/cbm_regs.sv
 rtl/regs/cbm_record.sv
 dv/common/cbm_tb_regs_pkg.sv

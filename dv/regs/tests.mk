@@ -24,4 +24,6 @@ regs_top_CMD = $(call regs_map_cmd,small) && \
 TESTS += regs_unit_random
 regs_unit_random_CMD = $(call regs_map_cmd,small) && \
   $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,4,+incdir+$(BUILD)/regs/small,cbm_regs) && \
-  $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,5,+incdir+$(BUILD)/regs/small,cbm_record)
+  $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,5,+incdir+$(BUILD)/regs/small,cbm_record) && \
+  $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,6,+incdir+$(BUILD)/regs/small,cbm_regs_shadow) && \
+  $(call sim_cmd_random,dv/regs/regs_tb.f,tb_regs,7,+incdir+$(BUILD)/regs/small,cbm_regs_status)

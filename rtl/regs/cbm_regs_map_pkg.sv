@@ -14,6 +14,26 @@ package cbm_regs_map_pkg;
 
   localparam logic [31:0] BlockId = 32'h4342_4D01;
 
+  // a decoded register access, as the register groups see it
+  typedef struct packed {
+    logic write;
+    logic read;
+    logic win_global;
+    logic win_chz;
+    logic win_chan;
+    logic win_sel;
+    logic win_dpll;
+    logic win_nco;
+    logic win_rec;
+    logic [7:0] offset;
+    logic [6:0] window_offset;
+    logic [InputW-1:0] chz_index;
+    channel_t chan_index;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    logic [31:0] set_bits;
+  } reg_access_t;
+
   // global window
   localparam logic [7:0] RegId = 8'h00;
   localparam logic [7:0] RegBuild = 8'h04;
