@@ -5,7 +5,7 @@
 // to error_count. Call wait_records(n) to block until n records are queued.
 module cbm_axis_sink #(
     parameter int unsigned DataW = 128,
-    parameter int unsigned MaxBeats = 2,
+    parameter int unsigned MaxBeats = 3,
     parameter int unsigned Seed = 1
 ) (
     input logic clk_i,

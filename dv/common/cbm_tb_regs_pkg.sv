@@ -41,8 +41,8 @@ package cbm_tb_regs_pkg;
   endfunction
 
   // the beat layout of the specification, written out field by field
-  function automatic logic [2*AxisDataW-1:0] pack_record(epoch_record_t r);
-    logic [2*AxisDataW-1:0] bits;
+  function automatic logic [RecordBeats*AxisDataW-1:0] pack_record(epoch_record_t r);
+    logic [RecordBeats*AxisDataW-1:0] bits;
     bits = '0;
     bits[2:0] = r.channel;
     bits[6:3] = r.gen;
@@ -64,6 +64,8 @@ package cbm_tb_regs_pkg;
     bits[221:174] = r.toa.sec;
     bits[253:222] = r.epoch_count;
     bits[254] = r.toa_valid;
+    bits[268:256] = r.timecode.status[19:7];
+    bits[383:382] = 2'd0;
     return bits;
   endfunction
 

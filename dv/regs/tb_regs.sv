@@ -451,7 +451,7 @@ module tb_regs
         16'h043C,
         16'h0460,
         16'h047C,
-        16'h0810,
+        16'h0814,
         16'h091C,
         16'h094C,
         16'h096C,
@@ -459,11 +459,11 @@ module tb_regs
         16'h0A34,
         16'h0A58,
         16'h0B04,
-        16'h0C00,
+        16'h0C38,
         16'h1000,
         16'h2044,
         16'h207C,
-        16'h3000,
+        16'h3800,
         16'h6000,
         16'h8000,
         16'hFFFC
@@ -973,12 +973,12 @@ module tb_regs
   endtask
 
   // record stream
-  logic [2*AxisDataW-1:0] expected_records[$];
+  logic [RecordBeats*AxisDataW-1:0] expected_records[$];
   int unsigned model_level = 0;
   int unsigned expected_drops = 0;
   int unsigned received = 0;
   int unsigned beat = 0;
-  logic [AxisDataW-1:0] first_beat;
+  logic [RecordBeats*AxisDataW-1:0] gathered;
   bit stream_check = 1'b1;
 
   always @(posedge clk) begin
@@ -997,22 +997,22 @@ module tb_regs
         end
       end
       if (tvalid && tready) begin
-        if (beat == 0) begin
-          if (tlast !== 1'b0) u_check.fail("TLAST on the first beat");
-          first_beat = tdata;
-          beat <= 1;
+        gathered[beat*AxisDataW+:AxisDataW] = tdata;
+        if (beat < RecordBeats - 1) begin
+          if (tlast !== 1'b0) u_check.fail($sformatf("TLAST on beat %0d", beat));
+          beat <= beat + 1;
         end else begin
-          if (tlast !== 1'b1) u_check.fail("no TLAST on the second beat");
+          if (tlast !== 1'b1) u_check.fail("no TLAST on the last beat");
           beat <= 0;
           level--;
           received++;
           if (expected_records.size() == 0) begin
             u_check.fail("record with none expected");
           end else begin
-            logic [2*AxisDataW-1:0] expected;
+            logic [RecordBeats*AxisDataW-1:0] expected;
             expected = expected_records.pop_front();
-            u_check.check({tdata, first_beat} === expected, $sformatf(
-                  "record %0d: got %h, expected %h", received, {tdata, first_beat}, expected));
+            u_check.check(gathered === expected, $sformatf(
+                  "record %0d: got %h, expected %h", received, gathered, expected));
           end
         end
       end
@@ -1080,7 +1080,7 @@ module tb_regs
     expect_read(AddrIntStatus, 32'h0000_0040, "drop interrupt");
     u_check.check(tvalid === 1'b1 && tlast === 1'b0, "full FIFO not offering its first beat");
     tready = 1'b1;
-    repeat (2 * FifoRecords + 2) @(negedge clk);
+    repeat (RecordBeats * FifoRecords + 2) @(negedge clk);
     tready = 1'b0;
     u_check.check(expected_records.size() == 0, "records left after draining a full FIFO");
     u_check.check(tvalid === 1'b0, "stream still valid after draining");
@@ -1149,10 +1149,10 @@ module tb_regs
       end
     join
     u_check.check(!err && data == 32'h4342_4D01, "first access after reset");
-    // pushed at the first edge out of reset, its beats leave at the next two edges
-    @(negedge clk);
+    // pushed at the first edge out of reset, its beats leave at the next three edges
+    repeat (2) @(negedge clk);
     u_check.check(received == received_before + 1 && expected_records.size() == 0,
-                  "record pushed in the first cycle after reset not delivered two cycles later");
+                  "record pushed in the first cycle after reset not delivered three cycles later");
     expect_read(chan_addr(0, 8'h04), 32'h0001_0100, "register back at its reset value");
     expect_read(AddrIntEnable, 32'h0, "interrupt enable back at reset");
     u_check.check(chan_cfg[0].bin == 5'd1, "configuration output not reset");

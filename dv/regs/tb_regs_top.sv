@@ -164,7 +164,7 @@ module tb_regs_top
           "%s: %s 0x%04h completed without PSLVERR", what, write ? "write" : "read", addr));
   endtask
 
-  logic [2*AxisDataW-1:0] sent[$];
+  logic [RecordBeats*AxisDataW-1:0] sent[$];
 
   task automatic inject(input int unsigned count);
     repeat (count) begin
@@ -180,13 +180,13 @@ module tb_regs_top
     u_check.check(u_sink.records.size() == sent.size(), $sformatf(
           "%s: %0d records received, %0d expected", what, u_sink.records.size(), sent.size()));
     while (u_sink.records.size() > 0 && sent.size() > 0) begin
-      logic [2*AxisDataW-1:0] got;
-      logic [2*AxisDataW-1:0] expected;
+      logic [RecordBeats*AxisDataW-1:0] got;
+      logic [RecordBeats*AxisDataW-1:0] expected;
       got = u_sink.records.pop_front();
       expected = sent.pop_front();
       u_check.check(got === expected, $sformatf("%s: record %h, expected %h", what, got, expected));
-      u_check.check(u_sink.record_beats.pop_front() == 2, $sformatf(
-            "%s: record not of two beats", what));
+      u_check.check(u_sink.record_beats.pop_front() == RecordBeats, $sformatf(
+            "%s: record not of three beats", what));
     end
     sent.delete();
     u_sink.flush();
@@ -243,14 +243,14 @@ module tb_regs_top
         16'h0110,
         16'h043C,
         16'h0460,
-        16'h0810,
+        16'h0814,
         16'h094C,
         16'h0A14,
         16'h0B04,
-        16'h0C00,
+        16'h0C38,
         16'h1000,
         16'h2044,
-        16'h3000,
+        16'h3800,
         16'h6000,
         16'h8000
     };

@@ -83,7 +83,7 @@ module tb_rx #(
 
     cbm_axis_sink #(
         .DataW(128),
-        .MaxBeats(2),
+        .MaxBeats(cbm_pkg::RecordBeats),
         .Seed(17 + d)
     ) u_sink (
         .clk_i(clk),
@@ -205,7 +205,15 @@ module tb_rx #(
         record_end_sample[d].push_back(bus_sample);
       while (g_agent[d].u_sink.records.size() > 0) begin
         rx_record_t record;
-        record = decode_record(g_agent[d].u_sink.records.pop_front());
+        logic [3*128-1:0] beats;
+        beats = g_agent[d].u_sink.records.pop_front();
+        record = decode_record(beats[255:0]);
+        // beat 2 holds the upper status bits and the record type
+        record.timecode[19:7] = beats[268:256];
+        if (beats[383:382] !== 2'd0) begin
+          failed++;
+          $error("dut %0d: record of type %0d from a receive-only block", d, beats[383:382]);
+        end
         if (record_end_sample[d].size() == 0) begin
           failed++;
           $error("dut %0d: record queued without a last-beat handshake", d);

@@ -206,15 +206,20 @@ typedef struct {
   real toa_ns;
   bit toa_valid;
   int unsigned epoch_count;
+  int unsigned status;
+  int unsigned kind;
+  int unsigned jam_count;
   longint arrival_cycle;
 } sys_record_t;
 
-function automatic sys_record_t decode_record(logic [2*AxisDataW-1:0] bits);
+function automatic sys_record_t decode_record(logic [RecordBeats*AxisDataW-1:0] bits);
   sys_record_t record;
   logic [AxisDataW-1:0] head;
   logic [AxisDataW-1:0] tail;
+  logic [AxisDataW-1:0] last;
   head = bits[AxisDataW-1:0];
   tail = bits[2*AxisDataW-1:AxisDataW];
+  last = bits[3*AxisDataW-1:2*AxisDataW];
   record.channel = head[2:0];
   record.gen = head[6:3];
   record.crc_ok = head[7];
@@ -227,6 +232,9 @@ function automatic sys_record_t decode_record(logic [2*AxisDataW-1:0] bits);
   record.toa_ns = real'(tail[45:16]) + real'(tail[15:0]) / 65536.0;
   record.toa_valid = tail[126];
   record.epoch_count = tail[125:94];
+  record.status = {last[12:0], head[51:45]};
+  record.kind = last[127:126];
+  record.jam_count = tail[101:94];
   return record;
 endfunction
 
@@ -247,6 +255,7 @@ int second_last_index = -1;
 real record_age_min_ns = 10_000.0;
 real record_age_max_ns = 400_000.0;
 sys_record_t record_log[$];
+sys_record_t transmit_log[$];
 bit show_records = 1'b0;
 
 always @(posedge clk) begin
@@ -256,28 +265,32 @@ always @(posedge clk) begin
     records_seen = u_sink.record_count;
     record = decode_record(u_sink.records[$]);
     record.arrival_cycle = cycle;
-    record_log.push_back(record);
-    age = real'(longint'(model_sec) - longint'(record.toa_sec)) * 1.0e9 +
-        real'(model_sub[NsFracW+:NsW]) - record.toa_ns;
-    if (record.crc_ok && record.channel < NumChannels) begin
-      if (last_index[record.channel] >= 0 &&
-          record.index != (last_index[record.channel] + 1) % 1024 &&
-          !(record.start_of_second && record.index == 0 &&
-            last_index[record.channel] == second_last_index))
-        index_gaps++;
-      if (record.toa_valid) markers[record.channel]++;
-      if (record.index == 0 && last_index[record.channel] == 1023) index_wraps++;
-      last_index[record.channel] = record.index;
-    end
-    if (check_record_age || show_records) $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
-             record.channel, record.gen, record.crc_ok, record.index, record.timecode_sec,
-             record.esn0, record.toa_sec, record.toa_ns, record.toa_valid, age / 1000.0);
-    if (record.toa_valid) begin
-      records_valid++;
-      if (check_record_age && (age < record_age_min_ns || age > record_age_max_ns)) begin
-        records_bad++;
-        $display("ERROR: record of channel %0d, index %0d: valid ToA %.1f us before its arrival",
-                 record.channel, record.index, age / 1000.0);
+    if (record.kind != 0) begin
+      transmit_log.push_back(record);
+    end else begin
+      record_log.push_back(record);
+      age = real'(longint'(model_sec) - longint'(record.toa_sec)) * 1.0e9 +
+          real'(model_sub[NsFracW+:NsW]) - record.toa_ns;
+      if (record.crc_ok && record.channel < NumChannels) begin
+        if (last_index[record.channel] >= 0 &&
+            record.index != (last_index[record.channel] + 1) % 1024 &&
+            !(record.start_of_second && record.index == 0 &&
+              last_index[record.channel] == second_last_index))
+          index_gaps++;
+        if (record.toa_valid) markers[record.channel]++;
+        if (record.index == 0 && last_index[record.channel] == 1023) index_wraps++;
+        last_index[record.channel] = record.index;
+      end
+      if (check_record_age || show_records) $display("record: channel %0d gen %0d crc %0b index %0d sec %0d esn0 0x%04h toa %0d s %.3f ns valid %0b, age %.1f us",
+               record.channel, record.gen, record.crc_ok, record.index, record.timecode_sec,
+               record.esn0, record.toa_sec, record.toa_ns, record.toa_valid, age / 1000.0);
+      if (record.toa_valid) begin
+        records_valid++;
+        if (check_record_age && (age < record_age_min_ns || age > record_age_max_ns)) begin
+          records_bad++;
+          $display("ERROR: record of channel %0d, index %0d: valid ToA %.1f us before its arrival",
+                   record.channel, record.index, age / 1000.0);
+        end
       end
     end
   end

@@ -118,7 +118,7 @@ module tb_agents;
       if (!tvalid || tready) begin
         tvalid <= ((source_random >> 16) % 4) != 0;
         tdata  <= beat_data(sent_beats);
-        tlast  <= sent_beats[0];
+        tlast  <= (sent_beats % RecordBeats) == RecordBeats - 1;
       end
     end
   end
@@ -214,9 +214,9 @@ module tb_agents;
     // stream under backpressure
     u_sink.wait_records(50);
     for (int r = 0; r < 50; r++) begin
-      check(u_sink.record_beats[r] == 2, $sformatf("record %0d has two beats", r));
-      check(u_sink.records[r] == {beat_data(2 * r + 1), beat_data(2 * r)}, $sformatf(
-            "record %0d data", r));
+      check(u_sink.record_beats[r] == RecordBeats, $sformatf("record %0d has three beats", r));
+      check(u_sink.records[r] == {beat_data(3 * r + 2), beat_data(3 * r + 1), beat_data(3 * r)},
+            $sformatf("record %0d data", r));
     end
     check(u_sink.stall_cycles > 0, "backpressure exercised");
 

@@ -89,7 +89,7 @@ package cbm_pkg;
   localparam int unsigned ApbAddrW = 16;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned AxisDataW = 128;
-  localparam int unsigned RecordBeats = 2;
+  localparam int unsigned RecordBeats = 3;
 
   // transmitter
   localparam int unsigned DacW = AdcW;

@@ -20,7 +20,9 @@ module cbm_record
   `include "cbm_assert.svh"
 
   localparam int unsigned RecordW = RecordBeats * AxisDataW;
-  localparam int unsigned StatusKeepW = 7;
+  localparam int unsigned StatusLowW = 7;
+  localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam logic [BeatW-1:0] LastBeat = BeatW'(RecordBeats - 1);
 
   logic [RecordW-1:0] packed_record;
   logic [RecordW-1:0] head;
@@ -28,11 +30,12 @@ module cbm_record
   logic empty;
   logic push;
   logic pop;
-  logic beat_q;
+  logic [BeatW-1:0] beat_q;
   logic drop_q;
   logic [$clog2(Depth+1)-1:0] level;
 
-  // beat 0 carries the header and timecode, beat 1 the time of arrival
+  // beat 0 carries the header and timecode, beat 1 the time of arrival, beat 2 the rest of the
+  // status and the record type
   always_comb begin
     packed_record = '0;
     packed_record[2:0] = record_i.channel;
@@ -45,7 +48,7 @@ module cbm_record
     packed_record[12] = record_i.frame_lock;
     packed_record[28:13] = record_i.esn0;
     packed_record[44:29] = record_i.crc_rx;
-    packed_record[51:45] = record_i.timecode.status[StatusKeepW-1:0];
+    packed_record[51:45] = record_i.timecode.status[StatusLowW-1:0];
     packed_record[53:52] = record_i.timecode.leap;
     packed_record[69:54] = record_i.timecode.ref_id;
     packed_record[79:70] = record_i.timecode.index;
@@ -55,11 +58,13 @@ module cbm_record
     packed_record[221:174] = record_i.toa.sec;
     packed_record[253:222] = record_i.epoch_count;
     packed_record[254] = record_i.toa_valid;
+    packed_record[268:256] = record_i.timecode.status[TcStatusW-1:StatusLowW];
+    packed_record[383:382] = RecordReceive;
   end
 
   // a record enters whole or not at all
   assign push = record_valid_i && !full;
-  assign pop  = tvalid_o && tready_i && beat_q;
+  assign pop  = tvalid_o && tready_i && (beat_q == LastBeat);
 
   cbm_fifo #(
       .Depth(Depth),
@@ -78,29 +83,29 @@ module cbm_record
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q <= 1'b0;
+      beat_q <= '0;
       drop_q <= 1'b0;
     end else begin
       if (tvalid_o && tready_i) begin
-        beat_q <= !beat_q;
+        beat_q <= (beat_q == LastBeat) ? '0 : beat_q + 1'b1;
       end
       drop_q <= record_valid_i && full;
     end
   end
 
   assign tvalid_o = !empty;
-  assign tlast_o  = beat_q;
-  assign tdata_o  = beat_q ? head[RecordW-1:AxisDataW] : head[AxisDataW-1:0];
+  assign tlast_o  = (beat_q == LastBeat);
+  assign tdata_o  = head[beat_q*AxisDataW+:AxisDataW];
   assign drop_o   = drop_q;
 
-  // status bits above the kept ones are zero in the signal format and have no room in the beats
-  logic unused_bits;
-  assign unused_bits = ^{record_i.timecode.status[TcStatusW-1:StatusKeepW], level};
+  logic unused_level;
+  assign unused_level = ^level;
 
   `CBM_ASSERT(a_tvalid_hold, tvalid_o && !tready_i |=> tvalid_o, clk_i, rst_ni)
   `CBM_ASSERT(a_tdata_hold, tvalid_o && !tready_i |=> $stable(tdata_o) && $stable(tlast_o), clk_i,
               rst_ni)
-  `CBM_ASSERT_NEVER(a_mid_record_empty, beat_q && empty, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_mid_record_empty, (beat_q != '0) && empty, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_beat_range, beat_q > LastBeat, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_tvalid_known, tvalid_o, clk_i, rst_ni)
   `CBM_ASSERT(a_drop_when_full, record_valid_i && full |=> drop_o, clk_i, rst_ni)
   `CBM_COVER(c_drop, drop_o, clk_i, rst_ni)
