@@ -10,14 +10,17 @@ Flow
 ^^^^
 
 The epoch unit presents at most one receive record per cycle, and the transmitter at most
-one transmit record per cycle, each with a one-cycle valid. A record issued in cycle t is in
-the FIFO at the end of t, so its first beat is offered from cycle t + 1. When both arrive in
-the same cycle the receive record enters first. ``rec_tvalid_o`` stays high while the FIFO
-holds a record. While ``rec_tready_i`` is low, ``rec_tdata_o`` and ``rec_tlast_o`` hold their
+one transmit record per epoch, each with a one-cycle valid. A record issued in cycle t is in
+the FIFO at the end of t, so its first beat is offered from cycle t + 1. The FIFO takes one
+record per cycle, and a receive record has the cycle. When both arrive in the same cycle the
+receive record enters first, and the transmit record waits in a one-record stage until the
+first cycle without a receive record, in which it enters. ``rec_tvalid_o`` stays high while
+the FIFO holds a record. While ``rec_tready_i`` is low, ``rec_tdata_o`` and ``rec_tlast_o`` hold their
 values, and a record is never cut or interleaved with another.
 
 A record that arrives while the FIFO cannot take it whole is dropped whole, even when a
-record leaves in the same cycle. Each drop adds one to ``REC_DROP_COUNT`` and sets the
+record leaves in the same cycle. A waiting transmit record is dropped in the same way in the
+cycle in which it would enter, and a reset clears the stage. Each drop adds one to ``REC_DROP_COUNT`` and sets the
 stream-drop interrupt status bit, both at the end of cycle t + 1. Records already in the
 FIFO are not affected.
 

@@ -69,6 +69,29 @@ package cbm_tb_regs_pkg;
     return bits;
   endfunction
 
+  function automatic logic [RecordBeats*AxisDataW-1:0] pack_tx_record(tx_record_t r);
+    logic [RecordBeats*AxisDataW-1:0] bits;
+    bits = '0;
+    bits[51:45] = r.timecode.status[6:0];
+    bits[53:52] = r.timecode.leap;
+    bits[69:54] = r.timecode.ref_id;
+    bits[79:70] = r.timecode.index;
+    bits[127:80] = r.timecode.sec;
+    bits[143:128] = r.on_time.frac;
+    bits[173:144] = r.on_time.ns;
+    bits[221:174] = r.on_time.sec;
+    bits[229:222] = r.jam_count;
+    bits[268:256] = r.timecode.status[19:7];
+    bits[383:382] = 2'd1;
+    return bits;
+  endfunction
+
+  function automatic tx_record_t random_tx_record();
+    logic [32*8-1:0] raw;
+    for (int i = 0; i < 8; i++) raw[32*i+:32] = $urandom();
+    return raw[$bits(tx_record_t)-1:0];
+  endfunction
+
   function automatic epoch_record_t random_record();
     logic [32*9-1:0] raw;
     for (int i = 0; i < 9; i++) raw[32*i+:32] = $urandom();

@@ -97,6 +97,8 @@ module tb_regs
   // record stream
   epoch_record_t record = '0;
   logic record_valid = 1'b0;
+  tx_record_t tx_record = '0;
+  logic tx_record_valid = 1'b0;
   logic [AxisDataW-1:0] tdata;
   logic tvalid;
   logic tready = 1'b0;
@@ -178,6 +180,8 @@ module tb_regs
       .rst_ni(rst_n),
       .record_i(record),
       .record_valid_i(record_valid),
+      .tx_record_i(tx_record),
+      .tx_record_valid_i(tx_record_valid),
       .tdata_o(tdata),
       .tvalid_o(tvalid),
       .tready_i(tready),
@@ -980,13 +984,20 @@ module tb_regs
   int unsigned beat = 0;
   logic [RecordBeats*AxisDataW-1:0] gathered;
   bit stream_check = 1'b1;
+  bit tx_wait = 1'b0;
+  logic [RecordBeats*AxisDataW-1:0] tx_wait_record;
+  int unsigned tx_sent = 0;
+  int unsigned tx_received = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       model_level <= 0;
       beat <= 0;
+      tx_wait = 1'b0;
     end else if (stream_check) begin
       int unsigned level;
+      bit tx_offer;
+      logic [RecordBeats*AxisDataW-1:0] tx_bits;
       level = model_level;
       if (record_valid) begin
         if (level < FifoRecords) begin
@@ -996,6 +1007,21 @@ module tb_regs
           expected_drops++;
         end
       end
+
+      // a transmit record meeting a receive record enters in the next free cycle
+      tx_offer = tx_wait || tx_record_valid;
+      tx_bits = tx_wait ? tx_wait_record : pack_tx_record(tx_record);
+      if (tx_record_valid) tx_sent++;
+      if (tx_offer && !record_valid) begin
+        if (level < FifoRecords) begin
+          expected_records.push_back(tx_bits);
+          level++;
+        end else begin
+          expected_drops++;
+        end
+      end
+      tx_wait = tx_offer && record_valid;
+      tx_wait_record = tx_bits;
       if (tvalid && tready) begin
         gathered[beat*AxisDataW+:AxisDataW] = tdata;
         if (beat < RecordBeats - 1) begin
@@ -1011,6 +1037,7 @@ module tb_regs
           end else begin
             logic [RecordBeats*AxisDataW-1:0] expected;
             expected = expected_records.pop_front();
+            if (expected[RecordBeats*AxisDataW-1-:2] == 2'd1) tx_received++;
             u_check.check(gathered === expected, $sformatf(
                   "record %0d: got %h, expected %h", received, gathered, expected));
           end
@@ -1059,6 +1086,74 @@ module tb_regs
         tready = 1'b0;
       end
     join
+  endtask
+
+  // receive and transmit records mixed, with transmit records often in the cycle of a
+  // receive record and at least two cycles apart
+  task automatic test_stream_mixed(int unsigned count, int unsigned ready_percent,
+                                   int unsigned gap);
+    int unsigned tx_before;
+    bit producing;
+    tx_before = tx_sent;
+    producing = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          record = random_record();
+          record_valid = 1'b1;
+          tx_record = random_tx_record();
+          tx_record_valid = ($urandom_range(0, 2) == 0);
+          @(negedge clk);
+          record_valid = 1'b0;
+          tx_record = random_tx_record();
+          tx_record_valid = !tx_record_valid && ($urandom_range(0, 1) == 0);
+          @(negedge clk);
+          tx_record_valid = 1'b0;
+          if (gap > 0) repeat ($urandom_range(0, gap)) @(negedge clk);
+        end
+        producing = 1'b0;
+      end
+      begin
+        while (producing || tx_wait || expected_records.size() > 0) begin
+          tready = ($urandom_range(1, 100) <= ready_percent);
+          @(negedge clk);
+        end
+        tready = 1'b0;
+      end
+    join
+    u_check.check(tx_sent > tx_before, "no transmit record sent");
+  endtask
+
+  // a transmit record that waits behind a receive record is dropped when the FIFO fills
+  task automatic test_stream_tx_full();
+    logic [31:0] drops_before;
+    int unsigned expected_before;
+    rd(AddrRecDrop, drops_before);
+    expected_before = expected_drops;
+    tready = 1'b0;
+    for (int i = 0; i < FifoRecords - 1; i++) begin
+      tx_record = random_tx_record();
+      tx_record_valid = 1'b1;
+      @(negedge clk);
+      tx_record_valid = 1'b0;
+      @(negedge clk);
+    end
+    record = random_record();
+    record_valid = 1'b1;
+    tx_record = random_tx_record();
+    tx_record_valid = 1'b1;
+    @(negedge clk);
+    record_valid = 1'b0;
+    tx_record_valid = 1'b0;
+    idle(3);
+    u_check.check(expected_drops == expected_before + 1, "model disagrees on the transmit drop");
+    expect_read(AddrRecDrop, drops_before + 1, "drop counter after a waiting transmit record");
+    tready = 1'b1;
+    repeat (RecordBeats * FifoRecords + 2) @(negedge clk);
+    tready = 1'b0;
+    u_check.check(expected_records.size() == 0, "records left after draining");
+    wr(AddrRecDrop, 32'h0);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
   endtask
 
   task automatic test_stream_full();
@@ -1256,8 +1351,16 @@ module tb_regs
 
   initial begin
     wait (stage == 16);
-    test_reset_mid_traffic();
+    test_stream_mixed(50, 60, 2);
+    test_stream_mixed(30, 100, 0);
+    test_stream_tx_full();
     stage = 17;
+  end
+
+  initial begin
+    wait (stage == 17);
+    test_reset_mid_traffic();
+    stage = 18;
   end
 
   initial begin
@@ -1274,8 +1377,10 @@ module tb_regs
     @(negedge clk);
 
     stage = 1;
-    wait (stage == 17);
+    wait (stage == 18);
     idle(5);
+    $display("transmit records: %0d sent, %0d received", tx_sent, tx_received);
+    u_check.check(tx_received > 0, "no transmit record received");
     $display("register map: %0d registers from the header", map.size());
     u_check.report("register block");
   end

@@ -242,11 +242,19 @@ module cbm_top
       .request_overrun_o  (request_overrun)
   );
 
+  tx_record_t tx_record;
+  logic tx_record_valid;
+
+  assign tx_record = '0;
+  assign tx_record_valid = 1'b0;
+
   cbm_record u_record (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .record_i      (record),
       .record_valid_i(record_valid),
+      .tx_record_i(tx_record),
+      .tx_record_valid_i(tx_record_valid),
       .tdata_o       (rec_tdata_o),
       .tvalid_o      (rec_tvalid_o),
       .tready_i      (rec_tready_i),
