@@ -168,8 +168,9 @@ start-up, before the epoch tick runs.
    * - time jam while armed
      - no change, the commit lands at the first epoch tick after the jam
 
-The time NCO gives no epoch tick in the jam cycle and re-seeds the tick to the next whole
-second of the new time, so an armed commit waits for that tick. A seconds rollover that
+The time NCO gives no epoch tick in the step cycle of a jam or software load and resumes
+the tick at the first epoch boundary at least 1,024 ns after the new time, so an armed
+commit lands within one epoch period and 1,024 ns of the step. A seconds rollover that
 coincides with an epoch tick is an ordinary tick.
 
 A commit that changes a channel's ``input_sel``, ``bin`` or ``tune`` pulses that channel's

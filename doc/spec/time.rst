@@ -38,6 +38,11 @@ starts at ``time_o``. In a cycle that is not a step cycle (below), the next cycl
 ticks since reset and steps in the cycle after each epoch strobe. ``jam_count_o`` counts
 step cycles since reset and steps in the cycle after each one. Both wrap.
 
+``epoch_o`` (``epoch_tick_t``) repeats the epoch strobe as ``tick`` with the boundary it
+marks: its second, its nanoseconds and its epoch number within the second (nanoseconds / P,
+zero at the second). ``stepped_o`` is high in the step cycle (below), the cycle whose
+interval ends at the stepped time.
+
 Frame stamps
 ^^^^^^^^^^^^
 
@@ -113,9 +118,16 @@ causes:
 - A software load (``load_i`` with ``load_time_i``) sets local time: the cycle after the
   step cycle shows exactly ``load_time_i``.
 
-In a step cycle no generator strobes. Every generator, the epoch tick included, takes the
-next whole second of the new time (new seconds + 1, 0 ns) as its next edge, so all outputs
-resume together at that second with no burst. ``jam_count_o`` increments, and for a
+In a step cycle no generator strobes, and ``stepped_o`` is high. PPS, 10 MHz and the
+programmable generator take the next whole second of the new time (new seconds + 1, 0 ns)
+as their next edge, so they resume together at that second with no burst. The epoch tick
+resumes sooner, at the first epoch boundary at least 1,024 ns after the new time. With N
+the new time's nanoseconds and P the epoch period, the generator divides N + 1,024 by P one
+quotient bit per cycle and takes the next multiple of P, or the next second when that
+multiple reaches 10^9. Seeding takes at most 36 cycles, under 600 ns at the largest
+increment, so the boundary found is never already past. The first epoch tick after a step
+therefore comes between 1,024 ns and P + 1,024 ns of local time after the new time, and
+commits and the transmitter resume within one epoch. ``jam_count_o`` increments, and for a
 software load ``loaded_o`` is asserted in the step cycle.
 
 TIME_VALID (``time_valid_o``) belongs to the loop jam. It rises in the cycle after the

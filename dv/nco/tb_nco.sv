@@ -33,6 +33,10 @@ module tb_nco;
   edge_out_t edges[NumEdges];
   logic time_valid;
   logic loaded;
+  epoch_tick_t epoch_tick;
+  logic stepped;
+  // the epoch tick seeds after a step to the first boundary this far after the new time
+  localparam longint unsigned SeedLeadNs = 1024;
 
   // a new period reaches the published cycles after the generator latency
   localparam int unsigned EdgeLatency = 5;
@@ -69,6 +73,8 @@ module tb_nco;
       .frame_stamp_o      (frame_stamp),
       .frame_stamp_valid_o(frame_stamp_valid),
       .edges_o            (edges),
+      .epoch_o            (epoch_tick),
+      .stepped_o          (stepped),
       .time_valid_o       (time_valid),
       .loaded_o           (loaded)
   );
@@ -146,6 +152,12 @@ module tb_nco;
   logic previous_pps;
   logic [EpochCountW-1:0] previous_epoch_count;
   edge_out_t previous_edges[NumEdges];
+  epoch_tick_t previous_tick;
+  logic previous_stepped;
+  int epoch_numbers_checked;
+  int jam_ticks_checked;
+  logic [127:0] step_time;
+  bit awaiting_tick;
   logic [3:0] previous_phase;
   local_time_t stamp_time;
   logic [IncW-1:0] stamp_increment;
@@ -162,6 +174,9 @@ module tb_nco;
     expect_valid_after_pps = 1'b0;
     previous_pps = 1'b0;
     for (int g = 0; g < NumEdges; g++) previous_edges[g] = '0;
+    previous_tick = '0;
+    previous_stepped = 1'b0;
+    awaiting_tick = 1'b0;
     previous_epoch_count = '0;
     stamp_due = 1'b0;
     for (int g = 0; g < NumEdges; g++) first_strobe_seen[g] = 1'b0;
@@ -174,14 +189,21 @@ module tb_nco;
     previous_nominal = NominalInc;
   endtask
 
-  // a discontinuity restarts every generator at the next whole second
+  // a discontinuity restarts every generator at the next whole second, except the epoch tick,
+  // which takes the first epoch boundary at least the lead after the new time
   task automatic raise_floors(input local_time_t t);
+    logic [127:0] target;
+    logic [127:0] period;
     for (int g = 0; g < NumEdges; g++) edge_floor[g] = 128'(t.sec + 1) * Second << FracUnit;
+    target = 128'(t.sec) * Second + 128'(t.ns) + 128'(SeedLeadNs);
+    period = 128'(epoch_in_force);
+    edge_floor[EdgeEpoch] = ((target + period - 1) / period * period) << FracUnit;
   endtask
 
   // strobes of the previous cycle, judged once its successor shows whether it was a step
   task automatic judge_edges(input logic [127:0] start, input logic [IncW-1:0] length,
-                             input edge_out_t seen[NumEdges], input bit step);
+                             input edge_out_t seen[NumEdges], input epoch_tick_t tick,
+                             input bit step);
     for (int g = 0; g < NumEdges; g++) begin
       logic [127:0] unit;
       logic [127:0] candidate;
@@ -193,7 +215,9 @@ module tb_nco;
       distance = candidate - start;
       expected = (distance < 128'(length)) && !step;
       if (seen[g].strobe) strobes_seen[g]++;
-      check(seen[g].strobe == expected, $sformatf("edge %0d strobe, expected %0d", g, expected));
+      check(seen[g].strobe == expected, $sformatf("edge %0d strobe, expected %0d at %0d ns, edge %0d ns",
+                                                  g, expected, start >> FracUnit,
+                                                  candidate >> FracUnit));
       if (seen[g].strobe && expected) begin
         logic [16:0] code;
         real step_ns;
@@ -218,6 +242,26 @@ module tb_nco;
                 ));
         end
         edge_floor[g] = candidate + 1;
+      end
+      // the epoch tick names the boundary it marks
+      if (g == EdgeEpoch) begin
+        check(tick.tick == seen[g].strobe, "epoch boundary valid with the strobe");
+        if (seen[g].strobe && expected) begin
+          logic [127:0] whole;
+          whole = candidate >> FracUnit;
+          check(tick.sec == SecW'(whole / Second) && tick.ns == NsW'(whole % Second) &&
+                    tick.number == EpochNumW'((whole % Second) / 128'(epoch_in_force)),
+                $sformatf("epoch boundary %0d s %0d ns number %0d, expected %0d s %0d ns",
+                          tick.sec, tick.ns, tick.number, whole / Second, whole % Second));
+          epoch_numbers_checked++;
+          // after a step the tick comes back within one epoch and the lead
+          if (awaiting_tick) begin
+            check(candidate - step_time <= (128'(epoch_in_force) + 128'(SeedLeadNs)) << FracUnit,
+                  "epoch tick back within one epoch of the step");
+            awaiting_tick = 1'b0;
+            jam_ticks_checked++;
+          end
+        end
       end
     end
   endtask
@@ -273,8 +317,14 @@ module tb_nco;
         check(now > flat(previous_time), "local time monotonic");
         check(jam_count == previous_jam_count, "jam count steady");
       end
-      judge_edges(flat(previous_time), previous_increment, previous_edges, discontinuity);
-      if (discontinuity) raise_floors(time_value);
+      judge_edges(flat(previous_time), previous_increment, previous_edges, previous_tick,
+                  discontinuity);
+      check(previous_stepped == discontinuity, "stepped marks the step cycle");
+      if (discontinuity) begin
+        raise_floors(time_value);
+        step_time = now;
+        awaiting_tick = 1'b1;
+      end
       for (int i = EdgeLatency; i > 0; i--) prog_history[i] = prog_history[i-1];
       prog_history[0] = cfg.prog_period;
       prog_now = prog_history[EdgeLatency];
@@ -287,6 +337,7 @@ module tb_nco;
       if (epoch_history[EdgeLatency] != epoch_in_force) begin
         edge_floor[EdgeEpoch] = 128'(time_value.sec + 1) * Second << FracUnit;
         epoch_in_force = epoch_history[EdgeLatency];
+        awaiting_tick = 1'b0;
       end
     end else begin
       for (int g = 0; g < NumEdges; g++) begin
@@ -334,6 +385,8 @@ module tb_nco;
     previous_increment = increment;
     previous_jam_count = jam_count;
     previous_edges = edges;
+    previous_tick = epoch_tick;
+    previous_stepped = stepped;
     previous_valid = live;
   endtask
 
@@ -441,6 +494,8 @@ module tb_nco;
     reset_seen = 1'b0;
     first_strobes = 0;
     saturated_seen = 0;
+    epoch_numbers_checked = 0;
+    jam_ticks_checked = 0;
     steps_seen = 0;
     for (int g = 0; g < NumEdges; g++) strobes_seen[g] = 0;
     cfg.nominal_inc = NominalInc;
@@ -615,6 +670,9 @@ module tb_nco;
     $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d",
              strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
              strobes_seen[EdgeEpoch], saturated_seen);
+    $display("epoch boundaries checked %0d, ticks after a step %0d", epoch_numbers_checked,
+             jam_ticks_checked);
+    check(epoch_numbers_checked > 0 && jam_ticks_checked > 0, "epoch boundaries checked");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "nco bench failed");
     $finish;

@@ -105,7 +105,8 @@ task automatic case_jam();
         "TIME_VALID rises in the cycle after the PPS strobe (rise %0d, strobe %0d)",
         time_valid_rise_cycle, last_pps_cycle));
 
-  // the armed commit lands at the first tick after the jam, which is that second
+  // the armed commit lands at the first epoch boundary after the jam, which is that second here
+  // because the jam falls less than one epoch before it
   reg_write(RegCfgView, 32'h1);
   reg_read(RegSelSwitchMargin, active);
   reg_write(RegCfgView, 32'h0);
@@ -156,14 +157,36 @@ task automatic case_switch();
   longint holdover_cycle;
   longint unsigned start_n;
 
+  longint jam_cycle;
+  longint commit_cycle;
+
   start_n = 19_994;
   setup_time_run(5.0e6, 250, start_n, 1.0, 1'b0, 2.0 * 3.14159265 * 2.0, 1'b1);
 
   // jam on the start-of-second marker (epoch 6)
+  take_interrupts(status);
+  jam_cycle = -1;
+  while (jam_cycle < 0 && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(6) + 100_000.0) begin
+    reg_read(RegIntStatus, status);
+    if (status[IntJam]) jam_cycle = cycle;
+  end
+  check(jam_cycle >= 0, $sformatf("loop jammed at the start-of-second epoch (status 0x%08h)",
+                                  status));
+
+  // the epoch tick resumes at the first boundary of the new time, not at its next second, so
+  // a commit armed at the jam lands within one epoch (16,667 cycles) and the seeding lead
+  reg_write(RegCommit, CommitArm);
+  commit_cycle = -1;
+  while (jam_cycle >= 0 && commit_cycle < 0 && cycle < jam_cycle + 40_000) begin
+    reg_read(RegIntStatus, status);
+    if (status[IntCommit]) commit_cycle = cycle;
+  end
+  check(commit_cycle >= 0 && commit_cycle - jam_cycle <= 16_667 + 342 + 100, $sformatf(
+        "commit armed at the jam lands within one epoch of it (%0d cycles)",
+        commit_cycle - jam_cycle));
+  $display("commit armed at the jam landed %0d cycles after it", commit_cycle - jam_cycle);
   wait_tb_ns(carrier[0].on_time_tb_ns(6) + 100_000.0);
   take_interrupts(status);
-  check(status[IntJam], $sformatf("loop jammed at the start-of-second epoch (status 0x%08h)",
-                                  status));
   captures_off();
 
   wait_tb_ns(carrier[0].on_time_tb_ns(10));

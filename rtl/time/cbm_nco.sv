@@ -24,6 +24,8 @@ module cbm_nco
     output frame_stamp_t frame_stamp_o,
     output logic frame_stamp_valid_o,
     output edge_out_t edges_o[NumEdges],
+    output epoch_tick_t epoch_o,
+    output logic stepped_o,
     output logic time_valid_o,
     output logic loaded_o
 );
@@ -103,6 +105,7 @@ module cbm_nco
   frame_stamp_t frame_stamp_q;
   logic frame_stamp_valid_q;
   logic [PeriodW-1:0] edge_period[NumEdges];
+  epoch_tick_t boundary[NumEdges];
   logic time_o_live;
   logic time_o_step;
   logic time_o_loop_jam;
@@ -291,7 +294,9 @@ module cbm_nco
   assign edge_period[EdgeEpoch] = cfg_i.epoch_period;
 
   for (genvar g = 0; g < NumEdges; g++) begin : g_edge
-    cbm_edge u_edge (
+    cbm_edge #(
+        .SeedToPeriod(g == EdgeEpoch)
+    ) u_edge (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .time_i      (published.time_value),
@@ -299,7 +304,8 @@ module cbm_nco
         .step_i      (published.step),
         .period_i    (edge_period[g]),
         .code_scale_i(code_scale_q),
-        .edge_o      (edges_o[g])
+        .edge_o      (edges_o[g]),
+        .boundary_o  (boundary[g])
     );
   end
 
@@ -339,6 +345,12 @@ module cbm_nco
   assign jam_count_o = jam_count_q;
   assign time_valid_o = time_valid_q;
   assign loaded_o = time_o_load;
+  assign stepped_o = time_o_step;
+  assign epoch_o = boundary[EdgeEpoch];
+
+  // only the epoch tick carries its boundary out
+  logic unused_boundary;
+  assign unused_boundary = ^{boundary[EdgePps], boundary[Edge10M], boundary[EdgeProg]};
 
   // frame stamps
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -373,6 +373,10 @@ module cbm_top
       .frame_stamp_valid_o(),
       /* verilator lint_on PINCONNECTEMPTY */
       .edges_o            (edges),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .epoch_o            (),
+      .stepped_o          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .time_valid_o       (time_valid),
       .loaded_o           (time_loaded)
   );
