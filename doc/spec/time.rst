@@ -171,7 +171,8 @@ Reference selector
 
 The selector reads ``epoch_record_t`` (``record_valid_i``, one cycle), the channels'
 ``chan_cfg_t`` (``enable``, ``priority_level``, ``epoch_period``), the current generation of
-every channel (``gen_i``), the channels' lock-loss event pulses and ``sel_cfg_t``. A record
+every channel (``gen_i``), the channels' lock-loss event pulses, ``sel_cfg_t`` and the
+transmitter's active ``enable`` and ``ref_id`` (``tx_enable_i``, ``tx_ref_id_i``). A record
 is ignored when its channel is disabled or its ``gen`` differs from the channel's current
 generation. Each accepted record waits in its channel's slot and is served in channel order,
 one at a time.
@@ -206,7 +207,8 @@ ToAs lie in the same or adjacent seconds, and the ToA spacing is within ``outlie
 of P. The next epoch has the same timecode seconds and the previous index + 1 (modulo
 1024), or the next seconds, index 0 and the start-of-second flag. Before the loop has jammed, a paired marker with
 a known n, lock, Es/N0 at least ``min_esn0`` and ``epoch_period`` equal to the local epoch
-period asks the loop to jam (``jam_ok``), and its channel becomes the reference.
+period asks the loop to jam (``jam_ok``), and its channel becomes the reference, provided
+the channel may be taken (below).
 
 Outliers. After the jam each channel keeps the average a of its marker phases,
 a <- a + (p - a) >> ``offset_avg_shift``, seeded by its first marker. A marker whose phase
@@ -214,7 +216,15 @@ differs from its own channel's average by more than ``outlier_thresh`` is an out
 counted (``outlier_o``), is not averaged and does not reach the loop. The fourth outlier in a
 row reseeds the average with its phase. The reference's markers are tested in the same way.
 
-Eligibility. A channel is eligible when it is enabled and locked, its Es/N0 is at least
+Reference enable and own carrier. A channel may be taken as reference only while its bit of
+``ref_enable`` is set (all bits are set after reset) and it does not carry the block's own
+timecode. The selector keeps the reference ID of each channel's latest record with a valid
+CRC. While the transmitter's active configuration is enabled (``tx_enable_i``), a channel
+whose kept reference ID equals the transmit reference ID (``tx_ref_id_i``) is the block's own
+carrier, looped back or steered by this block, and is never taken. A channel with no valid
+record since reset or the loop's soft reset has no kept ID and is not excluded this way.
+
+Eligibility. A channel is eligible when it may be taken, it is enabled and locked, its Es/N0 is at least
 ``min_esn0``, its last ``crc_window`` records passed CRC, its ``epoch_period`` equals the
 local epoch period, its average is seeded, fewer than ``lost_epochs`` epoch ticks have
 passed since its last marker, and, while a reference is live, its average is within
@@ -238,8 +248,11 @@ toward zero by at most ``buildout_step`` (2^-16 ns) and then e = p - b is passed
 
 Loss. The reference is lost at once, mid-epoch included, when a lock-loss or
 frame-lock-loss pulse arrives for it, its generation changes, it is disabled, one of its
-records shows a lock flag clear, or ``lost_epochs`` epoch ticks pass without a marker from
-it. ``ref_live_o`` falls, ``ref_lost_o`` pulses and the loop enters holdover.
+records shows a lock flag clear, ``lost_epochs`` epoch ticks pass without a marker from
+it, or it may no longer be taken (its ``ref_enable`` bit is cleared by a commit, or it is
+found to be the own carrier). ``ref_live_o`` falls, ``ref_lost_o`` pulses and the loop enters
+holdover. The selector later takes the best eligible channel through the build-out, as
+after any loss.
 
 A loop jam, a software load and the loop's soft reset clear every channel's pair history
 and average, because offsets from before them are on another time scale. A software load
@@ -417,6 +430,9 @@ Configuration
    * - ``offset_avg_shift``
      - 4
      - averaging shift of the per-channel offset
+   * - ``ref_enable``
+     - 8
+     - channel c may be taken as reference (bit c), all set after reset
 
 .. list-table:: ``dpll_cfg_t``
    :header-rows: 1

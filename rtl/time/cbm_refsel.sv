@@ -13,6 +13,8 @@ module cbm_refsel
     input gen_t gen_i[NumChannels],
     input chan_events_t chan_events_i[NumChannels],
     input logic [PeriodW-1:0] local_period_i,
+    input logic tx_enable_i,
+    input logic [RefIdW-1:0] tx_ref_id_i,
 
     input epoch_record_t record_i,
     input logic record_valid_i,
@@ -86,6 +88,8 @@ module cbm_refsel
   logic signed [PhaseErrW-1:0] average_q[NumChannels];
   logic [RunW-1:0] outlier_run_q[NumChannels];
   gen_t gen_seen_q[NumChannels];
+  logic [NumChannels-1:0] ref_id_valid_q;
+  logic [RefIdW-1:0] ref_id_q[NumChannels];
 
   // reference
   logic ref_live_q;
@@ -140,6 +144,8 @@ module cbm_refsel
   logic [NumChannels-1:0] outlier_event_q;
 
   logic [NumChannels-1:0] eligible;
+  logic [NumChannels-1:0] own_carrier;
+  logic [NumChannels-1:0] takeable;
   logic [NumChannels-1:0] eligible_q;
   logic [NumChannels-1:0] crc_clean;
   logic [HistoryW-1:0] crc_mask;
@@ -196,12 +202,18 @@ module cbm_refsel
           ((spread <= threshold) &&
            (-spread <= threshold));
       crc_clean[c] = (crc_fail_q[c] & crc_mask) == '0;
+
+      // the block's own carrier, or one it steers, never disciplines it
+      own_carrier[c] = tx_enable_i && ref_id_valid_q[c] && (ref_id_q[c] == tx_ref_id_i);
+      takeable[c] = cfg_i.ref_enable[c] && !own_carrier[c];
+
       eligible[c] = chan_cfg_i[c].enable && lock_q[c] && (esn0_q[c] >= cfg_i.min_esn0)
                  && crc_clean[c] && (chan_cfg_i[c].epoch_period == local_period_i)
-                 && average_valid_q[c] && (since_q[c] < cfg_i.lost_epochs) && agrees[c];
+                 && average_valid_q[c] && (since_q[c] < cfg_i.lost_epochs) && agrees[c]
+                 && takeable[c];
       lost_now[c] = chan_events_i[c].lock_loss || chan_events_i[c].frame_lock_loss
                  || !chan_cfg_i[c].enable || (gen_i[c] != gen_seen_q[c])
-                 || (since_q[c] >= cfg_i.lost_epochs);
+                 || (since_q[c] >= cfg_i.lost_epochs) || !takeable[c];
       accept_record[c] = record_valid_i && (record_i.channel == channel_t'(c))
                       && chan_cfg_i[c].enable && (record_i.gen == gen_i[c]);
     end
@@ -258,13 +270,23 @@ module cbm_refsel
     if (!rst_ni) begin
       now_q <= '0;
       pending_q <= '0;
+      ref_id_valid_q <= '0;
       for (int c = 0; c < NumChannels; c++) begin
         waiting_q[c] <= '0;
         arrival_q[c] <= '0;
+        ref_id_q[c] <= '0;
       end
     end else begin
       now_q <= now_q + 1'b1;
       for (int c = 0; c < NumChannels; c++) begin
+        // reference ID of the latest record with a valid CRC
+        if (soft_rst_i) begin
+          ref_id_valid_q[c] <= 1'b0;
+        end else if (accept_record[c] && record_i.crc_ok) begin
+          ref_id_valid_q[c] <= 1'b1;
+          ref_id_q[c] <= record_i.timecode.ref_id;
+        end
+
         if (soft_rst_i) begin
           pending_q[c] <= 1'b0;
         end else if (accept_record[c]) begin
@@ -553,7 +575,7 @@ module cbm_refsel
         // jam request or loop update
         SelReference: begin
           if (!jammed_i) begin
-            if (pair_q && known_q && !mismatch_q && work_lock
+            if (pair_q && known_q && !mismatch_q && work_lock && takeable[chan_q]
                 && (work_q.esn0 >= cfg_i.min_esn0)
                 && (period_work == local_period_i) && !held_q.valid) begin
               held_q.valid <= 1'b1;
@@ -694,6 +716,10 @@ module cbm_refsel
       (state_q == SelReference && jammed_i && ref_live_q && chan_q == ref_q && used_q) |-> !held_q.valid,
       clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(update_known, update_q.valid, clk_i, rst_ni)
+  `CBM_ASSERT(untakeable_reference_dropped,
+              ref_live_q && !takeable[ref_q] && !soft_rst_i |=> !ref_live_q || $past(state_q == SelReference),
+              clk_i, rst_ni)
+  `CBM_COVER(own_carrier_seen, |own_carrier, clk_i, rst_ni)
   `CBM_COVER(switch_seen, ref_switch_q, clk_i, rst_ni)
   `CBM_COVER(lost_seen, ref_lost_q, clk_i, rst_ni)
 

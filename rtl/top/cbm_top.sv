@@ -244,6 +244,9 @@ module cbm_top
 
   tx_record_t tx_record;
   logic tx_record_valid;
+  tx_cfg_t tx_cfg;
+
+  assign tx_cfg = cbm_regs_map_pkg::TxCfgReset;
 
   assign tx_record = '0;
   assign tx_record_valid = 1'b0;
@@ -307,6 +310,8 @@ module cbm_top
       .gen_i           (chan_gen),
       .chan_events_i   (chan_events),
       .local_period_i  (nco_cfg.epoch_period),
+      .tx_enable_i     (tx_cfg.enable),
+      .tx_ref_id_i     (tx_cfg.ref_id),
       .record_i        (record),
       .record_valid_i  (record_valid),
       .epoch_tick_i    (epoch_tick),
