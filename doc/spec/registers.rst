@@ -895,3 +895,8 @@ Coefficient windows
 Each coefficient is one word, read and written whole. The units define which bits they
 keep and refuse an access while their channelizer or channel runs. The register block
 keeps no copy.
+
+The transmit pulse table window (0x3000 to 0x37FF, word w at 0x3000 + 4 w) is forwarded to
+the transmitter in the same way. The transmitter refuses an access unless it is idle
+(``TX_STATE`` bit 2 set), and the access then ends with PSLVERR and changes nothing. A write
+with any byte strobe clear ends with PSLVERR without reaching the table.

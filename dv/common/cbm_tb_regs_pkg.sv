@@ -29,7 +29,8 @@ package cbm_tb_regs_pkg;
       3: return 16'h0800;
       4: return 16'h0900;
       5: return 16'h0A00;
-      default: return 16'h0B00;
+      6: return 16'h0B00;
+      default: return 16'h0C00;
     endcase
   endfunction
 

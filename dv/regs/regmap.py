@@ -9,7 +9,7 @@ import pathlib
 import re
 import sys
 
-WINDOWS = ["GLOBAL", "CHZ", "CHAN", "SEL", "DPLL", "NCO", "REC"]
+WINDOWS = ["GLOBAL", "CHZ", "CHAN", "SEL", "DPLL", "NCO", "REC", "TX"]
 ACCESS_NAMES = {0: "RW", 1: "SH", 2: "RO", 3: "W1C", 4: "WC", 5: "W1P"}
 
 DEFINE = re.compile(r"^\s*#define\s+(CBM_\w+)(\((\w+)\))?\s+(.+?)\s*$")

@@ -51,6 +51,12 @@ module tb_regs
   sel_cfg_t sel_cfg;
   dpll_cfg_t dpll_cfg;
   nco_cfg_t nco_cfg;
+  tx_cfg_t tx_cfg;
+  logic tx_reset;
+  ram_req_t tx_ram_req;
+  ram_rsp_t tx_ram_rsp;
+  logic [2:0] tx_state = 3'b100;
+  logic tx_saturation = 1'b0;
   logic epoch_tick = 1'b0;
   logic [NumInputs-1:0] chz_reset;
   logic [NumChannels-1:0] chan_reset;
@@ -132,11 +138,13 @@ module tb_regs
       .sel_cfg_o(sel_cfg),
       .dpll_cfg_o(dpll_cfg),
       .nco_cfg_o(nco_cfg),
+      .tx_cfg_o(tx_cfg),
       .epoch_tick_i(epoch_tick),
       .chz_reset_o(chz_reset),
       .chan_reset_o(chan_reset),
       .chan_retune_o(chan_retune),
       .dpll_reset_o(dpll_reset),
+      .tx_reset_o(tx_reset),
       .time_load_o(time_load),
       .time_load_value_o(time_load_value),
       .integ_preload_o(integ_preload),
@@ -145,6 +153,8 @@ module tb_regs
       .chz_ram_rsp_i(chz_ram_rsp),
       .mf_ram_req_o(mf_ram_req),
       .mf_ram_rsp_i(mf_ram_rsp),
+      .tx_ram_req_o(tx_ram_req),
+      .tx_ram_rsp_i(tx_ram_rsp),
       .chz_events_i(chz_events),
       .chan_events_i(chan_events),
       .demod_events_i(demod_events),
@@ -170,6 +180,8 @@ module tb_regs
       .epoch_count_i(epoch_count),
       .jam_count_i(jam_count),
       .time_loaded_i(time_loaded),
+      .tx_state_i(tx_state),
+      .tx_saturation_i(tx_saturation),
       .irq_o(irq)
   );
 
@@ -253,11 +265,38 @@ module tb_regs
     end
   end
 
+  // pulse table model, which refuses access unless the transmitter is idle
+  logic [31:0] tx_mem[512];
+  int unsigned pulse_wait = 0;
+  int unsigned tx_ram_requests = 0;
+
+  initial tx_ram_rsp = '0;
+
+  always @(posedge clk) begin
+    tx_ram_rsp <= '0;
+    if (tx_ram_req.req && !tx_ram_rsp.ack) begin
+      if (pulse_wait == ram_delay) begin
+        pulse_wait <= 0;
+        tx_ram_requests <= tx_ram_requests + 1;
+        last_ram_addr <= tx_ram_req.addr;
+        tx_ram_rsp.ack <= 1'b1;
+        tx_ram_rsp.err <= !tx_state[2];
+        if (tx_state[2] && tx_ram_req.we) tx_mem[tx_ram_req.addr[8:0]] <= tx_ram_req.wdata;
+        tx_ram_rsp.rdata <= tx_state[2] ? tx_mem[tx_ram_req.addr[8:0]] : 32'hDEAD_BEEF;
+      end else begin
+        pulse_wait <= pulse_wait + 1;
+      end
+    end else begin
+      pulse_wait <= 0;
+    end
+  end
+
   // pulse monitors
   int unsigned chz_reset_pulses[NumInputs];
   int unsigned chan_reset_pulses[NumChannels];
   int unsigned chan_retune_pulses[NumChannels];
   int unsigned dpll_reset_pulses = 0;
+  int unsigned tx_reset_pulses = 0;
   int unsigned time_load_pulses = 0;
   int unsigned preload_pulses = 0;
   int unsigned retune_cycle = 0;
@@ -281,6 +320,7 @@ module tb_regs
         end
       end
       if (dpll_reset) dpll_reset_pulses++;
+      if (tx_reset) tx_reset_pulses++;
       if (time_load) time_load_pulses++;
       if (integ_preload) preload_pulses++;
     end
@@ -685,6 +725,111 @@ module tb_regs
     if (NumChannels > 1) begin
       u_check.check(chan_reset_pulses[0] == 0, "soft reset reached another channel");
     end
+  endtask
+
+  // transmitter window: commit to the transmitter, state, flags, soft reset and pulse table
+  task automatic test_transmitter();
+    logic [31:0] data;
+    logic [31:0] words[$];
+    logic [15:0] addresses[$];
+    bit err;
+    int unsigned requests_before;
+
+    // shadow copies reach the transmitter only at a commit
+    wr(16'h0C00, 32'h1);
+    wr(16'h0C04, 32'h89AB_CDEF);
+    wr(16'h0C08, 32'h0000_03C8);
+    wr(16'h0C0C, 32'h1234_5678);
+    wr(16'h0C10, 32'hFEDC_BA98);
+    wr(16'h0C14, 32'h0000_00F1);
+    wr(16'h0C18, 32'h0000_00FA);
+    wr(16'h0C1C, 32'h2468_ACE0);
+    wr(16'h0C20, 32'h0000_5A5A);
+    wr(16'h0C24, 32'h0003_0777);
+    wr(16'h0C28, 32'h000A_BCDE);
+    u_check.check(tx_cfg == cbm_regs_map_pkg::TxCfgReset, "transmit configuration moved before the commit");
+    wr(AddrCommit, 32'h2);
+    idle(2);
+    u_check.check(tx_cfg.enable && tx_cfg.period == 42'h3C8_89AB_CDEF &&
+                      tx_cfg.recip == 32'h1234_5678 && tx_cfg.offset == 40'hF1_FEDC_BA98 &&
+                      tx_cfg.epoch_len == 14'd250 && tx_cfg.tune == 32'h2468_ACE0 &&
+                      tx_cfg.gain == 16'h5A5A && tx_cfg.ref_id == 16'h0777 &&
+                      tx_cfg.leap == 2'd3 && tx_cfg.status == 20'hABCDE,
+                  "transmit configuration after the commit");
+
+    // state follows the transmitter
+    for (int v = 0; v < 8; v++) begin
+      tx_state = 3'(v);
+      expect_read(16'h0C30, 32'(v), "TX_STATE");
+    end
+    tx_state = 3'b100;
+    apb(1'b1, 16'h0C30, 32'h0, 4'hF, data, err);
+    u_check.check(err, "TX_STATE write without PSLVERR");
+
+    // saturation is sticky, sets interrupt bit 11 and clears by writing one
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expect_read(16'h0C34, 32'h0, "TX_FLAGS clear");
+    @(negedge clk);
+    tx_saturation = 1'b1;
+    @(negedge clk);
+    tx_saturation = 1'b0;
+    expect_read(16'h0C34, 32'h1, "TX_FLAGS after a saturated sample");
+    expect_read(AddrIntStatus, 32'h0000_0800, "transmit saturation interrupt");
+    wr(16'h0C34, 32'h0);
+    expect_read(16'h0C34, 32'h1, "TX_FLAGS kept by a zero write");
+    wr(16'h0C34, 32'h1);
+    expect_read(16'h0C34, 32'h0, "TX_FLAGS cleared");
+    @(negedge clk);
+    tx_saturation = 1'b1;
+    @(negedge clk);
+    tx_saturation = 1'b0;
+    expect_read(16'h0C34, 32'h1, "TX_FLAGS set again");
+    wr(16'h0C34, 32'h1);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expect_read(AddrIntStatus, 32'h0, "interrupts clear after the transmitter test");
+
+    // soft reset bit 17 is one pulse to the transmitter alone
+    requests_before = tx_reset_pulses;
+    wr(AddrSoftReset, 32'h0002_0000);
+    idle(3);
+    u_check.check(tx_reset_pulses == requests_before + 1, "transmitter soft reset is not one pulse");
+
+    // pulse table words 0 to 511 through the RAM forwarding
+    for (int t = 0; t < 6; t++) begin
+      int unsigned word;
+      word = (t == 0) ? 0 : ((t == 5) ? 511 : $urandom_range(1, 510));
+      ram_delay = $urandom_range(0, 6);
+      addresses.push_back(16'h3000 + 16'(word) * 4);
+      words.push_back($urandom());
+      wr(addresses[$], words[$]);
+      u_check.check(last_ram_addr == RamAddrW'(word), $sformatf(
+            "pulse table word %0d went to 0x%0h", word, last_ram_addr));
+    end
+    foreach (addresses[i]) expect_read(addresses[i], words[i], "pulse table read back");
+
+    // a table that is not idle refuses with PSLVERR and keeps its contents
+    for (int v = 0; v < 4; v++) begin
+      tx_state = 3'(v);
+      apb(1'b1, addresses[0], 32'h0BAD_0BAD, 4'hF, data, err);
+      u_check.check(err, $sformatf("pulse table write in state %0d without PSLVERR", v));
+      apb(1'b0, addresses[0], '0, 4'h0, data, err);
+      u_check.check(err && data == 32'h0, $sformatf("pulse table read in state %0d without PSLVERR", v));
+    end
+    tx_state = 3'b100;
+    expect_read(addresses[0], words[0], "pulse table after refused writes");
+
+    // no write mask, so a partial write is refused before the table
+    requests_before = tx_ram_requests;
+    expect_error(1'b1, addresses[1], 4'h3, "partial pulse table write");
+    u_check.check(tx_ram_requests == requests_before, "partial pulse table write reached the table");
+    expect_read(addresses[1], words[1], "pulse table after a partial write");
+    ram_delay = 3;
+
+    // disable again for the tests that follow
+    wr(16'h0C00, 32'h0);
+    wr(AddrCommit, 32'h2);
+    idle(2);
+    u_check.check(!tx_cfg.enable, "transmitter disabled by the commit");
   endtask
 
   task automatic pulse_chan_event(int unsigned c, int unsigned which);
@@ -1351,6 +1496,7 @@ module tb_regs
 
   initial begin
     wait (stage == 16);
+    test_transmitter();
     test_stream_mixed(50, 60, 2);
     test_stream_mixed(30, 100, 0);
     test_stream_tx_full();

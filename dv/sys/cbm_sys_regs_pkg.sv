@@ -73,6 +73,7 @@ package cbm_sys_regs_pkg;
   localparam logic [15:0] RegSelSwitchMargin = 16'h0804;
   localparam logic [15:0] RegSelBuildoutStep = 16'h0808;
   localparam logic [15:0] RegSelQuality = 16'h080C;
+  localparam logic [15:0] RegSelRefEnable = 16'h0810;
   localparam logic [15:0] RegSelEligible = 16'h0820;
   localparam logic [15:0] RegSelBuildoutLo = 16'h0824;
   localparam logic [15:0] RegSelBuildoutHi = 16'h0828;
@@ -124,5 +125,10 @@ package cbm_sys_regs_pkg;
   function automatic logic [15:0] win_coef_reg(int unsigned n, int unsigned tap);
     return 16'(16'h4000 + n * 16'h800 + tap * 4);
   endfunction
+
+  // transmitter
+  localparam logic [15:0] RegTxCtrl = 16'h0C00;
+  localparam logic [15:0] RegTxTimecode = 16'h0C24;
+  localparam logic [15:0] RegTxState = 16'h0C30;
 
 endpackage

@@ -96,3 +96,69 @@ task automatic soft_reset_pair_run();
         "no jam on a start-of-second marker without a pair since the soft reset (status 0x%08h)",
         status));
 endtask
+
+// a channel carrying the transmitter's reference ID is never taken while the transmitter
+// is enabled, and a channel whose reference-enable bit is cleared is lost at once; channel 1
+// has the higher priority throughout, so only these rules keep it from the reference
+task automatic own_carrier_run();
+  logic [31:0] status;
+  logic [31:0] eligible;
+  int unsigned loop_state;
+  int unsigned ref_channel;
+  bit ref_valid;
+  bit valid;
+  bit taken;
+  bit ever_one;
+
+  setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  carrier[1].ref_id = 16'h0C0C;
+  reg_write(RegTxTimecode, 32'h0000_0C0C);
+  reg_write(RegTxCtrl, 32'h1);
+  reg_write(chan_reg(1, ChanRoute), (chan_route_value(1) & ~32'h0F00_0000) | (32'h3 << 24));
+  commit_now();
+
+  // the jam and the reference stay on channel 0
+  wait_jam_and_track(0);
+  take_interrupts(status);
+  ever_one = 1'b0;
+  for (int e = 11; e < 30; e++) begin
+    wait_tb_ns(carrier[0].on_time_tb_ns(e) + 30_000.0);
+    read_status(loop_state, ref_valid, ref_channel, valid);
+    if (ref_valid && ref_channel == 1) ever_one = 1'b1;
+  end
+  reg_read(RegSelEligible, eligible);
+  show_selector("own carrier on channel 1");
+  check(!ever_one, "the own carrier on channel 1 was never the reference");
+  check(eligible[1:0] == 2'b01, $sformatf("only channel 0 eligible (0x%02h)", eligible[7:0]));
+  take_interrupts(status);
+  check(!status[IntRefSwitch] && !status[IntRefLost], $sformatf(
+        "no reference change while the own carrier is excluded (status 0x%08h)", status));
+
+  // channel 0 no longer enabled as reference: lost at once, and nothing else to take
+  reg_write(RegSelRefEnable, 32'h0000_00FE);
+  commit_now();
+  wait_cycles(20);
+  take_interrupts(status);
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(status[IntRefLost] && status[IntHoldover] && !ref_valid && loop_state == LoopHoldover,
+        $sformatf("reference-enable cleared: lost and holdover (status 0x%08h, state %0d, %0b)",
+                  status, loop_state, ref_valid));
+  wait_tb_ns(real'(cycle) * NominalNs + 300_000.0);
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(!ref_valid && loop_state == LoopHoldover, $sformatf(
+        "still in holdover with the own carrier the only candidate (state %0d, %0b on %0d)",
+        loop_state, ref_valid, ref_channel));
+
+  // with the transmitter disabled channel 1 may be taken
+  reg_write(RegTxCtrl, 32'h0);
+  commit_now();
+  taken = 1'b0;
+  while (!taken && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(80)) begin
+    wait_cycles(2000);
+    read_status(loop_state, ref_valid, ref_channel, valid);
+    taken = ref_valid && ref_channel == 1 && loop_state == LoopTrack;
+  end
+  show_selector("transmitter disabled");
+  check(taken, $sformatf("channel 1 taken once the transmitter is disabled (state %0d, %0b on %0d)",
+                         loop_state, ref_valid, ref_channel));
+endtask

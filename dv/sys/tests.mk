@@ -65,3 +65,6 @@ sys_buildout_switch_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,21,+CASE=buildout_swit
 
 TESTS += sys_time_valid_4k
 sys_time_valid_4k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,22,+CASE=time_valid_4k +WATCHDOG=70500000)
+
+TESTS += sys_own_carrier
+sys_own_carrier_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,24,+CASE=own_carrier +WATCHDOG=2500000)

@@ -25,12 +25,14 @@ module cbm_regs
     output sel_cfg_t sel_cfg_o,
     output dpll_cfg_t dpll_cfg_o,
     output nco_cfg_t nco_cfg_o,
+    output tx_cfg_t tx_cfg_o,
     input logic epoch_tick_i,
 
     output logic [NumInputs-1:0] chz_reset_o,
     output logic [NumChannels-1:0] chan_reset_o,
     output logic [NumChannels-1:0] chan_retune_o,
     output logic dpll_reset_o,
+    output logic tx_reset_o,
     output logic time_load_o,
     output local_time_t time_load_value_o,
     output logic integ_preload_o,
@@ -40,6 +42,8 @@ module cbm_regs
     input  ram_rsp_t chz_ram_rsp_i[NumInputs],
     output ram_req_t mf_ram_req_o,
     input  ram_rsp_t mf_ram_rsp_i,
+    output ram_req_t tx_ram_req_o,
+    input  ram_rsp_t tx_ram_rsp_i,
 
     input chz_events_t chz_events_i[NumInputs],
     input chan_events_t chan_events_i[NumChannels],
@@ -67,6 +71,8 @@ module cbm_regs
     input logic [EpochCountW-1:0] epoch_count_i,
     input logic [JamCountW-1:0] jam_count_i,
     input logic time_loaded_i,
+    input logic [TxStateW-1:0] tx_state_i,
+    input logic tx_saturation_i,
 
     output logic irq_o
 );
@@ -74,7 +80,8 @@ module cbm_regs
   `include "cbm_assert.svh"
 
   localparam int unsigned MfTarget = NumInputs;
-  localparam int unsigned TargetW = $clog2(NumInputs + 1);
+  localparam int unsigned TxTarget = NumInputs + 1;
+  localparam int unsigned TargetW = $clog2(NumInputs + 2);
   localparam int unsigned ChzCountW = 32;
 
   // address fields
@@ -85,6 +92,7 @@ module cbm_regs
   logic [4:0] mf_tap;
   logic [InputW-1:0] coef_input;
   logic [ProtoTapW-1:0] coef_tap;
+  logic [$clog2(TxPulseWords)-1:0] pulse_word;
 
   assign offset = {paddr_i[7:2], 2'b00};
   assign window_offset = {paddr_i[6:2], 2'b00};
@@ -93,6 +101,7 @@ module cbm_regs
   assign mf_tap = paddr_i[6:2];
   assign coef_input = paddr_i[11];
   assign coef_tap = paddr_i[10:2];
+  assign pulse_word = paddr_i[10:2];
 
   logic win_global;
   logic win_chz;
@@ -101,6 +110,8 @@ module cbm_regs
   logic win_dpll;
   logic win_nco;
   logic win_rec;
+  logic win_tx;
+  logic win_pulse;
   logic win_mf;
   logic win_coef;
   logic win_ram;
@@ -112,9 +123,11 @@ module cbm_regs
   assign win_dpll = (paddr_i[15:8] == 8'h09);
   assign win_nco = (paddr_i[15:8] == 8'h0A);
   assign win_rec = (paddr_i[15:8] == 8'h0B);
+  assign win_tx = (paddr_i[15:8] == 8'h0C);
+  assign win_pulse = (paddr_i[15:11] == 5'b0011_0);
   assign win_mf = (paddr_i[15:10] == 6'b0010_00);
   assign win_coef = (paddr_i[15:12] == 4'b0100);
-  assign win_ram = win_mf || win_coef;
+  assign win_ram = win_mf || win_coef || win_pulse;
 
   // register groups
   reg_access_t decoded;
@@ -125,6 +138,8 @@ module cbm_regs
   sel_cfg_t sel_view;
   dpll_cfg_t dpll_view;
   nco_cfg_t nco_view;
+  tx_cfg_t tx_view;
+  logic tx_saturation;
   local_time_t time_snap;
   local_time_t load_value;
   logic [LoopIntegW-1:0] preload_value;
@@ -323,6 +338,17 @@ module cbm_regs
         access = AccWc;
         read_value[CounterW-1:0] = drop_count;
       end
+    end else if (win_tx) begin
+      access = tx_access(offset);
+      unique case (offset)
+        TxState: read_value[TxStateW-1:0] = tx_state_i;
+        TxFlags: read_value[0] = tx_saturation;
+        default: read_value = tx_image(tx_view, offset);
+      endcase
+    end else if (win_pulse) begin
+      access = AccRw;
+      ram_target = TargetW'(TxTarget);
+      ram_addr = RamAddrW'(pulse_word);
     end else if (win_mf) begin
       access = (32'(mf_tap) < MfUnique) ? AccRw : AccNone;
       present = (32'(chan_index) < NumChannels);
@@ -353,6 +379,7 @@ module cbm_regs
     decoded.win_dpll = win_dpll;
     decoded.win_nco = win_nco;
     decoded.win_rec = win_rec;
+    decoded.win_tx = win_tx;
     decoded.offset = offset;
     decoded.window_offset = window_offset;
     decoded.chz_index = chz_index;
@@ -378,6 +405,7 @@ module cbm_regs
       .sel_cfg_o(sel_cfg_o),
       .dpll_cfg_o(dpll_cfg_o),
       .nco_cfg_o(nco_cfg_o),
+      .tx_cfg_o(tx_cfg_o),
       .chan_retune_o(chan_retune_o),
       .time_load_o(time_load_o),
       .time_load_value_o(load_value),
@@ -390,6 +418,7 @@ module cbm_regs
       .sel_view_o(sel_view),
       .dpll_view_o(dpll_view),
       .nco_view_o(nco_view),
+      .tx_view_o(tx_view),
       .time_snap_o(time_snap),
       .freq_hi_o(freq_hi),
       .integ_hi_o(integ_hi),
@@ -412,10 +441,12 @@ module cbm_regs
       .time_events_i(time_events_i),
       .record_drop_i(record_drop_i),
       .time_loaded_i(time_loaded_i),
+      .tx_saturation_i(tx_saturation_i),
       .chz_cfg_o(chz_cfg),
       .chz_reset_o(chz_reset_o),
       .chan_reset_o(chan_reset_o),
       .dpll_reset_o(dpll_reset_o),
+      .tx_reset_o(tx_reset_o),
       .irq_o(irq_o),
       .int_status_o(int_status),
       .int_enable_o(int_enable),
@@ -426,7 +457,8 @@ module cbm_regs
       .chz_overrange_count_o(chz_overrange_count),
       .chan_flags_o(chan_flags),
       .chan_count_o(chan_count),
-      .drop_count_o(drop_count)
+      .drop_count_o(drop_count),
+      .tx_saturation_o(tx_saturation)
   );
 
   // apb response and ram request
@@ -439,6 +471,9 @@ module cbm_regs
     end
     if (32'(ram_target_q) == MfTarget) begin
       ram_rsp = mf_ram_rsp_i;
+    end
+    if (32'(ram_target_q) == TxTarget) begin
+      ram_rsp = tx_ram_rsp_i;
     end
   end
 
@@ -513,6 +548,10 @@ module cbm_regs
     mf_ram_req_o.we = ram_we_q;
     mf_ram_req_o.addr = ram_addr_q;
     mf_ram_req_o.wdata = ram_wdata_q;
+    tx_ram_req_o.req = ram_busy_q && (32'(ram_target_q) == TxTarget);
+    tx_ram_req_o.we = ram_we_q;
+    tx_ram_req_o.addr = ram_addr_q;
+    tx_ram_req_o.wdata = ram_wdata_q;
   end
 
   assign chz_cfg_o = chz_cfg;
@@ -532,6 +571,7 @@ module cbm_regs
   `CBM_ASSERT(a_ram_hold, ram_busy_q && !ram_rsp.ack |=> ram_busy_q && $stable(ram_addr_q), clk_i,
               rst_ni)
   `CBM_ASSERT_NEVER(a_mf_ack_unrequested, mf_ram_rsp_i.ack && !mf_ram_req_o.req, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_tx_ack_unrequested, tx_ram_rsp_i.ack && !tx_ram_req_o.req, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_write_and_read, reg_write && reg_read, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_ready_known, pready_o, clk_i, rst_ni)
 

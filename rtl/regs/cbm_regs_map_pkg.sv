@@ -25,6 +25,7 @@ package cbm_regs_map_pkg;
     logic win_dpll;
     logic win_nco;
     logic win_rec;
+    logic win_tx;
     logic [7:0] offset;
     logic [6:0] window_offset;
     logic [InputW-1:0] chz_index;
@@ -164,6 +165,10 @@ package cbm_regs_map_pkg;
   localparam int unsigned ResetChanBase = 8;
   localparam int unsigned ResetDpll = 16;
   localparam int unsigned ResetTx = 17;
+
+  // transmitter state bits
+  localparam int unsigned TxStateW = 3;
+  localparam int unsigned TxPulseWords = 512;
 
   // reset values
   localparam logic [DcShiftW-1:0] DcShiftReset = 5'd16;
@@ -525,6 +530,66 @@ package cbm_regs_map_pkg;
       NcoEpochPeriod: next.epoch_period = value[PeriodW-1:0];
       NcoProgPeriod: next.prog_period = value[PeriodW-1:0];
       NcoCodeScale: next.code_scale = value;
+      default: next = cfg;
+    endcase
+    return next;
+  endfunction
+
+  // transmitter window
+  function automatic access_e tx_access(logic [7:0] offset);
+    access_e access;
+    unique case (offset)
+      TxCtrl, TxPeriodLo, TxPeriodHi, TxRecip, TxOffsetLo, TxOffsetHi, TxEpochLen, TxTune, TxGain,
+      TxTimecode, TxTcStatus:
+      access = AccSh;
+      TxState: access = AccRo;
+      TxFlags: access = AccW1c;
+      default: access = AccNone;
+    endcase
+    return access;
+  endfunction
+
+  function automatic logic [31:0] tx_image(tx_cfg_t cfg, logic [7:0] offset);
+    logic [31:0] value;
+    value = '0;
+    unique case (offset)
+      TxCtrl: value[0] = cfg.enable;
+      TxPeriodLo: value = cfg.period[31:0];
+      TxPeriodHi: value[TxPeriodW-33:0] = cfg.period[TxPeriodW-1:32];
+      TxRecip: value = cfg.recip;
+      TxOffsetLo: value = cfg.offset[31:0];
+      TxOffsetHi: value[TxOffsetW-33:0] = cfg.offset[TxOffsetW-1:32];
+      TxEpochLen: value[EpochLenW-1:0] = cfg.epoch_len;
+      TxTune: value = cfg.tune;
+      TxGain: value[TxGainW-1:0] = cfg.gain;
+      TxTimecode: begin
+        value[RefIdW-1:0] = cfg.ref_id;
+        value[RefIdW+:LeapW] = cfg.leap;
+      end
+      TxTcStatus: value[TcStatusW-1:0] = cfg.status;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic tx_cfg_t tx_update(tx_cfg_t cfg, logic [7:0] offset, logic [31:0] value);
+    tx_cfg_t next;
+    next = cfg;
+    unique case (offset)
+      TxCtrl: next.enable = value[0];
+      TxPeriodLo: next.period[31:0] = value;
+      TxPeriodHi: next.period[TxPeriodW-1:32] = value[TxPeriodW-33:0];
+      TxRecip: next.recip = value;
+      TxOffsetLo: next.offset[31:0] = value;
+      TxOffsetHi: next.offset[TxOffsetW-1:32] = value[TxOffsetW-33:0];
+      TxEpochLen: next.epoch_len = value[EpochLenW-1:0];
+      TxTune: next.tune = value;
+      TxGain: next.gain = value[TxGainW-1:0];
+      TxTimecode: begin
+        next.ref_id = value[RefIdW-1:0];
+        next.leap = value[RefIdW+:LeapW];
+      end
+      TxTcStatus: next.status = value[TcStatusW-1:0];
       default: next = cfg;
     endcase
     return next;

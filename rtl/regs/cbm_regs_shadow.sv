@@ -21,6 +21,7 @@ module cbm_regs_shadow
     output sel_cfg_t sel_cfg_o,
     output dpll_cfg_t dpll_cfg_o,
     output nco_cfg_t nco_cfg_o,
+    output tx_cfg_t tx_cfg_o,
     output logic [NumChannels-1:0] chan_retune_o,
     output logic time_load_o,
     output local_time_t time_load_value_o,
@@ -34,6 +35,7 @@ module cbm_regs_shadow
     output sel_cfg_t sel_view_o,
     output dpll_cfg_t dpll_view_o,
     output nco_cfg_t nco_view_o,
+    output tx_cfg_t tx_view_o,
     output local_time_t time_snap_o,
     output logic [31:0] freq_hi_o,
     output logic [31:0] integ_hi_o,
@@ -51,6 +53,7 @@ module cbm_regs_shadow
   logic win_sel;
   logic win_dpll;
   logic win_nco;
+  logic win_tx;
   logic [7:0] offset;
   logic [6:0] window_offset;
   channel_t chan_index;
@@ -65,6 +68,7 @@ module cbm_regs_shadow
   assign win_sel = access_i.win_sel;
   assign win_dpll = access_i.win_dpll;
   assign win_nco = access_i.win_nco;
+  assign win_tx = access_i.win_tx;
   assign offset = access_i.offset;
   assign window_offset = access_i.window_offset;
   assign chan_index = access_i.chan_index;
@@ -94,6 +98,10 @@ module cbm_regs_shadow
   nco_cfg_t nco_shadow_d;
   nco_cfg_t nco_active_q;
   nco_cfg_t nco_active_d;
+  tx_cfg_t tx_shadow_q;
+  tx_cfg_t tx_shadow_d;
+  tx_cfg_t tx_active_q;
+  tx_cfg_t tx_active_d;
 
   logic commit_armed_q;
   logic commit_armed_d;
@@ -236,6 +244,15 @@ module cbm_regs_shadow
     end
   end
 
+  // transmitter registers, all shadowed
+  always_comb begin
+    tx_shadow_d = tx_shadow_q;
+    tx_active_d = commit ? tx_shadow_q : tx_active_q;
+    if (reg_write && win_tx && tx_access(offset) == AccSh) begin
+      tx_shadow_d = tx_update(tx_shadow_q, offset, merge(tx_image(tx_shadow_q, offset), wdata, strb));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_armed_q <= 1'b0;
@@ -253,6 +270,8 @@ module cbm_regs_shadow
       dpll_active_q <= DpllCfgReset;
       nco_shadow_q <= NcoCfgReset;
       nco_active_q <= NcoCfgReset;
+      tx_shadow_q <= TxCfgReset;
+      tx_active_q <= TxCfgReset;
       time_snap_q <= '0;
       freq_hi_q <= '0;
       integ_hi_q <= '0;
@@ -276,6 +295,8 @@ module cbm_regs_shadow
       dpll_active_q <= dpll_active_d;
       nco_shadow_q <= nco_shadow_d;
       nco_active_q <= nco_active_d;
+      tx_shadow_q <= tx_shadow_d;
+      tx_active_q <= tx_active_d;
       time_snap_q <= time_snap_d;
       freq_hi_q <= freq_hi_d;
       integ_hi_q <= integ_hi_d;
@@ -301,6 +322,7 @@ module cbm_regs_shadow
   assign sel_cfg_o = sel_active_q;
   assign dpll_cfg_o = dpll_active_q;
   assign nco_cfg_o = nco_active_q;
+  assign tx_cfg_o = tx_active_q;
   assign chan_retune_o = chan_retune_q;
   assign time_load_o = time_load_q;
   assign time_load_value_o = load_value_q;
@@ -312,6 +334,7 @@ module cbm_regs_shadow
   assign sel_view_o = cfg_view_q ? sel_active_q : sel_shadow_q;
   assign dpll_view_o = cfg_view_q ? dpll_active_q : dpll_shadow_q;
   assign nco_view_o = cfg_view_q ? nco_active_q : nco_shadow_q;
+  assign tx_view_o = cfg_view_q ? tx_active_q : tx_shadow_q;
   assign time_snap_o = time_snap_q;
   assign freq_hi_o = freq_hi_q;
   assign integ_hi_o = integ_hi_q;
@@ -328,8 +351,8 @@ module cbm_regs_shadow
 
   // assertions
   `CBM_ASSERT(a_retune_after_commit, |chan_retune_q |-> $past(commit), clk_i, rst_ni)
-  `CBM_ASSERT(a_active_holds, !$past(commit) |-> $stable(sel_active_q) && $stable(nco_active_q),
-              clk_i, rst_ni)
+  `CBM_ASSERT(a_active_holds, !$past(commit) |-> $stable(sel_active_q) && $stable(nco_active_q) &&
+              $stable(tx_active_q), clk_i, rst_ni)
   `CBM_COVER(c_commit_tick, commit_armed_q && epoch_tick_i, clk_i, rst_ni)
   `CBM_COVER(c_shadow_write_on_commit,
              commit && reg_write && (win_chan || win_sel || win_dpll || win_nco), clk_i, rst_ni)

@@ -18,11 +18,13 @@ module cbm_regs_status
     input time_events_t time_events_i,
     input logic record_drop_i,
     input logic time_loaded_i,
+    input logic tx_saturation_i,
 
     output chz_cfg_t chz_cfg_o[NumInputs],
     output logic [NumInputs-1:0] chz_reset_o,
     output logic [NumChannels-1:0] chan_reset_o,
     output logic dpll_reset_o,
+    output logic tx_reset_o,
     output logic irq_o,
 
     output logic [31:0] int_status_o,
@@ -34,7 +36,8 @@ module cbm_regs_status
     output logic [ChzCountW-1:0] chz_overrange_count_o[NumInputs],
     output demod_events_t chan_flags_o[NumChannels],
     output logic [CounterW-1:0] chan_count_o[NumChannels][ChanCounters],
-    output logic [CounterW-1:0] drop_count_o
+    output logic [CounterW-1:0] drop_count_o,
+    output logic tx_saturation_o
 );
 
   `include "cbm_assert.svh"
@@ -45,6 +48,7 @@ module cbm_regs_status
   logic win_chz;
   logic win_chan;
   logic win_rec;
+  logic win_tx;
   logic [7:0] offset;
   logic [6:0] window_offset;
   logic [InputW-1:0] chz_index;
@@ -58,6 +62,7 @@ module cbm_regs_status
   assign win_chz = access_i.win_chz;
   assign win_chan = access_i.win_chan;
   assign win_rec = access_i.win_rec;
+  assign win_tx = access_i.win_tx;
   assign offset = access_i.offset;
   assign window_offset = access_i.window_offset;
   assign chz_index = access_i.chz_index;
@@ -96,6 +101,10 @@ module cbm_regs_status
   logic [NumChannels-1:0] chan_reset_d;
   logic dpll_reset_q;
   logic dpll_reset_d;
+  logic tx_reset_q;
+  logic tx_reset_d;
+  logic tx_saturation_q;
+  logic tx_saturation_d;
 
   logic drop_clear;
 
@@ -111,6 +120,7 @@ module cbm_regs_status
     int_event[IntRecordDrop] = record_drop_i;
     int_event[IntCommit] = commit_i;
     int_event[IntTimeLoad] = time_loaded_i;
+    int_event[IntTxSaturation] = tx_saturation_i;
     for (int n = 0; n < NumInputs; n++) begin
       int_event[IntChzBase+n] = |chz_events_i[n].saturation || |chz_events_i[n].overflow;
     end
@@ -130,6 +140,7 @@ module cbm_regs_status
     chz_reset_d = '0;
     chan_reset_d = '0;
     dpll_reset_d = 1'b0;
+    tx_reset_d = 1'b0;
 
     if (reg_write && win_global) begin
       unique case (offset)
@@ -137,6 +148,7 @@ module cbm_regs_status
           chz_reset_d  = set_bits[ResetChzBase+:NumInputs];
           chan_reset_d = set_bits[ResetChanBase+:NumChannels];
           dpll_reset_d = set_bits[ResetDpll];
+          tx_reset_d   = set_bits[ResetTx];
         end
         RegIntStatus: int_status_d = int_status_q & ~set_bits;
         RegIntEnable: int_enable_d = merge(int_enable_q, wdata, strb);
@@ -219,6 +231,15 @@ module cbm_regs_status
 
   assign drop_clear = reg_write && win_rec && (offset == RecDrop);
 
+  // sticky transmit saturation
+  always_comb begin
+    tx_saturation_d = tx_saturation_q;
+    if (reg_write && win_tx && offset == TxFlags) begin
+      tx_saturation_d = tx_saturation_q && !set_bits[0];
+    end
+    tx_saturation_d = tx_saturation_d || tx_saturation_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_status_q <= '0;
@@ -227,6 +248,8 @@ module cbm_regs_status
       chz_reset_q <= '0;
       chan_reset_q <= '0;
       dpll_reset_q <= 1'b0;
+      tx_reset_q <= 1'b0;
+      tx_saturation_q <= 1'b0;
       for (int n = 0; n < NumInputs; n++) begin
         chz_cfg_q[n] <= ChzCfgReset;
         chz_overrange_q[n] <= 1'b0;
@@ -243,6 +266,8 @@ module cbm_regs_status
       chz_reset_q <= chz_reset_d;
       chan_reset_q <= chan_reset_d;
       dpll_reset_q <= dpll_reset_d;
+      tx_reset_q <= tx_reset_d;
+      tx_saturation_q <= tx_saturation_d;
       chz_cfg_q <= chz_cfg_d;
       chz_overrange_q <= chz_overrange_d;
       chz_saturation_q <= chz_saturation_d;
@@ -303,6 +328,8 @@ module cbm_regs_status
   assign chz_reset_o = chz_reset_q;
   assign chan_reset_o = chan_reset_q;
   assign dpll_reset_o = dpll_reset_q;
+  assign tx_reset_o = tx_reset_q;
+  assign tx_saturation_o = tx_saturation_q;
   assign irq_o = irq_q;
   assign int_status_o = int_status_q;
   assign int_enable_o = int_enable_q;
@@ -320,6 +347,7 @@ module cbm_regs_status
                                    (int_event)), clk_i, rst_ni)
   `CBM_ASSERT(a_irq_follows_status, irq_q |-> $past(|(int_status_q & int_enable_q)), clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  `CBM_ASSERT(a_tx_saturation_sticky, tx_saturation_i |=> tx_saturation_q, clk_i, rst_ni)
   `CBM_COVER(c_clear_meets_event, reg_write && win_global && offset == RegIntStatus && |int_event,
              clk_i, rst_ni)
 

@@ -245,8 +245,26 @@ module cbm_top
   tx_record_t tx_record;
   logic tx_record_valid;
   tx_cfg_t tx_cfg;
+  logic tx_reset;
+  ram_req_t tx_ram_req;
+  ram_rsp_t tx_ram_rsp;
+  logic [cbm_regs_map_pkg::TxStateW-1:0] tx_state;
+  logic tx_saturation;
+  logic tx_pending_q;
 
-  assign tx_cfg = cbm_regs_map_pkg::TxCfgReset;
+  // no transmitter yet: idle, and the pulse table refuses every access
+  assign tx_state = 3'b100;
+  assign tx_saturation = 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_pending_q <= 1'b0;
+    end else begin
+      tx_pending_q <= tx_ram_req.req && !tx_pending_q;
+    end
+  end
+
+  assign tx_ram_rsp = '{ack: tx_pending_q, err: 1'b1, rdata: '0};
 
   assign tx_record = '0;
   assign tx_record_valid = 1'b0;
@@ -436,11 +454,13 @@ module cbm_top
       .sel_cfg_o            (sel_cfg),
       .dpll_cfg_o           (dpll_cfg),
       .nco_cfg_o            (nco_cfg),
+      .tx_cfg_o             (tx_cfg),
       .epoch_tick_i         (epoch_tick),
       .chz_reset_o          (chz_reset),
       .chan_reset_o         (chan_reset),
       .chan_retune_o        (chan_retune),
       .dpll_reset_o         (dpll_reset),
+      .tx_reset_o           (tx_reset),
       .time_load_o          (time_load),
       .time_load_value_o    (time_load_value),
       .integ_preload_o      (integ_preload),
@@ -449,6 +469,8 @@ module cbm_top
       .chz_ram_rsp_i        (chz_ram_rsp),
       .mf_ram_req_o         (mf_ram_req),
       .mf_ram_rsp_i         (mf_ram_rsp),
+      .tx_ram_req_o         (tx_ram_req),
+      .tx_ram_rsp_i         (tx_ram_rsp),
       .chz_events_i         (chz_events),
       .chan_events_i        (chan_events),
       .demod_events_i       (demod_events),
@@ -474,6 +496,8 @@ module cbm_top
       .epoch_count_i        (epoch_count),
       .jam_count_i          (jam_count),
       .time_loaded_i        (time_loaded),
+      .tx_state_i           (tx_state),
+      .tx_saturation_i      (tx_saturation),
       .irq_o                (irq_o)
   );
 
