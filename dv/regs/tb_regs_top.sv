@@ -65,6 +65,8 @@ module tb_regs_top
   logic rec_tready;
   logic rec_tlast;
   logic irq;
+  logic [DacW-1:0] dac_data;
+  logic tx_on;
 
   cbm_top_small dut (
       .clk_i(clk),
@@ -92,6 +94,8 @@ module tb_regs_top
       .ref10m_code_o(),
       .prog_strobe_o(),
       .prog_code_o(),
+      .dac_data_o(dac_data),
+      .tx_on_o(tx_on),
       .time_valid_o(),
       .irq_o(irq)
   );
@@ -382,6 +386,7 @@ module tb_regs_top
     #0.2;
     u_check.check(pready === 1'b0 && rec_tvalid === 1'b0 && irq === 1'b0,
                   "outputs not quiet at once in reset");
+    u_check.check(tx_on === 1'b0 && dac_data === 14'h2000, "DAC bus not mid-scale in reset");
     sent.delete();
     repeat (3) begin
       @(posedge clk);

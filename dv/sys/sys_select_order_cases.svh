@@ -111,6 +111,7 @@ task automatic own_carrier_run();
   bit ever_one;
 
   setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  transmitter_off = 1'b0;
   carrier[1].ref_id = 16'h0C0C;
   reg_write(RegTxTimecode, 32'h0000_0C0C);
   reg_write(RegTxCtrl, 32'h1);

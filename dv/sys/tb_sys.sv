@@ -83,6 +83,8 @@ module tb_sys;
   logic [CodeW-1:0] prog_code;
   logic time_valid;
   logic irq;
+  logic [DacW-1:0] dac_data;
+  logic tx_on;
 
   cbm_top #(
       .NumInputs  (NumInputs),
@@ -113,6 +115,8 @@ module tb_sys;
       .ref10m_code_o(ref10m_code),
       .prog_strobe_o(prog_strobe),
       .prog_code_o(prog_code),
+      .dac_data_o(dac_data),
+      .tx_on_o(tx_on),
       .time_valid_o(time_valid),
       .irq_o(irq)
   );
@@ -241,6 +245,9 @@ module tb_sys;
     end
   end
 
+  // cleared by a case that enables the transmitter
+  bit transmitter_off = 1'b1;
+
   // ports that must hold still in reset
   always @(posedge clk) begin
     if (outputs_known && !check_rst_n) begin
@@ -252,9 +259,17 @@ module tb_sys;
         failed++;
         $error("irq %b or time_valid %b during reset", irq, time_valid);
       end
-    end else if (outputs_known && $isunknown({irq, time_valid, rec_tvalid})) begin
+      if (tx_on !== 1'b0 || dac_data !== DacW'(1 << (DacW - 1))) begin
+        failed++;
+        $error("tx_on %b or DAC bus 0x%04h not idle during reset", tx_on, dac_data);
+      end
+    end else if (outputs_known && $isunknown({irq, time_valid, rec_tvalid, tx_on})) begin
       failed++;
-      $error("irq, time_valid or rec_tvalid unknown");
+      $error("irq, time_valid, rec_tvalid or tx_on unknown");
+    end else if (outputs_known && transmitter_off &&
+                 (tx_on !== 1'b0 || dac_data !== DacW'(1 << (DacW - 1)))) begin
+      failed++;
+      $error("tx_on %b or DAC bus 0x%04h not idle with the transmitter off", tx_on, dac_data);
     end
   end
 

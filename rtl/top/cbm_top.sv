@@ -38,6 +38,10 @@ module cbm_top
     output logic [CodeW-1:0] ref10m_code_o,
     output logic prog_strobe_o,
     output logic [CodeW-1:0] prog_code_o,
+
+    // transmit dac bus
+    output logic [DacW-1:0] dac_data_o,
+    output logic tx_on_o,
     output logic time_valid_o,
 
     output logic irq_o
@@ -509,6 +513,8 @@ module cbm_top
   assign prog_strobe_o = edges[EdgeProg].strobe;
   assign prog_code_o = edges[EdgeProg].code;
   assign time_valid_o = time_valid;
+  assign dac_data_o = DacW'(1) << (DacW - 1);
+  assign tx_on_o = 1'b0;
 
   `CBM_ASSERT_NEVER(a_stream_in_reset, rec_tvalid_o && !rst_n, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_ready_in_reset, pready_o && !rst_n, clk_i, rst_ni)
