@@ -124,8 +124,8 @@ as their next edge, so they resume together at that second with no burst. The ep
 resumes sooner, at the first epoch boundary at least 1,024 ns after the new time. With N
 the new time's nanoseconds and P the epoch period, the generator divides N + 1,024 by P one
 quotient bit per cycle and takes the next multiple of P, or the next second when that
-multiple reaches 10^9. Seeding takes at most 36 cycles, under 600 ns at the largest
-increment, so the boundary found is never already past. The first epoch tick after a step
+multiple reaches 10^9. The boundary is compared with time from the 38th cycle after the
+step cycle, under 610 ns at the largest increment, so it is never already past. The first epoch tick after a step
 therefore comes between 1,024 ns and P + 1,024 ns of local time after the new time, and
 commits and the transmitter resume within one epoch. ``jam_count_o`` increments, and for a
 software load ``loaded_o`` is asserted in the step cycle.
