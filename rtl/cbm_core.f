@@ -6,6 +6,8 @@ demod/cbm_sincos_pkg.sv
 demod/cbm_norm_pkg.sv
 time/cbm_nco_pkg.sv
 regs/cbm_regs_map_pkg.sv
+tx/cbm_tx_interp_pkg.sv
+tx/cbm_tx_pkg.sv
 common/cbm_rst_sync.sv
 common/cbm_fifo.sv
 common/cbm_mul_pipe.sv
@@ -37,6 +39,11 @@ time/cbm_edge.sv
 time/cbm_nco.sv
 time/cbm_refsel.sv
 time/cbm_dpll.sv
+tx/cbm_tx_frame.sv
+tx/cbm_tx_shape.sv
+tx/cbm_tx_interp.sv
+tx/cbm_tx_mix.sv
+tx/cbm_tx.sv
 regs/cbm_regs_counter.sv
 regs/cbm_regs.sv
 regs/cbm_record.sv

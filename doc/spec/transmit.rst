@@ -162,7 +162,9 @@ timecode: the sync word, the timecode and its CRC-16, most significant bit first
 then the PN fill, seeded at symbol 176. A bit of 0 is sent as +1 and a bit of 1 as -1. The
 center of symbol k is c = a + k T in local time, computed exactly with T's 32 fraction
 bits, so the symbols follow the discipline loop's steering. Frames are sent in the order of
-their ticks. Up to two latched frames wait while an earlier frame is being sent.
+their ticks. Up to two latched frames wait while an earlier frame is being sent. A frame
+latched while two wait, which only registers that break the rules above can cause, is
+dropped and gives no record.
 
 When L x T = P, the last symbol of one frame and the first of the next are T apart, and the
 symbol stream is continuous. When the rule is broken the frame is still L symbols, and the
@@ -188,21 +190,29 @@ exact, because the window then holds exactly the symbols whose pulses cover t_n.
 gap or overlap between frames the older symbols move to the new grid as the first symbol of
 the next frame enters.
 
-The pulse p is the root-raised-cosine of roll-off a, with u in symbols,
+The pulse p is the root-raised-cosine of roll-off a (0.25 or 0.35), with u in symbols,
 
-    p(u) = (sin(pi u (1 - a)) + 4 a u cos(pi u (1 + a))) / (pi u (1 - (4 a u)^2)),
+    r(u) = (sin(pi u (1 - a)) + 4 a u cos(pi u (1 + a))) / (pi u (1 - (4 a u)^2)),
 
-with p(0) = 1 - a + 4 a / pi and p(+-1/(4a)) = a / sqrt(2) x ((1 + 2/pi) sin(pi/(4a)) +
-(1 - 2/pi) cos(pi/(4a))), truncated to abs(u) < 4 (a span of 8 symbols) and zero beyond.
-Its energy before truncation is one symbol period, so a continuous stream of random
-symbols has a mean power of 1. The pulse is not renormalized after truncation.
+with r(0) = 1 - a + 4 a / pi and r(+-1/(4a)) = a / sqrt(2) x ((1 + 2/pi) sin(pi/(4a)) +
+(1 - 2/pi) cos(pi/(4a))), tapered by a Hann window over a span of 8 symbols:
+
+    p(u) = r(u) x cos^2(pi u / 8)   for abs(u) < 4,   p(u) = 0 otherwise.
+
+The untapered r has an energy of one symbol period. The taper keeps p and its slope
+continuous at the ends of the span, so the waveform has no truncation steps, whose spectrum
+would alias into the occupied band and spread into the neighbouring bins. It costs energy
+(p has 0.9464 of a symbol period at a = 0.25 and 0.9569 at a = 0.35) and adds intersymbol
+interference of -27 dB and -31 dB RMS after a matched root-raised-cosine filter. The pulse
+is not renormalized.
 
 The shaper forms u_n once per sample as (t_n - c_0) x ``recip`` x 2^-39, with at least 20
 fraction bits of a symbol, and steps it by whole symbols for the other terms. Each term
 reads the pulse table at abs(u_n + i), which is exact for an even pulse. A term whose
 argument is 4 or more, or whose place is empty, adds zero. A baseband sample is active
-when at least one term has a symbol and an argument below 4. When no symbol is in range
-after the last frame the window is emptied.
+when at least one term has a symbol and an argument below 4. The window is emptied at the
+first sample with t_n >= c_0 + 4 T, when none of its symbols is in range any more, so a
+later frame never shapes stale symbols.
 
 Pulse table
 ^^^^^^^^^^^
@@ -217,26 +227,25 @@ slope S_j, both signed:
    * - Bits
      - Field
      - Unit
-   * - 31:14
+   * - 31:13
      - point P_j
      - 2^-17
-   * - 13:0
+   * - 12:0
      - slope S_j
-     - 2^-19 per table interval
+     - 2^-18 per table interval
 
 For an argument v = abs(u) below 4, with j = floor(128 v) and the fraction f = 128 v - j,
 the pulse value is
 
-    p_table(v) = P_j x 2^-17 + S_j x f x 2^-19.
+    p_table(v) = P_j x 2^-17 + S_j x f x 2^-18.
 
-The shaper truncates f to ``TxFracW`` bits. The table for a root-raised-cosine of roll-off
-a is built from the points of the untruncated pulse, p_j = p(j / 128) for j >= 0 and p_-1 =
-p_1, with the second-difference correction that removes the mean error of linear
-interpolation:
+The shaper truncates f to ``TxFracW`` (12) bits. The table for roll-off a is built from the points
+p_j = p(j / 128) for j >= 0 (zero from j = 512 on) and p_-1 = p_1, with the
+second-difference correction that removes the mean error of linear interpolation:
 
     q_j = p_j - (p_(j+1) - 2 p_j + p_(j-1)) / 12,
 
-    P_j = floor(2^17 q_j + 1/2),   S_j = floor(2^19 q_(j+1) + 1/2) - 4 P_j.
+    P_j = floor(2^17 q_j + 1/2),   S_j = floor(2^18 q_(j+1) + 1/2) - 2 P_j.
 
 Any even pulse of at most 8 symbols' span can be loaded in the same format. The table is
 not initialized by reset.
@@ -252,15 +261,16 @@ the request rises.
 Interpolator and output stage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The interpolator raises the baseband to one sample per cycle with a fixed 127-tap
-linear-phase low-pass prototype of DC gain 16, split into 16 phases of 8 taps. Its
-coefficients are a generated constant table. The prototype is flat within 1e-5 up to
-3.375 MHz and attenuates the images of the baseband, which lie within 3.375 MHz of
-multiples of 20.83 MHz, by at least 100 dB. Its group delay of 63 cycles is part of the pin
-delay below.
+The interpolator raises the baseband to one sample per cycle with a fixed 143-tap
+linear-phase low-pass prototype of DC gain 16, split into 16 phases of 9 taps, with 18
+fraction bits. Its coefficients are a generated constant table, and every phase sums to
+exactly 1. The prototype is flat within 3e-6 up to 3.375 MHz and attenuates the images of
+the baseband, which lie within 3.375 MHz of multiples of 20.83 MHz, by at least 100 dB.
+Its group delay of 71 cycles is part of the pin delay below.
 
-The output stage has a 32-bit phase accumulator that is zero in the first cycle after reset
-release or after ``soft_rst_i`` and adds ``tune`` in every cycle. The cosine of the
+The output stage has a 32-bit phase accumulator. It is zero in the first cycle after reset
+release and in the cycle after a cycle with ``soft_rst_i``, and otherwise equals the
+previous cycle's value plus the previous cycle's ``tune``. The cosine of the
 accumulator's upper 20 bits comes from the mixer's sine table design. The product of the
 interpolated sample, the cosine and ``gain`` is rounded and saturated to a 14-bit two's
 complement value v, and ``dac_data_o`` is v + 8192 (offset binary). A saturated sample
@@ -350,16 +360,28 @@ Latencies
      - Cycles
    * - ``time_i`` of cycle m
      - DAC sample on the pins formed at that local time (``TxPinDelay``)
-     - given below
+     - 108
    * - accumulator of cycle m
      - DAC sample on the pins formed with its cosine (``TxCarrierDelay``)
-     - given below
+     - 8
+   * - ``gain`` changes on ``cfg_i``
+     - first DAC sample formed with the new gain
+     - 8
+   * - ``tune`` changes on ``cfg_i``
+     - the accumulator adds the new word
+     - 0
    * - ``soft_rst_i`` or ``stepped_i``
      - mid-scale on ``dac_data_o``, ``tx_on_o`` low
      - 1
-   * - ``gain`` changes on ``cfg_i``
-     - first DAC sample formed with the new gain
-     - given below
+   * - epoch tick with ``enable`` set
+     - frame latched and counted in ``state_o`` bit 0
+     - 1
+   * - cycle with ``frame_phase_i`` = 0 at which symbol 0 enters
+     - ``record_valid_o``
+     - 2
+
+The pin delay is made of the shaper (23 cycles from the sample's cycle to its output), the
+interpolator (7 cycles of pipeline and 71 of group delay) and the output stage (7 cycles).
 
 Targets
 ^^^^^^^
@@ -384,5 +406,5 @@ same configuration and the same ``time_i``.
      - at least 60 dB below the power of V_m in the carrier's bin
 
 The unrounded output value is the output stage's value before its final rounding, which
-``cbm_tx_mix`` shows on its ``level_o`` port with ``TxLevelFracW`` fraction bits of a DAC
-code.
+``cbm_tx_mix`` shows on its ``level_o`` port as a signed number with ``TxLevelFracW`` (8)
+fraction bits of a DAC code, one cycle before its DAC sample reaches the pins.

@@ -100,8 +100,8 @@ package cbm_pkg;
   localparam int unsigned TxRecipShift = 39;
   localparam int unsigned TxOffsetW = 40;
   localparam int unsigned TxGainW = 16;
-  localparam int unsigned TxBaseW = 18;
-  localparam int unsigned TxInterpW = 18;
+  localparam int unsigned TxBaseW = 20;
+  localparam int unsigned TxInterpW = 20;
   localparam int unsigned EpochNumW = 15;
 
   typedef logic [ChannelW-1:0] channel_t;
