@@ -443,6 +443,35 @@ module tb_regs_top
     u_check.check(u_apb.timeout_count == 0, "access started before the release hung the bus");
   endtask
 
+  // pulse table through the top: open while idle, refused while enabled, kept across it
+  task automatic test_transmitter();
+    logic [15:0] words[3];
+    logic [31:0] values[3];
+    logic [31:0] data;
+    words = '{16'h3000, 16'h3044, 16'h37FC};
+    values = '{32'h0123_4567, 32'h89AB_CDEF, 32'h5A5A_A5A5};
+    expect_read(16'h0C30, 32'h4, "TX_STATE idle after reset");
+    foreach (words[i]) wr(words[i], values[i]);
+    foreach (words[i]) expect_read(words[i], values[i], "pulse table read back");
+    expect_error(1'b1, words[1], 4'h1, "partial pulse table write");
+
+    wr(16'h0C00, 32'h1);
+    wr(AddrCommit, 32'h2);
+    rd(16'h0C30, data);
+    u_check.check(data[2] == 1'b0, $sformatf("TX_STATE 0x%0h idle while enabled", data));
+    expect_error(1'b1, words[1], 4'hF, "pulse table write while enabled");
+    expect_error(1'b0, words[1], 4'h0, "pulse table read while enabled");
+    wr(16'h0010, 32'h0002_0000);
+    u_check.check(tx_on === 1'b0 && dac_data === 14'h2000, "DAC bus idle with no frame latched");
+
+    wr(16'h0C00, 32'h0);
+    wr(AddrCommit, 32'h2);
+    expect_read(16'h0C30, 32'h4, "TX_STATE idle after the disable");
+    foreach (words[i]) expect_read(words[i], values[i], "pulse table kept across the refusals");
+    expect_read(AddrIntStatus & 16'hFFFF, 32'h0000_0000 | (32'h1 << 7), "only the commit flagged");
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+  endtask
+
   int unsigned stage = 0;
 
   initial begin
@@ -463,6 +492,8 @@ module tb_regs_top
     wait (stage == 3);
     test_commit();
     $display("%0d: test_commit done", cycle);
+    test_transmitter();
+    $display("%0d: test_transmitter done", cycle);
     stage = 4;
   end
 

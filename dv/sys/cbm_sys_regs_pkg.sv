@@ -128,7 +128,13 @@ package cbm_sys_regs_pkg;
 
   // transmitter
   localparam logic [15:0] RegTxCtrl = 16'h0C00;
+  localparam logic [15:0] RegTxPeriodLo = 16'h0C04;
+  localparam logic [15:0] RegTxPeriodHi = 16'h0C08;
+  localparam logic [15:0] RegTxRecip = 16'h0C0C;
+  localparam logic [15:0] RegTxEpochLen = 16'h0C18;
   localparam logic [15:0] RegTxTimecode = 16'h0C24;
   localparam logic [15:0] RegTxState = 16'h0C30;
+  localparam logic [15:0] RegTxPulseBase = 16'h3000;
+  localparam int unsigned TxPulseWords = 512;
 
 endpackage

@@ -349,6 +349,7 @@ task automatic run_case(input string name);
     "priority_over_esn0": late_channel_run(1, 0, 26.0, 20.0);
     "soft_reset_pair": soft_reset_pair_run();
     "own_carrier": own_carrier_run();
+    "transmit_jam": transmit_jam_run();
     default: begin
       failed++;
       $error("unknown case %s", name);

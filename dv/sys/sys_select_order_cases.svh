@@ -163,3 +163,82 @@ task automatic own_carrier_run();
   check(taken, $sformatf("channel 1 taken once the transmitter is disabled (state %0d, %0b on %0d)",
                          loop_state, ref_valid, ref_channel));
 endtask
+
+// the transmitter across the first jam: transmit records resume within two epochs of the
+// jam (the first tick of the new time latches the frame of the tick after it), on the new
+// time and with the new jam count, while PPS waits for the next second
+task automatic transmit_jam_run();
+  logic [31:0] status;
+  logic [31:0] data;
+  longint jam_cycle;
+  int first_after;
+  int prior;
+  longint unsigned period_ns;
+
+  setup_time_run(5.0e6, 250, 19_994, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  transmitter_off = 1'b0;
+  monitor_records = 1'b1;
+  check_record_age = 1'b0;
+  period_ns = 64'(period_ns_value());
+
+  // a zero pulse is enough for the schedule, which the records show
+  for (int w = 0; w < TxPulseWords; w++) reg_write(RegTxPulseBase + 16'(4 * w), 32'h0);
+  reg_write(RegTxPeriodHi, 32'd200);
+  reg_write(RegTxPeriodLo, 32'h0);
+  reg_write(RegTxRecip, 32'hA3D7_0A3D);
+  reg_write(RegTxEpochLen, 32'd250);
+  reg_write(RegTxTimecode, 32'h0000_0C0C);
+  reg_write(RegTxCtrl, 32'h1);
+  commit_now();
+  reg_read(RegTxState, data);
+  check(data[2] == 1'b0, $sformatf("transmitter not idle once enabled (TX_STATE 0x%0h)", data));
+
+  // records flow before the jam
+  take_interrupts(status);
+  jam_cycle = -1;
+  while (jam_cycle < 0 && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(6) + 100_000.0) begin
+    reg_read(RegIntStatus, status);
+    if (status[IntJam]) jam_cycle = cycle;
+  end
+  check(jam_cycle >= 0, "loop jammed at the start-of-second epoch");
+  prior = transmit_log.size();
+  check(prior >= 2, $sformatf("transmit records before the jam (%0d)", prior));
+
+  // the first record after the step, within two epochs and the seeding lead
+  wait_cycles(longint'(period_ns));
+  first_after = -1;
+  foreach (transmit_log[i]) begin
+    if (first_after < 0 && transmit_log[i].arrival_cycle > jam_cycle + 10) first_after = i;
+  end
+  check(first_after >= 0, "a transmit record within three epochs of the jam");
+  if (first_after >= 0) begin
+    sys_record_t r;
+    longint unsigned boundary_ns;
+    r = transmit_log[first_after];
+    $display("first transmit record %0d cycles after the jam: %0d s %.3f ns, index %0d, jam count %0d",
+             r.arrival_cycle - jam_cycle, r.toa_sec, r.toa_ns, r.index, r.jam_count);
+    check(r.arrival_cycle - jam_cycle <= longint'(2 * period_ns / 3) + 400, $sformatf(
+          "first transmit record after the jam within two epochs (%0d cycles)",
+          r.arrival_cycle - jam_cycle));
+    check(r.jam_count == transmit_log[prior - 1].jam_count + 1, $sformatf(
+          "jam count of the first frame after the jam (%0d, before %0d)", r.jam_count,
+          transmit_log[prior - 1].jam_count));
+    check(r.toa_sec == r.timecode_sec, "on-time point in the frame's own second");
+    boundary_ns = longint'(r.toa_ns);
+    check(boundary_ns % period_ns == 0 && (boundary_ns / period_ns) % 1024 == r.index, $sformatf(
+          "on-time point %.3f ns on the epoch grid with index %0d", r.toa_ns, r.index));
+    check(r.status == 0 && r.kind == 1, "transmit record type and status");
+  end
+
+  // frames follow one per epoch after that
+  wait_cycles(int'(4 * period_ns / 3));
+  check(transmit_log.size() >= first_after + 4, $sformatf(
+        "one transmit record per epoch after the jam (%0d records)", transmit_log.size()));
+  for (int i = first_after + 1; i < transmit_log.size(); i++) begin
+    check(transmit_log[i].index == (transmit_log[i-1].index + 1) % 1024 ||
+          transmit_log[i].index == 0, $sformatf("consecutive transmit indexes (%0d after %0d)",
+                                                 transmit_log[i].index, transmit_log[i-1].index));
+  end
+  reg_write(RegTxCtrl, 32'h0);
+  commit_now();
+endtask

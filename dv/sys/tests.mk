@@ -68,3 +68,6 @@ sys_time_valid_4k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,22,+CASE=time_valid_4k +
 
 TESTS += sys_own_carrier
 sys_own_carrier_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,24,+CASE=own_carrier +WATCHDOG=2500000)
+
+TESTS += sys_transmit_jam
+sys_transmit_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,25,+CASE=transmit_jam +WATCHDOG=2500000)

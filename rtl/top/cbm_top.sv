@@ -254,24 +254,6 @@ module cbm_top
   ram_rsp_t tx_ram_rsp;
   logic [cbm_regs_map_pkg::TxStateW-1:0] tx_state;
   logic tx_saturation;
-  logic tx_pending_q;
-
-  // no transmitter yet: idle, and the pulse table refuses every access
-  assign tx_state = 3'b100;
-  assign tx_saturation = 1'b0;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_pending_q <= 1'b0;
-    end else begin
-      tx_pending_q <= tx_ram_req.req && !tx_pending_q;
-    end
-  end
-
-  assign tx_ram_rsp = '{ack: tx_pending_q, err: 1'b1, rdata: '0};
-
-  assign tx_record = '0;
-  assign tx_record_valid = 1'b0;
 
   cbm_record u_record (
       .clk_i         (clk_i),
@@ -318,6 +300,8 @@ module cbm_top
   logic time_valid;
   logic time_loaded;
   logic epoch_tick;
+  epoch_tick_t epoch_boundary;
+  logic time_stepped;
 
   assign epoch_tick = edges[EdgeEpoch].strobe;
 
@@ -400,12 +384,33 @@ module cbm_top
       .frame_stamp_valid_o(),
       /* verilator lint_on PINCONNECTEMPTY */
       .edges_o            (edges),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .epoch_o            (),
-      .stepped_o          (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .epoch_o            (epoch_boundary),
+      .stepped_o          (time_stepped),
       .time_valid_o       (time_valid),
       .loaded_o           (time_loaded)
+  );
+
+  // transmitter
+  cbm_tx u_tx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (tx_reset),
+      .cfg_i         (tx_cfg),
+      .time_i        (local_time),
+      .increment_i   (increment),
+      .epoch_i       (epoch_boundary),
+      .epoch_period_i(nco_cfg.epoch_period),
+      .stepped_i     (time_stepped),
+      .jam_count_i   (jam_count),
+      .frame_phase_i (frame_phase),
+      .ram_req_i     (tx_ram_req),
+      .ram_rsp_o     (tx_ram_rsp),
+      .dac_data_o    (dac_data_o),
+      .tx_on_o       (tx_on_o),
+      .state_o       (tx_state),
+      .saturation_o  (tx_saturation),
+      .record_valid_o(tx_record_valid),
+      .record_o      (tx_record)
   );
 
   // per-channel events and lock status
@@ -513,8 +518,6 @@ module cbm_top
   assign prog_strobe_o = edges[EdgeProg].strobe;
   assign prog_code_o = edges[EdgeProg].code;
   assign time_valid_o = time_valid;
-  assign dac_data_o = DacW'(1) << (DacW - 1);
-  assign tx_on_o = 1'b0;
 
   `CBM_ASSERT_NEVER(a_stream_in_reset, rec_tvalid_o && !rst_n, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_ready_in_reset, pready_o && !rst_n, clk_i, rst_ni)
