@@ -427,9 +427,9 @@ module cbm_regs
   );
 
   cbm_regs_status #(
-      .NumInputs(NumInputs),
+      .NumInputs  (NumInputs),
       .NumChannels(NumChannels),
-      .ChzCountW(ChzCountW)
+      .ChzCountW  (ChzCountW)
   ) u_status (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

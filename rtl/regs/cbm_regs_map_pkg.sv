@@ -587,7 +587,7 @@ package cbm_regs_map_pkg;
       TxGain: next.gain = value[TxGainW-1:0];
       TxTimecode: begin
         next.ref_id = value[RefIdW-1:0];
-        next.leap = value[RefIdW+:LeapW];
+        next.leap   = value[RefIdW+:LeapW];
       end
       TxTcStatus: next.status = value[TcStatusW-1:0];
       default: next = cfg;

@@ -197,8 +197,8 @@ module cbm_regs_shadow
     increment_hi_d = increment_hi_q;
 
     if (reg_write && win_sel) begin
-      sel_shadow_d = sel_update(sel_shadow_q, offset,
-                                merge(sel_image(sel_shadow_q, offset), wdata, strb));
+      sel_shadow_d =
+          sel_update(sel_shadow_q, offset, merge(sel_image(sel_shadow_q, offset), wdata, strb));
     end
 
     if (reg_write && win_dpll) begin
@@ -218,11 +218,15 @@ module cbm_regs_shadow
         time_load_d = set_bits[0];
       end else if (nco_access(offset) == AccRw) begin
         load_value_d = time_update(
-          load_value_q, offset, NcoLoadNs, merge(time_image(load_value_q, offset, NcoLoadNs), wdata, strb)
+          load_value_q,
+          offset,
+          NcoLoadNs,
+          merge(
+            time_image(load_value_q, offset, NcoLoadNs), wdata, strb)
         );
       end else begin
-        nco_shadow_d = nco_update(nco_shadow_q, offset,
-                                  merge(nco_image(nco_shadow_q, offset), wdata, strb));
+        nco_shadow_d =
+            nco_update(nco_shadow_q, offset, merge(nco_image(nco_shadow_q, offset), wdata, strb));
       end
     end
 
@@ -249,7 +253,8 @@ module cbm_regs_shadow
     tx_shadow_d = tx_shadow_q;
     tx_active_d = commit ? tx_shadow_q : tx_active_q;
     if (reg_write && win_tx && tx_access(offset) == AccSh) begin
-      tx_shadow_d = tx_update(tx_shadow_q, offset, merge(tx_image(tx_shadow_q, offset), wdata, strb));
+      tx_shadow_d =
+          tx_update(tx_shadow_q, offset, merge(tx_image(tx_shadow_q, offset), wdata, strb));
     end
   end
 
@@ -351,8 +356,8 @@ module cbm_regs_shadow
 
   // assertions
   `CBM_ASSERT(a_retune_after_commit, |chan_retune_q |-> $past(commit), clk_i, rst_ni)
-  `CBM_ASSERT(a_active_holds, !$past(commit) |-> $stable(sel_active_q) && $stable(nco_active_q) &&
-              $stable(tx_active_q), clk_i, rst_ni)
+  `CBM_ASSERT(a_active_holds, !$past(commit) |-> $stable(sel_active_q) && $stable(nco_active_q)
+                              && $stable(tx_active_q), clk_i, rst_ni)
   `CBM_COVER(c_commit_tick, commit_armed_q && epoch_tick_i, clk_i, rst_ni)
   `CBM_COVER(c_shadow_write_on_commit,
              commit && reg_write && (win_chan || win_sel || win_dpll || win_nco), clk_i, rst_ni)

@@ -137,10 +137,10 @@ module cbm_regs_status
   always_comb begin
     int_enable_d = int_enable_q;
     int_status_d = int_status_q;
-    chz_reset_d = '0;
+    chz_reset_d  = '0;
     chan_reset_d = '0;
     dpll_reset_d = 1'b0;
-    tx_reset_d = 1'b0;
+    tx_reset_d   = 1'b0;
 
     if (reg_write && win_global) begin
       unique case (offset)

@@ -13,7 +13,7 @@ module cbm_edge
     input logic [PeriodW-1:0] period_i,
     input logic [31:0] code_scale_i,
 
-    output edge_out_t edge_o,
+    output edge_out_t   edge_o,
     output epoch_tick_t boundary_o
 );
 
@@ -118,8 +118,7 @@ module cbm_edge
   logic code_saturated;
 
   // a changed period restarts the grid at the next second
-  assign reseed = (reseed_pending_q && !SeedToPeriod) ||
-      (period_seen_q && (period_i != period_q));
+  assign reseed = (reseed_pending_q && !SeedToPeriod) || (period_seen_q && (period_i != period_q));
 
   // stage 1: nanoseconds to the edge, less one when the fraction is nonzero
   assign edge_ns_operand = reseed ? '0 : edge_ns_q;
@@ -211,7 +210,7 @@ module cbm_edge
           number_q <= '0;
         end else begin
           edge_ns_q <= next_ns_sum[NsW-1:0];
-          number_q <= number_q + 1'b1;
+          number_q  <= number_q + 1'b1;
         end
       end
     end
@@ -272,15 +271,15 @@ module cbm_edge
           end
         end
         SeedGap: begin
-          seed_gap_q <= (seed_rem_q == '0) ? '0 : {1'b0, seed_period_q} - seed_rem_q;
+          seed_gap_q   <= (seed_rem_q == '0) ? '0 : {1'b0, seed_period_q} - seed_rem_q;
           seed_state_q <= SeedSum;
         end
         SeedSum: begin
-          seed_sum_q <= {1'b0, seed_target_q} + (NsW + 1)'(seed_gap_q);
+          seed_sum_q   <= {1'b0, seed_target_q} + (NsW + 1)'(seed_gap_q);
           seed_state_q <= SeedWrite;
         end
         SeedWrite: seed_state_q <= SeedIdle;
-        default: seed_state_q <= SeedIdle;
+        default:   seed_state_q <= SeedIdle;
       endcase
     end
   end
@@ -290,7 +289,7 @@ module cbm_edge
     if (!rst_ni) begin
       boundary3_q <= '0;
       boundary4_q <= '0;
-      boundary_q <= '0;
+      boundary_q  <= '0;
     end else begin
       boundary3_q <= '{sec: edge_sec_q, ns: edge_ns_q, number: number_q};
       boundary4_q <= boundary3_q;
@@ -344,8 +343,8 @@ module cbm_edge
   `CBM_COVER(edge_reseed, reseed, clk_i, rst_ni)
   `CBM_ASSERT(boundary_with_strobe, boundary_q.tick == edge_q.strobe, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(compare_while_seeding, valid1_q && $past(seeding), clk_i, rst_ni)
-  `CBM_ASSERT(seed_steps_bounded, (seed_state_q == SeedDivide) |-> (seed_step_q < StepW'(DivSteps)),
-              clk_i, rst_ni)
+  `CBM_ASSERT(seed_steps_bounded,
+              (seed_state_q == SeedDivide) |-> (seed_step_q < StepW'(DivSteps)), clk_i, rst_ni)
   `CBM_COVER(seeded_to_period, seed_state_q == SeedWrite, clk_i, rst_ni)
 
 endmodule

@@ -274,7 +274,7 @@ module cbm_refsel
       for (int c = 0; c < NumChannels; c++) begin
         waiting_q[c] <= '0;
         arrival_q[c] <= '0;
-        ref_id_q[c] <= '0;
+        ref_id_q[c]  <= '0;
       end
     end else begin
       now_q <= now_q + 1'b1;
@@ -707,9 +707,8 @@ module cbm_refsel
   // the operands registered ahead of use have settled by the time they are read
   `CBM_ASSERT(operands_settled, (state_q == SelAlign) |-> (toa_rel_q == $past(toa_rel_q)
                                 ) && (rel_half_q == $past(rel_half_q)) && (pair_diff_q == $past
-                                (pair_diff_q)) && (sec_before_q == $past(sec_before_q))
-                                && (sec_diff_q == $past(sec_diff_q)), clk_i,
-              rst_ni)
+                                (pair_diff_q)) && (sec_before_q == $past(sec_before_q)
+                                ) && (sec_diff_q == $past(sec_diff_q)), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(record_overrun, |(accept_record & pending_q), clk_i, rst_ni)
   `CBM_ASSERT(
       one_update_held,
@@ -717,8 +716,8 @@ module cbm_refsel
       clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(update_known, update_q.valid, clk_i, rst_ni)
   `CBM_ASSERT(untakeable_reference_dropped,
-              ref_live_q && !takeable[ref_q] && !soft_rst_i |=> !ref_live_q || $past(state_q == SelReference),
-              clk_i, rst_ni)
+              ref_live_q && !takeable[ref_q] && !soft_rst_i |=> !ref_live_q || $past
+              (state_q == SelReference), clk_i, rst_ni)
   `CBM_COVER(own_carrier_seen, |own_carrier, clk_i, rst_ni)
   `CBM_COVER(switch_seen, ref_switch_q, clk_i, rst_ni)
   `CBM_COVER(lost_seen, ref_lost_q, clk_i, rst_ni)

@@ -47,7 +47,7 @@ module cbm_top
     output logic irq_o
 );
 
-`include "cbm_assert.svh"
+  `include "cbm_assert.svh"
 
   // reset release
   logic rst_n;
@@ -89,7 +89,7 @@ module cbm_top
   );
 
   // channelizers
-  bin_pair_t chz_bins[NumInputs];
+  bin_pair_t   chz_bins  [NumInputs];
   chz_events_t chz_events[NumInputs];
 
   for (genvar input_index = 0; input_index < NumInputs; input_index++) begin : g_chz
@@ -112,7 +112,7 @@ module cbm_top
 
   // channel sequencer
   token_t token;
-  gen_t chan_gen[NumChannels];
+  gen_t   chan_gen[NumChannels];
 
   cbm_seq #(
       .NumInputs  (NumInputs),
@@ -138,10 +138,10 @@ module cbm_top
   cbm_mixer #(
       .NumChannels(NumChannels)
   ) u_mixer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .token_i   (token),
-      .chan_cfg_i(chan_cfg),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .token_i     (token),
+      .chan_cfg_i  (chan_cfg),
       .corr_i      (carrier_corr),
       .token_o     (mixed_token),
       .saturation_o(mixer_saturation)
@@ -150,11 +150,11 @@ module cbm_top
   cbm_mf #(
       .NumChannels(NumChannels)
   ) u_mf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .token_i   (mixed_token),
-      .chan_cfg_i(chan_cfg),
-      .ram_req_i (mf_ram_req),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .token_i     (mixed_token),
+      .chan_cfg_i  (chan_cfg),
+      .ram_req_i   (mf_ram_req),
       .ram_rsp_o   (mf_ram_rsp),
       .token_o     (filtered_token),
       .saturation_o(mf_saturation)
@@ -256,17 +256,17 @@ module cbm_top
   logic tx_saturation;
 
   cbm_record u_record (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .record_i      (record),
-      .record_valid_i(record_valid),
-      .tx_record_i(tx_record),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .record_i         (record),
+      .record_valid_i   (record_valid),
+      .tx_record_i      (tx_record),
       .tx_record_valid_i(tx_record_valid),
-      .tdata_o       (rec_tdata_o),
-      .tvalid_o      (rec_tvalid_o),
-      .tready_i      (rec_tready_i),
-      .tlast_o       (rec_tlast_o),
-      .drop_o        (record_drop)
+      .tdata_o          (rec_tdata_o),
+      .tvalid_o         (rec_tvalid_o),
+      .tready_i         (rec_tready_i),
+      .tlast_o          (rec_tlast_o),
+      .drop_o           (record_drop)
   );
 
   // reference selection and discipline loop
