@@ -97,6 +97,18 @@ task automatic soft_reset_pair_run();
         status));
 endtask
 
+// transmitter at 5 MBd with 250-symbol frames on the 50 us epoch; a zero pulse is enough
+// where only the schedule and the selector matter
+task automatic setup_transmitter(input logic [15:0] ref_id);
+  for (int w = 0; w < TxPulseWords; w++) reg_write(RegTxPulseBase + 16'(4 * w), 32'h0);
+  reg_write(RegTxPeriodHi, 32'd200);
+  reg_write(RegTxPeriodLo, 32'h0);
+  reg_write(RegTxRecip, 32'hA3D7_0A3D);
+  reg_write(RegTxEpochLen, 32'd250);
+  reg_write(RegTxTimecode, 32'(ref_id));
+  reg_write(RegTxCtrl, 32'h1);
+endtask
+
 // a channel carrying the transmitter's reference ID is never taken while the transmitter
 // is enabled, and a channel whose reference-enable bit is cleared is lost at once; channel 1
 // has the higher priority throughout, so only these rules keep it from the reference
@@ -113,8 +125,7 @@ task automatic own_carrier_run();
   setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
   transmitter_off = 1'b0;
   carrier[1].ref_id = 16'h0C0C;
-  reg_write(RegTxTimecode, 32'h0000_0C0C);
-  reg_write(RegTxCtrl, 32'h1);
+  setup_transmitter(16'h0C0C);
   reg_write(chan_reg(1, ChanRoute), (chan_route_value(1) & ~32'h0F00_0000) | (32'h3 << 24));
   commit_now();
 
@@ -181,14 +192,7 @@ task automatic transmit_jam_run();
   check_record_age = 1'b0;
   period_ns = 64'(period_ns_value());
 
-  // a zero pulse is enough for the schedule, which the records show
-  for (int w = 0; w < TxPulseWords; w++) reg_write(RegTxPulseBase + 16'(4 * w), 32'h0);
-  reg_write(RegTxPeriodHi, 32'd200);
-  reg_write(RegTxPeriodLo, 32'h0);
-  reg_write(RegTxRecip, 32'hA3D7_0A3D);
-  reg_write(RegTxEpochLen, 32'd250);
-  reg_write(RegTxTimecode, 32'h0000_0C0C);
-  reg_write(RegTxCtrl, 32'h1);
+  setup_transmitter(16'h0C0C);
   commit_now();
   reg_read(RegTxState, data);
   check(data[2] == 1'b0, $sformatf("transmitter not idle once enabled (TX_STATE 0x%0h)", data));
