@@ -538,14 +538,16 @@ package cbm_regs_map_pkg;
   // transmitter window
   function automatic access_e tx_access(logic [7:0] offset);
     access_e access;
-    unique case (offset)
-      TxCtrl, TxPeriodLo, TxPeriodHi, TxRecip, TxOffsetLo, TxOffsetHi, TxEpochLen, TxTune, TxGain,
-      TxTimecode, TxTcStatus:
+    // configuration words are contiguous from TX_CTRL to TX_TC_STATUS
+    if (offset <= TxTcStatus) begin
       access = AccSh;
-      TxState: access = AccRo;
-      TxFlags: access = AccW1c;
-      default: access = AccNone;
-    endcase
+    end else if (offset == TxState) begin
+      access = AccRo;
+    end else if (offset == TxFlags) begin
+      access = AccW1c;
+    end else begin
+      access = AccNone;
+    end
     return access;
   endfunction
 
