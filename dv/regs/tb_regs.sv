@@ -51,6 +51,12 @@ module tb_regs
   sel_cfg_t sel_cfg;
   dpll_cfg_t dpll_cfg;
   nco_cfg_t nco_cfg;
+  tx_cfg_t tx_cfg;
+  logic tx_reset;
+  ram_req_t tx_ram_req;
+  ram_rsp_t tx_ram_rsp;
+  logic [2:0] tx_state = 3'b100;
+  logic tx_saturation = 1'b0;
   logic epoch_tick = 1'b0;
   logic [NumInputs-1:0] chz_reset;
   logic [NumChannels-1:0] chan_reset;
@@ -97,6 +103,8 @@ module tb_regs
   // record stream
   epoch_record_t record = '0;
   logic record_valid = 1'b0;
+  tx_record_t tx_record = '0;
+  logic tx_record_valid = 1'b0;
   logic [AxisDataW-1:0] tdata;
   logic tvalid;
   logic tready = 1'b0;
@@ -130,11 +138,13 @@ module tb_regs
       .sel_cfg_o(sel_cfg),
       .dpll_cfg_o(dpll_cfg),
       .nco_cfg_o(nco_cfg),
+      .tx_cfg_o(tx_cfg),
       .epoch_tick_i(epoch_tick),
       .chz_reset_o(chz_reset),
       .chan_reset_o(chan_reset),
       .chan_retune_o(chan_retune),
       .dpll_reset_o(dpll_reset),
+      .tx_reset_o(tx_reset),
       .time_load_o(time_load),
       .time_load_value_o(time_load_value),
       .integ_preload_o(integ_preload),
@@ -143,6 +153,8 @@ module tb_regs
       .chz_ram_rsp_i(chz_ram_rsp),
       .mf_ram_req_o(mf_ram_req),
       .mf_ram_rsp_i(mf_ram_rsp),
+      .tx_ram_req_o(tx_ram_req),
+      .tx_ram_rsp_i(tx_ram_rsp),
       .chz_events_i(chz_events),
       .chan_events_i(chan_events),
       .demod_events_i(demod_events),
@@ -168,6 +180,8 @@ module tb_regs
       .epoch_count_i(epoch_count),
       .jam_count_i(jam_count),
       .time_loaded_i(time_loaded),
+      .tx_state_i(tx_state),
+      .tx_saturation_i(tx_saturation),
       .irq_o(irq)
   );
 
@@ -178,6 +192,8 @@ module tb_regs
       .rst_ni(rst_n),
       .record_i(record),
       .record_valid_i(record_valid),
+      .tx_record_i(tx_record),
+      .tx_record_valid_i(tx_record_valid),
       .tdata_o(tdata),
       .tvalid_o(tvalid),
       .tready_i(tready),
@@ -249,11 +265,38 @@ module tb_regs
     end
   end
 
+  // pulse table model, which refuses access unless the transmitter is idle
+  logic [31:0] tx_mem[512];
+  int unsigned pulse_wait = 0;
+  int unsigned tx_ram_requests = 0;
+
+  initial tx_ram_rsp = '0;
+
+  always @(posedge clk) begin
+    tx_ram_rsp <= '0;
+    if (tx_ram_req.req && !tx_ram_rsp.ack) begin
+      if (pulse_wait == ram_delay) begin
+        pulse_wait <= 0;
+        tx_ram_requests <= tx_ram_requests + 1;
+        last_ram_addr <= tx_ram_req.addr;
+        tx_ram_rsp.ack <= 1'b1;
+        tx_ram_rsp.err <= !tx_state[2];
+        if (tx_state[2] && tx_ram_req.we) tx_mem[tx_ram_req.addr[8:0]] <= tx_ram_req.wdata;
+        tx_ram_rsp.rdata <= tx_state[2] ? tx_mem[tx_ram_req.addr[8:0]] : 32'hDEAD_BEEF;
+      end else begin
+        pulse_wait <= pulse_wait + 1;
+      end
+    end else begin
+      pulse_wait <= 0;
+    end
+  end
+
   // pulse monitors
   int unsigned chz_reset_pulses[NumInputs];
   int unsigned chan_reset_pulses[NumChannels];
   int unsigned chan_retune_pulses[NumChannels];
   int unsigned dpll_reset_pulses = 0;
+  int unsigned tx_reset_pulses = 0;
   int unsigned time_load_pulses = 0;
   int unsigned preload_pulses = 0;
   int unsigned retune_cycle = 0;
@@ -277,6 +320,7 @@ module tb_regs
         end
       end
       if (dpll_reset) dpll_reset_pulses++;
+      if (tx_reset) tx_reset_pulses++;
       if (time_load) time_load_pulses++;
       if (integ_preload) preload_pulses++;
     end
@@ -451,7 +495,7 @@ module tb_regs
         16'h043C,
         16'h0460,
         16'h047C,
-        16'h0810,
+        16'h0814,
         16'h091C,
         16'h094C,
         16'h096C,
@@ -459,11 +503,11 @@ module tb_regs
         16'h0A34,
         16'h0A58,
         16'h0B04,
-        16'h0C00,
+        16'h0C38,
         16'h1000,
         16'h2044,
         16'h207C,
-        16'h3000,
+        16'h3800,
         16'h6000,
         16'h8000,
         16'hFFFC
@@ -681,6 +725,111 @@ module tb_regs
     if (NumChannels > 1) begin
       u_check.check(chan_reset_pulses[0] == 0, "soft reset reached another channel");
     end
+  endtask
+
+  // transmitter window: commit to the transmitter, state, flags, soft reset and pulse table
+  task automatic test_transmitter();
+    logic [31:0] data;
+    logic [31:0] words[$];
+    logic [15:0] addresses[$];
+    bit err;
+    int unsigned requests_before;
+
+    // shadow copies reach the transmitter only at a commit
+    wr(16'h0C00, 32'h1);
+    wr(16'h0C04, 32'h89AB_CDEF);
+    wr(16'h0C08, 32'h0000_03C8);
+    wr(16'h0C0C, 32'h1234_5678);
+    wr(16'h0C10, 32'hFEDC_BA98);
+    wr(16'h0C14, 32'h0000_00F1);
+    wr(16'h0C18, 32'h0000_00FA);
+    wr(16'h0C1C, 32'h2468_ACE0);
+    wr(16'h0C20, 32'h0000_5A5A);
+    wr(16'h0C24, 32'h0003_0777);
+    wr(16'h0C28, 32'h000A_BCDE);
+    u_check.check(tx_cfg == cbm_regs_map_pkg::TxCfgReset, "transmit configuration moved before the commit");
+    wr(AddrCommit, 32'h2);
+    idle(2);
+    u_check.check(tx_cfg.enable && tx_cfg.period == 42'h3C8_89AB_CDEF &&
+                      tx_cfg.recip == 32'h1234_5678 && tx_cfg.offset == 40'hF1_FEDC_BA98 &&
+                      tx_cfg.epoch_len == 14'd250 && tx_cfg.tune == 32'h2468_ACE0 &&
+                      tx_cfg.gain == 16'h5A5A && tx_cfg.ref_id == 16'h0777 &&
+                      tx_cfg.leap == 2'd3 && tx_cfg.status == 20'hABCDE,
+                  "transmit configuration after the commit");
+
+    // state follows the transmitter
+    for (int v = 0; v < 8; v++) begin
+      tx_state = 3'(v);
+      expect_read(16'h0C30, 32'(v), "TX_STATE");
+    end
+    tx_state = 3'b100;
+    apb(1'b1, 16'h0C30, 32'h0, 4'hF, data, err);
+    u_check.check(err, "TX_STATE write without PSLVERR");
+
+    // saturation is sticky, sets interrupt bit 11 and clears by writing one
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expect_read(16'h0C34, 32'h0, "TX_FLAGS clear");
+    @(negedge clk);
+    tx_saturation = 1'b1;
+    @(negedge clk);
+    tx_saturation = 1'b0;
+    expect_read(16'h0C34, 32'h1, "TX_FLAGS after a saturated sample");
+    expect_read(AddrIntStatus, 32'h0000_0800, "transmit saturation interrupt");
+    wr(16'h0C34, 32'h0);
+    expect_read(16'h0C34, 32'h1, "TX_FLAGS kept by a zero write");
+    wr(16'h0C34, 32'h1);
+    expect_read(16'h0C34, 32'h0, "TX_FLAGS cleared");
+    @(negedge clk);
+    tx_saturation = 1'b1;
+    @(negedge clk);
+    tx_saturation = 1'b0;
+    expect_read(16'h0C34, 32'h1, "TX_FLAGS set again");
+    wr(16'h0C34, 32'h1);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    expect_read(AddrIntStatus, 32'h0, "interrupts clear after the transmitter test");
+
+    // soft reset bit 17 is one pulse to the transmitter alone
+    requests_before = tx_reset_pulses;
+    wr(AddrSoftReset, 32'h0002_0000);
+    idle(3);
+    u_check.check(tx_reset_pulses == requests_before + 1, "transmitter soft reset is not one pulse");
+
+    // pulse table words 0 to 511 through the RAM forwarding
+    for (int t = 0; t < 6; t++) begin
+      int unsigned word;
+      word = (t == 0) ? 0 : ((t == 5) ? 511 : $urandom_range(1, 510));
+      ram_delay = $urandom_range(0, 6);
+      addresses.push_back(16'h3000 + 16'(word) * 4);
+      words.push_back($urandom());
+      wr(addresses[$], words[$]);
+      u_check.check(last_ram_addr == RamAddrW'(word), $sformatf(
+            "pulse table word %0d went to 0x%0h", word, last_ram_addr));
+    end
+    foreach (addresses[i]) expect_read(addresses[i], words[i], "pulse table read back");
+
+    // a table that is not idle refuses with PSLVERR and keeps its contents
+    for (int v = 0; v < 4; v++) begin
+      tx_state = 3'(v);
+      apb(1'b1, addresses[0], 32'h0BAD_0BAD, 4'hF, data, err);
+      u_check.check(err, $sformatf("pulse table write in state %0d without PSLVERR", v));
+      apb(1'b0, addresses[0], '0, 4'h0, data, err);
+      u_check.check(err && data == 32'h0, $sformatf("pulse table read in state %0d without PSLVERR", v));
+    end
+    tx_state = 3'b100;
+    expect_read(addresses[0], words[0], "pulse table after refused writes");
+
+    // no write mask, so a partial write is refused before the table
+    requests_before = tx_ram_requests;
+    expect_error(1'b1, addresses[1], 4'h3, "partial pulse table write");
+    u_check.check(tx_ram_requests == requests_before, "partial pulse table write reached the table");
+    expect_read(addresses[1], words[1], "pulse table after a partial write");
+    ram_delay = 3;
+
+    // disable again for the tests that follow
+    wr(16'h0C00, 32'h0);
+    wr(AddrCommit, 32'h2);
+    idle(2);
+    u_check.check(!tx_cfg.enable, "transmitter disabled by the commit");
   endtask
 
   task automatic pulse_chan_event(int unsigned c, int unsigned which);
@@ -973,20 +1122,27 @@ module tb_regs
   endtask
 
   // record stream
-  logic [2*AxisDataW-1:0] expected_records[$];
+  logic [RecordBeats*AxisDataW-1:0] expected_records[$];
   int unsigned model_level = 0;
   int unsigned expected_drops = 0;
   int unsigned received = 0;
   int unsigned beat = 0;
-  logic [AxisDataW-1:0] first_beat;
+  logic [RecordBeats*AxisDataW-1:0] gathered;
   bit stream_check = 1'b1;
+  bit tx_wait = 1'b0;
+  logic [RecordBeats*AxisDataW-1:0] tx_wait_record;
+  int unsigned tx_sent = 0;
+  int unsigned tx_received = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       model_level <= 0;
       beat <= 0;
+      tx_wait = 1'b0;
     end else if (stream_check) begin
       int unsigned level;
+      bit tx_offer;
+      logic [RecordBeats*AxisDataW-1:0] tx_bits;
       level = model_level;
       if (record_valid) begin
         if (level < FifoRecords) begin
@@ -996,23 +1152,39 @@ module tb_regs
           expected_drops++;
         end
       end
-      if (tvalid && tready) begin
-        if (beat == 0) begin
-          if (tlast !== 1'b0) u_check.fail("TLAST on the first beat");
-          first_beat = tdata;
-          beat <= 1;
+
+      // a transmit record meeting a receive record enters in the next free cycle
+      tx_offer = tx_wait || tx_record_valid;
+      tx_bits = tx_wait ? tx_wait_record : pack_tx_record(tx_record);
+      if (tx_record_valid) tx_sent++;
+      if (tx_offer && !record_valid) begin
+        if (level < FifoRecords) begin
+          expected_records.push_back(tx_bits);
+          level++;
         end else begin
-          if (tlast !== 1'b1) u_check.fail("no TLAST on the second beat");
+          expected_drops++;
+        end
+      end
+      tx_wait = tx_offer && record_valid;
+      tx_wait_record = tx_bits;
+      if (tvalid && tready) begin
+        gathered[beat*AxisDataW+:AxisDataW] = tdata;
+        if (beat < RecordBeats - 1) begin
+          if (tlast !== 1'b0) u_check.fail($sformatf("TLAST on beat %0d", beat));
+          beat <= beat + 1;
+        end else begin
+          if (tlast !== 1'b1) u_check.fail("no TLAST on the last beat");
           beat <= 0;
           level--;
           received++;
           if (expected_records.size() == 0) begin
             u_check.fail("record with none expected");
           end else begin
-            logic [2*AxisDataW-1:0] expected;
+            logic [RecordBeats*AxisDataW-1:0] expected;
             expected = expected_records.pop_front();
-            u_check.check({tdata, first_beat} === expected, $sformatf(
-                  "record %0d: got %h, expected %h", received, {tdata, first_beat}, expected));
+            if (expected[RecordBeats*AxisDataW-1-:2] == 2'd1) tx_received++;
+            u_check.check(gathered === expected, $sformatf(
+                  "record %0d: got %h, expected %h", received, gathered, expected));
           end
         end
       end
@@ -1061,6 +1233,74 @@ module tb_regs
     join
   endtask
 
+  // receive and transmit records mixed, with transmit records often in the cycle of a
+  // receive record and at least two cycles apart
+  task automatic test_stream_mixed(int unsigned count, int unsigned ready_percent,
+                                   int unsigned gap);
+    int unsigned tx_before;
+    bit producing;
+    tx_before = tx_sent;
+    producing = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          record = random_record();
+          record_valid = 1'b1;
+          tx_record = random_tx_record();
+          tx_record_valid = ($urandom_range(0, 2) == 0);
+          @(negedge clk);
+          record_valid = 1'b0;
+          tx_record = random_tx_record();
+          tx_record_valid = !tx_record_valid && ($urandom_range(0, 1) == 0);
+          @(negedge clk);
+          tx_record_valid = 1'b0;
+          if (gap > 0) repeat ($urandom_range(0, gap)) @(negedge clk);
+        end
+        producing = 1'b0;
+      end
+      begin
+        while (producing || tx_wait || expected_records.size() > 0) begin
+          tready = ($urandom_range(1, 100) <= ready_percent);
+          @(negedge clk);
+        end
+        tready = 1'b0;
+      end
+    join
+    u_check.check(tx_sent > tx_before, "no transmit record sent");
+  endtask
+
+  // a transmit record that waits behind a receive record is dropped when the FIFO fills
+  task automatic test_stream_tx_full();
+    logic [31:0] drops_before;
+    int unsigned expected_before;
+    rd(AddrRecDrop, drops_before);
+    expected_before = expected_drops;
+    tready = 1'b0;
+    for (int i = 0; i < FifoRecords - 1; i++) begin
+      tx_record = random_tx_record();
+      tx_record_valid = 1'b1;
+      @(negedge clk);
+      tx_record_valid = 1'b0;
+      @(negedge clk);
+    end
+    record = random_record();
+    record_valid = 1'b1;
+    tx_record = random_tx_record();
+    tx_record_valid = 1'b1;
+    @(negedge clk);
+    record_valid = 1'b0;
+    tx_record_valid = 1'b0;
+    idle(3);
+    u_check.check(expected_drops == expected_before + 1, "model disagrees on the transmit drop");
+    expect_read(AddrRecDrop, drops_before + 1, "drop counter after a waiting transmit record");
+    tready = 1'b1;
+    repeat (RecordBeats * FifoRecords + 2) @(negedge clk);
+    tready = 1'b0;
+    u_check.check(expected_records.size() == 0, "records left after draining");
+    wr(AddrRecDrop, 32'h0);
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_stream_full();
     logic [31:0] drops_before;
     int unsigned expected_before;
@@ -1080,7 +1320,7 @@ module tb_regs
     expect_read(AddrIntStatus, 32'h0000_0040, "drop interrupt");
     u_check.check(tvalid === 1'b1 && tlast === 1'b0, "full FIFO not offering its first beat");
     tready = 1'b1;
-    repeat (2 * FifoRecords + 2) @(negedge clk);
+    repeat (RecordBeats * FifoRecords + 2) @(negedge clk);
     tready = 1'b0;
     u_check.check(expected_records.size() == 0, "records left after draining a full FIFO");
     u_check.check(tvalid === 1'b0, "stream still valid after draining");
@@ -1149,10 +1389,10 @@ module tb_regs
       end
     join
     u_check.check(!err && data == 32'h4342_4D01, "first access after reset");
-    // pushed at the first edge out of reset, its beats leave at the next two edges
-    @(negedge clk);
+    // pushed at the first edge out of reset, its beats leave at the next three edges
+    repeat (2) @(negedge clk);
     u_check.check(received == received_before + 1 && expected_records.size() == 0,
-                  "record pushed in the first cycle after reset not delivered two cycles later");
+                  "record pushed in the first cycle after reset not delivered three cycles later");
     expect_read(chan_addr(0, 8'h04), 32'h0001_0100, "register back at its reset value");
     expect_read(AddrIntEnable, 32'h0, "interrupt enable back at reset");
     u_check.check(chan_cfg[0].bin == 5'd1, "configuration output not reset");
@@ -1256,8 +1496,17 @@ module tb_regs
 
   initial begin
     wait (stage == 16);
-    test_reset_mid_traffic();
+    test_transmitter();
+    test_stream_mixed(50, 60, 2);
+    test_stream_mixed(30, 100, 0);
+    test_stream_tx_full();
     stage = 17;
+  end
+
+  initial begin
+    wait (stage == 17);
+    test_reset_mid_traffic();
+    stage = 18;
   end
 
   initial begin
@@ -1274,8 +1523,10 @@ module tb_regs
     @(negedge clk);
 
     stage = 1;
-    wait (stage == 17);
+    wait (stage == 18);
     idle(5);
+    $display("transmit records: %0d sent, %0d received", tx_sent, tx_received);
+    u_check.check(tx_received > 0, "no transmit record received");
     $display("register map: %0d registers from the header", map.size());
     u_check.report("register block");
   end

@@ -65,6 +65,8 @@ module tb_regs_top
   logic rec_tready;
   logic rec_tlast;
   logic irq;
+  logic [DacW-1:0] dac_data;
+  logic tx_on;
 
   cbm_top_small dut (
       .clk_i(clk),
@@ -92,6 +94,8 @@ module tb_regs_top
       .ref10m_code_o(),
       .prog_strobe_o(),
       .prog_code_o(),
+      .dac_data_o(dac_data),
+      .tx_on_o(tx_on),
       .time_valid_o(),
       .irq_o(irq)
   );
@@ -164,7 +168,7 @@ module tb_regs_top
           "%s: %s 0x%04h completed without PSLVERR", what, write ? "write" : "read", addr));
   endtask
 
-  logic [2*AxisDataW-1:0] sent[$];
+  logic [RecordBeats*AxisDataW-1:0] sent[$];
 
   task automatic inject(input int unsigned count);
     repeat (count) begin
@@ -180,13 +184,13 @@ module tb_regs_top
     u_check.check(u_sink.records.size() == sent.size(), $sformatf(
           "%s: %0d records received, %0d expected", what, u_sink.records.size(), sent.size()));
     while (u_sink.records.size() > 0 && sent.size() > 0) begin
-      logic [2*AxisDataW-1:0] got;
-      logic [2*AxisDataW-1:0] expected;
+      logic [RecordBeats*AxisDataW-1:0] got;
+      logic [RecordBeats*AxisDataW-1:0] expected;
       got = u_sink.records.pop_front();
       expected = sent.pop_front();
       u_check.check(got === expected, $sformatf("%s: record %h, expected %h", what, got, expected));
-      u_check.check(u_sink.record_beats.pop_front() == 2, $sformatf(
-            "%s: record not of two beats", what));
+      u_check.check(u_sink.record_beats.pop_front() == RecordBeats, $sformatf(
+            "%s: record not of three beats", what));
     end
     sent.delete();
     u_sink.flush();
@@ -243,14 +247,14 @@ module tb_regs_top
         16'h0110,
         16'h043C,
         16'h0460,
-        16'h0810,
+        16'h0814,
         16'h094C,
         16'h0A14,
         16'h0B04,
-        16'h0C00,
+        16'h0C38,
         16'h1000,
         16'h2044,
-        16'h3000,
+        16'h3800,
         16'h6000,
         16'h8000
     };
@@ -382,6 +386,7 @@ module tb_regs_top
     #0.2;
     u_check.check(pready === 1'b0 && rec_tvalid === 1'b0 && irq === 1'b0,
                   "outputs not quiet at once in reset");
+    u_check.check(tx_on === 1'b0 && dac_data === 14'h2000, "DAC bus not mid-scale in reset");
     sent.delete();
     repeat (3) begin
       @(posedge clk);
@@ -438,6 +443,35 @@ module tb_regs_top
     u_check.check(u_apb.timeout_count == 0, "access started before the release hung the bus");
   endtask
 
+  // pulse table through the top: open while idle, refused while enabled, kept across it
+  task automatic test_transmitter();
+    logic [15:0] words[3];
+    logic [31:0] values[3];
+    logic [31:0] data;
+    words = '{16'h3000, 16'h3044, 16'h37FC};
+    values = '{32'h0123_4567, 32'h89AB_CDEF, 32'h5A5A_A5A5};
+    expect_read(16'h0C30, 32'h4, "TX_STATE idle after reset");
+    foreach (words[i]) wr(words[i], values[i]);
+    foreach (words[i]) expect_read(words[i], values[i], "pulse table read back");
+    expect_error(1'b1, words[1], 4'h1, "partial pulse table write");
+
+    wr(16'h0C00, 32'h1);
+    wr(AddrCommit, 32'h2);
+    rd(16'h0C30, data);
+    u_check.check(data[2] == 1'b0, $sformatf("TX_STATE 0x%0h idle while enabled", data));
+    expect_error(1'b1, words[1], 4'hF, "pulse table write while enabled");
+    expect_error(1'b0, words[1], 4'h0, "pulse table read while enabled");
+    wr(16'h0010, 32'h0002_0000);
+    u_check.check(tx_on === 1'b0 && dac_data === 14'h2000, "DAC bus idle with no frame latched");
+
+    wr(16'h0C00, 32'h0);
+    wr(AddrCommit, 32'h2);
+    expect_read(16'h0C30, 32'h4, "TX_STATE idle after the disable");
+    foreach (words[i]) expect_read(words[i], values[i], "pulse table kept across the refusals");
+    expect_read(AddrIntStatus & 16'hFFFF, 32'h0000_0000 | (32'h1 << 7), "only the commit flagged");
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+  endtask
+
   int unsigned stage = 0;
 
   initial begin
@@ -458,6 +492,8 @@ module tb_regs_top
     wait (stage == 3);
     test_commit();
     $display("%0d: test_commit done", cycle);
+    test_transmitter();
+    $display("%0d: test_transmitter done", cycle);
     stage = 4;
   end
 

@@ -96,3 +96,153 @@ task automatic soft_reset_pair_run();
         "no jam on a start-of-second marker without a pair since the soft reset (status 0x%08h)",
         status));
 endtask
+
+// transmitter at 5 MBd with 250-symbol frames on the 50 us epoch; a zero pulse is enough
+// where only the schedule and the selector matter
+task automatic setup_transmitter(input logic [15:0] ref_id);
+  for (int w = 0; w < TxPulseWords; w++) reg_write(RegTxPulseBase + 16'(4 * w), 32'h0);
+  reg_write(RegTxPeriodHi, 32'd200);
+  reg_write(RegTxPeriodLo, 32'h0);
+  reg_write(RegTxRecip, 32'hA3D7_0A3D);
+  reg_write(RegTxEpochLen, 32'd250);
+  reg_write(RegTxTimecode, 32'(ref_id));
+  reg_write(RegTxCtrl, 32'h1);
+endtask
+
+// a channel carrying the transmitter's reference ID is never taken while the transmitter
+// is enabled, and a channel whose reference-enable bit is cleared is lost at once; channel 1
+// has the higher priority throughout, so only these rules keep it from the reference
+task automatic own_carrier_run();
+  logic [31:0] status;
+  logic [31:0] eligible;
+  int unsigned loop_state;
+  int unsigned ref_channel;
+  bit ref_valid;
+  bit valid;
+  bit taken;
+  bit ever_one;
+
+  setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  transmitter_off = 1'b0;
+  carrier[1].ref_id = 16'h0C0C;
+  setup_transmitter(16'h0C0C);
+  reg_write(chan_reg(1, ChanRoute), (chan_route_value(1) & ~32'h0F00_0000) | (32'h3 << 24));
+  commit_now();
+
+  // the jam and the reference stay on channel 0
+  wait_jam_and_track(0);
+  take_interrupts(status);
+  ever_one = 1'b0;
+  for (int e = 11; e < 30; e++) begin
+    wait_tb_ns(carrier[0].on_time_tb_ns(e) + 30_000.0);
+    read_status(loop_state, ref_valid, ref_channel, valid);
+    if (ref_valid && ref_channel == 1) ever_one = 1'b1;
+  end
+  reg_read(RegSelEligible, eligible);
+  show_selector("own carrier on channel 1");
+  check(!ever_one, "the own carrier on channel 1 was never the reference");
+  check(eligible[1:0] == 2'b01, $sformatf("only channel 0 eligible (0x%02h)", eligible[7:0]));
+  take_interrupts(status);
+  check(!status[IntRefSwitch] && !status[IntRefLost], $sformatf(
+        "no reference change while the own carrier is excluded (status 0x%08h)", status));
+
+  // channel 0 no longer enabled as reference: lost at once, and nothing else to take
+  reg_write(RegSelRefEnable, 32'h0000_00FE);
+  commit_now();
+  wait_cycles(20);
+  take_interrupts(status);
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(status[IntRefLost] && status[IntHoldover] && !ref_valid && loop_state == LoopHoldover,
+        $sformatf("reference-enable cleared: lost and holdover (status 0x%08h, state %0d, %0b)",
+                  status, loop_state, ref_valid));
+  wait_tb_ns(real'(cycle) * NominalNs + 300_000.0);
+  read_status(loop_state, ref_valid, ref_channel, valid);
+  check(!ref_valid && loop_state == LoopHoldover, $sformatf(
+        "still in holdover with the own carrier the only candidate (state %0d, %0b on %0d)",
+        loop_state, ref_valid, ref_channel));
+
+  // with the transmitter disabled channel 1 may be taken
+  reg_write(RegTxCtrl, 32'h0);
+  commit_now();
+  taken = 1'b0;
+  while (!taken && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(80)) begin
+    wait_cycles(2000);
+    read_status(loop_state, ref_valid, ref_channel, valid);
+    taken = ref_valid && ref_channel == 1 && loop_state == LoopTrack;
+  end
+  show_selector("transmitter disabled");
+  check(taken, $sformatf("channel 1 taken once the transmitter is disabled (state %0d, %0b on %0d)",
+                         loop_state, ref_valid, ref_channel));
+endtask
+
+// the transmitter across the first jam: transmit records resume within two epochs of the
+// jam (the first tick of the new time latches the frame of the tick after it), on the new
+// time and with the new jam count, while PPS waits for the next second
+task automatic transmit_jam_run();
+  logic [31:0] status;
+  logic [31:0] data;
+  longint jam_cycle;
+  int first_after;
+  int prior;
+  longint unsigned period_ns;
+
+  setup_time_run(5.0e6, 250, 19_994, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  transmitter_off = 1'b0;
+  monitor_records = 1'b1;
+  check_record_age = 1'b0;
+  period_ns = 64'(period_ns_value());
+
+  setup_transmitter(16'h0C0C);
+  commit_now();
+  reg_read(RegTxState, data);
+  check(data[2] == 1'b0, $sformatf("transmitter not idle once enabled (TX_STATE 0x%0h)", data));
+
+  // records flow before the jam
+  take_interrupts(status);
+  jam_cycle = -1;
+  while (jam_cycle < 0 && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(6) + 100_000.0) begin
+    reg_read(RegIntStatus, status);
+    if (status[IntJam]) jam_cycle = cycle;
+  end
+  check(jam_cycle >= 0, "loop jammed at the start-of-second epoch");
+  prior = transmit_log.size();
+  check(prior >= 2, $sformatf("transmit records before the jam (%0d)", prior));
+
+  // the first record after the step, within two epochs and the seeding lead
+  wait_cycles(longint'(period_ns));
+  first_after = -1;
+  foreach (transmit_log[i]) begin
+    if (first_after < 0 && transmit_log[i].arrival_cycle > jam_cycle + 10) first_after = i;
+  end
+  check(first_after >= 0, "a transmit record within three epochs of the jam");
+  if (first_after >= 0) begin
+    sys_record_t r;
+    longint unsigned boundary_ns;
+    r = transmit_log[first_after];
+    $display("first transmit record %0d cycles after the jam: %0d s %.3f ns, index %0d, jam count %0d",
+             r.arrival_cycle - jam_cycle, r.toa_sec, r.toa_ns, r.index, r.jam_count);
+    check(r.arrival_cycle - jam_cycle <= longint'(2 * period_ns / 3) + 400, $sformatf(
+          "first transmit record after the jam within two epochs (%0d cycles)",
+          r.arrival_cycle - jam_cycle));
+    check(r.jam_count == transmit_log[prior - 1].jam_count + 1, $sformatf(
+          "jam count of the first frame after the jam (%0d, before %0d)", r.jam_count,
+          transmit_log[prior - 1].jam_count));
+    check(r.toa_sec == r.timecode_sec, "on-time point in the frame's own second");
+    boundary_ns = longint'(r.toa_ns);
+    check(boundary_ns % period_ns == 0 && (boundary_ns / period_ns) % 1024 == r.index, $sformatf(
+          "on-time point %.3f ns on the epoch grid with index %0d", r.toa_ns, r.index));
+    check(r.status == 0 && r.kind == 1, "transmit record type and status");
+  end
+
+  // frames follow one per epoch after that
+  wait_cycles(int'(4 * period_ns / 3));
+  check(transmit_log.size() >= first_after + 4, $sformatf(
+        "one transmit record per epoch after the jam (%0d records)", transmit_log.size()));
+  for (int i = first_after + 1; i < transmit_log.size(); i++) begin
+    check(transmit_log[i].index == (transmit_log[i-1].index + 1) % 1024 ||
+          transmit_log[i].index == 0, $sformatf("consecutive transmit indexes (%0d after %0d)",
+                                                 transmit_log[i].index, transmit_log[i-1].index));
+  end
+  reg_write(RegTxCtrl, 32'h0);
+  commit_now();
+endtask

@@ -38,12 +38,16 @@ module cbm_top
     output logic [CodeW-1:0] ref10m_code_o,
     output logic prog_strobe_o,
     output logic [CodeW-1:0] prog_code_o,
+
+    // transmit dac bus
+    output logic [DacW-1:0] dac_data_o,
+    output logic tx_on_o,
     output logic time_valid_o,
 
     output logic irq_o
 );
 
-`include "cbm_assert.svh"
+  `include "cbm_assert.svh"
 
   // reset release
   logic rst_n;
@@ -85,7 +89,7 @@ module cbm_top
   );
 
   // channelizers
-  bin_pair_t chz_bins[NumInputs];
+  bin_pair_t   chz_bins  [NumInputs];
   chz_events_t chz_events[NumInputs];
 
   for (genvar input_index = 0; input_index < NumInputs; input_index++) begin : g_chz
@@ -108,7 +112,7 @@ module cbm_top
 
   // channel sequencer
   token_t token;
-  gen_t chan_gen[NumChannels];
+  gen_t   chan_gen[NumChannels];
 
   cbm_seq #(
       .NumInputs  (NumInputs),
@@ -134,10 +138,10 @@ module cbm_top
   cbm_mixer #(
       .NumChannels(NumChannels)
   ) u_mixer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .token_i   (token),
-      .chan_cfg_i(chan_cfg),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .token_i     (token),
+      .chan_cfg_i  (chan_cfg),
       .corr_i      (carrier_corr),
       .token_o     (mixed_token),
       .saturation_o(mixer_saturation)
@@ -146,11 +150,11 @@ module cbm_top
   cbm_mf #(
       .NumChannels(NumChannels)
   ) u_mf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .token_i   (mixed_token),
-      .chan_cfg_i(chan_cfg),
-      .ram_req_i (mf_ram_req),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .token_i     (mixed_token),
+      .chan_cfg_i  (chan_cfg),
+      .ram_req_i   (mf_ram_req),
       .ram_rsp_o   (mf_ram_rsp),
       .token_o     (filtered_token),
       .saturation_o(mf_saturation)
@@ -242,16 +246,27 @@ module cbm_top
       .request_overrun_o  (request_overrun)
   );
 
+  tx_record_t tx_record;
+  logic tx_record_valid;
+  tx_cfg_t tx_cfg;
+  logic tx_reset;
+  ram_req_t tx_ram_req;
+  ram_rsp_t tx_ram_rsp;
+  logic [cbm_regs_map_pkg::TxStateW-1:0] tx_state;
+  logic tx_saturation;
+
   cbm_record u_record (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .record_i      (record),
-      .record_valid_i(record_valid),
-      .tdata_o       (rec_tdata_o),
-      .tvalid_o      (rec_tvalid_o),
-      .tready_i      (rec_tready_i),
-      .tlast_o       (rec_tlast_o),
-      .drop_o        (record_drop)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .record_i         (record),
+      .record_valid_i   (record_valid),
+      .tx_record_i      (tx_record),
+      .tx_record_valid_i(tx_record_valid),
+      .tdata_o          (rec_tdata_o),
+      .tvalid_o         (rec_tvalid_o),
+      .tready_i         (rec_tready_i),
+      .tlast_o          (rec_tlast_o),
+      .drop_o           (record_drop)
   );
 
   // reference selection and discipline loop
@@ -285,6 +300,8 @@ module cbm_top
   logic time_valid;
   logic time_loaded;
   logic epoch_tick;
+  epoch_tick_t epoch_boundary;
+  logic time_stepped;
 
   assign epoch_tick = edges[EdgeEpoch].strobe;
 
@@ -299,6 +316,8 @@ module cbm_top
       .gen_i           (chan_gen),
       .chan_events_i   (chan_events),
       .local_period_i  (nco_cfg.epoch_period),
+      .tx_enable_i     (tx_cfg.enable),
+      .tx_ref_id_i     (tx_cfg.ref_id),
       .record_i        (record),
       .record_valid_i  (record_valid),
       .epoch_tick_i    (epoch_tick),
@@ -365,8 +384,33 @@ module cbm_top
       .frame_stamp_valid_o(),
       /* verilator lint_on PINCONNECTEMPTY */
       .edges_o            (edges),
+      .epoch_o            (epoch_boundary),
+      .stepped_o          (time_stepped),
       .time_valid_o       (time_valid),
       .loaded_o           (time_loaded)
+  );
+
+  // transmitter
+  cbm_tx u_tx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .soft_rst_i    (tx_reset),
+      .cfg_i         (tx_cfg),
+      .time_i        (local_time),
+      .increment_i   (increment),
+      .epoch_i       (epoch_boundary),
+      .epoch_period_i(nco_cfg.epoch_period),
+      .stepped_i     (time_stepped),
+      .jam_count_i   (jam_count),
+      .frame_phase_i (frame_phase),
+      .ram_req_i     (tx_ram_req),
+      .ram_rsp_o     (tx_ram_rsp),
+      .dac_data_o    (dac_data_o),
+      .tx_on_o       (tx_on_o),
+      .state_o       (tx_state),
+      .saturation_o  (tx_saturation),
+      .record_valid_o(tx_record_valid),
+      .record_o      (tx_record)
   );
 
   // per-channel events and lock status
@@ -419,11 +463,13 @@ module cbm_top
       .sel_cfg_o            (sel_cfg),
       .dpll_cfg_o           (dpll_cfg),
       .nco_cfg_o            (nco_cfg),
+      .tx_cfg_o             (tx_cfg),
       .epoch_tick_i         (epoch_tick),
       .chz_reset_o          (chz_reset),
       .chan_reset_o         (chan_reset),
       .chan_retune_o        (chan_retune),
       .dpll_reset_o         (dpll_reset),
+      .tx_reset_o           (tx_reset),
       .time_load_o          (time_load),
       .time_load_value_o    (time_load_value),
       .integ_preload_o      (integ_preload),
@@ -432,6 +478,8 @@ module cbm_top
       .chz_ram_rsp_i        (chz_ram_rsp),
       .mf_ram_req_o         (mf_ram_req),
       .mf_ram_rsp_i         (mf_ram_rsp),
+      .tx_ram_req_o         (tx_ram_req),
+      .tx_ram_rsp_i         (tx_ram_rsp),
       .chz_events_i         (chz_events),
       .chan_events_i        (chan_events),
       .demod_events_i       (demod_events),
@@ -457,6 +505,8 @@ module cbm_top
       .epoch_count_i        (epoch_count),
       .jam_count_i          (jam_count),
       .time_loaded_i        (time_loaded),
+      .tx_state_i           (tx_state),
+      .tx_saturation_i      (tx_saturation),
       .irq_o                (irq_o)
   );
 
