@@ -229,19 +229,28 @@ the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
 Symbol lock
 """""""""""
 
-The detector measures the eye opening on symbol transitions, which does not depend on
-the carrier. At a ready on-time strobe with Re(y(k-1) conj(y(k))) < 0 (a transition):
+The detector measures the eye opening on symbol transitions in the real part, where the
+carrier loop places the symbols, and uses the imaginary part as its noise reference. At a
+ready on-time strobe with Re(y(k-1) conj(y(k))) < 0 (a transition), with Re(y^2) = I^2 - Q^2:
 
 .. code-block:: text
 
-   v  = floor((|y(k-1)|^2 + |y(k)|^2) / 2) - |y(m)|^2
-   Lf = Lf + norm(v) - floor(Lf / 32)
-   level = floor(Lf / 32)
+   v  = floor((Re(y(k-1)^2) + Re(y(k)^2)) / 2) - Re(y(m)^2)
+   Lf = Lf + norm(v) - floor(Lf / 64)
+   level = floor(Lf / 64)
    lock on when level > sym_lock_on, lock off when level < sym_lock_off
 
-The lock flag changes only at such a strobe. With correct timing the mid point of a
-transition is near zero and the level approaches the normalized symbol power. A
-half-symbol error makes it negative.
+The lock flag changes only at such a strobe. With correct timing and carrier phase the mid
+point of a transition is near zero and the level approaches the normalized symbol power
+times cos(2 phi), with phi the residual carrier phase. A half-symbol error makes it
+negative, and a carrier that is not yet locked averages it towards zero, so symbol lock
+follows carrier lock. The difference of the squared real and imaginary parts removes the
+noise's own contribution. On noise alone every term is as likely rotated by a quarter
+cycle, which negates it, so the level has zero mean whatever the matched filter does to the
+noise spectrum. The magnitudes |y|^2 have no such symmetry, because after the matched
+filter the mid point is correlated with its neighbours, and on a transition of the noise
+it is small. Their level averaged +0.40 on noise alone, so a threshold of 0.5 was crossed
+on noise within a few epochs.
 
 Carrier recovery
 ^^^^^^^^^^^^^^^^
@@ -300,7 +309,7 @@ declared.
 
 The mixer rotates by exp(-j * phase), so positive errors raise both corrections. A
 positive residual frequency gives a positive ``ef`` and a positive residual phase a
-positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D`` and ``miss`` (below).
+positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D``, ``miss`` and ``Fl`` (below).
 
 Carrier lock
 """"""""""""
@@ -309,33 +318,80 @@ At every ready on-time strobe:
 
 .. code-block:: text
 
-   Lf = Lf + eb - floor(Lf / 64)
-   level = floor(Lf / 64)
+   Lf = Lf + eb - floor(Lf / 128)
+   level = floor(Lf / 128)
    lock on when level > car_lock_on, lock off when level < car_lock_off
 
-Restart
-"""""""
+Lock detectors on noise alone
+"""""""""""""""""""""""""""""
+
+Neither lock flag may be set by noise alone. Each decision (a ready on-time strobe for
+carrier lock, a transition for symbol lock) sets its flag on noise alone with a
+probability of at most 1e-9 at the recommended ``car_lock_on`` and ``sym_lock_on`` of
+0x0800 (0.5).
+
+On circular Gaussian noise of power N the carrier metric Re(y^2) / N is the difference of
+two independent exponential variables of mean 1/2, with zero mean, unit variance and the
+cumulant function K(t) = -log(1 - t^2) / 2. The average weights the metric of the strobe
+n back by 2^-7 (1 - 2^-7)^n, so its variance is 1 / 255 and its standard deviation 0.0626.
+The normalization by ``Pf`` adds 5% to the spread (0.0657 measured). The threshold is then
+7.6 standard deviations above the mean. A Gaussian approximation gives 1.3e-14 per
+decision, and the saddlepoint approximation of the exact weighted sum, with the weights
+raised by the measured spread, gives 1.1e-12. A 64-strobe average would need a threshold of 0.69 for
+4e-11 and reaches it late at 6 dB, where the locked level is about 0.77.
+
+The symbol metric is a quadratic form of correlated samples, and its spread is measured. On
+matched-filter noise at roll-offs of 0.25 and 0.35 the 64-transition average has a
+standard deviation of 0.075 and 0.079, so 0.5 lies 6.7 and 6.3 standard deviations above
+the mean, and a Gaussian approximation gives 1.2e-11 and 1.4e-10 per decision. The
+exceedances that the run can count, up to 5.4 standard deviations, are at most 3.8 times
+the Gaussian figure, which leaves a margin of seven at the threshold.
+
+``make loops-lock-noise`` runs both averages on noise alone with the specification's
+normalization (2,000 channels of 20,000 symbols at each roll-off), prints the measured
+exceedances and both approximations, and fails when an approximation exceeds 1e-9.
+
+Signal presence and restart
+"""""""""""""""""""""""""""
+
+``F``, ``D`` and ``Ph`` are cleared when a channel's power steps up while carrier lock is
+clear, so that every carrier that appears is acquired from the same state, whatever the
+loop did on the noise before it. Each channel keeps a floor ``Fl``, a 256-strobe average of
+the on-time power p with eight fraction bits, and compares the mean of ``Pf`` with it. The
+floor is zero after a reset, so the test passes at the first ready strobe, and it restarts
+at twice the short mean at each step, so the rest of the same rise does not count again.
 
 ``F`` has no limit below its saturation. On noise alone the frequency-locked aid moves it
 in a random walk, which leaves the aid's pull-in range of a quarter of the symbol rate
-within a few thousand symbols, and a signal that returns after such a gap is then never
-acquired. The loop is therefore cleared when carrier lock has been absent for 1024 ready
-on-time strobes. Each channel counts these strobes in ``miss``. At every ready on-time
-strobe, before the loop update and with ``car_lock`` the flag before the strobe's own
-lock update:
+within a few thousand symbols. The loop is therefore also cleared when carrier lock has
+been absent for 1024 ready on-time strobes. Each channel counts these strobes in ``miss``.
+
+At every ready on-time strobe, before the loop update, with ``car_lock`` the flag before
+the strobe's own lock update and ``Pf`` before the strobe's own update:
 
 .. code-block:: text
 
+   base    = floor(Fl / 256)
+   step    = !car_lock && 2 * floor(Pf / 16) > 5 * base
    restart = !car_lock && miss == 1023
-   miss    = (car_lock || restart) ? 0 : miss + 1
-   if restart: F = 0, D = 0, Ph = 0
+   clear   = step || restart
+   miss    = (car_lock || clear) ? 0 : miss + 1
+   Fl      = step ? 512 * floor(Pf / 16) : Fl + p - floor(Fl / 256)
+   if clear: F = 0, D = 0, Ph = 0
 
-The loop update of that strobe then starts from the cleared values. While no carrier is
-locked the loop is cleared every 1024 symbols, so a returning signal finds ``F`` no
-further from zero than 1024 symbols of the walk take it. A signal that returns shortly
-before a restart loses the acquisition made so far and is acquired again from the
-cleared loop. The lock flags, the lock and power averages and the timing loop are not
-touched by a restart.
+The loop update of that strobe then starts from the cleared values, so the aid and the
+integrators of a newly present carrier first move at the strobe whose test passes. On
+noise alone the step of 2.5 times the floor is passed with a probability of 1.5e-8 per
+decision (the saddlepoint approximation of the 16-strobe average against the exact power,
+which ``make loops-lock-noise`` also prints), and the clear is harmless there. At an Es/N0
+of 6 dB the power rises 4.98 times, and the mean of ``Pf`` passes 2.5 times the floor
+about eight strobes after the onset. A carrier that is present at the reset is acquired
+from the first ready strobe, because the floor is not yet known, and a carrier that fades
+in more slowly than the floor follows it is acquired from the last clear.
+
+The lock flags, the lock and power averages and the timing loop are not touched by a
+clear. The timing loop is not held: its integrator is limited to 2^-12 sample per step,
+which its proportional path overcomes, and its acquisition does not depend on the carrier.
 
 Output token and lock loss
 """"""""""""""""""""""""""
