@@ -38,3 +38,7 @@ loops-acq-seeds:
 	$(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=11 +level=21299) > $(BUILD)/loops_seeds/seed_11.log 2>&1; \
 	$(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=12 +level=518) > $(BUILD)/loops_seeds/seed_12.log 2>&1; \
 	$(PYTHON) dv/loops/acq_seeds.py $(BUILD)/loops_seeds/seed_*.log
+
+.PHONY: loops-lock-noise
+loops-lock-noise:
+	$(PYTHON) dv/loops/lock_noise.py
