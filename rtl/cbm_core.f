@@ -28,6 +28,9 @@ demod/cbm_sincos.sv
 demod/cbm_mixer.sv
 demod/cbm_mf.sv
 demod/cbm_timing.sv
+demod/cbm_carrier_detect.sv
+demod/cbm_carrier_lock.sv
+demod/cbm_carrier_loop.sv
 demod/cbm_carrier.sv
 demod/cbm_framesync.sv
 time/cbm_toa.sv

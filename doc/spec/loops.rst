@@ -6,7 +6,10 @@ output at two points per symbol with a cubic Farrow interpolator, schedules the 
 with a per-channel position register, and steers that register with a Gardner detector
 and a proportional-integral loop. Carrier recovery (``cbm_carrier``) takes the on-time
 interpolants, runs a Costas loop with a frequency-locked aid and an optional third
-integrator, and returns frequency and phase corrections to the channel's mixer. Both
+integrator, and returns frequency and phase corrections to the channel's mixer. Its
+detectors with their normalization and the output token (``cbm_carrier_detect``), the lock
+detector with the restart (``cbm_carrier_lock``) and the loop filter
+(``cbm_carrier_loop``) are modules of their own under ``cbm_carrier``. Both
 units keep their state in per-channel arrays, act only on the first cycle of a token
 (``slot`` = 1), and never stall. The second cycle of a slot passes through with its
 header and ``strobe`` = 0.

@@ -3,6 +3,9 @@ rtl/common/cbm_pkg.sv
 rtl/demod/cbm_norm_pkg.sv
 rtl/common/cbm_add_pipe.sv
 rtl/demod/cbm_timing.sv
+rtl/demod/cbm_carrier_detect.sv
+rtl/demod/cbm_carrier_lock.sv
+rtl/demod/cbm_carrier_loop.sv
 rtl/demod/cbm_carrier.sv
 dv/common/cbm_tb_checker.sv
 dv/kill/tb_carrier_kill.sv

@@ -282,7 +282,7 @@ module tb_carrier_kill
 
       e = expected.pop_front();
       freq = longint'($signed(corr[0].freq));
-      rtl_level = longint'($signed(u_carrier.lock_avg_q[0])) >>> 6;
+      rtl_level = longint'($signed(u_carrier.u_lock.lock_avg_q[0])) >>> 6;
       step = freq - last_freq;
       step_expected = (e.f_expected >>> 16) - (e.f_before >>> 16);
       step_full = (e.f_full >>> 16) - (e.f_before >>> 16);

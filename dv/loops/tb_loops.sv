@@ -487,9 +487,9 @@ module tb_loops;
         phase_error = model[c].residual_phase(position);
         if (trace_fd != 0 && symbol_count[c] < TraceSymbols)
           $fdisplay(trace_fd, "%0d %0d %0d %0d %0.5f %0.5f %0.1f %0d", c, symbol_count[c],
-                    interp.sym_lock, u_carrier.car_lock_q[c], timing_error, phase_error,
+                    interp.sym_lock, u_carrier.u_lock.car_lock_q[c], timing_error, phase_error,
                     real'(corr[c].freq) / 4294967296.0 * loops_channel::SampleRate
-                    - model[c].frequency_now(), u_carrier.lock_avg_q[c] >>> 6);
+                    - model[c].frequency_now(), u_carrier.u_lock.lock_avg_q[c] >>> 6);
         symbol_index = longint'($floor(symbol_phase + 0.5));
         if (locked[c] && symbol_index >= 0) begin
           agree = (interp.sample.re >= 0) == (model[c].symbol(int'(symbol_index)) > 0);

@@ -34,7 +34,7 @@
               && int'(g_agent[0].g_dut.u_dut.u_carrier.token_q[2].channel) == c)) continue;
         value_hz = (onset_freq == "carrier")
             ? scenario.carrier_of[c].carrier_hz - real'(scenario.bin_of[c]) * BinSpacing : 0.0;
-        g_agent[0].g_dut.u_dut.u_carrier.freq_q[c] = 48'(longint'(value_hz / BinRate * ProbeLoopScale));
+        g_agent[0].g_dut.u_dut.u_carrier.u_loop.freq_q[c] = 48'(longint'(value_hz / BinRate * ProbeLoopScale));
         model.channels[c].freq = value_hz / BinRate;
         onset_freq_done[c] = 1'b1;
         $display("PROBE ch%0d onset_freq %.1f kHz at symbol %.1f", c, value_hz / 1.0e3,
@@ -65,15 +65,15 @@
         if (!probe_seen_onset[c] && probe_onset_ns[c] == 0.0)
           probe_onset_ns[c] = scenario.onset_tb_ns(scenario.carrier_of[c]);
 
-        car[0] = g_agent[0].g_dut.u_dut.u_carrier.car_lock_q[c];
+        car[0] = g_agent[0].g_dut.u_dut.u_carrier.u_lock.car_lock_q[c];
         sym[0] = g_agent[0].g_dut.u_dut.u_timing.sym_lock_q[c];
-        f[0] = real'($signed(g_agent[0].g_dut.u_dut.u_carrier.freq_q[c])) / ProbeLoopScale * BinRate;
+        f[0] = real'($signed(g_agent[0].g_dut.u_dut.u_carrier.u_loop.freq_q[c])) / ProbeLoopScale * BinRate;
         car[1] = model.channels[c].car_lock;
         sym[1] = model.channels[c].sym_lock;
         f[1] = model.channels[c].freq * BinRate;
 
         // the model clears its loop when the unlocked count wraps from 1023
-        restart[0] = g_agent[0].g_dut.u_dut.u_carrier.c8_restart_q
+        restart[0] = g_agent[0].g_dut.u_dut.u_carrier.u_lock.c8_restart_q
             && int'(g_agent[0].g_dut.u_dut.u_carrier.token_q[8].channel) == c;
         restart[1] = probe_unlocked[c] == 1023 && model.channels[c].unlocked == 0 && !probe_car[1][c];
         probe_unlocked[c] = model.channels[c].unlocked;

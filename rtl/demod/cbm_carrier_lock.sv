@@ -1,0 +1,184 @@
+module cbm_carrier_lock
+  import cbm_pkg::*;
+#(
+    parameter int unsigned NumChannels = MaxChannels,
+    parameter int unsigned IndexW = 3,
+    parameter int unsigned NormW = 16,
+    parameter int unsigned LockLevelW = NormW + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input chan_cfg_t cfg_i[NumChannels],
+
+    input logic active_i[1:13],
+    input logic reset_i[1:13],
+    input logic [IndexW-1:0] index_i[1:13],
+
+    input logic update_i,
+    input logic signed [NormW-1:0] balance_i,
+
+    output logic [NumChannels-1:0] car_lock_o,
+    output logic restart_o,
+    output logic lock_o,
+    output logic signed [LockLevelW-1:0] level_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned LockFracW = 6;
+  localparam int unsigned LockAvgW = NormW + LockFracW + 1;
+  localparam int unsigned RestartStrobes = 1024;
+  localparam int unsigned MissW = $clog2(RestartStrobes);
+
+  typedef logic [IndexW-1:0] index_t;
+
+  typedef struct packed {
+    logic [LockThreshW-1:0] lock_on;
+    logic [LockThreshW-1:0] lock_off;
+  } lock_cfg_t;
+
+  // stage flags from the unit's pipeline
+  logic   active_c[1:13];
+  logic   reset_c [1:13];
+  index_t index_c [1:13];
+
+  assign active_c = active_i;
+  assign reset_c  = reset_i;
+  assign index_c  = index_i;
+
+  // per-channel state
+  logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
+  logic car_lock_q[NumChannels];
+  logic [MissW-1:0] miss_q[NumChannels];
+
+  // thresholds of the channel, read a stage ahead of use
+  lock_cfg_t c7_cfg_q;
+  lock_cfg_t c8_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c7_cfg_q <= '0;
+      c8_cfg_q <= '0;
+    end else begin
+      c7_cfg_q <= '{
+          lock_on: cfg_i[index_c[6]].car_lock_on,
+          lock_off: cfg_i[index_c[6]].car_lock_off
+      };
+      c8_cfg_q <= c7_cfg_q;
+    end
+  end
+
+  // lock average
+  logic c7_update_q;
+  logic signed [NormW-1:0] c7_balance_q;
+  logic signed [LockAvgW-1:0] c7_lock_avg;
+  logic signed [LockAvgW-1:0] c7_lock_avg_next;
+
+  assign c7_update_q = update_i;
+  assign c7_balance_q = balance_i;
+  assign c7_lock_avg = reset_c[7] ? '0 : lock_avg_q[index_c[7]];
+  assign c7_lock_avg_next = c7_update_q
+      ? c7_lock_avg + LockAvgW'(c7_balance_q) - (c7_lock_avg >>> LockFracW)
+      : c7_lock_avg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
+    end else if (active_c[7]) begin
+      lock_avg_q[index_c[7]] <= c7_lock_avg_next;
+    end
+  end
+
+  // restart after a long absence of carrier lock
+  // without a signal the frequency-locked aid walks the frequency integrator out of its
+  // pull-in range within a few thousand symbols, so the loop is cleared instead
+  logic [MissW-1:0] c7_miss;
+  logic c7_car_lock;
+  logic [MissW-1:0] c8_miss_q;
+  logic c8_restart_q;
+
+  assign c7_miss = reset_c[7] ? '0 : miss_q[index_c[7]];
+  assign c7_car_lock = !reset_c[7] && car_lock_q[index_c[7]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c8_miss_q <= '0;
+      c8_restart_q <= 1'b0;
+    end else begin
+      c8_miss_q <= c7_miss;
+      c8_restart_q <= c7_update_q && !c7_car_lock && (c7_miss == MissW'(RestartStrobes - 1));
+    end
+  end
+
+  logic c8_update_q;
+  logic signed [LockAvgW-1:0] c8_lock_avg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c8_update_q   <= 1'b0;
+      c8_lock_avg_q <= '0;
+    end else begin
+      c8_update_q   <= c7_update_q;
+      c8_lock_avg_q <= c7_lock_avg_next;
+    end
+  end
+
+  // carrier lock with hysteresis
+  logic signed [LockAvgW-LockFracW-1:0] c8_lock_level;
+  logic c8_car_lock;
+  logic c8_car_lock_next;
+
+  assign c8_lock_level = (LockAvgW - LockFracW)'(c8_lock_avg_q >>> LockFracW);
+  assign c8_car_lock   = !reset_c[8] && car_lock_q[index_c[8]];
+
+  always_comb begin
+    c8_car_lock_next = c8_car_lock;
+    if (c8_update_q) begin
+      if (!c8_car_lock && c8_lock_level > $signed({1'b0, c8_cfg_q.lock_on}))
+        c8_car_lock_next = 1'b1;
+      else if (c8_car_lock && c8_lock_level < $signed({1'b0, c8_cfg_q.lock_off}))
+        c8_car_lock_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) car_lock_q[c] <= 1'b0;
+    end else if (active_c[8]) begin
+      car_lock_q[index_c[8]] <= c8_car_lock_next;
+    end
+  end
+
+  logic [MissW-1:0] c8_miss_next;
+
+  always_comb begin
+    c8_miss_next = c8_miss_q;
+    if (c8_update_q) c8_miss_next = (c8_car_lock || c8_restart_q) ? '0 : c8_miss_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) miss_q[c] <= '0;
+    end else if (active_c[8]) begin
+      miss_q[index_c[8]] <= c8_miss_next;
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_lock_out
+    assign car_lock_o[c] = car_lock_q[c];
+  end
+
+  assign restart_o = c8_restart_q;
+  assign lock_o = c8_car_lock;
+  assign level_o = c8_lock_level;
+
+  // assertions
+  `CBM_ASSERT(a_restart_unlocked, c8_restart_q |-> c8_update_q && !c8_car_lock, clk_i, rst_ni)
+  `CBM_ASSERT(a_lock_changes_on_update, c8_car_lock_next != c8_car_lock |-> c8_update_q, clk_i,
+              rst_ni)
+  `CBM_ASSERT_NEVER(a_miss_while_locked, c8_update_q && c8_car_lock && c8_miss_next != '0, clk_i,
+                    rst_ni)
+  `CBM_COVER(c_restart, c8_restart_q, clk_i, rst_ni)
+
+endmodule
