@@ -115,6 +115,7 @@ module tb_carrier_kill
 
   longint model_pf;
   longint model_lf;
+  longint model_fl;
   longint model_f;
   longint model_d;
   longint model_prev_i;
@@ -146,6 +147,7 @@ module tb_carrier_kill
   task automatic model_clear();
     model_pf = 0;
     model_lf = 0;
+    model_fl = 0;
     model_f = 0;
     model_d = 0;
     model_prev_i = 0;
@@ -169,6 +171,7 @@ module tb_carrier_kill
     longint cross_term;
     longint dot_term;
     longint level;
+    bit step;
     bit restart;
     bit near;
     longint aid_full;
@@ -194,12 +197,14 @@ module tb_carrier_kill
       ef = norm((dot_term < 0) ? -cross_term : cross_term, exponent, recip);
       eb = norm(i * i - q * q, exponent, recip);
 
-      model_lf = model_lf + eb - (model_lf >>> 6);
-      level = model_lf >>> 6;
+      model_lf = model_lf + eb - (model_lf >>> 7);
+      level = model_lf >>> 7;
       level_still = (level == model_level) ? level_still + 1 : 0;
       model_level = level;
 
-      restart = !model_car_lock && model_miss == RestartStrobes - 1;
+      step = !model_car_lock && 2 * top > 5 * (model_fl >> 8);
+      restart = !model_car_lock && (step || model_miss == RestartStrobes - 1);
+      model_fl = step ? 512 * top : model_fl + i * i + q * q - (model_fl >> 8);
       model_miss = (model_car_lock || restart) ? 0 : model_miss + 1;
       e.f_before = model_f;
       if (restart) begin
@@ -282,7 +287,7 @@ module tb_carrier_kill
 
       e = expected.pop_front();
       freq = longint'($signed(corr[0].freq));
-      rtl_level = longint'($signed(u_carrier.u_lock.lock_avg_q[0])) >>> 6;
+      rtl_level = longint'($signed(u_carrier.u_lock.lock_avg_q[0])) >>> 7;
       step = freq - last_freq;
       step_expected = (e.f_expected >>> 16) - (e.f_before >>> 16);
       step_full = (e.f_full >>> 16) - (e.f_before >>> 16);
@@ -348,8 +353,9 @@ module tb_carrier_kill
     int jump_at;
 
     // noise alone, so carrier lock never comes and the loop restarts every 1024 ready strobes
+    // after the power step of the first one
     frame = ResetFrame;
-    while (on_time_count < WarmStrobes + Restarts * RestartStrobes + 8
+    while (on_time_count < WarmStrobes + Restarts * RestartStrobes + 9
            && cycle < Watchdog) begin
       drive_frame(frame, ResetFrame, 1'b0, 0, 0);
       frame++;
@@ -361,10 +367,10 @@ module tb_carrier_kill
           "only %0d ready strobes", freq_after.size()));
 
     // the restart clears F before its strobe's own update, the largest step of its stretch
-    for (int r = 1; r <= Restarts && freq_after.size() >= r * RestartStrobes; r++) begin
+    for (int r = 1; r <= Restarts && freq_after.size() >= r * RestartStrobes + 1; r++) begin
       jump_max = -1;
       jump_at = -1;
-      for (int k = (r - 1) * RestartStrobes + 1; k < r * RestartStrobes + 8 && k < freq_after.size(); k++) begin
+      for (int k = (r - 1) * RestartStrobes + 2; k < r * RestartStrobes + 9 && k < freq_after.size(); k++) begin
         longint jump;
         jump = freq_after[k] - freq_after[k-1];
         if (jump < 0) jump = -jump;
@@ -375,8 +381,8 @@ module tb_carrier_kill
       end
       $display("restart %0d: largest step %0d at ready strobe %0d, after it %0d", r, jump_max,
                jump_at, freq_after[jump_at-1]);
-      check(jump_at == r * RestartStrobes, $sformatf(
-            "restart %0d at ready strobe %0d, expected %0d", r, jump_at, r * RestartStrobes));
+      check(jump_at == r * RestartStrobes + 1, $sformatf(
+            "restart %0d at ready strobe %0d, expected %0d", r, jump_at, r * RestartStrobes + 1));
     end
   endtask
 

@@ -57,6 +57,8 @@ module cbm_carrier
   logic signed [NormW-1:0] c7_phase_error;
   logic signed [NormW-1:0] c7_balance;
   logic signed [NormW-1:0] c8_freq_error;
+  logic [2*DemodW:0] c4_power;
+  logic [2*DemodW:0] c4_power_mean;
 
   cbm_carrier_detect #(
       .NumChannels(NumChannels),
@@ -78,10 +80,12 @@ module cbm_carrier
       .update_o(c7_update),
       .phase_error_o(c7_phase_error),
       .balance_o(c7_balance),
-      .freq_error_o(c8_freq_error)
+      .freq_error_o(c8_freq_error),
+      .power_o(c4_power),
+      .power_mean_o(c4_power_mean)
   );
 
-  // carrier lock and restart
+  // carrier lock, signal presence and restart
   logic c8_restart;
   logic c8_car_lock;
   logic signed [LockLevelW-1:0] c8_lock_level;
@@ -100,6 +104,8 @@ module cbm_carrier
       .index_i(index_c),
       .update_i(c7_update),
       .balance_i(c7_balance),
+      .power_i(c4_power),
+      .power_mean_i(c4_power_mean),
       .car_lock_o(car_lock),
       .restart_o(c8_restart),
       .lock_o(c8_car_lock),

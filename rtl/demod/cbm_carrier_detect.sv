@@ -23,7 +23,9 @@ module cbm_carrier_detect
     output logic update_o,
     output logic signed [NormW-1:0] phase_error_o,
     output logic signed [NormW-1:0] balance_o,
-    output logic signed [NormW-1:0] freq_error_o
+    output logic signed [NormW-1:0] freq_error_o,
+    output logic [2*DemodW:0] power_o,
+    output logic [2*DemodW:0] power_mean_o
 );
 
   `include "cbm_assert.svh"
@@ -408,6 +410,8 @@ module cbm_carrier_detect
     end
   end
 
+  assign power_o = c4_power_q;
+  assign power_mean_o = SumW'(c4_power_avg >> PowerFracW);
   assign update_o = c7_update_q;
   assign phase_error_o = c7_phase_error_q;
   assign balance_o = c7_balance_q;

@@ -17,6 +17,8 @@ module cbm_carrier_lock
 
     input logic update_i,
     input logic signed [NormW-1:0] balance_i,
+    input logic [2*DemodW:0] power_i,
+    input logic [2*DemodW:0] power_mean_i,
 
     output logic [NumChannels-1:0] car_lock_o,
     output logic restart_o,
@@ -26,7 +28,11 @@ module cbm_carrier_lock
 
   `include "cbm_assert.svh"
 
-  localparam int unsigned LockFracW = 6;
+  localparam int unsigned LockFracW = 7;
+  localparam int unsigned PowerSumW = 2 * DemodW + 1;
+  localparam int unsigned FloorFracW = 8;
+  localparam int unsigned FloorW = PowerSumW + FloorFracW + 1;
+  localparam int unsigned StepW = PowerSumW + 4;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
   localparam int unsigned RestartStrobes = 1024;
   localparam int unsigned MissW = $clog2(RestartStrobes);
@@ -51,6 +57,7 @@ module cbm_carrier_lock
   logic signed [LockAvgW-1:0] lock_avg_q[NumChannels];
   logic car_lock_q[NumChannels];
   logic [MissW-1:0] miss_q[NumChannels];
+  logic [FloorW-1:0] floor_q[NumChannels];
 
   // thresholds of the channel, read a stage ahead of use
   lock_cfg_t c7_cfg_q;
@@ -90,6 +97,63 @@ module cbm_carrier_lock
     end
   end
 
+  // power floor, read at c6 and written back at c8
+  logic [PowerSumW-1:0] c5_power_q;
+  logic [PowerSumW-1:0] c5_mean_q;
+  logic [PowerSumW-1:0] c6_power_q;
+  logic [PowerSumW-1:0] c6_mean_q;
+  logic [FloorW-1:0] c6_floor;
+  logic [PowerSumW-1:0] c7_power_q;
+  logic [StepW-1:0] c7_twice_mean_q;
+  logic [StepW-1:0] c7_base_q;
+  logic [FloorW-1:0] c7_floor_q;
+
+  assign c6_floor = reset_c[6] ? '0 : floor_q[index_c[6]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c5_power_q <= '0;
+      c5_mean_q <= '0;
+      c6_power_q <= '0;
+      c6_mean_q <= '0;
+      c7_power_q <= '0;
+      c7_twice_mean_q <= '0;
+      c7_base_q <= '0;
+      c7_floor_q <= '0;
+    end else begin
+      c5_power_q <= power_i;
+      c5_mean_q <= power_mean_i;
+      c6_power_q <= c5_power_q;
+      c6_mean_q <= c5_mean_q;
+      c7_power_q <= c6_power_q;
+      c7_twice_mean_q <= StepW'(c6_mean_q) << 1;
+      c7_base_q <= StepW'(c6_floor >> FloorFracW) * StepW'(5);
+      c7_floor_q <= c6_floor;
+    end
+  end
+
+  // a power step of 2.5 times the floor while unlocked clears the loop
+  logic c7_step;
+
+  assign c7_step = c7_twice_mean_q > c7_base_q;
+
+  logic c8_step_q;
+  logic [FloorW-1:0] c8_floor_seed_q;
+  logic [FloorW-1:0] c8_floor_decay_q;
+  logic [FloorW-1:0] c8_floor_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c8_floor_seed_q <= '0;
+      c8_floor_decay_q <= '0;
+      c8_floor_keep_q <= '0;
+    end else begin
+      c8_floor_seed_q <= FloorW'(c7_twice_mean_q) << FloorFracW;
+      c8_floor_decay_q <= c7_floor_q + FloorW'(c7_power_q) - (c7_floor_q >> FloorFracW);
+      c8_floor_keep_q <= c7_floor_q;
+    end
+  end
+
   // restart after a long absence of carrier lock
   // without a signal the frequency-locked aid walks the frequency integrator out of its
   // pull-in range within a few thousand symbols, so the loop is cleared instead
@@ -104,10 +168,13 @@ module cbm_carrier_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c8_miss_q <= '0;
+      c8_step_q <= 1'b0;
       c8_restart_q <= 1'b0;
     end else begin
       c8_miss_q <= c7_miss;
-      c8_restart_q <= c7_update_q && !c7_car_lock && (c7_miss == MissW'(RestartStrobes - 1));
+      c8_step_q <= c7_update_q && !c7_car_lock && c7_step;
+      c8_restart_q <= c7_update_q && !c7_car_lock
+          && (c7_step || c7_miss == MissW'(RestartStrobes - 1));
     end
   end
 
@@ -165,6 +232,21 @@ module cbm_carrier_lock
     end
   end
 
+  logic [FloorW-1:0] c8_floor_next;
+
+  always_comb begin
+    c8_floor_next = c8_floor_keep_q;
+    if (c8_update_q) c8_floor_next = c8_step_q ? c8_floor_seed_q : c8_floor_decay_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) floor_q[c] <= '0;
+    end else if (active_c[8]) begin
+      floor_q[index_c[8]] <= c8_floor_next;
+    end
+  end
+
   for (genvar c = 0; c < NumChannels; c++) begin : gen_lock_out
     assign car_lock_o[c] = car_lock_q[c];
   end
@@ -179,6 +261,8 @@ module cbm_carrier_lock
               rst_ni)
   `CBM_ASSERT_NEVER(a_miss_while_locked, c8_update_q && c8_car_lock && c8_miss_next != '0, clk_i,
                     rst_ni)
-  `CBM_COVER(c_restart, c8_restart_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_step_clears, c8_step_q |-> c8_restart_q, clk_i, rst_ni)
+  `CBM_COVER(c_restart, c8_restart_q && !c8_step_q, clk_i, rst_ni)
+  `CBM_COVER(c_step_while_running, c8_step_q && c8_floor_keep_q != '0, clk_i, rst_ni)
 
 endmodule
