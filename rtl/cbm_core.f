@@ -4,6 +4,7 @@ chz/cbm_chz_pkg.sv
 chz/cbm_chz_twiddle_pkg.sv
 demod/cbm_sincos_pkg.sv
 demod/cbm_norm_pkg.sv
+demod/cbm_timing_pkg.sv
 time/cbm_nco_pkg.sv
 regs/cbm_regs_map_pkg.sv
 common/cbm_rst_sync.sv
@@ -27,6 +28,10 @@ demod/cbm_seq.sv
 demod/cbm_sincos.sv
 demod/cbm_mixer.sv
 demod/cbm_mf.sv
+demod/cbm_timing_interp.sv
+demod/cbm_timing_detector.sv
+demod/cbm_timing_lock.sv
+demod/cbm_timing_filter.sv
 demod/cbm_timing.sv
 demod/cbm_carrier.sv
 demod/cbm_framesync.sv

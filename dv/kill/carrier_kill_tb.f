@@ -1,7 +1,12 @@
 +incdir+rtl/common
 rtl/common/cbm_pkg.sv
 rtl/demod/cbm_norm_pkg.sv
+rtl/demod/cbm_timing_pkg.sv
 rtl/common/cbm_add_pipe.sv
+rtl/demod/cbm_timing_interp.sv
+rtl/demod/cbm_timing_detector.sv
+rtl/demod/cbm_timing_lock.sv
+rtl/demod/cbm_timing_filter.sv
 rtl/demod/cbm_timing.sv
 rtl/demod/cbm_carrier.sv
 dv/common/cbm_tb_checker.sv

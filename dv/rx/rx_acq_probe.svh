@@ -66,7 +66,7 @@
           probe_onset_ns[c] = scenario.onset_tb_ns(scenario.carrier_of[c]);
 
         car[0] = g_agent[0].g_dut.u_dut.u_carrier.car_lock_q[c];
-        sym[0] = g_agent[0].g_dut.u_dut.u_timing.sym_lock_q[c];
+        sym[0] = g_agent[0].g_dut.u_dut.u_timing.u_lock.sym_lock_q[c];
         f[0] = real'($signed(g_agent[0].g_dut.u_dut.u_carrier.freq_q[c])) / ProbeLoopScale * BinRate;
         car[1] = model.channels[c].car_lock;
         sym[1] = model.channels[c].sym_lock;
