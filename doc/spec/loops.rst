@@ -113,11 +113,14 @@ scale S from ``Pf`` before the strobe's own update.
      E = floor(log2(floor(Pf / 16))), or 0 when floor(Pf / 16) = 0
      i = floor(Pf / 2^E) mod 16            the four bits below the leading one
      R = round(256 / (1 + (i + 0.5) / 16))
-   norm(v) = sat16(floor(v * R * 2^12 / 2^(E + 8)))
+   norm(v) = sat16(floor((v * R * 2^12 + 2^(E + 7)) / 2^(E + 8)))
 
 The table R holds 248, 234, 221, 210, 200, 191, 182, 174, 167, 161, 155, 149, 144, 139,
-134 and 130 for i = 0 to 15. The result of ``norm`` is signed Q3.12, and a detector output
-equal to the average power reads 4096 within 3.2%.
+134 and 130 for i = 0 to 15. The result of ``norm`` is signed Q3.12, rounded to the nearest
+value with halves rounded up, and a detector output equal to the average power reads 4096
+within 3.2%. Rounding down instead would bias every normalized output by half an LSB. The
+timing loop settles where its mean error cancels such a bias, which offsets the lock
+point by an amount that grows as noise lowers the detector's gain.
 
 Carrier recovery normalizes with the S of the same strobe. Timing recovery keeps S per
 channel and normalizes with the S of the channel's previous on-time strobe, which is
