@@ -53,6 +53,26 @@ package cbm_norm_pkg;
     return scale;
   endfunction
 
+  // normalized detector output, signed Q3.12
+  localparam int unsigned NormW = 16;
+  localparam int unsigned NormFracW = 12;
+
+  // v * 2^12 / 2^(E + 8) for a product v of a detector output and the reciprocal, rounded
+  // to nearest with halves up and saturated
+  // The product is shifted to one bit below the result and limited before the half is
+  // added, so that the rounding adder is only 18 bits wide. The upper limit is one below
+  // the largest even value so that the rounded result still fits.
+  function automatic logic signed [NormW-1:0] normalize(input logic signed [63:0] product,
+                                                        input logic [NormExpW-1:0] exponent);
+    logic signed [63:0] halves;
+    logic signed [NormW+1:0] limited;
+    halves = (product <<< NormFracW) >>> (32'(exponent) + RecipFracW - 1);
+    if (halves > 64'sd65534) limited = (NormW + 2)'(65534);
+    else if (halves < -64'sd65536) limited = -(NormW + 2)'(65536);
+    else limited = halves[NormW+1:0];
+    return NormW'((limited + (NormW + 2)'(1)) >>> 1);
+  endfunction
+
   // soft symbol level, a slower average of the same power
   localparam int unsigned LevelFracW = 6;
   localparam int unsigned LevelAvgW = 2 * DemodW + 1 + LevelFracW;

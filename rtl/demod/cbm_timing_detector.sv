@@ -34,24 +34,10 @@ module cbm_timing_detector
   localparam int unsigned PowerSumW = SquareW + 1;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
-  localparam int unsigned NormFracW = 12;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic signed [SampleW-1:0] sample_t;
-
-  function automatic logic signed [NormW-1:0] sat_norm(input logic signed [63:0] v);
-    if (v > 64'sd32767) return 16'sh7fff;
-    if (v < -64'sd32768) return 16'sh8000;
-    return v[NormW-1:0];
-  endfunction
-
-  function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
-                                                        input logic [NormExpW-1:0] exponent);
-    logic signed [63:0] wide;
-    wide = 64'(v) <<< NormFracW;
-    return sat_norm(wide >>> (32'(exponent) + RecipFracW));
-  endfunction
 
   function automatic logic active(input logic slot, input channel_t channel);
     return slot && (32'(channel) < NumChannels);
@@ -355,7 +341,7 @@ module cbm_timing_detector
     end else begin
       s16_update_q <= s15_update_q;
       s16_eye_update_q <= s15_eye_update_q;
-      s16_error_q <= normalize(s15_shared_q, s15_scale_q.exponent);
+      s16_error_q <= normalize(64'(s15_shared_q), s15_scale_q.exponent);
       s16_exp_q <= s15_scale_q.exponent;
     end
   end
@@ -370,7 +356,7 @@ module cbm_timing_detector
       s17_update_q <= s16_update_q;
       s17_eye_update_q <= s16_eye_update_q;
       s17_error_q <= s16_error_q;
-      s17_eye_q <= normalize(s15_shared_q, s16_exp_q);
+      s17_eye_q <= normalize(64'(s15_shared_q), s16_exp_q);
     end
   end
 

@@ -1,5 +1,6 @@
 module cbm_timing_filter
   import cbm_pkg::*;
+  import cbm_norm_pkg::*;
   import cbm_timing_pkg::*;
 #(
     parameter int unsigned NumChannels = MaxChannels

@@ -5,9 +5,6 @@ package cbm_timing_pkg;
   localparam int unsigned CorrW = 42;
   localparam int unsigned CorrFracW = 40;
 
-  // normalized detector outputs
-  localparam int unsigned NormW = 16;
-
   // header carried with a slot past the interpolator
   typedef struct packed {
     logic slot;
