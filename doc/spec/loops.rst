@@ -139,6 +139,29 @@ the matched filter fills and the average settles.
 Timing recovery
 ^^^^^^^^^^^^^^^
 
+``cbm_timing`` contains four modules, each in its own file, that pass a token's header
+along the unit's single pipeline. The stages named sN in the RTL are valid N cycles after
+``mf_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+     - Contents
+   * - ``cbm_timing_interp``
+     - 1 to 11
+     - schedule, Farrow interpolator and output token
+   * - ``cbm_timing_detector``
+     - 10 to 17
+     - Gardner detector, power average, eye metric and their normalization
+   * - ``cbm_timing_lock``
+     - 16 to 18
+     - symbol lock average and flag
+   * - ``cbm_timing_filter``
+     - 15 to 23
+     - gain products, integrator and correction
+
 Schedule
 """"""""
 
