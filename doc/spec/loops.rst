@@ -314,7 +314,7 @@ own lock update and ``level`` the carrier lock level after it:
 
    near = level > floor(car_lock_off / 2)
    D    = third_enable ? sat48(D + gain(ep, cr_k3)) : 0
-   fll  = (fll_enable && !car_lock) ? gain(ef, cr_kf, near ? -1 : 0) : 0
+   fll  = (fll_enable && !car_lock) ? gain(ef, cr_kf, near ? -1 : 1) : 0
    F    = sat48(F + gain(ep, cr_ki) + fll + D)
    Ph   = (Ph + gain(ep, cr_kp)) mod 2^40
 
@@ -323,13 +323,15 @@ own lock update and ``level`` the carrier lock level after it:
 is held at zero. The frequency-locked aid runs only until carrier lock, so that its noise
 does not reach the tracking loop.
 
-The aid runs at half the ``cr_kf`` gain once the lock level has passed half of
-``car_lock_off``. At 6 dB the normalized frequency error often reaches several units on a
-single symbol. At the full gain near lock such a symbol moved ``F`` by tens of kHz within
-a few symbols, while the proportional path kept the phase error small. Carrier lock could
-then be declared with ``F`` far from the carrier, and lost again once the aid stopped. The
-lower gain near lock lets the integral path bring ``F`` to the carrier before lock is
-declared.
+The aid runs at twice the ``cr_kf`` gain far from lock and at half of it once the lock
+level has passed half of ``car_lock_off``. At 6 dB the normalized frequency error often
+reaches several units on a single symbol. At the full gain near lock such a symbol moved
+``F`` by tens of kHz within a few symbols, while the proportional path kept the phase error
+small. Carrier lock could then be declared with ``F`` far from the carrier, and lost again
+once the aid stopped. The lower gain near lock lets the integral path bring ``F`` to the
+carrier before lock is declared. The higher gain far from lock shortens the pull-in, which
+the longer lock averages need. On noise alone it also walks ``F`` further, which the clear
+at a power step (below) removes at the carrier's onset.
 
 .. code-block:: text
 

@@ -102,7 +102,7 @@ module tb_carrier_kill
   endfunction
 
   function automatic longint norm(input longint v, input int exponent, input longint recip);
-    return sat((v * recip * 4096) >>> (exponent + 8), 16);
+    return sat((v * recip * 4096 + (longint'(1) <<< (exponent + 7))) >>> (exponent + 8), 16);
   endfunction
 
   function automatic longint gain(input longint x, input logic [15:0] word, input int bias);
@@ -214,7 +214,7 @@ module tb_carrier_kill
 
       near = level > (longint'(c.car_lock_off) >> 1);
       model_d = c.third_enable ? sat(model_d + gain(ep, c.cr_k3, 0), 48) : 0;
-      aid_full = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, 0) : 0;
+      aid_full = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, 1) : 0;
       aid_half = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, -1) : 0;
       base = model_f + gain(ep, c.cr_ki, 0) + model_d;
       model_f = sat(base + (near ? aid_half : aid_full), 48);
@@ -298,7 +298,7 @@ module tb_carrier_kill
       check(freq == (e.f_expected >>> 16), $sformatf(
             "strobe %0d (car_lock_off %0d, level %0d): frequency %0d, expected %0d with the %s aid",
             e.strobe, e.lock_off, e.level, freq, e.f_expected >>> 16,
-            e.near ? "half-gain" : "full-gain"));
+            e.near ? "half-gain" : "double-gain"));
 
       if (e.phase >= 0 && !e.restart) begin
         phase_strobes[e.phase]++;
@@ -306,7 +306,7 @@ module tb_carrier_kill
         phase_level[e.phase] = e.level;
         phase_step[e.phase] = '{step, step_full, step_half};
         check(step_full != step_half, $sformatf(
-              "strobe %0d: full and half gain give the same step %0d", e.strobe, step_full));
+              "strobe %0d: double and half gain give the same step %0d", e.strobe, step_full));
         check(e.level == held_level, $sformatf(
               "strobe %0d: lock level %0d moved from %0d", e.strobe, e.level, held_level));
         check(e.near == PhaseNear[e.phase], $sformatf(
@@ -316,7 +316,7 @@ module tb_carrier_kill
         if (step >= step_full - 1 && step <= step_full + 1) phase_full[e.phase]++;
         if (step >= step_half - 1 && step <= step_half + 1) phase_half[e.phase]++;
         if (step != step_expected && phase_strobes[e.phase] <= 2)
-          $display("strobe %0d: step %0d, expected %0d, full gain %0d, half gain %0d", e.strobe,
+          $display("strobe %0d: step %0d, expected %0d, double gain %0d, half gain %0d", e.strobe,
                    step, step_expected, step_full, step_half);
       end
       last_freq = freq;
@@ -421,10 +421,10 @@ module tb_carrier_kill
     check(premise_checked > 0, "no ready on-time interpolant");
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
     for (int p = 0; p < Phases; p++) begin
-      $write("car_lock_off %0d, half %0d, level %0d: %0d strobes, %0d at full gain, %0d at half",
+      $write("car_lock_off %0d, half %0d, level %0d: %0d strobes, %0d at double gain, %0d at half",
              phase_lock_off[p], phase_lock_off[p] >> 1, phase_level[p], phase_strobes[p],
              phase_full[p], phase_half[p]);
-      $display(", last step %0d against %0d at full gain and %0d at half", phase_step[p][0],
+      $display(", last step %0d against %0d at double gain and %0d at half", phase_step[p][0],
                phase_step[p][1], phase_step[p][2]);
       check(phase_strobes[p] >= PhaseStrobes, $sformatf(
             "car_lock_off step %0d ran %0d strobes", p, phase_strobes[p]));
@@ -434,7 +434,7 @@ module tb_carrier_kill
               phase_half[p], phase_strobes[p]));
       else
         check(phase_full[p] == phase_strobes[p], $sformatf(
-              "car_lock_off %0d: %0d of %0d strobes at full gain", phase_lock_off[p],
+              "car_lock_off %0d: %0d of %0d strobes at double gain", phase_lock_off[p],
               phase_full[p], phase_strobes[p]));
     end
   endtask

@@ -38,6 +38,6 @@ kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,23,+CASE=sof
 TESTS += kill_carrier_restart
 kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,1,)
 
-# lock level held at exactly half the lock-off threshold, where the aid keeps its full gain, and one above it, where the gain halves
+# lock level held at exactly half the lock-off threshold, where the aid runs at twice its gain, and one above it, where it runs at half
 TESTS += kill_carrier_near_lock
 kill_carrier_near_lock_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,2,+near_lock)

@@ -39,7 +39,7 @@ def scale(power_avg):
 
 
 def norm(value, exponent, recip):
-    return np.clip(((value * recip) << 12) >> (exponent + 8), -32768, 32767)
+    return np.clip((((value * recip) << 12) + (1 << (exponent + 7))) >> (exponent + 8), -32768, 32767)
 
 
 class Noise:

@@ -36,7 +36,6 @@ module cbm_carrier_detect
   localparam int unsigned MetricW = SumW + 2;
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
-  localparam int unsigned NormFracW = 12;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
   localparam int unsigned AmpProductW = SampleW + AmpW + 1;
   localparam int unsigned ScaledSymbolW = 16;
@@ -44,19 +43,6 @@ module cbm_carrier_detect
   localparam int unsigned ScaledSquareW = 2 * ScaledSymbolW;
 
   typedef logic [IndexW-1:0] index_t;
-
-  function automatic logic signed [NormW-1:0] sat_norm(input logic signed [63:0] v);
-    if (v > 64'sd32767) return 16'sh7fff;
-    if (v < -64'sd32768) return 16'sh8000;
-    return v[NormW-1:0];
-  endfunction
-
-  function automatic logic signed [NormW-1:0] normalize(input logic signed [ScaledW-1:0] v,
-                                                        input logic [NormExpW-1:0] exponent);
-    logic signed [63:0] wide;
-    wide = 64'(v) <<< NormFracW;
-    return sat_norm(wide >>> (32'(exponent) + RecipFracW));
-  endfunction
 
   function automatic logic signed [ScaledSymbolW-1:0] sat_scaled(
       input logic signed [AmpProductW-1:0] v);
@@ -404,9 +390,9 @@ module cbm_carrier_detect
     end else begin
       c7_update_q <= c6_update_q;
       c7_exp_q <= c6_exp_q;
-      c7_phase_error_q <= normalize(c6_shared_q, c6_exp_q);
-      c7_balance_q <= normalize(c6_balance_q, c6_exp_q);
-      c8_freq_error_q <= normalize(c6_shared_q, c7_exp_q);
+      c7_phase_error_q <= normalize(64'(c6_shared_q), c6_exp_q);
+      c7_balance_q <= normalize(64'(c6_balance_q), c6_exp_q);
+      c8_freq_error_q <= normalize(64'(c6_shared_q), c7_exp_q);
     end
   end
 

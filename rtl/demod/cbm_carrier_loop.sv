@@ -60,9 +60,10 @@ module cbm_carrier_loop
     return sat_loop(64'(v) <<< shift);
   endfunction
 
-  // the frequency-locked aid runs one shift slower near lock
+  // the frequency-locked aid runs one shift slower near lock and one faster far from it
   function automatic logic [ShiftW-1:0] aid_shift(input logic [ShiftW-1:0] shift, input logic near);
     if (near && shift != '0) return shift - 1'b1;
+    if (!near && shift != '1) return shift + 1'b1;
     return shift;
   endfunction
 

@@ -46,8 +46,8 @@ module cbm_timing_detector
   // per-channel state
   demod_sample_t last_on_q[NumChannels];
   demod_sample_t last_mid_q[NumChannels];
-  logic [PowerSumW-1:0] mid_power_q[NumChannels];
-  logic [PowerSumW-1:0] last_on_power_q[NumChannels];
+  logic signed [PowerSumW-1:0] mid_balance_q[NumChannels];
+  logic signed [PowerSumW-1:0] last_on_balance_q[NumChannels];
   logic [PowerAvgW-1:0] power_avg_q[NumChannels];
   norm_scale_t scale_q[NumChannels];
   logic [WarmupW-1:0] warmup_q[NumChannels];
@@ -73,6 +73,7 @@ module cbm_timing_detector
   logic signed [CrossW-1:0] s13_cross_re_q;
   logic signed [MetricW-1:0] s14_dot_q;
   logic [PowerSumW-1:0] s14_power_q;
+  logic signed [PowerSumW-1:0] s14_balance_q;
   logic signed [MetricW-1:0] s14_error_q;
   logic s15_update_q;
   logic s15_eye_update_q;
@@ -213,10 +214,12 @@ module cbm_timing_detector
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s14_power_q <= '0;
+      s14_balance_q <= '0;
       s14_error_q <= '0;
       s14_dot_q   <= '0;
     end else begin
       s14_power_q <= PowerSumW'(s13_square_re_q) + PowerSumW'(s13_square_q);
+      s14_balance_q <= PowerSumW'(s13_square_re_q) - PowerSumW'(s13_square_q);
       s14_error_q <= MetricW'(s13_cross_re_q) + MetricW'(s13_cross_q);
       s14_dot_q <= MetricW'(s13_dot_re_q) + MetricW'(s13_dot_q);
     end
@@ -232,8 +235,8 @@ module cbm_timing_detector
   logic [PowerAvgW-1:0] s14_power_decay_q;
   norm_scale_t s14_scale_q;
   logic [WarmupW-1:0] s14_warmup_q;
-  logic [PowerSumW-1:0] s14_mid_power_q;
-  logic [PowerSumW-1:0] s14_last_on_power_q;
+  logic signed [PowerSumW-1:0] s14_mid_balance_q;
+  logic signed [PowerSumW-1:0] s14_last_on_balance_q;
 
   assign s13_reset = active(header_q[13].slot, header_q[13].channel) && header_q[13].channel_reset;
   assign s13_index = index_t'(header_q[13].channel);
@@ -245,15 +248,15 @@ module cbm_timing_detector
       s14_power_decay_q <= '0;
       s14_scale_q <= '0;
       s14_warmup_q <= '0;
-      s14_mid_power_q <= '0;
-      s14_last_on_power_q <= '0;
+      s14_mid_balance_q <= '0;
+      s14_last_on_balance_q <= '0;
     end else begin
       s14_power_avg_q <= s13_reset ? '0 : s13_power_avg;
       s14_power_decay_q <= s13_reset ? '0 : s13_power_avg - (s13_power_avg >> PowerFracW);
       s14_scale_q <= s13_reset ? '0 : scale_q[s13_index];
       s14_warmup_q <= s13_reset ? '0 : warmup_q[s13_index];
-      s14_mid_power_q <= s13_reset ? '0 : mid_power_q[s13_index];
-      s14_last_on_power_q <= s13_reset ? '0 : last_on_power_q[s13_index];
+      s14_mid_balance_q <= s13_reset ? '0 : mid_balance_q[s13_index];
+      s14_last_on_balance_q <= s13_reset ? '0 : last_on_balance_q[s13_index];
     end
   end
 
@@ -265,9 +268,9 @@ module cbm_timing_detector
   logic [WarmupW-1:0] s14_warmup;
   logic s14_primed;
   logic s14_ready;
-  logic [PowerSumW-1:0] s14_mid_power;
-  logic [PowerSumW-1:0] s14_last_on_power;
-  logic [PowerSumW:0] s14_on_power_sum;
+  logic signed [PowerSumW-1:0] s14_mid_balance;
+  logic signed [PowerSumW-1:0] s14_last_on_balance;
+  logic signed [PowerSumW:0] s14_on_balance_sum;
   logic [PowerAvgW-1:0] s14_power_avg_next;
 
   assign s14_active = active(header_q[14].slot, header_q[14].channel);
@@ -278,9 +281,10 @@ module cbm_timing_detector
   assign s14_warmup = s14_warmup_q;
   assign s14_primed = (s14_warmup != '0);
   assign s14_ready = (s14_warmup == WarmupW'(WarmupStrobes));
-  assign s14_mid_power = s14_mid_power_q;
-  assign s14_last_on_power = s14_last_on_power_q;
-  assign s14_on_power_sum = (PowerSumW + 1)'(s14_last_on_power) + (PowerSumW + 1)'(s14_power_q);
+  assign s14_mid_balance = s14_mid_balance_q;
+  assign s14_last_on_balance = s14_last_on_balance_q;
+  assign s14_on_balance_sum = (PowerSumW + 1)'(s14_last_on_balance)
+      + (PowerSumW + 1)'(s14_balance_q);
   assign s14_power_avg_next = s14_primed
       ? s14_power_decay_q + PowerAvgW'(s14_power_q)
       : PowerAvgW'(s14_power_q) << PowerFracW;
@@ -294,15 +298,15 @@ module cbm_timing_detector
         power_avg_q[c] <= '0;
         scale_q[c] <= '0;
         warmup_q[c] <= '0;
-        mid_power_q[c] <= '0;
-        last_on_power_q[c] <= '0;
+        mid_balance_q[c] <= '0;
+        last_on_balance_q[c] <= '0;
       end
     end else if (s14_active) begin
       power_avg_q[s14_index] <= s14_on_time ? s14_power_avg_next : s14_power_avg;
       scale_q[s14_index] <= s14_on_time ? power_scale(s14_power_avg) : s14_scale_q;
       warmup_q[s14_index] <= (s14_on_time && !s14_ready) ? s14_warmup + 1'b1 : s14_warmup;
-      mid_power_q[s14_index] <= s14_mid ? s14_power_q : s14_mid_power;
-      last_on_power_q[s14_index] <= s14_on_time ? s14_power_q : s14_last_on_power;
+      mid_balance_q[s14_index] <= s14_mid ? s14_balance_q : s14_mid_balance;
+      last_on_balance_q[s14_index] <= s14_on_time ? s14_balance_q : s14_last_on_balance;
     end
   end
 
@@ -326,7 +330,7 @@ module cbm_timing_detector
       s15_update_q <= s14_on_time && s14_ready;
       s15_shared_q <= ScaledW'(s14_shared_metric) * ScaledW'($signed({1'b0, s14_shared_recip}));
       s15_eye_update_q <= s14_on_time && s14_ready && s14_dot_q[MetricW-1];
-      s15_eye_q <= MetricW'(s14_on_power_sum >> 1) - MetricW'(s14_mid_power);
+      s15_eye_q <= MetricW'(s14_on_balance_sum >>> 1) - MetricW'(s14_mid_balance);
       s15_scale_q <= s14_scale_q;
     end
   end

@@ -22,7 +22,7 @@ module cbm_timing_lock
   `include "cbm_assert.svh"
 
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
-  localparam int unsigned LockFracW = 5;
+  localparam int unsigned LockFracW = 6;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
 
   typedef logic [IndexW-1:0] index_t;
