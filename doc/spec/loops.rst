@@ -600,107 +600,107 @@ integrator. Each run checks, per channel:
      - Decision errors in the first 250 symbols after lock (of 1750)
      - Result
    * - ``loops_acq_0``
-     - 497
+     - 545
      - 7.72
-     - 0.0327
-     - 71
-     - 0.03
-     - 6
+     - 0.0347
+     - 161
+     - 0.18
+     - 8
      - pass
    * - ``loops_acq_1``
-     - 317
+     - 501
      - 7.95
-     - 0.0301
+     - 0.0302
      - 34
-     - -0.04
-     - 4
+     - -0.06
+     - 6
      - pass
    * - ``loops_acq_2``
-     - 312
+     - 402
      - 8.25
-     - 0.0269
+     - 0.0268
      - 84
-     - 0.56
-     - 4
+     - 0.61
+     - 6
      - pass
    * - ``loops_acq_3``
-     - 301
-     - 6.95
+     - 496
+     - 6.94
      - 0.0231
      - 63
-     - -0.02
-     - 4
+     - 0.06
+     - 8
      - pass
    * - ``loops_acq_4``
      - 411
      - 7.16
-     - 0.0380
-     - 58
-     - -0.41
-     - 7
+     - 0.0393
+     - 49
+     - -0.43
+     - 8
      - pass
    * - ``loops_acq_5``
-     - 335
+     - 518
      - 6.93
-     - 0.0258
-     - 55
-     - 0.33
-     - 4
+     - 0.0368
+     - 95
+     - 0.40
+     - 10
      - pass
    * - ``loops_acq_6``
-     - 337
+     - 490
      - 8.06
-     - 0.0226
+     - 0.0224
      - 42
-     - 0.39
+     - 0.41
      - 6
      - pass
    * - ``loops_acq_7``
-     - 327
+     - 440
      - 7.72
-     - 0.0317
+     - 0.0336
      - 26
-     - -0.36
-     - 8
-     - pass
-   * - ``loops_acq_level_low``
-     - 305
-     - 7.84
-     - 0.0290
-     - 47
-     - 0.54
+     - -0.31
      - 9
      - pass
+   * - ``loops_acq_level_low``
+     - 433
+     - 7.84
+     - 0.0291
+     - 47
+     - 0.57
+     - 10
+     - pass
    * - ``loops_acq_level_high``
-     - 545
-     - 7.45
-     - 0.0280
-     - 71
-     - 0.36
-     - 11
+     - 462
+     - 7.44
+     - 0.0343
+     - 40
+     - 0.30
+     - 10
      - pass
    * - ``loops_acq_level_m30``
-     - 355
+     - 513
      - 7.18
-     - 0.0324
+     - 0.0299
      - 34
      - -0.04
-     - 5
+     - 4
      - pass
    * - ``loops_acq_random_timing``
-     - 326
+     - 477
      - 7.68
-     - 0.0228
+     - 0.0227
      - 74
-     - 0.20
+     - 0.19
      - 5
      - pass
    * - ``loops_acq_random_carrier``
-     - 371
+     - 481
      - 7.82
      - 0.0208
      - 25
-     - 0.22
+     - 0.20
      - 7
      - pass
 
@@ -708,7 +708,7 @@ The testbench also counts decision errors on the interpolant's real part against
 symbols, taking the smaller of the two counts because the carrier phase is ambiguous by
 half a cycle. Over the seven channels of each run these were 0.26% to 0.43% from symbol
 700 on, against 0.23% for ideal BPSK at 6 dB. In the first 250 symbols after lock they
-were 0.23% to 0.63%, so the loops leave the first frames after lock with few more errors
+were 0.23% to 0.57%, so the loops leave the first frames after lock with few more errors
 than later ones.
 
 ``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the

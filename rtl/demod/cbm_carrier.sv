@@ -1,5 +1,6 @@
 module cbm_carrier
   import cbm_pkg::*;
+  import cbm_norm_pkg::*;
 #(
     parameter int unsigned NumChannels = MaxChannels
 ) (
@@ -18,8 +19,7 @@ module cbm_carrier
   `include "cbm_assert.svh"
 
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
-  localparam int unsigned NormW = 16;
-  localparam int unsigned LockLevelW = 17;
+  localparam int unsigned LockLevelW = NormW + 1;
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -62,8 +62,7 @@ module cbm_carrier
 
   cbm_carrier_detect #(
       .NumChannels(NumChannels),
-      .IndexW(IndexW),
-      .NormW(NormW)
+      .IndexW(IndexW)
   ) u_detect (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

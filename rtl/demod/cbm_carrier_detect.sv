@@ -3,8 +3,7 @@ module cbm_carrier_detect
   import cbm_norm_pkg::*;
 #(
     parameter int unsigned NumChannels = MaxChannels,
-    parameter int unsigned IndexW = 3,
-    parameter int unsigned NormW = 16
+    parameter int unsigned IndexW = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
