@@ -354,7 +354,9 @@ before the saturation of the register they feed. The timing correction keeps 2^-
 sample, 20 bits below the interval, so the smallest recommended integral step (a gain of
 1964 x 2^3 on one error LSB) is still represented. The carrier frequency integrator keeps
 16 bits below the mixer's 32-bit word and the phase accumulator 16 bits below the 24-bit
-correction, for the same reason. These accumulator widths were not swept.
+correction, for the same reason. The power floor of the carrier's presence test keeps eight
+fraction bits below the 37-bit on-time power, as its 256-strobe average needs, and its
+comparison with the short average is exact. These accumulator widths were not swept.
 
 Soft symbol scale
 -----------------

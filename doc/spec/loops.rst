@@ -713,9 +713,9 @@ than later ones.
 
 ``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the
 three level runs, and gives the mean and latest lock per rate over 62 channels at 1.25
-MBd, 93 at 2.5 MBd and 62 at 5 MBd. The second row below is the present design. The
-first is the design before the aid was geared down, and the last a variant that was not
-adopted, both run on the same seeds.
+MBd, 93 at 2.5 MBd and 62 at 5 MBd. The last row below is the present design. The rows
+above it were run on the same seeds with the earlier lock detectors, a 64-strobe carrier
+average and an eye of the magnitudes over 32 transitions, which set symbol lock on noise.
 
 .. list-table::
    :header-rows: 1
@@ -725,41 +725,53 @@ adopted, both run on the same seeds.
      - 2.5 MBd (symbols)
      - 5 MBd (symbols)
      - Failed runs
-   * - ``cr_kf`` until lock
+   * - ``cr_kf`` until lock, earlier detectors
      - 342, 602
      - 244, 416
      - 278, 566
      - 4
-   * - half ``cr_kf`` near lock
+   * - half ``cr_kf`` near lock, earlier detectors
      - 339, 545
      - 242, 408
      - 266, 538
      - 2
-   * - twice ``cr_kf`` far from lock, half near it
+   * - twice ``cr_kf`` far from lock, half near it, earlier detectors
      - 242, 373
      - 182, 354
      - 213, 422
      - 1
+   * - twice ``cr_kf`` far from lock, half near it
+     - 420, 598
+     - 293, 412
+     - 356, 908
+     - 4
 
 With ``cr_kf`` until lock, seeds 4 and 32 lost carrier lock on a 5 MBd channel after it
 was declared within a swing of the aid, and seed 11 locked a 1.25 MBd channel at symbol
-602. With the aid geared down near lock, seed 38 still loses carrier lock on a 5 MBd
-channel. Seed 25 fails under all three, with a mean phase error of 1.25 degrees on the
+602. Seed 25 fails under all four, with a mean phase error of 1.25 to 1.28 degrees on the
 drifting channel.
 
-The faster aid far from lock was not adopted because of the receive tests. Their channels
-carry noise alone for up to a few hundred symbols before the signal starts, and on that
-noise the aid walks ``F`` away from zero. In ``rx_large_acq_5m`` one channel whose carrier
-is at +200 kHz starts with ``F`` at -400 kHz (``make rx-acq-study``). At twice the gain
-another channel of that test walked past 2 MHz and never locked. Clearing the loop when the 16-strobe power average passed 1.5
-times the 64-strobe level, to restart it at the onset, lengthened acquisition in both
-testbenches and was not adopted either. Holding ``F`` within 250 kHz while the aid
-runs changed only the 5 MBd receive runs, mended none of the late acquisitions of the
-receive tests and moved the latest 5 MBd lock of ``make loops-acq-seeds`` from 538 to 569
-symbols, so it was not adopted. Setting ``F`` to zero exactly at onset in the receive
-testbench (``make rx-acq-study``), which bounds what any such rule can gain, mended none of
-them either, because their frames fail the CRC after lock. The loop testbench starts its signals at the
-first sample and does not show the walk.
+The lock detectors that stay clear on noise take 70 to 130 transitions and about 130
+strobes to pass their thresholds at 6 dB, and symbol lock follows carrier lock, so the
+mean lock of the present design is 110 to 180 symbols later than with the earlier
+detectors. Seeds 27, 35 and 38, and seed 25
+besides its phase error, lock a 5 MBd channel at 908, 655, 698, 653 and 662 symbols. In
+these runs the carrier lock level stays near -0.4 for several hundred symbols while the
+frequency is within 20 kHz, because the Costas loop holds the signal off the real axis
+against the bias of the doubled aid. Halving the aid at a level below minus half of
+``car_lock_off`` as well brought the latest 5 MBd lock to 717 symbols but moved two 1.25
+MBd channels past 600 (seeds 12 and 27), and the aid at its own gain far from lock failed
+10 runs, mostly at 1.25 MBd, so neither was adopted.
+
+The doubled aid walks ``F`` further on noise alone. In ``rx_large_acq_5m`` the channels
+reach -840 and +427 kHz at onset, and the power step clears the loop 20 and 27 strobes
+after it (``make rx-acq-study``). Before the clear, the doubled aid was not adopted
+because one channel of that test walked past 2 MHz and never locked. Clearing the loop
+when the 16-strobe power average passed 1.5 times the 64-strobe level lengthened
+acquisition in both testbenches, because that test passed on noise and during
+acquisition, and the floor of the present test was chosen against it. Holding ``F``
+within 250 kHz while the aid runs changed only the 5 MBd receive runs and was not adopted.
+The loop testbench starts its signals at the first sample and does not show the walk.
 
 ``loops_acq_level_low``, ``loops_acq_level_high`` and ``loops_acq_level_m30`` repeat the
 run at matched-filter levels of 13,000, 21,299 and 518 per unit symbol instead of 16,384
