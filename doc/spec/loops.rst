@@ -784,5 +784,5 @@ room for the next sync word within four 250-symbol epochs.
 A signal that returns after a gap is an onset. ``make test-sys_gap_reacquire`` stops
 both carriers of a 5 MBd run with 250-symbol epochs for 160 epochs at an Es/N0 of 20 dB
 and requires carrier, symbol and frame lock and a record from each channel within five
-epochs of their return. Both channels lock and give a record in the first epoch after
-the return.
+epochs of their return. Channel 0 locks and gives a record in the first epoch after the
+return and channel 1 in the second.
