@@ -217,7 +217,7 @@ later frame never shapes stale symbols.
 Pulse table
 ^^^^^^^^^^^
 
-The table holds 512 words (``TxTableDepth``) at 128 points per symbol (``TxTableDensity``),
+The table holds 512 words (``TxTableDepth``) at 128 points per symbol,
 covering abs(u) from 0 to 4. Word j is at table address j and holds a point P_j and a
 slope S_j, both signed:
 

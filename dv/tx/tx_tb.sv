@@ -4,7 +4,7 @@ module tb_tx
 ();
 
   localparam real Pi = 3.14159265358979323846;
-  localparam longint Watchdog = 400000;
+  localparam longint Watchdog = 2000000;
   localparam int HistoryLen = 256;
   localparam longint SecondNs = 64'd1_000_000_000;
 
@@ -17,6 +17,9 @@ module tb_tx
   real offset_ns;
   int bin;
   real max_error_limit;
+  int measure_epochs;
+  int dump_file;
+  string dump_path;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -247,6 +250,9 @@ module tb_tx
   longint error_count = 0;
   longint on_cycles = 0;
   real signal_sum = 0.0;
+  logic signed [TxLevelW-1:0] level_before;
+
+  always @(posedge clk) level_before <= u_dut.level;
 
   function automatic real baseband(input real tau);
     real sum;
@@ -293,6 +299,10 @@ module tb_tx
           $display("W %0d %0d %0d %f %f", since_reset, tx_on, int'(dac_data) - 8192, ideal,
                    baseband(tau));
         end
+        if (dump_file != 0 && tx_on) begin
+          $fdisplay(dump_file, "%0d %0d %0d %.6f", since_reset, level_before, int'(dac_data) - 8192,
+                    ideal);
+        end
         if (tx_on) begin
           on_cycles++;
           error_sum += error * error;
@@ -330,6 +340,9 @@ module tb_tx
     if (!$value$plusargs("offset_ns=%f", offset_ns)) offset_ns = -3000.25;
     if (!$value$plusargs("bin=%d", bin)) bin = 3;
     if (!$value$plusargs("max_error=%f", max_error_limit)) max_error_limit = 1.0;
+    if (!$value$plusargs("measure_epochs=%d", measure_epochs)) measure_epochs = 0;
+    dump_file = 0;
+    if ($value$plusargs("dump=%s", dump_path)) dump_file = $fopen(dump_path, "w");
     epoch_len = 250;
     period_ns = longint'(real'(epoch_len) * symbol_ns);
     offset_code = round_half_up(offset_ns * 65536.0);
@@ -373,6 +386,24 @@ module tb_tx
     @(posedge clk);
     table_access(1'b1, 5, 32'hDEAD_BEEF, rdata, err);
     u_check.check(err, "table write accepted while enabled");
+
+    // a continuous run of frames for the waveform measurement, then a disable
+    if (measure_epochs != 0) begin
+      ticks_before = ticks_seen;
+      wait (ticks_seen == ticks_before + measure_epochs);
+      @(negedge clk);
+      cfg.enable = 1'b0;
+      wait (state[2]);
+      repeat (200) @(posedge clk);
+      u_check.check(expected_records.size() == 0,
+                    $sformatf("%0d records missing", expected_records.size()));
+      u_check.check(records_seen == measure_epochs + 1, $sformatf("%0d records, expected %0d",
+                    records_seen, measure_epochs + 1));
+      if (dump_file != 0) $fclose(dump_file);
+      u_check.report("tx_waveform", "", $sformatf(
+                     ", %0d records, %0d on cycles, max error %.3f codes, rms error %.3f codes",
+                     records_seen, on_cycles, error_max, $sqrt(error_sum / real'(on_cycles))));
+    end
 
     // step local time by 0.3 s in the middle of the second frame
     wait (sec_now == 101 && ns_now >= 20_000);

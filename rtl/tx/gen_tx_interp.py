@@ -31,7 +31,8 @@ def design(taps=TAPS, iterations=40):
     basis = np.cos(2 * np.pi * np.outer(freq / CLOCK_HZ, np.arange(half + 1)))
     basis[:, 1:] *= 2
     for step in range(iterations):
-        coef, *_ = np.linalg.lstsq(basis * weight[:, None], desired * weight, rcond=None)
+        weighted = basis * weight[:, None] ** 2
+        coef = np.linalg.solve(weighted.T @ basis, weighted.T @ desired)
         if step < iterations - 1:
             error = np.abs(basis @ coef - desired)
             weight = weight * (error / error.max() + 1e-3) ** 0.3
