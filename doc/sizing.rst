@@ -135,9 +135,35 @@ that reruns it.
      - 63 x the new position in the 48-bit sliding sum
      - Time-side word lengths (exact)
      - ``make test-dpll_product_sweep``
+   * - transmitter
+     - ``cbm_tx_shape``, ``u_arg_product``
+     - 29-bit distance x 33-bit reciprocal, 62 bits, argument kept to 24 fraction bits
+     - Argument product
+     - ``make test-tx_sweep``
+   * - transmitter
+     - ``cbm_tx_shape``, ``u_slope_product``
+     - 13-bit slope x 13-bit interval fraction, 26 bits kept whole
+     - Pulse table and slope products
+     - ``make test-tx_sweep``
+   * - transmitter
+     - ``cbm_tx_interp``, ``g_tap[*].u_product`` (9)
+     - 20-bit baseband x 20-bit coefficient, 40 bits, sum rounded to 20 bits
+     - Interpolator products
+     - ``make test-tx_sweep``
+   * - transmitter
+     - ``cbm_tx_mix``, ``u_gain_product``
+     - 20-bit sample x 17-bit gain, 37 bits, rounded to a 24-bit scaled sample
+     - Output products
+     - ``make test-tx_sweep``
+   * - transmitter
+     - ``cbm_tx_mix``, ``u_carrier_product``
+     - 24-bit scaled sample x 18-bit cosine, 42 bits, rounded to 8 fraction bits of a code
+     - Output products
+     - ``make test-tx_sweep``
 
 .. include:: sizing/channelizer.rst
 .. include:: sizing/front_end.rst
 .. include:: sizing/loops.rst
 .. include:: sizing/frame.rst
 .. include:: sizing/time.rst
+.. include:: sizing/transmit.rst

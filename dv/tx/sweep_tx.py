@@ -326,6 +326,20 @@ def interp_response():
     return passband, 20 * math.log10(stop)
 
 
+def taper_rows():
+    """Energy of the pulse above 3.5 symbol rates, which the frame grid folds into the band at 5 MBd."""
+    oversample = 256
+    u = np.arange(-HALF_SPAN * oversample, HALF_SPAN * oversample + 1) / oversample
+    rows = []
+    for alpha in ROLL_OFFS:
+        for name, shape in (("none", rrc(u, alpha)), ("Hann", pulse(u, alpha))):
+            spectrum = np.abs(np.fft.rfft(shape, 1 << 18)) ** 2
+            freq = np.fft.rfftfreq(1 << 18, 1 / oversample)
+            share = spectrum[freq > 3.5].sum() / spectrum.sum()
+            rows.append((alpha, name, 10 * math.log10(share)))
+    return rows
+
+
 def print_table(title, header, rows, formats):
     print(title)
     print("-" * len(title))
@@ -373,6 +387,12 @@ def main():
         ["Scaled sample fraction bits", "Maximum error (codes)", "RMS error (codes)"],
         mixer_rows(rng, sweep_cycles),
         ["{}", "{:.4f}", "{:.4f}"],
+    )
+    print_table(
+        "Pulse taper",
+        ["Roll-off", "Taper", "Energy above 3.5 symbol rates (dB)"],
+        taper_rows(),
+        ["{}", "{}", "{:.1f}"],
     )
     passband, stop = interp_response()
     print(f"Interpolator prototype: passband deviation {passband:.2e}, image attenuation {-stop:.1f} dB")

@@ -23,3 +23,10 @@ $(eval $(call tx_wave,5m_a35,200,0.35,5,16))
 # word-length sweep of the transmitter's multipliers and the targets on the bit-level model
 TESTS += tx_sweep
 tx_sweep_CMD = $(PYTHON) dv/tx/sweep_tx.py --seed 1
+
+# on-time offsets at 1.25 MBd: zero, the largest either side, and one beyond the bound that is clamped
+TESTS += tx_offset_zero tx_offset_max tx_offset_min tx_offset_clamp
+tx_offset_zero_CMD = $(call sim_cmd,dv/tx/tx_tb.f,tb_tx,21,+symbol_ns=800 +offset_ns=0 +measure_epochs=3)
+tx_offset_max_CMD = $(call sim_cmd,dv/tx/tx_tb.f,tb_tx,22,+symbol_ns=800 +offset_ns=99999.99998 +measure_epochs=3)
+tx_offset_min_CMD = $(call sim_cmd,dv/tx/tx_tb.f,tb_tx,23,+symbol_ns=800 +offset_ns=-99999.99998 +measure_epochs=3)
+tx_offset_clamp_CMD = $(call sim_cmd,dv/tx/tx_tb.f,tb_tx,24,+symbol_ns=800 +offset_ns=-150000 +measure_epochs=3)

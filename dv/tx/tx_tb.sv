@@ -14,6 +14,7 @@ module tb_tx
   int epoch_len;
   longint period_ns;
   longint offset_code;
+  longint cfg_offset_code;
   real offset_ns;
   int bin;
   real max_error_limit;
@@ -346,13 +347,18 @@ module tb_tx
     epoch_len = 250;
     period_ns = longint'(real'(epoch_len) * symbol_ns);
     offset_code = round_half_up(offset_ns * 65536.0);
+    cfg_offset_code = offset_code;
+    // the framer bounds the offset to less than half an epoch
+    if (offset_code >= period_ns * 32768) offset_code = period_ns * 32768 - 1;
+    if (offset_code <= -period_ns * 32768) offset_code = -period_ns * 32768 + 1;
+    offset_ns = real'(offset_code) / 65536.0;
     period_code = longint'(symbol_ns) << 32;
 
     cfg = '0;
     cfg.enable = 1'b0;
     cfg.period = TxPeriodW'(period_code);
     cfg.recip = TxRecipW'(round_half_up(549755813888.0 / symbol_ns));
-    cfg.offset = TxOffsetW'(offset_code);
+    cfg.offset = TxOffsetW'(cfg_offset_code);
     cfg.epoch_len = EpochLenW'(epoch_len);
     cfg.tune = PhaseW'(longint'(bin) << 27);
     cfg.gain = 16'h4000;

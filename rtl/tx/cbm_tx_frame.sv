@@ -27,6 +27,7 @@ module cbm_tx_frame
   localparam int unsigned SymbolW = TxNsFracW + 1;
   localparam int unsigned QuadW = TxPeriodW + 2;
 
+  localparam logic signed [HalfW-1:0] OffsetLsb = HalfW'(1);
   localparam logic [WideNsW-1:0] SecondNs = WideNsW'(NsPerSecond);
   localparam logic signed [AnchorW-1:0] SecondAnchor = AnchorW'(NsPerSecond) <<< ToaFracW;
   localparam logic [SymbolW-1:0] SecondSymbol = SymbolW'(NsPerSecond) << TxCenterFracW;
@@ -118,9 +119,9 @@ module cbm_tx_frame
   always_comb begin
     offset_bounded = l1_offset_q;
     if (offset_wide >= half_period) begin
-      offset_bounded = TxOffsetW'(half_period - 1'sb1);
+      offset_bounded = TxOffsetW'(half_period - OffsetLsb);
     end else if (offset_wide <= -half_period) begin
-      offset_bounded = TxOffsetW'(-half_period + 1'sb1);
+      offset_bounded = TxOffsetW'(OffsetLsb - half_period);
     end
   end
 
