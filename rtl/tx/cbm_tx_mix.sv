@@ -74,10 +74,11 @@ module cbm_tx_mix
     end
   end
 
+  // one product stage, so that rounding and matching get a stage each
   cbm_mul_pipe #(
       .AW(TxInterpW),
       .BW(TxGainW + 1),
-      .Stages(2),
+      .Stages(1),
       .Signed(1'b1)
   ) u_gain_product (
       .clk_i    (clk_i),
@@ -90,12 +91,19 @@ module cbm_tx_mix
   );
 
   // the table's cosine peaks at 2^17 - 1, so the scaled sample is raised by 2^-17 to match
-  logic signed [GainScaledW-1:0] gain_scaled;
+  logic signed [GainScaledW-1:0] gain_scaled_q;
   logic signed [GainScaledW-1:0] gain_matched;
   logic signed [TxScaledW-1:0] scaled_q;
 
-  assign gain_scaled = GainScaledW'((signed'(gain_product) + GainHalf) >>> GainShift);
-  assign gain_matched = gain_scaled + (gain_scaled >>> CosFracW);
+  assign gain_matched = gain_scaled_q + (gain_scaled_q >>> CosFracW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_scaled_q <= '0;
+    end else begin
+      gain_scaled_q <= GainScaledW'((signed'(gain_product) + GainHalf) >>> GainShift);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -444,6 +444,7 @@ module cbm_tx_shape
 
   // signed term and the sum over the window
   logic signed [TermW-1:0] term_q;
+  logic term_negative_q;
   logic term_use_q;
   logic term_first_q;
   logic term_last_q;
@@ -455,6 +456,7 @@ module cbm_tx_shape
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_q <= '0;
+      term_negative_q <= 1'b0;
       term_use_q <= 1'b0;
       term_first_q <= 1'b0;
       term_last_q <= 1'b0;
@@ -462,13 +464,8 @@ module cbm_tx_shape
       term_use_q <= t3_use_q[1] && !clear_i;
       term_first_q <= t3_first_q[1];
       term_last_q <= t3_last_q[1];
-      if (!t3_use_q[1]) begin
-        term_q <= '0;
-      end else if (t3_bit_q[1]) begin
-        term_q <= -term_value;
-      end else begin
-        term_q <= term_value;
-      end
+      term_q <= t3_use_q[1] ? term_value : '0;
+      term_negative_q <= t3_bit_q[1];
     end
   end
 
@@ -478,7 +475,11 @@ module cbm_tx_shape
   logic signed [AccW-1:0] sum_next;
   logic active_next;
 
-  assign sum_next = (term_first_q ? '0 : sum_q) + AccW'(term_q);
+  logic signed [AccW-1:0] sum_base;
+
+  // a bit of 1 is sent as -1, so its term is subtracted
+  assign sum_base = term_first_q ? '0 : sum_q;
+  assign sum_next = term_negative_q ? sum_base - AccW'(term_q) : sum_base + AccW'(term_q);
   assign active_next = (term_first_q ? 1'b0 : sum_active_q) || term_use_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
