@@ -26,6 +26,7 @@ module cbm_tx_frame
   localparam int unsigned AnchorW = NsW + ToaFracW + 2;
   localparam int unsigned SymbolW = TxNsFracW + 1;
   localparam int unsigned QuadW = TxPeriodW + 2;
+  localparam int unsigned SyncPlaceW = $clog2(SyncLen);
 
   localparam logic signed [HalfW-1:0] OffsetLsb = HalfW'(1);
   localparam logic [WideNsW-1:0] SecondNs = WideNsW'(NsPerSecond);
@@ -278,6 +279,7 @@ module cbm_tx_frame
   logic record_valid_q;
   tx_record_t record_q;
 
+  logic [SyncPlaceW-1:0] sync_place;
   logic [QuadW-1:0] quad_period;
   logic symbol_bit;
   logic take;
@@ -285,13 +287,14 @@ module cbm_tx_frame
   logic crc_feedback;
 
   assign quad_period = QuadW'(frame_q.period) << 2;
+  assign sync_place = SyncPlaceW'(SyncLen - 1) - index_q[SyncPlaceW-1:0];
   assign pop = (state_q == SendIdle) && queue_valid_q[0];
   assign take = take_i && symbol_q.valid;
   assign last_symbol = (index_q + 1'b1) >= frame_q.epoch_len;
 
   always_comb begin
     if (index_q < SyncEnd) begin
-      symbol_bit = SyncWord[SyncLen-1-int'(index_q)];
+      symbol_bit = SyncWord[sync_place];
     end else if (index_q < TimecodeEnd) begin
       symbol_bit = timecode_bits_q[TimecodeW-1];
     end else if (index_q < CrcEnd) begin
