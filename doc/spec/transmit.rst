@@ -303,7 +303,7 @@ the transitions that the frame schedule calls broken, where the window moves old
 to the newest symbol's grid, the targets below do not apply.
 
 ``tx_on_o`` is high in the cycles whose DAC sample is formed from at least one active
-baseband sample, that is in which any of the 8 baseband samples in the interpolator's taps
+baseband sample, that is in which any of the 9 baseband samples in the interpolator's taps
 was active.
 
 Control
