@@ -41,24 +41,32 @@ package cbm_tx_ref_pkg;
     return rrc(u, roll_off);
   endfunction
 
-  // table word j: point and slope from the corrected points of the untruncated pulse
-  function automatic logic [31:0] table_word(int j, real roll_off);
-    real q[3];
+  // corrected point q_j of the untruncated pulse
+  function automatic real table_q(int j, real roll_off);
+    real previous;
+    real here;
+    real next;
+    previous = rrc(real'(j - 1) / TablePoints, roll_off);
+    here = rrc(real'(j) / TablePoints, roll_off);
+    next = rrc(real'(j + 1) / TablePoints, roll_off);
+    return here - (next - 2.0 * here + previous) / 12.0;
+  endfunction
+
+  // whether word j's point and slope fit their fields
+  function automatic bit table_fits(int j, real roll_off);
     longint point;
     longint slope;
-    for (int i = 0; i < 3; i++) begin
-      real previous;
-      real here;
-      real next;
-      int index;
-      index = j + i;
-      previous = rrc(real'(index - 1) / TablePoints, roll_off);
-      here = rrc(real'(index) / TablePoints, roll_off);
-      next = rrc(real'(index + 1) / TablePoints, roll_off);
-      q[i] = here - (next - 2.0 * here + previous) / 12.0;
-    end
-    point = longint'($floor(q[0] * 131072.0 + 0.5));
-    slope = longint'($floor(q[1] * 524288.0 + 0.5)) - 4 * point;
+    point = longint'($floor(table_q(j, roll_off) * 131072.0 + 0.5));
+    slope = longint'($floor(table_q(j + 1, roll_off) * 524288.0 + 0.5)) - 4 * point;
+    return point >= -131072 && point <= 131071 && slope >= -8192 && slope <= 8191;
+  endfunction
+
+  // table word j: point and slope from the corrected points of the untruncated pulse
+  function automatic logic [31:0] table_word(int j, real roll_off);
+    longint point;
+    longint slope;
+    point = longint'($floor(table_q(j, roll_off) * 131072.0 + 0.5));
+    slope = longint'($floor(table_q(j + 1, roll_off) * 524288.0 + 0.5)) - 4 * point;
     return {point[17:0], slope[13:0]};
   endfunction
 

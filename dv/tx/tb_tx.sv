@@ -442,6 +442,12 @@ module tb_tx;
   task automatic load_table(real roll_off);
     bit err;
     logic [31:0] rdata;
+    int overflow;
+    overflow = 0;
+    for (int j = 0; j < TableWords; j++) if (!table_fits(j, roll_off)) overflow++;
+    u_check.check(overflow == 0, $sformatf(
+                  "%0d table words of roll-off %.2f do not fit the word format and are loaded wrapped",
+                  overflow, roll_off));
     for (int j = 0; j < TableWords; j++) begin
       table_words[j] = table_word(j, roll_off);
       table_access(1'b1, j, table_words[j], err, rdata);
