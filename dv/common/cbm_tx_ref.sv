@@ -35,10 +35,12 @@ package cbm_tx_ref_pkg;
     return ($sin(Pi * u * (1.0 - a)) + 4.0 * a * u * $cos(Pi * u * (1.0 + a))) / denominator;
   endfunction
 
-  // truncated pulse of the ideal waveform
+  // root-raised-cosine under a Hann taper over 8 symbols
   function automatic real pulse(real u, real roll_off);
+    real taper;
     if (u <= -HalfSpan || u >= HalfSpan) return 0.0;
-    return rrc(u, roll_off);
+    taper = $cos(Pi * u / (2.0 * HalfSpan));
+    return rrc(u, roll_off) * taper * taper;
   endfunction
 
   // corrected point q_j of the untruncated pulse
@@ -46,9 +48,9 @@ package cbm_tx_ref_pkg;
     real previous;
     real here;
     real next;
-    previous = rrc(real'(j - 1) / TablePoints, roll_off);
-    here = rrc(real'(j) / TablePoints, roll_off);
-    next = rrc(real'(j + 1) / TablePoints, roll_off);
+    previous = pulse(real'(j - 1) / TablePoints, roll_off);
+    here = pulse(real'(j) / TablePoints, roll_off);
+    next = pulse(real'(j + 1) / TablePoints, roll_off);
     return here - (next - 2.0 * here + previous) / 12.0;
   endfunction
 
@@ -57,8 +59,8 @@ package cbm_tx_ref_pkg;
     longint point;
     longint slope;
     point = longint'($floor(table_q(j, roll_off) * 131072.0 + 0.5));
-    slope = longint'($floor(table_q(j + 1, roll_off) * 524288.0 + 0.5)) - 4 * point;
-    return point >= -131072 && point <= 131071 && slope >= -8192 && slope <= 8191;
+    slope = longint'($floor(table_q(j + 1, roll_off) * 262144.0 + 0.5)) - 2 * point;
+    return point >= -262144 && point <= 262143 && slope >= -4096 && slope <= 4095;
   endfunction
 
   // table word j: point and slope from the corrected points of the untruncated pulse
@@ -66,15 +68,15 @@ package cbm_tx_ref_pkg;
     longint point;
     longint slope;
     point = longint'($floor(table_q(j, roll_off) * 131072.0 + 0.5));
-    slope = longint'($floor(table_q(j + 1, roll_off) * 524288.0 + 0.5)) - 4 * point;
-    return {point[17:0], slope[13:0]};
+    slope = longint'($floor(table_q(j + 1, roll_off) * 262144.0 + 0.5)) - 2 * point;
+    return {point[18:0], slope[12:0]};
   endfunction
 
   function automatic real table_value(logic [31:0] word, real fraction);
     real point;
     real slope;
-    point = real'($signed(word[31:14])) / 131072.0;
-    slope = real'($signed(word[13:0])) / 524288.0;
+    point = real'($signed(word[31:13])) / 131072.0;
+    slope = real'($signed(word[12:0])) / 262144.0;
     return point + slope * fraction;
   endfunction
 

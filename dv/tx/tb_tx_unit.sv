@@ -1,12 +1,19 @@
 `timescale 1ns / 1ps
 
-module tb_tx;
+module tb_tx_unit;
   import cbm_pkg::*;
   import cbm_tx_ref_pkg::*;
 
   localparam longint NsUnits = 64'd1_000_000_000;
   localparam int unsigned Mid = 8192;
   localparam int unsigned History = 1024;
+  // fixed latencies of the specification
+  localparam int unsigned PinDelay = 108;
+  localparam int unsigned CarrierDelay = 8;
+  localparam int unsigned GainDelay = 8;
+  localparam int unsigned LevelFracW = 8;
+  localparam int unsigned LevelLag = 1;
+  localparam int unsigned RecordLatency = 2;
   // cycles either side of a frame's edge in which tx_on_o may take either value
   localparam int unsigned OnMargin = 72;
 
@@ -123,6 +130,7 @@ module tb_tx;
   real time_history[History];
   longint unsigned phase_history[History];
   longint level_history[History];
+  logic [TxGainW-1:0] gain_history[History];
   longint unsigned carrier_acc = 0;
   longint step_cycle = -1;
   longint soft_cycle = -1;
@@ -200,6 +208,7 @@ module tb_tx;
     real ideal;
     real derivative;
     longint unsigned theta;
+    logic [TxGainW-1:0] gain;
     int code;
     longint level_now;
     longint level_used;
@@ -208,6 +217,7 @@ module tb_tx;
     slot = int'(cycle % History);
     time_history[slot] = rel_ns(now_units);
     phase_history[slot] = carrier_acc;
+    gain_history[slot] = cfg.gain;
     level_now = tb_tx_probe_pkg::level_raw;
     level_history[slot] = level_now;
 
@@ -270,7 +280,7 @@ module tb_tx;
           u_check.fail("record before its symbol 0 entered the window");
         end else if (record_latency < 0) begin
           record_latency = int'(cycle - entry.due);
-          u_check.check(record_latency >= 0 && record_latency < 16, $sformatf(
+          u_check.check(record_latency == RecordLatency, $sformatf(
                         "record %0d cycles after its symbol 0 entered", record_latency));
         end else if (test_case != "rule") begin
           u_check.check(int'(cycle - entry.due) == record_latency, $sformatf(
@@ -292,11 +302,12 @@ module tb_tx;
                   "idle with enable %0d state %03b", cfg.enable, state));
 
     // ideal sample of this cycle
-    if (cycle >= TxPinDelay + 2 && cycle >= TxCarrierDelay + 2) begin
-      tau = time_history[int'((cycle - TxPinDelay) % History)];
-      theta = phase_history[int'((cycle - TxCarrierDelay) % History)];
-      model.retire(tau - 10.0);
-      ideal = model.sample(tau, cfg.gain, PhaseW'(theta));
+    if (cycle >= PinDelay + 2) begin
+      tau = time_history[int'((cycle - PinDelay) % History)];
+      theta = phase_history[int'((cycle - CarrierDelay) % History)];
+      model.retire(tau - real'(OnMargin) * 3.0 - 100.0);
+      gain = gain_history[int'((cycle - GainDelay) % History)];
+      ideal = model.sample(tau, gain, PhaseW'(theta));
       code = cbm_tx_ref::code(ideal);
 
       // the level's lag behind the pins is found once, from codes that differ from mid-scale
@@ -310,6 +321,7 @@ module tb_tx;
           if (level_lag_votes[lag] >= 64) begin
             level_lag = lag;
             level_lag_found = 1'b1;
+            u_check.check(lag == LevelLag, $sformatf("level_o %0d cycles ahead of the pins", lag));
             break;
           end
         end
@@ -354,10 +366,10 @@ module tb_tx;
       end
 
       if (dumping && dump_fd != 0) begin
-        derivative = (model.sample(tau + 0.05, cfg.gain, PhaseW'(theta)) -
-                      model.sample(tau - 0.05, cfg.gain, PhaseW'(theta))) / 0.1;
+        derivative = (model.sample(tau + 0.05, gain, PhaseW'(theta)) -
+                      model.sample(tau - 0.05, gain, PhaseW'(theta))) / 0.1;
         $fdisplay(dump_fd, "%0d %.6f %.9f %.9f %.9f %0d %0d %.12f", cycle, tau, ideal,
-                  derivative, level_lag_found ? real'(level_used) / real'(1 << TxLevelFracW) : 0.0,
+                  derivative, level_lag_found ? real'(level_used) / real'(1 << LevelFracW) : 0.0,
                   int'(dac_data) - int'(Mid), tx_on, $cos(2.0 * Pi * real'(theta) / Frac32));
       end
     end
@@ -369,7 +381,7 @@ module tb_tx;
 
   function automatic int rounded_code(longint level);
     longint rounded;
-    rounded = (level + (64'sd1 <<< (TxLevelFracW - 1))) >>> TxLevelFracW;
+    rounded = (level + (64'sd1 <<< (LevelFracW - 1))) >>> LevelFracW;
     if (rounded > 8191) rounded = 8191;
     if (rounded < -8192) rounded = -8192;
     return int'(rounded) + Mid;
@@ -377,7 +389,7 @@ module tb_tx;
 
   function automatic bit saturates(longint level);
     longint rounded;
-    rounded = (level + (64'sd1 <<< (TxLevelFracW - 1))) >>> TxLevelFracW;
+    rounded = (level + (64'sd1 <<< (LevelFracW - 1))) >>> LevelFracW;
     return rounded > 8191 || rounded < -8192;
   endfunction
 
@@ -487,7 +499,7 @@ module tb_tx;
     do @(posedge clk); while (!state[2]);
   endtask
 
-  `include "tx_cases.svh"
+  `include "tb_tx_unit_cases.svh"
 
   initial begin
     tx_cfg_t base;
@@ -549,7 +561,7 @@ module tb_tx;
              records_seen, samples_compared, level_lag, record_latency);
     if (dump_fd != 0) $fclose(dump_fd);
     if (frames_fd != 0) $fclose(frames_fd);
-    u_check.report($sformatf("tb_tx %s", test_case));
+    u_check.report($sformatf("tb_tx_unit %s", test_case));
   end
 
   function automatic tx_cfg_t default_cfg();
