@@ -68,6 +68,11 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - loops
      - the loops' share at the same density, drawn from their committed files of that
        time
+   * - M68 to M72
+     - ``cimbalom-psk-tx``
+     - transmitter
+     - the transmitter's share at the same density, drawn from its files as first
+       committed
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
@@ -107,7 +112,8 @@ when it holds a condition, a comparison, a logical operator or a flag name.
 
 The other units held 1909 lines of logic at the second draw. The loops (carrier and timing
 recovery) held 416 at the third, so their share at the same density is 30 x 416 / 1909 =
-6.5, rounded to seven rows.
+6.5, rounded to seven rows. The transmitter (``rtl/tx``) held 326, so its share is
+30 x 326 / 1909 = 5.1, rounded to five rows, three of control and two of datapath.
 
 Running
 -------
