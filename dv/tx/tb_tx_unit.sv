@@ -305,7 +305,7 @@ module tb_tx_unit;
     if (cycle >= PinDelay + 2) begin
       tau = time_history[int'((cycle - PinDelay) % History)];
       theta = phase_history[int'((cycle - CarrierDelay) % History)];
-      model.retire(tau - real'(OnMargin) * 3.0 - 100.0);
+      model.retire((tau < rel_ns(now_units) ? tau : rel_ns(now_units)) - real'(OnMargin) * 3.0 - 100.0);
       gain = gain_history[int'((cycle - GainDelay) % History)];
       ideal = model.sample(tau, gain, PhaseW'(theta));
       code = cbm_tx_ref::code(ideal);
@@ -359,9 +359,9 @@ module tb_tx_unit;
           if (tau > start + guard && tau < stop - guard) within_span = 1'b1;
           if (tau > start - guard && tau < stop + guard) beyond_span = 1'b0;
         end
-        if (within_span) u_check.check(tx_on, "tx_on_o low within_span a frame");
-        if (beyond_span) u_check.check(!tx_on, "tx_on_o high beyond_span every frame");
-        if (beyond_span && ideal != 0.0) u_check.fail("ideal nonzero beyond_span every frame");
+        if (within_span) u_check.check(tx_on, "tx_on_o low inside a frame");
+        if (beyond_span) u_check.check(!tx_on, "tx_on_o high outside every frame");
+        if (beyond_span && ideal != 0.0) u_check.fail("ideal nonzero outside every frame");
         samples_compared++;
       end
 

@@ -55,20 +55,22 @@
     wait_records(2);
     refused_access(17, "while sending");
 
-    // the frame latched at the disable's own tick is still sent whole
+    // the frame latched at the disable's own tick is still sent whole, and no later one
     stop_sending();
-    refused_access(18, "after the disable, a frame latched");
     records_before = records_seen;
+    refused_access(18, "after the disable, the last frame latched and waiting");
+    $display("%0d: last frame latched, state %03b", cycle, state);
     wait_tick();
     wait_cycles(4);
-    u_check.check(model.frames.size() > 0, "no frame left after the disable's tick");
-    refused_access(19, "last frame waiting or sending");
-    wait_records(1);
-    refused_access(20, "last frame sending");
+    u_check.check(records_seen == records_before + 1, "the last frame has not started at its tick");
+    refused_access(19, "last frame sending");
+    $display("%0d: last frame sending, state %03b", cycle, state);
     do @(posedge clk); while (state[0]);
     u_check.check(tx_on, "tx_on_o low as the window empties");
     refused_access(21, "tails in the interpolator");
+    $display("%0d: window empty, tails leaving", cycle);
     wait_idle();
+    $display("%0d: idle", cycle);
     u_check.check(!tx_on && dac_data == DacW'(Mid), "idle with the bus on");
     u_check.check(records_seen == records_before + 1, $sformatf(
                   "%0d frames after the disable, expected 1", records_seen - records_before));
@@ -195,8 +197,43 @@
     end
   endtask
 
-  // registers that break the whole-symbols rule, a short epoch length and offsets beyond half an epoch
+  // a symbol period with its reciprocal as software computes it
+  function automatic void set_period(ref tx_cfg_t value, input real period);
+    value.period = TxPeriodW'(longint'($floor(period * Frac32 + 0.5)));
+    value.recip = TxRecipW'(longint'($floor(549755813888.0 / period + 0.5)));
+  endfunction
+
+  // registers that break the whole-symbols rule, then an epoch length below 250
   task automatic case_rule();
+    tx_cfg_t value;
+    load_table(alpha);
+    dumping = 1'b1;
+    start_sending();
+    wait_records(2);
+
+    // symbols 1 ns long: frames 250 ns longer than the epoch
+    value = cfg;
+    set_period(value, 1.0e9 / rate + 1.0);
+    commit(value);
+    wait_records(3);
+
+    // 1 ns short: gaps of 250 ns
+    value = cfg;
+    set_period(value, 1.0e9 / rate - 1.0);
+    commit(value);
+    wait_records(3);
+
+    // back to the rule with an epoch length of 100, which acts as 250
+    value = cfg;
+    set_period(value, 1.0e9 / rate);
+    value.epoch_len = EpochLenW'(100);
+    commit(value);
+    wait_records(3);
+    dumping = 1'b0;
+  endtask
+
+  // offsets of a whole epoch either way, clamped to within half an epoch
+  task automatic case_clamp();
     tx_cfg_t value;
     load_table(alpha);
     dumping = 1'b1;
@@ -204,24 +241,10 @@
     value.enable = 1'b1;
     value.offset = TxOffsetW'(-longint'(epoch_period) * 65536);
     commit(value);
-    wait_records(2);
-
-    // symbols 1 ns long: frames 250 ns longer than the epoch
-    value = cfg;
-    value.period = cfg.period + (TxPeriodW'(1) << TxPeriodFracW);
-    commit(value);
     wait_records(3);
 
-    // 1 ns short: gaps of 250 ns
+    // a gap of one epoch between the two ends
     value = cfg;
-    value.period = cfg.period - (TxPeriodW'(2) << TxPeriodFracW);
-    commit(value);
-    wait_records(3);
-
-    // back to the rule, with an epoch length below 250 and the offset at the other end
-    value = cfg;
-    value.period = cfg.period + (TxPeriodW'(1) << TxPeriodFracW);
-    value.epoch_len = EpochLenW'(100);
     value.offset = TxOffsetW'(longint'(epoch_period) * 65536);
     commit(value);
     wait_records(3);
@@ -236,6 +259,7 @@
       "soft_reset": case_soft_reset();
       "saturation": case_saturation();
       "rule": case_rule();
+      "clamp": case_clamp();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -29,8 +29,11 @@ $(eval $(call tx_wave_run,tx_offset_zero,7,+CASE=offset +rate=1250000 +offset=0,
 $(eval $(call tx_wave_run,tx_offset_neg,8,+CASE=offset +rate=1250000 +offset=-6553599999,0.25,3,5,))
 $(eval $(call tx_wave_run,tx_offset_pos,9,+CASE=offset +rate=1250000 +offset=6553599999,0.25,3,5,))
 
-# registers off the whole-symbols rule: frames decode and keep their own on-time points
+# registers off the whole-symbols rule and a short epoch length: frames decode and keep their own on-time points
 $(eval $(call tx_wave_run,tx_rule,10,+CASE=rule +rate=1250000,0.25,3,8,--no-targets --edge-symbols 12))
+
+# offsets of one epoch either way: records and waveform at the clamped on-time points
+$(eval $(call tx_wave_run,tx_offset_clamp,14,+CASE=clamp +rate=2500000,0.35,5,4,))
 
 TESTS += tx_disable
 tx_disable_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,11,+CASE=disable +rate=5000000)

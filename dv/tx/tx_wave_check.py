@@ -18,6 +18,8 @@ IMAGE_LIMIT_DB = -60.0
 # bound on a frame's on-time error; a cycle of the pin delay is 3 ns
 ON_TIME_LIMIT_NS = 0.1
 SYNC_WORD = 0xC10C53D1C96ECD5F
+# a run of tx_on_o low longer than this ends a segment
+GAP = 256
 
 
 def rrc(u, a):
@@ -86,19 +88,18 @@ def read_frames(path):
     return frames, sorted(stops)
 
 
-def segments(cycle, on, stops, pin_delay):
-    """Runs of tx_on between stops, as index ranges."""
-    cuts = [0]
-    for stop in stops:
-        index = np.searchsorted(cycle, stop + 1)
-        cuts.append(index)
-    cuts.append(len(cycle))
+def segments(cycle, on, stops):
+    """Runs of tx_on_o between stops, split where it stays low for more than GAP cycles."""
+    cuts = [0] + [int(np.searchsorted(cycle, stop + 1)) for stop in stops] + [len(cycle)]
     runs = []
     for start, end in zip(cuts[:-1], cuts[1:]):
-        on_part = np.flatnonzero(on[start:end])
+        on_part = start + np.flatnonzero(on[start:end])
         if len(on_part) == 0:
             continue
-        runs.append((start + on_part[0], start + on_part[-1] + 1))
+        breaks = np.flatnonzero(np.diff(on_part) > GAP)
+        firsts = np.concatenate(([on_part[0]], on_part[breaks + 1]))
+        lasts = np.concatenate((on_part[breaks], [on_part[-1]]))
+        runs += [(first, last + 1) for first, last in zip(firsts, lasts)]
     return runs
 
 
@@ -112,7 +113,7 @@ def main():
     parser.add_argument("dump")
     parser.add_argument("frames")
     parser.add_argument("--alpha", type=float, required=True)
-    parser.add_argument("--bin", type=int, required=True)
+    parser.add_argument("--bin", type=int, required=True, help="carrier bin of the first run")
     parser.add_argument("--min-frames", type=int, default=1, help="frames that must decode")
     parser.add_argument("--edge-symbols", type=int, default=0,
                         help="symbols at each frame edge left out of the waveform targets")
@@ -134,7 +135,7 @@ def main():
     cosine = data[:, 7]
     failures = []
 
-    runs = segments(cycle, on, stops, 0)
+    runs = segments(cycle, on, stops)
     if not runs:
         print("no cycle with tx_on_o high in the dump")
         return 1
@@ -158,7 +159,13 @@ def main():
             frame = next((f for f in frames if f["on_time"] <= tau[end - 1]), frames[0])
             symbol_ns = frame["symbol"]
             half_band = (1 + args.alpha) / (2 * symbol_ns * 1e-9)
-            carrier_hz = args.bin * FS / BINS
+
+            # the carrier's bin is the one that holds most of the ideal's power; a case may retune
+            wanted, freq = band_powers(ideal[part])
+            bin_of = np.round(freq / (FS / BINS)).astype(int) % BINS
+            positive = freq >= 0
+            carrier_bin = int(np.argmax([wanted[(bin_of == k) & positive].sum() for k in range(BINS // 2 + 1)]))
+            carrier_hz = carrier_bin * FS / BINS
             quant_band = (1.0 / 12.0) * (2 * half_band) / (FS / 2)
 
             # added error of the unrounded level in the occupied band
@@ -166,6 +173,8 @@ def main():
             spectrum, freq = band_powers(error)
             band = np.abs(np.abs(freq) - carrier_hz) <= half_band
             added = spectrum[band].sum()
+            if number == 0 and carrier_bin != args.bin:
+                failures.append(f"carrier in bin {carrier_bin}, expected {args.bin}")
             added_db = 10 * np.log10(max(added, 1e-30) / quant_band)
             ok = added_db <= ADDED_LIMIT_DB
             print(f"segment {number}: {end - start} cycles, added in-band error {added:.3e} codes^2, "
@@ -177,10 +186,7 @@ def main():
             # images and spurs of the codes in every other channelizer bin
             error = np.where(keep[part], code[part] - ideal[part], 0.0)
             spectrum, freq = band_powers(error)
-            wanted, _ = band_powers(ideal[part])
-            bin_of = np.round(freq / (FS / BINS)).astype(int) % BINS
-            carrier_bin = args.bin % BINS
-            mirror = (-args.bin) % BINS
+            mirror = (-carrier_bin) % BINS
             carrier_power = wanted[(bin_of == carrier_bin) & (freq >= 0)].sum() if carrier_bin else \
                 wanted[bin_of == 0].sum()
             worst_db, worst_bin = -400.0, -1
