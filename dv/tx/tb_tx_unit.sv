@@ -140,16 +140,19 @@ module tb_tx_unit;
   typedef struct {
     tx_record_t record;
     real start_ns;
+    real last_ns;
     longint due;
   } expect_t;
   expect_t expected[$];
   int record_latency = -1;
   int records_seen = 0;
+  int frames_dropped = 0;
+
+  // symbols enter in order, so a frame's symbol 0 follows the previous frame's last symbol
+  real last_symbol_ns = -1.0e30;
+  bit last_symbol_in = 1'b1;
 
   // observed figures
-  int level_lag = -1;
-  bit level_lag_found = 1'b0;
-  int level_lag_votes[4];
   longint samples_compared = 0;
   longint saturated_samples = 0;
   longint saturation_pulses = 0;
@@ -221,23 +224,26 @@ module tb_tx_unit;
     level_now = tb_tx_probe_pkg::level_raw;
     level_history[slot] = level_now;
 
-    // stops act from the next cycle
-    if (stepped || soft_rst) begin
-      model.stop();
-      last_stop = cycle;
-      if (frames_fd != 0) $fdisplay(frames_fd, "stop %0d", cycle);
-      while (expected.size() > 0 && expected[$].due < 0) void'(expected.pop_back());
-    end
-
     // the framer samples the configuration of the tick cycle
     if (epoch.tick && !stepped && !soft_rst) begin
       int count;
+      int waiting;
+      waiting = 0;
+      foreach (expected[i]) if (expected[i].due < 0) waiting++;
       count = model.frames.size();
       model.latch(epoch, cfg, longint'(epoch_period), jam_count);
-      if (model.frames.size() > count) begin
+
+      // a frame latched while two wait is dropped
+      if (model.frames.size() > count && waiting >= 2) begin
+        void'(model.frames.pop_back());
+        void'(model.records.pop_back());
+        frames_dropped++;
+      end else if (model.frames.size() > count) begin
         expect_t entry;
         entry.record = model.records[$];
         entry.start_ns = model.frames[$].on_time_ns - HalfSpan * model.frames[$].symbol_ns;
+        entry.last_ns = model.frames[$].on_time_ns +
+            (real'(model.frames[$].length - 1) - HalfSpan) * model.frames[$].symbol_ns;
         entry.due = -1;
         expected.push_back(entry);
         if (frames_fd != 0) begin
@@ -253,9 +259,19 @@ module tb_tx_unit;
 
     // symbol 0 enters the window at the first baseband sample at or after c - 4T
     if (frame_phase == 0) begin
+      bit entered;
+      entered = 1'b0;
+      if (!last_symbol_in && rel_ns(now_units) >= last_symbol_ns) begin
+        last_symbol_in = 1'b1;
+        entered = 1'b1;
+      end
       foreach (expected[i]) begin
-        if (expected[i].due < 0 && rel_ns(now_units) >= expected[i].start_ns) begin
-          expected[i].due = cycle;
+        if (expected[i].due < 0) begin
+          if (!entered && last_symbol_in && rel_ns(now_units) >= expected[i].start_ns) begin
+            expected[i].due = cycle;
+            last_symbol_ns = expected[i].last_ns;
+            last_symbol_in = 1'b0;
+          end
           break;
         end
       end
@@ -282,14 +298,14 @@ module tb_tx_unit;
           record_latency = int'(cycle - entry.due);
           u_check.check(record_latency == RecordLatency, $sformatf(
                         "record %0d cycles after its symbol 0 entered", record_latency));
-        end else if (test_case != "rule") begin
+        end else begin
           u_check.check(int'(cycle - entry.due) == record_latency, $sformatf(
                         "record latency %0d, earlier %0d", cycle - entry.due, record_latency));
         end
       end
     end
     foreach (expected[i]) begin
-      if (expected[i].due >= 0 && cycle - expected[i].due > 64 && test_case != "rule") begin
+      if (expected[i].due >= 0 && cycle - expected[i].due > 64) begin
         u_check.fail("no record 64 cycles after symbol 0 entered");
         expected[i].due = cycle;
       end
@@ -310,31 +326,16 @@ module tb_tx_unit;
       ideal = model.sample(tau, gain, PhaseW'(theta));
       code = cbm_tx_ref::code(ideal);
 
-      // the level's lag behind the pins is found once, from codes that differ from mid-scale
-      if (!level_lag_found && tx_on && dac_data != DacW'(Mid)) begin
-        for (int lag = 0; lag < 4; lag++) begin
-          longint value;
-          value = level_history[int'((cycle - lag) % History)];
-          if (rounded_code(value) == int'(dac_data)) level_lag_votes[lag]++;
-        end
-        for (int lag = 0; lag < 4; lag++) begin
-          if (level_lag_votes[lag] >= 64) begin
-            level_lag = lag;
-            level_lag_found = 1'b1;
-            u_check.check(lag == LevelLag, $sformatf("level_o %0d cycles ahead of the pins", lag));
-            break;
-          end
-        end
-      end
-      level_used = level_lag_found ? level_history[int'((cycle - level_lag) % History)] : 0;
-      if (level_lag_found && tx_on) begin
+      // level_o leads the pins by a fixed lag
+      level_used = level_history[int'((cycle - LevelLag) % History)];
+      if (tx_on) begin
         u_check.check(rounded_code(level_used) == int'(dac_data), $sformatf(
                       "dac 0x%04h is not the rounded level %0d", dac_data, level_used));
       end
 
       // saturation pulses and saturated samples are paired in order
       if (saturation) saturation_cycles.push_back(cycle);
-      if (level_lag_found && tx_on && saturates(level_used)) saturated_cycles.push_back(cycle);
+      if (tx_on && saturates(level_used)) saturated_cycles.push_back(cycle);
 
       // stops: mid-scale and off from the next cycle
       if (last_stop >= 0 && cycle == last_stop + 1) begin
@@ -369,9 +370,18 @@ module tb_tx_unit;
         derivative = (model.sample(tau + 0.05, gain, PhaseW'(theta)) -
                       model.sample(tau - 0.05, gain, PhaseW'(theta))) / 0.1;
         $fdisplay(dump_fd, "%0d %.6f %.9f %.9f %.9f %0d %0d %.12f", cycle, tau, ideal,
-                  derivative, level_lag_found ? real'(level_used) / real'(1 << LevelFracW) : 0.0,
+                  derivative, real'(level_used) / real'(1 << LevelFracW),
                   int'(dac_data) - int'(Mid), tx_on, $cos(2.0 * Pi * real'(theta) / Frac32));
       end
+    end
+
+    // stops act from the next cycle
+    if (stepped || soft_rst) begin
+      model.stop();
+      last_stop = cycle;
+      if (frames_fd != 0) $fdisplay(frames_fd, "stop %0d", cycle);
+      while (expected.size() > 0 && expected[$].due < 0) void'(expected.pop_back());
+      last_symbol_in = 1'b1;
     end
 
     // carrier accumulator of the next cycle
@@ -557,8 +567,8 @@ module tb_tx_unit;
       run_case(test_case);
     join_any
 
-    $display("records %0d, samples compared %0d, level lag %0d, record latency %0d",
-             records_seen, samples_compared, level_lag, record_latency);
+    $display("records %0d, samples compared %0d, record latency %0d", records_seen,
+             samples_compared, record_latency);
     if (dump_fd != 0) $fclose(dump_fd);
     if (frames_fd != 0) $fclose(frames_fd);
     u_check.report($sformatf("tb_tx_unit %s", test_case));

@@ -251,6 +251,26 @@
     dumping = 1'b0;
   endtask
 
+  // frames four dozen epochs long: the third frame latched while two wait is dropped
+  task automatic case_queue();
+    tx_cfg_t value;
+    load_table(alpha);
+    value = cfg;
+    value.enable = 1'b1;
+    value.epoch_len = EpochLenW'(16383);
+    commit(value);
+    wait_records(1);
+    repeat (5) wait_tick();
+    wait_cycles(8);
+    u_check.check(frames_dropped >= 3, $sformatf("%0d frames dropped", frames_dropped));
+    u_check.check(records_seen == 1, $sformatf("%0d records while the first frame is sent",
+                                               records_seen));
+    u_check.check(state[0] && tx_on, $sformatf("state %03b while sending", state));
+    soft_reset();
+    wait_cycles(4);
+    u_check.check(!tx_on && dac_data == DacW'(Mid) && !state[0], "sending after the soft reset");
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "wave": case_wave();
@@ -260,6 +280,7 @@
       "saturation": case_saturation();
       "rule": case_rule();
       "clamp": case_clamp();
+      "queue": case_queue();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -45,3 +45,7 @@ tx_soft_reset_CMD = mkdir -p $(BUILD)/tx && \
 
 TESTS += tx_saturation
 tx_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation +rate=5000000 +gain=ffff)
+
+# frames of 10,000 symbols in 50 us epochs: a frame latched while two wait is dropped, with no record
+TESTS += tx_queue
+tx_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate=5000000)

@@ -18,6 +18,8 @@ IMAGE_LIMIT_DB = -60.0
 # bound on a frame's on-time error; a cycle of the pin delay is 3 ns
 ON_TIME_LIMIT_NS = 0.1
 SYNC_WORD = 0xC10C53D1C96ECD5F
+# bound on any one level's error; a sample formed from a wrong or missing symbol is far beyond it
+SAMPLE_LIMIT = 0.5
 # a run of tx_on_o low longer than this ends a segment
 GAP = 256
 
@@ -148,6 +150,21 @@ def main():
             head = frame["on_time"]
             tail = frame["on_time"] + (frame["length"] - 1) * frame["symbol"]
             keep &= ~((np.abs(tau - head) < span) | (np.abs(tau - tail) < span))
+
+    # a missing, late or stale baseband sample shows as an error of many codes
+    for number, (start, end) in enumerate(runs):
+        inside = np.zeros(len(cycle), bool)
+        inside[start:end] = True
+        inside &= keep
+        if not inside.any():
+            continue
+        worst = np.abs(level[inside] - ideal[inside]).max()
+        ok = worst <= SAMPLE_LIMIT
+        print(f"segment {number}: largest error of the level {worst:.4f} codes "
+              f"(bound {SAMPLE_LIMIT}) {'pass' if ok else 'FAIL'}")
+        if not ok:
+            where = int(cycle[start + np.argmax(np.abs(level[start:end] - ideal[start:end]) * keep[start:end])])
+            failures.append(f"level {worst:.3f} codes from the ideal at cycle {where}")
 
     quant_band = None
     if not args.no_targets:
