@@ -271,6 +271,38 @@
     u_check.check(!tx_on && dac_data == DacW'(Mid) && !state[0], "sending after the soft reset");
   endtask
 
+  // time steps right after a tick, while the tails leave and while idle, then a second enable
+  task automatic case_steps();
+    load_table(alpha);
+    dumping = 1'b1;
+    start_sending();
+    wait_records(2);
+
+    // the frame latched at this tick is dropped before its symbol 0 and gives no record
+    wait_tick();
+    jam(64'sd1_000_003);
+    wait_records(2);
+
+    // a disable, then a step while the last frame's tails leave the interpolator
+    stop_sending();
+    wait_tick();
+    do @(posedge clk); while (state[0]);
+    u_check.check(tx_on, "tx_on_o low as the window empties");
+    jam(-64'sd20_000_000);
+    wait_cycles(4);
+    u_check.check(!tx_on && dac_data == DacW'(Mid), "tails sent after the step");
+    wait_cycles(8);
+    u_check.check(state == 3'b100, $sformatf("state %03b after the step", state));
+
+    // a step while idle changes nothing, and a new enable starts at the next tick
+    jam(64'sd500_000_001);
+    wait_tick();
+    u_check.check(state == 3'b100 && !tx_on, "not idle after a step while idle");
+    start_sending();
+    wait_records(2);
+    dumping = 1'b0;
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "wave": case_wave();
@@ -281,6 +313,7 @@
       "rule": case_rule();
       "clamp": case_clamp();
       "queue": case_queue();
+      "steps": case_steps();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -49,3 +49,6 @@ tx_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation 
 # frames of 10,000 symbols in 50 us epochs: a frame latched while two wait is dropped, with no record
 TESTS += tx_queue
 tx_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate=5000000)
+
+# time steps right after a tick, while the tails leave and while idle, then a second enable
+$(eval $(call tx_wave_run,tx_steps,16,+CASE=steps +rate=5000000,0.25,3,2,))
