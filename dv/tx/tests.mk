@@ -54,19 +54,19 @@ $(eval $(call tx_wave_run,tx_unit_rule,10,+CASE=rule +rate=1250000,0.25,3,8,--no
 $(eval $(call tx_wave_run,tx_unit_offset_clamp,14,+CASE=clamp +rate=2500000,0.35,5,4,))
 
 TESTS += tx_unit_disable
-tx_disable_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,11,+CASE=disable +rate=5000000)
+tx_unit_disable_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,11,+CASE=disable +rate=5000000)
 
 TESTS += tx_unit_soft_reset
-tx_soft_reset_CMD = mkdir -p $(BUILD)/tx && \
-  $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,12,+CASE=soft_reset +rate=2500000 +dump=$(BUILD)/tx/tx_unit_soft_reset.txt +frames_dump=$(BUILD)/tx/tx_soft_reset_frames.txt) && \
-  $(PYTHON) dv/tx/tx_wave_check.py $(BUILD)/tx/tx_unit_soft_reset.txt $(BUILD)/tx/tx_soft_reset_frames.txt --alpha 0.25 --bin 3 --min-frames 3
+tx_unit_soft_reset_CMD = mkdir -p $(BUILD)/tx && \
+  $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,12,+CASE=soft_reset +rate=2500000 +dump=$(BUILD)/tx/tx_unit_soft_reset.txt +frames_dump=$(BUILD)/tx/tx_unit_soft_reset_frames.txt) && \
+  $(PYTHON) dv/tx/tx_wave_check.py $(BUILD)/tx/tx_unit_soft_reset.txt $(BUILD)/tx/tx_unit_soft_reset_frames.txt --alpha 0.25 --bin 3 --min-frames 3
 
 TESTS += tx_unit_saturation
-tx_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation +rate=5000000 +gain=ffff)
+tx_unit_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation +rate=5000000 +gain=ffff)
 
 # frames of 10,000 symbols in 50 us epochs: a frame latched while two wait is dropped, with no record
 TESTS += tx_unit_queue
-tx_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate=5000000)
+tx_unit_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate=5000000)
 
 # time steps right after a tick, while the tails leave and while idle, then a second enable
 $(eval $(call tx_wave_run,tx_unit_steps,16,+CASE=steps +rate=5000000,0.25,3,2,))
