@@ -248,6 +248,16 @@
     value.offset = TxOffsetW'(longint'(epoch_period) * 65536);
     commit(value);
     wait_records(3);
+
+    // exactly half an epoch is clamped as well
+    value = cfg;
+    value.offset = TxOffsetW'(longint'(epoch_period) * 32768);
+    commit(value);
+    wait_records(2);
+    value = cfg;
+    value.offset = TxOffsetW'(-longint'(epoch_period) * 32768);
+    commit(value);
+    wait_records(3);
     dumping = 1'b0;
   endtask
 
@@ -300,6 +310,12 @@
     u_check.check(state == 3'b100 && !tx_on, "not idle after a step while idle");
     start_sending();
     wait_records(2);
+
+    // a disable and at the next tick an enable: one silent epoch, the new frame latched
+    // while the last one's tails leave
+    stop_sending();
+    start_sending();
+    wait_records(3);
     dumping = 1'b0;
   endtask
 
