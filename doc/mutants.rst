@@ -358,6 +358,10 @@ of the three draws, in about 70 s.
    * - known survivor
      - 0
 
+The transmitter's rows, M68 to M72, were run alone with
+``python3 dv/mutants/run.py --rows M68 M69 M70 M71 M72``. All five were killed, M68 to M71
+by ``tx_unit_disable`` and M72 by ``tx_unit_soft_reset``.
+
 .. list-table:: Survivors
    :header-rows: 1
 
