@@ -65,7 +65,8 @@ runs of ``tx_on_o`` between stops and, in each run of at least 20,000 cycles:
 
 - takes the added error, level less V_m, through a four-term Blackman-Harris window and
   sums its power within (1 + a) / (2 T) of the carrier at both signs of frequency; the
-  target is 12 dB below (1/12) x ((1 + a) / T) / (fs / 2) square codes;
+  target is 12 dB below (1/12) x ((1 + a) / T) / (fs / 2) square codes; the carrier is the
+  power-weighted mean frequency of V_m in the bin that holds most of its power;
 - takes the error of the codes, code less V_m, and sums its power in each of the 32 bins of
   fs / 32 centered on multiples of fs / 32; every bin other than the carrier's and its
   mirror must lie 60 dB below the power of V_m in the carrier's bin.
@@ -137,6 +138,14 @@ Cases
    * - ``tx_unit_saturation``
      - a flat pulse of 0.97 in every table word at a gain of 0xFFFF, 5 MBd
      - more than 100 saturated samples, each with one ``saturation_o`` pulse
+   * - ``tx_unit_live``
+     - at 2.5 MBd, a commit of a gain of 0x2A00, a carrier six bins up and new reference ID,
+       leap and status while sending, then a gain of 1.0 and a carrier of 0x1234_5679, off
+       the bin centers
+     - the gain's 8-cycle and the carrier's 0-cycle latencies through the 0.5-code bound on
+       every level, records with the new fields from the frame of the tick after the commit,
+       and every frame decoded; the targets are taken at the carrier with most power in the
+       run
    * - ``tx_unit_queue``
      - an epoch length of 16,383, which acts as 10,000, in 50 us epochs, so that each frame
        lasts 40 epochs

@@ -319,6 +319,32 @@
     dumping = 1'b0;
   endtask
 
+  // gain, carrier and timecode fields committed while sending
+  task automatic case_live();
+    tx_cfg_t value;
+    load_table(alpha);
+    dumping = 1'b1;
+    start_sending();
+    wait_records(2);
+
+    value = cfg;
+    value.gain = 16'h2A00;
+    value.tune = PhaseW'(longint'(bin + 6) << 27);
+    value.ref_id = 16'h0F0F;
+    value.leap = 2'd2;
+    value.status = 20'h0_0002;
+    commit(value);
+    wait_records(2);
+
+    // a carrier off the bin centers and the largest gain the targets cover
+    value = cfg;
+    value.gain = 16'h4000;
+    value.tune = 32'h1234_5679;
+    commit(value);
+    wait_records(2);
+    dumping = 1'b0;
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "wave": case_wave();
@@ -330,6 +356,7 @@
       "clamp": case_clamp();
       "queue": case_queue();
       "steps": case_steps();
+      "live": case_live();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

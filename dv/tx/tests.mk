@@ -70,3 +70,6 @@ tx_unit_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate
 
 # time steps right after a tick, while the tails leave and while idle, then a second enable
 $(eval $(call tx_wave_run,tx_unit_steps,16,+CASE=steps +rate=5000000,0.25,3,2,))
+
+# gain, carrier and timecode fields committed while sending, the carrier at last off the bin centers
+$(eval $(call tx_wave_run,tx_unit_live,17,+CASE=live +rate=2500000,0.35,3,4,--retuned))

@@ -120,6 +120,8 @@ def main():
     parser.add_argument("--edge-symbols", type=int, default=0,
                         help="symbols at each frame edge left out of the waveform targets")
     parser.add_argument("--no-targets", action="store_true", help="decode and on-time only")
+    parser.add_argument("--retuned", action="store_true",
+                        help="the carrier moves during a run; each run's bin is the one with most power")
     args = parser.parse_args()
 
     try:
@@ -182,7 +184,8 @@ def main():
             bin_of = np.round(freq / (FS / BINS)).astype(int) % BINS
             positive = freq >= 0
             carrier_bin = int(np.argmax([wanted[(bin_of == k) & positive].sum() for k in range(BINS // 2 + 1)]))
-            carrier_hz = carrier_bin * FS / BINS
+            in_bin = (bin_of == carrier_bin) & positive
+            carrier_hz = np.sum(freq[in_bin] * wanted[in_bin]) / np.sum(wanted[in_bin])
             quant_band = (1.0 / 12.0) * (2 * half_band) / (FS / 2)
 
             # added error of the unrounded level in the occupied band
@@ -190,10 +193,11 @@ def main():
             spectrum, freq = band_powers(error)
             band = np.abs(np.abs(freq) - carrier_hz) <= half_band
             added = spectrum[band].sum()
-            if number == 0 and carrier_bin != args.bin:
+            if number == 0 and carrier_bin != args.bin and not args.retuned:
                 failures.append(f"carrier in bin {carrier_bin}, expected {args.bin}")
             added_db = 10 * np.log10(max(added, 1e-30) / quant_band)
             ok = added_db <= ADDED_LIMIT_DB
+            print(f"segment {number}: carrier at {carrier_hz / 1e6:.3f} MHz")
             print(f"segment {number}: {end - start} cycles, added in-band error {added:.3e} codes^2, "
                   f"{added_db:.2f} dB against the 14-bit quantization noise {quant_band:.3e} "
                   f"(limit {ADDED_LIMIT_DB} dB) {'pass' if ok else 'FAIL'}")
