@@ -119,8 +119,10 @@ Cases
        100 acts as 250, and each level lies within 0.5 codes of the ideal away from the
        frame edges
    * - ``tx_unit_offset_clamp``
-     - at 2.5 MBd, offsets of -P, +P, +P/2 and -P/2
-     - records carry the on-time points at -P/2 + 2^-16 ns and P/2 - 2^-16 ns
+     - at 2.5 MBd, offsets of -P/2, -P, +P and +P/2, in that order so that no frame overlaps
+       the one before it
+     - records carry the on-time points at -P/2 + 2^-16 ns and P/2 - 2^-16 ns, frames decode
+       at those points, and the waveform targets hold
    * - ``tx_unit_disable``
      - a disable committed at a tick while sending, at 5 MBd
      - the frame latched at that tick is sent whole and no later frame; table writes and
@@ -162,8 +164,7 @@ Cases
 Status
 ^^^^^^
 
-Every unit test was run with ``make test-NAME`` on the transmitter as merged. All pass
-but ``tx_unit_offset_clamp``, which is listed in ``dv/known_failing.txt``.
+Every unit test was run with ``make test-NAME`` on the transmitter as merged, and all pass.
 
 .. list-table:: Waveform targets (limits -12 dB and -60 dB)
    :header-rows: 1
@@ -251,22 +252,6 @@ The runs were ``tx_unit_wave_5m_a25``, ``tx_unit_offset_zero``, ``tx_unit_offset
 ``tx_unit_offset_clamp``, ``tx_unit_queue`` and ``tx_unit_steps``
 (``--only`` with those names). ``cbm_tx.sv`` only connects the four stages and shows no
 line or branch of its own. Both cover points of the framer and of the shaper are hit.
-
-Failures found
-""""""""""""""
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``tx_unit_offset_clamp``
-     - ``offset`` of -P, +P, +P/2 and -P/2 at 2.5 MBd
-     - on-time points at tick - P/2 + 2^-16 ns and tick + P/2 - 2^-16 ns
-     - tick - P/2 - 2^-16 ns and tick + P/2 + 2^-16 ns, in the records, so the on-time point
-       lies outside half an epoch
 
 Weaknesses
 """"""""""

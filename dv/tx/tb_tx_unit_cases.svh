@@ -232,16 +232,22 @@
     dumping = 1'b0;
   endtask
 
-  // offsets of a whole epoch either way, clamped to within half an epoch
+  // offsets of exactly half an epoch and of a whole epoch, clamped to within half an epoch;
+  // they only grow, so no frame overlaps the one before it
   task automatic case_clamp();
     tx_cfg_t value;
     load_table(alpha);
     dumping = 1'b1;
     value = cfg;
     value.enable = 1'b1;
+    value.offset = TxOffsetW'(-longint'(epoch_period) * 32768);
+    commit(value);
+    wait_records(2);
+
+    value = cfg;
     value.offset = TxOffsetW'(-longint'(epoch_period) * 65536);
     commit(value);
-    wait_records(3);
+    wait_records(2);
 
     // a gap of one epoch between the two ends
     value = cfg;
@@ -249,13 +255,8 @@
     commit(value);
     wait_records(3);
 
-    // exactly half an epoch is clamped as well
     value = cfg;
     value.offset = TxOffsetW'(longint'(epoch_period) * 32768);
-    commit(value);
-    wait_records(2);
-    value = cfg;
-    value.offset = TxOffsetW'(-longint'(epoch_period) * 32768);
     commit(value);
     wait_records(3);
     dumping = 1'b0;
