@@ -73,6 +73,10 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - transmitter
      - the transmitter's share at the same density, drawn from its files as first
        committed
+   * - M73
+     - ``cimbalom-psk-tx-2``
+     - transmitter
+     - one control row in place of M69, drawn from the transmitter's files of that time
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
@@ -114,6 +118,7 @@ The other units held 1909 lines of logic at the second draw. The loops (carrier 
 recovery) held 416 at the third, so their share at the same density is 30 x 416 / 1909 =
 6.5, rounded to seven rows. The transmitter (``rtl/tx``) held 326, so its share is
 30 x 326 / 1909 = 5.1, rounded to five rows, three of control and two of datapath.
+M73 replaces M69, whose line was lost to a later change of the framer.
 
 Running
 -------
@@ -335,6 +340,10 @@ loop removed the lines of six rows of the first draw.
    * - M29
      - ``rtl/demod/cbm_timing.sv``
      - correction clamp moved to a later stage, on a registered sum
+   * - M69
+     - ``rtl/tx/cbm_tx_frame.sv``
+     - the drawn line's text now stands on three lines of the framer, so it is no longer
+       found
 
 Results
 -------
@@ -358,9 +367,9 @@ of the three draws, in about 70 s.
    * - known survivor
      - 0
 
-The transmitter's rows, M68 to M72, were run alone with
-``python3 dv/mutants/run.py --rows M68 M69 M70 M71 M72``. All five were killed, M68 to M71
-by ``tx_unit_disable`` and M72 by ``tx_unit_soft_reset``.
+The transmitter's rows were run alone with
+``python3 dv/mutants/run.py --rows M68 M70 M71 M72 M73``. All five were killed, M68, M70
+and M71 by ``tx_unit_disable`` and M72 and M73 by ``tx_unit_soft_reset``.
 
 .. list-table:: Survivors
    :header-rows: 1

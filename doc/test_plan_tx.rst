@@ -177,12 +177,12 @@ Every unit test was run with ``make test-NAME`` on the transmitter as merged, an
    * - ``tx_unit_wave_1m25_a25``
      - -20.9 dB
      - -78.5 dB
-     - 0.16 ps
+     - 0.18 ps
      - 2
    * - ``tx_unit_wave_1m25_a35``
      - -20.0 dB
      - -79.2 dB
-     - 0.12 ps
+     - 0.08 ps
      - 2
    * - ``tx_unit_wave_2m5_a25``
      - -22.1 dB
@@ -192,36 +192,37 @@ Every unit test was run with ``make test-NAME`` on the transmitter as merged, an
    * - ``tx_unit_wave_2m5_a35``
      - -22.2 dB
      - -79.4 dB
-     - 0.14 ps
+     - 0.16 ps
      - 5
    * - ``tx_unit_wave_5m_a25``
-     - -23.0 dB
+     - -22.9 dB
      - -79.6 dB
-     - 0.09 ps
+     - 0.06 ps
      - 11
    * - ``tx_unit_wave_5m_a35``
-     - -22.4 dB
+     - -22.2 dB
      - -79.5 dB
-     - 0.12 ps
+     - 0.11 ps
      - 11
    * - ``tx_unit_offset_zero``
      - -19.8 dB to -20.7 dB
      - -78.6 dB
-     - 0.30 ps
+     - 0.31 ps
      - 5
    * - ``tx_unit_offset_neg``
      - -19.9 dB to -20.8 dB
      - -78.3 dB
-     - 0.27 ps
+     - 0.29 ps
      - 5
    * - ``tx_unit_offset_pos``
      - -20.1 dB to -20.7 dB
      - -78.4 dB
-     - 0.31 ps
+     - 0.32 ps
      - 5
 
-The worst other bin is set by the DAC's own rounding, whose (1/12) / 32 square codes per bin
-lie about 79 dB below the carrier at a gain of 1.0. In the offset tests the first frame after
+The largest error of any one level in these runs is 0.08 codes. The worst other bin is set
+by the DAC's own rounding, whose (1/12) / 32 square codes per bin lie about 79 dB below the
+carrier at a gain of 1.0. In the offset tests the first frame after
 the enable and after each jam decodes whole with the timecode of its own tick, and so does
 every later frame.
 
