@@ -239,18 +239,18 @@ on the unit runs of ``dv/coverage/runs.txt``:
      - 209 of 218 (95.9 %)
      - 38 of 42 (90.5 %)
    * - ``rtl/tx/cbm_tx_shape.sv``
-     - 234 of 235 (99.6 %)
-     - 42 of 42 (100 %)
+     - 233 of 234 (99.6 %)
+     - 48 of 48 (100 %)
    * - ``rtl/tx/cbm_tx_interp.sv``
      - 54 of 54 (100 %)
      - 8 of 8 (100 %)
    * - ``rtl/tx/cbm_tx_mix.sv``
-     - 38 of 41 (92.7 %)
-     - 6 of 6 (100 %)
+     - 43 of 46 (93.5 %)
+     - 8 of 8 (100 %)
 
 The runs were ``tx_unit_wave_5m_a25``, ``tx_unit_offset_zero``, ``tx_unit_offset_neg``,
 ``tx_unit_rule``, ``tx_unit_disable``, ``tx_unit_soft_reset``, ``tx_unit_saturation``,
-``tx_unit_offset_clamp``, ``tx_unit_queue`` and ``tx_unit_steps``
+``tx_unit_offset_clamp``, ``tx_unit_queue``, ``tx_unit_steps`` and ``tx_unit_live``
 (``--only`` with those names). ``cbm_tx.sv`` only connects the four stages and shows no
 line or branch of its own. Both cover points of the framer and of the shaper are hit.
 
