@@ -665,3 +665,4 @@ length. ``tb_rx`` took 204 s to build.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
+.. include:: test_plan_tx.rst

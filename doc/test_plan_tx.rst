@@ -3,7 +3,7 @@ Transmit tests
 
 The transmit tests drive ``cbm_tx`` alone through its ports and compare its DAC bus and its
 transmit records with a double-precision transmitter that is given the same configuration,
-the same local time and the same epoch ticks. The testbench ``tb_tx`` (``dv/tx``) plays the
+the same local time and the same epoch ticks. The testbench ``tb_tx_unit`` (``dv/tx``) plays the
 time side and the register block: it advances local time every cycle by an increment set from
 a rate offset in ppm, raises an epoch tick with the boundary's second, nanosecond and number
 in the cycle whose interval holds the boundary, counts the frame phase, applies time steps
@@ -20,13 +20,15 @@ precision. At each tick with ``enable`` set it latches the frame named by the ne
 timecode of that tick, the on-time point a = tick + clamped offset in 2^-16 ns, the
 symbol period, the clamped epoch length and the jam count, and it builds the frame's symbols
 from the signal format. Its baseband s(t) sums every symbol of every latched frame, each on
-its own center a + k T, with the root-raised-cosine evaluated from its formula and truncated
-to 8 symbols. The ideal DAC value of cycle m is
+its own center a + k T, with the root-raised-cosine evaluated from its formula under the Hann
+taper over 8 symbols. The ideal DAC value of cycle m is
 
     V_m = gain / 2^14 x 1024 x s(tau_m) x cos(2 pi theta_m / 2^32),
 
-with tau_m the local time of cycle m less ``TxPinDelay`` cycles and theta_m the carrier
-accumulator ``TxCarrierDelay`` cycles earlier. The testbench keeps the accumulator itself: it
+with tau_m the local time of the cycle 108 cycles earlier (``TxPinDelay``), theta_m the
+carrier accumulator 8 cycles earlier (``TxCarrierDelay``) and the gain of 8 cycles earlier.
+The bench takes these latencies from the specification's table, not from the RTL's
+package. The testbench keeps the accumulator itself: it
 is zero in the first cycle after reset release and after a soft reset and adds the
 ``tune`` of ``cfg_i`` in every cycle. A time step or a soft reset drops every latched frame.
 The model also gives the transmit record of each frame and the pulse table words, which the
@@ -47,7 +49,7 @@ In every cycle the testbench checks:
   in the cycle after a time step or a soft reset;
 - ``tx_on_o`` high while tau_m lies inside a frame's span (first pulse start to last pulse
   end) by more than 72 cycles, and low while it lies outside every span by more than 72
-  cycles, which covers the interpolator's eight taps either side;
+  cycles, which covers the reach of the interpolator's nine taps;
 - ``state_o`` bit 1 equal to ``tx_on_o`` and bit 2 only with ``enable`` clear and bits 0
   and 1 clear;
 - the DAC code equal to the unrounded level of ``cbm_tx_mix`` (its ``level_o``, read by a
@@ -79,7 +81,9 @@ codes off, while the largest error seen in a passing run is below 0.1 code.
 The on-time point of every frame that lies whole in the dump is measured by correlation with
 the ideal waveform: with e = level - V_m over the frame's symbols, the delay is
 delta = -sum(e dV/dtau) / sum((dV/dtau)^2), the least-squares shift of the ideal that best
-matches the output. A frame passes with abs(delta) below 100 ps. The same frame is decoded
+matches the output. A frame passes with abs(delta) below 100 ps. A run of the bench with
+the pin delay taken one cycle short measured +3,000 ps on every frame and an added error of
++49.6 dB, and failed. The same frame is decoded
 by a double-precision coherent receiver: the codes are multiplied by the ideal cosine,
 filtered with the root-raised-cosine, sampled at each symbol's scheduled center and decided,
 and every symbol must equal the frame's symbol from the signal format, the CRC must hold,
@@ -165,6 +169,21 @@ Status
 ^^^^^^
 
 Every unit test was run with ``make test-NAME`` on the transmitter as merged, and all pass.
+One failure was found on an earlier state of the transmitter and has since been corrected in
+the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``tx_unit_offset_clamp``
+     - ``offset`` of -P, +P, +P/2 and -P/2 at 2.5 MBd
+     - on-time points at tick - P/2 + 2^-16 ns and tick + P/2 - 2^-16 ns
+     - tick - P/2 - 2^-16 ns and tick + P/2 + 2^-16 ns in the records, outside half an
+       epoch
 
 .. list-table:: Waveform targets (limits -12 dB and -60 dB)
    :header-rows: 1
