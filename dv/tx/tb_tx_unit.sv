@@ -132,8 +132,6 @@ module tb_tx_unit;
   longint level_history[History];
   logic [TxGainW-1:0] gain_history[History];
   longint unsigned carrier_acc = 0;
-  longint step_cycle = -1;
-  longint soft_cycle = -1;
   longint last_stop = -1;
 
   // expected records: armed when symbol 0 enters the window
@@ -154,18 +152,11 @@ module tb_tx_unit;
 
   // observed figures
   longint samples_compared = 0;
-  longint saturated_samples = 0;
-  longint saturation_pulses = 0;
   longint saturation_cycles[$];
   longint saturated_cycles[$];
   bit dumping = 1'b0;
-  bit check_waveform = 1'b1;
-  real max_off_error = 0.0;
 
-  bind cbm_tx_mix tb_tx_probe u_level_probe (
-      .clk_i  (clk_i),
-      .level_i(64'(signed'(level_o)))
-  );
+  bind cbm_tx_mix tb_tx_probe u_level_probe (.level_i(64'(signed'(level_o))));
 
   // time NCO, epoch ticks and frame phase as the time side presents them
   always @(posedge clk) begin
@@ -184,7 +175,6 @@ module tb_tx_unit;
       step_next = step_pending;
       step_pending = 1'b0;
       stepped <= step_next;
-      if (step_next) step_cycle = cycle + 1;
       now_units <= next;
       time_now <= split(next);
       frame_phase <= frame_phase + 1'b1;
@@ -212,7 +202,6 @@ module tb_tx_unit;
     real derivative;
     longint unsigned theta;
     logic [TxGainW-1:0] gain;
-    int code;
     longint level_now;
     longint level_used;
     bit compare;
@@ -324,7 +313,6 @@ module tb_tx_unit;
       model.retire((tau < rel_ns(now_units) ? tau : rel_ns(now_units)) - real'(OnMargin) * 3.0 - 100.0);
       gain = gain_history[int'((cycle - GainDelay) % History)];
       ideal = model.sample(tau, gain, PhaseW'(theta));
-      code = cbm_tx_ref::code(ideal);
 
       // level_o leads the pins by a fixed lag
       level_used = level_history[int'((cycle - LevelLag) % History)];
@@ -344,7 +332,7 @@ module tb_tx_unit;
       end
 
       // outside every frame's span the pins are off, inside they are on
-      compare = check_waveform && (last_stop < 0 || cycle > last_stop);
+      compare = last_stop < 0 || cycle > last_stop;
       if (compare) begin
         bit within_span;
         bit beyond_span;
