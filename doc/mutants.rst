@@ -68,6 +68,15 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - loops
      - the loops' share at the same density, drawn from their committed files of that
        time
+   * - M68 to M72
+     - ``cimbalom-psk-tx``
+     - transmitter
+     - the transmitter's share at the same density, drawn from its files as first
+       committed
+   * - M73
+     - ``cimbalom-psk-tx-2``
+     - transmitter
+     - one control row in place of M69, drawn from the transmitter's files of that time
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
@@ -107,7 +116,9 @@ when it holds a condition, a comparison, a logical operator or a flag name.
 
 The other units held 1909 lines of logic at the second draw. The loops (carrier and timing
 recovery) held 416 at the third, so their share at the same density is 30 x 416 / 1909 =
-6.5, rounded to seven rows.
+6.5, rounded to seven rows. The transmitter (``rtl/tx``) held 326, so its share is
+30 x 326 / 1909 = 5.1, rounded to five rows, three of control and two of datapath.
+M73 replaces M69, whose line was lost to a later change of the framer.
 
 Running
 -------
@@ -329,6 +340,10 @@ loop removed the lines of six rows of the first draw.
    * - M29
      - ``rtl/demod/cbm_timing.sv``
      - correction clamp moved to a later stage, on a registered sum
+   * - M69
+     - ``rtl/tx/cbm_tx_frame.sv``
+     - the drawn line's text now stands on three lines of the framer, so it is no longer
+       found
 
 Results
 -------
@@ -351,6 +366,10 @@ of the three draws, in about 70 s.
      - 2
    * - known survivor
      - 0
+
+The transmitter's rows were run alone with
+``python3 dv/mutants/run.py --rows M68 M70 M71 M72 M73``. All five were killed, M68, M70
+and M71 by ``tx_unit_disable`` and M72 and M73 by ``tx_unit_soft_reset``.
 
 .. list-table:: Survivors
    :header-rows: 1
