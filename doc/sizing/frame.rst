@@ -139,19 +139,77 @@ agreed (607 against 595.2, 118 against 132.7 and 24 against 24.3).
      - 1.1e-11
 
 The sync word passes the threshold with a margin of 7.4 standard deviations, so the
-threshold adds nothing measurable to the acquisition time. A false hit in hunt is replaced
-by the sync word when it comes up to 112 symbols before it, and otherwise costs only its
-own 112 symbols of collection, because a failed CRC returns the channel to hunt at once.
-At the longest epochs about one epoch in 480 holds a false hit. The sidelobes of the sync
-word reach at most 6 of 64, so positions that overlap it are not much worse than random
-data. The rates are for the average level. The level E follows the signal with a time
-constant of 64 symbols, so a step in input level moves the effective threshold until E
-has settled.
+threshold adds nothing measurable to the acquisition time. A false hit in hunt becomes a
+candidate, but the next sync word either lies in its window and confirms it, which restarts
+the flywheel from the sync word, or replaces it as the stronger hit, during its collection
+or while it waits. Only a false hit at least as strong as the sync word keeps the channel
+from it, which happens at one position of random data in 1.5e13 at 6 dB. At the longest
+epochs about one epoch in 480 holds a false hit. The sidelobes of the sync word reach at
+most 6 of 64, so positions that overlap it are not much worse than random data. The rates
+are for the average level. The level E follows the signal with a time constant of 64
+symbols, so a step in input level moves the effective threshold until E has settled.
 
-Because frame lock now waits for a passing CRC, the time to frame lock at 6 dB is set by
-the frame error rate rather than by the threshold. A hard decision is wrong with
-probability Q(sqrt(2 Es/N0)) = 2.4e-3, so 23.5 % of frames fail their CRC (all 112
-decoded bits must be correct). The script prints the chance that no frame passes in n
+Time to frame lock
+------------------
+
+A candidate sets frame lock at its own passing CRC or at the next sync word in its window,
+one epoch after its detection. At 6 dB a hard decision is wrong with probability
+Q(sqrt(2 Es/N0)) = 2.4e-3, so 23.5 % of frames fail their CRC (all 112 decoded bits must be
+correct). ``dv/frame/sync_rates.py`` follows the channel from the first sync word after the
+start of hunt through a chain of two states, hunt and a candidate that waits for its
+confirmation. An epoch is lost when its sync word is missed or when a false hit at least as
+strong as the sync word falls in it. A false hit then either replaces the waiting candidate
+or keeps the sync word from replacing a false one, and both are counted as a whole lost
+epoch. False hits inside the window, which can only confirm a candidate, are left out.
+
+.. list-table:: Frame lock at 6 dB Es/N0, counted in epochs from the first sync word
+   :header-rows: 1
+
+   * - Event
+     - L = 250
+     - L = 2,500
+     - L = 10,000
+   * - epoch lost
+     - 1.7e-11
+     - 1.7e-10
+     - 6.8e-10
+   * - lock at the first frame's CRC
+     - 0.765
+     - 0.765
+     - 0.765
+   * - no lock after one epoch
+     - 0.235
+     - 0.235
+     - 0.235
+   * - no lock after two epochs
+     - 8.0e-12
+     - 8.0e-11
+     - 3.2e-10
+   * - no lock after three epochs
+     - 9.4e-13
+     - 9.4e-12
+     - 3.8e-11
+
+Frame lock therefore comes 112 symbols after the first detection in 76.5 % of acquisitions
+and one epoch after it in the rest. What remains after two epochs is set by the loss of an
+epoch, and the lost epoch is dominated by strong false hits, whose number grows with L.
+
+The script checks the chain against the rules themselves. It builds 1,000 streams of
+250-symbol epochs with frames whose CRC is correct as sent, starting at a random point in
+the epoch, runs the integer rule at 3 dB and a threshold of 0xC000 (0.75), and applies the
+hunt, candidate, confirmation and drop rules to the hits, with every candidate's CRC
+computed on its decoded bits. Misses and failing frames are both frequent there. The test
+fails if the number of trials that lock in epoch 1, 2 or 3, later or before the first sync
+word differs from the chain by more than four standard deviations plus 10 %. The chain
+takes the miss rate measured on the same streams (2.7 %), because the computed one (9.8 %)
+takes the level at its mean and is too high at this point. The sync word's own noise lowers
+E whenever it lowers C. The computed miss rate of 5.7e-14 at 6 dB is likely pessimistic for
+the same reason. ``make test-frame_sync_rates`` runs the check with seed 1. The counts were
+78, 865, 35 and 22 against 72.8, 877.2, 25.8 and 24.2, and no trial locked before the first
+sync word.
+
+A record carries a valid ToA only when its own CRC passes, so the first valid ToA still
+waits for a passing frame. The script prints the chance that no frame passes in n
 consecutive epochs.
 
 .. list-table:: Frames without a passing CRC at 6 dB Es/N0
@@ -168,8 +226,8 @@ consecutive epochs.
    * - 4
      - 3.0e-3
 
-If carrier and symbol lock take the first epoch, frame lock within four epochs of onset
-therefore fails in about 1.3 % of acquisitions at exactly 6 dB, which is a limit of the
-rule itself and not of the threshold. The receive tests at 6 dB (``rx_acq_1m25``,
-``rx_acq_2m5`` and ``rx_acq_5m``) each run one seed per rate, so they cannot show a rate
-of this size.
+If carrier and symbol lock take the first epoch, a record with a passing CRC within four
+epochs of onset therefore fails in about 1.3 % of acquisitions at exactly 6 dB, which is a
+limit of the frame error rate and not of the threshold or of frame lock. The receive tests
+at 6 dB (``rx_acq_1m25``, ``rx_acq_2m5`` and ``rx_acq_5m``) each run one seed per rate, so
+they cannot show a rate of this size.
