@@ -151,8 +151,9 @@ with soft symbols and strobes from scripted scenarios, and check every event and
      - What it checks
    * - ``frame_chain``
      - five channels: detection, flywheel window edges, slip, lost sync words, a stronger
-       candidate replacing a weaker one, a CRC error, a reset inside a sync word, symbol
-       lock dropped inside a sync word, the ToA against a least-squares intercept, Es/N0
+       candidate replacing a weaker one, a CRC error in lock, a candidate failing its CRC
+       and confirmed by the next sync word, a reset inside a sync word, symbol lock dropped
+       inside a sync word, the ToA against a least-squares intercept, Es/N0
        saturated and zero, a block reset in traffic
    * - ``frame_chain_random``
      - ``frame_chain`` from a random start of ``cbm_framesync``
@@ -169,12 +170,17 @@ with soft symbols and strobes from scripted scenarios, and check every event and
        cases, within one LSB
    * - ``frame_sync_rates``
      - miss and false-hit rates of the reset sync threshold at 6 dB from the binomial
-       distribution, checked by simulating the integer rule at lower thresholds
+       distribution, checked by simulating the integer rule at lower thresholds, and the
+       time to frame lock, checked by applying the lock rules to 1,000 simulated
+       acquisitions at 3 dB
    * - ``frame_sync_rules``
-     - every event and lock state against a model of the relative threshold, candidate
-       and CRC-gated lock rules
+     - every event, counter pulse and lock state of eight channels against a model of the
+       relative threshold, the candidate's replacement, lock on its passing CRC or on a
+       confirming hit in its window, its drop at the window's end and the flywheel, each
+       rule reached on the stream (390,431 checks)
    * - ``frame_sync_edges``
-     - detection exactly at the threshold and the flywheel window at its limit
+     - detection exactly at the threshold, the flywheel window at its limit, confirmation
+       at the edges of a candidate's window, and a waiting candidate replaced (104 checks)
    * - ``frame_toa_window``
      - the ToA estimator's 64-strobe window, its restarts and the frame counter's wrap
 
@@ -392,7 +398,13 @@ RTL.
        polarities, lock on its CRC, and must not be detected at T = 0x8001. With
        ``fly_window`` equal to ``epoch_len`` (250 and 255) a sync word right after the
        frame and one ending exactly at count L + W are accepted, and the misses fall at
-       counts 2L and, after the count drops by L, 2L again, where frame lock is lost.
+       counts 2L and, after the count drops by L, 2L again, where frame lock is lost. A
+       candidate whose CRC fails is confirmed by the next sync word ending at count L - 4,
+       L or L + 4 (with W = 4, inverted at L + 4 and taken without a slip), an equally
+       strong one at L - 5 is ignored and the candidate dropped without a miss, and one at
+       L + 5 is a new candidate that locks on its CRC. A weak candidate is replaced by a
+       whole sync word 200 symbols later, outside its window, which the next sync word
+       confirms.
    * - ``frame_toa_window``
      - ToA estimator
      - Sums, newest position, stamp, ``window_valid`` and the oldest strobe's jam count
