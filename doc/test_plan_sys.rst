@@ -504,3 +504,114 @@ the jam in the same cycle (3,029,155) and the same local time less master time a
      - 66,806,753
      - 663
      - 182
+
+Two-way exchange
+^^^^^^^^^^^^^^^^
+
+The two-way testbench ``tb_twoway`` (``dv/twoway``) holds two small builds
+(``cbm_top_small``) on one clock, each with its own APB master and stream sink. Block A is
+the master. Its discipline loop stays disabled, and its local time is loaded by software
+to 10 epochs before a whole second and then runs free at the nominal 3.0 ns. It transmits
+its timecode on bin 3 (reference ID 0x0A01) and receives B's carrier on channel 0 for its
+ToA only. Block B receives A's carrier on channel 0 (bin 3) and disciplines its local time
+to it. Its nominal increment is 4 ppm above 3.0 ns, with the code scale to match, so that
+its loop's frequency word must settle near -4 ppm of 3.0 ns (-3,377,699,721). The loop
+tracks with natural frequency wn and damping one, where wn T = 0.0158 at the 100 us epoch
+period. That puts the proportional gain word near its largest value, and every acquisition
+step has a dwell of zero. B can only jam at A's start-of-second epoch, because A has more
+than 1,024 epochs per second. Once the jam interrupt is seen, B's transmitter is enabled
+on bin 5 (reference ID 0x0B02).
+
+Both blocks run at 2.5 MBd with 250-symbol epochs (P = 100,000 ns), roll-off 0.25, a gain of
+1.0, an on-time offset of zero and the pulse table built as the transmitter specification
+states. The receive channels use the recommended loop settings and matched filter of the
+loop specification, the sync threshold at its reset value and a ``group_delay`` of zero, so
+each ToA includes the receive delay.
+
+Signal path
+"""""""""""
+
+The DAC code of each block in cycle m, less mid-scale and divided by 1,024, is one unit of
+baseband. It enters one direction of a reciprocal cable model, whose output is scaled to
+the far carrier's level, and the far ADC sees in the same cycle the sum of the cable's
+output, its own block's DAC signal at 0.2 of full scale per unit (the leakage) and white
+Gaussian noise of 0.0611 of full scale. The ADC model then rounds and clips it to 14 bits.
+The far level for an Es/N0 is sqrt(4 sigma^2 Es/N0 / S) with S = 133.3 samples per symbol,
+as in the receive tests.
+
+The cable's delay is a bulk delay of whole cycles and a 16-tap fractional-delay filter
+fitted in least squares to exp(-j w D) over 2.5 MHz either side of bins 3 and 5, with a
+weight of 10^-7 over the rest of the band. A windowed sinc would need half its length as
+latency, which a 5 ns cable cannot give. The bulk delay puts the fractional part near the
+filter's center when the delay allows. The testbench computes the filter's group delay at
+both carriers and requires it within 5 ps of the set delay (the fits reach 0.5 ps at 5 ns
+and 0.1 ps at 500 ns). The 500 ns cable has one echo, the double reflection between its
+ends, which arrives 1,000 ns after the direct wave at 0.1 of its amplitude. The 5 ns cable
+has none.
+
+The same noise, cable and leakage are applied in a second chain, in which the
+double-precision transmitter model produces each block's DAC value unrounded from the
+frames that the block's transmit records announce, and the receive reference model
+decodes both ADC streams. Its clocks follow the blocks: A's is linear in the cycle count
+from a read of A's time, and B's adds the measured offset of B from A, linear between the
+truth reads below.
+
+Stamps and formula
+""""""""""""""""""
+
+Each epoch gives four stamps: T1, the scheduled on-time point of A's frame from A's transmit
+record, T2, B's ToA of that frame, T3, the scheduled on-time point of B's frame of the same
+epoch number from B's transmit record, and T4, A's ToA of that frame. With D_tx the
+transmit pin delay (108 cycles, 324 ns) and D_rx the receive delay of 1,489.5 ns, the offset
+of B's local time from A's and the cable delay are
+
+    offset = ((T2 - T1) - (T4 - T3)) / 2
+
+    delay = ((T2 - T1) + (T4 - T3)) / 2 - D_tx - D_rx
+
+The truth is the cable delay that was set and the offset read over APB from both blocks'
+``NCO_TIME`` registers in one cycle, when A's local time is 1,500 ns past the epoch boundary.
+A second read per epoch, 90 us past the boundary and after B's loop update, keeps B's
+offset linear between reads for the model chain.
+
+Every run also checks that each block's transmit records name its own epochs and
+reference ID, that every timecode decoded with a valid CRC equals the one in the far end's
+transmit record of that epoch, that no ADC sample clips, and that no single epoch's offset
+or delay error reaches 50 ns. A frame can fail its CRC at 10 dB in the block and in the
+model alike, and its epoch is left out of both chains. A run fails when the block loses
+more than two ToAs more than the model.
+
+The errors are taken against the truth, with no mean removed. The block's RMS error of
+each quantity must be at most 1.25 times the model chain's over the same epochs, and its
+mean error must lie within three standard errors of zero. The receivers' loops correlate
+neighbouring epochs, so the standard error is that of the means of batches of 10
+consecutive epochs of one run. ``dv/twoway/twoway_target.py`` pools the runs of one point
+and makes both checks.
+
+Runs
+""""
+
+Each run resets both blocks, acquires, waits 6 epochs after B's first frame and then
+measures 100 epochs. On this machine the testbench simulates about 20,000 cycles a
+second, 1.7 s an epoch, and a run takes about 2.5 minutes. Each point has six seeded runs
+that go side by side, 600 epochs, so the 24 runs, the steering run and the loopback run
+take about 8 minutes of CI on 8 cores.
+
+B's frequency word carries the proportional term of the latest epoch's error, about
+0.32 ppm per ns, and single-epoch errors scatter by nanoseconds, so the steered value is
+judged on the integrator's top 40 bits. ``twoway_steer`` runs the 500 ns point at 20 dB for
+250 measured epochs and requires that part within 10% of -3,377,699,721. The loop's time
+constant is 1 / wn, about 63 epochs, so its transient after the jam has decayed to a few
+percent by then. Every run prints both values.
+
+Loopback
+""""""""
+
+``twoway_loopback`` feeds block A's DAC through the 5 ns cable model into its own ADC at
+20 dB Es/N0, with channel 0 on A's own bin 3 and B idle. Every decoded frame must pass its
+CRC with the timecode of A's transmit record of the same epoch, and its ToA less the
+scheduled on-time point must equal D_tx + D_rx + 5 ns = 1,818.5 ns. The tolerance is
+derived from the timing bound of the 64-symbol sync word at this Es/N0, sigma = T /
+sqrt(8 pi^2 xi N Es/N0) = 1.916 ns with xi = 0.0863 and N = 64. Each epoch must lie within
+5 sigma and the mean of 20 epochs within 3 sigma / sqrt(20) = 1.285 ns.
+

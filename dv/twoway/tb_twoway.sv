@@ -593,6 +593,15 @@ module tb_twoway;
     freq = longint'({{24{high[7]}}, high[7:0], low});
   endtask
 
+  // integrator bits 63:24, the frequency word less its proportional term
+  task automatic read_integrator(output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(BlockB, RegDpllIntegLo, low);
+    reg_read(BlockB, RegDpllIntegHi, high);
+    value = longint'({high, low}) >>> 24;
+  endtask
+
   task automatic start_blocks();
     cbm_tx_model_pkg::cbm_tx_rng unused;
     band_t bands[$];
@@ -693,6 +702,8 @@ module tb_twoway;
     int fd;
     int complete;
     int missing;
+    int block_lost;
+    int model_lost;
     real worst;
     fd = $fopen(out_name, "w");
     check(fd != 0, $sformatf("output file %s opens", out_name));
@@ -702,6 +713,8 @@ module tb_twoway;
     $fdisplay(fd, "# epoch rtl_ab rtl_ba model_ab model_ba theta cable");
     complete = 0;
     missing = 0;
+    block_lost = 0;
+    model_lost = 0;
     worst = 0.0;
     for (longint key = first; key <= last; key++) begin
       bit have_rtl;
@@ -709,8 +722,10 @@ module tb_twoway;
       have_rtl = t1.exists(key) && t2.exists(key) && t3.exists(key) && t4.exists(key) &&
           theta_truth.exists(key);
       have_model = t2_model_cycle.exists(key) && t4_model.exists(key);
+      if (!t1.exists(key) || !t3.exists(key) || !theta_truth.exists(key)) missing++;
+      if (!t2.exists(key) || !t4.exists(key)) block_lost++;
+      if (!have_model) model_lost++;
       if (!have_rtl || !have_model) begin
-        missing++;
         $display("epoch %0d: stamps t1 %0d t2 %0d t3 %0d t4 %0d model %0d %0d truth %0d", key,
                  t1.exists(key), t2.exists(key), t3.exists(key), t4.exists(key),
                  t2_model_cycle.exists(key), t4_model.exists(key), theta_truth.exists(key));
@@ -736,7 +751,12 @@ module tb_twoway;
     end
     $fclose(fd);
     $display("%0d complete epochs of %0d, worst error %.3f ns", complete, last - first + 1, worst);
-    check(missing == 0, $sformatf("every measured epoch has all stamps (%0d missing)", missing));
+    // a frame can fail its CRC at 10 dB in the block and the model alike
+    check(missing == 0, $sformatf("transmit records and truth of every measured epoch (%0d missing)",
+                                  missing));
+    check(block_lost <= model_lost + 2, $sformatf(
+          "the block loses at most two ToAs more than the model (%0d, model %0d)", block_lost,
+          model_lost));
     // a slip of one symbol would be 400 ns
     check(worst < 50.0, $sformatf("offset and delay errors within 50 ns in every epoch (%.3f ns)",
                                   worst));
@@ -746,6 +766,7 @@ module tb_twoway;
     real theta;
     longint jam_epoch;
     longint freq;
+    longint integral;
     longint wanted;
     longint key;
     logic [31:0] status;
@@ -786,13 +807,17 @@ module tb_twoway;
     end
     wait_local_a(real'(key) * PeriodNs + 20_000.0);
 
+    // The frequency word carries the proportional term of the latest epoch's noisy error, about
+    // 0.3 ppm per ns, so the steered value is judged on the integrator's top 40 bits.
     read_freq(freq);
+    read_integrator(integral);
     wanted = -longint'(ppm * 1.0e-6 * NominalNs * Frac48);
-    $display("B's frequency word %0d (%.4f ppm), %0d for %.2f ppm", freq,
-             real'(freq) / (NominalNs * Frac48) * 1.0e6, wanted, -ppm);
+    $display("B's frequency word %0d (%.4f ppm), integrator part %0d (%.4f ppm), %0d for %.2f ppm",
+             freq, real'(freq) / (NominalNs * Frac48) * 1.0e6, integral,
+             real'(integral) / (NominalNs * Frac48) * 1.0e6, wanted, -ppm);
     if (check_freq) begin
-      check(freq != 0 && magnitude(real'(freq - wanted)) <= 0.1 * magnitude(real'(wanted)), $sformatf(
-            "B's frequency word steered to within 10%% of %0d (%0d)", wanted, freq));
+      check(magnitude(real'(integral - wanted)) <= 0.1 * magnitude(real'(wanted)), $sformatf(
+            "B's integrator steered to within 10%% of %0d (%0d)", wanted, integral));
     end
     write_exchange(first_measured, first_measured + longint'(measure_epochs) - 1);
     check(tx_records[BlockA] >= measure_epochs && tx_records[BlockB] >= measure_epochs,

@@ -91,6 +91,7 @@ def main():
                      f"from {len(args.runs)} runs, standard errors from {len(batches)} batch means")
         lines.append(f"{'quantity':<8} {'block mean':>11} {'std err':>8} {'block rms':>10} "
                      f"{'model mean':>11} {'model rms':>10} {'ratio':>7}")
+        notes = []
         block = errors(rows, 1, 2)
         model = errors(rows, 3, 4)
         for name, block_values, model_values in (("offset", block[0], model[0]),
@@ -100,12 +101,17 @@ def main():
             ratio = rms / model_rms
             lines.append(f"{name:<8} {mean:11.4f} {stderr:8.4f} {rms:10.4f} "
                          f"{model_mean:11.4f} {model_rms:10.4f} {ratio:7.3f}")
+            difference = [b - m for b, m in zip(block_values, model_values)]
+            shift, _, shift_error = stats(difference, batches)
+            notes.append(f"{name}: block mean less model mean {shift:.4f} ns, standard error "
+                         f"{shift_error:.4f} ns")
             if ratio > args.ratio:
                 failures.append(f"{name}: RMS error {rms:.4f} ns is {ratio:.3f} times the "
                                 f"model's {model_rms:.4f} ns, at most {args.ratio}")
             if abs(mean) > args.sigmas * stderr:
                 failures.append(f"{name}: mean error {mean:.4f} ns beyond {args.sigmas} "
                                 f"standard errors ({stderr:.4f} ns) of the truth")
+        lines.extend(notes)
     lines.extend(f"FAIL: {failure}" for failure in failures)
     text = "\n".join(lines)
     print(text)
