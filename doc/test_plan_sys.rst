@@ -592,17 +592,114 @@ Runs
 """"
 
 Each run resets both blocks, acquires, waits 6 epochs after B's first frame and then
-measures 100 epochs. On this machine the testbench simulates about 20,000 cycles a
-second, 1.7 s an epoch, and a run takes about 2.5 minutes. Each point has six seeded runs
-that go side by side, 600 epochs, so the 24 runs, the steering run and the loopback run
-take about 8 minutes of CI on 8 cores.
+measures 100 epochs, 4,046,848 cycles in all. With two runs side by side the testbench
+simulated about 36,000 cycles a second each, 1 s an epoch, and a run took 100 to 120 s
+(116 s on average). Each point has six seeded runs that go side by side, 600 epochs. The
+24 runs, the steering run and the loopback run take about 3,100 s of processor time, about
+7 minutes of CI on 8 cores. The figure of each point is its own make target, which needs
+at least 570 epochs (95% of 600, because frames lost to CRC failures leave their epochs
+out), and a second target checks the ratio and the block's mean against the model's alone.
+
+Results
+"""""""
+
+Errors in ns against the truth over the pooled epochs, block (B) and double-precision model
+(M), with the standard error (SE) of the block's mean. The difference is the block's mean
+less the model's, with its own standard error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point and target
+     - Quantity
+     - B mean (SE)
+     - B RMS
+     - M mean
+     - M RMS
+     - Ratio
+     - B less M (SE)
+   * - 5 ns, 10 dB, ``make test-twoway_5ns_10db``
+     - offset
+     - 0.314 (0.214)
+     - 4.114
+     - 0.366
+     - 4.109
+     - 1.001
+     - -0.052 (0.185)
+   * -
+     - delay
+     - 0.684 (0.201)
+     - 3.912
+     - 0.907
+     - 3.749
+     - 1.043
+     - -0.224 (0.179)
+   * - 5 ns, 20 dB, ``make test-twoway_5ns_20db``
+     - offset
+     - 0.047 (0.056)
+     - 1.431
+     - 0.019
+     - 1.459
+     - 0.981
+     - 0.028 (0.064)
+   * -
+     - delay
+     - 0.761 (0.057)
+     - 1.604
+     - 0.875
+     - 1.751
+     - 0.916
+     - -0.115 (0.058)
+   * - 500 ns with echo, 10 dB, ``make test-twoway_500ns_10db``
+     - offset
+     - -3.010 (0.182)
+     - 4.901
+     - -3.233
+     - 5.002
+     - 0.980
+     - 0.223 (0.195)
+   * -
+     - delay
+     - 3.557 (0.231)
+     - 5.345
+     - 3.992
+     - 5.718
+     - 0.935
+     - -0.435 (0.179)
+   * - 500 ns with echo, 20 dB, ``make test-twoway_500ns_20db``
+     - offset
+     - -3.083 (0.070)
+     - 3.438
+     - -3.152
+     - 3.497
+     - 0.983
+     - 0.069 (0.070)
+   * -
+     - delay
+     - 3.933 (0.065)
+     - 4.178
+     - 4.074
+     - 4.309
+     - 0.969
+     - -0.141 (0.063)
+
+Every ratio is within 1.25 and every block mean is within three standard errors of the
+model's (``make test-twoway_5ns_10db_ratio`` and the other three ``_ratio`` targets pass).
+The means against the truth are not met. The cable delay comes out 0.68 to 0.76 ns long
+in the block and 0.88 to 0.91 ns long in the model without an echo, so on average each
+ToA less its far on-time point exceeds the stated pin delays and the cable by that much at
+bins 3 and 5 (the loopback run finds 0.84 ns on bin 3). On the 500 ns cable the echo
+adds about -3 ns to the offset and +3 to 4 ns to the delay in both, because it shifts the
+ToA of the two carriers differently. The four full targets are therefore listed as known
+failures.
 
 B's frequency word carries the proportional term of the latest epoch's error, about
 0.32 ppm per ns, and single-epoch errors scatter by nanoseconds, so the steered value is
-judged on the integrator's top 40 bits. ``twoway_steer`` runs the 500 ns point at 20 dB for
-250 measured epochs and requires that part within 10% of -3,377,699,721. The loop's time
-constant is 1 / wn, about 63 epochs, so its transient after the jam has decayed to a few
-percent by then. Every run prints both values.
+judged on the integrator's top 40 bits. After the jam the integrator gathers the phase
+error of the 4 ppm step and reaches 1 - (1 + wn t) exp(-wn t) of its final value, 52% after
+110 epochs and 98% after 370. ``twoway_steer`` runs the 500 ns point at 20 dB for 350
+measured epochs, about 370 after the jam, and requires that part within 10% of
+-3,377,699,721. Every run prints both values.
 
 Loopback
 """"""""

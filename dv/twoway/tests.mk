@@ -1,7 +1,7 @@
 TWOWAY_TB := dv/twoway/twoway_tb.f
 TWOWAY_SEEDS := 1 2 3 4 5 6
 TWOWAY_EPOCHS := 100
-TWOWAY_STEER_EPOCHS := 250
+TWOWAY_STEER_EPOCHS := 350
 TWOWAY_WATCHDOG := 5000000
 
 # cable in ns, echo gain and Es/N0 in dB of each measured point
@@ -34,11 +34,11 @@ $(foreach p,$(TWOWAY_POINTS),$(foreach s,$(TWOWAY_SEEDS),$(eval $(call twoway_ru
 
 # B's frequency word steered to the nominal increment's offset, in a longer run of the last point
 TESTS += twoway_steer
-twoway_steer_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,7,$(call twoway_args,500ns_20db) +seed=407 +measure=$(TWOWAY_STEER_EPOCHS) +check_freq +out=$(BUILD)/twoway/500ns_20db_steer.txt +WATCHDOG=10000000)
+twoway_steer_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,7,$(call twoway_args,500ns_20db) +seed=407 +measure=$(TWOWAY_STEER_EPOCHS) +check_freq +out=$(BUILD)/twoway/500ns_20db_steer.txt +WATCHDOG=14000000)
 
 # offset and delay of each point against the truth and the double-precision models
 twoway_files = $(foreach s,$(TWOWAY_SEEDS),$(BUILD)/twoway/$(1)_s$(s).txt)
-twoway_least = $(shell expr $(words $(TWOWAY_SEEDS)) \* $(TWOWAY_EPOCHS))
+twoway_least = $(shell expr $(words $(TWOWAY_SEEDS)) \* $(TWOWAY_EPOCHS) \* 95 / 100)
 
 define twoway_figure
 TESTS += twoway_$(1)
@@ -46,6 +46,15 @@ twoway_$(1)_CMD = $$(PYTHON) dv/twoway/twoway_target.py --epochs $$(twoway_least
 $$(BUILD)/logs/twoway_$(1).log: $$(foreach s,$$(TWOWAY_SEEDS),$$(BUILD)/logs/twoway_$(1)_s$$(s).log)
 endef
 $(foreach p,$(TWOWAY_POINTS),$(eval $(call twoway_figure,$(p))))
+
+# the ratio and the block's mean against the model's alone, so that they stay guarded while the
+# mean against the truth is a known failure
+define twoway_guard
+TESTS += twoway_$(1)_ratio
+twoway_$(1)_ratio_CMD = $$(PYTHON) dv/twoway/twoway_target.py --epochs $$(twoway_least) --ratio 1.25 --sigmas 3 --checks ratio,model $$(call twoway_files,$(1))
+$$(BUILD)/logs/twoway_$(1)_ratio.log: $$(foreach s,$$(TWOWAY_SEEDS),$$(BUILD)/logs/twoway_$(1)_s$$(s).log)
+endef
+$(foreach p,$(TWOWAY_POINTS),$(eval $(call twoway_guard,$(p))))
 
 # one block's own frames through a 5 ns cable into its own receiver
 TESTS += twoway_loopback

@@ -60,8 +60,11 @@ def main():
     parser.add_argument("--ratio", type=float, default=1.25)
     parser.add_argument("--sigmas", type=float, default=3.0)
     parser.add_argument("--batch", type=int, default=10, help="epochs per batch mean")
+    parser.add_argument("--checks", default="ratio,mean",
+                        help="ratio, mean (against the truth) and model (against the model's mean)")
     parser.add_argument("--report")
     args = parser.parse_args()
+    checks = args.checks.split(",")
 
     rows = []
     batches = []
@@ -105,10 +108,13 @@ def main():
             shift, _, shift_error = stats(difference, batches)
             notes.append(f"{name}: block mean less model mean {shift:.4f} ns, standard error "
                          f"{shift_error:.4f} ns")
-            if ratio > args.ratio:
+            if "model" in checks and abs(shift) > args.sigmas * shift_error:
+                failures.append(f"{name}: block mean {shift:.4f} ns from the model's, beyond "
+                                f"{args.sigmas} standard errors ({shift_error:.4f} ns)")
+            if "ratio" in checks and ratio > args.ratio:
                 failures.append(f"{name}: RMS error {rms:.4f} ns is {ratio:.3f} times the "
                                 f"model's {model_rms:.4f} ns, at most {args.ratio}")
-            if abs(mean) > args.sigmas * stderr:
+            if "mean" in checks and abs(mean) > args.sigmas * stderr:
                 failures.append(f"{name}: mean error {mean:.4f} ns beyond {args.sigmas} "
                                 f"standard errors ({stderr:.4f} ns) of the truth")
         lines.extend(notes)
