@@ -699,7 +699,8 @@ judged on the integrator's top 40 bits. After the jam the integrator gathers the
 error of the 4 ppm step and reaches 1 - (1 + wn t) exp(-wn t) of its final value, 52% after
 110 epochs and 98% after 370. ``twoway_steer`` runs the 500 ns point at 20 dB for 350
 measured epochs, about 370 after the jam, and requires that part within 10% of
--3,377,699,721. Every run prints both values.
+-3,377,699,721. It passed with -3,273,941,967 (-3.877 ppm, 3.1% short), while the
+frequency word read -4.789 ppm at the same time.
 
 Loopback
 """"""""
@@ -710,5 +711,6 @@ CRC with the timecode of A's transmit record of the same epoch, and its ToA less
 scheduled on-time point must equal D_tx + D_rx + 5 ns = 1,818.5 ns. The tolerance is
 derived from the timing bound of the 64-symbol sync word at this Es/N0, sigma = T /
 sqrt(8 pi^2 xi N Es/N0) = 1.916 ns with xi = 0.0863 and N = 64. Each epoch must lie within
-5 sigma and the mean of 20 epochs within 3 sigma / sqrt(20) = 1.285 ns.
+5 sigma and the mean of 20 epochs within 3 sigma / sqrt(20) = 1.285 ns. The run passed
+with a mean of 0.840 ns above 1,818.5 ns and an RMS error of 2.316 ns, every frame decoded.
 
