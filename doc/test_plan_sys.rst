@@ -593,7 +593,7 @@ Runs
 
 Each run resets both blocks, acquires, waits 6 epochs after B's first frame and then
 measures 100 epochs, 4,046,848 cycles in all. With two runs side by side the testbench
-simulated about 36,000 cycles a second each, 1 s an epoch, and a run took 100 to 120 s
+simulated about 35,000 cycles a second each, 1 s an epoch, and a run took 100 to 120 s
 (116 s on average). Each point has six seeded runs that go side by side, 600 epochs. The
 24 runs, the steering run and the loopback run take about 3,100 s of processor time, about
 7 minutes of CI on 8 cores. The figure of each point is its own make target, which needs
