@@ -350,6 +350,11 @@ task automatic run_case(input string name);
     "soft_reset_pair": soft_reset_pair_run();
     "own_carrier": own_carrier_run();
     "transmit_jam": transmit_jam_run();
+    "tx_own_loop": case_tx_own_loop();
+    "tx_jam": case_tx_jam();
+    "tx_table": case_tx_table();
+    "tx_resets": case_tx_resets();
+    "tx_stream": case_tx_stream();
     default: begin
       failed++;
       $error("unknown case %s", name);

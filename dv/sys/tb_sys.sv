@@ -227,6 +227,8 @@ module tb_sys;
   cbm_sys_carrier carrier[NumChannels];
   cbm_adc_model adc;
   bit signal_on = 1'b0;
+  // the transmitter's DAC bus fed back into the ADC, 1.0 for a full-scale code
+  real dac_loop_gain = 0.0;
 
   always @(posedge clk) begin
     adc_word_t word;
@@ -234,6 +236,7 @@ module tb_sys;
       real value;
       value = tx.noise_sigma * tx.rng.normal();
       for (int c = 0; c < NumChannels; c++) value += carrier[c].sample(cycle);
+      if (dac_loop_gain != 0.0) value += dac_loop_gain * (real'(dac_data) - 8192.0) / 8192.0;
       word = adc.convert(cycle, value);
       adc_data[0] <= word.data;
       adc_valid[0] <= word.valid;
@@ -312,6 +315,7 @@ module tb_sys;
   `include "sys_time_cases.svh"
   `include "sys_select_cases.svh"
   `include "sys_select_order_cases.svh"
+  `include "sys_tx_cases.svh"
 
   initial begin
     // reset asserted before the first edge, so no state is ever unknown at an edge

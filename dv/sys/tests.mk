@@ -71,3 +71,18 @@ sys_own_carrier_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,24,+CASE=own_carrier +WATC
 
 TESTS += sys_transmit_jam
 sys_transmit_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,25,+CASE=transmit_jam +WATCHDOG=2500000)
+
+TESTS += sys_tx_own_loop
+sys_tx_own_loop_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,26,+CASE=tx_own_loop +WATCHDOG=4000000)
+
+TESTS += sys_tx_jam
+sys_tx_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,27,+CASE=tx_jam +WATCHDOG=9000000)
+
+TESTS += sys_tx_table
+sys_tx_table_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,28,+CASE=tx_table +WATCHDOG=300000)
+
+TESTS += sys_tx_resets
+sys_tx_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,29,+CASE=tx_resets +WATCHDOG=700000)
+
+TESTS += sys_tx_stream
+sys_tx_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,30,+CASE=tx_stream +WATCHDOG=2500000)
