@@ -190,6 +190,12 @@ always @(posedge clk) begin
 end
 
 // source of a record: channel c, or 2 for the transmitter
+// logs records from the next one to arrive
+task automatic start_stream_log();
+  stream_seen = u_sink.record_count;
+  stream_logging = 1'b1;
+endtask
+
 function automatic int unsigned record_source(sys_record_t record);
   return record.kind == 1 ? 2 : record.channel;
 endfunction
@@ -312,7 +318,7 @@ task automatic case_tx_own_loop();
   dac_loop_gain = 1.0;
   monitor_records = 1'b1;
   check_record_age = 1'b0;
-  stream_logging = 1'b1;
+  start_stream_log();
   captures_off();
   reg_write(chan_reg(1, ChanRoute), (chan_route_value(1) & ~32'h0F00_0000) | (32'h3 << 24));
   tx_setup(16'h0C0C, ChannelBin[1], 5.0e6, 250);
@@ -437,7 +443,7 @@ task automatic case_tx_jam();
   setup_time_run(2.5e6, 2500, 990, 0.0, 1'b1, 2.0 * 3.14159265 * 1.0, 1'b0);
   monitor_records = 1'b1;
   check_record_age = 1'b0;
-  stream_logging = 1'b1;
+  start_stream_log();
   tx_setup(16'h0C0C, TxQuietBin, 2.5e6, 2500);
   commit_now();
 
@@ -508,10 +514,11 @@ task automatic case_tx_jam();
         u_prog.edge_count == prog_count, "no PPS, 10 MHz or programmable edge before the second");
   check(time_valid === 1'b0, "TIME_VALID low until the second");
 
-  // outputs resume at the next whole second of the new time
+  // outputs resume at the next whole second of the new time; the loop steers the
+  // increment after the model is anchored, so the edges are held to 2 ns only
   captures_off();
   anchor_model_on_read();
-  captures_on(real'(Period), edge_tolerance_ns);
+  captures_on(real'(Period), 2.0);
   while (u_pps.edge_count == pps_count && cycle < jam_cycle + 3_000_000) @(posedge clk);
   @(negedge clk);
   check(u_pps.edge_count == pps_count + 1 && u_ten.edge_count == ten_count + 1 &&
@@ -524,6 +531,7 @@ task automatic case_tx_jam();
         "TIME_VALID rises in the cycle after the PPS strobe (rise %0d, strobe %0d)",
         time_valid_rise_cycle, last_pps_cycle));
 
+  captures_off();
   wait_cycles(2 * 333_334);
   check_tx_restart("jam", jam_cycle - 6, jam_cycle + 12, records_before, jam_count, tag_old,
                    tag_new, Period, SymbolNs);
@@ -531,6 +539,7 @@ task automatic case_tx_jam();
   // software load with the loop off: 300 us before a tick and 3.3 ms before a second
   reg_write(RegDpllCtrl, 32'h0000_0400);
   commit_now();
+  wait_cycles(1_000);
   captures_off();
   anchor_model_on_read();
   captures_on(real'(Period), edge_tolerance_ns);
@@ -588,6 +597,9 @@ task automatic table_probe(input int unsigned word, input bit expect_error, inpu
   u_apb.write_err(RegTxPulseBase + 16'(4 * word), 32'h1234_5000 + 32'(word), 4'hF, err);
   check(err == expect_error, $sformatf("%s: table write %s (PSLVERR %0b)", what,
                                        expect_error ? "refused" : "accepted", err));
+  // ack at most four cycles after the request, and PREADY in the cycle after the ack
+  check(u_apb.last_wait_cycles <= 5, $sformatf("%s: table write answered after %0d wait cycles",
+                                               what, u_apb.last_wait_cycles));
   u_apb.read(RegTxPulseBase + 16'(4 * word), data, err);
   check(err == expect_error && (expect_error ? data == 32'h0 : data == 32'h1234_5000 + 32'(word)),
         $sformatf(
@@ -618,7 +630,7 @@ task automatic case_tx_table();
   captures_off();
   monitor_records = 1'b1;
   check_record_age = 1'b0;
-  stream_logging = 1'b1;
+  start_stream_log();
   tx_setup(16'h0C0C, TxQuietBin, 5.0e6, 250);
   commit_now();
 
@@ -734,7 +746,7 @@ task automatic case_tx_resets();
   captures_off();
   monitor_records = 1'b1;
   check_record_age = 1'b0;
-  stream_logging = 1'b1;
+  start_stream_log();
   u_sink.ready_percent = 70;
   tx_setup(16'h0C0C, TxQuietBin, 5.0e6, 250);
   commit_now();
@@ -762,7 +774,8 @@ task automatic case_tx_resets();
   reg_read(RegIntStatus, status);
   check(status[IntCommit], "commit landed right after the soft reset");
   fall = first_after(tx_fall_cycle, write_cycle - 2);
-  check(fall >= 0 && tx_fall_cycle[fall] <= write_cycle + 2, $sformatf(
+  // the pulse is in the cycle after the setup edge and the bus is idle from the cycle after it
+  check(fall >= 0 && tx_fall_cycle[fall] == write_cycle + 1, $sformatf(
         "tx_on low from the cycle after the soft reset (write at %0d, fall at %0d)", write_cycle,
         fall >= 0 ? tx_fall_cycle[fall] : -1));
   if (fall >= 0) $display("soft reset: tx_on fell %0d cycles after the write's setup count",
@@ -892,6 +905,8 @@ task automatic case_tx_stream();
   int stall_mark;
   int unsigned misplaced;
   int unsigned offsets_seen;
+  int unsigned ahead;
+  int unsigned behind;
   longint offsets[$];
 
   setup_time_run(5.0e6, 250, 0, 0.0, 1'b0, 2.0 * 3.14159265 * 2.0, 1'b0);
@@ -902,7 +917,7 @@ task automatic case_tx_stream();
   commit_now();
   base_sec = longint'(model_sec);
   wait_tb_ns(carrier[0].on_time_tb_ns(6));
-  stream_logging = 1'b1;
+  start_stream_log();
 
   // leads from time stamp to arrival at full ready
   mark = stream_log.size();
@@ -961,6 +976,7 @@ task automatic case_tx_stream();
   mark = stream_log.size();
   take_interrupts(status);
   offsets_seen = 0;
+  offsets.push_back(0);
   for (int step = -16; step <= 16; step++) begin
     offset_q16 = longint'((target + 6.0 * real'(step)) * 65536.0);
     offsets.push_back(offset_q16);
@@ -988,9 +1004,36 @@ task automatic case_tx_stream();
     if (placed) offsets_seen++;
     else misplaced++;
   end
+  // the sweep must cross the receive record, so the transmit record ends up within 20 cycles
+  // of it on either side
+  ahead = 0;
+  behind = 0;
+  for (int i = mark + 1; i + 1 < stream_log.size(); i++) begin
+    if (stream_log[i].kind != 1) continue;
+    if (stream_log[i-1].kind == 0 && stream_log[i].arrival_cycle - stream_log[i-1].arrival_cycle <= 20)
+      behind++;
+    if (stream_log[i+1].kind == 0 && stream_log[i+1].arrival_cycle - stream_log[i].arrival_cycle <= 20)
+      ahead++;
+  end
+  $display("offset sweep: %0d transmit records right behind a receive record, %0d right ahead",
+           behind, ahead);
+  check(behind > 0 && ahead > 0, "the sweep put transmit records on both sides of a receive record");
   check(misplaced == 0 && offsets_seen >= 30, $sformatf(
         "on-time points at their tick plus a written offset (%0d of %0d off)", misplaced,
         misplaced + offsets_seen));
+
+  // timecode fields of every transmit record
+  misplaced = 0;
+  foreach (stream_log[i]) begin
+    bit start;
+    start = stream_log[i].index == 0 &&
+        ((stream_log[i].toa_sec == stream_log[i].timecode_sec && stream_log[i].toa_ns < 25_000.0) ||
+         stream_log[i].toa_sec + 1 == stream_log[i].timecode_sec);
+    if (stream_log[i].kind == 1 && (stream_ref_id[i] != 16'h0C0C || stream_log[i].status[0] != start))
+      misplaced++;
+  end
+  check(misplaced == 0, $sformatf("reference ID and start-of-second flag of every transmit record (%0d off)",
+                                  misplaced));
 
   // stall: the FIFO fills with eight records and later ones are dropped whole
   take_interrupts(status);
