@@ -504,3 +504,174 @@ the jam in the same cycle (3,029,155) and the same local time less master time a
      - 66,806,753
      - 663
      - 182
+
+Transmit path
+^^^^^^^^^^^^^
+
+The transmit cases load the pulse table with the root-raised-cosine pulse of roll-off 0.25,
+built as the transmitter specification gives it, and run the transmitter at a gain of 1.0,
+a zero offset and L x T = P, so the symbol stream is continuous and ``tx_on_o`` stays high
+while frames follow one another. The carrier is placed on bin 9, which no master uses,
+except in ``sys_tx_own_loop``. At every clock edge the testbench checks that ``dac_data_o``
+is at mid-scale (0x2000) whenever ``tx_on_o`` is low, and it logs every record on the stream
+in arrival order with its beat count, its reference ID and the local time of the arrival.
+
+In ``sys_tx_own_loop`` the testbench adds the DAC code less 8192, divided by 8192, to the ADC
+input. A unit baseband at a gain of 1.0 (1,024 codes) then has about the level of the
+master's carrier at 20 dB Es/N0. The master's carrier is on bin 3 only, and the
+transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``sys_tx_own_loop``
+     - 5 MBd, 250-symbol epochs, master 1 ppm fast with the integrator preloaded to match;
+       the block's own carrier (reference ID 0x0C0C) looped back into channel 1, which has
+       the higher priority; the master's frequency stepped by 1e-9 at epoch 40
+     - ``GLOBAL_STATUS`` read once per epoch from epoch 2 to 149 never shows channel 1 as
+       the reference, and shows channel 0 tracked from epoch 12; channel 1 locked, with at
+       least 100 markers carrying 0x0C0C; only channel 0 eligible; no lock loss on channel 0;
+       local time less master time, averaged over epochs 60 to 149, within 2 ns of its
+       average over epochs 20 to 39, and every epoch from 60 on within 5 ns of it
+   * - ``sys_tx_jam``
+     - 2.5 MBd, 2,500-symbol epochs (1,000 per second), master epochs from n = 990; the loop
+       enabled after epoch 5, so it jams about 4 ms before the master's second, with a
+       commit of a new ``TX_TC_STATUS`` armed at every tick; later the loop disabled and
+       local time loaded 300 us before a tick and 3.3 ms before a second, with a commit armed
+     - for the jam and for the load: ``tx_on_o`` falls in the window of the step and the bus
+       stays at mid-scale until the new frame's first pulse, which brings ``tx_on_o`` back
+       within 600 ns of its start; the first transmit record after the step names the
+       successor of the first epoch boundary at least 1,024 ns after the new time, carries
+       the new jam count and the status in force before the armed commit, and the next
+       record carries the armed status; the armed commit lands within one epoch of the jam
+       and at the tick 300 us after the load; PPS, 10 MHz and the programmable output give
+       no edge until the next whole second and one edge each at it; TIME_VALID rises in the
+       cycle after the PPS strobe after the jam, and the load clears it and it stays low
+   * - ``sys_tx_table``
+     - 5 MBd, 250-symbol epochs, transmitter only; pulse table accesses while enabled, after
+       the disable is written and armed but before its tick, after the tick while the last
+       frame and its tails leave (a write every 1,500 cycles), and in the first access after
+       ``tx_on_o`` falls; a write with a byte strobe clear while idle
+     - every access before the fall ends with PSLVERR and a read returns zero; the first
+       access after the fall is accepted and reads back, and ``TX_STATE`` reads 0x4; the
+       refused writes changed nothing; ``tx_on_o`` falls two epochs and the tails (at most
+       3 us) after the disable's tick, and the last frame is named by the tick after it;
+       every table access is answered within five wait cycles
+   * - ``sys_tx_resets``
+     - 5 MBd, 250-symbol epochs, both channels receiving under 70% ready; the transmitter's
+       soft reset 20 us into a frame, then the block reset 20 us into a later frame; each is
+       followed at once by a write of ``GLOBAL_COMMIT.NOW``
+     - soft reset: ``tx_on_o`` low and the bus at mid-scale from the second cycle after the
+       write's setup edge; the commit lands with no wait state; ``TX_CTRL`` kept; both
+       channels stay locked with no lock or frame lock loss, the same generation and no
+       missing record; the first transmit record after it names the successor of the next
+       tick; block reset: bus idle throughout the reset and after it, the commit in the first
+       cycle after the synchronized release lands, ``TX_STATE`` 0x4 and ``TX_CTRL`` zero
+   * - ``sys_tx_stream``
+     - 5 MBd, 250-symbol epochs, both channels and the transmitter; 16 epochs at 30% ready;
+       the transmit offset swept in 6 ns steps over 33 epochs across the issue time of
+       channel 0's record; then the stream stalled for six epochs
+     - records leave in the order of their issue times, estimated from each record's own
+       time stamp and its source's lead measured at full ready, wherever two estimates
+       differ by more than the largest spread of a lead plus 60 ns; no record lost and no
+       drop before the stall; in the sweep, transmit records within 20 cycles of a receive
+       record on both sides, and every on-time point at its tick plus a written offset, exact
+       to 2^-16 ns; every transmit record carries 0x0C0C and the start-of-second flag of its
+       tick; after the stall ``REC_DROP_COUNT`` has grown by exactly the number of records
+       missing from the three sources' index sequences, the stream-drop interrupt is set,
+       every record has three beats, and the record after the eight held through the stall
+       was issued more than an epoch after them
+
+The first tick after a step is found from the testbench's copy of local time, anchored on a
+time read after the step. The step cycle of a loop jam is not visible at the ports, so the
+fall of ``tx_on_o`` is accepted from 6 cycles before to 14 cycles after the interrupt
+status read that first shows the jam. For a software load it is accepted from the cycle
+after the load's write to 14 cycles later, and it was seen 7 cycles after it.
+
+A frequency step of 1e-9 moves local time by 1 ps per millisecond if the loop does not
+follow it, and ``sys_tx_own_loop`` runs 5.4 ms after the step, so an untracked step would
+add 0.005 ns, far below the scatter of single-epoch ToAs. The case therefore shows that
+local time stays on the master while the own carrier is received and never taken. It does
+not show the loop's response to the step, which would need a run of several loop time
+constants of about 80 ms (a natural frequency of 4 pi rad/s).
+
+.. list-table:: Transmit path results
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Limit
+     - Target
+   * - local time less master time, mean of epochs 20 to 39
+     - -1,695.360 ns
+     -
+     - ``make test-sys_tx_own_loop``
+   * - local time less master time, mean of epochs 60 to 149
+     - -1,695.138 ns
+     -
+     - ``make test-sys_tx_own_loop``
+   * - move of the mean across the 1e-9 step
+     - 0.222 ns
+     - 2 ns
+     - ``make test-sys_tx_own_loop``
+   * - largest distance of one epoch from 60 on to the mean before the step
+     - 0.337 ns
+     - 5 ns
+     - ``make test-sys_tx_own_loop``
+   * - commit armed at the jam, cycles from the status read that showed the jam
+     - 304,730
+     - 333,716
+     - ``make test-sys_tx_jam``
+   * - first transmit record after the jam, cycles after ``tx_on_o`` fell
+     - 637,542
+     -
+     - ``make test-sys_tx_jam``
+   * - first transmit record after the load, cycles after ``tx_on_o`` fell
+     - 432,815
+     -
+     - ``make test-sys_tx_jam``
+
+Whether a transmit record and a receive record were ever issued in the same cycle, the case
+in which the receive record enters the FIFO first, cannot be seen at the ports. In the
+sweep the transmit record came directly ahead of a receive record 22 times and directly
+behind one 11 times, with no record lost.
+
+.. list-table:: Transmit path runs
+   :header-rows: 1
+
+   * - Test
+     - Epochs
+     - Cycles
+     - Checks passed
+     - Wall time (s)
+   * - ``sys_tx_own_loop``
+     - 150 of 50 us
+     - 2,493,419
+     - 2,119
+     - 50
+   * - ``sys_tx_jam``
+     - 20 of 1 ms
+     - 6,767,261
+     - 517,601
+     - 85
+   * - ``sys_tx_table``
+     - 8 of 50 us
+     - 141,355
+     - 7,376
+     - 5
+   * - ``sys_tx_resets``
+     - 19 of 50 us
+     - 316,293
+     - 1,196
+     - 17
+   * - ``sys_tx_stream``
+     - 74 of 50 us
+     - 1,243,874
+     - 272,806
+     - 20
+
+The wall times were measured with ``make test-NAME``, two tests at a time, not in the full
+suite.
