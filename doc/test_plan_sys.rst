@@ -537,19 +537,23 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        local time less master time, averaged over epochs 60 to 149, within 2 ns of its
        average over epochs 20 to 39, and every epoch from 60 on within 5 ns of it
    * - ``sys_tx_jam``
-     - 2.5 MBd, 2,500-symbol epochs (1,000 per second), master epochs from n = 990; the loop
-       enabled after epoch 5, so it jams about 4 ms before the master's second, with a
-       commit of a new ``TX_TC_STATUS`` armed at every tick; later the loop disabled and
-       local time loaded 300 us before a tick and 3.3 ms before a second, with a commit armed
-     - for the jam and for the load: ``tx_on_o`` falls in the window of the step and the bus
+     - 2.5 MBd, 2,500-symbol epochs (1,000 per second), master epochs from n = 990, transmit
+       offset -300,000.5 ns; the loop enabled after epoch 5, so it jams about 4 ms before the
+       master's second, with a commit of a new ``TX_TC_STATUS`` armed at every tick; then the
+       loop disabled and local time loaded 300 us, 1,024 ns and 1,023 ns before a tick and
+       500 ns before a second, each right after a commit and with the next one armed
+     - for the jam and each load: ``tx_on_o`` falls in the window of the step and the bus
        stays at mid-scale until the new frame's first pulse, which brings ``tx_on_o`` back
        within 600 ns of its start; the first transmit record after the step names the
-       successor of the first epoch boundary at least 1,024 ns after the new time, carries
-       the new jam count and the status in force before the armed commit, and the next
-       record carries the armed status; the armed commit lands within one epoch of the jam
-       and at the tick 300 us after the load; PPS, 10 MHz and the programmable output give
-       no edge until the next whole second and one edge each at it; TIME_VALID rises in the
-       cycle after the PPS strobe after the jam, and the load clears it and it stays low
+       successor of the first epoch boundary at least 1,024 ns after the new time (for a
+       load, from the loaded time exactly), with its on-time point at that tick plus the
+       offset, the new jam count and the status in force before the armed commit, and the
+       next record carries the armed status; the armed commit lands within one epoch of the
+       jam and, after a load, within 60 cycles after the first tick; local time read after a
+       load agrees with the loaded value; PPS, 10 MHz and the programmable output give no
+       edge until the next whole second, and their first edges are at it; TIME_VALID rises
+       in the cycle after the PPS strobe after the jam, and a load clears it and it stays
+       low
    * - ``sys_tx_table``
      - 5 MBd, 250-symbol epochs, transmitter only; pulse table accesses while enabled, after
        the disable is written and armed but before its tick, after the tick while the last
@@ -586,7 +590,14 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        was issued more than an epoch after them
 
 The first tick after a step is found from the testbench's copy of local time, anchored on a
-time read after the step. The step cycle of a loop jam is not visible at the ports, so the
+time read after the step. When the new time lies less than 1,024 ns before a second, the
+time specification's rule ("the next multiple of P, or the next second when that multiple
+reaches 10^9") could be read as the second itself. The test takes the first boundary at
+least 1,024 ns after the new time, as the same section bounds it, which for the load 500 ns
+before a second is 1 ms into the next second, and the block agrees. During the loads the
+increment is a little above nominal, so an edge that falls just before a cycle boundary
+saturates its code at 0xFFFF and is rebuilt up to one code step early, as the time
+specification allows. The converter models hold the edges to one code step there. The step cycle of a loop jam is not visible at the ports, so the
 fall of ``tx_on_o`` is accepted from 6 cycles before to 14 cycles after the interrupt
 status read that first shows the jam. For a software load it is accepted from the cycle
 after the load's write to 14 cycles later, and it was seen 7 cycles after it.
@@ -626,11 +637,12 @@ constants of about 80 ms (a natural frequency of 4 pi rad/s).
      - 333,716
      - ``make test-sys_tx_jam``
    * - first transmit record after the jam, cycles after ``tx_on_o`` fell
-     - 637,542
+     - 537,542
      -
      - ``make test-sys_tx_jam``
-   * - first transmit record after the load, cycles after ``tx_on_o`` fell
-     - 432,815
+   * - first transmit record after the load 300 us before a tick, cycles after ``tx_on_o``
+       fell
+     - 332,815
      -
      - ``make test-sys_tx_jam``
 
@@ -653,10 +665,10 @@ behind one 11 times, with no record lost.
      - 2,119
      - 50
    * - ``sys_tx_jam``
-     - 20 of 1 ms
-     - 6,767,261
-     - 517,601
-     - 85
+     - 36 of 1 ms
+     - 12,101,528
+     - 1,351,441
+     - 129
    * - ``sys_tx_table``
      - 8 of 50 us
      - 141,355

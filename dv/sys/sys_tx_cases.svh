@@ -51,7 +51,8 @@ function automatic tx_stamp_t local_at_cycle(longint at_cycle);
   return stamp_add(model_stamp(), -real'(cycle - at_cycle) * inc_ns(model_inc));
 endfunction
 
-// first epoch boundary at least 1,024 ns after a stepped time
+// first epoch boundary at least 1,024 ns after a stepped time; the period divides the
+// second, so a boundary past the second is a boundary of the next one
 function automatic tx_stamp_t first_tick_after(tx_stamp_t step, longint unsigned period);
   tx_stamp_t tick;
   real boundary;
@@ -60,7 +61,7 @@ function automatic tx_stamp_t first_tick_after(tx_stamp_t step, longint unsigned
   tick.ns = boundary;
   if (boundary >= 1.0e9) begin
     tick.sec++;
-    tick.ns = 0.0;
+    tick.ns = boundary - 1.0e9;
   end
   return tick;
 endfunction
@@ -200,9 +201,10 @@ function automatic int unsigned record_source(sys_record_t record);
   return record.kind == 1 ? 2 : record.channel;
 endfunction
 
-function automatic bit tick_matches(sys_record_t record, tx_stamp_t tick, longint unsigned period);
+function automatic bit tick_matches(sys_record_t record, tx_stamp_t tick, longint unsigned period,
+                                    real offset_ns = 0.0);
   tx_stamp_t on_time;
-  on_time = record_on_time(record);
+  on_time = stamp_add(record_on_time(record), -offset_ns);
   return on_time.sec == tick.sec && on_time.ns == tick.ns && record.timecode_sec == tick.sec &&
       record.index == (longint'(tick.ns) / longint'(period)) % 1024;
 endfunction
@@ -219,7 +221,8 @@ task automatic check_tx_restart(input string what, input longint step_from,
                                 input longint step_to, input int unsigned records_before,
                                 input int unsigned jam_before, input logic [31:0] tag_old,
                                 input logic [31:0] tag_new, input longint unsigned period,
-                                input real symbol_ns);
+                                input real symbol_ns, input real offset_ns, input bit exact,
+                                input tx_stamp_t new_time);
   int fall;
   int rise;
   int first;
@@ -244,6 +247,10 @@ task automatic check_tx_restart(input string what, input longint step_from,
   step_late = local_at_cycle(step_to);
   tick_early = first_tick_after(stamp_add(step_early, -LockSlackNs), period);
   tick_late = first_tick_after(stamp_add(step_late, LockSlackNs), period);
+  if (exact) begin
+    tick_early = first_tick_after(new_time, period);
+    tick_late = tick_early;
+  end
 
   first = -1;
   second = -1;
@@ -264,8 +271,8 @@ task automatic check_tx_restart(input string what, input longint step_from,
 
   on_time = record_on_time(stream_log[first]);
   named = next_tick(tick_early, period);
-  check(tick_matches(stream_log[first], named, period) ||
-        tick_matches(stream_log[first], next_tick(tick_late, period), period), $sformatf(
+  check(tick_matches(stream_log[first], named, period, offset_ns) ||
+        tick_matches(stream_log[first], next_tick(tick_late, period), period, offset_ns), $sformatf(
         "%s: first frame after the step named by the successor of the first tick (%s, index %0d; first tick %s)",
         what, stamp_text(on_time), stream_log[first].index, stamp_text(tick_early)));
   check(stream_log[first].status >> 2 == tag_old && stream_log[second].status >> 2 == tag_new,
@@ -420,9 +427,104 @@ task automatic read_active(input logic [15:0] addr, output logic [31:0] value);
   reg_write(RegCfgView, 32'h0);
 endtask
 
+localparam longint unsigned JamPeriod = 1_000_000;
+localparam real JamSymbolNs = 400.0;
+// a negative offset with a fraction, so the on-time point lies in the epoch before its tick
+localparam real OffsetNs = -300_000.5;
+
+// a software load right after a commit, with the next commit armed; the loop is off
+task automatic load_restart(input string what, input logic [SecW-1:0] sec,
+                            input longint unsigned ns_value);
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] tag_old;
+  logic [31:0] tag_new;
+  logic [31:0] jam_count;
+  longint load_cycle;
+  longint commit_cycle;
+  int unsigned records_before;
+  int unsigned ten_count;
+  int unsigned prog_count;
+  int unsigned pps_count;
+  tx_stamp_t new_time;
+  tx_stamp_t tick;
+  real lead_ns;
+  local_time_t read_value;
+  local_time_t read_expected;
+  real read_error;
+
+  check(tx_on === 1'b1, $sformatf("%s: transmitting before it", what));
+  reg_read(RegNcoJamCount, jam_count);
+  read_active(RegTxTcStatus, data);
+  tag_old = (data >> 2) + 16;
+  take_interrupts(status);
+  keep_armed(tag_old);
+  do reg_read(RegIntStatus, status); while (!status[IntCommit]);
+  reg_write(RegIntStatus, 32'h1 << IntCommit);
+  tag_new = tag_old + 1;
+  keep_armed(tag_new);
+  records_before = stream_log.size();
+  ten_count = u_ten.edge_count;
+  prog_count = u_prog.edge_count;
+  pps_count = u_pps.edge_count;
+  load_time(sec, sub_of(ns_value));
+  load_cycle = load_done_cycle;
+  read_time(read_value, read_expected);
+  read_error = time_diff_ns(read_expected, read_value) +
+      real'(read_offset_cycles) * inc_ns(model_inc);
+  $display("%s: local time read %.9f ns from the model", what, read_error);
+  check(magnitude(read_error) < 1.0e-6, $sformatf(
+        "%s: local time after the load on the model (%.9f ns)", what, read_error));
+  new_time.sec = longint'(sec);
+  new_time.ns = real'(ns_value);
+  tick = first_tick_after(new_time, JamPeriod);
+  lead_ns = stamp_diff_ns(new_time, tick);
+  check(time_valid === 1'b0, $sformatf("%s: TIME_VALID low", what));
+
+  // the armed commit lands at the first tick at least 1,024 ns after the new time
+  commit_cycle = -1;
+  while (commit_cycle < 0 && cycle < load_cycle + 2 * 333_334) begin
+    reg_read(RegIntStatus, status);
+    if (status[IntCommit]) commit_cycle = cycle;
+  end
+  check(commit_cycle >= 0 && real'(commit_cycle - load_cycle) <= lead_ns / NominalNs + 60.0 &&
+        real'(commit_cycle - load_cycle) >= lead_ns / NominalNs - 20.0, $sformatf(
+        "%s: commit lands at the tick %.0f ns after the new time (%0d cycles after the load)",
+        what, lead_ns, commit_cycle - load_cycle));
+
+  // outputs silent until the next whole second: the first new edge of each is at it
+  while (u_pps.edge_count == pps_count && cycle < load_cycle + 3_000_000) @(posedge clk);
+  @(negedge clk);
+  check(u_pps.edge_count == pps_count + 1, $sformatf("%s: one PPS edge (%0d)", what,
+                                                     u_pps.edge_count - pps_count));
+  if (u_pps.edge_count > pps_count) begin
+    real from_second;
+    from_second = real'(u_pps.edges[$].sec - longint'(sec) - 1) * 1.0e9 + u_pps.edges[$].ns;
+    check(magnitude(from_second) <= code_step_ns * 1.01, $sformatf(
+          "%s: PPS edge %.6f ns from the second", what, from_second));
+  end
+  check(u_ten.edges.size() > ten_count && u_prog.edges.size() > prog_count, $sformatf(
+        "%s: 10 MHz and programmable output resume", what));
+  if (u_ten.edges.size() > ten_count && u_prog.edges.size() > prog_count) begin
+    real from_second;
+    from_second = real'(u_ten.edges[ten_count].sec - longint'(sec) - 1) * 1.0e9 +
+        u_ten.edges[ten_count].ns;
+    check(magnitude(from_second) <= code_step_ns * 1.01, $sformatf(
+          "%s: first 10 MHz edge %.6f ns from the second", what, from_second));
+    from_second = real'(u_prog.edges[prog_count].sec - longint'(sec) - 1) * 1.0e9 +
+        u_prog.edges[prog_count].ns;
+    check(magnitude(from_second) <= code_step_ns * 1.01, $sformatf(
+          "%s: first programmable edge %.6f ns from the second", what, from_second));
+  end
+  wait_cycles(3 * 333_334);
+  check(time_valid === 1'b0, $sformatf("%s: TIME_VALID stays low", what));
+  check_tx_restart(what, load_cycle, load_cycle + 12, records_before, jam_count, tag_old, tag_new,
+                   JamPeriod, JamSymbolNs, OffsetNs, 1'b1, new_time);
+endtask
+
 task automatic case_tx_jam();
-  localparam longint unsigned Period = 1_000_000;
-  localparam real SymbolNs = 400.0;
+  localparam longint unsigned Period = JamPeriod;
+  localparam real SymbolNs = JamSymbolNs;
   logic [31:0] status;
   logic [31:0] data;
   logic [31:0] tag;
@@ -431,20 +533,18 @@ task automatic case_tx_jam();
   logic [31:0] jam_count;
   longint jam_cycle;
   longint commit_cycle;
-  longint load_cycle;
   int unsigned records_before;
   int unsigned ten_count;
   int unsigned prog_count;
   int unsigned pps_count;
-  int unsigned rises_before;
   bit jam_seen;
-  logic [SecW-1:0] load_sec;
 
   setup_time_run(2.5e6, 2500, 990, 0.0, 1'b1, 2.0 * 3.14159265 * 1.0, 1'b0);
   monitor_records = 1'b1;
   check_record_age = 1'b0;
   start_stream_log();
   tx_setup(16'h0C0C, TxQuietBin, 2.5e6, 2500);
+  tx_write_offset(longint'(OffsetNs * 65536.0));
   commit_now();
 
   // both channels locked by epoch 5 (n = 995), then the loop enabled
@@ -534,57 +634,23 @@ task automatic case_tx_jam();
   captures_off();
   wait_cycles(2 * 333_334);
   check_tx_restart("jam", jam_cycle - 6, jam_cycle + 12, records_before, jam_count, tag_old,
-                   tag_new, Period, SymbolNs);
+                   tag_new, Period, SymbolNs, OffsetNs, 1'b0, model_stamp());
 
-  // software load with the loop off: 300 us before a tick and 3.3 ms before a second
+  // software loads with the loop off, at four places against the epoch grid. The increment
+  // is a little above nominal, so an edge just before a cycle boundary saturates its code and
+  // is rebuilt up to one code step early; the edges are held to that.
   reg_write(RegDpllCtrl, 32'h0000_0400);
   commit_now();
   wait_cycles(1_000);
   captures_off();
   anchor_model_on_read();
-  captures_on(real'(Period), edge_tolerance_ns);
+  captures_on(real'(Period), code_step_ns * 1.01);
+  $display("increment %.9f ns above nominal for the loads", inc_ns(model_inc) - NominalNs);
   wait_cycles(2 * 333_334);
-  check(tx_on === 1'b1, "transmitting before the load");
-  reg_read(RegNcoJamCount, jam_count);
-
-  // the load follows a commit at once, so the tick after it is an epoch away
-  read_active(RegTxTcStatus, data);
-  tag_old = (data >> 2) + 16;
-  take_interrupts(status);
-  keep_armed(tag_old);
-  do reg_read(RegIntStatus, status); while (!status[IntCommit]);
-  reg_write(RegIntStatus, 32'h1 << IntCommit);
-  tag_new = tag_old + 1;
-  keep_armed(tag_new);
-  records_before = stream_log.size();
-  rises_before = tx_rise_cycle.size();
-  ten_count = u_ten.edge_count;
-  prog_count = u_prog.edge_count;
-  pps_count = u_pps.edge_count;
-  load_sec = 48'(MasterSeconds + 20);
-  load_time(load_sec, sub_of(996_700_000));
-  load_cycle = load_done_cycle;
-  check(time_valid === 1'b0, "TIME_VALID cleared by the load");
-
-  commit_cycle = -1;
-  while (commit_cycle < 0 && cycle < load_cycle + 2 * 333_334) begin
-    reg_read(RegIntStatus, status);
-    if (status[IntCommit]) commit_cycle = cycle;
-  end
-  check(commit_cycle >= 0 && commit_cycle - load_cycle <= 100_000 + 342 + 40, $sformatf(
-        "commit armed at the load lands at the tick 300 us after it (%0d cycles)",
-        commit_cycle - load_cycle));
-  while (u_pps.edge_count == pps_count && cycle < load_cycle + 3_000_000) @(posedge clk);
-  @(negedge clk);
-  check(u_ten.edge_count == ten_count + 1 && u_prog.edge_count == prog_count + 1 &&
-        u_pps.edge_count == pps_count + 1, $sformatf(
-        "outputs silent until the loaded second (%0d, %0d, %0d new edges)",
-        u_pps.edge_count - pps_count, u_ten.edge_count - ten_count, u_prog.edge_count - prog_count));
-  if (u_pps.edge_count > pps_count) check_second_edge("PPS", 0, load_sec + 1);
-  wait_cycles(2 * 333_334);
-  check(time_valid === 1'b0, "TIME_VALID stays low after a load");
-  check_tx_restart("load", load_cycle, load_cycle + 12, records_before, jam_count, tag_old,
-                   tag_new, Period, SymbolNs);
+  load_restart("load 300 us before a tick", 48'(MasterSeconds + 20), 996_700_000);
+  load_restart("load 1,024 ns before a tick", 48'(MasterSeconds + 30), 998_998_976);
+  load_restart("load 1,023 ns before a tick", 48'(MasterSeconds + 40), 998_998_977);
+  load_restart("load 500 ns before a second", 48'(MasterSeconds + 50), 999_999_500);
   check(dac_stray == 0, $sformatf("DAC bus at mid-scale whenever tx_on is low (%0d cycles off)",
                                   dac_stray));
 endtask
@@ -618,6 +684,7 @@ task automatic case_tx_table();
   longint commit_cycle;
   int unsigned tail_probes;
   bit straddled;
+  logic [31:0] states[$];
   tx_stamp_t commit_time;
 
   apply_reset(8);
@@ -662,7 +729,7 @@ task automatic case_tx_table();
   table_probe(30, 1'b1, "after the disable's tick");
   tail_probes = 0;
   straddled = 1'b0;
-  while (tx_on === 1'b1 && cycle < commit_cycle + 60_000) begin
+  while (tx_on === 1'b1 && cycle < commit_cycle + 2 * longint'(Period) / 3 - 1_000) begin
     wait_cycles(1_500);
     if (tx_on !== 1'b1) break;
     u_apb.write_err(RegTxPulseBase + 16'(4 * 31), 32'hDEAD_BEEF, 4'hF, err);
@@ -675,6 +742,21 @@ task automatic case_tx_table();
     end
   end
   check(tail_probes >= 10, $sformatf("%0d writes while the tails left", tail_probes));
+
+  // TX_STATE through the end of the last frame: framing clears while the tails are still out
+  states.delete();
+  while (tx_on === 1'b1 && cycle < commit_cycle + 80_000) begin
+    reg_read(RegTxState, data);
+    if (states.size() == 0 || states[$] != data) states.push_back(data);
+  end
+  foreach (states[i]) $display("TX_STATE 0x%0h", states[i]);
+  check(states.size() >= 2 && states[0] == 32'h3 && states[1] == 32'h2, $sformatf(
+        "TX_STATE goes from framing with tx_on (0x3) to tx_on alone (0x2) before the fall (%0d states)",
+        states.size()));
+  foreach (states[i]) begin
+    check(states[i] == 32'h3 || states[i] == 32'h2 || (i == states.size() - 1 && states[i] == 32'h4),
+          $sformatf("TX_STATE 0x%0h while tx_on falls", states[i]));
+  end
 
   // the first access once tx_on has fallen
   while (tx_on === 1'b1 && cycle < commit_cycle + 80_000) @(posedge clk);
