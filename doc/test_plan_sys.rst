@@ -563,7 +563,8 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        access after the fall is accepted and reads back, and ``TX_STATE`` reads 0x4; the
        refused writes changed nothing; ``tx_on_o`` falls two epochs and the tails (at most
        3 us) after the disable's tick, and the last frame is named by the tick after it;
-       every table access is answered within five wait cycles
+       ``TX_STATE``, read back to back until the fall, goes from 0x3 to 0x2 and shows no
+       other value; every table access is answered within five wait cycles
    * - ``sys_tx_resets``
      - 5 MBd, 250-symbol epochs, both channels receiving under 70% ready; the transmitter's
        soft reset 20 us into a frame, then the block reset 20 us into a later frame; each is
@@ -671,9 +672,9 @@ behind one 11 times, with no record lost.
      - 129
    * - ``sys_tx_table``
      - 8 of 50 us
-     - 141,355
-     - 7,376
-     - 5
+     - 140,467
+     - 7,685
+     - 8
    * - ``sys_tx_resets``
      - 19 of 50 us
      - 316,293
