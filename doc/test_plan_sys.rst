@@ -528,14 +528,22 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
      - Stimulus
      - Checks
    * - ``sys_tx_own_loop``
-     - 5 MBd, 250-symbol epochs, master 1 ppm fast with the integrator preloaded to match;
-       the block's own carrier (reference ID 0x0C0C) looped back into channel 1, which has
-       the higher priority; the master's frequency stepped by 1e-9 at epoch 40
-     - ``GLOBAL_STATUS`` read once per epoch from epoch 2 to 149 never shows channel 1 as
-       the reference, and shows channel 0 tracked from epoch 12; channel 1 locked, with at
-       least 100 markers carrying 0x0C0C; only channel 0 eligible; no lock loss on channel 0;
-       local time less master time, averaged over epochs 60 to 149, within 2 ns of its
-       average over epochs 20 to 39, and every epoch from 60 on within 5 ns of it
+     - 5 MBd, 250-symbol epochs, master epochs from n = 19,980 and 1 ppm fast with the
+       integrator preloaded to match; the block's own carrier (reference ID 0x0C0C) looped
+       back into channel 1, which has the higher priority; local time loaded 400 us before a
+       second, so the own carrier's start-of-second pair comes before the master's (epoch
+       20); at epoch 30 channel 1's group delay set from the mean offsets of epochs 25 to 29
+       so that its offset agrees with channel 0's; the master's frequency stepped by 1e-9 at
+       epoch 60
+     - the own carrier's start-of-second marker arrives before the jam, and the loop jams
+       only after the master's start-of-second marker; ``GLOBAL_STATUS`` read once per epoch
+       from epoch 4 to 169 never shows channel 1 as the reference, and shows channel 0
+       tracked from epoch 26; channel 1 locked, with at least 140 markers carrying 0x0C0C
+       and an Es/N0 above the selector's minimum, and its mean offset within 10 ns of channel
+       0's after the matching, so that only the own-carrier rule keeps it out; only channel
+       0 eligible; no lock loss on channel 0; local time less master time, averaged over
+       epochs 80 to 169, within 2 ns of its average over epochs 40 to 59, and every epoch
+       from 80 on within 5 ns of it
    * - ``sys_tx_jam``
      - 2.5 MBd, 2,500-symbol epochs (1,000 per second), master epochs from n = 990, transmit
        offset -300,000.5 ns; the loop enabled after epoch 5, so it jams about 4 ms before the
@@ -617,21 +625,25 @@ constants of about 80 ms (a natural frequency of 4 pi rad/s).
      - Result
      - Limit
      - Target
-   * - local time less master time, mean of epochs 20 to 39
-     - -1,695.360 ns
+   * - local time less master time, mean of epochs 40 to 59
+     - -1,693.536 ns
      -
      - ``make test-sys_tx_own_loop``
-   * - local time less master time, mean of epochs 60 to 149
-     - -1,695.138 ns
+   * - local time less master time, mean of epochs 80 to 169
+     - -1,693.471 ns
      -
      - ``make test-sys_tx_own_loop``
    * - move of the mean across the 1e-9 step
-     - 0.222 ns
+     - 0.065 ns
      - 2 ns
      - ``make test-sys_tx_own_loop``
-   * - largest distance of one epoch from 60 on to the mean before the step
-     - 0.337 ns
+   * - largest distance of one epoch from 80 on to the mean before the step
+     - 0.100 ns
      - 5 ns
+     - ``make test-sys_tx_own_loop``
+   * - channel 1's mean offset less channel 0's after the matching
+     - 1.669 ns
+     - 10 ns
      - ``make test-sys_tx_own_loop``
    * - commit armed at the jam, cycles from the status read that showed the jam
      - 304,730
@@ -661,10 +673,10 @@ behind one 11 times, with no record lost.
      - Checks passed
      - Wall time (s)
    * - ``sys_tx_own_loop``
-     - 150 of 50 us
-     - 2,493,419
-     - 2,119
-     - 50
+     - 169 of 50 us
+     - 2,826,752
+     - 2,173
+     - 35
    * - ``sys_tx_jam``
      - 36 of 1 ms
      - 12,101,528

@@ -297,10 +297,48 @@ task automatic check_tx_restart(input string what, input longint step_from,
   end
 endtask
 
-// own carrier looped back into channel 1 beside the master on channel 0; the master steps its
-// frequency by 1e-9 once the loop tracks it
+// offset of a marker against the epoch its timecode names; zero ok when the index does not
+// match the nearest epoch
+function automatic real marker_offset_ns(sys_record_t record, longint unsigned period,
+                                         output bit ok);
+  real from_second;
+  longint n;
+  from_second = real'(longint'(record.toa_sec) - longint'(record.timecode_sec)) * 1.0e9 +
+      record.toa_ns;
+  n = longint'($floor(from_second / real'(period) + 0.5));
+  ok = record.crc_ok && record.toa_valid && n >= 0 && n % 1024 == record.index;
+  return from_second - real'(n) * real'(period);
+endfunction
+
+// mean marker offset of one channel over the records that arrived in a window
+function automatic real mean_offset_ns(int unsigned channel, longint from_cycle, longint to_cycle,
+                                       longint unsigned period, output int count);
+  real sum;
+  sum = 0.0;
+  count = 0;
+  foreach (stream_log[i]) begin
+    bit ok;
+    real offset;
+    if (stream_log[i].kind != 0 || stream_log[i].channel != channel ||
+        stream_log[i].arrival_cycle < from_cycle || stream_log[i].arrival_cycle > to_cycle)
+      continue;
+    offset = marker_offset_ns(stream_log[i], period, ok);
+    if (!ok) continue;
+    sum += offset;
+    count++;
+  end
+  return count > 0 ? sum / real'(count) : 0.0;
+endfunction
+
+// own carrier looped back into channel 1 beside the master on channel 0. Local time is loaded
+// 400 us before a second, so the own carrier gives a start-of-second marker pair, which has a
+// known epoch number, well before the master's (epoch 20). Once the loop tracks the master,
+// channel 1's group delay is set so that its offset agrees with channel 0's; from then on
+// only the own-carrier rule keeps the higher-priority channel 1 from the reference. The
+// master then steps its frequency by 1e-9.
 
 task automatic case_tx_own_loop();
+  localparam longint unsigned Period = 50_000;
   logic [31:0] status;
   logic [31:0] data;
   int unsigned loop_state;
@@ -310,17 +348,25 @@ task automatic case_tx_own_loop();
   int unsigned own_reads;
   int unsigned tracked_reads;
   int unsigned own_records;
+  int unsigned own_starts;
   longint jam_cycle;
+  longint matched_cycle;
   real error_ns;
   real before_ns;
   real after_ns;
   real worst_ns;
   real step_tb_ns;
+  real offset0;
+  real offset1;
+  int count0;
+  int count1;
   int before_count;
   int after_count;
   logic [31:0] lock_losses;
+  logic [31:0] group_delay;
+  logic [31:0] weakest;
 
-  setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  setup_time_run(5.0e6, 250, 19_980, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
   carrier[1].amplitude = 0.0;
   dac_loop_gain = 1.0;
   monitor_records = 1'b1;
@@ -330,11 +376,14 @@ task automatic case_tx_own_loop();
   reg_write(chan_reg(1, ChanRoute), (chan_route_value(1) & ~32'h0F00_0000) | (32'h3 << 24));
   tx_setup(16'h0C0C, ChannelBin[1], 5.0e6, 250);
   commit_now();
+  load_time(48'd4, SubPerSecond - sub_of(400_000));
+  captures_off();
 
   // the reference every epoch, through the jam and the step
   own_reads = 0;
   tracked_reads = 0;
   jam_cycle = -1;
+  matched_cycle = -1;
   before_ns = 0.0;
   after_ns = 0.0;
   before_count = 0;
@@ -342,19 +391,33 @@ task automatic case_tx_own_loop();
   worst_ns = 0.0;
   step_tb_ns = 0.0;
   take_interrupts(status);
-  for (int e = 2; e < 150; e++) begin
+  for (int e = 4; e < 170; e++) begin
     wait_tb_ns(carrier[0].on_time_tb_ns(e) + 30_000.0);
     take_interrupts(status);
     if (status[IntJam] && jam_cycle < 0) jam_cycle = cycle;
     read_status(loop_state, ref_valid, ref_channel, valid);
     if (ref_valid && ref_channel == 1) own_reads++;
-    if (e >= 12) begin
+    if (e >= 26) begin
       if (ref_valid && ref_channel == 0 && loop_state == LoopTrack) tracked_reads++;
       else $display("epoch %0d: state %0d, reference %0b on %0d", e, loop_state, ref_valid, ref_channel);
     end
 
-    // local time against the master, before and after the step at epoch 40
-    if (e == 40) begin
+    // channel 1's offset brought onto channel 0's
+    if (e == 30) begin
+      offset0 = mean_offset_ns(0, cycle - 5 * 16_667, cycle, Period, count0);
+      offset1 = mean_offset_ns(1, cycle - 5 * 16_667, cycle, Period, count1);
+      reg_read(chan_reg(1, ChanGroupDelay), group_delay);
+      $display("offsets before matching: channel 0 %.3f ns (%0d), channel 1 %.3f ns (%0d)",
+               offset0, count0, offset1, count1);
+      check(count0 >= 3 && count1 >= 3, "markers of both channels to match their offsets");
+      group_delay = group_delay + 32'(longint'((offset1 - offset0) * 65536.0));
+      reg_write(chan_reg(1, ChanGroupDelay), group_delay);
+      commit_now();
+      matched_cycle = cycle;
+    end
+
+    // local time against the master, before and after the step at epoch 60
+    if (e == 60) begin
       step_tb_ns = real'(cycle) * NominalNs;
       for (int c = 0; c < NumChannels; c++) begin
         carrier[c].master_offset_ns += step_tb_ns * 0.001 * 1.0e-6 * -1.0;
@@ -362,12 +425,12 @@ task automatic case_tx_own_loop();
       end
       $display("master frequency stepped by 1e-9 at cycle %0d", cycle);
     end
-    if (e >= 20 && e < 40) begin
+    if (e >= 40 && e < 60) begin
       local_error(error_ns);
       before_ns += error_ns;
       before_count++;
     end
-    if (e >= 60) begin
+    if (e >= 80) begin
       local_error(error_ns);
       after_ns += error_ns;
       after_count++;
@@ -376,23 +439,48 @@ task automatic case_tx_own_loop();
     end
   end
 
-  check(jam_cycle >= 0, "loop jammed on the master");
-  check(own_reads == 0, $sformatf("own carrier never the reference (%0d epochs showed channel 1)",
-                                  own_reads));
-  check(tracked_reads == 138, $sformatf("channel 0 tracked at every epoch from epoch 12 (%0d of 138)",
-                                        tracked_reads));
-
-  // the loop back is real: channel 1 decodes the block's own timecode
-  own_records = 0;
+  // the own carrier's start-of-second pair came before the master's, and did not jam
+  own_starts = 0;
   foreach (stream_log[i]) begin
     if (stream_log[i].kind == 0 && stream_log[i].channel == 1 && stream_log[i].crc_ok &&
-        stream_log[i].toa_valid && stream_ref_id[i] == 16'h0C0C)
-      own_records++;
+        stream_log[i].toa_valid && stream_log[i].start_of_second && stream_ref_id[i] == 16'h0C0C &&
+        (jam_cycle < 0 || stream_log[i].arrival_cycle < jam_cycle))
+      own_starts++;
   end
+  check(own_starts >= 1, $sformatf("own carrier's start-of-second marker before the jam (%0d)",
+                                   own_starts));
+  check(jam_cycle >= 0 && real'(jam_cycle) * NominalNs > carrier[0].on_time_tb_ns(20), $sformatf(
+        "loop jammed on the master's start-of-second marker (epoch 20), not before (%.1f us after it)",
+        (real'(jam_cycle) * NominalNs - carrier[0].on_time_tb_ns(20)) / 1000.0));
+  check(own_reads == 0, $sformatf("own carrier never the reference (%0d epochs showed channel 1)",
+                                  own_reads));
+  check(tracked_reads == 144, $sformatf("channel 0 tracked at every epoch from epoch 26 (%0d of 144)",
+                                        tracked_reads));
+
+  // the loop back is real, and channel 1 agrees with channel 0 once matched
+  own_records = 0;
+  weakest = 32'hFFFF;
+  foreach (stream_log[i]) begin
+    if (stream_log[i].kind == 0 && stream_log[i].channel == 1 && stream_log[i].crc_ok &&
+        stream_log[i].toa_valid && stream_ref_id[i] == 16'h0C0C) begin
+      own_records++;
+      if (stream_log[i].arrival_cycle > matched_cycle && stream_log[i].esn0 < weakest)
+        weakest = stream_log[i].esn0;
+    end
+  end
+  check(weakest >= (SelQualityReset & 32'hFFFF), $sformatf(
+        "channel 1's Es/N0 at least the selector's minimum after the matching (0x%04h)", weakest));
   reg_read(chan_reg(1, ChanStatus), data);
   check(data[2:0] == 3'b111, $sformatf("channel 1 locked to the own carrier (status 0x%0h)", data));
-  check(own_records >= 100, $sformatf("channel 1 gave %0d markers with the own reference ID",
+  check(own_records >= 140, $sformatf("channel 1 gave %0d markers with the own reference ID",
                                       own_records));
+  offset0 = mean_offset_ns(0, matched_cycle + 10 * 16_667, cycle, Period, count0);
+  offset1 = mean_offset_ns(1, matched_cycle + 10 * 16_667, cycle, Period, count1);
+  $display("offsets after matching: channel 0 %.3f ns (%0d), channel 1 %.3f ns (%0d)", offset0,
+           count0, offset1, count1);
+  check(count0 >= 100 && count1 >= 100 && magnitude(offset1 - offset0) < 10.0, $sformatf(
+        "channel 1's offset within 10 ns of channel 0's, well inside the 100 ns threshold (%.3f ns)",
+        offset1 - offset0));
   reg_read(RegSelEligible, data);
   check(data[1:0] == 2'b01, $sformatf("only channel 0 eligible (0x%02h)", data[7:0]));
   reg_read(chan_reg(0, ChanLockLosses), lock_losses);
