@@ -566,13 +566,15 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
      - 5 MBd, 250-symbol epochs, transmitter only; pulse table accesses while enabled, after
        the disable is written and armed but before its tick, after the tick while the last
        frame and its tails leave (a write every 1,500 cycles), and in the first access after
-       ``tx_on_o`` falls; a write with a byte strobe clear while idle
+       ``tx_on_o`` falls; a write with a byte strobe clear while idle; a second disable
+       ended by the transmitter's soft reset while the last frame is sent
      - every access before the fall ends with PSLVERR and a read returns zero; the first
        access after the fall is accepted and reads back, and ``TX_STATE`` reads 0x4; the
        refused writes changed nothing; ``tx_on_o`` falls two epochs and the tails (at most
        3 us) after the disable's tick, and the last frame is named by the tick after it;
        ``TX_STATE``, read back to back until the fall, goes from 0x3 to 0x2 and shows no
-       other value; every table access is answered within five wait cycles
+       other value; the access right after the soft reset is accepted, ``TX_STATE`` reads
+       0x4 and the table is kept; every table access is answered within five wait cycles
    * - ``sys_tx_resets``
      - 5 MBd, 250-symbol epochs, both channels receiving under 70% ready; the transmitter's
        soft reset 20 us into a frame, then the block reset 20 us into a later frame; each is
@@ -683,10 +685,10 @@ behind one 11 times, with no record lost.
      - 1,351,441
      - 129
    * - ``sys_tx_table``
-     - 8 of 50 us
-     - 140,467
-     - 7,685
-     - 8
+     - 13 of 50 us
+     - 226,735
+     - 15,814
+     - 13
    * - ``sys_tx_resets``
      - 19 of 50 us
      - 316,293

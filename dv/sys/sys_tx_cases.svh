@@ -884,6 +884,25 @@ task automatic case_tx_table();
   reg_expect(RegTxPulseBase + 16'(4 * 50), tx_table_word(50, TxRollOff), "word 50 unchanged");
   wait_cycles(2 * 16_667);
   check(tx_on === 1'b0 && dac_data === DacMid, "bus idle after the disable");
+
+  // a soft reset while the tails leave ends the disable at once
+  reg_write(RegTxPulseBase + 16'(4 * 40), tx_table_word(40, TxRollOff));
+  reg_write(RegTxCtrl, 32'h1);
+  commit_now();
+  wait_cycles(3 * 16_667);
+  take_interrupts(status);
+  reg_write(RegTxCtrl, 32'h0);
+  reg_write(RegCommit, CommitArm);
+  do reg_read(RegIntStatus, status); while (!status[IntCommit]);
+  wait_cycles(20_000);
+  reg_read(RegTxState, data);
+  check(data == 32'h3 && tx_on === 1'b1, $sformatf(
+        "last frame on its way after the second disable (TX_STATE 0x%0h)", data));
+  reg_write(RegSoftReset, SoftResetTx);
+  table_probe(60, 1'b0, "first access after a soft reset during the disable");
+  reg_expect(RegTxState, TxStateIdle, "idle after the soft reset");
+  reg_expect(RegTxPulseBase + 16'(4 * 40), tx_table_word(40, TxRollOff),
+             "table kept through the soft reset");
   check(dac_stray == 0, $sformatf("DAC bus at mid-scale whenever tx_on is low (%0d cycles off)",
                                   dac_stray));
 endtask

@@ -79,7 +79,7 @@ TESTS += sys_tx_jam
 sys_tx_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,27,+CASE=tx_jam +WATCHDOG=14000000)
 
 TESTS += sys_tx_table
-sys_tx_table_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,28,+CASE=tx_table +WATCHDOG=300000)
+sys_tx_table_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,28,+CASE=tx_table +WATCHDOG=400000)
 
 TESTS += sys_tx_resets
 sys_tx_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,29,+CASE=tx_resets +WATCHDOG=700000)
