@@ -509,9 +509,9 @@ Transmit path
 ^^^^^^^^^^^^^
 
 The transmit cases load the pulse table with the root-raised-cosine pulse of roll-off 0.25,
-built as the transmitter specification gives it, and run the transmitter at a gain of 1.0,
-a zero offset and L x T = P, so the symbol stream is continuous and ``tx_on_o`` stays high
-while frames follow one another. The carrier is placed on bin 9, which no master uses,
+built as the transmitter specification gives it, and run the transmitter at a gain of 1.0
+and L x T = P, so the symbol stream is continuous and ``tx_on_o`` stays high while frames
+follow one another. The offset is zero unless a case sets it. The carrier is placed on bin 9, which no master uses,
 except in ``sys_tx_own_loop``. At every clock edge the testbench checks that ``dac_data_o``
 is at mid-scale (0x2000) whenever ``tx_on_o`` is low, and it logs every record on the stream
 in arrival order with its beat count, its reference ID and the local time of the arrival.
@@ -601,17 +601,33 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        was issued more than an epoch after them
 
 The first tick after a step is found from the testbench's copy of local time, anchored on a
-time read after the step. When the new time lies less than 1,024 ns before a second, the
-time specification's rule ("the next multiple of P, or the next second when that multiple
-reaches 10^9") could be read as the second itself. The test takes the first boundary at
-least 1,024 ns after the new time, as the same section bounds it, which for the load 500 ns
-before a second is 1 ms into the next second, and the block agrees. During the loads the
-increment is a little above nominal, so an edge that falls just before a cycle boundary
-saturates its code at 0xFFFF and is rebuilt up to one code step early, as the time
-specification allows. The converter models hold the edges to one code step there. The step cycle of a loop jam is not visible at the ports, so the
+time read after the step. The step cycle of a loop jam is not visible at the ports, so the
 fall of ``tx_on_o`` is accepted from 6 cycles before to 14 cycles after the interrupt
 status read that first shows the jam. For a software load it is accepted from the cycle
 after the load's write to 14 cycles later, and it was seen 7 cycles after it.
+
+The cases read the specification as follows where it leaves room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected outcome
+   * - the frame latched at the first tick after a step
+     - Its record names the successor of that tick, as the frame schedule names every frame
+       latched at tick e by tick e+1.
+   * - a new time less than 1,024 ns before a second
+     - The first tick is the first boundary at least 1,024 ns after the new time, 1 ms into
+       the next second for the load 500 ns before it, although the phrase "or the next
+       second when that multiple reaches 10^9" could be read as the second itself. The
+       block agrees.
+   * - an edge just before a cycle boundary while the increment is above nominal
+     - Its code saturates at 0xFFFF and the edge is rebuilt up to one code step early. The
+       increment was 1e-9 ns above nominal during the loads, so the converter models hold
+       the edges to one code step there instead of half a step.
+   * - the first access after ``tx_on_o`` falls at the end of a disable
+     - It is accepted, because the shaper's window has emptied before the last active
+       sample leaves the interpolator.
 
 A frequency step of 1e-9 moves local time by 1 ps per millisecond if the loop does not
 follow it, and ``sys_tx_own_loop`` runs 5.4 ms after the step, so an untracked step would
