@@ -584,7 +584,8 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        channels stay locked with no lock or frame lock loss, the same generation and no
        missing record; the first transmit record after it names the successor of the next
        tick; block reset: bus idle throughout the reset and after it, the commit in the first
-       cycle after the synchronized release lands, ``TX_STATE`` 0x4 and ``TX_CTRL`` zero
+       cycle after the synchronized release has no wait state and lands, ``TX_STATE`` 0x4 and
+       ``TX_CTRL`` zero
    * - ``sys_tx_stream``
      - 5 MBd, 250-symbol epochs, both channels and the transmitter; 16 epochs at 30% ready;
        the transmit offset swept in 6 ns steps over 33 epochs across the issue time of
@@ -694,27 +695,27 @@ behind one 11 times, with no record lost.
      - 169 of 50 us
      - 2,826,752
      - 2,173
-     - 35
+     - 52
    * - ``sys_tx_jam``
      - 36 of 1 ms
      - 12,101,528
      - 1,351,441
-     - 129
+     - 151
    * - ``sys_tx_table``
      - 13 of 50 us
      - 226,735
      - 15,814
-     - 13
+     - 6
    * - ``sys_tx_resets``
      - 19 of 50 us
      - 316,293
      - 1,196
-     - 17
+     - 10
    * - ``sys_tx_stream``
      - 74 of 50 us
      - 1,243,874
      - 272,806
-     - 20
+     - 19
 
 The wall times were measured with ``make test-NAME``, two tests at a time, not in the full
 suite.

@@ -1016,7 +1016,7 @@ task automatic case_tx_resets();
   transmitter_off = 1'b1;
   apply_reset(5);
   reg_write(RegCommit, CommitNow);
-  check(u_apb.last_wait_cycles <= 4, $sformatf(
+  check(u_apb.last_wait_cycles == 0, $sformatf(
         "commit in the first cycle after the block reset waits %0d cycles",
         u_apb.last_wait_cycles));
   reg_read(RegIntStatus, status);
