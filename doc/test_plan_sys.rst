@@ -549,13 +549,16 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        offset -300,000.5 ns; the loop enabled after epoch 5, so it jams about 4 ms before the
        master's second, with a commit of a new ``TX_TC_STATUS`` armed at every tick; then the
        loop disabled and local time loaded 300 us, 1,024 ns and 1,023 ns before a tick and
-       500 ns before a second, each right after a commit and with the next one armed
+       500 ns before a second, each right after a commit and with the next one armed, at
+       offsets of -300,000.5 ns, -1 ms (clamped), +499,999.5 ns (two latched frames wait at
+       the load) and +1 ms (clamped)
      - for the jam and each load: ``tx_on_o`` falls in the window of the step and the bus
        stays at mid-scale until the new frame's first pulse, which brings ``tx_on_o`` back
        within 600 ns of its start; the first transmit record after the step names the
        successor of the first epoch boundary at least 1,024 ns after the new time (for a
        load, from the loaded time exactly), with its on-time point at that tick plus the
-       offset, the new jam count and the status in force before the armed commit, and the
+       offset, clamped to half an epoch less 2^-16 ns where the written one is beyond it,
+       the new jam count and the status in force before the armed commit, and the
        next record carries the armed status; the armed commit lands within one epoch of the
        jam and, after a load, within 60 cycles after the first tick; local time read after a
        load agrees with the loaded value; PPS, 10 MHz and the programmable output give no
@@ -697,10 +700,10 @@ behind one 11 times, with no record lost.
      - 2,173
      - 52
    * - ``sys_tx_jam``
-     - 36 of 1 ms
-     - 12,101,528
-     - 1,351,441
-     - 151
+     - 48 of 1 ms
+     - 16,101,528
+     - 1,851,436
+     - 134
    * - ``sys_tx_table``
      - 13 of 50 us
      - 226,735

@@ -522,7 +522,7 @@ localparam real OffsetNs = -300_000.5;
 
 // a software load right after a commit, with the next commit armed; the loop is off
 task automatic load_restart(input string what, input logic [SecW-1:0] sec,
-                            input longint unsigned ns_value);
+                            input longint unsigned ns_value, input real offset_ns);
   logic [31:0] status;
   logic [31:0] data;
   logic [31:0] tag_old;
@@ -607,7 +607,17 @@ task automatic load_restart(input string what, input logic [SecW-1:0] sec,
   wait_cycles(3 * 333_334);
   check(time_valid === 1'b0, $sformatf("%s: TIME_VALID stays low", what));
   check_tx_restart(what, load_cycle, load_cycle + 12, records_before, jam_count, tag_old, tag_new,
-                   JamPeriod, JamSymbolNs, OffsetNs, 1'b1, new_time);
+                   JamPeriod, JamSymbolNs, offset_ns, 1'b1, new_time);
+endtask
+
+// a new offset committed at a tick, with the stream settled on it
+task automatic new_offset(input real offset_ns);
+  logic [31:0] status;
+  tx_write_offset(longint'(offset_ns * 65536.0));
+  take_interrupts(status);
+  reg_write(RegCommit, CommitArm);
+  do reg_read(RegIntStatus, status); while (!status[IntCommit]);
+  wait_cycles(3 * 333_334);
 endtask
 
 task automatic case_tx_jam();
@@ -735,10 +745,19 @@ task automatic case_tx_jam();
   captures_on(real'(Period), code_step_ns * 1.01);
   $display("increment %.9f ns above nominal for the loads", inc_ns(model_inc) - NominalNs);
   wait_cycles(2 * 333_334);
-  load_restart("load 300 us before a tick", 48'(MasterSeconds + 20), 996_700_000);
-  load_restart("load 1,024 ns before a tick", 48'(MasterSeconds + 30), 998_998_976);
-  load_restart("load 1,023 ns before a tick", 48'(MasterSeconds + 40), 998_998_977);
-  load_restart("load 500 ns before a second", 48'(MasterSeconds + 50), 999_999_500);
+  load_restart("load 300 us before a tick", 48'(MasterSeconds + 20), 996_700_000, OffsetNs);
+
+  // offsets beyond half an epoch are clamped to one LSB inside it
+  new_offset(-1_000_000.0);
+  load_restart("load 1,024 ns before a tick", 48'(MasterSeconds + 30), 998_998_976,
+               -500_000.0 + 1.0 / 65536.0);
+
+  // a late frame, so two latched frames wait at the step
+  new_offset(499_999.5);
+  load_restart("load 1,023 ns before a tick", 48'(MasterSeconds + 40), 998_998_977, 499_999.5);
+  new_offset(1_000_000.0);
+  load_restart("load 500 ns before a second", 48'(MasterSeconds + 50), 999_999_500,
+               500_000.0 - 1.0 / 65536.0);
   check(dac_stray == 0, $sformatf("DAC bus at mid-scale whenever tx_on is low (%0d cycles off)",
                                   dac_stray));
 endtask

@@ -76,7 +76,7 @@ TESTS += sys_tx_own_loop
 sys_tx_own_loop_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,26,+CASE=tx_own_loop +WATCHDOG=4000000)
 
 TESTS += sys_tx_jam
-sys_tx_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,27,+CASE=tx_jam +WATCHDOG=14000000)
+sys_tx_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,27,+CASE=tx_jam +WATCHDOG=18000000)
 
 TESTS += sys_tx_table
 sys_tx_table_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,28,+CASE=tx_table +WATCHDOG=400000)
