@@ -4,7 +4,6 @@ localparam logic [15:0] RegTxOffsetHi = 16'h0C14;
 localparam logic [15:0] RegTxTune = 16'h0C1C;
 localparam logic [15:0] RegTxGain = 16'h0C20;
 localparam logic [15:0] RegTxTcStatus = 16'h0C28;
-localparam logic [15:0] RegTxFlags = 16'h0C34;
 localparam logic [15:0] RegNcoJamCount = 16'h0A6C;
 localparam logic [31:0] SoftResetTx = 32'h0002_0000;
 localparam logic [DacW-1:0] DacMid = DacW'(1 << (DacW - 1));
@@ -13,7 +12,7 @@ localparam int unsigned IntLockLossShift = 16;
 // a bin that no master uses, for the cases without the loop back
 localparam int unsigned TxQuietBin = 9;
 localparam real TxRollOff = 0.25;
-localparam real LockSlackNs = 60.0;
+localparam real StepSlackNs = 60.0;
 
 typedef struct {
   longint sec;
@@ -245,8 +244,8 @@ task automatic check_tx_restart(input string what, input longint step_from,
   // stepped time and the first tick of the new time
   step_early = local_at_cycle(step_from);
   step_late = local_at_cycle(step_to);
-  tick_early = first_tick_after(stamp_add(step_early, -LockSlackNs), period);
-  tick_late = first_tick_after(stamp_add(step_late, LockSlackNs), period);
+  tick_early = first_tick_after(stamp_add(step_early, -StepSlackNs), period);
+  tick_late = first_tick_after(stamp_add(step_late, StepSlackNs), period);
   if (exact) begin
     tick_early = first_tick_after(new_time, period);
     tick_late = tick_early;
