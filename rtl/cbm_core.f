@@ -6,6 +6,7 @@ demod/cbm_sincos_pkg.sv
 demod/cbm_norm_pkg.sv
 demod/cbm_timing_pkg.sv
 time/cbm_nco_pkg.sv
+time/cbm_refsel_pkg.sv
 regs/cbm_regs_map_pkg.sv
 tx/cbm_tx_interp_pkg.sv
 tx/cbm_tx_pkg.sv
@@ -45,6 +46,9 @@ time/cbm_epoch_arith.sv
 time/cbm_epoch.sv
 time/cbm_edge.sv
 time/cbm_nco.sv
+time/cbm_refsel_quality.sv
+time/cbm_refsel_marker.sv
+time/cbm_refsel_rank.sv
 time/cbm_refsel.sv
 time/cbm_dpll.sv
 tx/cbm_tx_frame.sv
