@@ -175,7 +175,10 @@ every channel (``gen_i``), the channels' lock-loss event pulses, ``sel_cfg_t`` a
 transmitter's active ``enable`` and ``ref_id`` (``tx_enable_i``, ``tx_ref_id_i``). A record
 is ignored when its channel is disabled or its ``gen`` differs from the channel's current
 generation. Each accepted record waits in its channel's slot and is served in channel order,
-one at a time.
+one at a time. The quality tracker with the eligibility rules (``cbm_refsel_quality``), the
+marker checks with each channel's pair history and average (``cbm_refsel_marker``) and the
+ranking with the switch and build-out (``cbm_refsel_rank``) are modules of their own under
+``cbm_refsel``.
 
 Every accepted record updates the channel's quality: lock (carrier, symbol and frame lock
 all set), Es/N0 and a 15-record CRC history. A lock-loss or frame-lock-loss pulse, or a
