@@ -294,6 +294,7 @@ package cbm_refmodel_pkg;
     longint symbol_count;
     int run_count;
     bit frame_lock;
+    bit candidate;
     bit polarity;
     longint fly_count;
     int misses;
@@ -349,6 +350,7 @@ package cbm_refmodel_pkg;
       symbol_count = 0;
       run_count = 0;
       frame_lock = 0;
+      candidate = 0;
       polarity = 0;
       fly_count = 0;
       misses = 0;
@@ -554,30 +556,55 @@ package cbm_refmodel_pkg;
       threshold = real'(cfg.sync_thresh) / 65536.0;
       hit = symbol_count >= SyncSymbols && corr * corr >= threshold * threshold * 64.0 * level;
 
-      // a candidate from hunt gives way to a stronger hit, even on its last crc symbol
-      if (collecting && !frame_lock) begin
-        if (hit && absolute(corr) > candidate_corr) detect(corr, frame, car_lock_in, sym_lock_in);
+      // a candidate gives way to a stronger hit, even on its last crc symbol
+      if (collecting) begin
+        if (candidate && hit && absolute(corr) > candidate_corr)
+          detect(corr, frame, car_lock_in, sym_lock_in);
         else collect(s, frame, car_lock_in, sym_lock_in);
         return;
       end
-      if (collecting) begin
-        collect(s, frame, car_lock_in, sym_lock_in);
+
+      if (!frame_lock && !candidate) begin
+        if (hit) detect(corr, frame, car_lock_in, sym_lock_in);
         return;
       end
-      if (frame_lock) fly_count++;
 
-      in_window = !frame_lock || (fly_count >= longint'(cfg.epoch_len) - cfg.fly_window &&
-                                  fly_count <= longint'(cfg.epoch_len) + cfg.fly_window);
+      fly_count++;
+      in_window = fly_count >= window_low() &&
+          fly_count <= longint'(cfg.epoch_len) + longint'(cfg.fly_window);
+
+      // waiting for confirmation one epoch after the candidate
+      if (candidate) begin
+        if (hit && in_window) begin
+          detect(corr, frame, car_lock_in, sym_lock_in);
+          candidate  = 0;
+          frame_lock = 1;
+        end else if (hit && absolute(corr) > candidate_corr) begin
+          detect(corr, frame, car_lock_in, sym_lock_in);
+        end else if (fly_count >= longint'(cfg.epoch_len) + longint'(cfg.fly_window)) begin
+          candidate = 0;
+        end
+        return;
+      end
+
+      // flywheel in lock
       if (hit && in_window) begin
         detect(corr, frame, car_lock_in, sym_lock_in);
-      end else if (frame_lock && fly_count == longint'(cfg.epoch_len) + cfg.fly_window) begin
+      end else if (fly_count == longint'(cfg.epoch_len) + longint'(cfg.fly_window)) begin
         misses++;
-        fly_count -= cfg.epoch_len;
+        fly_count -= longint'(cfg.epoch_len);
         if (misses >= ((cfg.miss_limit == 0) ? 1 : cfg.miss_limit)) frame_lock = 0;
       end
     endfunction
 
-    // a detection in lock, or a candidate in hunt that locks only on a passing crc
+    function longint window_low();
+      longint low;
+      low = longint'(cfg.epoch_len) - longint'(cfg.fly_window);
+      return (low < 0) ? 0 : low;
+    endfunction
+
+    // a detection in lock, or a candidate from hunt, which locks on its own passing crc or on a
+    // confirming hit one epoch later
     function void detect(real corr, longint frame, bit car_lock_in, bit sym_lock_in);
       bit inverted;
       inverted = corr < 0.0;
@@ -588,6 +615,7 @@ package cbm_refmodel_pkg;
       polarity = inverted;
       pending.polarity = inverted;
       candidate_corr = absolute(corr);
+      candidate = !frame_lock;
       misses = 0;
       fly_count = 0;
       pending.detect_frame = frame;
@@ -663,7 +691,10 @@ package cbm_refmodel_pkg;
       pending.car_lock = frame_car_lock;
       pending.sym_lock = frame_sym_lock;
       pending.toa_valid &= pending.crc_ok;
-      if (!frame_lock) frame_lock = pending.crc_ok;
+      if (candidate && pending.crc_ok) begin
+        candidate  = 0;
+        frame_lock = 1;
+      end
       pending.frame_lock = frame_lock;
       pending.complete_frame = frame;
       m2 = (moment_count > 0) ? moment2 / moment_count : 0.0;

@@ -18,8 +18,13 @@
     return record.crc_ok && record.car_lock && record.sym_lock && record.frame_lock;
   endfunction
 
-  function automatic bit model_good(ref_record_t record);
-    return record.crc_ok && record.car_lock && record.sym_lock && record.frame_lock;
+  // acquisition is judged by the three lock flags alone, whatever the frame's CRC
+  function automatic bit locked(rx_record_t record);
+    return record.car_lock && record.sym_lock && record.frame_lock;
+  endfunction
+
+  function automatic bit model_locked_record(ref_record_t record);
+    return record.car_lock && record.sym_lock && record.frame_lock;
   endfunction
 
   // channel c on input c mod NumInputs in bins 3, 7, 11, 15, offsets and ppm of alternating sign
@@ -103,18 +108,19 @@
     return epoch;
   endfunction
 
-  function automatic longint first_good(int unsigned dut, int unsigned channel, longint from_epoch,
-                                        longint to_epoch);
+  function automatic longint first_locked(int unsigned dut, int unsigned channel,
+                                          longint from_epoch, longint to_epoch);
     for (longint e = from_epoch; e <= to_epoch; e++) begin
-      if (rtl_records[dut][channel].exists(e) && good(rtl_records[dut][channel][e])) return e;
+      if (rtl_records[dut][channel].exists(e) && locked(rtl_records[dut][channel][e])) return e;
     end
     return NoEpoch;
   endfunction
 
-  function automatic longint first_model_good(int unsigned channel, longint from_epoch,
-                                              longint to_epoch);
+  function automatic longint first_model_locked(int unsigned channel, longint from_epoch,
+                                                longint to_epoch);
     for (longint e = from_epoch; e <= to_epoch; e++) begin
-      if (model_records[channel].exists(e) && model_good(model_records[channel][e])) return e;
+      if (model_records[channel].exists(e) && model_locked_record(model_records[channel][e]))
+        return e;
     end
     return NoEpoch;
   endfunction
@@ -168,7 +174,7 @@
         model_records[channel][epoch].margin > DecisionMargin;
   endfunction
 
-  // block records against the model's, from the later of the two first good frames. The
+  // block records against the model's, from the later of the two first locked records. The
   // polarity is the carrier loop's own choice of lock point and is not compared, nor is the
   // ToA validity of the first frame, whose window can start within a strobe of symbol lock.
   // A symbol decision near zero can differ between fixed point and double precision, so the
@@ -230,19 +236,19 @@
     return (epoch == NoEpoch) ? "none" : $sformatf("%0d", epoch);
   endfunction
 
-  // acquisition within four epochs of onset; the model's first good frame is searched further
+  // acquisition within four epochs of onset; the model's first locked record is searched further
   task automatic check_acquired(input int unsigned channel, output longint rtl_locked,
                                 output longint model_locked);
     longint start;
     longint deadline;
     start = first_epoch(channel) - 1;
     deadline = acquisition_deadline(channel);
-    rtl_locked = first_good(0, channel, start, deadline);
-    model_locked = first_model_good(channel, start, deadline + 8);
+    rtl_locked = first_locked(0, channel, start, deadline);
+    model_locked = first_model_locked(channel, start, deadline + 8);
     $display("channel %0d: onset before epoch %0d, block locked at epoch %s, model at %s, deadline %0d",
              channel, start + 1, epoch_text(rtl_locked), epoch_text(model_locked), deadline);
     check(rtl_locked != NoEpoch,
-          $sformatf("channel %0d: no locked frame with a valid CRC by epoch %0d", channel, deadline));
+          $sformatf("channel %0d: no record with all three locks by epoch %0d", channel, deadline));
   endtask
 
   // the first ToA pairs from an epoch on, both valid, up to the measured count; an epoch with a
@@ -387,7 +393,7 @@
           $sformatf("channel 0 issued a record from the sync word it was reset in (epoch %0d)",
                     reset_epoch));
     check(!model_records[0].exists(reset_epoch), "model issued a record from the reset sync word");
-    recovered = first_good(0, 0, reset_epoch + 1, reset_epoch + 4);
+    recovered = first_locked(0, 0, reset_epoch + 1, reset_epoch + 4);
     check(recovered != NoEpoch, "channel 0 did not lock again within four epochs of its reset");
     compare_channel(0, rtl_locked[0], model_locked[0], reset_epoch - 1);
     if (recovered != NoEpoch) check_block(0, recovered, last_done(0));
@@ -422,7 +428,7 @@
 
     check_acquired(0, rtl_locked[0], model_locked[0]);
     compare_channel(0, rtl_locked[0], model_locked[0], last_done(0));
-    found = first_good(0, 1, from, from + 3);
+    found = first_locked(0, 1, from, from + 3);
     check(found != NoEpoch, "channel 1 did not lock to the new carrier within four epochs");
     if (found != NoEpoch) check_block(1, found, last_done(1));
   endtask
@@ -521,6 +527,8 @@
       "level": case_level();
       "sync_level": case_sync_level();
       "false_hit": case_false_hit();
+      "crc_bad": case_crc_bad();
+      "noise_onset": case_noise_onset();
       "large_retune": case_large_retune();
       default: $fatal(1, "unknown case %s", name);
     endcase

@@ -65,12 +65,12 @@
     end
   endtask
 
-  // a channel that missed the limit is still compared from its first good frame on
+  // a channel that missed the limit is still compared from its first locked record on
   task automatic compare_late(input int unsigned channel);
     longint rtl_locked;
     longint model_locked;
-    rtl_locked = first_good(0, channel, first_epoch(channel) - 1, last_done(channel));
-    model_locked = first_model_good(channel, first_epoch(channel) - 1, last_done(channel));
+    rtl_locked = first_locked(0, channel, first_epoch(channel) - 1, last_done(channel));
+    model_locked = first_model_locked(channel, first_epoch(channel) - 1, last_done(channel));
     $display("channel %0d: late lock at epoch %0d, model at %0d", channel, rtl_locked,
              model_locked);
     compare_channel(channel, rtl_locked, model_locked, last_done(channel));
@@ -118,17 +118,24 @@
   endtask
 
   // channel 0 hunts with its loops locked until a sync word with six symbols inverted (0.81
-  // of a full match) arrives 100 symbols ahead of the sync word of the target epoch
+  // of a full match) arrives +false_lead symbols (100 by default) ahead of the sync word of the
+  // target epoch. With +spoil_target the CRCs of the target and the next epoch are inverted,
+  // so the channel can lock only on the next epoch's confirming hit.
   task automatic case_false_hit();
     longint rtl_locked;
     longint model_locked;
     longint target;
     longint length;
+    int unsigned lead;
+    bit spoil;
     cbm_tx_carrier carrier;
     rx_symbol_edit edit;
     logic [31:0] status;
 
     keep_reset_sync = 1'b1;
+    lead = FalseLead;
+    void'($value$plusargs("false_lead=%d", lead));
+    spoil = $test$plusargs("spoil_target");
     plan_channels(0.0);
     carrier = scenario.carrier_of[0];
     length = longint'(scenario.epoch_len);
@@ -146,12 +153,13 @@
       int value;
       value = carrier.symbol_value(target * length + j);
       if (j % 10 == 5) value = -value;
-      edit.set(target * length - FalseLead + j, value);
+      edit.set(target * length - lead + j, value);
     end
+    if (spoil) spoil_crc(edit, target, target + 1);
     symbol_edits.push_back(edit);
 
     start_case();
-    run_until_ns(carrier.on_time_tb_ns(target) - real'(FalseLead + 20) * scenario.symbol_ns());
+    run_until_ns(carrier.on_time_tb_ns(target) - real'(lead + 20) * scenario.symbol_ns());
     reg_read(0, chan_base(0) + ChanStatus, status);
     check(status[1:0] == 2'b11 && status[2] == 1'b0,
           $sformatf("channel 0: status %b before the false word, hunting with both loops locked wanted",
@@ -160,19 +168,39 @@
     reg_read(0, chan_base(0) + ChanStatus, status);
     $display("channel 0: status %b ten symbols before the sync word of epoch %0d", status[2:0],
              target);
+    if (spoil) begin
+      // a candidate until the next epoch's sync word, locked once it is found
+      run_until_ns(carrier.on_time_tb_ns(target + 1) - 10.0 * scenario.symbol_ns());
+      reg_read(0, chan_base(0) + ChanStatus, status);
+      check(status[2] == 1'b0,
+            $sformatf("channel 0: frame lock ten symbols before the sync word of epoch %0d",
+                      target + 1));
+      run_until_ns(carrier.on_time_tb_ns(target + 1) + real'(SyncLength + 10) * scenario.symbol_ns());
+      reg_read(0, chan_base(0) + ChanStatus, status);
+      check(status[2:0] == 3'b111,
+            $sformatf("channel 0: status %b after the confirming sync word of epoch %0d", status[2:0],
+                      target + 1));
+    end
     run_past_epoch(0, target + 3);
     report_status(0);
 
-    check(rtl_records[0][0].exists(target) && good(rtl_records[0][0][target]),
-          $sformatf("channel 0: no locked frame with a valid CRC in epoch %0d after the false word",
-                    target));
-    check(!rtl_records[0][0].exists(target - 1),
-          $sformatf("channel 0: a record for epoch %0d, where only the false word was sent", target - 1));
-    check(!model_records[0].exists(target - 1),
-          $sformatf("channel 0: a model record for epoch %0d, where only the false word was sent",
-                    target - 1));
-    check_block(0, target, last_done(0));
-    compare_model(0, target, last_done(0));
+    if (spoil) begin
+      check_confirmation(target, lead);
+      check_block(0, target + 1, last_done(0));
+      compare_model(0, target - 1, last_done(0));
+    end else begin
+      check(rtl_records[0][0].exists(target) && good(rtl_records[0][0][target]),
+            $sformatf("channel 0: no locked frame with a valid CRC in epoch %0d after the false word",
+                      target));
+      check(!rtl_records[0][0].exists(target - 1),
+            $sformatf("channel 0: a record for epoch %0d, where only the false word was sent",
+                      target - 1));
+      check(!model_records[0].exists(target - 1),
+            $sformatf("channel 0: a model record for epoch %0d, where only the false word was sent",
+                      target - 1));
+      check_block(0, target, last_done(0));
+      compare_model(0, target, last_done(0));
+    end
     check_acquired(1, rtl_locked, model_locked);
     compare_channel(1, rtl_locked, model_locked, last_done(1));
   endtask
@@ -322,7 +350,7 @@
     run_past_epoch(MovedChannel, reset_epoch + 5);
     report_status(0);
 
-    found = first_good(0, MovedChannel, from, from + 3);
+    found = first_locked(0, MovedChannel, from, from + 3);
     check(found != NoEpoch,
           $sformatf("channel %0d: no locked frame on bin %0d within four epochs of the retune",
                     MovedChannel, MovedBin));
@@ -330,7 +358,7 @@
     check(!rtl_records[0][MovedChannel].exists(reset_epoch),
           $sformatf("channel %0d: a record from the sync word it was reset in (epoch %0d)",
                     MovedChannel, reset_epoch));
-    recovered = first_good(0, MovedChannel, reset_epoch + 1, reset_epoch + 4);
+    recovered = first_locked(0, MovedChannel, reset_epoch + 1, reset_epoch + 4);
     check(recovered != NoEpoch,
           $sformatf("channel %0d: no locked frame within four epochs of its reset", MovedChannel));
     if (recovered != NoEpoch) check_block(MovedChannel, recovered, last_done(MovedChannel));

@@ -281,6 +281,7 @@ module tb_rx #(
   // test cases
   `include "rx_cases.svh"
   `include "rx_cases_acq.svh"
+  `include "rx_cases_lock.svh"
 
 `ifdef ACQ_PROBE
   `include "rx_acq_probe.svh"

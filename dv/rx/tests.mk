@@ -109,3 +109,21 @@ rx_large_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_re
 rx_large_retune_commit_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +commit_cycle)
 
 include dv/rx/acq_study.mk
+
+# frame lock by confirmation: a master whose CRC fails in every frame at 2,500-symbol epochs,
+# with the discipline loop enabled, and the same with the CRCs intact, which must jam
+TESTS += rx_crc_bad rx_crc_bad_control
+rx_crc_bad_CMD = $(call sim_cmd,$(RX_TB),tb_rx,28,+CASE=crc_bad +seed=28 +esn0=15 +epoch_len=2500 +epochs=6)
+rx_crc_bad_control_CMD = $(call sim_cmd,$(RX_TB),tb_rx,28,+CASE=crc_bad +seed=28 +esn0=15 +epoch_len=2500 +epochs=6 +control)
+
+# a false hit in hunt, then the target's sync word with a failing CRC, inside the false
+# candidate's collection and after it
+TESTS += rx_false_hit_crc rx_false_hit_crc_far
+rx_false_hit_crc_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target)
+rx_false_hit_crc_far_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +false_lead=200)
+
+# 20 epochs of noise alone at the 6 dB level, then carriers at +200 and -200 kHz, at the
+# default input level and 20 dB below
+TESTS += rx_noise_onset rx_noise_onset_m20db
+rx_noise_onset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6)
+rx_noise_onset_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6 +level_db=-20)
