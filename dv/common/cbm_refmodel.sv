@@ -161,8 +161,9 @@ package cbm_refmodel_pkg;
         (2.0 ** (exponent / 2));
   endfunction
 
+  // a detector output in Q3.12 units of the average power, rounded to nearest with halves up
   function automatic real normalize(real value, real scale);
-    return clamp(value * scale, -8.0, 8.0 - 1.0 / 4096.0);
+    return clamp($floor(value * scale * 4096.0 + 0.5) / 4096.0, -8.0, 8.0 - 1.0 / 4096.0);
   endfunction
 
   // matched-filter word k (16 is the centre), the pulse scaled so its absolute sum is 2

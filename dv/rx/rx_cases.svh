@@ -10,6 +10,9 @@
   // this share of the mean soft-symbol magnitude of zero
   localparam real DecisionMargin = 0.2;
 
+  // the record carries status bits 6:0 of the timecode only
+  localparam logic [95:0] RecordTimecodeMask = ~(96'h1FFF << 7);
+
   real local_zero_tb_ns[2];
   int unsigned measured[NumChannels];
   int out_handle = 0;
@@ -36,7 +39,7 @@
       cbm_tx_carrier carrier;
       input_index = c % NumInputs;
       bin = 3 + 4 * (c / NumInputs);
-      sign = ((c + c / NumInputs) % 2 == 0) ? 1.0 : -1.0;
+      sign = ((c % NumInputs + c / NumInputs) % 2 == 0) ? 1.0 : -1.0;
       carrier = scenario.add_carrier(input_index, bin, sign * scenario.offset_hz,
                                      sign * scenario.rate_ppm, earliest_ns, 16'h0A00 + c);
       tx[input_index].add(carrier);
@@ -203,12 +206,14 @@
         r = rtl_records[0][channel][e];
         m = model_records[channel][e];
         compared++;
-        same_frame = r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx && r.timecode == m.timecode;
+        same_frame = r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx &&
+            r.timecode == (m.timecode & RecordTimecodeMask);
         if (!decided(channel, e)) marginal++;
         else if (!same_frame) frames_differ++;
         if (decided(channel, e))
-          check(same_frame, $sformatf("channel %0d epoch %0d: frame differs from the model (crc %0d/%0d)",
-                                      channel, e, r.crc_ok, m.crc_ok));
+          check(same_frame, $sformatf("channel %0d epoch %0d: frame differs from the model (crc %0d/%0d)\n  block %h %h\n  model %h %h",
+                                      channel, e, r.crc_ok, m.crc_ok, r.timecode, r.crc_rx,
+                                      m.timecode, m.crc_rx));
         check({r.car_lock, r.sym_lock, r.frame_lock} == {m.car_lock, m.sym_lock, m.frame_lock} &&
                   (!decided(channel, e) || r.slip == m.slip) &&
                   (!decided(channel, e) || e == from_epoch || r.toa_valid == m.toa_valid),

@@ -302,10 +302,10 @@
     for (int c = 1; c < NumChannels; c++)
       if (scenario.onset_tb_ns(scenario.carrier_of[c]) < onset_ns)
         onset_ns = scenario.onset_tb_ns(scenario.carrier_of[c]);
-    $display("noise RMS %.5f of full scale, carrier amplitude %.5f, carriers at %.0f and %.0f Hz from their bins",
+    $display("noise RMS %.5f of full scale, carrier amplitude %.5f, channel 0 at %.0f Hz and channel %0d at %.0f Hz from its bin",
              scenario.noise_sigma, scenario.carrier_of[0].amplitude,
              scenario.carrier_of[0].carrier_hz - real'(scenario.bin_of[0]) * BinSpacing,
-             scenario.carrier_of[NumChannels-1].carrier_hz -
+             NumChannels - 1, scenario.carrier_of[NumChannels-1].carrier_hz -
                  real'(scenario.bin_of[NumChannels-1]) * BinSpacing);
     start_case();
     enabled_ns = real'(sample_count) * ClockNs;
