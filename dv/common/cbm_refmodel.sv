@@ -25,6 +25,7 @@ package cbm_refmodel_pkg;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
   localparam int unsigned RestartStrobes = 1024;
+  localparam real FloorLength = 256.0;
 
   // matched-filter centre and prototype centre, from an adc sample to the position grid
   localparam real NominalDelayNs = (Decimation * MfCenter + (PrototypeTaps - 1) / 2.0 -
@@ -83,6 +84,11 @@ package cbm_refmodel_pkg;
 
   function automatic real cnorm(complex_t a);
     return a.re * a.re + a.im * a.im;
+  endfunction
+
+  // real part of the square, I^2 - Q^2
+  function automatic real real_square(complex_t a);
+    return a.re * a.re - a.im * a.im;
   endfunction
 
   function automatic real wrap_half(real cycles);
@@ -286,6 +292,7 @@ package cbm_refmodel_pkg;
     real car_level;
     bit car_lock;
     int unsigned unlocked;
+    real power_floor;
 
     // frame sync
     real soft_window[SyncSymbols];
@@ -344,6 +351,7 @@ package cbm_refmodel_pkg;
       car_level = 0.0;
       car_lock = 0;
       unlocked = 0;
+      power_floor = 0.0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
       level = 0.0;
       candidate_corr = 0.0;
@@ -475,38 +483,44 @@ package cbm_refmodel_pkg;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(
-            (cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), scale
-        ) - sym_level / 32.0;
-        level = sym_level / 32.0;
+            (real_square(last_on) + real_square(y)) / 2.0 - real_square(last_mid), scale
+        ) - sym_level / 64.0;
+        level = sym_level / 64.0;
         if (!sym_lock && level > real'(cfg.sym_lock_on) / 4096.0) sym_lock = 1;
         else if (sym_lock && level < real'(cfg.sym_lock_off) / 4096.0) sym_lock = 0;
       end
     endfunction
 
-    // costas loop with the frequency-locked aid until carrier lock, restarted after a long loss
+    // costas loop with the frequency-locked aid until carrier lock, cleared at a power step or
+    // after a long loss
     function void carrier_update(complex_t y, real scale, bit lock_before);
       real phase_error;
       real cross_product;
       real freq_error;
       real level;
       bit  near;
+      bit  power_step;
+      bit  restart;
       phase_error = normalize(y.re * y.im, scale);
       cross_product = last_on.re * y.im - last_on.im * y.re;
       freq_error =
           normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, scale);
-      if (lock_before) begin
-        unlocked = 0;
-      end else if (unlocked == RestartStrobes - 1) begin
-        unlocked = 0;
-        freq = 0.0;
+
+      // signal presence: the short power average against the floor, both before this strobe
+      power_step = !lock_before && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
+      restart = !lock_before && unlocked == RestartStrobes - 1;
+      unlocked = (lock_before || power_step || restart) ? 0 : unlocked + 1;
+      power_floor = power_step ? 2.0 * FloorLength * (power_avg / 16.0) :
+          power_floor + cnorm(y) - power_floor / FloorLength;
+      if (power_step || restart) begin
+        freq  = 0.0;
         phase = 0.0;
         drift = 0.0;
-      end else begin
-        unlocked++;
       end
+
       // the aid runs at half gain once the lock level, already updated, nears lock
-      car_level += normalize(y.re * y.re - y.im * y.im, scale) - car_level / 64.0;
-      level = car_level / 64.0;
+      car_level += normalize(real_square(y), scale) - car_level / 128.0;
+      level = car_level / 128.0;
       near = level > real'(cfg.car_lock_off >> 1) / 4096.0;
 
       drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
