@@ -71,10 +71,14 @@ The model (``dv/common/cbm_refmodel.sv``) follows the equations of the specifica
 double precision without their roundings: the channelizer's bank with the stored prototype
 (``dv/chz/cases/prototype.hex``) and DC removal, the fine mixer and the 33-tap matched filter
 with the programmed words, the interpolation schedule, Lagrange interpolator, Gardner loop
-and eye-opening lock detector of timing recovery, the Costas loop with its frequency-locked
-aid and lock detector, the power normalization by a power of two, the loop delays (timing
-correction from the second token, carrier corrections from the third), frame sync with its
-flywheel, the least-squares intercept and the conversion of a position to time. Its gains,
+and symbol lock detector of timing recovery, the Costas loop with its frequency-locked aid,
+its clear at a power step or after a long loss and its lock detector, the power
+normalization by a power of two, the loop delays (timing correction from the second token,
+carrier corrections from the third), frame sync with its candidate, confirmation and
+flywheel, the least-squares intercept and the conversion of a position to time. The one
+rounding it keeps is that of the normalized detector outputs, which it rounds to the
+nearest Q3.12 value with halves up as the specification does, because a rounding there
+moves the timing loop's lock point. Its gains,
 thresholds and matched-filter words are the specification's recommended settings, and the
 testbench writes the same words to the block. The model starts its frame grid with the
 sample of frame 0, which is taken as the sample presented two cycles after ``rst_ni`` rises
@@ -92,14 +96,17 @@ Comparison
 
 A record arrives with the handshake of its last beat, at the time of the ADC sample on the
 bus in that cycle. It is assigned to the epoch whose on-time point precedes its arrival by
-at least 170 symbols. For each channel the block must reach a record with a valid CRC and carrier, symbol
-and frame lock within four epochs of signal onset, that is, for an epoch whose record
-completes before onset plus four epoch periods. From that epoch on every epoch must have a
-record with all three locks, a valid CRC on the transmitted timecode and, after the first, a
-valid ToA, and the polarity may change only with ``slip`` set, exactly where the transmitter
-inverted the signal.
+at least 170 symbols. For each channel the block must give a record with carrier, symbol and
+frame lock within four epochs of signal onset, that is, for an epoch whose record completes
+before onset plus four epoch periods. The frame's own CRC does not enter this judgment,
+because frame lock can also come from a confirming sync word one epoch after a candidate.
+From that epoch on every epoch must have a record with all three locks, and the polarity may
+change only with ``slip`` set, exactly where the transmitter inverted the signal. A record
+whose CRC passes must carry the transmitted timecode and, after the first epoch, a valid
+ToA. A CRC failure is allowed only where the model's frame fails as well or was decided
+without margin (below).
 
-From the later of the block's and the model's first good records on, both must have a
+From the later of the block's and the model's first locked records on, both must have a
 record for every epoch with equal lock flags. ``polarity`` is not compared, because each
 carrier loop chooses its own lock point, and neither is ``toa_valid`` of that first epoch,
 whose 64-strobe window can begin within a strobe of symbol lock.
@@ -108,9 +115,11 @@ A soft symbol near zero can be decided differently in fixed point and in double 
 The model therefore records, for every frame, the smallest magnitude among its 112 timecode
 and CRC symbols relative to the frame's mean soft-symbol magnitude. Where that margin is
 above 0.2, ``timecode``, ``crc_rx``, ``crc_ok``, ``slip`` and ``toa_valid`` must equal the
-model's, so the block's CRC must pass wherever the model's does. A wrong decision at 6 dB
-can still lie above the margin, and ``rx_large_acq_1m25`` has such a frame, which fails the
-CRC in the block and the model with the same bits. Where the margin is not reached, or the
+model's, so the block's CRC must pass wherever the model's does. The record carries status
+bits 6:0 of the timecode only, so the model's other status bits are left out of the
+comparison, which matters only for a frame collected from fill symbols. A wrong decision at
+6 dB can still lie above the margin, and then the CRC fails in the block and the model with
+the same bits. Where the margin is not reached, or the
 model has no record, a CRC failure of the block is allowed, and frames that differ from the
 model are counted in the log. At 6 dB most frames fall below the margin, at 10 dB a few percent, and at 15 dB and
 above none were seen.
@@ -394,6 +403,25 @@ Cases
      - 12 dB, channel 0 hunting with both loops locked, a false sync word 100 symbols
        before the sync word of a target epoch
      - that epoch decoded, no record from the false word, agreement with the model
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+     - as ``rx_false_hit`` with the false word 100 and 200 symbols ahead, and the CRCs of
+       the target epoch and the next one inverted
+     - the target's record a candidate (frame lock clear, CRC failing), frame lock from the
+       next epoch's confirming sync word with its CRC failing, no frame lock before, the
+       CRC error counter equal to the failing records, no sync miss, slip or frame lock loss
+   * - ``rx_crc_bad``
+     - 15 dB, 2.5 MBd, 2,500-symbol epochs (1 ms), every CRC of both carriers inverted, the
+       discipline loop enabled
+     - all three locks within four epochs, every record with ``crc_ok`` and ``toa_valid``
+       clear, the CRC error counter one higher at every epoch, local time never jammed
+   * - ``rx_crc_bad_control``
+     - as ``rx_crc_bad`` with the CRCs intact
+     - the jam count is at least 1, so the jam checks of ``rx_crc_bad`` can fail
+   * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
+     - 20 epochs of noise alone at the 6 dB level, then carriers at +200 kHz (channel 0) and
+       -200 kHz (channel 1), at the default input level and 20 dB below
+     - no lock flag on noise in the status register, read at least once a symbol, in the
+       counters, the records and the model; then all three locks within four epochs
    * - ``rx_large_acq_1m25``, ``rx_large_acq_2m5``, ``rx_large_acq_5m``
      - large build, eight channels over two inputs, 6 dB at 1.25, 2.5 and 5 MBd
      - as ``rx_acq_*`` on every channel
@@ -448,6 +476,42 @@ commit is no longer armed, that the active route (read with ``GLOBAL_CFG_VIEW.AC
 the old one while the shadow holds the new one, and that channel 3's next record carries the
 old carrier's frame with the same ``gen``. It then arms a second commit, which retunes the
 channel at the second tick, and continues as ``rx_large_retune``.
+
+Frame lock and noise cases
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Frame lock follows a candidate's own passing CRC or the next sync word found in its window
+one epoch later. The cases below separate the two. A CRC is spoiled by inverting its 16
+symbols in the transmitted signal, so the frame still carries the transmitted timecode and
+the inverted CRC.
+
+``rx_crc_bad`` runs both carriers with every CRC inverted, at the nominal 2,500-symbol
+epoch, so that the epoch number of every marker is known and two agreeing markers would ask
+the loop to jam. The testbench enables the discipline loop and sets ``outlier_thresh`` to
+100 ns as the system tests do. Each channel's CRC error counter is read just before every
+sync word, when none of the channel's records is in flight, and must equal the channel's
+failing records so far and step by one from one epoch to the next. At every read and at the
+end the jam count must be 0, the time jam interrupt bit and ``GLOBAL_STATUS`` (TIME_VALID and
+reference valid) clear, ``time_valid_o`` never high, and ``NCO_TIME_NS`` within 100 ns of 3 ns
+per cycle counted from the first PPS strobe. ``rx_crc_bad_control`` is the same run with
+the CRCs intact, and the jam must then come.
+
+``rx_false_hit_crc`` places the false word of ``rx_false_hit`` 100 symbols ahead, so that
+the target's sync word falls inside the false candidate's collection and replaces it, and
+``rx_false_hit_crc_far`` 200 symbols ahead, so that the false candidate's frame completes
+with a failing CRC and the target's stronger sync word replaces the waiting candidate. In
+both the CRCs of the target and the next epoch are inverted. Only a confirming hit can then
+lock the next epoch, whose record must carry all three locks with a failing CRC. The status
+register must show frame lock clear ten symbols before the next sync word and set ten
+symbols after it.
+
+``rx_noise_onset`` starts the carriers 21.5 to 23.5 epochs after the start of the run, with
+the noise of the 6 dB cases, and checks that at least 20 epochs pass between the channels'
+enable and the first onset (22.27 in the run). Until the first onset the testbench reads the status register of each channel
+in turn, a read every 4 cycles per channel against a symbol of 133 cycles, so no lock
+decision of the block is missed. The lock-loss and frame-lock-loss counters, every record
+before onset and the model's three flags on every cycle must show no lock either.
+``rx_noise_onset_m20db`` repeats the run with the whole input 20 dB lower.
 
 Cycle budget
 ^^^^^^^^^^^^

@@ -11,7 +11,7 @@ SOURCES = ("block", "model")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 CYCLES = re.compile(r"^\d+ cycles simulated$")
 CHECK_FAILED = re.compile(r"check failed: (.*)$")
-MISS = re.compile(r"^channel (\d+): no locked frame with a valid CRC by epoch (-?\d+)$")
+MISS = re.compile(r"^channel (\d+): no record with all three locks by epoch (-?\d+)$")
 ACQUIRED = re.compile(
     r"^channel (\d+): onset before epoch (-?\d+), block locked at epoch (none|-?\d+), "
     r"model at (none|-?\d+), deadline (-?\d+)$")
