@@ -518,7 +518,8 @@ package cbm_refmodel_pkg;
         drift = 0.0;
       end
 
-      // the aid runs at half gain once the lock level, already updated, nears lock
+      // the aid runs at twice its gain far from lock and at half once the lock level, already
+      // updated, nears lock
       car_level += normalize(real_square(y), scale) - car_level / 128.0;
       level = car_level / 128.0;
       near = level > real'(cfg.car_lock_off >> 1) / 4096.0;
@@ -526,7 +527,7 @@ package cbm_refmodel_pkg;
       drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
       freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
       if (cfg.fll_enable && !lock_before)
-        freq += gain(freq_error, cfg.cr_kf, near ? -1 : 0) / FreqUnit;
+        freq += gain(freq_error, cfg.cr_kf, near ? -1 : 1) / FreqUnit;
       phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
 
       if (!car_lock && level > real'(cfg.car_lock_on) / 4096.0) car_lock = 1;
