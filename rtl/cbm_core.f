@@ -33,6 +33,9 @@ demod/cbm_timing_detector.sv
 demod/cbm_timing_lock.sv
 demod/cbm_timing_filter.sv
 demod/cbm_timing.sv
+demod/cbm_carrier_detect.sv
+demod/cbm_carrier_lock.sv
+demod/cbm_carrier_loop.sv
 demod/cbm_carrier.sv
 demod/cbm_framesync.sv
 time/cbm_toa.sv

@@ -8,6 +8,9 @@ rtl/demod/cbm_timing_detector.sv
 rtl/demod/cbm_timing_lock.sv
 rtl/demod/cbm_timing_filter.sv
 rtl/demod/cbm_timing.sv
+rtl/demod/cbm_carrier_detect.sv
+rtl/demod/cbm_carrier_lock.sv
+rtl/demod/cbm_carrier_loop.sv
 rtl/demod/cbm_carrier.sv
 dv/common/cbm_tb_checker.sv
 dv/kill/tb_carrier_kill.sv

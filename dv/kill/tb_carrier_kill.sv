@@ -102,7 +102,7 @@ module tb_carrier_kill
   endfunction
 
   function automatic longint norm(input longint v, input int exponent, input longint recip);
-    return sat((v * recip * 4096) >>> (exponent + 8), 16);
+    return sat((v * recip * 4096 + (longint'(1) <<< (exponent + 7))) >>> (exponent + 8), 16);
   endfunction
 
   function automatic longint gain(input longint x, input logic [15:0] word, input int bias);
@@ -115,6 +115,7 @@ module tb_carrier_kill
 
   longint model_pf;
   longint model_lf;
+  longint model_fl;
   longint model_f;
   longint model_d;
   longint model_prev_i;
@@ -146,6 +147,7 @@ module tb_carrier_kill
   task automatic model_clear();
     model_pf = 0;
     model_lf = 0;
+    model_fl = 0;
     model_f = 0;
     model_d = 0;
     model_prev_i = 0;
@@ -169,6 +171,7 @@ module tb_carrier_kill
     longint cross_term;
     longint dot_term;
     longint level;
+    bit step;
     bit restart;
     bit near;
     longint aid_full;
@@ -194,12 +197,14 @@ module tb_carrier_kill
       ef = norm((dot_term < 0) ? -cross_term : cross_term, exponent, recip);
       eb = norm(i * i - q * q, exponent, recip);
 
-      model_lf = model_lf + eb - (model_lf >>> 6);
-      level = model_lf >>> 6;
+      model_lf = model_lf + eb - (model_lf >>> 7);
+      level = model_lf >>> 7;
       level_still = (level == model_level) ? level_still + 1 : 0;
       model_level = level;
 
-      restart = !model_car_lock && model_miss == RestartStrobes - 1;
+      step = !model_car_lock && 2 * top > 5 * (model_fl >> 8);
+      restart = !model_car_lock && (step || model_miss == RestartStrobes - 1);
+      model_fl = step ? 512 * top : model_fl + i * i + q * q - (model_fl >> 8);
       model_miss = (model_car_lock || restart) ? 0 : model_miss + 1;
       e.f_before = model_f;
       if (restart) begin
@@ -209,7 +214,7 @@ module tb_carrier_kill
 
       near = level > (longint'(c.car_lock_off) >> 1);
       model_d = c.third_enable ? sat(model_d + gain(ep, c.cr_k3, 0), 48) : 0;
-      aid_full = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, 0) : 0;
+      aid_full = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, 1) : 0;
       aid_half = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, -1) : 0;
       base = model_f + gain(ep, c.cr_ki, 0) + model_d;
       model_f = sat(base + (near ? aid_half : aid_full), 48);
@@ -282,7 +287,7 @@ module tb_carrier_kill
 
       e = expected.pop_front();
       freq = longint'($signed(corr[0].freq));
-      rtl_level = longint'($signed(u_carrier.lock_avg_q[0])) >>> 6;
+      rtl_level = longint'($signed(u_carrier.u_lock.lock_avg_q[0])) >>> 7;
       step = freq - last_freq;
       step_expected = (e.f_expected >>> 16) - (e.f_before >>> 16);
       step_full = (e.f_full >>> 16) - (e.f_before >>> 16);
@@ -293,7 +298,7 @@ module tb_carrier_kill
       check(freq == (e.f_expected >>> 16), $sformatf(
             "strobe %0d (car_lock_off %0d, level %0d): frequency %0d, expected %0d with the %s aid",
             e.strobe, e.lock_off, e.level, freq, e.f_expected >>> 16,
-            e.near ? "half-gain" : "full-gain"));
+            e.near ? "half-gain" : "double-gain"));
 
       if (e.phase >= 0 && !e.restart) begin
         phase_strobes[e.phase]++;
@@ -301,7 +306,7 @@ module tb_carrier_kill
         phase_level[e.phase] = e.level;
         phase_step[e.phase] = '{step, step_full, step_half};
         check(step_full != step_half, $sformatf(
-              "strobe %0d: full and half gain give the same step %0d", e.strobe, step_full));
+              "strobe %0d: double and half gain give the same step %0d", e.strobe, step_full));
         check(e.level == held_level, $sformatf(
               "strobe %0d: lock level %0d moved from %0d", e.strobe, e.level, held_level));
         check(e.near == PhaseNear[e.phase], $sformatf(
@@ -311,7 +316,7 @@ module tb_carrier_kill
         if (step >= step_full - 1 && step <= step_full + 1) phase_full[e.phase]++;
         if (step >= step_half - 1 && step <= step_half + 1) phase_half[e.phase]++;
         if (step != step_expected && phase_strobes[e.phase] <= 2)
-          $display("strobe %0d: step %0d, expected %0d, full gain %0d, half gain %0d", e.strobe,
+          $display("strobe %0d: step %0d, expected %0d, double gain %0d, half gain %0d", e.strobe,
                    step, step_expected, step_full, step_half);
       end
       last_freq = freq;
@@ -348,8 +353,9 @@ module tb_carrier_kill
     int jump_at;
 
     // noise alone, so carrier lock never comes and the loop restarts every 1024 ready strobes
+    // after the power step of the first one
     frame = ResetFrame;
-    while (on_time_count < WarmStrobes + Restarts * RestartStrobes + 8
+    while (on_time_count < WarmStrobes + Restarts * RestartStrobes + 9
            && cycle < Watchdog) begin
       drive_frame(frame, ResetFrame, 1'b0, 0, 0);
       frame++;
@@ -361,10 +367,10 @@ module tb_carrier_kill
           "only %0d ready strobes", freq_after.size()));
 
     // the restart clears F before its strobe's own update, the largest step of its stretch
-    for (int r = 1; r <= Restarts && freq_after.size() >= r * RestartStrobes; r++) begin
+    for (int r = 1; r <= Restarts && freq_after.size() >= r * RestartStrobes + 1; r++) begin
       jump_max = -1;
       jump_at = -1;
-      for (int k = (r - 1) * RestartStrobes + 1; k < r * RestartStrobes + 8 && k < freq_after.size(); k++) begin
+      for (int k = (r - 1) * RestartStrobes + 2; k < r * RestartStrobes + 9 && k < freq_after.size(); k++) begin
         longint jump;
         jump = freq_after[k] - freq_after[k-1];
         if (jump < 0) jump = -jump;
@@ -375,8 +381,8 @@ module tb_carrier_kill
       end
       $display("restart %0d: largest step %0d at ready strobe %0d, after it %0d", r, jump_max,
                jump_at, freq_after[jump_at-1]);
-      check(jump_at == r * RestartStrobes, $sformatf(
-            "restart %0d at ready strobe %0d, expected %0d", r, jump_at, r * RestartStrobes));
+      check(jump_at == r * RestartStrobes + 1, $sformatf(
+            "restart %0d at ready strobe %0d, expected %0d", r, jump_at, r * RestartStrobes + 1));
     end
   endtask
 
@@ -415,10 +421,10 @@ module tb_carrier_kill
     check(premise_checked > 0, "no ready on-time interpolant");
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
     for (int p = 0; p < Phases; p++) begin
-      $write("car_lock_off %0d, half %0d, level %0d: %0d strobes, %0d at full gain, %0d at half",
+      $write("car_lock_off %0d, half %0d, level %0d: %0d strobes, %0d at double gain, %0d at half",
              phase_lock_off[p], phase_lock_off[p] >> 1, phase_level[p], phase_strobes[p],
              phase_full[p], phase_half[p]);
-      $display(", last step %0d against %0d at full gain and %0d at half", phase_step[p][0],
+      $display(", last step %0d against %0d at double gain and %0d at half", phase_step[p][0],
                phase_step[p][1], phase_step[p][2]);
       check(phase_strobes[p] >= PhaseStrobes, $sformatf(
             "car_lock_off step %0d ran %0d strobes", p, phase_strobes[p]));
@@ -428,7 +434,7 @@ module tb_carrier_kill
               phase_half[p], phase_strobes[p]));
       else
         check(phase_full[p] == phase_strobes[p], $sformatf(
-              "car_lock_off %0d: %0d of %0d strobes at full gain", phase_lock_off[p],
+              "car_lock_off %0d: %0d of %0d strobes at double gain", phase_lock_off[p],
               phase_full[p], phase_strobes[p]));
     end
   endtask
