@@ -192,20 +192,20 @@ the loop rules of the specification, so their errors follow each other closely.
      - MCRB, 200 symbols
    * - 10 dB
      - 0 (3)
-     - 6.26 ns
      - 6.25 ns
-     - 1.002
-     - 1.16 ns
+     - 6.26 ns
+     - 0.999
+     - 1.26 ns
      - 1.28 ns
      - 6.06 ns
      - 3.43 ns
    * - 10 dB
      - 1 (7)
-     - 5.86 ns
-     - 5.86 ns
+     - 5.53 ns
+     - 5.53 ns
      - 1.000
-     - 2.38 ns
-     - 2.50 ns
+     - 1.29 ns
+     - 1.30 ns
      - 6.06 ns
      - 3.43 ns
    * - 20 dB
@@ -213,31 +213,32 @@ the loop rules of the specification, so their errors follow each other closely.
      - 2.39 ns
      - 2.39 ns
      - 1.000
-     - 0.24 ns
+     - 0.35 ns
      - 0.36 ns
      - 1.92 ns
      - 1.08 ns
    * - 20 dB
      - 1 (7)
-     - 2.23 ns
-     - 2.22 ns
-     - 1.003
-     - 1.90 ns
-     - 2.01 ns
+     - 2.15 ns
+     - 2.15 ns
+     - 0.999
+     - 1.87 ns
+     - 1.87 ns
      - 1.92 ns
      - 1.08 ns
 
-Over both channels the ratio is 1.001 at 10 dB and 1.001 at 20 dB, within the target of
-1.25. The block's error is 1.77 times the bound over the timing loop's 200 symbols at 10 dB
-and 2.13 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.92 and -0.48 ns
-and the model's by -0.92 and -0.50 ns, so the differences (0.006 and 0.020 ns) lie within
-three standard errors (0.033 and 0.025 ns), and the target passes.
+Over both channels the ratio is 1.000 at 10 dB and 1.000 at 20 dB, within the target of
+1.25. The block's error is 1.72 times the bound over the timing loop's 200 symbols at 10 dB
+and 2.09 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.906 and 0.585 ns
+and the model's by -0.928 and 0.570 ns. On channel 1 the difference of 0.015 ns lies within
+three standard errors (0.020 ns), but on channel 0 the difference of 0.022 ns exceeds them
+(0.020 ns, 3.1 standard errors), so the target fails and is listed as a known issue. The
+block's mean lies 0.00 to 0.03 ns below the model's at every point.
 
 On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
-block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.000) and 2.32 ns against
-2.31 ns at 20 dB (ratio 1.002). The change of the mean fails on channels 0, 4 and 6, so the
-target is a listed known failure. ``rx_toa_large_ratio`` reads the same runs and judges the
-ratio alone, so that the ratio stays checked in every run of the suite.
+block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.001) and 2.31 ns against
+2.31 ns at 20 dB (ratio 1.001). The change of the mean passes on every channel, so the target
+passes. ``rx_toa_large_ratio`` reads the same runs and judges the ratio alone.
 
 .. list-table::
    :header-rows: 1
@@ -250,72 +251,67 @@ ratio alone, so that the ratio stays checked in every run of the suite.
      - Change, block less model
      - Three standard errors
    * - 0 (3)
-     - 1.15 ns
+     - 1.27 ns
      - 1.28 ns
-     - 0.25 ns
      - 0.35 ns
-     - 0.024 ns
-     - 0.019 ns
+     - 0.36 ns
+     - 0.008 ns
+     - 0.025 ns
    * - 1 (3)
-     - 0.17 ns
      - 0.29 ns
-     - 0.45 ns
+     - 0.29 ns
      - 0.55 ns
-     - 0.016 ns
-     - 0.018 ns
+     - 0.55 ns
+     - -0.008 ns
+     - 0.026 ns
    * - 2 (7)
-     - 1.25 ns
+     - 1.36 ns
      - 1.37 ns
-     - 1.66 ns
      - 1.77 ns
-     - -0.003 ns
-     - 0.036 ns
+     - 1.77 ns
+     - 0.020 ns
+     - 0.022 ns
    * - 3 (7)
-     - 2.77 ns
-     - 2.89 ns
-     - 1.91 ns
+     - 2.88 ns
+     - 2.90 ns
      - 2.02 ns
-     - 0.018 ns
-     - 0.027 ns
-   * - 4 (11)
-     - -2.32 ns
-     - -2.20 ns
-     - -1.91 ns
-     - -1.81 ns
-     - 0.016 ns
+     - 2.02 ns
      - 0.015 ns
+     - 0.022 ns
+   * - 4 (11)
+     - -2.22 ns
+     - -2.20 ns
+     - -1.81 ns
+     - -1.81 ns
+     - 0.015 ns
+     - 0.020 ns
    * - 5 (11)
-     - -1.91 ns
      - -1.79 ns
-     - -1.31 ns
+     - -1.79 ns
      - -1.21 ns
-     - 0.013 ns
-     - 0.034 ns
+     - -1.21 ns
+     - -0.001 ns
+     - 0.020 ns
    * - 6 (15)
-     - -0.64 ns
+     - -0.51 ns
      - -0.50 ns
-     - 0.10 ns
      - 0.21 ns
-     - 0.033 ns
-     - 0.024 ns
+     - 0.21 ns
+     - 0.005 ns
+     - 0.022 ns
    * - 7 (15)
-     - 0.94 ns
+     - 1.05 ns
      - 1.06 ns
-     - 0.17 ns
      - 0.28 ns
-     - 0.018 ns
-     - 0.036 ns
+     - 0.28 ns
+     - 0.006 ns
+     - 0.024 ns
 
-Every channel's block RMS lies between 5.48 and 6.35 ns at 10 dB and between 2.17 and
-2.48 ns at 20 dB, within 0.4% of its model's. The block's mean moves with Es/N0 by up to
-0.033 ns more than the model's, and seven of the eight differences are positive. The
-difference is small against the RMS error, but it exceeds three standard errors on channels
-0, 4 and 6, so the target fails and is listed as a known issue.
-
-The block rounds its normalized detector outputs down. In a probe run of the model with the
-same rounding, its mean moved by -0.11 ns at both points, which is the block's offset from
-the model here (-0.10 to -0.14 ns), and its change from 10 dB to 20 dB moved by 0.006 ns,
-about a third of the block's excess. The other roundings of the block were not probed.
+Every channel's block RMS lies between 5.49 and 6.35 ns at 10 dB and between 2.16 and
+2.48 ns at 20 dB, within 0.4% of its model's. The block's mean lies within 0.015 ns of the
+model's at every point. Rounding the normalized detector outputs down instead put the
+block's mean 0.10 to 0.14 ns below the model's and moved it with Es/N0 by up to 0.033 ns
+more, beyond three standard errors on channels 0, 4 and 6.
 
 The mean error depends on the bin through the 40 ns echo, whose phase relative to the direct
 path is 2 pi f 40 ns at carrier frequency f. In bins 3 and 15 that phase is near 90 degrees
@@ -516,10 +512,10 @@ before onset and the model's three flags on every cycle must show no lock either
 Cycle budget
 ^^^^^^^^^^^^
 
-One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd.
-The cycles below are printed by each run. The wall times are those of ``make test``, which
-runs the tests of the suite side by side, so they include contention. The
-model-only runs print no cycle count.
+One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd,
+and a 2,500-symbol epoch at 2.5 MBd is 333,333 cycles. The cycles below are printed by each
+run. The wall times are those of the receive tests run two at a time on a shared machine,
+so they include contention. The model-only runs print no cycle count.
 
 .. list-table::
    :header-rows: 1
@@ -529,84 +525,97 @@ model-only runs print no cycle count.
      - Wall time (s)
    * - ``rx_model``
      - not printed
-     - 1
+     - 5
    * - ``rx_frames``
      - 377,178
-     - 6
+     - 15
    * - ``rx_acq_1m25``
      - 665,559
-     - 9
+     - 20
    * - ``rx_acq_2m5``
      - 325,818
-     - 7
+     - 10
    * - ``rx_acq_5m``
      - 160,650
-     - 4
+     - 10
    * - ``rx_toa_*``, each of 16
      - 1,377,171 to 1,399,466
-     - 10 to 14
+     - 20 to 40
    * - ``rx_toa_large_*``, each of 16
      - 1,377,231 to 1,399,526
-     - 20 to 26
+     - 45 to 74
    * - ``rx_toa_model_bins``
      - not printed
-     - 4
+     - 13
    * - ``rx_slip``
      - 361,255
-     - 6
+     - 15
    * - ``rx_wrap_5m``, ``rx_wrap_5m_mid``
      - 328,940
-     - 5 to 6
+     - 11 to 14
    * - ``rx_chreset``
      - 452,059
-     - 6
+     - 21
    * - ``rx_retune``
      - 478,488
-     - 8
+     - 17
    * - ``rx_isolation`` (two blocks)
      - 435,877
-     - 11
+     - 29
    * - ``rx_large``
      - 349,392
-     - 12
+     - 34
    * - ``rx_early_access``
      - 222
-     - 0
+     - 1
    * - ``rx_level_*``, each of 9
      - 321,341
-     - 5 to 7
+     - 9 to 14
    * - ``rx_sync_*``, each of 4
      - 335,638
-     - 6
+     - 9 to 13
    * - ``rx_false_hit``
      - 313,974
-     - 6
+     - 11
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+     - 313,982
+     - 11
    * - ``rx_large_acq_1m25``
      - 692,035
-     - 17
+     - 46
    * - ``rx_large_acq_2m5``
      - 323,069
-     - 12
+     - 21
    * - ``rx_large_acq_5m``
      - 164,826
-     - 8
+     - 21
    * - ``rx_large_retune`` (two blocks)
      - 716,842
-     - 27
+     - 64
    * - ``rx_large_retune_commit`` (two blocks)
      - 1,050,174
-     - 33
+     - 75
+   * - ``rx_crc_bad``
+     - 3,454,691
+     - 61
+   * - ``rx_crc_bad_control``
+     - 3,454,685
+     - 47
+   * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
+     - 1,025,606
+     - 16 to 18
 
-The receive tests simulate 56,256,927 cycles in all, which took 826 s of wall time summed over
-the runs.
+The receive tests simulate 65,845,479 cycles in all, which took 2,276 s of wall time summed
+over the runs.
 
 Open results
 ^^^^^^^^^^^^
 
-Fourteen receive tests fail in ``make test``, and each is listed as a known issue: the
-thirteen acquisition runs below and ``rx_toa_large_target`` (see ToA results). In each
-acquisition run one channel has its first locked frame with a valid CRC after the
-four-epoch limit, and every other check of the run passes.
+Three receive tests fail in ``make test``, and each is listed as a known issue:
+``rx_acq_1m25``, ``rx_large_acq_5m`` and ``rx_toa_target`` (see ToA results). In each
+acquisition run one channel has its first record with all three locks after the four-epoch
+limit, and every other check of the run passes. The lock times are those of ``make
+rx-acq-study``, in symbols after onset.
 
 .. list-table::
    :header-rows: 1
@@ -614,51 +623,46 @@ four-epoch limit, and every other check of the run passes.
    * - Test
      - Channel
      - Last epoch allowed
-     - Block's first valid frame
-     - Model's first valid frame
-   * - ``rx_level_m4`` to ``rx_level_p4``
+     - Block's first locked record
+     - Model's first locked record
+     - Block's carrier and symbol lock
+     - Model's carrier and symbol lock
+   * - ``rx_acq_1m25``
+     - 0 (+200 kHz)
+     - 2
+     - 3
      - 1
-     - 2
-     - 3
-     - 3
-   * - ``rx_sync_0db_inv``
-     - 0
-     - 2
-     - 4
-     - 0
-   * - ``rx_large_acq_1m25``
-     - 7
-     - 3
-     - 5
-     - 5
-   * - ``rx_large_acq_2m5``
-     - 4
-     - 2
-     - 3
-     - 3
+     - 221, 932
+     - 256, 437
    * - ``rx_large_acq_5m``
-     - 4
+     - 4 (+200 kHz)
      - 2
      - 3
-     - 3
+     - 2
+     - 546, 704
+     - 391, 468
 
-The block and the model are late alike in every run but ``rx_sync_0db_inv``. There the
-model's carrier lock comes just before the first sync word ends and the block's about 24
-symbols later, so the model locks at epoch 0 and the block at epoch 4. The nine level runs
-share one seed, and every one reaches its first good frame at epoch 3 with carrier lock
-between 284 and 343 symbols after onset.
+The two late channels share no pattern with the others: in ``rx_acq_1m25`` channel 1 the
+block's symbol lock comes 125 symbols before the model's, and in ``rx_large_acq_5m`` channel
+7 the block's carrier lock comes at 323 symbols and the model's at 657, so that the model's
+first locked record (epoch 3) misses the limit there while the block's (epoch 1) meets it.
+The test judges the block only. With the lock detectors that stay clear on noise (a
+128-strobe carrier average and a 64-transition symbol average on the real part) acquisition
+at 6 dB takes 221 to 932 symbols in these runs. The last record allowed needs both locks
+from the end of its sync word, 712 and 644 symbols after onset in the two late runs, so the
+limit is met with little margin.
 
-Frame lock waits for a frame with a passing CRC. At 6 dB 34% of the frames decoded with
-both loops locked fail their CRC, in the block (34.7% of 236) and in the model (34.6% of
-234) over nine distinct runs of ``make rx-acq-study``, against 23.5% for ideal BPSK, so a late carrier lock leaves few frames before the
-limit. ``rx_wrap_5m`` and ``rx_wrap_5m_mid`` pass.
+Under frame lock by confirmation the thirteen acquisition runs that were late when frame
+lock waited for a frame with a passing CRC (``rx_level_m4`` to ``rx_level_p4``,
+``rx_sync_0db_inv`` and ``rx_large_acq_1m25``, ``_2m5`` and ``_5m`` on channel 4) reach
+all three locks in time, except channel 4 of ``rx_large_acq_5m`` above. ``rx_false_hit``
+still passes.
 
-In ``rx_sync_m20db`` and ``rx_sync_m20db_inv`` channel 0 was detected with polarity 1 and
-channel 1 with polarity 0, with the sync word sent normal and inverted, so the sync cases
-cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
-target's sync word spoiled as well gave a record with a failing CRC for the epoch before
-the target, in the block and the model, which shows that the false word crosses the reset
-threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
+The sync cases detect both signs of the correlation: polarity 1 on channel 1 of
+``rx_sync_m20db`` and channel 0 of ``rx_sync_0db``, polarity 0 on the other channels of the
+four runs. In ``rx_false_hit_crc_far`` the false word's own frame completes with a failing
+CRC and frame lock clear, in the block and the model, which shows that the false word
+crosses the reset threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
 found the 10 MHz strobe low in its setup cycle and the new route active after the first
 tick, so the write is placed to the cycle and the rule is observed.
 
@@ -671,7 +675,11 @@ its first sync symbol. The sample of frame 0 is taken as the one presented two c
 is taken from the first PPS strobe, which falls six cycles after frame 0 (samples 21 and 27)
 in every receive run of the release. The ToA target is read as the RMS error about one
 constant per channel that serves both Es/N0 points, because a user writes one group delay
-per channel.
+per channel. Acquisition within four epochs is read as a record with carrier, symbol and frame lock
+whose frame completes before onset plus four epoch periods, whatever its CRC, because the
+specification lets a confirming sync word set frame lock. For a master whose every CRC
+fails, the rule that no epoch marker is issued without a valid CRC is read at the ports as
+no record with ``crc_ok`` or ``toa_valid`` set, no jam and no reference taken.
 
 Acquisition study
 ^^^^^^^^^^^^^^^^^

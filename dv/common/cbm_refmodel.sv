@@ -293,6 +293,7 @@ package cbm_refmodel_pkg;
     bit car_lock;
     int unsigned unlocked;
     real power_floor;
+    int unsigned clears;
 
     // frame sync
     real soft_window[SyncSymbols];
@@ -352,6 +353,7 @@ package cbm_refmodel_pkg;
       car_lock = 0;
       unlocked = 0;
       power_floor = 0.0;
+      clears = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
       level = 0.0;
       candidate_corr = 0.0;
@@ -513,6 +515,7 @@ package cbm_refmodel_pkg;
       power_floor = power_step ? 2.0 * FloorLength * (power_avg / 16.0) :
           power_floor + cnorm(y) - power_floor / FloorLength;
       if (power_step || restart) begin
+        clears++;
         freq  = 0.0;
         phase = 0.0;
         drift = 0.0;

@@ -1,6 +1,5 @@
 # acquisition study: the late acquisition runs with the probe, outside make test
-ACQ_STUDY_RUNS := $(addprefix rx_level_,$(RX_LEVEL_STEPS)) rx_sync_0db_inv \
-  rx_large_acq_1m25 rx_large_acq_2m5 rx_large_acq_5m
+ACQ_STUDY_RUNS := rx_acq_1m25 rx_large_acq_5m
 ACQ_STUDY_DIR := $(BUILD)/acq_study
 ACQ_STUDY_LOGS := $(foreach r,$(ACQ_STUDY_RUNS),$(ACQ_STUDY_DIR)/probe/$(r).log $(ACQ_STUDY_DIR)/zero/$(r).log)
 

@@ -11,7 +11,7 @@
   bit probe_sym[2][NumChannels];
   string probe_log[2][NumChannels][$];
   int unsigned probe_restarts[2][NumChannels];
-  int unsigned probe_unlocked[NumChannels];
+  int unsigned probe_clears[NumChannels];
 
   // frequency integrator at onset
   string onset_freq = "";
@@ -72,11 +72,11 @@
         sym[1] = model.channels[c].sym_lock;
         f[1] = model.channels[c].freq * BinRate;
 
-        // the model clears its loop when the unlocked count wraps from 1023
+        // a clear at a power step or after 1024 unlocked strobes
         restart[0] = g_agent[0].g_dut.u_dut.u_carrier.u_lock.c8_restart_q
             && int'(g_agent[0].g_dut.u_dut.u_carrier.token_q[8].channel) == c;
-        restart[1] = probe_unlocked[c] == 1023 && model.channels[c].unlocked == 0 && !probe_car[1][c];
-        probe_unlocked[c] = model.channels[c].unlocked;
+        restart[1] = model.channels[c].clears != probe_clears[c];
+        probe_clears[c] = model.channels[c].clears;
 
         for (int s = 0; s < 2; s++) begin
           if (!probe_seen_onset[c]) begin
