@@ -10,9 +10,17 @@ one ADC model per input, and the reference model. The small build is ``tb_rx`` i
 ``tb_rx_twin`` holds two small builds fed by the same ADC samples, and ``tb_rx_large_twin``
 two large builds. A test is selected with
 ``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
-protocol fault or its cycle watchdog. ``tb_rx`` also builds under Verilator 5.052, where
+protocol fault or its cycle watchdog.
+
+``tb_rx``, ``tb_rx_large`` and ``tb_rx_large_twin`` also build under Verilator 5.052, where
 ``make coverage`` runs ``rx_frames``, ``rx_acq_1m25``, ``rx_acq_5m``, ``rx_slip``,
-``rx_wrap_5m``, ``rx_chreset``, ``rx_retune`` and ``rx_early_access``, and all of them pass.
+``rx_wrap_5m``, ``rx_chreset``, ``rx_retune``, ``rx_early_access`` and the level, sync
+threshold and false hit runs on ``tb_rx``, the three large-build acquisition runs on
+``tb_rx_large`` and the two large retune runs on ``tb_rx_large_twin``. The last nineteen were
+run once with ``dv/coverage/run_coverage.py --only``. Each gave the same count of passed and
+failed checks as in the simulator, and only ``rx_large_acq_5m`` fails, on the same late
+channel. The three benches took 912 to 1,009 s each to build, sharing two jobs, and the
+nineteen runs 47 to 438 s each, 2,542 s in all, which ``make coverage`` now spends as well.
 
 Signal models
 ^^^^^^^^^^^^^
@@ -503,11 +511,30 @@ symbols after it.
 
 ``rx_noise_onset`` starts the carriers 21.5 to 23.5 epochs after the start of the run, with
 the noise of the 6 dB cases, and checks that at least 20 epochs pass between the channels'
-enable and the first onset (22.27 in the run). Until the first onset the testbench reads the status register of each channel
-in turn, a read every 4 cycles per channel against a symbol of 133 cycles, so no lock
-decision of the block is missed. The lock-loss and frame-lock-loss counters, every record
+enable and the first onset (22.27 in ``make test-rx_noise_onset``). Until the first onset the testbench reads the status register of each channel
+in turn, at most 4 cycles apart per channel against a symbol of 133 cycles in ``make
+test-rx_noise_onset``, so no lock decision of the block is missed. The lock-loss and frame-lock-loss counters, every record
 before onset and the model's three flags on every cycle must show no lock either.
 ``rx_noise_onset_m20db`` repeats the run with the whole input 20 dB lower.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``rx_crc_bad``
+     - both channels locked at epoch 1 in the block and the model (limits 3 and 2), 8 and 9
+       CRC errors counted, one per record, no jam, no reference and no TIME_VALID
+   * - ``rx_crc_bad_control``
+     - jam count 1, 8 and 9 markers on the two channels
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+     - frame lock at the confirming sync word of the epoch after the target, 2 and 3 CRC
+       errors counted (the target, the next epoch and, in the far case, the false word's
+       frame), no sync miss, slip or frame lock loss
+   * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
+     - 185,579 status reads per channel on noise without a lock flag, no lock flag in the
+       model, no lock loss counted, both channels locked at epoch 1 in the block and the
+       model (limit 2)
 
 Cycle budget
 ^^^^^^^^^^^^
@@ -684,14 +711,15 @@ no record with ``crc_ok`` or ``toa_valid`` set, no jam and no reference taken.
 Acquisition study
 ^^^^^^^^^^^^^^^^^
 
-``make rx-acq-study`` runs the thirteen late acquisition runs again with the testbench built
-with ``ACQ_PROBE``, first with their own commands and then with the frequency integrator
-``F`` of the block and the model set to zero at onset (``+onset_freq=zero``), and prints a
-summary of the logs. It is not part of ``make test``. The probe reads the lock flags and
-``F`` of both every cycle. Symbol counts are taken from the onset at the cycle where a flag
-changes, so they include the processing delay ahead of the loops. A lock is given from the
-start of the interval that is held to the end of the run. The first sync word is that of
-epoch 0 as sent. A good frame has a valid CRC and all three locks.
+``make rx-acq-study`` runs the late acquisition runs (``rx_acq_1m25`` and
+``rx_large_acq_5m``) again with the testbench built with ``ACQ_PROBE``, first with their own
+commands and then with the frequency integrator ``F`` of the block and the model set to zero
+at onset (``+onset_freq=zero``), and prints a summary of the logs. It is not part of ``make
+test``. The probe reads the lock flags, the loop clears and ``F`` of both every cycle.
+Symbol counts are taken from the onset at the cycle where a flag changes, so they include
+the processing delay ahead of the loops. A lock is given from the start of the interval that
+is held to the end of the run. The first sync word is that of epoch 0 as sent. A good frame
+has a valid CRC and all three locks.
 
 .. list-table::
    :header-rows: 1
@@ -700,169 +728,46 @@ epoch 0 as sent. A good frame has a valid CRC and all three locks.
      - Channel
      - Path
      - ``F`` at onset (kHz)
-     - Symbol lock
      - Carrier lock
+     - Symbol lock
      - First sync word
      - First good frame
-     - Frames before it
-   * - ``rx_level_m4`` to ``rx_level_p4``
+   * - ``rx_acq_1m25``
+     - 0
+     - block
+     - -54.3
+     - 221
+     - 932
+     - 148.5 to 212.5
+     - 4
+   * -
+     -
+     - model
+     - 7.4
+     - 256
+     - 437
+     - 148.5 to 212.5
      - 1
-     - block
-     - -166.6 to -144.0
-     - 242 to 269
-     - 284 to 343
-     - 147.5 to 211.5
-     - 3
-     - epochs 1 and 2 fail
-   * -
-     -
-     - model
-     - -127.4 to -125.2
-     - 180 to 241
-     - 235 to 276
-     - 147.5 to 211.5
-     - 3
-     - epochs 0 to 2 fail
-   * - ``rx_sync_0db_inv``
-     - 0
-     - block
-     - -1.0
-     - 19
-     - 242
-     - 151.5 to 215.5
-     - 4
-     - epoch 0 passes without carrier lock, epochs 1 to 3 fail
-   * -
-     -
-     - model
-     - 3.8
-     - 173
-     - 218
-     - 151.5 to 215.5
-     - 0
-     - none
-   * - ``rx_large_acq_1m25``
-     - 7
-     - block
-     - -46.9
-     - 254
-     - 343
-     - 38.5 to 102.5
-     - 5
-     - epochs 1 to 4 fail
-   * -
-     -
-     - model
-     - 10.5
-     - 460
-     - 412
-     - 38.5 to 102.5
-     - 5
-     - epochs 1 to 4 fail
-   * - ``rx_large_acq_2m5``
-     - 4
-     - block
-     - -7.6
-     - 502
-     - 243
-     - 147.5 to 211.5
-     - 3
-     - epochs 0 to 2 fail
-   * -
-     -
-     - model
-     - -14.8
-     - 397
-     - 295
-     - 147.5 to 211.5
-     - 3
-     - epochs 1 and 2 fail
    * - ``rx_large_acq_5m``
      - 4
      - block
-     - -400.2
-     - 17
-     - 342
+     - -840.2
+     - 546
+     - 704
      - 80.5 to 144.5
      - 3
-     - epochs 1 and 2 fail
    * -
      -
      - model
-     - -446.7
-     - 39
-     - 497
+     - -843.5
+     - 391
+     - 468
      - 80.5 to 144.5
      - 3
-     - epochs 1 and 2 fail
 
-The ranges of the level runs are taken over the nine runs. The record carries 7 of the 20
-status bits, so the block's bit errors are counted only in the fields that its record
-carries. Every failing frame above has one to three bit errors where they can be seen,
-except epoch 0 of ``rx_large_acq_2m5`` in the block (20 bit errors, decoded before symbol
-lock). In epoch 1 of every level run the block's CRC fails with no error in the recorded
-fields, and the model's frame has its one error in a status bit that the record does not
-carry. In ``rx_sync_0db_inv`` both carrier locks come after the first sync word has been
-sent. The model's record of epoch 0 shows its lock set when the word was detected, at the
-end of the processing delay, and the block's lock came 24 symbols later.
-
-Among the frames of the thirteen runs decoded with both loops locked, the following fail
-their CRC. Runs whose frames are the same on every channel are counted once, which leaves
-nine distinct runs (the nine level runs give five).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Block
-     - Model
-   * - Nine distinct runs
-     - 34.7% (82 of 236)
-     - 34.6% (81 of 234)
-   * - All thirteen runs
-     - 34.0% (98 of 288)
-     - 33.9% (97 of 286)
-
-With ``F`` set to zero at onset all thirteen runs still miss the limit. In
-``rx_sync_0db_inv`` the block's first good frame moves from epoch 4 to 3 and the model's
-from 0 to 3, and channel 0 of ``rx_large_acq_5m`` becomes late in the block. The other late
-channels give the same epochs as before.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Channel
-     - Last epoch allowed
-     - Block's first good frame
-     - Model's first good frame
-   * - ``rx_level_m4`` to ``rx_level_p4``
-     - 1
-     - 2
-     - 3
-     - 3
-   * - ``rx_sync_0db_inv``
-     - 0
-     - 2
-     - 3
-     - 3
-   * - ``rx_large_acq_1m25``
-     - 7
-     - 3
-     - 5
-     - 5
-   * - ``rx_large_acq_2m5``
-     - 4
-     - 2
-     - 3
-     - 3
-   * - ``rx_large_acq_5m``
-     - 0
-     - 2
-     - 5
-     - 1
-   * - ``rx_large_acq_5m``
-     - 4
-     - 2
-     - 3
-     - 3
+``F`` walks on noise before onset, up to -953.8 kHz in ``rx_large_acq_5m`` with the aid at
+twice its gain, and both the block and the model clear it once after onset at the power step
+(at symbols 9 and 20 in the block). Among the frames of the two runs decoded with both loops
+locked, 35.2% fail their CRC in the block (19 of 54) and 30.9% in the model (17 of 55). With
+``F`` set to zero at onset both runs acquire in time, so the late lock depends on the loop's
+state in the first symbols after onset, before the clear.
