@@ -10,9 +10,17 @@ one ADC model per input, and the reference model. The small build is ``tb_rx`` i
 ``tb_rx_twin`` holds two small builds fed by the same ADC samples, and ``tb_rx_large_twin``
 two large builds. A test is selected with
 ``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
-protocol fault or its cycle watchdog. ``tb_rx`` also builds under Verilator 5.052, where
+protocol fault or its cycle watchdog.
+
+``tb_rx``, ``tb_rx_large`` and ``tb_rx_large_twin`` also build under Verilator 5.052, where
 ``make coverage`` runs ``rx_frames``, ``rx_acq_1m25``, ``rx_acq_5m``, ``rx_slip``,
-``rx_wrap_5m``, ``rx_chreset``, ``rx_retune`` and ``rx_early_access``, and all of them pass.
+``rx_wrap_5m``, ``rx_chreset``, ``rx_retune``, ``rx_early_access`` and the level, sync
+threshold and false hit runs on ``tb_rx``, the three large-build acquisition runs on
+``tb_rx_large`` and the two large retune runs on ``tb_rx_large_twin``. The last nineteen were
+run once with ``dv/coverage/run_coverage.py --only``. Each gave the same count of passed and
+failed checks as in the simulator, and only ``rx_large_acq_5m`` fails, on the same late
+channel. The three benches took 912 to 1,009 s each to build, sharing two jobs, and the
+nineteen runs 47 to 438 s each, 2,542 s in all, which ``make coverage`` now spends as well.
 
 Signal models
 ^^^^^^^^^^^^^
@@ -71,10 +79,14 @@ The model (``dv/common/cbm_refmodel.sv``) follows the equations of the specifica
 double precision without their roundings: the channelizer's bank with the stored prototype
 (``dv/chz/cases/prototype.hex``) and DC removal, the fine mixer and the 33-tap matched filter
 with the programmed words, the interpolation schedule, Lagrange interpolator, Gardner loop
-and eye-opening lock detector of timing recovery, the Costas loop with its frequency-locked
-aid and lock detector, the power normalization by a power of two, the loop delays (timing
-correction from the second token, carrier corrections from the third), frame sync with its
-flywheel, the least-squares intercept and the conversion of a position to time. Its gains,
+and symbol lock detector of timing recovery, the Costas loop with its frequency-locked aid,
+its clear at a power step or after a long loss and its lock detector, the power
+normalization by a power of two, the loop delays (timing correction from the second token,
+carrier corrections from the third), frame sync with its candidate, confirmation and
+flywheel, the least-squares intercept and the conversion of a position to time. The one
+rounding it keeps is that of the normalized detector outputs, which it rounds to the
+nearest Q3.12 value with halves up as the specification does, because a rounding there
+moves the timing loop's lock point. Its gains,
 thresholds and matched-filter words are the specification's recommended settings, and the
 testbench writes the same words to the block. The model starts its frame grid with the
 sample of frame 0, which is taken as the sample presented two cycles after ``rst_ni`` rises
@@ -92,14 +104,17 @@ Comparison
 
 A record arrives with the handshake of its last beat, at the time of the ADC sample on the
 bus in that cycle. It is assigned to the epoch whose on-time point precedes its arrival by
-at least 170 symbols. For each channel the block must reach a record with a valid CRC and carrier, symbol
-and frame lock within four epochs of signal onset, that is, for an epoch whose record
-completes before onset plus four epoch periods. From that epoch on every epoch must have a
-record with all three locks, a valid CRC on the transmitted timecode and, after the first, a
-valid ToA, and the polarity may change only with ``slip`` set, exactly where the transmitter
-inverted the signal.
+at least 170 symbols. For each channel the block must give a record with carrier, symbol and
+frame lock within four epochs of signal onset, that is, for an epoch whose record completes
+before onset plus four epoch periods. The frame's own CRC does not enter this judgment,
+because frame lock can also come from a confirming sync word one epoch after a candidate.
+From that epoch on every epoch must have a record with all three locks, and the polarity may
+change only with ``slip`` set, exactly where the transmitter inverted the signal. A record
+whose CRC passes must carry the transmitted timecode and, after the first epoch, a valid
+ToA. A CRC failure is allowed only where the model's frame fails as well or was decided
+without margin (below).
 
-From the later of the block's and the model's first good records on, both must have a
+From the later of the block's and the model's first locked records on, both must have a
 record for every epoch with equal lock flags. ``polarity`` is not compared, because each
 carrier loop chooses its own lock point, and neither is ``toa_valid`` of that first epoch,
 whose 64-strobe window can begin within a strobe of symbol lock.
@@ -108,9 +123,11 @@ A soft symbol near zero can be decided differently in fixed point and in double 
 The model therefore records, for every frame, the smallest magnitude among its 112 timecode
 and CRC symbols relative to the frame's mean soft-symbol magnitude. Where that margin is
 above 0.2, ``timecode``, ``crc_rx``, ``crc_ok``, ``slip`` and ``toa_valid`` must equal the
-model's, so the block's CRC must pass wherever the model's does. A wrong decision at 6 dB
-can still lie above the margin, and ``rx_large_acq_1m25`` has such a frame, which fails the
-CRC in the block and the model with the same bits. Where the margin is not reached, or the
+model's, so the block's CRC must pass wherever the model's does. The record carries status
+bits 6:0 of the timecode only, so the model's other status bits are left out of the
+comparison, which matters only for a frame collected from fill symbols. A wrong decision at
+6 dB can still lie above the margin, and then the CRC fails in the block and the model with
+the same bits. Where the margin is not reached, or the
 model has no record, a CRC failure of the block is allowed, and frames that differ from the
 model are counted in the log. At 6 dB most frames fall below the margin, at 10 dB a few percent, and at 15 dB and
 above none were seen.
@@ -183,20 +200,20 @@ the loop rules of the specification, so their errors follow each other closely.
      - MCRB, 200 symbols
    * - 10 dB
      - 0 (3)
-     - 6.26 ns
      - 6.25 ns
-     - 1.002
-     - 1.16 ns
+     - 6.26 ns
+     - 0.999
+     - 1.26 ns
      - 1.28 ns
      - 6.06 ns
      - 3.43 ns
    * - 10 dB
      - 1 (7)
-     - 5.86 ns
-     - 5.86 ns
+     - 5.53 ns
+     - 5.53 ns
      - 1.000
-     - 2.38 ns
-     - 2.50 ns
+     - 1.29 ns
+     - 1.30 ns
      - 6.06 ns
      - 3.43 ns
    * - 20 dB
@@ -204,31 +221,32 @@ the loop rules of the specification, so their errors follow each other closely.
      - 2.39 ns
      - 2.39 ns
      - 1.000
-     - 0.24 ns
+     - 0.35 ns
      - 0.36 ns
      - 1.92 ns
      - 1.08 ns
    * - 20 dB
      - 1 (7)
-     - 2.23 ns
-     - 2.22 ns
-     - 1.003
-     - 1.90 ns
-     - 2.01 ns
+     - 2.15 ns
+     - 2.15 ns
+     - 0.999
+     - 1.87 ns
+     - 1.87 ns
      - 1.92 ns
      - 1.08 ns
 
-Over both channels the ratio is 1.001 at 10 dB and 1.001 at 20 dB, within the target of
-1.25. The block's error is 1.77 times the bound over the timing loop's 200 symbols at 10 dB
-and 2.13 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.92 and -0.48 ns
-and the model's by -0.92 and -0.50 ns, so the differences (0.006 and 0.020 ns) lie within
-three standard errors (0.033 and 0.025 ns), and the target passes.
+Over both channels the ratio is 1.000 at 10 dB and 1.000 at 20 dB, within the target of
+1.25. The block's error is 1.72 times the bound over the timing loop's 200 symbols at 10 dB
+and 2.09 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.906 and 0.585 ns
+and the model's by -0.928 and 0.570 ns. On channel 1 the difference of 0.015 ns lies within
+three standard errors (0.020 ns), but on channel 0 the difference of 0.022 ns exceeds them
+(0.020 ns, 3.1 standard errors), so the target fails and is listed as a known issue. The
+block's mean lies 0.00 to 0.03 ns below the model's at every point.
 
 On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
-block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.000) and 2.32 ns against
-2.31 ns at 20 dB (ratio 1.002). The change of the mean fails on channels 0, 4 and 6, so the
-target is a listed known failure. ``rx_toa_large_ratio`` reads the same runs and judges the
-ratio alone, so that the ratio stays checked in every run of the suite.
+block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.001) and 2.31 ns against
+2.31 ns at 20 dB (ratio 1.001). The change of the mean passes on every channel, so the target
+passes. ``rx_toa_large_ratio`` reads the same runs and judges the ratio alone.
 
 .. list-table::
    :header-rows: 1
@@ -241,72 +259,67 @@ ratio alone, so that the ratio stays checked in every run of the suite.
      - Change, block less model
      - Three standard errors
    * - 0 (3)
-     - 1.15 ns
+     - 1.27 ns
      - 1.28 ns
-     - 0.25 ns
      - 0.35 ns
-     - 0.024 ns
-     - 0.019 ns
+     - 0.36 ns
+     - 0.008 ns
+     - 0.025 ns
    * - 1 (3)
-     - 0.17 ns
      - 0.29 ns
-     - 0.45 ns
+     - 0.29 ns
      - 0.55 ns
-     - 0.016 ns
-     - 0.018 ns
+     - 0.55 ns
+     - -0.008 ns
+     - 0.026 ns
    * - 2 (7)
-     - 1.25 ns
+     - 1.36 ns
      - 1.37 ns
-     - 1.66 ns
      - 1.77 ns
-     - -0.003 ns
-     - 0.036 ns
+     - 1.77 ns
+     - 0.020 ns
+     - 0.022 ns
    * - 3 (7)
-     - 2.77 ns
-     - 2.89 ns
-     - 1.91 ns
+     - 2.88 ns
+     - 2.90 ns
      - 2.02 ns
-     - 0.018 ns
-     - 0.027 ns
-   * - 4 (11)
-     - -2.32 ns
-     - -2.20 ns
-     - -1.91 ns
-     - -1.81 ns
-     - 0.016 ns
+     - 2.02 ns
      - 0.015 ns
+     - 0.022 ns
+   * - 4 (11)
+     - -2.22 ns
+     - -2.20 ns
+     - -1.81 ns
+     - -1.81 ns
+     - 0.015 ns
+     - 0.020 ns
    * - 5 (11)
-     - -1.91 ns
      - -1.79 ns
-     - -1.31 ns
+     - -1.79 ns
      - -1.21 ns
-     - 0.013 ns
-     - 0.034 ns
+     - -1.21 ns
+     - -0.001 ns
+     - 0.020 ns
    * - 6 (15)
-     - -0.64 ns
+     - -0.51 ns
      - -0.50 ns
-     - 0.10 ns
      - 0.21 ns
-     - 0.033 ns
-     - 0.024 ns
+     - 0.21 ns
+     - 0.005 ns
+     - 0.022 ns
    * - 7 (15)
-     - 0.94 ns
+     - 1.05 ns
      - 1.06 ns
-     - 0.17 ns
      - 0.28 ns
-     - 0.018 ns
-     - 0.036 ns
+     - 0.28 ns
+     - 0.006 ns
+     - 0.024 ns
 
-Every channel's block RMS lies between 5.48 and 6.35 ns at 10 dB and between 2.17 and
-2.48 ns at 20 dB, within 0.4% of its model's. The block's mean moves with Es/N0 by up to
-0.033 ns more than the model's, and seven of the eight differences are positive. The
-difference is small against the RMS error, but it exceeds three standard errors on channels
-0, 4 and 6, so the target fails and is listed as a known issue.
-
-The block rounds its normalized detector outputs down. In a probe run of the model with the
-same rounding, its mean moved by -0.11 ns at both points, which is the block's offset from
-the model here (-0.10 to -0.14 ns), and its change from 10 dB to 20 dB moved by 0.006 ns,
-about a third of the block's excess. The other roundings of the block were not probed.
+Every channel's block RMS lies between 5.49 and 6.35 ns at 10 dB and between 2.16 and
+2.48 ns at 20 dB, within 0.4% of its model's. The block's mean lies within 0.015 ns of the
+model's at every point. Rounding the normalized detector outputs down instead put the
+block's mean 0.10 to 0.14 ns below the model's and moved it with Es/N0 by up to 0.033 ns
+more, beyond three standard errors on channels 0, 4 and 6.
 
 The mean error depends on the bin through the 40 ns echo, whose phase relative to the direct
 path is 2 pi f 40 ns at carrier frequency f. In bins 3 and 15 that phase is near 90 degrees
@@ -394,6 +407,25 @@ Cases
      - 12 dB, channel 0 hunting with both loops locked, a false sync word 100 symbols
        before the sync word of a target epoch
      - that epoch decoded, no record from the false word, agreement with the model
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+     - as ``rx_false_hit`` with the false word 100 and 200 symbols ahead, and the CRCs of
+       the target epoch and the next one inverted
+     - the target's record a candidate (frame lock clear, CRC failing), frame lock from the
+       next epoch's confirming sync word with its CRC failing, no frame lock before, the
+       CRC error counter equal to the failing records, no sync miss, slip or frame lock loss
+   * - ``rx_crc_bad``
+     - 15 dB, 2.5 MBd, 2,500-symbol epochs (1 ms), every CRC of both carriers inverted, the
+       discipline loop enabled
+     - all three locks within four epochs, every record with ``crc_ok`` and ``toa_valid``
+       clear, the CRC error counter one higher at every epoch, local time never jammed
+   * - ``rx_crc_bad_control``
+     - as ``rx_crc_bad`` with the CRCs intact
+     - the jam count is at least 1, so the jam checks of ``rx_crc_bad`` can fail
+   * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
+     - 20 epochs of noise alone at the 6 dB level, then carriers at +200 kHz (channel 0) and
+       -200 kHz (channel 1), at the default input level and 20 dB below
+     - no lock flag on noise in the status register, read at least once a symbol, in the
+       counters, the records and the model; then all three locks within four epochs
    * - ``rx_large_acq_1m25``, ``rx_large_acq_2m5``, ``rx_large_acq_5m``
      - large build, eight channels over two inputs, 6 dB at 1.25, 2.5 and 5 MBd
      - as ``rx_acq_*`` on every channel
@@ -449,13 +481,68 @@ the old one while the shadow holds the new one, and that channel 3's next record
 old carrier's frame with the same ``gen``. It then arms a second commit, which retunes the
 channel at the second tick, and continues as ``rx_large_retune``.
 
+Frame lock and noise cases
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Frame lock follows a candidate's own passing CRC or the next sync word found in its window
+one epoch later. The cases below separate the two. A CRC is spoiled by inverting its 16
+symbols in the transmitted signal, so the frame still carries the transmitted timecode and
+the inverted CRC.
+
+``rx_crc_bad`` runs both carriers with every CRC inverted, at the nominal 2,500-symbol
+epoch, so that the epoch number of every marker is known and two agreeing markers would ask
+the loop to jam. The testbench enables the discipline loop and sets ``outlier_thresh`` to
+100 ns as the system tests do. Each channel's CRC error counter is read just before every
+sync word, when none of the channel's records is in flight, and must equal the channel's
+failing records so far and step by one from one epoch to the next. At every read and at the
+end the jam count must be 0, the time jam interrupt bit and ``GLOBAL_STATUS`` (TIME_VALID and
+reference valid) clear, ``time_valid_o`` never high, and ``NCO_TIME_NS`` within 100 ns of 3 ns
+per cycle counted from the first PPS strobe. ``rx_crc_bad_control`` is the same run with
+the CRCs intact, and the jam must then come.
+
+``rx_false_hit_crc`` places the false word of ``rx_false_hit`` 100 symbols ahead, so that
+the target's sync word falls inside the false candidate's collection and replaces it, and
+``rx_false_hit_crc_far`` 200 symbols ahead, so that the false candidate's frame completes
+with a failing CRC and the target's stronger sync word replaces the waiting candidate. In
+both the CRCs of the target and the next epoch are inverted. Only a confirming hit can then
+lock the next epoch, whose record must carry all three locks with a failing CRC. The status
+register must show frame lock clear ten symbols before the next sync word and set ten
+symbols after it.
+
+``rx_noise_onset`` starts the carriers 21.5 to 23.5 epochs after the start of the run, with
+the noise of the 6 dB cases, and checks that at least 20 epochs pass between the channels'
+enable and the first onset (22.27 in ``make test-rx_noise_onset``). Until the first onset the testbench reads the status register of each channel
+in turn, at most 4 cycles apart per channel against a symbol of 133 cycles in ``make
+test-rx_noise_onset``, so no lock decision of the block is missed. The lock-loss and frame-lock-loss counters, every record
+before onset and the model's three flags on every cycle must show no lock either.
+``rx_noise_onset_m20db`` repeats the run with the whole input 20 dB lower.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``rx_crc_bad``
+     - both channels locked at epoch 1 in the block and the model (limits 3 and 2), 8 and 9
+       CRC errors counted, one per record, no jam, no reference and no TIME_VALID
+   * - ``rx_crc_bad_control``
+     - jam count 1, 8 and 9 markers on the two channels
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+     - frame lock at the confirming sync word of the epoch after the target, 2 and 3 CRC
+       errors counted (the target, the next epoch and, in the far case, the false word's
+       frame), no sync miss, slip or frame lock loss
+   * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
+     - 185,579 status reads per channel on noise without a lock flag, no lock flag in the
+       model, no lock loss counted, both channels locked at epoch 1 in the block and the
+       model (limit 2)
+
 Cycle budget
 ^^^^^^^^^^^^
 
-One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd.
-The cycles below are printed by each run. The wall times are those of ``make test``, which
-runs the tests of the suite side by side, so they include contention. The
-model-only runs print no cycle count.
+One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd,
+and a 2,500-symbol epoch at 2.5 MBd is 333,333 cycles. The cycles below are printed by each
+run. The wall times are those of the receive tests run two at a time on a shared machine,
+so they include contention. The model-only runs print no cycle count.
 
 .. list-table::
    :header-rows: 1
@@ -465,84 +552,97 @@ model-only runs print no cycle count.
      - Wall time (s)
    * - ``rx_model``
      - not printed
-     - 1
+     - 5
    * - ``rx_frames``
      - 377,178
-     - 6
+     - 15
    * - ``rx_acq_1m25``
      - 665,559
-     - 9
+     - 20
    * - ``rx_acq_2m5``
      - 325,818
-     - 7
+     - 10
    * - ``rx_acq_5m``
      - 160,650
-     - 4
+     - 10
    * - ``rx_toa_*``, each of 16
      - 1,377,171 to 1,399,466
-     - 10 to 14
+     - 20 to 40
    * - ``rx_toa_large_*``, each of 16
      - 1,377,231 to 1,399,526
-     - 20 to 26
+     - 45 to 74
    * - ``rx_toa_model_bins``
      - not printed
-     - 4
+     - 13
    * - ``rx_slip``
      - 361,255
-     - 6
+     - 15
    * - ``rx_wrap_5m``, ``rx_wrap_5m_mid``
      - 328,940
-     - 5 to 6
+     - 11 to 14
    * - ``rx_chreset``
      - 452,059
-     - 6
+     - 21
    * - ``rx_retune``
      - 478,488
-     - 8
+     - 17
    * - ``rx_isolation`` (two blocks)
      - 435,877
-     - 11
+     - 29
    * - ``rx_large``
      - 349,392
-     - 12
+     - 34
    * - ``rx_early_access``
      - 222
-     - 0
+     - 1
    * - ``rx_level_*``, each of 9
      - 321,341
-     - 5 to 7
+     - 9 to 14
    * - ``rx_sync_*``, each of 4
      - 335,638
-     - 6
+     - 9 to 13
    * - ``rx_false_hit``
      - 313,974
-     - 6
+     - 11
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+     - 313,982
+     - 11
    * - ``rx_large_acq_1m25``
      - 692,035
-     - 17
+     - 46
    * - ``rx_large_acq_2m5``
      - 323,069
-     - 12
+     - 21
    * - ``rx_large_acq_5m``
      - 164,826
-     - 8
+     - 21
    * - ``rx_large_retune`` (two blocks)
      - 716,842
-     - 27
+     - 64
    * - ``rx_large_retune_commit`` (two blocks)
      - 1,050,174
-     - 33
+     - 75
+   * - ``rx_crc_bad``
+     - 3,454,691
+     - 61
+   * - ``rx_crc_bad_control``
+     - 3,454,685
+     - 47
+   * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
+     - 1,025,606
+     - 16 to 18
 
-The receive tests simulate 56,256,927 cycles in all, which took 826 s of wall time summed over
-the runs.
+The receive tests simulate 65,845,479 cycles in all, which took 2,276 s of wall time summed
+over the runs.
 
 Open results
 ^^^^^^^^^^^^
 
-Fourteen receive tests fail in ``make test``, and each is listed as a known issue: the
-thirteen acquisition runs below and ``rx_toa_large_target`` (see ToA results). In each
-acquisition run one channel has its first locked frame with a valid CRC after the
-four-epoch limit, and every other check of the run passes.
+Three receive tests fail in ``make test``, and each is listed as a known issue:
+``rx_acq_1m25``, ``rx_large_acq_5m`` and ``rx_toa_target`` (see ToA results). In each
+acquisition run one channel has its first record with all three locks after the four-epoch
+limit, and every other check of the run passes. The lock times are those of ``make
+rx-acq-study``, in symbols after onset.
 
 .. list-table::
    :header-rows: 1
@@ -550,51 +650,46 @@ four-epoch limit, and every other check of the run passes.
    * - Test
      - Channel
      - Last epoch allowed
-     - Block's first valid frame
-     - Model's first valid frame
-   * - ``rx_level_m4`` to ``rx_level_p4``
+     - Block's first locked record
+     - Model's first locked record
+     - Block's carrier and symbol lock
+     - Model's carrier and symbol lock
+   * - ``rx_acq_1m25``
+     - 0 (+200 kHz)
+     - 2
+     - 3
      - 1
-     - 2
-     - 3
-     - 3
-   * - ``rx_sync_0db_inv``
-     - 0
-     - 2
-     - 4
-     - 0
-   * - ``rx_large_acq_1m25``
-     - 7
-     - 3
-     - 5
-     - 5
-   * - ``rx_large_acq_2m5``
-     - 4
-     - 2
-     - 3
-     - 3
+     - 221, 932
+     - 256, 437
    * - ``rx_large_acq_5m``
-     - 4
+     - 4 (+200 kHz)
      - 2
      - 3
-     - 3
+     - 2
+     - 546, 704
+     - 391, 468
 
-The block and the model are late alike in every run but ``rx_sync_0db_inv``. There the
-model's carrier lock comes just before the first sync word ends and the block's about 24
-symbols later, so the model locks at epoch 0 and the block at epoch 4. The nine level runs
-share one seed, and every one reaches its first good frame at epoch 3 with carrier lock
-between 284 and 343 symbols after onset.
+The two late channels share no pattern with the others: in ``rx_acq_1m25`` channel 1 the
+block's symbol lock comes 125 symbols before the model's, and in ``rx_large_acq_5m`` channel
+7 the block's carrier lock comes at 323 symbols and the model's at 657, so that the model's
+first locked record (epoch 3) misses the limit there while the block's (epoch 1) meets it.
+The test judges the block only. With the lock detectors that stay clear on noise (a
+128-strobe carrier average and a 64-transition symbol average on the real part) acquisition
+at 6 dB takes 221 to 932 symbols in these runs. The last record allowed needs both locks
+from the end of its sync word, 712 and 644 symbols after onset in the two late runs, so the
+limit is met with little margin.
 
-Frame lock waits for a frame with a passing CRC. At 6 dB 34% of the frames decoded with
-both loops locked fail their CRC, in the block (34.7% of 236) and in the model (34.6% of
-234) over nine distinct runs of ``make rx-acq-study``, against 23.5% for ideal BPSK, so a late carrier lock leaves few frames before the
-limit. ``rx_wrap_5m`` and ``rx_wrap_5m_mid`` pass.
+Under frame lock by confirmation the thirteen acquisition runs that were late when frame
+lock waited for a frame with a passing CRC (``rx_level_m4`` to ``rx_level_p4``,
+``rx_sync_0db_inv`` and ``rx_large_acq_1m25``, ``_2m5`` and ``_5m`` on channel 4) reach
+all three locks in time, except channel 4 of ``rx_large_acq_5m`` above. ``rx_false_hit``
+still passes.
 
-In ``rx_sync_m20db`` and ``rx_sync_m20db_inv`` channel 0 was detected with polarity 1 and
-channel 1 with polarity 0, with the sync word sent normal and inverted, so the sync cases
-cover both signs of the correlation. A probe run of ``rx_false_hit`` with the
-target's sync word spoiled as well gave a record with a failing CRC for the epoch before
-the target, in the block and the model, which shows that the false word crosses the reset
-threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
+The sync cases detect both signs of the correlation: polarity 1 on channel 1 of
+``rx_sync_m20db`` and channel 0 of ``rx_sync_0db``, polarity 0 on the other channels of the
+four runs. In ``rx_false_hit_crc_far`` the false word's own frame completes with a failing
+CRC and frame lock clear, in the block and the model, which shows that the false word
+crosses the reset threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
 found the 10 MHz strobe low in its setup cycle and the new route active after the first
 tick, so the write is placed to the cycle and the rule is observed.
 
@@ -607,19 +702,24 @@ its first sync symbol. The sample of frame 0 is taken as the one presented two c
 is taken from the first PPS strobe, which falls six cycles after frame 0 (samples 21 and 27)
 in every receive run of the release. The ToA target is read as the RMS error about one
 constant per channel that serves both Es/N0 points, because a user writes one group delay
-per channel.
+per channel. Acquisition within four epochs is read as a record with carrier, symbol and frame lock
+whose frame completes before onset plus four epoch periods, whatever its CRC, because the
+specification lets a confirming sync word set frame lock. For a master whose every CRC
+fails, the rule that no epoch marker is issued without a valid CRC is read at the ports as
+no record with ``crc_ok`` or ``toa_valid`` set, no jam and no reference taken.
 
 Acquisition study
 ^^^^^^^^^^^^^^^^^
 
-``make rx-acq-study`` runs the thirteen late acquisition runs again with the testbench built
-with ``ACQ_PROBE``, first with their own commands and then with the frequency integrator
-``F`` of the block and the model set to zero at onset (``+onset_freq=zero``), and prints a
-summary of the logs. It is not part of ``make test``. The probe reads the lock flags and
-``F`` of both every cycle. Symbol counts are taken from the onset at the cycle where a flag
-changes, so they include the processing delay ahead of the loops. A lock is given from the
-start of the interval that is held to the end of the run. The first sync word is that of
-epoch 0 as sent. A good frame has a valid CRC and all three locks.
+``make rx-acq-study`` runs the late acquisition runs (``rx_acq_1m25`` and
+``rx_large_acq_5m``) again with the testbench built with ``ACQ_PROBE``, first with their own
+commands and then with the frequency integrator ``F`` of the block and the model set to zero
+at onset (``+onset_freq=zero``), and prints a summary of the logs. It is not part of ``make
+test``. The probe reads the lock flags, the loop clears and ``F`` of both every cycle.
+Symbol counts are taken from the onset at the cycle where a flag changes, so they include
+the processing delay ahead of the loops. A lock is given from the start of the interval that
+is held to the end of the run. The first sync word is that of epoch 0 as sent. A good frame
+has a valid CRC and all three locks.
 
 .. list-table::
    :header-rows: 1
@@ -628,169 +728,46 @@ epoch 0 as sent. A good frame has a valid CRC and all three locks.
      - Channel
      - Path
      - ``F`` at onset (kHz)
-     - Symbol lock
      - Carrier lock
+     - Symbol lock
      - First sync word
      - First good frame
-     - Frames before it
-   * - ``rx_level_m4`` to ``rx_level_p4``
+   * - ``rx_acq_1m25``
+     - 0
+     - block
+     - -54.3
+     - 221
+     - 932
+     - 148.5 to 212.5
+     - 4
+   * -
+     -
+     - model
+     - 7.4
+     - 256
+     - 437
+     - 148.5 to 212.5
      - 1
-     - block
-     - -166.6 to -144.0
-     - 242 to 269
-     - 284 to 343
-     - 147.5 to 211.5
-     - 3
-     - epochs 1 and 2 fail
-   * -
-     -
-     - model
-     - -127.4 to -125.2
-     - 180 to 241
-     - 235 to 276
-     - 147.5 to 211.5
-     - 3
-     - epochs 0 to 2 fail
-   * - ``rx_sync_0db_inv``
-     - 0
-     - block
-     - -1.0
-     - 19
-     - 242
-     - 151.5 to 215.5
-     - 4
-     - epoch 0 passes without carrier lock, epochs 1 to 3 fail
-   * -
-     -
-     - model
-     - 3.8
-     - 173
-     - 218
-     - 151.5 to 215.5
-     - 0
-     - none
-   * - ``rx_large_acq_1m25``
-     - 7
-     - block
-     - -46.9
-     - 254
-     - 343
-     - 38.5 to 102.5
-     - 5
-     - epochs 1 to 4 fail
-   * -
-     -
-     - model
-     - 10.5
-     - 460
-     - 412
-     - 38.5 to 102.5
-     - 5
-     - epochs 1 to 4 fail
-   * - ``rx_large_acq_2m5``
-     - 4
-     - block
-     - -7.6
-     - 502
-     - 243
-     - 147.5 to 211.5
-     - 3
-     - epochs 0 to 2 fail
-   * -
-     -
-     - model
-     - -14.8
-     - 397
-     - 295
-     - 147.5 to 211.5
-     - 3
-     - epochs 1 and 2 fail
    * - ``rx_large_acq_5m``
      - 4
      - block
-     - -400.2
-     - 17
-     - 342
+     - -840.2
+     - 546
+     - 704
      - 80.5 to 144.5
      - 3
-     - epochs 1 and 2 fail
    * -
      -
      - model
-     - -446.7
-     - 39
-     - 497
+     - -843.5
+     - 391
+     - 468
      - 80.5 to 144.5
      - 3
-     - epochs 1 and 2 fail
 
-The ranges of the level runs are taken over the nine runs. The record carries 7 of the 20
-status bits, so the block's bit errors are counted only in the fields that its record
-carries. Every failing frame above has one to three bit errors where they can be seen,
-except epoch 0 of ``rx_large_acq_2m5`` in the block (20 bit errors, decoded before symbol
-lock). In epoch 1 of every level run the block's CRC fails with no error in the recorded
-fields, and the model's frame has its one error in a status bit that the record does not
-carry. In ``rx_sync_0db_inv`` both carrier locks come after the first sync word has been
-sent. The model's record of epoch 0 shows its lock set when the word was detected, at the
-end of the processing delay, and the block's lock came 24 symbols later.
-
-Among the frames of the thirteen runs decoded with both loops locked, the following fail
-their CRC. Runs whose frames are the same on every channel are counted once, which leaves
-nine distinct runs (the nine level runs give five).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Block
-     - Model
-   * - Nine distinct runs
-     - 34.7% (82 of 236)
-     - 34.6% (81 of 234)
-   * - All thirteen runs
-     - 34.0% (98 of 288)
-     - 33.9% (97 of 286)
-
-With ``F`` set to zero at onset all thirteen runs still miss the limit. In
-``rx_sync_0db_inv`` the block's first good frame moves from epoch 4 to 3 and the model's
-from 0 to 3, and channel 0 of ``rx_large_acq_5m`` becomes late in the block. The other late
-channels give the same epochs as before.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Channel
-     - Last epoch allowed
-     - Block's first good frame
-     - Model's first good frame
-   * - ``rx_level_m4`` to ``rx_level_p4``
-     - 1
-     - 2
-     - 3
-     - 3
-   * - ``rx_sync_0db_inv``
-     - 0
-     - 2
-     - 3
-     - 3
-   * - ``rx_large_acq_1m25``
-     - 7
-     - 3
-     - 5
-     - 5
-   * - ``rx_large_acq_2m5``
-     - 4
-     - 2
-     - 3
-     - 3
-   * - ``rx_large_acq_5m``
-     - 0
-     - 2
-     - 5
-     - 1
-   * - ``rx_large_acq_5m``
-     - 4
-     - 2
-     - 3
-     - 3
+``F`` walks on noise before onset, up to -953.8 kHz in ``rx_large_acq_5m`` with the aid at
+twice its gain, and both the block and the model clear it once after onset at the power step
+(at symbols 9 and 20 in the block). Among the frames of the two runs decoded with both loops
+locked, 35.2% fail their CRC in the block (19 of 54) and 30.9% in the model (17 of 55). With
+``F`` set to zero at onset both runs acquire in time, so the late lock depends on the loop's
+state in the first symbols after onset, before the clear.

@@ -25,6 +25,7 @@ package cbm_refmodel_pkg;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
   localparam int unsigned RestartStrobes = 1024;
+  localparam real FloorLength = 256.0;
 
   // matched-filter centre and prototype centre, from an adc sample to the position grid
   localparam real NominalDelayNs = (Decimation * MfCenter + (PrototypeTaps - 1) / 2.0 -
@@ -83,6 +84,11 @@ package cbm_refmodel_pkg;
 
   function automatic real cnorm(complex_t a);
     return a.re * a.re + a.im * a.im;
+  endfunction
+
+  // real part of the square, I^2 - Q^2
+  function automatic real real_square(complex_t a);
+    return a.re * a.re - a.im * a.im;
   endfunction
 
   function automatic real wrap_half(real cycles);
@@ -161,8 +167,9 @@ package cbm_refmodel_pkg;
         (2.0 ** (exponent / 2));
   endfunction
 
+  // a detector output in Q3.12 units of the average power, rounded to nearest with halves up
   function automatic real normalize(real value, real scale);
-    return clamp(value * scale, -8.0, 8.0 - 1.0 / 4096.0);
+    return clamp($floor(value * scale * 4096.0 + 0.5) / 4096.0, -8.0, 8.0 - 1.0 / 4096.0);
   endfunction
 
   // matched-filter word k (16 is the centre), the pulse scaled so its absolute sum is 2
@@ -285,6 +292,8 @@ package cbm_refmodel_pkg;
     real car_level;
     bit car_lock;
     int unsigned unlocked;
+    real power_floor;
+    int unsigned clears;
 
     // frame sync
     real soft_window[SyncSymbols];
@@ -294,6 +303,7 @@ package cbm_refmodel_pkg;
     longint symbol_count;
     int run_count;
     bit frame_lock;
+    bit candidate;
     bit polarity;
     longint fly_count;
     int misses;
@@ -342,6 +352,8 @@ package cbm_refmodel_pkg;
       car_level = 0.0;
       car_lock = 0;
       unlocked = 0;
+      power_floor = 0.0;
+      clears = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
       level = 0.0;
       candidate_corr = 0.0;
@@ -349,6 +361,7 @@ package cbm_refmodel_pkg;
       symbol_count = 0;
       run_count = 0;
       frame_lock = 0;
+      candidate = 0;
       polarity = 0;
       fly_count = 0;
       misses = 0;
@@ -472,44 +485,52 @@ package cbm_refmodel_pkg;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(
-            (cnorm(last_on) + cnorm(y)) / 2.0 - cnorm(last_mid), scale
-        ) - sym_level / 32.0;
-        level = sym_level / 32.0;
+            (real_square(last_on) + real_square(y)) / 2.0 - real_square(last_mid), scale
+        ) - sym_level / 64.0;
+        level = sym_level / 64.0;
         if (!sym_lock && level > real'(cfg.sym_lock_on) / 4096.0) sym_lock = 1;
         else if (sym_lock && level < real'(cfg.sym_lock_off) / 4096.0) sym_lock = 0;
       end
     endfunction
 
-    // costas loop with the frequency-locked aid until carrier lock, restarted after a long loss
+    // costas loop with the frequency-locked aid until carrier lock, cleared at a power step or
+    // after a long loss
     function void carrier_update(complex_t y, real scale, bit lock_before);
       real phase_error;
       real cross_product;
       real freq_error;
       real level;
       bit  near;
+      bit  power_step;
+      bit  restart;
       phase_error = normalize(y.re * y.im, scale);
       cross_product = last_on.re * y.im - last_on.im * y.re;
       freq_error =
           normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, scale);
-      if (lock_before) begin
-        unlocked = 0;
-      end else if (unlocked == RestartStrobes - 1) begin
-        unlocked = 0;
-        freq = 0.0;
+
+      // signal presence: the short power average against the floor, both before this strobe
+      power_step = !lock_before && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
+      restart = !lock_before && unlocked == RestartStrobes - 1;
+      unlocked = (lock_before || power_step || restart) ? 0 : unlocked + 1;
+      power_floor = power_step ? 2.0 * FloorLength * (power_avg / 16.0) :
+          power_floor + cnorm(y) - power_floor / FloorLength;
+      if (power_step || restart) begin
+        clears++;
+        freq  = 0.0;
         phase = 0.0;
         drift = 0.0;
-      end else begin
-        unlocked++;
       end
-      // the aid runs at half gain once the lock level, already updated, nears lock
-      car_level += normalize(y.re * y.re - y.im * y.im, scale) - car_level / 64.0;
-      level = car_level / 64.0;
+
+      // the aid runs at twice its gain far from lock and at half once the lock level, already
+      // updated, nears lock
+      car_level += normalize(real_square(y), scale) - car_level / 128.0;
+      level = car_level / 128.0;
       near = level > real'(cfg.car_lock_off >> 1) / 4096.0;
 
       drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
       freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
       if (cfg.fll_enable && !lock_before)
-        freq += gain(freq_error, cfg.cr_kf, near ? -1 : 0) / FreqUnit;
+        freq += gain(freq_error, cfg.cr_kf, near ? -1 : 1) / FreqUnit;
       phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
 
       if (!car_lock && level > real'(cfg.car_lock_on) / 4096.0) car_lock = 1;
@@ -554,30 +575,55 @@ package cbm_refmodel_pkg;
       threshold = real'(cfg.sync_thresh) / 65536.0;
       hit = symbol_count >= SyncSymbols && corr * corr >= threshold * threshold * 64.0 * level;
 
-      // a candidate from hunt gives way to a stronger hit, even on its last crc symbol
-      if (collecting && !frame_lock) begin
-        if (hit && absolute(corr) > candidate_corr) detect(corr, frame, car_lock_in, sym_lock_in);
+      // a candidate gives way to a stronger hit, even on its last crc symbol
+      if (collecting) begin
+        if (candidate && hit && absolute(corr) > candidate_corr)
+          detect(corr, frame, car_lock_in, sym_lock_in);
         else collect(s, frame, car_lock_in, sym_lock_in);
         return;
       end
-      if (collecting) begin
-        collect(s, frame, car_lock_in, sym_lock_in);
+
+      if (!frame_lock && !candidate) begin
+        if (hit) detect(corr, frame, car_lock_in, sym_lock_in);
         return;
       end
-      if (frame_lock) fly_count++;
 
-      in_window = !frame_lock || (fly_count >= longint'(cfg.epoch_len) - cfg.fly_window &&
-                                  fly_count <= longint'(cfg.epoch_len) + cfg.fly_window);
+      fly_count++;
+      in_window = fly_count >= window_low() &&
+          fly_count <= longint'(cfg.epoch_len) + longint'(cfg.fly_window);
+
+      // waiting for confirmation one epoch after the candidate
+      if (candidate) begin
+        if (hit && in_window) begin
+          detect(corr, frame, car_lock_in, sym_lock_in);
+          candidate  = 0;
+          frame_lock = 1;
+        end else if (hit && absolute(corr) > candidate_corr) begin
+          detect(corr, frame, car_lock_in, sym_lock_in);
+        end else if (fly_count >= longint'(cfg.epoch_len) + longint'(cfg.fly_window)) begin
+          candidate = 0;
+        end
+        return;
+      end
+
+      // flywheel in lock
       if (hit && in_window) begin
         detect(corr, frame, car_lock_in, sym_lock_in);
-      end else if (frame_lock && fly_count == longint'(cfg.epoch_len) + cfg.fly_window) begin
+      end else if (fly_count == longint'(cfg.epoch_len) + longint'(cfg.fly_window)) begin
         misses++;
-        fly_count -= cfg.epoch_len;
+        fly_count -= longint'(cfg.epoch_len);
         if (misses >= ((cfg.miss_limit == 0) ? 1 : cfg.miss_limit)) frame_lock = 0;
       end
     endfunction
 
-    // a detection in lock, or a candidate in hunt that locks only on a passing crc
+    function longint window_low();
+      longint low;
+      low = longint'(cfg.epoch_len) - longint'(cfg.fly_window);
+      return (low < 0) ? 0 : low;
+    endfunction
+
+    // a detection in lock, or a candidate from hunt, which locks on its own passing crc or on a
+    // confirming hit one epoch later
     function void detect(real corr, longint frame, bit car_lock_in, bit sym_lock_in);
       bit inverted;
       inverted = corr < 0.0;
@@ -588,6 +634,7 @@ package cbm_refmodel_pkg;
       polarity = inverted;
       pending.polarity = inverted;
       candidate_corr = absolute(corr);
+      candidate = !frame_lock;
       misses = 0;
       fly_count = 0;
       pending.detect_frame = frame;
@@ -663,7 +710,10 @@ package cbm_refmodel_pkg;
       pending.car_lock = frame_car_lock;
       pending.sym_lock = frame_sym_lock;
       pending.toa_valid &= pending.crc_ok;
-      if (!frame_lock) frame_lock = pending.crc_ok;
+      if (candidate && pending.crc_ok) begin
+        candidate  = 0;
+        frame_lock = 1;
+      end
       pending.frame_lock = frame_lock;
       pending.complete_frame = frame;
       m2 = (moment_count > 0) ? moment2 / moment_count : 0.0;
