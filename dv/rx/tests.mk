@@ -109,3 +109,13 @@ rx_large_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_re
 rx_large_retune_commit_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +commit_cycle)
 
 include dv/rx/acq_study.mk
+
+# delays of the linear path at bins 3 and 5, open loop, from the energy centroid of one tapered pulse
+TESTS += rx_delay_bin3 rx_delay_bin5
+rx_delay_bin3_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=1 +offset=0 +ppm=0 +drift=0 +tapered +lone_symbol=100 +first_bin=3)
+rx_delay_bin5_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=1 +offset=0 +ppm=0 +drift=0 +tapered +lone_symbol=100 +first_bin=5)
+
+# closed-loop ToA of the transmitter's frames at 40 dB, tapered pulse and untapered, bin 3, with the strobe errors along the frame
+TESTS += rx_toa_model_pulse rx_toa_model_rrc
+rx_toa_model_pulse_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +tapered +profile +bias_limit=4)
+rx_toa_model_rrc_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +profile +bias_limit=4)
