@@ -258,6 +258,14 @@ smallest ``dc_shift``. With ``group_delay`` set to 1,489.5 ns (0x05D1_8000 in 2^
 the ToA refers to the ADC pins. Delays before the pins, such as the cable, the analog
 front end and the converter's pipeline, are added to the same register.
 
+The 496.5 samples are the delay of the linear path. The ToA also carries the timing loop's
+offset on the frame. Every frame repeats the sync word, nearly the same timecode and the
+same PN fill, so the detector's self-noise from the intersymbol interference of the pulse
+and the 33-tap matched filter does not average out from epoch to epoch. It leaves the
+strobes off the symbol centers by an amount that is fixed for a given pulse, symbol rate,
+matched filter and set of loop gains, but is not a group delay of any stage. It is not
+included in the 496.5 samples and is calibrated with the rest of the link.
+
 Units
 -----
 

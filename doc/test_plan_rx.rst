@@ -163,6 +163,25 @@ on-time point, about three standard errors of a mean over 25 epochs. The means a
 0.34, 2.47 and 1.98 ns. A model whose timing detectors took the scale of the strobe's own
 average fails the check, with means of -5.7 to -7.2 ns.
 
+``rx_delay_bin3`` and ``rx_delay_bin5`` measure the delay of the model's linear path
+against the stated one. The transmitter model sends one tapered pulse alone (the frame from
+symbol 100 on, less the same frame from symbol 101 on) without noise, and the carrier loop's
+gains are zero so that the mixer's phase stays fixed. The energy centroid of the bin samples
+and of the matched filter's output, in the time of each frame's stamp, less the pulse's
+center must be within 0.1 ns of 721.5 ns and 1,489.5 ns. Both bins give 721.53 ns and
+1,489.51 to 1,489.53 ns.
+
+``rx_toa_model_pulse`` and ``rx_toa_model_rrc`` run the transmitter's frames in bin 3 at
+40 dB without the echo, the first with the transmitter's tapered pulse and the second with
+the untapered root-raised-cosine, and also average the error of every on-time strobe by
+its symbol in the frame. Both check the mean ToA error within 4 ns, as above. The mean ToA
+error is 0.804 ns with the tapered pulse and -0.137 ns without the taper. The strobe error
+averages 0.63 ns over the sync word, 0.84 ns over the timecode and 1.00 ns over the fill
+with the tapered pulse, and -0.48, -0.18 and 0.13 ns without the taper. In blocks of ten
+symbols it wanders by 1 to 2 ns along the frame in nearly the same shape for both pulses. This is
+the timing loop's offset on the frame that the time of arrival reference describes, and it
+accounts for the cable delay of the two-way exchange coming out long.
+
 ToA results
 ^^^^^^^^^^^
 
@@ -355,6 +374,15 @@ Cases
      - the model alone, four carriers in bins 3, 7, 11 and 15 at 10 dB, no echo, 36 epochs
      - every channel's mean ToA error from the eleventh record on within 4 ns of the
        transmitter's on-time point
+   * - ``rx_delay_bin3``, ``rx_delay_bin5``
+     - the model alone, one tapered pulse in bin 3 or 5 without noise, carrier loop gains
+       zero
+     - delays to the bin and to the position grid within 0.1 ns of 721.5 and 1,489.5 ns
+   * - ``rx_toa_model_pulse``, ``rx_toa_model_rrc``
+     - the model alone, bin 3 at 40 dB (noise RMS 0.002), no echo, 100 epochs, tapered and
+       untapered pulse
+     - mean ToA error from the eleventh record on within 4 ns, strobe errors along the
+       frame printed
    * - ``rx_slip``
      - 12 dB, the transmitter inverts channel 0 from symbol 200 of an epoch on
      - the next record has ``slip`` and the other polarity, no slip after it, the cycle slip
@@ -487,6 +515,12 @@ model-only runs print no cycle count.
    * - ``rx_toa_model_bins``
      - not printed
      - 4
+   * - ``rx_delay_bin3``, ``rx_delay_bin5``
+     - not printed
+     - below 1
+   * - ``rx_toa_model_pulse``, ``rx_toa_model_rrc``
+     - not printed
+     - 10
    * - ``rx_slip``
      - 361,255
      - 6

@@ -693,6 +693,20 @@ adds about -3 ns to the offset and +3 to 4 ns to the delay in both, because it s
 ToA of the two carriers differently. The four full targets are therefore listed as known
 failures.
 
+The stated delays and the testbench's path are not the cause. The transmitter's DAC samples
+match the ideal waveform with its pin delay of 108 cycles within 0.2 ps (``make
+test-tx_unit_wave_2m5_a35``), every run checks the cable filter's group delay at both
+carriers as above, and the receive model's linear path delays a lone tapered pulse by
+1,489.51 ns at bin 3 and 1,489.53 ns at bin 5 (``make test-rx_delay_bin3``,
+``rx_delay_bin5``). The DAC value and the ADC value of a cycle are both taken at that
+cycle's local time in the specifications, as in the testbench. The excess is the timing
+loop's offset on the frame, which the time of arrival reference describes. The receive
+model alone, fed the transmitter's frames and tapered pulse at 40 dB, gives a mean ToA
+error of 0.804 ns in bin 3 (``make test-rx_toa_model_pulse``), and -0.137 ns with the
+untapered pulse (``make test-rx_toa_model_rrc``). The offset is the same in both
+directions, so it lengthens the delay and leaves the offset unbiased, and on the 500 ns
+cable it is part of the echo point's delay error.
+
 B's frequency word carries the proportional term of the latest epoch's error, about
 0.32 ppm per ns, and single-epoch errors scatter by nanoseconds, so the steered value is
 judged on the integrator's top 40 bits. After the jam the integrator gathers the phase
