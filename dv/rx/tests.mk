@@ -127,3 +127,13 @@ rx_false_hit_crc_far_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +see
 TESTS += rx_noise_onset rx_noise_onset_m20db
 rx_noise_onset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6)
 rx_noise_onset_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6 +level_db=-20)
+
+# delays of the linear path at bins 3 and 5, open loop, from the energy centroid of one tapered pulse
+TESTS += rx_delay_bin3 rx_delay_bin5
+rx_delay_bin3_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=1 +offset=0 +ppm=0 +drift=0 +tapered +lone_symbol=100 +first_bin=3)
+rx_delay_bin5_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=1 +offset=0 +ppm=0 +drift=0 +tapered +lone_symbol=100 +first_bin=5)
+
+# closed-loop ToA of the transmitter's frames at 40 dB, tapered pulse and untapered, bin 3, with the strobe errors along the frame
+TESTS += rx_toa_model_pulse rx_toa_model_rrc
+rx_toa_model_pulse_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +tapered +profile +bias_limit=4)
+rx_toa_model_rrc_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +profile +bias_limit=4)
