@@ -30,6 +30,8 @@ module cbm_top
     output logic [CodeW-1:0] ref10m_code_o,
     output logic prog_strobe_o,
     output logic [CodeW-1:0] prog_code_o,
+    output logic [DacW-1:0] dac_data_o,
+    output logic tx_on_o,
     output logic time_valid_o,
     output logic irq_o
 );
@@ -64,6 +66,8 @@ module cbm_top
       .ref10m_code_o  (ref10m_code_o),
       .prog_strobe_o  (prog_strobe_o),
       .prog_code_o    (prog_code_o),
+      .dac_data_o     (dac_data_o),
+      .tx_on_o        (tx_on_o),
       .time_valid_o   (time_valid_o),
       .irq_o          (irq_o)
   );

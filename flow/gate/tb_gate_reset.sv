@@ -40,6 +40,8 @@ module tb_gate_reset;
   logic [CodeW-1:0] ref10m_code;
   logic prog_strobe;
   logic [CodeW-1:0] prog_code;
+  logic [DacW-1:0] dac_data;
+  logic tx_on;
   logic time_valid;
   logic irq;
 
@@ -69,13 +71,16 @@ module tb_gate_reset;
       .ref10m_code_o  (ref10m_code),
       .prog_strobe_o  (prog_strobe),
       .prog_code_o    (prog_code),
+      .dac_data_o     (dac_data),
+      .tx_on_o        (tx_on),
       .time_valid_o   (time_valid),
       .irq_o          (irq)
   );
 
-  logic [8:0] control;
+  logic [9:0] control;
   assign control = {
-    pready, pslverr, rec_tvalid, rec_tlast, pps_strobe, ref10m_strobe, prog_strobe, time_valid, irq
+    pready, pslverr, rec_tvalid, rec_tlast, pps_strobe, ref10m_strobe, prog_strobe, tx_on,
+    time_valid, irq
   };
 
   // every register starts unknown; the reset alone must make the controls known
@@ -94,14 +99,16 @@ module tb_gate_reset;
       if ($isunknown(control)) begin
         failed++;
         if (failed <= 10) begin
-          $display("ERROR: unknown control output at %0t: pready %b pslverr %b rec_tvalid %b rec_tlast %b pps %b ten %b prog %b time_valid %b irq %b",
+          $display("ERROR: unknown control output at %0t: pready %b pslverr %b rec_tvalid %b rec_tlast %b pps %b ten %b prog %b tx_on %b time_valid %b irq %b",
                    $time, pready, pslverr, rec_tvalid, rec_tlast, pps_strobe, ref10m_strobe,
-                   prog_strobe, time_valid, irq);
+                   prog_strobe, tx_on, time_valid, irq);
         end
       end else begin
         passed++;
       end
-      if ($isunknown({pps_code, ref10m_code, prog_code, rec_tdata, prdata})) unknown_data_cycles++;
+      if ($isunknown({pps_code, ref10m_code, prog_code, dac_data, rec_tdata, prdata})) begin
+        unknown_data_cycles++;
+      end
     end
 
     $display("cycles with an unknown data output (not checked): %0d", unknown_data_cycles);
