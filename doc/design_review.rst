@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and recomputed its budgets. Rows 11 to 15 are five further
-cases raised against the plan after design work had started. Every row below is a fault that was shown
+cases raised against the plan after design work had started. Rows 16 to 23 come from the
+review of the transmit path, frame lock by confirmation and the lock detectors on noise,
+which was held before that work was designed. Every row below is a fault that was shown
 with a failing case, together with the fix now in the design and the test or run that
 covers it.
 
@@ -133,3 +135,84 @@ covers it.
      - A request whose CRC finished before the reset token is always delivered, unfinished
        frames are discarded, and records carry a generation count that the selector checks.
      - ``sys_retune_pending``
+   * - 16
+     - Frame lock waited for a frame with a passing CRC. At 6 dB about 35% of the frames
+       decoded with both loops locked fail their CRC, so acquisition within four epochs was
+       a matter of chance on some channels.
+     - high
+     - A detection in hunt is a candidate. It locks on its own passing CRC or on the next
+       sync word inside its window one epoch later, a stronger detection outside the window
+       replaces it, and a candidate with neither returns to hunt. No epoch marker is issued
+       without a valid CRC.
+     - ``frame_sync_rules``, ``frame_sync_edges``, ``frame_sync_rates``, ``rx_crc_bad``
+       (every CRC wrong: lock, counted errors, no marker, no jam), ``rx_false_hit_crc`` and
+       ``rx_false_hit_crc_far`` (lock on the real word's confirmation, never on the false
+       hit), ``rx_false_hit``, ``rx_level_*``
+   * - 17
+     - A pulse starts six symbols before its center, but the frame was latched at the tick
+       of its own epoch, so its first samples ran without their leading symbols or on old
+       registers. With a negative offset the on-time point fell in the previous epoch and
+       the timecode named the wrong epoch.
+     - high
+     - The framer runs one epoch ahead. Tick e latches the frame whose on-time point is tick
+       e+1 plus the offset, the frame is named by tick e+1, and the offset is bounded to less
+       than half an epoch.
+     - ``tx_unit_offset_zero``, ``tx_unit_offset_neg``, ``tx_unit_offset_pos`` and
+       ``tx_unit_offset_clamp`` at 1.25 MBd with 250-symbol epochs, first frame after enable
+       and after a jam decoded whole and named by its tick; ``tx_offset_*``
+   * - 18
+     - A block's own carrier, looped back or relayed, ranked best and was taken as
+       reference. Its offset moves with local time, so the loop held a stale frequency while
+       reporting lock and later rejected the true master as an outlier.
+     - high
+     - Each channel has a reference-enable bit, set at reset. While the transmitter is
+       enabled the selector never takes a channel whose reference ID equals the transmit
+       reference ID, and a reference that stops qualifying is treated as lost.
+     - ``sys_own_carrier``, ``sys_tx_own_loop`` (the block's own carrier looped into a
+       channel beside the master's, never selected, local time following the master through
+       a 1e-9 frequency step)
+   * - 19
+     - After a jam the epoch tick waited for the next whole second, so commits and the
+       transmitter stopped for up to one second.
+     - medium
+     - The epoch tick resumes at the first epoch boundary of the new time. PPS, 10 MHz, the
+       programmable output and TIME_VALID keep the whole second.
+     - ``nco_edges``, ``sys_switch`` (an armed commit lands within one epoch),
+       ``sys_transmit_jam``, ``sys_tx_jam``
+   * - 20
+     - Linear interpolation needs two table points per term, so twelve terms needed 24 reads
+       per sample from a one-port table, and a product per term for its argument.
+     - medium
+     - Each table word holds a point and its slope, and the argument is formed once per
+       sample and stepped by whole symbols. The argument keeps at least 20 fraction bits of
+       a symbol and the reciprocal at least 24 significant bits.
+     - ``tx_sweep`` (word-length sweep), ``tx_wave_*`` and ``tx_unit_wave_*`` at 1.25, 2.5
+       and 5 MBd with both roll-offs
+   * - 21
+     - With the frequency-locked aid free on noise its estimate could sit far from zero
+       when a carrier started and alias past the detector's range at 1.25 MBd. A 64-symbol
+       lock average with a 0.4 threshold false-asserted about 3e-6 per decision on noise.
+     - medium
+     - Carrier lock averages 128 strobes and symbol lock 64 transitions of a metric with
+       zero mean on noise, each with a stated false-assert probability below 1e-9 per
+       decision. The carrier loop is cleared when the channel's power steps above its floor
+       while unlocked, so a new carrier is acquired from zero.
+     - ``loops-lock-noise``, ``rx_noise_onset`` and ``rx_noise_onset_m20db`` (20 epochs of
+       noise, no lock flag, then onset at +200 and -200 kHz), ``loops_acq_*``
+   * - 22
+     - The pin delay was given in nominal cycles, but at a 5 ppm steered increment 90 cycles
+       differ by 1.35 ps, which does not cancel in the two-way offset.
+     - low
+     - The on-time point at the pins is the scheduled one plus the stated number of cycles
+       of the increment in force.
+     - ``twoway_steer`` (two-way exchange with the discipline loop's frequency word at a
+       steered value)
+   * - 23
+     - A disable committed at a tick still sends that epoch and its tails, so a pulse-table
+       write accepted as soon as the enable cleared could corrupt a frame already announced
+       by its record.
+     - low
+     - The pulse table accepts APB only while the transmitter is idle (disabled and
+       ``tx_on_o`` low), else PSLVERR.
+     - ``regs_unit_small``, ``regs_top``, ``sys_tx_table`` (writes in every phase of a
+       disable)
