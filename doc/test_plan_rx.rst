@@ -413,6 +413,11 @@ Cases
      - the target's record a candidate (frame lock clear, CRC failing), frame lock from the
        next epoch's confirming sync word with its CRC failing, no frame lock before, the
        CRC error counter equal to the failing records, no sync miss, slip or frame lock loss
+   * - ``rx_false_hit_crc_flip``
+     - as ``rx_false_hit_crc``, with the signal inverted from 50 symbols before the next
+       epoch's sync word
+     - as ``rx_false_hit_crc``, and the confirming record takes the other polarity with
+       ``slip`` clear
    * - ``rx_crc_bad``
      - 15 dB, 2.5 MBd, 2,500-symbol epochs (1 ms), every CRC of both carriers inverted, the
        discipline loop enabled
@@ -507,14 +512,16 @@ with a failing CRC and the target's stronger sync word replaces the waiting cand
 both the CRCs of the target and the next epoch are inverted. Only a confirming hit can then
 lock the next epoch, whose record must carry all three locks with a failing CRC. The status
 register must show frame lock clear ten symbols before the next sync word and set ten
-symbols after it.
+symbols after it. ``rx_false_hit_crc_flip`` inverts the signal 50 symbols before that sync
+word, so the confirming hit has the other polarity, which it must take without a slip.
 
 ``rx_noise_onset`` starts the carriers 21.5 to 23.5 epochs after the start of the run, with
 the noise of the 6 dB cases, and checks that at least 20 epochs pass between the channels'
-enable and the first onset (22.27 in ``make test-rx_noise_onset``). Until the first onset the testbench reads the status register of each channel
-in turn, at most 4 cycles apart per channel against a symbol of 133 cycles in ``make
-test-rx_noise_onset``, so no lock decision of the block is missed. The lock-loss and frame-lock-loss counters, every record
-before onset and the model's three flags on every cycle must show no lock either.
+enable and the first onset (22.27 in ``make test-rx_noise_onset``). Until the first onset
+the testbench reads the status register of each channel in turn, at most 4 cycles apart per
+channel against a symbol of 133 cycles, so no lock decision of the block is missed. The
+lock-loss and frame-lock-loss counters, every record before onset and the model's three
+flags on every cycle must show no lock either.
 ``rx_noise_onset_m20db`` repeats the run with the whole input 20 dB lower.
 
 .. list-table:: Results
@@ -527,10 +534,11 @@ before onset and the model's three flags on every cycle must show no lock either
        CRC errors counted, one per record, no jam, no reference and no TIME_VALID
    * - ``rx_crc_bad_control``
      - jam count 1, 8 and 9 markers on the two channels
-   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
-     - frame lock at the confirming sync word of the epoch after the target, 2 and 3 CRC
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``, ``rx_false_hit_crc_flip``
+     - frame lock at the confirming sync word of the epoch after the target, 2, 3 and 2 CRC
        errors counted (the target, the next epoch and, in the far case, the false word's
-       frame), no sync miss, slip or frame lock loss
+       frame), no sync miss, slip or frame lock loss, and in the flipped case polarity 1 at
+       the candidate and 0 at the confirmation in the block and the model
    * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
      - 185,579 status reads per channel on noise without a lock flag, no lock flag in the
        model, no lock loss counted, both channels locked at epoch 1 in the block and the
@@ -604,9 +612,9 @@ so they include contention. The model-only runs print no cycle count.
    * - ``rx_false_hit``
      - 313,974
      - 11
-   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``
+   * - ``rx_false_hit_crc``, ``rx_false_hit_crc_far``, ``rx_false_hit_crc_flip``
      - 313,982
-     - 11
+     - 8 to 11
    * - ``rx_large_acq_1m25``
      - 692,035
      - 46
@@ -632,7 +640,7 @@ so they include contention. The model-only runs print no cycle count.
      - 1,025,606
      - 16 to 18
 
-The receive tests simulate 65,845,479 cycles in all, which took 2,276 s of wall time summed
+The receive tests simulate 66,159,461 cycles in all, which took 2,284 s of wall time summed
 over the runs.
 
 Open results

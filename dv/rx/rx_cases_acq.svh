@@ -10,6 +10,7 @@
   // false hit case
   localparam int unsigned HuntEpochs = 3;
   localparam int unsigned FalseLead = 100;
+  localparam longint FlipLead = 50;
 
   // retune case, where channel 3 moves from input 1, bin 7 to a spare carrier in input 0, bin 9
   localparam int unsigned MovedChannel = 3;
@@ -120,7 +121,8 @@
   // channel 0 hunts with its loops locked until a sync word with six symbols inverted (0.81
   // of a full match) arrives +false_lead symbols (100 by default) ahead of the sync word of the
   // target epoch. With +spoil_target the CRCs of the target and the next epoch are inverted,
-  // so the channel can lock only on the next epoch's confirming hit.
+  // so the channel can lock only on the next epoch's confirming hit, and with +flip_confirm
+  // the signal is inverted in the target's fill, so that hit has the other polarity.
   task automatic case_false_hit();
     longint rtl_locked;
     longint model_locked;
@@ -128,6 +130,7 @@
     longint length;
     int unsigned lead;
     bit spoil;
+    bit flip;
     cbm_tx_carrier carrier;
     rx_symbol_edit edit;
     logic [31:0] status;
@@ -136,10 +139,12 @@
     lead = FalseLead;
     void'($value$plusargs("false_lead=%d", lead));
     spoil = $test$plusargs("spoil_target");
+    flip = $test$plusargs("flip_confirm");
     plan_channels(0.0);
     carrier = scenario.carrier_of[0];
     length = longint'(scenario.epoch_len);
     target = first_epoch(0) + HuntEpochs;
+    if (flip) carrier.flip_symbol = (target + 1) * length - FlipLead;
     edit = new(carrier, scenario.input_of[0]);
 
     // earlier sync words with every other symbol inverted, which leaves them no correlation
@@ -186,6 +191,12 @@
 
     if (spoil) begin
       check_confirmation(target, lead);
+      if (flip && rtl_records[0][0].exists(target) && rtl_records[0][0].exists(target + 1))
+        check(rtl_records[0][0][target+1].polarity != rtl_records[0][0][target].polarity &&
+                  !rtl_records[0][0][target+1].slip,
+              $sformatf("channel 0: polarity %0d and slip %0d at the confirming hit, candidate polarity %0d",
+                        rtl_records[0][0][target+1].polarity, rtl_records[0][0][target+1].slip,
+                        rtl_records[0][0][target].polarity));
       check_block(0, target + 1, last_done(0));
       compare_model(0, target - 1, last_done(0));
     end else begin

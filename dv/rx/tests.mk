@@ -127,3 +127,8 @@ rx_false_hit_crc_far_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +see
 TESTS += rx_noise_onset rx_noise_onset_m20db
 rx_noise_onset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6)
 rx_noise_onset_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6 +level_db=-20)
+
+# the same with the signal inverted before the confirming sync word, which must lock with the
+# other polarity and count no cycle slip
+TESTS += rx_false_hit_crc_flip
+rx_false_hit_crc_flip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +flip_confirm)
