@@ -137,3 +137,8 @@ rx_delay_bin5_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +es
 TESTS += rx_toa_model_pulse rx_toa_model_rrc
 rx_toa_model_pulse_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +tapered +profile +bias_limit=4)
 rx_toa_model_rrc_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +profile +bias_limit=4)
+
+# the same with the signal inverted before the confirming sync word, which must lock with the
+# other polarity and count no cycle slip
+TESTS += rx_false_hit_crc_flip
+rx_false_hit_crc_flip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +flip_confirm)
