@@ -122,6 +122,11 @@ TESTS += rx_false_hit_crc rx_false_hit_crc_far
 rx_false_hit_crc_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target)
 rx_false_hit_crc_far_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +false_lead=200)
 
+# the same with the signal inverted before the confirming sync word, which must lock with the
+# other polarity and count no cycle slip
+TESTS += rx_false_hit_crc_flip
+rx_false_hit_crc_flip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +flip_confirm)
+
 # 20 epochs of noise alone at the 6 dB level, then carriers at +200 and -200 kHz, at the
 # default input level and 20 dB below
 TESTS += rx_noise_onset rx_noise_onset_m20db
@@ -138,7 +143,3 @@ TESTS += rx_toa_model_pulse rx_toa_model_rrc
 rx_toa_model_pulse_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +tapered +profile +bias_limit=4)
 rx_toa_model_rrc_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +profile +bias_limit=4)
 
-# the same with the signal inverted before the confirming sync word, which must lock with the
-# other polarity and count no cycle slip
-TESTS += rx_false_hit_crc_flip
-rx_false_hit_crc_flip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +flip_confirm)
