@@ -10,9 +10,6 @@
   // this share of the mean soft-symbol magnitude of zero
   localparam real DecisionMargin = 0.2;
 
-  // the record carries status bits 6:0 of the timecode only
-  localparam logic [95:0] RecordTimecodeMask = ~(96'h1FFF << 7);
-
   real local_zero_tb_ns[2];
   int unsigned measured[NumChannels];
   int out_handle = 0;
@@ -207,7 +204,7 @@
         m = model_records[channel][e];
         compared++;
         same_frame = r.crc_ok == m.crc_ok && r.crc_rx == m.crc_rx &&
-            r.timecode == (m.timecode & RecordTimecodeMask);
+            r.timecode == m.timecode;
         if (!decided(channel, e)) marginal++;
         else if (!same_frame) frames_differ++;
         if (decided(channel, e))
