@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# arguments: file list, top, parameters (name=value, space separated), netlist, synthesis stages folder,
+# arguments: file list, top, parameters (name=value, space separated), netlist, synthesis folder,
 # work folder, library folder, macro names
+# the synthesis folder holds the stages (stages/) and, where registers moved, the hints (hints/)
 set -euo pipefail
 file_list=$1
 top=$2
 parameters=$3
 netlist=$4
-stages=$5
+synth=$5
 work=$6
 lib_dir=$7
 macros=$8
@@ -40,29 +41,65 @@ gatesyn ref --top "$top" -D SYNTHESIS=1 "${parameter_flags[@]}" "${lib_flags[@]}
 
 # eqcheck refuses inputs in its own folder and paths through links
 cp "$(realpath "$netlist")" "$work/in/netlist.v"
-cp -r "$(realpath "$stages")" "$work/in/stages"
+cp -r "$(realpath "$synth/stages")" "$work/in/stages"
+moved=0
+if [ -f "$synth/hints/retime_in.v" ]; then
+  moved=1
+  cp -r "$(realpath "$synth/hints")" "$work/in/hints"
+fi
 
 lib_list=$(printf "'%s', " "${libs[@]}")
-cat > "$work/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/netlist.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${lib_list%, }]
-mode: replace
-golden_x: free
-coarse_cells: true
-clock: ['clk_i']
-hints: ['in/stages']
-report_json: 'report.json'
-log_file: 'eqcheck.log'
-budget_wall_s: ${EQUIVALENCE_WALL_S:-1200}
-JOB
 
-cd "$work"
+# $1 job name, $2 golden, $3 candidate, then further lines of the job
+write_job() {
+  local job=$1 golden=$2 candidate=$3
+  shift 3
+  {
+    echo "input_paths:"
+    echo "  - ['in/$golden', 'in/ref.v.boxes']"
+    echo "  - ['in/$candidate', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${lib_list%, }]"
+    echo "clock: ['clk_i']"
+    echo "report_json: '$job.report.json'"
+    echo "log_file: '$job.eqcheck.log'"
+    echo "budget_wall_s: ${EQUIVALENCE_WALL_S:-1200}"
+    printf '%s\n' "$@"
+  } > "$work/$job.yaml"
+}
+
+run_job() {
+  local status=0
+  (cd "$work" && eqcheck --config "$1.yaml" > "$1.run.log" 2>&1) || status=$?
+  echo "$1: exit $status"
+  tail -n 3 "$work/$1.run.log"
+  return $status
+}
+
 status=0
-eqcheck --config job.yaml > run.log 2>&1 || status=$?
-tail -n 5 run.log
-echo "exit $status" > exit_code.txt
+if [ $moved = 0 ]; then
+  write_job netlist ref.v netlist.v "mode: replace" "golden_x: free" "coarse_cells: true" \
+    "hints: ['in/stages']"
+  run_job netlist || status=$?
+else
+  # after retiming, the RTL against the netlist before the moves, then that netlist against
+  # the routed one from reset, guided by the moves
+  cycles=$(sed -n 's/^# the job needs reset_cycles: \([0-9]*\)$/\1/p' "$work/in/hints/hints.lec")
+  if [ -z "$cycles" ]; then
+    echo "no reset cycles in the retiming hints"
+    echo "exit 4" > "$work/exit_code.txt"
+    exit 4
+  fi
+  write_job moves_in ref.v hints/retime_in.v "mode: replace" "golden_x: free" "coarse_cells: true" \
+    "fine_cells: both" "hints: ['in/hints']"
+  write_job moves hints/retime_in.v netlist.v "mode: reset" "fine_cells: golden" \
+    "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints/moves']"
+  run_job moves_in || status=$?
+  if [ $status = 0 ]; then
+    run_job moves || status=$?
+  fi
+fi
+
+echo "exit $status" > "$work/exit_code.txt"
 exit $status

@@ -28,7 +28,7 @@ pnr_cmd = mkdir -p $(2) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(
 	NUM_CORES=$(PNR_CORES) $(3) finish > $(2)/flow.log 2>&1 \
 	|| { tail -n 30 $(2)/flow.log; exit 1; }
 
-# $(1) file list, $(2) top, $(3) top parameters, $(4) netlist, $(5) synthesis stages, $(6) work folder
+# $(1) file list, $(2) top, $(3) top parameters, $(4) netlist, $(5) synthesis folder, $(6) work folder
 # only an exit code of 0 is a pass
 equivalence_cmd = tools/equivalence.sh $(1) $(2) "$(3)" $(4) $(5) $(6) $(ASAP7_LIB_DIR) "$(SYNTH_MACROS)"
 

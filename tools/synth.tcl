@@ -55,6 +55,12 @@ foreach sdc_file $sdc_files {
   read_sdc $sdc_file
 }
 
+# the product and sum stages of cbm_mul_pipe and cbm_add_pipe (and the sums of the channelizer's
+# window and FFT, which share the names) may move into the arithmetic. The clock is met by the
+# estimate, so moves are judged by area, and they are kept where they save area. The reset passes
+# the two flops of the reset synchronizer in a whole build, hence three edges.
+set_retiming -reset {rst_ni 0} -reset_edges 3 -area_power 2 {*.product_q* *.sum_q*}
+
 if {$stages_dir ne ""} {
   file delete -force $stages_dir
   synthesize -effort high -stages $stages_dir
@@ -64,6 +70,10 @@ if {$stages_dir ne ""} {
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir/../hints
+  write_hints $stages_dir/../hints
+}
 
 report_results > $out_dir/results.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
