@@ -79,6 +79,8 @@ mutants:
 # synth: both builds at the constraints' clock, worst paths per build
 # every build runs even when an earlier one misses the clock
 SYNTH_SDC := syn/cbm.sdc syn/synth_margin.sdc
+# setup uncertainty of synthesis above that of sign-off, for the endpoints that sign-off would fail
+SYNTH_MARGIN_PS := 140
 
 .PHONY: synth
 synth:
@@ -88,7 +90,7 @@ synth-%:
 	rm -f $(BUILD)/synth/$*/timing.txt
 	$(call synth_cmd,rtl/cbm_$*.f,cbm_top_$*,$(BUILD)/synth/$*,$(SYNTH_SDC))
 	$(PYTHON) syn/timing_summary.py --timing $(BUILD)/synth/$*/timing.txt \
-		--file-list rtl/cbm_$*.f --top cbm_top_$* --out $(BUILD)/synth/$*/summary.txt
+		--file-list rtl/cbm_$*.f --top cbm_top_$* --margin $(SYNTH_MARGIN_PS) --out $(BUILD)/synth/$*/summary.txt
 
 # pnr: each build unit by unit, every unit from flow/config.mk and flow/unit.sdc
 # largest and most critical units first; the reset synchronizer and the top's glue are not taken
@@ -151,7 +153,7 @@ equivalence-small equivalence-large:
 equivalence-%:
 	$(call equivalence_cmd,$(call pnr_dir,$*)/rtl/cbm_core.f,cbm_$(call pnr_unit,$*),$(call pnr_parameters,$*),\
 		$(call pnr_dir,$*)/flow/results/asap7/$(call pnr_unit,$*)/base/6_final.v,\
-		$(call pnr_dir,$*)/synth/stages,$(call pnr_dir,$*)/equivalence)
+		$(call pnr_dir,$*)/synth,$(call pnr_dir,$*)/equivalence)
 
 # gate: the small build's synthesized netlist in the simulator, one system test and a start from X
 GATE_NETLIST = $(BUILD)/synth/small/cbm_top_small.v

@@ -16,6 +16,7 @@ METRICS = {
 COLUMNS = (
     ("Unit", "unit"),
     ("Cells", "cells"),
+    ("Hold buffers", "hold_buffers"),
     ("Area (um²)", "area_um2"),
     ("Utilization (%)", "utilization_percent"),
     ("Worst setup slack, WC (ps)", "setup_WC_ps"),
@@ -107,6 +108,15 @@ def drc_errors(dirs):
     return listed
 
 
+def hold_buffers(netlist):
+    """Instances that the hold repair inserted, which it names hold1, hold2 and so on."""
+    if not netlist.is_file():
+        raise CheckError(f"missing result {netlist}")
+    pattern = re.compile(r"^\s*\w+\s+hold\d+\s*\(")
+    with netlist.open() as handle:
+        return sum(1 for line in handle if pattern.match(line))
+
+
 def check_unit(unit_dir):
     dirs = flow_dirs(unit_dir)
     result = {"unit": unit_dir.name}
@@ -131,6 +141,7 @@ def check_unit(unit_dir):
     for name in ("6_final.v", "6_final.gds"):
         if not (dirs["results"] / name).is_file():
             raise CheckError(f"missing result {dirs['results'] / name}")
+    result["hold_buffers"] = hold_buffers(dirs["results"] / "6_final.v")
 
     faults = []
     for name in TIMING_SECTIONS:
@@ -172,7 +183,7 @@ def table(unit_dirs):
         result["target"] = f"``pnr-{unit_dir.parent.name}-{unit_dir.name}``"
         commit = unit_dir / "rtl" / "commit.txt"
         result["rtl"] = commit.read_text().strip() if commit.is_file() else "working tree"
-        for key in ("cells", "area_um2"):
+        for key in ("cells", "hold_buffers", "area_um2"):
             if key in result:
                 result[key] = f"{int(result[key]):,}"
         if "fault" in result:

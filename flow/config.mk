@@ -27,7 +27,6 @@ export POST_FINAL_REPORT_TCL = $(FLOW_CONFIG_DIR)/signoff_report.tcl
 
 # hold padding, with margin for the wires that routing adds
 export HOLD_SLACK_MARGIN = 10
-export POST_CTS_TCL = $(FLOW_CONFIG_DIR)/hold_repair.tcl
 
 # pins on every track, because the wide units have more ports than every second track holds
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

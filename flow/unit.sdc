@@ -5,7 +5,11 @@ set output_max 600
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 60 [get_clocks clk]
+# setup keeps all 60 ps, for jitter and for the skew of a clock tree that is not yet built
+set_clock_uncertainty -setup 60 [get_clocks clk]
+# hold compares paths launched by one edge, so jitter cancels, and 20 ps is kept for the skew
+# that the propagated clock does not show
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # a unit's rst_ni comes from the block's reset synchronizer, so it is timed like any other input
 set unit_inputs [delete_from_list [all_inputs] [get_ports clk_i]]

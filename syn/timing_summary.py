@@ -81,6 +81,7 @@ def main():
     parser.add_argument("--file-list", required=True, type=pathlib.Path)
     parser.add_argument("--top", required=True)
     parser.add_argument("--count", type=int, default=20)
+    parser.add_argument("--margin", type=float, default=0.0)
     parser.add_argument("--out", required=True, type=pathlib.Path)
     args = parser.parse_args()
 
@@ -121,6 +122,7 @@ def main():
         f"unbuffered_worst_slack_ps {figures['worst_slack_ps']:.1f}",
         f"unbuffered_total_negative_slack_ps {figures['total_negative_slack_ps']:.1f}",
         f"unbuffered_failing_endpoints {len(paths)}",
+        f"unbuffered_failing_endpoints_signoff {sum(1 for path in paths if path[0] < -args.margin)}",
         "",
         "latest paths by the layout estimate",
         f"{'slack_ps':>9}  {'start module':<18} {'end module':<18} end point",
@@ -143,11 +145,11 @@ def main():
     per_module = {}
     for slack, start, end in paths:
         module = module_of(end, args.top, children)
-        count, worst = per_module.get(module, (0, 0.0))
-        per_module[module] = (count + 1, min(worst, slack))
-    lines += ["", f"{'end module':<18} {'endpoints':>9} {'worst_ps':>9}"]
-    for module, (count, worst) in sorted(per_module.items(), key=lambda item: item[1][1]):
-        lines.append(f"{module:<18} {count:9d} {worst:9.1f}")
+        count, signoff, worst = per_module.get(module, (0, 0, 0.0))
+        per_module[module] = (count + 1, signoff + (slack < -args.margin), min(worst, slack))
+    lines += ["", f"{'end module':<18} {'endpoints':>9} {'signoff':>9} {'worst_ps':>9}"]
+    for module, (count, signoff, worst) in sorted(per_module.items(), key=lambda item: item[1][2]):
+        lines.append(f"{module:<18} {count:9d} {signoff:9d} {worst:9.1f}")
 
     args.out.write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
