@@ -46,6 +46,7 @@ moved=0
 if [ -f "$synth/hints/retime_in.v" ]; then
   moved=1
   cp -r "$(realpath "$synth/hints")" "$work/in/hints"
+  cp "$(realpath "$synth/$top.v")" "$work/in/synth.v"
 fi
 
 lib_list=$(printf "'%s', " "${libs[@]}")
@@ -83,8 +84,9 @@ if [ $moved = 0 ]; then
     "hints: ['in/stages']"
   run_job netlist || status=$?
 else
-  # after retiming, the RTL against the netlist before the moves, then that netlist against
-  # the routed one from reset, guided by the moves
+  # after retiming, the RTL against the netlist before the moves, that netlist against the
+  # synthesized one from reset, guided by the moves, and the synthesized netlist against the
+  # routed one register by register, since layout moves no register
   cycles=$(sed -n 's/^# the job needs reset_cycles: \([0-9]*\)$/\1/p' "$work/in/hints/hints.lec")
   if [ -z "$cycles" ]; then
     echo "no reset cycles in the retiming hints"
@@ -93,12 +95,12 @@ else
   fi
   write_job moves_in ref.v hints/retime_in.v "mode: replace" "golden_x: free" "coarse_cells: true" \
     "fine_cells: both" "hints: ['in/hints']"
-  write_job moves hints/retime_in.v netlist.v "mode: reset" "fine_cells: golden" \
+  write_job moves hints/retime_in.v synth.v "mode: reset" "fine_cells: golden" \
     "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints/moves']"
-  run_job moves_in || status=$?
-  if [ $status = 0 ]; then
-    run_job moves || status=$?
-  fi
+  write_job layout synth.v netlist.v "mode: strict"
+  for job in moves_in moves layout; do
+    run_job $job || { status=$?; break; }
+  done
 fi
 
 echo "exit $status" > "$work/exit_code.txt"
