@@ -84,9 +84,9 @@ if [ $moved = 0 ]; then
     "hints: ['in/stages']"
   run_job netlist || status=$?
 else
-  # after retiming, the RTL against the netlist before the moves, that netlist against the
-  # synthesized one from reset, guided by the moves, and the synthesized netlist against the
-  # routed one register by register, since layout moves no register
+  # after retiming, the RTL against the netlist before the moves, that netlist against the one
+  # after the moves from reset, guided by the moves, then on to the synthesized and the routed
+  # netlist register by register, since neither mapping nor layout moves a register
   cycles=$(sed -n 's/^# the job needs reset_cycles: \([0-9]*\)$/\1/p' "$work/in/hints/hints.lec")
   if [ -z "$cycles" ]; then
     echo "no reset cycles in the retiming hints"
@@ -95,10 +95,11 @@ else
   fi
   write_job moves_in ref.v hints/retime_in.v "mode: replace" "golden_x: free" "coarse_cells: true" \
     "fine_cells: both" "hints: ['in/hints']"
-  write_job moves hints/retime_in.v synth.v "mode: reset" "fine_cells: golden" \
+  write_job moves hints/retime_in.v hints/retime_out.v "mode: reset" "fine_cells: both" \
     "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints/moves']"
+  write_job mapping hints/retime_out.v synth.v "mode: strict" "fine_cells: golden"
   write_job layout synth.v netlist.v "mode: strict"
-  for job in moves_in moves layout; do
+  for job in moves_in moves mapping layout; do
     run_job $job || { status=$?; break; }
   done
 fi
