@@ -9,17 +9,29 @@ Synthesis
 runs one build alone. The tool that runs each step of this flow and its version are
 listed in ``tools/README.rst``, and every target writes below ``$(BUILD)``.
 
-Both builds read the block constraints in ``syn/cbm.sdc`` (a 3000 ps clock with 60 ps
-uncertainty and 600 ps port budgets) and then ``syn/synth_margin.sdc``, which raises the
-clock uncertainty to 200 ps for synthesis alone. The extra 140 ps is held back for the
-wires, clock skew and buffers that layout adds. The period and the port budgets are the
-same in both steps, and layout and sign-off time against ``syn/cbm.sdc`` with its 60 ps.
+Both builds read the block constraints in ``syn/cbm.sdc`` (a 3000 ps clock, 600 ps port
+budgets, and a clock uncertainty of 60 ps for setup and 20 ps for hold) and then
+``syn/synth_margin.sdc``, which raises the setup uncertainty to 200 ps for synthesis alone.
+The extra 140 ps is held back for the wires, clock skew and buffers that layout adds. The
+period and the port budgets are the same in both steps, and layout and sign-off time
+against ``syn/cbm.sdc`` with its 60 ps. Setup takes the jitter of the clock and the skew of
+a clock tree that is not yet built. Hold compares two paths launched by the same clock
+edge, so jitter cancels there, and the 20 ps cover the skew that the propagated clock of
+layout does not show.
 Synthesis uses the slow-corner (SS) RVT libraries of ASAP7 and the Liberty views of the
 fakeram macros that ``cbm_ram_macro`` instantiates. The macro libraries are read last
 because the first library sets the time unit. The period is taken from the constraints
 alone and is never freed or relaxed by the synthesis step. The cells that the platform's
 own flow leaves out (the ``xp`` and ``x1p`` drive strengths, scan flops and clock gates)
 are not used.
+
+The product registers of ``cbm_mul_pipe`` and the sum registers of ``cbm_add_pipe`` are
+written after the arithmetic that forms them. Synthesis may move these registers into the
+arithmetic (retiming), and with them the ``sum_q`` registers of the channelizer's window
+and FFT, which have the same name. Because the clock is already met by the layout estimate,
+a move is kept only where it also saves area. A retimed netlist behaves as the RTL once
+``rst_ni`` has been held low for three clock edges, one for the input and two for the
+reset synchronizer. Units synthesized alone for layout are retimed in the same way.
 
 Each build leaves its results in ``$(BUILD)/synth/<build>/``:
 
@@ -50,8 +62,16 @@ there has little margin left for layout, but they do not fail the target. ``syn/
 well when ``timing.txt`` is missing, lacks one of its figures or holds a line that it
 cannot read.
 
-Results of ``make synth`` at 3000 ps on the release RTL. The slacks are measured with
-the 200 ps synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
+In the whole builds synthesis moved no register. It took none of the named registers to be
+set by ``rst_ni`` through the reset synchronizer, with three edges of reset or with four,
+so ``make synth`` keeps these stages where the RTL writes them. The units that are
+synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
+channelizer, the matched filter and the mixer moved (see Place and route).
+
+Results of ``make synth`` at 3000 ps, from the release RTL with these constraints and
+retiming. The slacks are measured with the 200 ps synthesis uncertainty, so against the
+sign-off clock every path has 140 ps more. ``summary.txt`` counts the endpoints that would
+still fail against the sign-off uncertainty, those below -140 ps.
 
 .. list-table::
    :header-rows: 1
@@ -63,81 +83,94 @@ the 200 ps synthesis uncertainty, so against the sign-off clock every path has 1
      - Worst slack, layout estimate (ps)
      - Worst slack, ideal clock (ps)
      - Failing endpoints, ideal clock
+     - Failing endpoints, ideal clock at sign-off uncertainty
    * - small
-     - 235,468
-     - 55,194
-     - 45,848
-     - +0.3
-     - -387.1
-     - 239
+     - 234,737
+     - 55,082
+     - 45,766
+     - +6.9
+     - -274.1
+     - 194
+     - 32
    * - large
-     - 442,674
-     - 109,239
-     - 90,183
-     - +3.8
-     - -170.9
-     - 132
+     - 440,714
+     - 108,982
+     - 90,088
+     - +69.5
+     - -217.1
+     - 124
+     - 17
 
-Both builds meet the clock by the layout estimate. The small build does so with 0.3 ps
-to spare, on the epoch arithmetic's ``part_q``, and the large build with 3.8 ps on the
-DPLL's ``freq_diff_q``. The paths that fail with an ideal clock end in these modules:
+Both builds meet the clock by the layout estimate. The small build does so with 6.9 ps to
+spare, on the DPLL's ``avg_freq_next_q``, and the large build with 69.5 ps on the frame
+sync's ``u_thresh_level`` product. The paths that fail with an ideal clock end in these
+modules:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Failing endpoints (small / large)
+     - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
      - Worst path
-   * - ``cbm_mul_pipe`` (FFT twiddle, mixer, NCO code and other products)
-     - 134 / 84
-     - -387.1 / -111.4
-     - ``product_q`` of the FFT's complex multipliers, from the twiddle ``factor_q``
    * - ``cbm_chz_input``
-     - 5 / 4
-     - -216.1 / -90.2
-     - ``estimate_q`` from ``dc_shift2_q``
+     - 6 / 10
+     - 4 / 3
+     - -274.1 / -217.1
+     - ``estimate_q`` from ``dc_shift2_q``, a loop through a variable shift
+   * - ``cbm_mul_pipe`` (FFT twiddle, frame sync threshold, NCO code and matched filter products)
+     - 106 / 84
+     - 18 / 14
+     - -234.1 / -207.8
+     - ``product_q`` of the FFT's complex multipliers, and of the frame sync's ``u_thresh_level``
    * - ``cbm_carrier``
-     - 24 / 15
-     - -211.3 / -133.4
-     - ``c6_shared_q`` from ``c5_scale_q`` (small), ``c3_product_q`` from the input token (large)
-   * - ``cbm_epoch_arith``
-     - 15 / 3
-     - -195.5 / -20.4
-     - ``offset_q`` from the multiplier operand ``mul_b_q``
-   * - ``cbm_timing``
-     - 21 / 10
-     - -184.2 / -53.1
-     - ``s8_m1_q`` from ``s7_mu_q`` (small), ``s13_dot_q`` from the carrier loop's token (large)
-   * - ``cbm_dpll``
-     - 18 / 6
-     - -124.0 / -170.9
-     - ``avg_drift_next_q`` from ``avg_drift_q`` (small), ``freq_diff_q`` from ``avg_freq_q`` (large)
+     - 16 / 7
+     - 3 / 0
+     - -172.5 / -112.8
+     - ``c6_balance_q``
    * - ``cbm_refsel``
-     - 11 / 3
-     - -90.2 / -32.0
-     - ``sec_diff_q`` from ``work_q`` (small), ``excess_q`` from ``state_q`` (large)
+     - 8 / 3
+     - 2 / 0
+     - -167.8 / -49.3
+     - ``excess_q``
+   * - ``cbm_timing``
+     - 21 / 14
+     - 5 / 0
+     - -159.1 / -87.0
+     - ``s8_m1_q`` and ``s15_shared_q``
+   * - ``cbm_dpll``
+     - 15 / 5
+     - 0 / 0
+     - -114.8 / -29.6
+     - ``drift_diff_q`` from ``avg_drift_q`` (small), ``avg_freq_next_q`` from ``avg_freq_q``
+   * - ``cbm_epoch_arith``
+     - 15 / 0
+     - 0 / 0
+     - -105.5 / none
+     - ``part_q`` from ``state_q``
    * - ``cbm_add_pipe``
      - 2 / 0
-     - -52.2 / none
+     - 0 / 0
+     - -76.2 / none
      - the carrier loop's ``u_drift_sum`` from ``c9_drift_q``
    * - ``cbm_nco``
-     - 2 / 4
-     - -41.7 / -85.0
+     - 4 / 1
+     - 0 / 0
+     - -50.3 / -14.1
      - ``sec_q`` from ``aligned_q``
    * - ``cbm_toa``
-     - 7 / 0
-     - -30.6 / none
-     - ``write_pointer_q`` from ``s1_q``
-   * - ``cbm_mf``
-     - 0 / 3
-     - none / -10.3
-     - ``group_q4`` from the product pipeline ``product_q``
+     - 1 / 0
+     - 0 / 0
+     - -5.4 / none
+     - ``sum1_next_q``
 
-Against the sign-off uncertainty, 49 of the small build's endpoints would still fail
-(33 in ``cbm_mul_pipe``, 5 in ``cbm_carrier``, 4 each in ``cbm_epoch_arith`` and
-``cbm_timing`` and 3 in ``cbm_chz_input``), down to -247.1 ps, and 2 of the large
-build's, both in ``cbm_dpll``.
+Against the sign-off uncertainty, 32 of the small build's endpoints would still fail, down
+to -134.1 ps on ``estimate_q`` of ``cbm_chz_input``, and 17 of the large build's, down to
+-77.1 ps on the same register. No register moved in either build, so the change from the
+release figures (49 and 2) comes from the synthesis run itself and not from retiming.
+The worst of them are the loop of ``cbm_chz_input`` and the multipliers of the FFT and
+the frame sync threshold, which need their stages moved into the product.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -170,7 +203,8 @@ where the module takes them, and then placed and routed from that netlist to GDS
 stock OpenROAD-flow-scripts flow for ASAP7. Every unit uses the same settings,
 ``flow/config.mk``, and the same constraints, ``flow/unit.sdc``.
 
-``flow/unit.sdc`` puts the block clock (3000 ps, 60 ps uncertainty) on ``clk_i`` and the
+``flow/unit.sdc`` puts the block clock (3000 ps, with 60 ps setup and 20 ps hold
+uncertainty) on ``clk_i`` and the
 block's port budgets on every other port: 600 ps maximum and 50 ps minimum delay on
 inputs and outputs alike. The unit's ``rst_ni`` is timed like any other input, because
 inside the block it comes from the reset synchronizer. Synthesis of a unit also reads
@@ -191,14 +225,13 @@ inside the block it comes from the reset synchronizer. Synthesis of a unit also 
      - 45% core utilization, placement density 0.60, pins on every track, and a core
        twice as tall as wide for units that hold the 167 um tall 2048-word macro
    * - hold repair
-     - 10 ps margin, and a second repair after the clock tree (``flow/hold_repair.tcl``)
+     - the flow's own repair after the clock tree and after global routing, with a 10 ps
+       margin
 
-The 60 ps uncertainty of the block constraints also applies to hold. At the fast corner
-nearly every short register-to-register path then needs padding, and the flow's own
-repair stops once it has added buffers for 20% of the instances. ``flow/hold_repair.tcl``
-therefore repeats the hold repair after the clock tree without that cap. Hold buffers are
-a large share of every unit. The NCO, for example, has 12,777 cells after synthesis and
-25,307 after layout, of which about 9,700 are hold buffers.
+With 20 ps of hold uncertainty the flow's own repair, which stops once it has added
+buffers for 20% of the instances, meets hold at both corners in every unit that was run.
+The checker counts the hold buffers in the final netlist (the instances that the repair
+names ``hold1``, ``hold2`` and so on).
 
 After the final report of the flow, ``flow/signoff_report.tcl`` writes ``6_signoff.rpt``
 with the worst setup and hold path at each corner, the slew, capacitance and fanout
@@ -228,10 +261,12 @@ per-channel event merge and the lock flags) is a few registers per channel. The 
 not assembled into one layout of the block, so the wires between them are timed only
 through the port budgets.
 
-Every unit of both builds passes the checker. The cells are those of the placed netlist
-without fillers (hold and repair buffers and tap cells included), and the area is their
-area with the macros. The worst setup slack at BC and the worst hold slack at WC are
-larger than those shown and are checked as well.
+The cells are those of the placed netlist without fillers (hold and repair buffers and tap
+cells included), and the area is their area with the macros. The worst setup slack at BC
+and the worst hold slack at WC are larger than those shown and are checked as well. A unit
+marked not run was not laid out with these constraints. With 60 ps of hold uncertainty
+and a second, uncapped hold repair, every unit of both builds passed the checker, and
+hold buffers were a large share of each (about 9,700 of the NCO's 25,307 cells).
 
 Results of ``make pnr-small``:
 
@@ -240,6 +275,7 @@ Results of ``make pnr-small``:
 
    * - Unit
      - Cells
+     - Hold buffers
      - Area (um²)
      - Utilization (%)
      - Worst setup slack, WC (ps)
@@ -247,156 +283,187 @@ Results of ``make pnr-small``:
      - DRC errors
      - Unrouted nets
      - Result
+     - RTL
      - Make target
    * - chz
-     - 125,885
-     - 22,691
-     - 54.7
-     - 462.2
-     - 6.7
+     - 86,531
+     - 2,638
+     - 18,735
+     - 47.4
+     - 249.5
+     - 8.2
      - 0
      - 0
      - pass
+     - 44943e4
      - ``pnr-small-chz``
    * - timing
-     - 26,645
-     - 3,621
-     - 59.7
-     - 308.2
-     - 6.6
+     - 19,575
+     - 1,417
+     - 3,011
+     - 49.7
+     - 386.6
+     - 7.7
      - 0
      - 0
      - pass
+     - deabdd5
      - ``pnr-small-timing``
    * - carrier
-     - 25,355
-     - 3,440
-     - 58.3
-     - 273.2
-     - 9.3
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - deabdd5
      - ``pnr-small-carrier``
    * - mf
-     - 44,243
-     - 6,115
-     - 58.0
-     - 301.0
-     - 8.2
-     - 0
-     - 0
-     - pass
-     - ``pnr-small-mf``
-   * - mixer
-     - 11,683
-     - 1,484
-     - 60.0
-     - 526.9
-     - 8.5
-     - 0
-     - 0
-     - pass
-     - ``pnr-small-mixer``
-   * - framesync
-     - 25,146
-     - 3,288
-     - 58.3
-     - 322.1
-     - 7.9
-     - 0
-     - 0
-     - pass
-     - ``pnr-small-framesync``
-   * - toa
-     - 19,852
-     - 3,128
-     - 65.9
-     - 242.0
-     - 7.6
-     - 0
-     - 0
-     - pass
-     - ``pnr-small-toa``
-   * - nco
-     - 25,307
-     - 3,256
-     - 65.9
-     - 256.4
-     - 8.2
-     - 0
-     - 0
-     - pass
-     - ``pnr-small-nco``
-   * - dpll
-     - 11,969
-     - 1,486
-     - 61.2
-     - 229.7
+     - 31,990
+     - 1,619
+     - 4,835
+     - 49.2
+     - 616.4
      - 8.7
      - 0
      - 0
      - pass
+     - a20dbeb
+     - ``pnr-small-mf``
+   * - mixer
+     - 8,897
+     - 979
+     - 1,235
+     - 51.7
+     - 725.3
+     - 9.5
+     - 0
+     - 0
+     - pass
+     - 82c8871
+     - ``pnr-small-mixer``
+   * - framesync
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
+     - ``pnr-small-framesync``
+   * - toa
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
+     - ``pnr-small-toa``
+   * - nco
+     - 18,490
+     - 2,869
+     - 2,664
+     - 53.9
+     - 315.6
+     - 9.0
+     - 0
+     - 0
+     - pass
+     - deabdd5
+     - ``pnr-small-nco``
+   * - dpll
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-dpll``
    * - refsel
-     - 17,724
-     - 2,254
-     - 61.0
-     - 205.9
-     - 7.8
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-refsel``
    * - epoch
-     - 28,766
-     - 3,697
-     - 67.0
-     - 259.0
-     - 7.6
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-epoch``
    * - regs
-     - 27,283
-     - 3,347
-     - 65.3
-     - 1066.9
-     - 8.2
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-regs``
    * - seq
-     - 3,581
-     - 440
-     - 72.2
-     - 1665.5
-     - 9.8
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-seq``
    * - record
-     - 14,393
-     - 1,722
-     - 72.5
-     - 1598.1
-     - 9.8
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-record``
    * - chz_frame
-     - 320
-     - 33
-     - 71.0
-     - 1634.9
-     - 10.4
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-small-chz_frame``
 
 Results of ``make pnr-large``, for the units with size parameters:
@@ -406,6 +473,7 @@ Results of ``make pnr-large``, for the units with size parameters:
 
    * - Unit
      - Cells
+     - Hold buffers
      - Area (um²)
      - Utilization (%)
      - Worst setup slack, WC (ps)
@@ -413,116 +481,141 @@ Results of ``make pnr-large``, for the units with size parameters:
      - DRC errors
      - Unrouted nets
      - Result
+     - RTL
      - Make target
    * - timing
-     - 42,349
-     - 5,723
-     - 59.5
-     - 250.1
-     - 8.3
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-timing``
    * - carrier
-     - 37,616
-     - 5,062
-     - 59.0
-     - 289.5
-     - 8.7
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-carrier``
    * - mf
-     - 99,498
-     - 13,258
-     - 58.8
-     - 468.8
-     - 9.1
+     - 72,495
+     - 5,318
+     - 10,906
+     - 49.4
+     - 439.7
+     - 9.0
      - 0
      - 0
      - pass
+     - 44943e4
      - ``pnr-large-mf``
    * - mixer
-     - 13,740
-     - 1,732
-     - 61.0
-     - 479.8
-     - 9.4
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-mixer``
    * - framesync
-     - 64,881
-     - 8,339
-     - 60.4
-     - 328.0
-     - 8.6
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-framesync``
    * - toa
-     - 44,049
-     - 8,970
-     - 56.1
-     - 281.9
-     - 9.4
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-toa``
    * - refsel
-     - 36,663
-     - 4,803
-     - 60.1
-     - 185.7
-     - 7.7
+     - 28,143
+     - 2,525
+     - 4,063
+     - 51.0
+     - 224.5
+     - 16.5
      - 0
      - 0
      - pass
+     - 79d5fa1
      - ``pnr-large-refsel``
    * - epoch
-     - 62,135
-     - 8,059
-     - 67.2
-     - 284.9
-     - 7.9
+     - 45,002
+     - 7,618
+     - 6,401
+     - 53.4
+     - 326.6
+     - 12.4
      - 0
      - 0
      - pass
+     - 79d5fa1
      - ``pnr-large-epoch``
    * - regs
-     - 65,665
-     - 8,079
-     - 65.6
-     - 599.2
-     - 9.1
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-regs``
    * - seq
-     - 10,319
-     - 1,273
-     - 68.0
-     - 1841.7
-     - 10.0
-     - 0
-     - 0
-     - pass
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+     - 
      - ``pnr-large-seq``
 
-Summed over the units, the small build has 60,002 um². The large build, with the
-size-independent units of the small build added and its second channelizer counted, has
-117,177 um². The worst slacks of either build are +185.7 ps for setup at WC (the large
-build's ``refsel``) and +6.6 ps for hold at BC (the small build's ``timing``).
+Of the 8 units that were run, 8 pass the checker. Their hold buffers
+are 24,983 of their 311,123 cells. The worst slacks are +224.5 ps for setup at
+WC (the large build's ``refsel``) and +7.7 ps for hold at BC (the small build's ``timing``).
 
-Every unit of both builds was laid out in one run of ``make pnr`` from the release RTL.
-The run took each unit's RTL from the commit at its start, and the ``rtl/`` tree is the
-same in every one of those commits.
+Synthesis moved product or sum stages into the arithmetic in the small build's ``chz``,
+the small build's ``mf``, the small build's ``mixer`` and the large build's ``mf``. In the
+small build's ``timing`` and the small build's ``nco`` it found no move that saved area,
+and the stages stay where the RTL writes them.
+
+The units were laid out one by one with ``make pnr-<build>-<unit>``, from the release RTL.
+Each run took the unit's RTL from the commit at its start (the RTL column), and the
+``rtl/`` tree is the same in every one of those commits.
 
 Equivalence
 -----------
@@ -535,8 +628,11 @@ same copy, so that later edits of the RTL cannot make the two differ. The refere
 written from the RTL with the RAM macros as black boxes, which are compared at their
 pins. The synthesis stages of the unit guide the proof. The job compares the designs from
 power-up with registers matched freely, and an unknown value of the RTL
-may take any value. Only an exit code of 0 is a pass. Each
-run leaves its job, log and exit code in ``$(BUILD)/pnr/<build>/<unit>/equivalence/``.
+may take any value. Where synthesis moved registers, the proof takes two steps. The RTL is
+first proved equal to the unit's netlist before the moves, in the same way. That netlist is
+then proved equal to the routed one from a reset held for three clock edges, guided by the
+record of the moves. Only an exit code of 0 from every step is a pass. Each run leaves its
+jobs, logs and exit code in ``$(BUILD)/pnr/<build>/<unit>/equivalence/``.
 
 Results of ``make equivalence``:
 
@@ -545,112 +641,138 @@ Results of ``make equivalence``:
 
    * - Build
      - Unit
+     - Retimed
      - Result
      - Make target
    * - small
      - chz
-     - equivalent (exit 0)
+     - yes
+     - not run
      - ``equivalence-small-chz``
    * - small
      - timing
-     - equivalent (exit 0)
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-timing``
    * - small
      - carrier
-     - equivalent (exit 0)
+     - no
+     - not run
      - ``equivalence-small-carrier``
    * - small
      - mf
-     - equivalent (exit 0)
+     - yes
+     - equivalent (four steps, exit 0)
      - ``equivalence-small-mf``
    * - small
      - mixer
-     - equivalent (exit 0)
+     - yes
+     - equivalent (four steps, exit 0)
      - ``equivalence-small-mixer``
    * - small
      - framesync
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-framesync``
    * - small
      - toa
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-toa``
    * - small
      - nco
-     - equivalent (exit 0)
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-nco``
    * - small
      - dpll
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-dpll``
    * - small
      - refsel
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-refsel``
    * - small
      - epoch
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-epoch``
    * - small
      - regs
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-regs``
    * - small
      - seq
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-seq``
    * - small
      - record
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-record``
    * - small
      - chz_frame
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-small-chz_frame``
    * - large
      - timing
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-timing``
    * - large
      - carrier
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-carrier``
    * - large
      - mf
-     - equivalent (exit 0)
+     - yes
+     - equivalent (four steps, exit 0)
      - ``equivalence-large-mf``
    * - large
      - mixer
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-mixer``
    * - large
      - framesync
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-framesync``
    * - large
      - toa
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-toa``
    * - large
      - refsel
-     - equivalent (exit 0)
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-refsel``
    * - large
      - epoch
-     - equivalent (exit 0)
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-epoch``
    * - large
      - regs
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-regs``
    * - large
      - seq
-     - equivalent (exit 0)
+     - 
+     - not run
      - ``equivalence-large-seq``
 
-Every routed unit of the release is equivalent to its RTL. A unit whose RTL changes
-between its synthesis and the check can end not equivalent or undecided, which
-is why each check reads the copy kept by ``make pnr``.
+7 of the 25 units are proved equivalent to their RTL, and the others were not run. A unit
+whose RTL changes between its synthesis and the check can end not equivalent or undecided,
+which is why each check reads the copy kept by ``make pnr``.
 
 Gate-level simulation
 ---------------------
