@@ -62,9 +62,9 @@ there has little margin left for layout, but they do not fail the target. ``syn/
 well when ``timing.txt`` is missing, lacks one of its figures or holds a line that it
 cannot read.
 
-In the whole builds synthesis moved no register. It took none of the named registers to be
-set by ``rst_ni`` through the reset synchronizer, with three edges of reset or with four,
-so ``make synth`` keeps these stages where the RTL writes them. The units that are
+In the whole builds synthesis moved no register. It found none of these registers set by
+``rst_ni`` through the reset synchronizer, with three edges of reset and again with four
+in a second run, so ``make synth`` keeps these stages where the RTL writes them. The units that are
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
 channelizer, the matched filter and the mixer moved (see Place and route).
 
@@ -310,15 +310,15 @@ Results of ``make pnr-small``:
      - deabdd5
      - ``pnr-small-timing``
    * - carrier
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+     - 19,898
+     - 1,564
+     - 2,952
+     - 50.0
+     - 312.9
+     - 8.6
+     - 0
+     - 0
+     - pass
      - deabdd5
      - ``pnr-small-carrier``
    * - mf
@@ -346,16 +346,16 @@ Results of ``make pnr-small``:
      - 82c8871
      - ``pnr-small-mixer``
    * - framesync
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 18,290
+     - 664
+     - 2,708
+     - 48.7
+     - 333.6
+     - 8.7
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-small-framesync``
    * - toa
      - 
@@ -367,7 +367,7 @@ Results of ``make pnr-small``:
      - 
      - 
      - not run
-     - 
+     - a59e99d
      - ``pnr-small-toa``
    * - nco
      - 18,490
@@ -382,28 +382,28 @@ Results of ``make pnr-small``:
      - deabdd5
      - ``pnr-small-nco``
    * - dpll
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 9,483
+     - 698
+     - 1,281
+     - 52.7
+     - 277.9
+     - 12.1
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-small-dpll``
    * - refsel
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 13,206
+     - 1,156
+     - 1,892
+     - 51.2
+     - 261.0
+     - 13.9
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-small-refsel``
    * - epoch
      - 
@@ -430,40 +430,40 @@ Results of ``make pnr-small``:
      - 
      - ``pnr-small-regs``
    * - seq
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 2,454
+     - 476
+     - 356
+     - 58.5
+     - 1722.2
+     - 11.6
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-small-seq``
    * - record
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 9,461
+     - 1,039
+     - 1,246
+     - 52.5
+     - 1715.2
+     - 18.9
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-small-record``
    * - chz_frame
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 243
+     - 2
+     - 27
+     - 57.7
+     - 1704.2
+     - 20.3
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-small-chz_frame``
 
 Results of ``make pnr-large``, for the units with size parameters:
@@ -484,16 +484,16 @@ Results of ``make pnr-large``, for the units with size parameters:
      - RTL
      - Make target
    * - timing
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 30,713
+     - 1,817
+     - 4,747
+     - 49.4
+     - 264.9
+     - 8.5
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-large-timing``
    * - carrier
      - 
@@ -505,7 +505,7 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 
      - 
      - not run
-     - 
+     - a59e99d
      - ``pnr-large-carrier``
    * - mf
      - 72,495
@@ -520,16 +520,16 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 44943e4
      - ``pnr-large-mf``
    * - mixer
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 10,564
+     - 954
+     - 1,440
+     - 52.8
+     - 484.9
+     - 9.0
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-large-mixer``
    * - framesync
      - 
@@ -592,26 +592,27 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 
      - ``pnr-large-regs``
    * - seq
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 7,109
+     - 1,226
+     - 1,046
+     - 55.8
+     - 1978.1
+     - 11.5
+     - 0
+     - 0
+     - pass
+     - a59e99d
      - ``pnr-large-seq``
 
-Of the 8 units that were run, 8 pass the checker. Their hold buffers
-are 24,983 of their 311,123 cells. The worst slacks are +224.5 ps for setup at
+Of the 18 units that were run, 18 pass the checker. Their hold buffers
+are 34,579 of their 432,544 cells. The worst slacks are +224.5 ps for setup at
 WC (the large build's ``refsel``) and +7.7 ps for hold at BC (the small build's ``timing``).
 
 Synthesis moved product or sum stages into the arithmetic in the small build's ``chz``,
-the small build's ``mf``, the small build's ``mixer`` and the large build's ``mf``. In the
-small build's ``timing`` and the small build's ``nco`` it found no move that saved area,
-and the stages stay where the RTL writes them.
+the small build's ``mf``, the small build's ``mixer``, the small build's ``framesync``,
+the large build's ``mf`` and the large build's ``mixer``. In the small build's ``timing``,
+the small build's ``carrier``, the small build's ``nco`` and the large build's ``timing``
+it found no move that saved area, and the stages stay where the RTL writes them.
 
 The units were laid out one by one with ``make pnr-<build>-<unit>``, from the release RTL.
 Each run took the unit's RTL from the commit at its start (the RTL column), and the
@@ -647,7 +648,7 @@ Results of ``make equivalence``:
    * - small
      - chz
      - yes
-     - not run
+     - equivalent (four steps, exit 0)
      - ``equivalence-small-chz``
    * - small
      - timing
@@ -657,7 +658,7 @@ Results of ``make equivalence``:
    * - small
      - carrier
      - no
-     - not run
+     - equivalent (one step, exit 0)
      - ``equivalence-small-carrier``
    * - small
      - mf
@@ -671,12 +672,12 @@ Results of ``make equivalence``:
      - ``equivalence-small-mixer``
    * - small
      - framesync
-     - 
-     - not run
+     - yes
+     - equivalent (four steps, exit 0)
      - ``equivalence-small-framesync``
    * - small
      - toa
-     - 
+     - no
      - not run
      - ``equivalence-small-toa``
    * - small
@@ -686,13 +687,13 @@ Results of ``make equivalence``:
      - ``equivalence-small-nco``
    * - small
      - dpll
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-dpll``
    * - small
      - refsel
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-refsel``
    * - small
      - epoch
@@ -706,27 +707,27 @@ Results of ``make equivalence``:
      - ``equivalence-small-regs``
    * - small
      - seq
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-seq``
    * - small
      - record
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-record``
    * - small
      - chz_frame
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-chz_frame``
    * - large
      - timing
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-timing``
    * - large
      - carrier
-     - 
+     - no
      - not run
      - ``equivalence-large-carrier``
    * - large
@@ -736,8 +737,8 @@ Results of ``make equivalence``:
      - ``equivalence-large-mf``
    * - large
      - mixer
-     - 
-     - not run
+     - yes
+     - equivalent (four steps, exit 0)
      - ``equivalence-large-mixer``
    * - large
      - framesync
@@ -766,11 +767,11 @@ Results of ``make equivalence``:
      - ``equivalence-large-regs``
    * - large
      - seq
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-seq``
 
-7 of the 25 units are proved equivalent to their RTL, and the others were not run. A unit
+18 of the 25 units are proved equivalent to their RTL, and the others were not run. A unit
 whose RTL changes between its synthesis and the check can end not equivalent or undecided,
 which is why each check reads the copy kept by ``make pnr``.
 
