@@ -263,8 +263,7 @@ through the port budgets.
 
 The cells are those of the placed netlist without fillers (hold and repair buffers and tap
 cells included), and the area is their area with the macros. The worst setup slack at BC
-and the worst hold slack at WC are larger than those shown and are checked as well. A unit
-marked not run was not laid out with these constraints. With 60 ps of hold uncertainty
+and the worst hold slack at WC are larger than those shown and are checked as well. With 60 ps of hold uncertainty
 and a second, uncapped hold repair, every unit of both builds passed the checker, and
 hold buffers were a large share of each (about 9,700 of the NCO's 25,307 cells).
 
@@ -358,15 +357,15 @@ Results of ``make pnr-small``:
      - a59e99d
      - ``pnr-small-framesync``
    * - toa
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+     - 14,071
+     - 3,138
+     - 2,606
+     - 54.9
+     - 253.7
+     - 8.4
+     - 0
+     - 0
+     - pass
      - a59e99d
      - ``pnr-small-toa``
    * - nco
@@ -406,28 +405,28 @@ Results of ``make pnr-small``:
      - a59e99d
      - ``pnr-small-refsel``
    * - epoch
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 20,896
+     - 3,548
+     - 3,004
+     - 54.5
+     - 261.5
+     - 14.4
+     - 0
+     - 0
+     - pass
+     - a1921ab
      - ``pnr-small-epoch``
    * - regs
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 19,918
+     - 1,581
+     - 2,762
+     - 53.8
+     - 1242.2
+     - 17.1
+     - 0
+     - 0
+     - pass
+     - a1921ab
      - ``pnr-small-regs``
    * - seq
      - 2,454
@@ -496,15 +495,15 @@ Results of ``make pnr-large``, for the units with size parameters:
      - a59e99d
      - ``pnr-large-timing``
    * - carrier
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+     - 28,696
+     - 1,827
+     - 4,302
+     - 50.1
+     - 343.4
+     - 8.8
+     - 0
+     - 0
+     - pass
      - a59e99d
      - ``pnr-large-carrier``
    * - mf
@@ -532,28 +531,28 @@ Results of ``make pnr-large``, for the units with size parameters:
      - a59e99d
      - ``pnr-large-mixer``
    * - framesync
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 45,191
+     - 1,078
+     - 6,692
+     - 48.4
+     - 343.4
+     - 7.9
+     - 0
+     - 0
+     - pass
+     - a1921ab
      - ``pnr-large-framesync``
    * - toa
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 32,309
+     - 4,750
+     - 7,928
+     - 49.6
+     - 280.7
+     - 7.8
+     - 0
+     - 0
+     - pass
+     - a1921ab
      - ``pnr-large-toa``
    * - refsel
      - 28,143
@@ -580,16 +579,16 @@ Results of ``make pnr-large``, for the units with size parameters:
      - 79d5fa1
      - ``pnr-large-epoch``
    * - regs
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
-     - 
+     - 49,088
+     - 6,023
+     - 6,666
+     - 54.1
+     - 1130.9
+     - 20.7
+     - 0
+     - 0
+     - pass
+     - a1921ab
      - ``pnr-large-regs``
    * - seq
      - 7,109
@@ -604,15 +603,16 @@ Results of ``make pnr-large``, for the units with size parameters:
      - a59e99d
      - ``pnr-large-seq``
 
-Of the 18 units that were run, 18 pass the checker. Their hold buffers
-are 34,579 of their 432,544 cells. The worst slacks are +224.5 ps for setup at
+Every unit of both builds passes the checker. Their hold buffers
+are 56,524 of their 642,713 cells. The worst slacks are +224.5 ps for setup at
 WC (the large build's ``refsel``) and +7.7 ps for hold at BC (the small build's ``timing``).
 
 Synthesis moved product or sum stages into the arithmetic in the small build's ``chz``,
 the small build's ``mf``, the small build's ``mixer``, the small build's ``framesync``,
 the large build's ``mf`` and the large build's ``mixer``. In the small build's ``timing``,
-the small build's ``carrier``, the small build's ``nco`` and the large build's ``timing``
-it found no move that saved area, and the stages stay where the RTL writes them.
+the small build's ``carrier``, the small build's ``nco``, the large build's ``timing``,
+the large build's ``carrier`` and the large build's ``framesync`` it found no move that
+saved area, and the stages stay where the RTL writes them.
 
 The units were laid out one by one with ``make pnr-<build>-<unit>``, from the release RTL.
 Each run took the unit's RTL from the commit at its start (the RTL column), and the
@@ -678,7 +678,7 @@ Results of ``make equivalence``:
    * - small
      - toa
      - no
-     - not run
+     - equivalent (one step, exit 0)
      - ``equivalence-small-toa``
    * - small
      - nco
@@ -697,13 +697,13 @@ Results of ``make equivalence``:
      - ``equivalence-small-refsel``
    * - small
      - epoch
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-epoch``
    * - small
      - regs
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-regs``
    * - small
      - seq
@@ -728,7 +728,7 @@ Results of ``make equivalence``:
    * - large
      - carrier
      - no
-     - not run
+     - equivalent (one step, exit 0)
      - ``equivalence-large-carrier``
    * - large
      - mf
@@ -742,13 +742,13 @@ Results of ``make equivalence``:
      - ``equivalence-large-mixer``
    * - large
      - framesync
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-framesync``
    * - large
      - toa
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-toa``
    * - large
      - refsel
@@ -762,8 +762,8 @@ Results of ``make equivalence``:
      - ``equivalence-large-epoch``
    * - large
      - regs
-     - 
-     - not run
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-large-regs``
    * - large
      - seq
@@ -771,9 +771,9 @@ Results of ``make equivalence``:
      - equivalent (one step, exit 0)
      - ``equivalence-large-seq``
 
-18 of the 25 units are proved equivalent to their RTL, and the others were not run. A unit
-whose RTL changes between its synthesis and the check can end not equivalent or undecided,
-which is why each check reads the copy kept by ``make pnr``.
+Every routed unit of both builds is proved equivalent to its RTL. A unit whose RTL changes
+between its synthesis and the check can end not equivalent or undecided, which is why each
+check reads the copy kept by ``make pnr``.
 
 Gate-level simulation
 ---------------------
