@@ -263,9 +263,10 @@ through the port budgets.
 
 The cells are those of the placed netlist without fillers (hold and repair buffers and tap
 cells included), and the area is their area with the macros. The worst setup slack at BC
-and the worst hold slack at WC are larger than those shown and are checked as well. With 60 ps of hold uncertainty
-and a second, uncapped hold repair, every unit of both builds passed the checker, and
-hold buffers were a large share of each (about 9,700 of the NCO's 25,307 cells).
+and the worst hold slack at WC are larger than those shown and are checked as well. With
+60 ps of hold uncertainty and a second, uncapped hold repair, every unit of both builds
+passed the checker, and hold buffers were a large share of each (about 9,700 of the NCO's
+25,307 cells).
 
 Results of ``make pnr-small``:
 
