@@ -14,30 +14,38 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rx_level_m4`` to ``rx_level_p4``, ``rx_sync_0db_inv``, ``rx_large_acq_1m25``,
-       ``rx_large_acq_2m5``, ``rx_large_acq_5m``
-     - At 6 dB Es/N0 one channel's first frame with a passing CRC comes one or two epochs
-       after the four-epoch limit, in the block and, except in ``rx_sync_0db_inv``, in the
-       reference model alike. Frame lock waits for a passing CRC. In every late channel the frames decoded with carrier and
-       symbol lock before the limit fail their CRC with one to three bit errors, at the same
-       bits in the block and the model. The nine level runs share one seed and reach their
-       first good frame at epoch 3, one epoch late, with carrier lock between 284 and 343
-       symbols after onset. They and ``rx_large_acq_1m25`` would miss even with lock at the
-       first sync word. In ``rx_sync_0db_inv`` the block's
-       carrier lock comes about 90 symbols after the first sync word and 24 symbols after
-       the model's. The block's first frame passes its CRC without carrier lock and its next
-       three fail theirs, so it locks at epoch 4, while the model locks at epoch 0. In
-       ``rx_large_acq_2m5`` symbol lock is set on the noise before onset and regained about 500 symbols after it. In
-       ``rx_large_acq_5m`` the frequency-locked aid has walked ``F`` to -400 kHz on the noise
-       before onset, which is the one miss caused by the walk. ``make rx-acq-study`` gives
-       these figures per channel.
-   * - ``rx_toa_large_target``
-     - The ToA ratio passes (1.000 at 10 dB and 1.002 at 20 dB, judged alone by
-       ``rx_toa_large_ratio``), but from 10 to 20 dB the block's mean ToA error moves up to
-       0.033 ns more than the model's, beyond three standard errors of the difference on
-       channels 0, 4 and 6. About a third of it comes from the block rounding its
-       normalized detector outputs down. With eight runs per point, a channel without a
-       real difference also fails this check about 1% of the time.
+   * - ``rx_acq_1m25``, ``rx_large_acq_5m``
+     - At 6 dB Es/N0 one channel's first record with carrier, symbol and frame lock comes one
+       epoch after the four-epoch limit. With the lock detectors that stay clear on noise
+       (a 128-strobe carrier average and a 64-transition symbol average on the real part of
+       the eye) the block's carrier and symbol lock come 221 and 932 symbols after onset on
+       channel 0 of ``rx_acq_1m25``, and 546 and 704 symbols on channel 4 of
+       ``rx_large_acq_5m``, while the last record allowed needs both locks 712 and 644
+       symbols after onset. The reference model locks these channels in time (437 and 468
+       symbols), and on channel 7 of ``rx_large_acq_5m`` it is the model that is late while
+       the block is in time. Symbol lock now needs carrier phase, so it follows carrier lock.
+       ``make rx-acq-study`` gives these figures per channel. With the frequency integrator
+       set to zero at onset both runs lock in time.
+   * - ``rx_toa_target``
+     - On the small build the ToA ratio passes, but channel 0's mean ToA error moves
+       0.022 ns more than the model's from 10 to 20 dB, 3.1 standard errors of the
+       difference against a limit of three. The small build's stimulus now alternates the
+       sign of the carrier offset over its two channels, as the test conditions state. No
+       cause other than chance has been found; with eight runs per point a channel without a
+       real difference fails this check about 1% of the time.
+   * - ``twoway_5ns_10db``, ``twoway_5ns_20db``, ``twoway_500ns_10db``,
+       ``twoway_500ns_20db``
+     - The two-way exchange meets its RMS target (the block within 0.92 to 1.04 of the
+       double-precision models' stamps, ``twoway_*_ratio``) and the block's means agree with
+       the models', but the means against the truth fail, in block and models alike. The
+       cable delay comes out 0.7 to 0.9 ns long. The stated pin delays were measured and
+       hold (``rx_delay_bin3``, ``rx_delay_bin5``, ``tx_unit_wave_*``); the excess is a
+       timing-loop offset on the repeated frame, +0.80 ns with the transmitter's tapered
+       pulse at 2.5 MBd and -0.14 ns with the plain root-raised cosine
+       (``rx_toa_model_pulse``, ``rx_toa_model_rrc``), which depends on the symbol rate and
+       the pulse. On the 500 ns cable the echo 1 us late at 0.1 moves the offset by about
+       -3 ns and the delay by about +3 ns more, which no receiver without an equalizer
+       removes.
 
 Targets and checks not met
 --------------------------
@@ -49,31 +57,19 @@ Targets and checks not met
    * - Item
      - State
    * - Acquisition within four epochs at 6 dB
-     - Met by ``rx_acq_1m25``, ``rx_acq_2m5`` and ``rx_acq_5m`` (one seed per rate) and by
-       the loop testbench, and missed by the tests listed above. Frame lock waits for a
-       passing CRC, and at 6 dB about 35% of the frames decoded with both loops locked fail
-       theirs, in the block (34.7%, 236 frames) and the model (34.6%, 234 frames) alike,
-       over nine distinct runs of ``make rx-acq-study``. Ideal BPSK would lose 23.5%, so
-       the demodulator costs about 0.5 dB. Most of it is the matched filter that the
-       requirements fix at 33 taps, which spans only about two symbols at 1.25 MBd (16.7
-       samples per symbol). By calculation its truncation costs about 1.0 dB at 1.25 MBd,
-       0.2 dB at 2.5 MBd and nothing at 5 MBd, and the loops add little. The stimulus's
-       0.05 echo at 40 ns also moves each channel's signal energy by up to 0.4 dB either
-       way with its carrier frequency, so some channels run below the stated 6 dB. Even a channel that locks
-       within the first epoch then has about a 4% chance that none of the three frames
-       left before the limit passes. Setting the frequency integrator to zero at onset in
-       the testbench (``make rx-acq-study``) mended none of the listed runs, and a variant
-       of the design that held it within 250 kHz while the aid runs mended none either.
-   * - Timing with an ideal clock
-     - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +0.3 ps, large +3.8 ps). Timed with an ideal clock, unbuffered wires and the
-       60 ps sign-off uncertainty, 49 endpoints of the small build still fail, worst
-       -247 ps, 33 of them in the shared pipelined multiplier (13 FFT twiddle products), and
-       2 of the large build, in the
-       discipline loop. The synthesis step does not retime the shared pipelined multiplier
-       and adder, so their stages do not shorten the products, and it merges the duplicated
-       twiddle registers. Two closure passes were made, and every unit meets timing after
-       layout (``make pnr``).
+     - Met by ``rx_acq_2m5``, ``rx_acq_5m``, ``rx_large_acq_1m25``, ``rx_large_acq_2m5``,
+       the nine level runs, the sync threshold runs and ``rx_noise_onset``, and missed on one
+       channel of ``rx_acq_1m25`` and ``rx_large_acq_5m`` (above). Frame lock by
+       confirmation removed the dependence on the frame error rate. The loop testbench's
+       seed sweep (``make loops-acq-seeds``, outside CI) misses its 600-symbol lock bound in
+       4 of 31 runs, all at 5 MBd, against 2 of 31 before the lock detectors changed.
+   * - Two-way exchange, means against the truth
+     - Missed at all four points (above), with the cause found.
+   * - Absolute time of arrival
+     - A record's ToA carries the timing loop's offset on the repeated frame, which depends
+       on the symbol rate and the pulse (about +0.8 ns at 2.5 MBd, -2.4 ns at 1.25 MBd and
+       0.0 ns at 5 MBd with the tapered pulse, by single model runs). The specification
+       states the linear path's delay and leaves this offset to calibration.
 
 Weaknesses
 ----------
@@ -85,8 +81,6 @@ Weaknesses
 - After reset the synthesized netlist's record data holds unknown bits while
   ``rec_tvalid_o`` is low, because the record data registers have no reset
   (``make gate-reset``).
-- Symbol lock can be set on noise before a signal starts. The timing loop then runs
-  without its acquisition gain and can take about 500 symbols after onset to lock.
 - The carrier loop restarts after 1,024 ready strobes without carrier lock, a fixed count
   with no register. A signal that returns just after the frequency integrator has walked
   out of the aid's pull-in range waits for the next restart.
@@ -97,20 +91,14 @@ Weaknesses
   a step in input level moves the effective sync threshold until it has settled.
 - The discipline loop's ``third_enable`` is reserved and does nothing, and the timecode's
   leap field is passed to software but not acted on.
-- The record stream carries bits 6:0 of the timecode's status field. Bits 19:7 are zero in
-  the signal format and are not carried.
 - The timing loop's integrator clamp limits the symbol-rate offset to about 29 ppm at an
   8.5-sample half-symbol interval.
 - A coefficient RAM access waits for the unit's acknowledge without a time-out. Every unit
   acknowledges within a few cycles.
-- The 60 ps clock uncertainty of the block constraints also applies to hold, so hold
-  buffers roughly double the cell count of some units after layout.
 - The inverted-polarity receive cases cannot force the detected polarity, because the
   carrier loop picks its lock point. Each run logs the polarity it saw.
 - The false sync word of ``rx_false_hit`` is the sync word with six symbols inverted, not
   random noise, so it crosses the threshold every time.
-- The new receive tests of the level sweep, the sync threshold, the false hit and the large
-  build have not been run under Verilator.
 - The ToA unit's assertion on token spacing checks a strobe that follows another strobe of
   its channel too closely, but not one that follows a reset token. A strobe within three
   cycles after its channel's reset token would read the fill count before the reset clears
@@ -122,3 +110,34 @@ Weaknesses
 - The sequencer's slot grid is set from the channelizer's delay constant. The
   ``c_off_grid`` cover point, which guards a mismatch of the two, cannot be reached in the
   block and is excluded from coverage with that reason.
+- The carrier loop is not held at zero while only noise is present. It is cleared when the
+  channel's power steps above its floor while carrier lock is clear, and every 1,024 ready
+  strobes without lock, so a carrier is acquired from zero eight to 27 strobes after it
+  appears. After a reset the floor is unknown, so the first strobe passes the test, and a
+  carrier that fades in more slowly than the floor follows is acquired from the last
+  clear. On noise the frequency-locked aid, at twice its gain far from lock, walks up to
+  about 950 kHz between clears.
+- At 5 MBd the carrier lock level can stay near -0.4 for hundreds of symbols while the
+  Costas loop is held off its axis against the aid's bias.
+- A false candidate stronger than the real sync word holds a channel in the candidate
+  state for up to L + W strobes, so a weaker real sync word outside its window can be lost
+  for up to about two epochs.
+- The frame sync unit testbench's check of frames per channel was lowered from half to two
+  fifths of the epochs when its stimulus gained lost sync words and dropped candidates,
+  which cost frames.
+- The pulse table has no reset value. Enabling the transmitter before software has written
+  it drives unknown values through the shaper in simulation, where assertions fire.
+- The transmitter's pulse is the root-raised cosine under a Hann taper over eight symbols,
+  not the plain root-raised cosine, because truncation alone misses the waveform target at
+  5 MBd. After the receiver's plain matched filter it leaves about -27 dB (roll-off 0.25)
+  and -31 dB (0.35) of intersymbol interference. The table holds half a symmetric pulse, so
+  software can load only symmetric pulses.
+- The transmitter's targets are specified at a gain of 1.0 or below. With the specified
+  pulse even the largest gain does not saturate the output, so the saturation test loads a
+  flat pulse. Emission is measured in plain 10.42 MHz bands, not through the channelizer's
+  own response.
+- A transmitter soft reset in the same cycle as an epoch tick is not tested.
+- The own-carrier case ``sys_tx_own_loop`` shows that local time stays on the master while
+  the block's own carrier is present, across a 1e-9 frequency step of the master, but the
+  5.4 ms simulated after the step are far shorter than the loop's time constant, so it does
+  not show the loop following the step.

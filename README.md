@@ -6,11 +6,13 @@ with a polyphase channelizer, demodulates up to eight timecode carriers on one t
 demodulator, decodes their frames, measures each epoch's time of arrival and disciplines a
 fractional-N local time scale to the best carrier. PPS, 10 MHz and a programmable output
 leave as cycle strobes with 16-bit sub-cycle codes for an external digital-to-time
-converter.
+converter. A transmitter sends the block's own timecode carrier on a 14-bit DAC bus, timed
+by local time, so that two blocks joined by a cable can exchange time stamps and measure
+the cable between them.
 
 ```
- adc 0 ──► channelizer 0 ──┐                                          ┌──► epoch records
- adc 1 ──► channelizer 1 ──┤                                          │    (AXI4-Stream)
+ adc 0 ──► channelizer 0 ──┐                                          ┌──► epoch and transmit
+ adc 1 ──► channelizer 1 ──┤                                          │    records (AXI4-Stream)
           (DC removal,     ▼                                          │
            512-tap window, channel ──► mixer ──► matched ──► timing ──► carrier ──► frame sync
            32-point FFT)   sequencer    + NCO     filter    recovery   recovery     │
@@ -22,7 +24,10 @@ converter.
            counters, irq  (48 s, 30 ns,                    selector      shared arithmetic
                            48-bit fraction)
                               │
-                              └──► PPS, 10 MHz, programmable strobes and sub-cycle codes
+                              ├──► PPS, 10 MHz, programmable strobes and sub-cycle codes
+                              ▼
+                          framer ──► pulse shaper ──► x16 interpolator ──► carrier NCO ──► dac
+                          (one epoch ahead)  (pulse table)                  and gain
 ```
 
 ## Features
@@ -39,17 +44,27 @@ converter.
   33-tap symmetric RRC matched filter with saturation flags, cubic Farrow interpolator with
   a Gardner loop and a 20-bit fractional interval (4.17 to 16.67 samples per symbol),
   Costas loop with a frequency-locked aid and an optional third order, detectors
-  normalized by a mantissa reciprocal of the signal power, soft symbols scaled to the
-  signal level, lock detectors, M2M4 moments.
+  normalized by a mantissa reciprocal of the signal power and rounded to nearest, soft
+  symbols scaled to the signal level, carrier and symbol lock detectors that stay clear on
+  noise alone, a clear of the carrier loop when a signal appears, M2M4 moments.
 - Frame sync with a soft 64-symbol correlator on both polarities, a threshold relative to
-  the measured signal level, frame lock only on a passing CRC, flywheel, slip detection
-  and CRC-16 check.
+  the measured signal level, frame lock on a candidate's passing CRC or on its confirming
+  sync word one epoch later, flywheel, slip detection and CRC-16 check. No epoch marker is
+  issued without a valid CRC.
 - Time of arrival from a least-squares fit over the 64 sync strobes, reported in local
   time to 2^-16 ns after the channel's calibrated group delay, with the nominal delay
   from the ADC pins stated in the specification.
-- Reference selection with outlier rejection, hysteresis and phase build-out, a type-2
-  discipline loop with stepped acquisition, time jam on first lock and holdover, and a
-  time NCO with 2^-48 ns resolution.
+- Reference selection with outlier rejection, hysteresis, phase build-out, a per-channel
+  reference-enable bit and the exclusion of the block's own carrier while it transmits, a
+  type-2 discipline loop with stepped acquisition, time jam on first lock and holdover,
+  and a time NCO with 2^-48 ns resolution whose epoch tick resumes within one epoch of a
+  jam.
+- Transmitter for two-way time transfer, in both builds: a framer one epoch ahead that
+  names each frame by its tick, a pulse shaper with a 512-word pulse table written over
+  APB, a x16 polyphase interpolator with a generated constant prototype, a 32-bit carrier
+  NCO with gain, rounding and saturation, offset-binary output on `dac_data_o` with
+  `tx_on_o`, and a transmit record of every frame's timecode and scheduled on-time point.
+- Record stream of three-beat records with a record type, carrying the whole timecode.
 - APB4 registers with shadow configuration committed at the epoch tick, per-channel
   counters, W1C interrupts and a C header (`sw/cbm_regs.h`).
 
