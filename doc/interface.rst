@@ -150,9 +150,12 @@ so the block has no clock-domain crossing.
 ``rst_ni`` is asserted asynchronously and released through a two-stage synchronizer.
 While it is asserted, and until the synchronized release, the APB slave holds
 ``pready_o`` low, the stream holds ``rec_tvalid_o`` low, the ADC buses are ignored and
-every strobe output, ``tx_on_o`` and ``irq_o`` are low and ``dac_data_o`` is mid-scale. Every register then holds its reset value, local
-time is zero and the frame counter restarts at zero. An APB access may start in the first
-cycle after the synchronized release.
+every strobe output, ``tx_on_o`` and ``irq_o`` are low and ``dac_data_o`` is mid-scale.
+Every register then holds its reset value, local time is zero and the frame counter
+restarts at zero. An APB access may start in the first cycle after the synchronized
+release. ``rst_ni`` must be low over at least one rising edge of ``clk_i``, so that the
+synchronizer holds the block's internal reset over the three edges that a retimed netlist
+needs.
 
 Soft resets are register bits that act for one cycle. None of them blocks APB or the stream.
 

@@ -65,6 +65,16 @@ Targets and checks not met
        4 of 31 runs, all at 5 MBd, against 2 of 31 before the lock detectors changed.
    * - Two-way exchange, means against the truth
      - Missed at all four points (above), with the cause found.
+   * - Timing with an ideal clock
+     - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
+       (small +6.9 ps, large +69.5 ps, from the release RTL). Timed with an ideal clock,
+       unbuffered wires and the 60 ps sign-off uncertainty, 32 endpoints of the small build
+       and 17 of the large build still fail, worst -134.1 ps and -77.1 ps, in the DC
+       estimate's loop through a variable shift (``cbm_chz_input``) and in products of the
+       shared pipelined multiplier. Retiming its stages works when a unit is synthesized
+       alone for layout, but in the whole builds synthesis moved no register, with three
+       or four edges of reset. These were two attempts. Every unit meets timing after
+       layout (``make pnr``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's offset on the repeated frame, which depends
        on the symbol rate and the pulse (about +0.8 ns at 2.5 MBd, -2.4 ns at 1.25 MBd and
@@ -141,3 +151,6 @@ Weaknesses
   the block's own carrier is present, across a 1e-9 frequency step of the master, but the
   5.4 ms simulated after the step are far shorter than the loop's time constant, so it does
   not show the loop following the step.
+- A retimed unit matches its RTL only after ``rst_ni`` has been low over three clock edges.
+  The block's reset synchronizer gives its units that as long as ``rst_ni`` is low over at
+  least one edge, which the specification states as the minimum reset.
