@@ -258,6 +258,10 @@ transmitter is not idle, or to an address of 512 or more, returns ``err`` with `
 zero and changes nothing. Every access is answered by one ``ack``, at most four cycles after
 the request rises.
 
+The pulse table has no reset value and keeps its contents through the block reset and the
+transmitter's soft reset. Software must write all 512 words before it first enables the
+transmitter, because the shaper reads every word of the pulse's span.
+
 Interpolator and output stage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
