@@ -42,6 +42,8 @@ module tb_carrier_kill
   carrier_corr_t corr[NumChannels];
   logic [NumChannels-1:0] lock_loss;
 
+  logic [NumChannels-1:0] car_lock;
+
   cbm_timing #(
       .NumChannels(NumChannels)
   ) u_timing (
@@ -49,6 +51,7 @@ module tb_carrier_kill
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .mf_i(mf),
+      .car_lock_i(car_lock),
       .interp_o(interp)
   );
 
@@ -61,7 +64,8 @@ module tb_carrier_kill
       .interp_i(interp),
       .symbol_o(symbol),
       .corr_o(corr),
-      .lock_loss_o(lock_loss)
+      .lock_loss_o(lock_loss),
+      .car_lock_o(car_lock)
   );
 
   // ready on-time strobes of channel 0 since its reset token, and the frequency word after each

@@ -35,6 +35,7 @@ module tb_timing_kill
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .mf_i(mf),
+      .car_lock_i('0),
       .interp_o(interp)
   );
 

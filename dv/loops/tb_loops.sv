@@ -38,6 +38,9 @@ module tb_loops;
   carrier_corr_t corr[NumChannels];
   logic [NumChannels-1:0] lock_loss;
 
+  logic [NumChannels-1:0] car_lock;
+  logic [NumChannels-1:0] car_lock_other;
+
   cbm_timing #(
       .NumChannels(NumChannels)
   ) u_timing (
@@ -45,6 +48,7 @@ module tb_loops;
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .mf_i(mf),
+      .car_lock_i(car_lock),
       .interp_o(interp)
   );
 
@@ -57,7 +61,8 @@ module tb_loops;
       .interp_i(interp),
       .symbol_o(symbol),
       .corr_o(corr),
-      .lock_loss_o(lock_loss)
+      .lock_loss_o(lock_loss),
+      .car_lock_o(car_lock)
   );
 
   // a second pair whose other channels carry different data, for the isolation check
@@ -85,6 +90,7 @@ module tb_loops;
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .mf_i(mf_other),
+      .car_lock_i(car_lock_other),
       .interp_o(interp_other)
   );
 
@@ -97,7 +103,8 @@ module tb_loops;
       .interp_i(interp_other),
       .symbol_o(symbol_other),
       .corr_o(corr_other),
-      .lock_loss_o(lock_loss_other)
+      .lock_loss_o(lock_loss_other),
+      .car_lock_o(car_lock_other)
   );
 
   always @(posedge clk) begin

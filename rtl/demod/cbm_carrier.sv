@@ -13,7 +13,8 @@ module cbm_carrier
 
     output symbol_token_t symbol_o,
     output carrier_corr_t corr_o[NumChannels],
-    output logic [NumChannels-1:0] lock_loss_o
+    output logic [NumChannels-1:0] lock_loss_o,
+    output logic [NumChannels-1:0] car_lock_o
 );
 
   `include "cbm_assert.svh"
@@ -133,6 +134,8 @@ module cbm_carrier
       .lock_level_i(c8_lock_level),
       .corr_o(corr_o)
   );
+
+  assign car_lock_o = car_lock;
 
   // assertions
   `CBM_ASSERT(a_slot_spacing, interp_i.slot |=> !interp_i.slot, clk_i, rst_ni)

@@ -11,6 +11,7 @@ module cbm_timing
     input chan_cfg_t cfg_i[NumChannels],
 
     input mf_token_t mf_i,
+    input logic [NumChannels-1:0] car_lock_i,
 
     output interp_token_t interp_o
 );
@@ -70,6 +71,7 @@ module cbm_timing
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
+      .car_lock_i(car_lock_i),
       .s16_header_i(s16_header),
       .s17_eye_update_i(s17_eye_update),
       .s17_eye_i(s17_eye),

@@ -33,7 +33,7 @@ module cbm_timing_filter
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
-  localparam int unsigned AcqPropBoost = 2;
+  localparam int unsigned AcqPropBoost = 3;
   localparam int unsigned AcqIntegBoost = 4;
 
   typedef logic [IndexW-1:0] index_t;

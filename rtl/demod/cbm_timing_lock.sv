@@ -9,6 +9,7 @@ module cbm_timing_lock
     input logic rst_ni,
 
     input chan_cfg_t cfg_i[NumChannels],
+    input logic [NumChannels-1:0] car_lock_i,
 
     input timing_header_t s16_header_i,
     input logic s17_eye_update_i,
@@ -56,7 +57,7 @@ module cbm_timing_lock
     end
   end
 
-  // lock thresholds of the channel, read a stage ahead of use
+  // lock thresholds of the channel, the lower one under carrier lock, read a stage ahead of use
   index_t s16_index;
 
   assign s16_index = index_t'(s16_header_i.channel);
@@ -67,7 +68,9 @@ module cbm_timing_lock
       s18_cfg_q <= '0;
     end else begin
       s17_cfg_q <= '{
-          lock_on: cfg_i[s16_index].sym_lock_on,
+          lock_on: car_lock_i[s16_index]
+              ? cfg_i[s16_index].sym_lock_on - (cfg_i[s16_index].sym_lock_on >> 2)
+              : cfg_i[s16_index].sym_lock_on,
           lock_off: cfg_i[s16_index].sym_lock_off
       };
       s18_cfg_q <= s17_cfg_q;

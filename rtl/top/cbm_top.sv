@@ -165,14 +165,17 @@ module cbm_top
   symbol_token_t symbol_token;
   logic [NumChannels-1:0] lock_loss;
 
+  logic [NumChannels-1:0] car_lock;
+
   cbm_timing #(
       .NumChannels(NumChannels)
   ) u_timing (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_n),
-      .cfg_i   (chan_cfg),
-      .mf_i    (filtered_token),
-      .interp_o(interp_token)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .cfg_i     (chan_cfg),
+      .mf_i      (filtered_token),
+      .car_lock_i(car_lock),
+      .interp_o  (interp_token)
   );
 
   cbm_carrier #(
@@ -184,7 +187,8 @@ module cbm_top
       .interp_i   (interp_token),
       .symbol_o   (symbol_token),
       .corr_o     (carrier_corr),
-      .lock_loss_o(lock_loss)
+      .lock_loss_o(lock_loss),
+      .car_lock_o (car_lock)
   );
 
   // frame sync and time of arrival
