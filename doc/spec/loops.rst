@@ -41,6 +41,11 @@ Ports
      - ``mf_token_t``
      - matched-filter output
    * - ``cbm_timing``
+     - ``car_lock_i``
+     - in
+     - logic [NumChannels-1:0]
+     - carrier lock flags, from ``car_lock_o``
+   * - ``cbm_timing``
      - ``interp_o``
      - out
      - ``interp_token_t``
@@ -65,6 +70,11 @@ Ports
      - out
      - logic [NumChannels-1:0]
      - one-cycle lock-loss pulse per channel
+   * - ``cbm_carrier``
+     - ``car_lock_o``
+     - out
+     - logic [NumChannels-1:0]
+     - carrier lock flag per channel
 
 The ``chan_cfg_t`` fields used are ``enable`` and ``interval``, ``tr_kp``, ``tr_ki``,
 ``sym_lock_on`` and ``sym_lock_off`` by timing recovery, and ``cr_kp``, ``cr_ki``,
@@ -238,7 +248,7 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
    e     = norm(g)
    boost = sym_lock ? 0 : 1
    integ = clamp(integ + gain(e, tr_ki, 4 * boost), -2^28, 2^28)
-   corr  = clamp(gain(e, tr_kp, 2 * boost) + integ, -2^40, 2^40 - 1)
+   corr  = clamp(gain(e, tr_kp, 3 * boost) + integ, -2^40, 2^40 - 1)
 
 The real parts of the detector's products are formed a cycle ahead of the imaginary parts
 on the same multipliers. The error and the eye metric share one reciprocal multiplier,
@@ -247,8 +257,11 @@ ahead. The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are
 of 2^-40 sample, so a normalized error of 1.0 with mantissa m and shift s moves the step
 by m * 2^(s-28) samples. The integrator carries only the symbol-rate offset, so it is
 held to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock``
-is clear the proportional shift is raised by 2 and the integral shift by 4, to speed
-acquisition and to leave the Gardner detector's unstable point quickly.
+is clear the proportional shift is raised by 3 and the integral shift by 4, to speed
+acquisition and to leave the Gardner detector's unstable point quickly. A channel whose
+timing lies near that point at onset otherwise stays there for hundreds of symbols at
+6 dB. With a raise of 2, channel 0 of ``rx_acq_1m25`` stayed within 0.08 symbol of it
+from onset to symbol 450 and took symbol lock at symbol 932.
 
 A ``corr`` computed at the on-time strobe of data token n is used for the first time by
 the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
@@ -267,9 +280,12 @@ ready on-time strobe with Re(y(k-1) conj(y(k))) < 0 (a transition), with Re(y^2)
    v  = floor((Re(y(k-1)^2) + Re(y(k)^2)) / 2) - Re(y(m)^2)
    Lf = Lf + norm(v) - floor(Lf / 64)
    level = floor(Lf / 64)
-   lock on when level > sym_lock_on, lock off when level < sym_lock_off
+   on    = car_lock ? sym_lock_on - floor(sym_lock_on / 4) : sym_lock_on
+   lock on when level > on, lock off when level < sym_lock_off
 
-The lock flag changes only at such a strobe. With correct timing and carrier phase the mid
+``car_lock`` is the channel's carrier lock flag at the strobe (``car_lock_i``), which
+holds the carrier updates of the earlier on-time strobes. The lock flag changes only at
+such a strobe. With correct timing and carrier phase the mid
 point of a transition is near zero and the level approaches the normalized symbol power
 times cos(2 phi), with phi the residual carrier phase. A half-symbol error makes it
 negative, and a carrier that is not yet locked averages it towards zero, so symbol lock
@@ -280,6 +296,11 @@ noise spectrum. The magnitudes |y|^2 have no such symmetry, because after the ma
 filter the mid point is correlated with its neighbours, and on a transition of the noise
 it is small. Their level averaged +0.40 on noise alone, so a threshold of 0.5 was crossed
 on noise within a few epochs.
+
+The threshold is lowered by a quarter once carrier lock is set. At 1.25 MBd and 6 dB the
+locked level is only 0.50 to 0.58, because the 33-tap filter leaves 0.10 to 0.12 of each
+neighbouring symbol in the on-time point, which a transition subtracts. A threshold of 0.5
+was then crossed as the noise allowed, up to 330 symbols after the timing had settled.
 
 Carrier recovery
 ^^^^^^^^^^^^^^^^
@@ -376,7 +397,10 @@ matched-filter noise at roll-offs of 0.25 and 0.35 the 64-transition average has
 standard deviation of 0.075 and 0.079, so 0.5 lies 6.7 and 6.3 standard deviations above
 the mean, and a Gaussian approximation gives 1.2e-11 and 1.4e-10 per decision. The
 exceedances that the run can count, up to 5.4 standard deviations, are at most 3.8 times
-the Gaussian figure, which leaves a margin of seven at the threshold.
+the Gaussian figure, which leaves a margin of seven at the threshold. The lower threshold
+of 0.375 applies only while carrier lock is set, which noise alone sets with a probability
+of 1.1e-12 per strobe and clears again once the carrier level falls below 0.25, so it adds
+far less than 1e-9 per decision.
 
 ``make loops-lock-noise`` runs both averages on noise alone with the specification's
 normalization (2,000 channels of 20,000 symbols at each roll-off), prints the measured
@@ -508,7 +532,7 @@ The interval is the half-symbol period in bin samples, (20.8333 MHz / symbol rat
 as unsigned Q4.20. The gains were tuned with the loop testbench at an Es/N0 of 6 dB.
 They set a carrier loop noise bandwidth near 0.04 of the symbol rate (0.02 at 5 MBd,
 where the loop delay is longest in symbols) and a timing loop near 0.003 in tracking and
-four times that while acquiring.
+about eight times that while acquiring.
 
 .. list-table::
    :header-rows: 1
@@ -600,116 +624,115 @@ integrator. Each run checks, per channel:
      - Decision errors in the first 250 symbols after lock (of 1750)
      - Result
    * - ``loops_acq_0``
-     - 545
+     - 593
      - 7.72
-     - 0.0347
-     - 161
-     - 0.18
-     - 8
+     - 0.0318
+     - 108
+     - 0.09
+     - 7
      - pass
    * - ``loops_acq_1``
-     - 501
+     - 341
      - 7.95
      - 0.0302
      - 34
      - -0.06
-     - 6
+     - 4
      - pass
    * - ``loops_acq_2``
-     - 402
+     - 280
      - 8.25
-     - 0.0268
+     - 0.0269
      - 84
-     - 0.61
-     - 6
+     - 0.54
+     - 4
      - pass
    * - ``loops_acq_3``
-     - 496
+     - 341
      - 6.94
      - 0.0231
      - 63
-     - 0.06
-     - 8
+     - 0.03
+     - 6
      - pass
    * - ``loops_acq_4``
-     - 411
+     - 445
      - 7.16
-     - 0.0393
-     - 49
-     - -0.43
+     - 0.0333
+     - 40
+     - -0.47
      - 8
      - pass
    * - ``loops_acq_5``
-     - 518
-     - 6.93
-     - 0.0368
-     - 95
-     - 0.40
-     - 10
+     - 343
+     - 6.94
+     - 0.0263
+     - 89
+     - 0.39
+     - 7
      - pass
    * - ``loops_acq_6``
-     - 490
+     - 353
      - 8.06
-     - 0.0224
+     - 0.0241
      - 42
-     - 0.41
-     - 6
+     - 0.35
+     - 10
      - pass
    * - ``loops_acq_7``
-     - 440
+     - 493
      - 7.72
-     - 0.0336
-     - 26
-     - -0.31
-     - 9
+     - 0.0309
+     - 28
+     - -0.28
+     - 8
      - pass
    * - ``loops_acq_level_low``
-     - 433
+     - 299
      - 7.84
      - 0.0291
      - 47
-     - 0.57
-     - 10
+     - 0.62
+     - 8
      - pass
    * - ``loops_acq_level_high``
-     - 462
+     - 336
      - 7.44
-     - 0.0343
-     - 40
-     - 0.30
-     - 10
+     - 0.0326
+     - 37
+     - 0.29
+     - 12
      - pass
    * - ``loops_acq_level_m30``
-     - 513
+     - 424
      - 7.18
-     - 0.0299
-     - 34
-     - -0.04
-     - 4
+     - 0.0336
+     - 71
+     - -0.12
+     - 9
      - pass
    * - ``loops_acq_random_timing``
-     - 477
+     - 334
      - 7.68
-     - 0.0227
+     - 0.0228
      - 74
-     - 0.19
-     - 5
+     - 0.18
+     - 4
      - pass
    * - ``loops_acq_random_carrier``
-     - 481
+     - 441
      - 7.82
-     - 0.0208
-     - 25
-     - 0.20
-     - 7
+     - 0.0215
+     - 29
+     - 0.25
+     - 8
      - pass
 
 The testbench also counts decision errors on the interpolant's real part against the sent
 symbols, taking the smaller of the two counts because the carrier phase is ambiguous by
-half a cycle. Over the seven channels of each run these were 0.26% to 0.43% from symbol
+half a cycle. Over the seven channels of each run these were 0.26% to 0.42% from symbol
 700 on, against 0.23% for ideal BPSK at 6 dB. In the first 250 symbols after lock they
-were 0.23% to 0.57%, so the loops leave the first frames after lock with few more errors
-than later ones.
+were 0.23% to 0.69%.
 
 ``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the
 three level runs, and gives the mean and latest lock per rate over 62 channels at 1.25
@@ -740,11 +763,16 @@ average and an eye of the magnitudes over 32 transitions, which set symbol lock 
      - 182, 354
      - 213, 422
      - 1
-   * - twice ``cr_kf`` far from lock, half near it
+   * - twice ``cr_kf`` far from lock, half near it, symbol threshold 0.5 and timing raise 2
      - 420, 598
      - 293, 412
      - 356, 908
      - 4
+   * - twice ``cr_kf`` far from lock, half near it
+     - 316, 424
+     - 246, 396
+     - 308, 601
+     - 2
 
 With ``cr_kf`` until lock, seeds 4 and 32 lost carrier lock on a 5 MBd channel after it
 was declared within a swing of the aid, and seed 11 locked a 1.25 MBd channel at symbol
@@ -753,10 +781,12 @@ drifting channel.
 
 The lock detectors that stay clear on noise take 70 to 130 transitions and about 130
 strobes to pass their thresholds at 6 dB, and symbol lock follows carrier lock, so the
-mean lock of the present design is 110 to 180 symbols later than with the earlier
-detectors. Seeds 27, 35 and 38, and seed 25
-besides its phase error, lock a 5 MBd channel at 908, 655, 698, 653 and 662 symbols. In
-these runs the carrier lock level stays near -0.4 for several hundred symbols while the
+mean lock is 60 to 100 symbols later than with the earlier detectors. With a symbol
+threshold of 0.5 in every state and a timing raise of 2, seeds 27, 35 and 38, and seed 25
+besides its phase error, locked a 5 MBd channel at 908, 655, 698, 653 and 662 symbols. The
+lower threshold under carrier lock and the timing raise of 3 bring the mean lock 50 to 100
+symbols earlier, and seed 35 now locks a 5 MBd channel at 601 symbols. In these runs the
+carrier lock level stays near -0.4 for several hundred symbols while the
 frequency is within 20 kHz, because the Costas loop holds the signal off the real axis
 against the bias of the doubled aid. Halving the aid at a level below minus half of
 ``car_lock_off`` as well brought the latest 5 MBd lock to 717 symbols but moved two 1.25
