@@ -481,14 +481,16 @@ package cbm_refmodel_pkg;
       boost = sym_lock ? 0 : 1;
       timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 4 * boost) / TimingUnit,
                            -IntegLimit, IntegLimit);
-      timing_corr = gain(error, cfg.tr_kp, 2 * boost) / TimingUnit + timing_integ;
+      timing_corr = gain(error, cfg.tr_kp, 3 * boost) / TimingUnit + timing_integ;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(
             (real_square(last_on) + real_square(y)) / 2.0 - real_square(last_mid), scale
         ) - sym_level / 64.0;
         level = sym_level / 64.0;
-        if (!sym_lock && level > real'(cfg.sym_lock_on) / 4096.0) sym_lock = 1;
+        // the on threshold drops by a quarter while the carrier is locked
+        if (!sym_lock && level > real'(car_lock ? cfg.sym_lock_on - (cfg.sym_lock_on >> 2)
+                                                : cfg.sym_lock_on) / 4096.0) sym_lock = 1;
         else if (sym_lock && level < real'(cfg.sym_lock_off) / 4096.0) sym_lock = 0;
       end
     endfunction
