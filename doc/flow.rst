@@ -789,8 +789,8 @@ on the netlist. ``make gate-reset`` runs ``flow/gate/tb_gate_reset.sv``, which s
 netlist with every register unknown and first checks that some control output is unknown
 before reset. It then holds ``rst_ni`` low for 16 cycles and checks in each of the 2,000
 cycles after the synchronized release that every control output (``pready_o``,
-``pslverr_o``, ``rec_tvalid_o``, ``rec_tlast_o``, the three strobes, ``time_valid_o`` and
-``irq_o``) is known. The data outputs are counted but not checked, because registers
+``pslverr_o``, ``rec_tvalid_o``, ``rec_tlast_o``, the three strobes, ``tx_on_o``,
+``time_valid_o`` and ``irq_o``) is known. The data outputs are counted but not checked, because registers
 without reset may hold unknown data until they are first written.
 
 Results of ``make gate`` on the netlist of ``make synth-small`` from the release RTL:
