@@ -3,9 +3,9 @@ module cbm_seq
 #(
     parameter int unsigned NumInputs   = 2,
     parameter int unsigned NumChannels = 8,
-    // cycles from a step of the shared frame counter to the pair it names at bins_i, set
-    // from the channelizer's package by every instance
-    parameter int unsigned BinsDelay
+    // cycles from a step of the shared frame counter to the pair it names at bins_i, which
+    // is the channelizer's pipeline delay, so that a unit synthesized alone gets it too
+    parameter int unsigned BinsDelay   = cbm_chz_pkg::ChzOffsetCycles
 ) (
     input logic clk_i,
     input logic rst_ni,
