@@ -185,7 +185,7 @@ and frame f:
 
 .. code-block:: text
 
-   W = clamp(interval + floor((corr + 2^19) / 2^20), 2^20, 17 * 2^20)   Q5.20 samples
+   W = clamp(interval + floor(corr / 2^20), 2^20, 17 * 2^20)        Q5.20 samples
    if cnt == 0:
      strobe; the interpolant lies at frame f - 2 with fraction mu
      cnt = floor((mu + W) / 2^20) - 1

@@ -60,7 +60,7 @@ module tb_timing_kill
 
   function automatic longint step_of(int c, longint corr);
     longint step;
-    step = intervals[c] + ((corr + (longint'(1) <<< 19)) >>> 20);
+    step = intervals[c] + (corr >>> 20);
     if (step < (longint'(1) << 20)) step = longint'(1) << 20;
     if (step > 17 * (longint'(1) << 20)) step = 17 * (longint'(1) << 20);
     return step;

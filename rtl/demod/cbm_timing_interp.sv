@@ -146,11 +146,9 @@ module cbm_timing_interp
   assign s1_reset = s1_active && header_q[1].channel_reset;
   assign s1_index = index_t'(header_q[1].channel);
   assign s1_corr = s1_reset ? '0 : corr_i[s1_index];
-  // the correction is rounded to the step's grid, because a floor here biases the schedule
   assign s1_step_raw = (StepW + 2)'($signed(
       {1'b0, cfg_i[s1_index].interval}
-  )) + (StepW + 2)'(s1_corr >>> (CorrFracW - MuW))
-      + (StepW + 2)'($signed({1'b0, s1_corr[CorrFracW-MuW-1]}));
+  )) + (StepW + 2)'(s1_corr >>> (CorrFracW - MuW));
 
   always_comb begin
     if (s1_step_raw < $signed({2'b0, StepMin})) s1_step = StepMin;
