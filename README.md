@@ -75,22 +75,23 @@ in `sw/cbm_regs.h`. `rtl/cbm_small.f` and `rtl/cbm_large.f` list the sources of 
 build. The RAM wrapper maps arrays above 4,096 bits to the ASAP7 fakeram macros, and
 `rtl/cbm_models.f` holds behavioral models of those macros for simulation and lint.
 
-## Release 1.0
+## State
 
-This is release 1.0 of the block. It holds both builds of the RTL with every feature
-above, the specification with its register map and C header, and the checks and flows
-below. Every figure in the table was measured on the release RTL by the make target that
-it names. Every multiplier is exact or sized by a word-length sweep (`doc/sizing.rst`).
+Release 1.0 of the receiver and discipline subsystem is extended by the transmit path and
+by the work on acquisition that followed the release. Both builds hold every feature above,
+with the specification, register map and C header, and the checks and flows below. Every
+multiplier is exact or sized by a word-length sweep (`doc/sizing.rst`, with the transmitter
+in `doc/sizing/transmit.rst`). Each figure in the table names the make target that measured
+it, on the current RTL unless the row says otherwise.
 
-The release misses two of the customer's figures in some tests, and both are listed with
-their causes in `doc/known_issues.rst`. Acquisition within four epochs at 6 dB fails on one
-channel in 13 receive runs, mostly because the frames decoded after lock fail their CRC,
-in the block and the reference model alike in all but one run. On the large build the
-block's change of the mean ToA error from 10 to 20 dB differs from the model's by up to
-0.033 ns, beyond three standard errors on channels 0, 4 and 6, while the ToA ratio passes.
-Timed with an ideal clock, unbuffered wires and the sign-off clock uncertainty, 49
-endpoints of the small build and 2 of the large one fail, although every unit meets timing
-after layout. The block is laid out unit by unit and never assembled.
+The two-way exchange between two blocks meets its RMS target but not its mean target: the
+cable delay comes out 0.7 to 0.9 ns long in the block and the double-precision models alike,
+because the receiver's timing loop settles off the ideal sampling point on the repeated
+frame, and on the 500 ns cable the echo biases both stamps by a few nanoseconds. Timed with
+an ideal clock and the sign-off uncertainty, 32 endpoints of the small build and 17 of the
+large one fail, although every unit meets timing after layout. The block is laid out unit by
+unit and never assembled. These and the other open items are listed with their causes in
+`doc/known_issues.rst`.
 
 ## Checks
 
