@@ -619,6 +619,137 @@ The units were laid out one by one with ``make pnr-<build>-<unit>``, from the re
 Each run took the unit's RTL from the commit at its start (the RTL column), and the
 ``rtl/`` tree is the same in every one of those commits.
 
+Units laid out again after the transmit path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The transmitter (``tx``, the same in both builds) is a new unit, and the register block,
+the record stream, the time NCO, the selector, the sequencer and the frame sync changed with
+the transmit path and with frame lock by confirmation. These units were laid out again with
+``make pnr-<build>-<unit>`` and proved with ``make equivalence-<build>-<unit>`` from the
+commits in the RTL column, whose RTL of each unit is that of the current tree. The timing
+and carrier units were split into modules and their lock detectors changed after the runs
+above, and they were not laid out again, so their figures above are those of the release
+RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Cells
+     - Hold buffers
+     - Area (um²)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Equivalence
+     - RTL
+   * - small
+     - tx
+     - 33,053
+     - 4,543
+     - 8,014
+     - +362.6
+     - +7.0
+     - equivalent
+     - 005eebf
+   * - small
+     - regs
+     - 22,637
+     - 1,851
+     - 3,098
+     - +1263.1
+     - +18.9
+     - equivalent
+     - 2ead2fa
+   * - small
+     - refsel
+     - 13,841
+     - 1,244
+     - 1,950
+     - +288.3
+     - +10.5
+     - equivalent
+     - 2ead2fa
+   * - small
+     - record
+     - 11,918
+     - 1,724
+     - 1,528
+     - +1668.6
+     - +15.5
+     - undecided (exit 2)
+     - fb19e3f
+   * - small
+     - nco
+     - 21,544
+     - 3,393
+     - 3,089
+     - +339.8
+     - +8.7
+     - equivalent
+     - ac41bfd
+   * - small
+     - framesync
+     - 18,309
+     - 752
+     - 2,713
+     - +361.1
+     - +7.7
+     - equivalent
+     - ac41bfd
+   * - small
+     - seq
+     - 2,448
+     - 468
+     - 357
+     - +1673.8
+     - +11.5
+     - equivalent
+     - 8f9d1b0
+   * - large
+     - regs
+     - 49,635
+     - 4,215
+     - 6,854
+     - +1117.4
+     - +18.8
+     - equivalent
+     - fb19e3f
+   * - large
+     - refsel
+     - 28,423
+     - 2,182
+     - 4,128
+     - +303.4
+     - +14.3
+     - equivalent
+     - fb19e3f
+   * - large
+     - framesync
+     - 45,204
+     - 1,066
+     - 6,704
+     - +365.8
+     - +9.2
+     - equivalent
+     - fb19e3f
+   * - large
+     - seq
+     - 7,013
+     - 1,204
+     - 1,037
+     - +1941.8
+     - +12.1
+     - equivalent
+     - 8f9d1b0
+
+Every one of these units has all nets routed and no DRC error. The record unit's proof ends
+undecided: its FIFO now holds three-beat records with many bits that are always written as
+zero and have no reset, synthesis removed those registers as constants, and from power-up
+the proof finds no partner for them, although ``tdata_o`` is read only while
+``tvalid_o`` is high. An undecided proof is a failed check, and it is listed in the known
+issues.
+
 Equivalence
 -----------
 
