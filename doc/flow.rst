@@ -744,11 +744,11 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - 8f9d1b0
 
 Every one of these units has all nets routed and no DRC error. The record unit's proof ends
-undecided: its FIFO now holds three-beat records with many bits that are always written as
-zero and have no reset, synthesis removed those registers as constants, and from power-up
-the proof finds no partner for them, although ``tdata_o`` is read only while
-``tvalid_o`` is high. An undecided proof is a failed check, and it is listed in the known
-issues.
+undecided. Its diagnosis finds 1,106 registers without a partner, among them RTL registers
+that it takes to be constant, and it differs on ``tdata_o`` from power-up. The FIFO now
+holds three-beat records in which many bits are always written as zero and have no reset,
+which is the likely cause, but this was not traced further. An undecided proof is a failed
+check, and it is listed in the known issues.
 
 Equivalence
 -----------
