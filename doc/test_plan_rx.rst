@@ -680,11 +680,9 @@ over the runs.
 Open results
 ^^^^^^^^^^^^
 
-Three receive tests fail in ``make test``, and each is listed as a known issue:
-``rx_acq_1m25``, ``rx_large_acq_5m`` and ``rx_toa_target`` (see ToA results). In each
-acquisition run one channel has its first record with all three locks after the four-epoch
-limit, and every other check of the run passes. The lock times are those of ``make
-rx-acq-study``, in symbols after onset.
+With the lock detectors that stay clear on noise alone, two acquisition runs first missed
+the four-epoch limit on one channel, while the model locked those channels in time. The
+lock times are those of ``make rx-acq-study``, in symbols after onset.
 
 .. list-table::
    :header-rows: 1
@@ -711,21 +709,22 @@ rx-acq-study``, in symbols after onset.
      - 546, 704
      - 391, 468
 
-The two late channels share no pattern with the others: in ``rx_acq_1m25`` channel 1 the
-block's symbol lock comes 125 symbols before the model's, and in ``rx_large_acq_5m`` channel
-7 the block's carrier lock comes at 323 symbols and the model's at 657, so that the model's
-first locked record (epoch 3) misses the limit there while the block's (epoch 1) meets it.
-The test judges the block only. With the lock detectors that stay clear on noise (a
-128-strobe carrier average and a 64-transition symbol average on the real part) acquisition
-at 6 dB takes 221 to 932 symbols in these runs. The last record allowed needs both locks
-from the end of its sync word, 712 and 644 symbols after onset in the two late runs, so the
-limit is met with little margin.
+At 1.25 MBd and 6 dB the locked symbol level lies only 0.50 to 0.58 against the 0.5
+threshold, because the 33-tap matched filter leaves part of each neighbouring symbol in the
+on-time point, and the block's timing stayed near the Gardner detector's unstable point for
+about 450 symbols after a power-step clear two symbols earlier than the model's. The symbol
+lock threshold is now lowered by a quarter while carrier lock is set, and the timing loop's
+proportional gain is raised by three shifts instead of two while symbol lock is clear, in
+the block and the model alike. Both runs then lock in time on every channel, the slowest
+symbol lock over the 30 channels of the six acquisition runs coming 469 symbols after onset
+(932 before). Channels 4 and 6 of ``rx_large_acq_5m`` lock at their last allowed epoch, so
+that run has no margin. ``rx_toa_target`` remains a known issue (see ToA results and the
+known issues).
 
 Under frame lock by confirmation the thirteen acquisition runs that were late when frame
 lock waited for a frame with a passing CRC (``rx_level_m4`` to ``rx_level_p4``,
 ``rx_sync_0db_inv`` and ``rx_large_acq_1m25``, ``_2m5`` and ``_5m`` on channel 4) reach
-all three locks in time, except channel 4 of ``rx_large_acq_5m`` above. ``rx_false_hit``
-still passes.
+all three locks in time. ``rx_false_hit`` still passes.
 
 The sync cases detect both signs of the correlation: polarity 1 on channel 1 of
 ``rx_sync_m20db`` and channel 0 of ``rx_sync_0db``, polarity 0 on the other channels of the

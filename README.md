@@ -116,28 +116,36 @@ Each figure names the make target that measured it.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise) | at least 12 dB | `make chz-report` |
+| Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise), on the release 1.0 channelizer, which has not changed since | at least 12 dB | `make chz-report` |
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
-| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.001 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's | at most 1.25 | `make test-rx_toa_target` |
-| The same, large build, eight channels | 1.000 at 10 dB, 1.002 at 20 dB; change of mean beyond three standard errors on channels 0, 4 and 6 (known issue) | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
-| Carrier, symbol and frame lock at 6 dB Es/N0 | within four epochs at 1.25, 2.5 and 5 MBd on the small build; missed by one or two epochs on one channel in 13 runs, in the block and, in all but the inverted sync case, the model alike: the nine level runs (one acquisition), the inverted sync case and the three large-build runs (known issue) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_level_*`, `test-rx_sync_0db_inv`, `test-rx_large_acq_*` |
-| Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz | within 5% | `make dpll-report` |
-| Local time step at a reference switch | 0.030 ns between the four epochs before the loss and the four after the switch, and 0.004 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
-| Line and branch coverage, worst RTL file | 99.5% and 97.1% over the block, at least 96.7% of lines and 92.9% of branches in every file; 40 of 41 cover points hit, the other excluded as unreachable with its reason | 90% per file | `make coverage` |
-| Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all proved, unbounded | | `make formal` |
-| Deliberate one-line faults killed or proved equivalent | 59 of 61 (53 killed by a test, 4 proved equivalent by eqy, 2 by sequential proofs); 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +185.7 ps and +6.6 ps, all nets routed, no DRC error | no negative slack | `make pnr` |
-| Layout area summed over units, and utilization | small 60,002 um2, large 117,177 um2; 54.7% to 72.5% per unit | | `make pnr` |
-| Routed units equal to their RTL | 25 of 25 | all | `make equivalence` |
-| Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
+| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | @TOA_SMALL@ | at most 1.25 | `make test-rx_toa_target` |
+| The same, large build, eight channels | @TOA_LARGE@ | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
+| Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, and after 20 epochs of noise with onset at +200 and -200 kHz at two input levels | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db` |
+| Lock detectors on noise alone, false-assert probability per decision | carrier lock 1.1e-12, symbol lock 1.4e-10 or less | at most 1e-9 | `make loops-lock-noise` |
+| Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz, on the release 1.0 loop, which has not changed since | within 5% | `make dpll-report` |
+| Local time step at a reference switch | @SWITCH@ | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
+| Transmitter's added RMS error in the occupied band, below a 14-bit DAC's quantization noise | 20.0 to 22.9 dB over both roll-offs at 1.25, 2.5 and 5 MBd | at least 12 dB | `make test-tx_unit_wave_1m25_a25` and the five other `tx_unit_wave_*` |
+| Transmitter's images and spurs, worst channelizer bin other than the carrier's | -78.5 dB below the carrier's bin | at least 60 dB below | the same targets |
+| Two-way exchange, RMS error of the clock offset and the cable delay over the double-precision models' | 0.92 to 1.04 at 5 ns and 500 ns, 10 and 20 dB | at most 1.25 | `make test-twoway_5ns_10db_ratio` and the three other `twoway_*_ratio` |
+| Two-way exchange, means against the truth | cable delay 0.7 to 0.9 ns long (5 ns cable), offset about -3 ns and delay about +4 ns (500 ns cable with its echo), in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db` and the three other points |
+| Discipline loop's frequency word steered in the two-way exchange | integrator at -3.88 ppm against -4.00 ppm of offset | at a steered value | `make test-twoway_steer` |
+| Loopback, ToA less scheduled on-time point | 0.84 ns above the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
+| Line and branch coverage, worst RTL file | @COVERAGE@ | 90% per file | `make coverage` |
+| Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | @FORMAL@ | | `make formal` |
+| Deliberate one-line faults killed or proved equivalent | @MUTANTS@ | all, at most two waived | `make mutants` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +224.5 ps and +7.7 ps over the units laid out from the release RTL, +288.3 ps and +7.0 ps over the transmitter and the units laid out again after it; all nets routed, no DRC error | no negative slack | `make pnr` |
+| Routed units equal to their RTL | 25 of 25 from the release RTL; 10 of the 11 laid out again, the record unit undecided (known issue) | all | `make equivalence` |
+| Synthesized small build in the simulator, release RTL | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds (small 235,468 cells and 45,848 um2, large 442,674 cells and 90,183 um2).
-`make pnr` takes both builds unit by unit, because each is far past 40,000 cells, from one
-`flow/config.mk` and one `flow/unit.sdc`. Every unit was laid out from the release RTL in
-one run. The assembled block has not been laid out. `doc/flow.rst`
-gives the figures per unit and the paths that still fail when timed with an ideal clock.
-The misses and open items are listed in `doc/known_issues.rst`.
+both builds of the release RTL (small 234,737 cells and 45,766 um2, large 440,714 cells and
+90,088 um2). `make pnr` takes both builds unit by unit, because each is far past 40,000
+cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
+own clock uncertainty. The units whose RTL is unchanged since the release were laid out
+from it, and the transmitter and the units that changed with it were laid out again from
+the current RTL, except the timing and carrier units. The assembled block has not been laid
+out. `doc/flow.rst` gives the figures per unit and the paths that still fail when timed
+with an ideal clock.
 
 Python checks use NumPy and SciPy from PyPI. Every other tool is preinstalled on the build
 machine, as `tools/README.rst` describes.
