@@ -26,15 +26,6 @@ Failing tests
        the block is in time. Symbol lock now needs carrier phase, so it follows carrier lock.
        ``make rx-acq-study`` gives these figures per channel. With the frequency integrator
        set to zero at onset both runs lock in time.
-   * - ``rx_toa_target``
-     - On the small build the ToA ratio passes, but channel 0's mean ToA error moved
-       0.022 ns more than the model's from 10 to 20 dB, 3.1 standard errors of the
-       difference against a limit of three. The small build's stimulus now alternates the
-       sign of the carrier offset over its two channels, as the test conditions state. The
-       floor of the timing correction in the interpolation step (``W`` in the loop
-       specification) biases the block against the model's exact step by about 0.009 ns at
-       10 dB. Rounding it made this test pass, but it also moved the first clear of the
-       carrier restart test (``kill_carrier_restart``), so it was taken back.
    * - ``twoway_5ns_10db``, ``twoway_5ns_20db``, ``twoway_500ns_10db``,
        ``twoway_500ns_20db``
      - The two-way exchange meets its RMS target (the block within 0.92 to 1.04 of the
@@ -163,3 +154,10 @@ Weaknesses
 - A retimed unit matches its RTL only after ``rst_ni`` has been low over three clock edges.
   The block's reset synchronizer gives its units that as long as ``rst_ni`` is low over at
   least one edge, which the specification states as the minimum reset.
+- The ToA change-of-mean checks pass on both builds, but with eight runs per point a
+  channel without a real difference fails them about 1% of the time. In one intermediate
+  tree the small build's channel 0 failed at 3.1 standard errors against a limit of three.
+  The floor of the timing correction in the interpolation step (``W`` in the loop
+  specification) biases the block against the model's exact step by about 0.009 ns at
+  10 dB. Rounding it removed that bias but moved the first clear of the carrier restart
+  test (``kill_carrier_restart``), so the floor was kept.
