@@ -718,8 +718,9 @@ proportional gain is raised by three shifts instead of two while symbol lock is 
 the block and the model alike. Both runs then lock in time on every channel, the slowest
 symbol lock over the 30 channels of the six acquisition runs coming 469 symbols after onset
 (932 before). Channels 4 and 6 of ``rx_large_acq_5m`` lock at their last allowed epoch, so
-that run has no margin. ``rx_toa_target`` remains a known issue (see ToA results and the
-known issues).
+that run has no margin. With these changes ``rx_toa_target`` passes again (ratios 1.001
+and 1.000, changes of mean 0.015 and 0.011 ns against limits of 0.027 and 0.028 ns), and
+``rx_toa_large_target`` passes on all eight channels.
 
 Under frame lock by confirmation the thirteen acquisition runs that were late when frame
 lock waited for a frame with a passing CRC (``rx_level_m4`` to ``rx_level_p4``,
