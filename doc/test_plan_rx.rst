@@ -258,9 +258,11 @@ Over both channels the ratio is 1.000 at 10 dB and 1.000 at 20 dB, within the ta
 1.25. The block's error is 1.72 times the bound over the timing loop's 200 symbols at 10 dB
 and 2.09 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.906 and 0.585 ns
 and the model's by -0.928 and 0.570 ns. On channel 1 the difference of 0.015 ns lies within
-three standard errors (0.020 ns), but on channel 0 the difference of 0.022 ns exceeds them
-(0.020 ns, 3.1 standard errors), so the target fails and is listed as a known issue. The
-block's mean lies 0.00 to 0.03 ns below the model's at every point.
+three standard errors (0.020 ns), but on channel 0 the difference of 0.022 ns exceeded them
+(0.020 ns, 3.1 standard errors) in this run. The block's mean lies 0.00 to 0.03 ns below the
+model's at every point. The figures of this section were measured before the symbol lock
+threshold under carrier lock was added. On the current tree both ToA targets pass, with the
+figures given under Open results.
 
 On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
 block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.001) and 2.31 ns against
