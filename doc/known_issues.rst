@@ -75,6 +75,12 @@ Targets and checks not met
        carrier units were not laid out again after their split and lock detector changes,
        and ``make synth`` and ``make gate`` were not run again on the current RTL
        (``doc/flow.rst``).
+   * - Deliberate fault M66
+     - The fault that forces the carrier loop's miss count to all ones on a reset token
+       (``cbm_carrier_lock.sv``) survives ``kill_carrier_restart``, ``loops_acq_0`` and
+       ``loops_acq_3`` since the loop is also cleared at a power step. It is listed as a
+       known survivor of ``make mutants`` until a test kills it or a proof shows it
+       equivalent.
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's offset on the repeated frame, which depends
        on the symbol rate and the pulse (about +0.8 ns at 2.5 MBd, -2.4 ns at 1.25 MBd and
