@@ -132,7 +132,7 @@ Each figure names the make target that measured it.
 | Loopback, ToA less scheduled on-time point | 0.84 ns above the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
 | Line and branch coverage, worst RTL file | not measured on the current tree before landing; the CI run of `make coverage` measures it. On release 1.0 it was 99.5% and 97.1% over the block and at least 96.7% and 92.9% per file, and every transmitter file reaches at least 93.5% of lines and 90.5% of branches in the transmitter's own runs | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
-| Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five added. The 45 rows in files that changed were run on the current tree: 40 killed, 3 proved equivalent by eqy, 2 waived with reasons, and M66 survives (known issue). The rows in unchanged files were not rerun before landing | all, at most two waived | `make mutants` |
+| Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five added. The 45 rows in files that changed were run on the current tree: 39 killed, 3 proved equivalent by eqy, 2 waived with reasons, and M66 survives (known issue). The rows in unchanged files were not rerun before landing | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +224.5 ps and +7.7 ps over the units laid out from the release RTL, +288.3 ps and +7.0 ps over the transmitter and the units laid out again after it; all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | 25 of 25 from the release RTL; 10 of the 11 laid out again, the record unit undecided (known issue) | all | `make equivalence` |
 | Synthesized small build in the simulator, release RTL | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
