@@ -167,3 +167,6 @@ Weaknesses
   specification) biases the block against the model's exact step by about 0.009 ns at
   10 dB. Rounding it removed that bias but moved the first clear of the carrier restart
   test (``kill_carrier_restart``), so the floor was kept.
+- ``make coverage`` and the whole of ``make mutants`` were not run on the current tree before
+  it landed, and the coverage figures in the test plan are those of release 1.0. The mutant
+  rows in every changed file were run on it.
