@@ -198,14 +198,19 @@ def main():
         print("no mutant rows for the enabled units")
         return 1
 
+    def timed(row):
+        start = time.monotonic()
+        outcome = run_one(root, build, row)
+        return outcome + (time.monotonic() - start,)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(root, build, row), rows))
+        outcomes = list(pool.map(timed, rows))
 
     failed = 0
     known = 0
     killed = 0
     proved = 0
-    for (identifier, outcome, detail), row in zip(outcomes, rows):
+    for (identifier, outcome, detail, seconds), row in zip(outcomes, rows):
         note = ""
         if outcome == "survived" and identifier in waivers:
             note = f" waived: {waivers[identifier]}"
@@ -219,10 +224,10 @@ def main():
             killed += 1
         if outcome.startswith("proved"):
             proved += 1
-        print(f"{identifier} {row['unit']:12s} {row['file']}:{row['line']} {outcome}{note}")
+        print(f"{identifier} {row['unit']:12s} {row['file']}:{row['line']} {outcome}{note} ({seconds:.0f} s)")
         if detail:
             print("   " + detail.replace("\n", "\n   "))
-    unexpected = [row["id"] for (identifier, outcome, _), row in zip(outcomes, rows)
+    unexpected = [row["id"] for (identifier, outcome, _, _), row in zip(outcomes, rows)
                   if identifier in survivors and outcome.startswith("killed")]
     if unexpected:
         print("listed as known survivors but killed: " + " ".join(unexpected))
