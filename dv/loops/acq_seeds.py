@@ -20,7 +20,7 @@ def main(paths):
             missing.append(path)
             continue
         if result.group(2) != "0":
-            failed.append(path)
+            failed.append((path, re.findall(r"^ERROR: .*?: (.*)$", text, re.MULTILINE)))
         for channel, lock in re.findall(r"channel (\d) rate .*?lock at symbol (-?\d+)", text):
             locks[RATES[int(channel)]].append(int(lock))
         for errors, count, later, later_count in re.findall(
@@ -37,11 +37,13 @@ def main(paths):
     if first[1] and late[1]:
         print(f"decision errors: {first[0]} of {first[1]} in the first symbols after lock, "
               f"{late[0]} of {late[1]} later")
-    for path in failed:
+    for path, checks in failed:
         print(f"failed: {path}")
+        for check in checks:
+            print(f"   {check}")
     for path in missing:
         print(f"no result: {path}")
-    return 1 if missing else 0
+    return 1 if missing or failed else 0
 
 
 if __name__ == "__main__":
