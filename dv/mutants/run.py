@@ -2,8 +2,10 @@
 """Apply each drawn fault to a copy of the tree and run the test named for it."""
 import argparse
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -50,6 +52,8 @@ def builds(work, logs, test):
 
 
 PROOF_TIMEOUT = 600
+# a faulted test that hangs past this ends as a survivor, never as a kill
+TEST_TIMEOUT = 1800
 
 
 def sby_job(root, work, name, faulted):
@@ -159,12 +163,19 @@ def run_one(root, build, row):
             if proof.returncode == 0:
                 return row["id"], "proved equivalent by eqy", ""
             return row["id"], "survived", "equivalence not proved: " + proof.stdout.strip()[-300:]
-        result = subprocess.run(
+        process = subprocess.Popen(
             ["make", "--no-print-directory", "-C", str(work), f"BUILD={logs}", f"test-{test}"],
-            capture_output=True,
-            text=True,
+            stdout=subprocess.DEVNULL,
+            stderr=subprocess.DEVNULL,
+            start_new_session=True,
         )
-        if result.returncode != 0:
+        try:
+            returncode = process.wait(timeout=TEST_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row["id"], "survived", f"{test} timed out after {TEST_TIMEOUT} s"
+        if returncode != 0:
             if not builds(work, logs, test):
                 return row["id"], f"does not build for {test}", ""
             return row["id"], f"killed by {test}", ""
