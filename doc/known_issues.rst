@@ -14,18 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rx_acq_1m25``, ``rx_large_acq_5m``
-     - At 6 dB Es/N0 one channel's first record with carrier, symbol and frame lock comes one
-       epoch after the four-epoch limit. With the lock detectors that stay clear on noise
-       (a 128-strobe carrier average and a 64-transition symbol average on the real part of
-       the eye) the block's carrier and symbol lock come 221 and 932 symbols after onset on
-       channel 0 of ``rx_acq_1m25``, and 546 and 704 symbols on channel 4 of
-       ``rx_large_acq_5m``, while the last record allowed needs both locks 712 and 644
-       symbols after onset. The reference model locks these channels in time (437 and 468
-       symbols), and on channel 7 of ``rx_large_acq_5m`` it is the model that is late while
-       the block is in time. Symbol lock now needs carrier phase, so it follows carrier lock.
-       ``make rx-acq-study`` gives these figures per channel. With the frequency integrator
-       set to zero at onset both runs lock in time.
    * - ``twoway_5ns_10db``, ``twoway_5ns_20db``, ``twoway_500ns_10db``,
        ``twoway_500ns_20db``
      - The two-way exchange meets its RMS target (the block within 0.92 to 1.04 of the
@@ -50,12 +38,13 @@ Targets and checks not met
    * - Item
      - State
    * - Acquisition within four epochs at 6 dB
-     - Met by ``rx_acq_2m5``, ``rx_acq_5m``, ``rx_large_acq_1m25``, ``rx_large_acq_2m5``,
-       the nine level runs, the sync threshold runs and ``rx_noise_onset``, and missed on one
-       channel of ``rx_acq_1m25`` and ``rx_large_acq_5m`` (above). Frame lock by
-       confirmation removed the dependence on the frame error rate. The loop testbench's
-       seed sweep (``make loops-acq-seeds``, outside CI) misses its 600-symbol lock bound in
-       4 of 31 runs, all at 5 MBd, against 2 of 31 before the lock detectors changed.
+     - Met by every acquisition run of both builds in ``make test``. The loop testbench's
+       seed sweep (``make loops-acq-seeds``, outside CI) fails 2 of 31 runs. On seed 35 the
+       5 MBd channel at -200 kHz locks at symbol 601 against its 600-symbol bound, because
+       the carrier pull-in at 5 MBd is slow and widely spread (about 95 symbols standard
+       deviation against about 40 at the lower rates). On seed 25 the 2.5 MBd drift channel's
+       mean phase error is 1.22 degrees against its 1.0 degree limit, about two standard
+       deviations of that mean over 2,180 symbols.
    * - Two-way exchange, means against the truth
      - Missed at all four points (above), with the cause found.
    * - Timing with an ideal clock
