@@ -36,6 +36,9 @@ module tb_framesync
   bit reset_at[NumChannels][Symbols];
   real amplitude[NumChannels];
   real noise[NumChannels];
+  int sent_frames[NumChannels];
+  int lost_syncs[NumChannels];
+  int whole_syncs[NumChannels];
 
   task automatic put_bits(input int c, inout int n, input logic [127:0] bits, input int count);
     for (int k = count - 1; k >= 0 && n < Symbols; k--) sent_bit[c][n++] = bits[k];
@@ -50,6 +53,8 @@ module tb_framesync
   task automatic build_streams();
     for (int c = 0; c < NumChannels; c++) begin
       int n;
+      int starts[$];
+      int kinds[$];
       n = 0;
       amplitude[c] = 40.0 * (1 + c % 4) + real'(next_rand(rng) % 100);
       noise[c] = amplitude[c] * (0.15 + 0.05 * real'(c % 3));
@@ -70,6 +75,8 @@ module tb_framesync
         if (e % 32 == 30) kind = 0;
         if (e % 32 == 31) kind = 1;
         start = n;
+        starts.push_back(start);
+        kinds.push_back(kind);
         timecode = {next_rand(rng), next_rand(rng), next_rand(rng)};
         crc = crc16_bits(timecode);
         if (kind == 0 || kind == 6) crc = crc ^ 16'h0100;
@@ -111,6 +118,25 @@ module tb_framesync
         car_flag[c][k] = (next_rand(rng) % 700) != 0;
         sym_flag[c][k] = (next_rand(rng) % 900) != 0;
         reset_at[c][k] = (k == 5000 + 731 * c);
+      end
+
+      // frames sent whole, and among them the sync words sent whole and clear of a slip or
+      // of the channel reset
+      sent_frames[c] = 0;
+      lost_syncs[c] = 0;
+      whole_syncs[c] = 0;
+      foreach (starts[i]) begin
+        bit whole;
+        if (starts[i] + 176 > Symbols) continue;
+        sent_frames[c]++;
+        if (kinds[i] inside {1, 3}) lost_syncs[c]++;
+        whole = !(kinds[i] inside {1, 2, 3, 6});
+        for (int k = starts[i] - 64; k < starts[i] + 176; k++) begin
+          if (k >= 0 && reset_at[c][k]) whole = 1'b0;
+          if (k > starts[i] && k < starts[i] + 64 && inverted[c][k] != inverted[c][k-1])
+            whole = 1'b0;
+        end
+        if (whole) whole_syncs[c]++;
       end
     end
   endtask
@@ -488,8 +514,12 @@ module tb_framesync
                c, detects[c], completes[c], replaced[c], candidate_failures[c], locks_on_crc[c]);
       $display("ch%0d: %0d confirmed, %0d replaced while waiting, %0d dropped", c,
                confirmations[c], waiting_replaced[c], dropped[c]);
-      u_check.check(completes[c] > Epochs * 2 / 5, $sformatf(
-            "ch%0d: only %0d frames", c, completes[c]));
+      $display("ch%0d: %0d frames sent, %0d sync words lost, %0d whole", c, sent_frames[c],
+               lost_syncs[c], whole_syncs[c]);
+      // every whole sync word yields a frame, its own or that of an equal or stronger candidate
+      u_check.check(completes[c] >= whole_syncs[c], $sformatf(
+            "ch%0d: %0d frames, fewer than the %0d whole sync words", c, completes[c],
+            whole_syncs[c]));
     end
     u_check.check(replaced.sum() > 0, "no candidate was replaced");
     u_check.check(candidate_failures.sum() > 0, "no candidate failed its CRC");
