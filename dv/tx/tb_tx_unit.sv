@@ -19,7 +19,6 @@ module tb_tx_unit;
 
   // run settings
   string test_case = "wave";
-  longint unsigned watchdog = 2_000_000;
   real rate = 1.25e6;
   real alpha = 0.25;
   real ppm = 0.0;
@@ -35,11 +34,15 @@ module tb_tx_unit;
 
   logic clk;
   longint cycle;
-  logic rst_n = 1'b0;
+  logic rst_n;
 
-  cbm_tb_clock #(.WatchdogCycles(0)) u_clock (
-      .rst_ni (1'b1),
+  cbm_tb_clock #(
+      .WatchdogCycles(2_000_000),
+      .ResetCycles(4)
+  ) u_clock (
+      .rst_ni (rst_n),
       .clk_o  (clk),
+      .rst_no (rst_n),
       .cycle_o(cycle)
   );
 
@@ -502,7 +505,6 @@ module tb_tx_unit;
   initial begin
     tx_cfg_t base;
     void'($value$plusargs("CASE=%s", test_case));
-    void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("rate=%f", rate));
     void'($value$plusargs("ppm=%f", ppm));
     void'($value$plusargs("bin=%d", bin));
@@ -545,15 +547,10 @@ module tb_tx_unit;
     cfg = rate_cfg(base, rate, epoch_len);
     cfg.enable = 1'b0;
 
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    fork
-      begin
-        wait (cycle > longint'(watchdog));
-        $fatal(1, "watchdog: no end after %0d cycles", watchdog);
-      end
-      run_case(test_case);
-    join_any
+    @(u_clock.released);
+    run_case(test_case);
+    // the checks of the last edge run before the report
+    @(negedge clk);
 
     $display("records %0d, samples compared %0d, record latency %0d", records_seen,
              samples_compared, record_latency);

@@ -23,15 +23,17 @@ module tb_tx
   string dump_path;
 
   logic clk;
-  logic rst_n = 1'b0;
+  logic rst_n;
   longint cycle;
 
   cbm_tb_clock #(
       .WatchdogCycles(Watchdog),
-      .CountInReset(1'b0)
+      .CountInReset(1'b0),
+      .ResetCycles(3)
   ) u_clock (
       .rst_ni (rst_n),
       .clk_o  (clk),
+      .rst_no (rst_n),
       .cycle_o(cycle)
   );
 
@@ -366,8 +368,7 @@ module tb_tx
     cfg.leap = 2'd1;
     cfg.status = 20'h00002;
 
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    @(u_clock.released);
     @(posedge clk);
     u_check.check(state == 3'b100, "idle after reset");
     u_check.check(dac_data == 14'h2000, "mid-scale after reset");
