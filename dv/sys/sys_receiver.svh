@@ -15,6 +15,7 @@ real symbol_rate = 5.0e6;
 int unsigned epoch_len = 250;
 // ns of local time per ns of the carrier models' time, which is cycles times 3 ns
 real time_scale = 1.0;
+real start_esn0_db = 20.0;
 logic [WinCoefW-1:0] prototype[ProtoTaps];
 
 function automatic logic [31:0] period_ns_value();
@@ -76,7 +77,7 @@ task automatic start_signal(input longint unsigned start_n, input real rate_ppm)
     carrier[c].rate_ppm = rate_ppm;
     carrier[c].delay_ns = CableDelayNs[c];
     carrier[c].time_scale = time_scale;
-    carrier[c].set_esn0(20.0, tx.noise_sigma);
+    carrier[c].set_esn0(start_esn0_db, tx.noise_sigma);
   end
   signal_on = 1'b1;
 endtask

@@ -97,54 +97,133 @@ task automatic soft_reset_pair_run();
         status));
 endtask
 
-// transmitter at 5 MBd with 250-symbol frames on the 50 us epoch; a zero pulse is enough
-// where only the schedule and the selector matter
+// transmitter at 5 MBd with 250-symbol frames on the epoch, L x T = P at any time scale; a
+// zero pulse is enough where only the schedule and the selector matter
 task automatic setup_transmitter(input logic [15:0] ref_id);
+  real symbol_ns;
+  symbol_ns = 1.0e9 / symbol_rate * time_scale;
   for (int w = 0; w < TxPulseWords; w++) reg_write(RegTxPulseBase + 16'(4 * w), 32'h0);
-  reg_write(RegTxPeriodHi, 32'd200);
+  reg_write(RegTxPeriodHi, 32'(longint'(symbol_ns)));
   reg_write(RegTxPeriodLo, 32'h0);
-  reg_write(RegTxRecip, 32'hA3D7_0A3D);
+  reg_write(RegTxRecip, 32'(longint'($floor(549755813888.0 / symbol_ns + 0.5))));
   reg_write(RegTxEpochLen, 32'd250);
   reg_write(RegTxTimecode, 32'(ref_id));
   reg_write(RegTxCtrl, 32'h1);
 endtask
 
+// integrator in frequency-word LSBs
+task automatic read_integrator(output real value);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(RegDpllIntegLo, low);
+  reg_read(RegDpllIntegHi, high);
+  value = real'(longint'({high, low})) / real'(64'd1 << IntegFreqShift);
+endtask
+
 // a channel carrying the transmitter's reference ID is never taken while the transmitter
 // is enabled, and a channel whose reference-enable bit is cleared is lost at once; channel 1
-// has the higher priority throughout, so only these rules keep it from the reference
+// has the higher priority throughout, so only these rules keep it from the reference.
+// Local time runs five times faster than the models' time, so the loop at its widest, 10 Hz
+// noise bandwidth (16 rad/s, damping one) at 4,000 epochs per second, settles from the
+// master's 1e-9 frequency step in eight time constants, 2,000 epochs. The integrator wanders
+// by several steps on the ToA noise alone, so a second run with +step=0 and the same seed
+// gives the same noise without the step, and the step response is the difference of the
+// two runs' dumps.
 task automatic own_carrier_run();
+  localparam real Scale = 5.0;
+  localparam real NaturalRad = 16.0;
+  localparam int StepEpoch = 60;
+  localparam int Window = 200;
   logic [31:0] status;
+  logic [31:0] collected;
   logic [31:0] eligible;
+  logic [31:0] data;
   int unsigned loop_state;
   int unsigned ref_channel;
   bit ref_valid;
   bit valid;
   bit taken;
-  bit ever_one;
+  int own_reads;
+  int untracked;
+  int settle_epochs;
+  int last_epoch;
+  int step_on;
+  int dump;
+  string dump_name;
+  real step_ratio;
+  real integ;
+  real error_ns;
 
-  setup_time_run(5.0e6, 250, 19_994, 1.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  step_on = 1;
+  void'($value$plusargs("step=%d", step_on));
+  step_ratio = (step_on != 0) ? 1.0e-9 : 0.0;
+  dump = 0;
+  if ($value$plusargs("dump=%s", dump_name)) begin
+    dump = $fopen(dump_name, "w");
+    check(dump != 0, $sformatf("dump file %s opened", dump_name));
+  end
+
+  time_scale = Scale;
+  tx.noise_sigma = 0.005;
+  start_esn0_db = 40.0;
+  setup_time_run(5.0e6, 250, longint'(5.0e6 / 250.0 / Scale) - 6, 1.0, 1'b1, NaturalRad,
+                 1'b1);
   transmitter_off = 1'b0;
   carrier[1].ref_id = 16'h0C0C;
   setup_transmitter(16'h0C0C);
   reg_write(chan_reg(1, ChanRoute), (chan_route_value(1) & ~32'h0F00_0000) | (32'h3 << 24));
   commit_now();
 
-  // the jam and the reference stay on channel 0
+  // eight time constants of the step response, 1 / (wn T) epochs each
+  settle_epochs = int'($ceil(8.0 / (NaturalRad * real'(period_ns_value()) * 1.0e-9)));
+  last_epoch = StepEpoch + settle_epochs + Window;
+  if (dump != 0) begin
+    $fdisplay(dump, "step %0d settle %0d window %0d ratio %.3e lsb %.3f", StepEpoch,
+              settle_epochs, Window, step_ratio, 1.0e-9 * inc_ns(model_inc) * (2.0 ** NsFracW));
+  end
+
+  // the jam and the reference stay on channel 0, through the step and after it
   wait_jam_and_track(0);
   take_interrupts(status);
-  ever_one = 1'b0;
-  for (int e = 11; e < 30; e++) begin
+  collected = 0;
+  own_reads = 0;
+  untracked = 0;
+  for (int e = 11; e < last_epoch; e++) begin
     wait_tb_ns(carrier[0].on_time_tb_ns(e) + 30_000.0);
+    take_interrupts(status);
+    collected |= status;
     read_status(loop_state, ref_valid, ref_channel, valid);
-    if (ref_valid && ref_channel == 1) ever_one = 1'b1;
+    if (ref_valid && ref_channel == 1) own_reads++;
+    if (!(ref_valid && ref_channel == 0 && loop_state == LoopTrack)) begin
+      untracked++;
+      $display("epoch %0d: state %0d, reference %0b on %0d", e, loop_state, ref_valid, ref_channel);
+    end
+    if (e == StepEpoch && step_ratio != 0.0) begin
+      real step_tb_ns;
+      step_tb_ns = real'(cycle) * NominalNs;
+      for (int c = 0; c < NumChannels; c++) begin
+        carrier[c].master_offset_ns -= step_tb_ns * step_ratio;
+        carrier[c].rate_ppm += step_ratio * 1.0e6;
+      end
+      $display("master frequency stepped by 1e-9 at cycle %0d (epoch %0d)", cycle, e);
+    end
+    read_integrator(integ);
+    local_error(error_ns);
+    if (dump != 0) $fdisplay(dump, "%0d %.3f %.4f", e, integ, error_ns);
   end
+  if (dump != 0) $fclose(dump);
+
   reg_read(RegSelEligible, eligible);
   show_selector("own carrier on channel 1");
-  check(!ever_one, "the own carrier on channel 1 was never the reference");
+  check(own_reads == 0, $sformatf("the own carrier on channel 1 was never the reference (%0d reads)",
+                                  own_reads));
+  check(untracked == 0, $sformatf("channel 0 tracked at every epoch from epoch 11 to %0d (%0d not)",
+                                  last_epoch - 1, untracked));
   check(eligible[1:0] == 2'b01, $sformatf("only channel 0 eligible (0x%02h)", eligible[7:0]));
-  take_interrupts(status);
-  check(!status[IntRefSwitch] && !status[IntRefLost], $sformatf(
-        "no reference change while the own carrier is excluded (status 0x%08h)", status));
+  check(!collected[IntRefSwitch] && !collected[IntRefLost], $sformatf(
+        "no reference change while the own carrier is excluded (status 0x%08h)", collected));
+  reg_read(chan_reg(1, ChanStatus), data);
+  check(data[2:0] == 3'b111, $sformatf("channel 1 locked to the own carrier (status 0x%0h)", data));
 
   // channel 0 no longer enabled as reference: lost at once, and nothing else to take
   reg_write(RegSelRefEnable, 32'h0000_00FE);
@@ -165,7 +244,7 @@ task automatic own_carrier_run();
   reg_write(RegTxCtrl, 32'h0);
   commit_now();
   taken = 1'b0;
-  while (!taken && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(80)) begin
+  while (!taken && real'(cycle) * NominalNs < carrier[0].on_time_tb_ns(last_epoch + 60)) begin
     wait_cycles(2000);
     read_status(loop_state, ref_valid, ref_channel, valid);
     taken = ref_valid && ref_channel == 1 && loop_state == LoopTrack;

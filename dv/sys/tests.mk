@@ -66,8 +66,13 @@ sys_buildout_switch_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,21,+CASE=buildout_swit
 TESTS += sys_time_valid_4k
 sys_time_valid_4k_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,22,+CASE=time_valid_4k +WATCHDOG=70500000)
 
+# the same seed with and without the master's frequency step, and the step response from the
+# difference of the two runs
 TESTS += sys_own_carrier
-sys_own_carrier_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,24,+CASE=own_carrier +WATCHDOG=2500000)
+sys_own_carrier_CMD = mkdir -p $(BUILD)/sys && \
+  $(call sim_cmd,$(SYS_TB),tb_sys,24,+CASE=own_carrier +step=0 +dump=$(BUILD)/sys/own_carrier_still.txt +WATCHDOG=40000000) && \
+  $(call sim_cmd,$(SYS_TB),tb_sys,24,+CASE=own_carrier +dump=$(BUILD)/sys/own_carrier_step.txt +WATCHDOG=40000000) && \
+  $(PYTHON) dv/sys/step_response.py $(BUILD)/sys/own_carrier_still.txt $(BUILD)/sys/own_carrier_step.txt
 
 TESTS += sys_transmit_jam
 sys_transmit_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,25,+CASE=transmit_jam +WATCHDOG=2500000)
