@@ -127,9 +127,6 @@ Weaknesses
 - A false candidate stronger than the real sync word holds a channel in the candidate
   state for up to L + W strobes, so a weaker real sync word outside its window can be lost
   for up to about two epochs.
-- The frame sync unit testbench's check of frames per channel was lowered from half to two
-  fifths of the epochs when its stimulus gained lost sync words and dropped candidates,
-  which cost frames.
 - The pulse table has no reset value. Enabling the transmitter before software has written
   it drives unknown values through the shaper in simulation, where assertions fire.
 - The transmitter's pulse is the root-raised cosine under a Hann taper over eight symbols,
@@ -142,10 +139,6 @@ Weaknesses
   flat pulse. Emission is measured in plain 10.42 MHz bands, not through the channelizer's
   own response.
 - A transmitter soft reset in the same cycle as an epoch tick is not tested.
-- The own-carrier case ``sys_tx_own_loop`` shows that local time stays on the master while
-  the block's own carrier is present, across a 1e-9 frequency step of the master, but the
-  5.4 ms simulated after the step are far shorter than the loop's time constant, so it does
-  not show the loop following the step.
 - A retimed unit matches its RTL only after ``rst_ni`` has been low over three clock edges.
   The block's reset synchronizer gives its units that as long as ``rst_ni`` is low over at
   least one edge, which the specification states as the minimum reset.

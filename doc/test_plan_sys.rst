@@ -767,6 +767,20 @@ transmitter is tuned to bin 5 (``TX_TUNE`` 0x2800_0000), where channel 1 receive
        0 eligible; no lock loss on channel 0; local time less master time, averaged over
        epochs 80 to 169, within 2 ns of its average over epochs 40 to 59, and every epoch
        from 80 on within 5 ns of it
+   * - ``sys_own_carrier``
+     - 5 MBd, 250-symbol epochs at 40 dB Es/N0, local time five times faster than the
+       models' time (4,000 epochs per second), the discipline loop at its widest (16 rad/s,
+       damping one); the block's own carrier (reference ID 0x0C0C) on channel 1, which has
+       the higher priority; the master's frequency stepped by 1e-9 at epoch 60; the same
+       seed run twice, with ``+step=0`` and with the step, and the step response taken from
+       the difference of the two runs' per-epoch dumps (``dv/sys/step_response.py``)
+     - the two runs identical up to the step; channel 1 never the reference and channel 0
+       tracked at every epoch to the end of the window; only channel 0 eligible, no
+       reference change; the frequency integrator's mean over epochs 2,060 to 2,259 (eight
+       time constants after the step) within 1 +- 0.05 of the step; local time less master
+       time over that window moved at most 2 ns in the mean and 5 ns at any epoch by the
+       step; with channel 0's reference-enable bit cleared, lost and holdover with the own
+       carrier the only candidate; channel 1 taken once the transmitter is disabled
    * - ``sys_tx_jam``
      - 2.5 MBd, 2,500-symbol epochs (1,000 per second), master epochs from n = 990, transmit
        offset -300,000.5 ns; the loop enabled after epoch 5, so it jams about 4 ms before the
@@ -857,11 +871,13 @@ The cases read the specification as follows where it leaves room.
        sample leaves the interpolator.
 
 A frequency step of 1e-9 moves local time by 1 ps per millisecond if the loop does not
-follow it, and ``sys_tx_own_loop`` runs 5.4 ms after the step, so an untracked step would
-add 0.005 ns, far below the scatter of single-epoch ToAs. The case therefore shows that
-local time stays on the master while the own carrier is received and never taken. It does
-not show the loop's response to the step, which would need a run of several loop time
-constants of about 80 ms (a natural frequency of 4 pi rad/s).
+follow it, so ``sys_tx_own_loop``, which runs 5.4 ms after its step, shows only that local
+time stays on the master while the own carrier is received and never taken.
+``sys_own_carrier`` shows the loop following the step. Its integrator took up 0.27, 0.67,
+0.81 and 0.89 of the step after one to four time constants and 1.0146 over the window, and
+the mean of local time less master time moved 0.004 ns, with the worst epoch 0.313 ns off
+(``make test-sys_own_carrier``). The window's mean passes on this one fixed seed, and single
+epochs of the difference scatter by about a tenth of the step.
 
 .. list-table:: Transmit path results
    :header-rows: 1
