@@ -8,7 +8,7 @@ and a proportional-integral loop. Carrier recovery (``cbm_carrier``) takes the o
 interpolants, runs a Costas loop with a frequency-locked aid and an optional third
 integrator, and returns frequency and phase corrections to the channel's mixer. Its
 detectors with their normalization and the output token (``cbm_carrier_detect``), the lock
-detector with the restart (``cbm_carrier_lock``) and the loop filter
+detector with the signal presence test (``cbm_carrier_lock``) and the loop filter
 (``cbm_carrier_loop``) are modules of their own under ``cbm_carrier``. Both
 units keep their state in per-channel arrays, act only on the first cycle of a token
 (``slot`` = 1), and never stall. The second cycle of a slot passes through with its
@@ -351,8 +351,8 @@ reaches several units on a single symbol. At the full gain near lock such a symb
 small. Carrier lock could then be declared with ``F`` far from the carrier, and lost again
 once the aid stopped. The lower gain near lock lets the integral path bring ``F`` to the
 carrier before lock is declared. The higher gain far from lock shortens the pull-in, which
-the longer lock averages need. On noise alone it also walks ``F`` further, which the clear
-at a power step (below) removes at the carrier's onset.
+the longer lock averages need. On noise alone it would also walk ``F`` further, which the
+hold (below) keeps out of the loop until a carrier is present.
 
 .. code-block:: text
 
@@ -361,7 +361,8 @@ at a power step (below) removes at the carrier's onset.
 
 The mixer rotates by exp(-j * phase), so positive errors raise both corrections. A
 positive residual frequency gives a positive ``ef`` and a positive residual phase a
-positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D``, ``miss`` and ``Fl`` (below).
+positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D``, ``present``, ``seeded``,
+``miss`` and ``Fl`` (below).
 
 Carrier lock
 """"""""""""
@@ -406,46 +407,87 @@ far less than 1e-9 per decision.
 normalization (2,000 channels of 20,000 symbols at each roll-off), prints the measured
 exceedances and both approximations, and fails when an approximation exceeds 1e-9.
 
-Signal presence and restart
-"""""""""""""""""""""""""""
+Signal presence and hold
+""""""""""""""""""""""""
 
-``F``, ``D`` and ``Ph`` are cleared when a channel's power steps up while carrier lock is
-clear, so that every carrier that appears is acquired from the same state, whatever the
-loop did on the noise before it. Each channel keeps a floor ``Fl``, a 256-strobe average of
-the on-time power p with eight fraction bits, and compares the mean of ``Pf`` with it. The
-floor is zero after a reset, so the test passes at the first ready strobe, and it restarts
-at twice the short mean at each step, so the rest of the same rise does not count again.
+While carrier lock is clear and no signal is present, ``F``, ``D`` and ``Ph`` are held at
+zero, so that every carrier that appears is acquired from the same state whatever the
+channel received before it. Presence is a step of the channel's power. Each channel keeps
+a floor ``Fl``, a 256-strobe average of the on-time power p with eight fraction bits, and
+the test passes when the mean of ``Pf`` exceeds 2.5 times the floor. The strobe that passes
+is still held, and the loop is released at the next ready on-time strobe, whose update is
+the first to move ``F``, ``D`` or ``Ph``. Presence lasts while carrier lock is set. It is
+dropped when carrier lock has been absent for 1024 ready on-time strobes, counted from the
+pass or from the loss of lock in ``miss``, and the drop returns the loop to zero and holds
+it there again.
 
-``F`` has no limit below its saturation. On noise alone the frequency-locked aid moves it
-in a random walk, which leaves the aid's pull-in range of a quarter of the symbol rate
-within a few thousand symbols. The loop is therefore also cleared when carrier lock has
-been absent for 1024 ready on-time strobes. Each channel counts these strobes in ``miss``.
+.. list-table::
+   :header-rows: 1
 
-At every ready on-time strobe, before the loop update, with ``car_lock`` the flag before
-the strobe's own lock update and ``Pf`` before the strobe's own update:
+   * - Rule
+     - Value
+   * - presence test
+     - mean of ``Pf`` above 2.5 times the floor, while unlocked
+   * - false pass on noise alone
+     - 1.5e-8 per ready on-time strobe
+   * - release
+     - the first ready on-time strobe after the pass
+   * - drop
+     - 1024 ready on-time strobes without carrier lock
+
+The floor averages the power while no signal is present and stands still while one is,
+so a carrier that has not locked passes again at the strobe after its drop and is
+acquired anew from zero. After a reset the floor is zero, so the test passes at the first
+ready strobe, which lets a carrier that is already present be acquired. That pass cannot
+tell a carrier from noise. It seeds the floor with twice the mean of ``Pf``, the floor
+keeps averaging through the presence that follows, and a step during that presence passes
+again and restarts the loop from zero. Twice the mean keeps a low first estimate of the
+noise from passing on noise while the average settles.
+
+At every ready on-time strobe, with ``car_lock`` the flag before the strobe's own lock
+update, ``Pf`` before the strobe's own update, and ``present``, ``seeded``, ``miss`` and
+``Fl`` as the channel's previous strobe left them:
 
 .. code-block:: text
 
-   base    = floor(Fl / 256)
-   step    = !car_lock && 2 * floor(Pf / 16) > 5 * base
-   restart = !car_lock && miss == 1023
-   clear   = step || restart
-   miss    = (car_lock || clear) ? 0 : miss + 1
-   Fl      = step ? 512 * floor(Pf / 16) : Fl + p - floor(Fl / 256)
-   if clear: F = 0, D = 0, Ph = 0
+   mean    = floor(Pf / 16)
+   unknown = Fl == 0
+   pass    = !car_lock && (!present || seeded) && 2 * mean > 5 * floor(Fl / 256)
+   drop    = !car_lock && present && !pass && miss == 1023
+   hold    = !car_lock && (!present || pass || drop)
+   miss    = (car_lock || !present || pass || drop) ? 0 : miss + 1
+   Fl      = (pass && unknown) ? 512 * mean
+           : (!pass && (!present || seeded)) ? Fl + p - floor(Fl / 256)
+           : Fl
+   seeded  = pass ? unknown : seeded
+   present = car_lock || pass || (present && !drop)
 
-The loop update of that strobe then starts from the cleared values, so the aid and the
-integrators of a newly present carrier first move at the strobe whose test passes. On
-noise alone the step of 2.5 times the floor is passed with a probability of 1.5e-8 per
-decision (the saddlepoint approximation of the 16-strobe average against the exact power,
-which ``make loops-lock-noise`` also prints), and the clear is harmless there. At an Es/N0
-of 6 dB the power rises 4.98 times, and the mean of ``Pf`` passes 2.5 times the floor
-about eight strobes after the onset. A carrier that is present at the reset is acquired
-from the first ready strobe, because the floor is not yet known, and a carrier that fades
-in more slowly than the floor follows it is acquired from the last clear.
+The loop update of the strobe follows, and when ``hold`` is set its results are replaced
+by ``F`` = 0, ``D`` = 0 and ``Ph`` = 0.
 
-The lock flags, the lock and power averages and the timing loop are not touched by a
-clear. The timing loop is not held: its integrator is limited to 2^-12 sample per step,
+On noise alone the test passes with a probability of 1.5e-8 per decision, the
+saddlepoint approximation of the 16-strobe average against the exact power, which ``make
+loops-lock-noise`` prints together with the rate measured against the floor. At 5 MBd that
+is one false pass in about 13 seconds per channel. A false pass releases the loop for
+1024 strobes at most, after which the drop returns it to zero and the floor, which stood
+still, does not pass again. The pass at a reset is the exception, because on noise it
+is certain, and it releases the loop for one such window. A carrier that starts within
+that window is still acquired from zero, from the strobe after its own step. At an Es/N0
+of 6 dB the power rises 4.98 times, and the mean of ``Pf`` passes 2.5 times a settled
+floor about eight strobes after the onset. In the first few hundred strobes after a
+reset the seeded floor lies above the noise, so a weak carrier's step there passes later,
+or not at all, and that carrier is then acquired from the state the loop reached since the
+reset.
+
+The test sees power only, so some signals are not told from noise. A carrier that is
+present at the reset and does not lock within its window, and a carrier that fades in more
+slowly than the floor follows it, raise the floor with them and stay held until their
+power steps again. A noise level that rises 2.5 times while a signal is present passes the
+test again after every drop. A carrier that returns within 1024 strobes of losing lock finds
+the loop still released and is acquired from the state the loop reached on the noise.
+
+The lock flags, the lock and power averages and the timing loop are not touched by the
+hold. The timing loop is not held: its integrator is limited to 2^-12 sample per step,
 which its proportional path overcomes, and its acquisition does not depend on the carrier.
 
 Output token and lock loss
@@ -624,106 +666,106 @@ integrator. Each run checks, per channel:
      - Decision errors in the first 250 symbols after lock (of 1750)
      - Result
    * - ``loops_acq_0``
-     - 593
+     - 576
      - 7.72
-     - 0.0318
-     - 108
-     - 0.09
-     - 7
+     - 0.0322
+     - 78
+     - 0.04
+     - 4
      - pass
    * - ``loops_acq_1``
-     - 341
+     - 300
      - 7.95
      - 0.0302
      - 34
-     - -0.06
+     - -0.04
      - 4
      - pass
    * - ``loops_acq_2``
-     - 280
+     - 292
      - 8.25
      - 0.0269
      - 84
-     - 0.54
-     - 4
+     - 0.52
+     - 5
      - pass
    * - ``loops_acq_3``
-     - 341
-     - 6.94
+     - 362
+     - 6.95
      - 0.0231
      - 63
-     - 0.03
-     - 6
+     - -0.02
+     - 7
      - pass
    * - ``loops_acq_4``
-     - 445
+     - 516
      - 7.16
-     - 0.0333
+     - 0.0339
      - 40
      - -0.47
      - 8
      - pass
    * - ``loops_acq_5``
-     - 343
+     - 365
      - 6.94
      - 0.0263
-     - 89
-     - 0.39
-     - 7
-     - pass
-   * - ``loops_acq_6``
-     - 353
-     - 8.06
-     - 0.0241
-     - 42
-     - 0.35
+     - 121
+     - 0.44
      - 10
      - pass
+   * - ``loops_acq_6``
+     - 380
+     - 8.06
+     - 0.0257
+     - 42
+     - 0.39
+     - 14
+     - pass
    * - ``loops_acq_7``
-     - 493
+     - 575
      - 7.72
-     - 0.0309
-     - 28
-     - -0.28
+     - 0.0312
+     - 32
+     - -0.27
      - 8
      - pass
    * - ``loops_acq_level_low``
-     - 299
+     - 361
      - 7.84
-     - 0.0291
+     - 0.0293
      - 47
-     - 0.62
-     - 8
+     - 0.55
+     - 11
      - pass
    * - ``loops_acq_level_high``
-     - 336
-     - 7.44
-     - 0.0326
-     - 37
-     - 0.29
-     - 12
+     - 543
+     - 7.45
+     - 0.0247
+     - 36
+     - 0.25
+     - 11
      - pass
    * - ``loops_acq_level_m30``
-     - 424
+     - 517
      - 7.18
-     - 0.0336
-     - 71
-     - -0.12
-     - 9
+     - 0.0314
+     - 90
+     - -0.16
+     - 10
      - pass
    * - ``loops_acq_random_timing``
-     - 334
+     - 430
      - 7.68
-     - 0.0228
-     - 74
-     - 0.18
-     - 4
+     - 0.0229
+     - 92
+     - 0.26
+     - 5
      - pass
    * - ``loops_acq_random_carrier``
-     - 441
+     - 307
      - 7.82
-     - 0.0215
-     - 29
+     - 0.0207
+     - 32
      - 0.25
      - 8
      - pass
@@ -732,7 +774,7 @@ The testbench also counts decision errors on the interpolant's real part against
 symbols, taking the smaller of the two counts because the carrier phase is ambiguous by
 half a cycle. Over the seven channels of each run these were 0.26% to 0.42% from symbol
 700 on, against 0.23% for ideal BPSK at 6 dB. In the first 250 symbols after lock they
-were 0.23% to 0.69%.
+were 0.23% to 0.80%.
 
 ``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the
 three level runs, and gives the mean and latest lock per rate over 62 channels at 1.25
@@ -793,13 +835,14 @@ against the bias of the doubled aid. Halving the aid at a level below minus half
 MBd channels past 600 (seeds 12 and 27), and the aid at its own gain far from lock failed
 10 runs, mostly at 1.25 MBd, so neither was adopted.
 
-The doubled aid walks ``F`` further on noise alone. In ``rx_large_acq_5m`` the channels
-reach -840 and +427 kHz at onset, and the power step clears the loop 20 and 27 strobes
-after it (``make rx-acq-study``). Before the clear, the doubled aid was not adopted
-because one channel of that test walked past 2 MHz and never locked. Clearing the loop
-when the 16-strobe power average passed 1.5 times the 64-strobe level lengthened
-acquisition in both testbenches, because that test passed on noise and during
-acquisition, and the floor of the present test was chosen against it. Holding ``F``
+The doubled aid walks ``F`` further on noise alone. The receive testbench resets each
+channel 114 to 379 symbols ahead of its onset, so the reset's presence releases the loop on
+noise. In ``rx_large_acq_5m`` the channels then reach -586 to +823 kHz at onset, and their
+steps pass 15 to 29 strobes after it and restart the loop from zero (``make
+rx-acq-study``). Without a presence test, the doubled aid was not adopted because one
+channel of that test walked past 2 MHz and never locked. A step test against 1.5 times the
+64-strobe power average lengthened acquisition in both testbenches, because it passed on
+noise and during acquisition, and the floor of the present test was chosen against it. Holding ``F``
 within 250 kHz while the aid runs changed only the 5 MBd receive runs and was not adopted.
 The loop testbench starts its signals at the first sample and does not show the walk.
 

@@ -24,7 +24,7 @@ package cbm_refmodel_pkg;
   localparam real FreqUnit = 281474976710656.0;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
-  localparam int unsigned RestartStrobes = 1024;
+  localparam int unsigned DropStrobes = 1024;
   localparam real FloorLength = 256.0;
 
   // matched-filter centre and prototype centre, from an adc sample to the position grid
@@ -291,6 +291,8 @@ package cbm_refmodel_pkg;
     real drift;
     real car_level;
     bit car_lock;
+    bit present;
+    bit floor_seeded;
     int unsigned unlocked;
     real power_floor;
     int unsigned clears;
@@ -351,6 +353,8 @@ package cbm_refmodel_pkg;
       drift = 0.0;
       car_level = 0.0;
       car_lock = 0;
+      present = 0;
+      floor_seeded = 0;
       unlocked = 0;
       power_floor = 0.0;
       clears = 0;
@@ -495,33 +499,37 @@ package cbm_refmodel_pkg;
       end
     endfunction
 
-    // costas loop with the frequency-locked aid until carrier lock, cleared at a power step or
-    // after a long loss
+    // costas loop with the frequency-locked aid until carrier lock, held at zero while no
+    // signal is present
     function void carrier_update(complex_t y, real scale, bit lock_before);
       real phase_error;
       real cross_product;
       real freq_error;
       real level;
       bit  near;
-      bit  power_step;
-      bit  restart;
+      bit  pass;
+      bit  drop;
+      bit  hold;
+      bit  unknown;
       phase_error = normalize(y.re * y.im, scale);
       cross_product = last_on.re * y.im - last_on.im * y.re;
       freq_error =
           normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, scale);
 
-      // signal presence: the short power average against the floor, both before this strobe
-      power_step = !lock_before && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
-      restart = !lock_before && unlocked == RestartStrobes - 1;
-      unlocked = (lock_before || power_step || restart) ? 0 : unlocked + 1;
-      power_floor = power_step ? 2.0 * FloorLength * (power_avg / 16.0) :
-          power_floor + cnorm(y) - power_floor / FloorLength;
-      if (power_step || restart) begin
-        clears++;
-        freq  = 0.0;
-        phase = 0.0;
-        drift = 0.0;
-      end
+      // signal presence: the short power average against the floor, both before this strobe,
+      // and its drop when carrier lock has not followed
+      pass = !lock_before && (!present || floor_seeded)
+          && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
+      drop = !lock_before && present && !pass && unlocked == DropStrobes - 1;
+      hold = !lock_before && (!present || pass || drop);
+      unlocked = (lock_before || !present || pass || drop) ? 0 : unlocked + 1;
+      unknown = power_floor == 0.0;
+      if (pass && unknown) power_floor = 2.0 * FloorLength * (power_avg / 16.0);
+      else if (!pass && (!present || floor_seeded))
+        power_floor = power_floor + cnorm(y) - power_floor / FloorLength;
+      if (pass) floor_seeded = unknown;
+      present = lock_before || pass || (present && !drop);
+      if (pass || drop) clears++;
 
       // the aid runs at twice its gain far from lock and at half once the lock level, already
       // updated, nears lock
@@ -534,6 +542,11 @@ package cbm_refmodel_pkg;
       if (cfg.fll_enable && !lock_before)
         freq += gain(freq_error, cfg.cr_kf, near ? -1 : 1) / FreqUnit;
       phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
+      if (hold) begin
+        freq  = 0.0;
+        phase = 0.0;
+        drift = 0.0;
+      end
 
       if (!car_lock && level > real'(cfg.car_lock_on) / 4096.0) car_lock = 1;
       else if (car_lock && level < real'(cfg.car_lock_off) / 4096.0) car_lock = 0;

@@ -21,7 +21,7 @@ module cbm_carrier_lock
     input logic [2*DemodW:0] power_mean_i,
 
     output logic [NumChannels-1:0] car_lock_o,
-    output logic restart_o,
+    output logic hold_o,
     output logic lock_o,
     output logic signed [LockLevelW-1:0] level_o
 );
@@ -34,8 +34,8 @@ module cbm_carrier_lock
   localparam int unsigned FloorW = PowerSumW + FloorFracW + 1;
   localparam int unsigned StepW = PowerSumW + 4;
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
-  localparam int unsigned RestartStrobes = 1024;
-  localparam int unsigned MissW = $clog2(RestartStrobes);
+  localparam int unsigned DropStrobes = 1024;
+  localparam int unsigned MissW = $clog2(DropStrobes);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -58,6 +58,8 @@ module cbm_carrier_lock
   logic car_lock_q[NumChannels];
   logic [MissW-1:0] miss_q[NumChannels];
   logic [FloorW-1:0] floor_q[NumChannels];
+  logic present_q[NumChannels];
+  logic seeded_q[NumChannels];
 
   // thresholds of the channel, read a stage ahead of use
   lock_cfg_t c7_cfg_q;
@@ -132,49 +134,73 @@ module cbm_carrier_lock
     end
   end
 
-  // a power step of 2.5 times the floor while unlocked clears the loop
+  // signal presence: the short power mean against 2.5 times the floor
+  // The floor stands still while a step is present, so that a carrier that has not locked
+  // passes again after its drop. A floor seeded at the reset's pass keeps learning instead,
+  // and a step during that presence passes again, because the reset's pass cannot tell a
+  // carrier from noise.
   logic c7_step;
 
   assign c7_step = c7_twice_mean_q > c7_base_q;
 
-  logic c8_step_q;
   logic [FloorW-1:0] c8_floor_seed_q;
   logic [FloorW-1:0] c8_floor_decay_q;
   logic [FloorW-1:0] c8_floor_keep_q;
+  logic c8_floor_unknown_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c8_floor_seed_q <= '0;
       c8_floor_decay_q <= '0;
       c8_floor_keep_q <= '0;
+      c8_floor_unknown_q <= 1'b0;
     end else begin
       c8_floor_seed_q <= FloorW'(c7_twice_mean_q) << FloorFracW;
       c8_floor_decay_q <= c7_floor_q + FloorW'(c7_power_q) - (c7_floor_q >> FloorFracW);
       c8_floor_keep_q <= c7_floor_q;
+      c8_floor_unknown_q <= c7_floor_q == '0;
     end
   end
 
-  // restart after a long absence of carrier lock
-  // without a signal the frequency-locked aid walks the frequency integrator out of its
-  // pull-in range within a few thousand symbols, so the loop is cleared instead
+  // presence, its drop and the hold of the loop
+  // Without a signal the frequency-locked aid walks the frequency integrator out of its
+  // pull-in range within a few thousand symbols, so an unlocked channel holds its loop at
+  // zero until a power step, and again once lock has not followed within DropStrobes.
   logic [MissW-1:0] c7_miss;
   logic c7_car_lock;
+  logic c7_present;
+  logic c7_seeded;
+  logic c7_last_miss;
+  logic c7_pass;
+  logic c8_present_q;
+  logic c8_seeded_q;
+  logic c8_pass_q;
+  logic c8_drop_q;
+  logic c8_hold_q;
   logic [MissW-1:0] c8_miss_q;
-  logic c8_restart_q;
 
   assign c7_miss = reset_c[7] ? '0 : miss_q[index_c[7]];
   assign c7_car_lock = !reset_c[7] && car_lock_q[index_c[7]];
+  assign c7_present = !reset_c[7] && present_q[index_c[7]];
+  assign c7_seeded = !reset_c[7] && seeded_q[index_c[7]];
+  assign c7_last_miss = c7_miss == MissW'(DropStrobes - 1);
+  assign c7_pass = !c7_car_lock && (!c7_present || c7_seeded) && c7_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c8_miss_q <= '0;
-      c8_step_q <= 1'b0;
-      c8_restart_q <= 1'b0;
+      c8_present_q <= 1'b0;
+      c8_seeded_q <= 1'b0;
+      c8_pass_q <= 1'b0;
+      c8_drop_q <= 1'b0;
+      c8_hold_q <= 1'b0;
     end else begin
       c8_miss_q <= c7_miss;
-      c8_step_q <= c7_update_q && !c7_car_lock && c7_step;
-      c8_restart_q <= c7_update_q && !c7_car_lock
-          && (c7_step || c7_miss == MissW'(RestartStrobes - 1));
+      c8_present_q <= c7_present;
+      c8_seeded_q <= c7_seeded;
+      c8_pass_q <= c7_update_q && c7_pass;
+      c8_drop_q <= c7_update_q && !c7_car_lock && c7_present && c7_last_miss && !c7_pass;
+      c8_hold_q <= c7_update_q && !c7_car_lock && (!c7_present || c7_last_miss || c7_pass);
     end
   end
 
@@ -221,7 +247,9 @@ module cbm_carrier_lock
 
   always_comb begin
     c8_miss_next = c8_miss_q;
-    if (c8_update_q) c8_miss_next = (c8_car_lock || c8_restart_q) ? '0 : c8_miss_q + 1'b1;
+    if (c8_update_q)
+      c8_miss_next = (c8_car_lock || !c8_present_q || c8_pass_q || c8_drop_q) ? '0
+          : c8_miss_q + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,7 +264,9 @@ module cbm_carrier_lock
 
   always_comb begin
     c8_floor_next = c8_floor_keep_q;
-    if (c8_update_q) c8_floor_next = c8_step_q ? c8_floor_seed_q : c8_floor_decay_q;
+    if (c8_update_q && c8_pass_q && c8_floor_unknown_q) c8_floor_next = c8_floor_seed_q;
+    else if (c8_update_q && !c8_pass_q && (!c8_present_q || c8_seeded_q))
+      c8_floor_next = c8_floor_decay_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -247,22 +277,49 @@ module cbm_carrier_lock
     end
   end
 
+  logic c8_present_next;
+  logic c8_seeded_next;
+
+  always_comb begin
+    c8_present_next = c8_present_q;
+    c8_seeded_next  = c8_seeded_q;
+    if (c8_update_q) c8_present_next = c8_car_lock || c8_pass_q || (c8_present_q && !c8_drop_q);
+    if (c8_update_q && c8_pass_q) c8_seeded_next = c8_floor_unknown_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        present_q[c] <= 1'b0;
+        seeded_q[c]  <= 1'b0;
+      end
+    end else if (active_c[8]) begin
+      present_q[index_c[8]] <= c8_present_next;
+      seeded_q[index_c[8]]  <= c8_seeded_next;
+    end
+  end
+
   for (genvar c = 0; c < NumChannels; c++) begin : gen_lock_out
     assign car_lock_o[c] = car_lock_q[c];
   end
 
-  assign restart_o = c8_restart_q;
+  assign hold_o = c8_hold_q;
   assign lock_o = c8_car_lock;
   assign level_o = c8_lock_level;
 
   // assertions
-  `CBM_ASSERT(a_restart_unlocked, c8_restart_q |-> c8_update_q && !c8_car_lock, clk_i, rst_ni)
+  `CBM_ASSERT(a_hold_unlocked, c8_hold_q |-> c8_update_q && !c8_car_lock, clk_i, rst_ni)
   `CBM_ASSERT(a_lock_changes_on_update, c8_car_lock_next != c8_car_lock |-> c8_update_q, clk_i,
               rst_ni)
   `CBM_ASSERT_NEVER(a_miss_while_locked, c8_update_q && c8_car_lock && c8_miss_next != '0, clk_i,
                     rst_ni)
-  `CBM_ASSERT(a_step_clears, c8_step_q |-> c8_restart_q, clk_i, rst_ni)
-  `CBM_COVER(c_restart, c8_restart_q && !c8_step_q, clk_i, rst_ni)
-  `CBM_COVER(c_step_while_running, c8_step_q && c8_floor_keep_q != '0, clk_i, rst_ni)
+  `CBM_ASSERT(a_pass_held, c8_pass_q |-> c8_hold_q && (!c8_present_q || c8_seeded_q), clk_i,
+              rst_ni)
+  `CBM_ASSERT(a_drop_held, c8_drop_q |-> c8_hold_q && c8_present_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_absent_held, c8_update_q && !c8_car_lock && !c8_present_q |-> c8_hold_q, clk_i,
+              rst_ni)
+  `CBM_COVER(c_drop, c8_drop_q, clk_i, rst_ni)
+  `CBM_COVER(c_pass_after_drop, c8_pass_q && !c8_present_q && !c8_floor_unknown_q, clk_i, rst_ni)
+  `CBM_COVER(c_pass_while_seeded, c8_pass_q && c8_present_q, clk_i, rst_ni)
 
 endmodule

@@ -19,7 +19,7 @@ module cbm_carrier_loop
     input logic update_i,
     input logic signed [NormW-1:0] phase_error_i,
     input logic signed [NormW-1:0] freq_error_i,
-    input logic restart_i,
+    input logic hold_i,
     input logic car_lock_i,
     input logic signed [LockLevelW-1:0] lock_level_i,
 
@@ -88,18 +88,18 @@ module cbm_carrier_loop
   loop_t freq_q[NumChannels];
   logic [PhaseAccW-1:0] phase_q[NumChannels];
 
-  // errors, restart and lock from the detectors and the lock detector
+  // errors, hold and lock from the detectors and the lock detector
   logic c7_update_q;
   logic signed [NormW-1:0] c7_phase_error_q;
   logic signed [NormW-1:0] c8_freq_error_q;
-  logic c8_restart_q;
+  logic c8_hold_q;
   logic c8_car_lock;
   logic signed [LockLevelW-1:0] c8_lock_level;
 
   assign c7_update_q = update_i;
   assign c7_phase_error_q = phase_error_i;
   assign c8_freq_error_q = freq_error_i;
-  assign c8_restart_q = restart_i;
+  assign c8_hold_q = hold_i;
   assign c8_car_lock = car_lock_i;
   assign c8_lock_level = lock_level_i;
 
@@ -173,7 +173,7 @@ module cbm_carrier_loop
   end
 
   logic c9_update_q;
-  logic c9_restart_q;
+  logic c9_hold_q;
   logic c9_car_lock_q;
   logic [PhaseAccW-1:0] c9_prop_q;
   logic [ShiftW-1:0] c9_integ_shift_q;
@@ -182,14 +182,14 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c9_update_q <= 1'b0;
-      c9_restart_q <= 1'b0;
+      c9_hold_q <= 1'b0;
       c9_car_lock_q <= 1'b0;
       c9_prop_q <= '0;
       c9_integ_shift_q <= '0;
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
-      c9_restart_q <= c8_restart_q;
+      c9_hold_q <= c8_hold_q;
       c9_car_lock_q <= c8_car_lock;
       c9_prop_q <= PhaseAccW'(apply_gain(c8_phase_gain_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
       c9_integ_shift_q <= c8_cfg_q.ki[GainW-1-:ShiftW];
@@ -205,9 +205,7 @@ module cbm_carrier_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c9_drift_read_q <= '0;
-    else
-      c9_drift_read_q <= (reset_c[8] || c8_restart_q || !c8_cfg_q.third_enable) ? '0
-          : drift_q[index_c[8]];
+    else c9_drift_read_q <= (reset_c[8] || !c8_cfg_q.third_enable) ? '0 : drift_q[index_c[8]];
   end
 
   logic c11_drift_valid;
@@ -230,7 +228,7 @@ module cbm_carrier_loop
   );
 
   logic c10_update_q;
-  logic c10_restart_q;
+  logic c10_hold_q;
   logic [PhaseAccW-1:0] c10_prop_q;
   loop_t c10_integ_q;
   loop_t c10_fll_q;
@@ -239,14 +237,14 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c10_update_q <= 1'b0;
-      c10_restart_q <= 1'b0;
+      c10_hold_q <= 1'b0;
       c10_prop_q <= '0;
       c10_integ_q <= '0;
       c10_fll_q <= '0;
       c10_drift_keep_q <= '0;
     end else begin
       c10_update_q <= c9_update_q;
-      c10_restart_q <= c9_restart_q;
+      c10_hold_q <= c9_hold_q;
       c10_prop_q <= c9_prop_q;
       c10_integ_q <= apply_gain(c8_phase_gain_q, c9_integ_shift_q);
       c10_fll_q <= (c9_fll_enable_q && !c9_car_lock_q) ? apply_gain(c8_shared_q, c9_fll_shift_q)
@@ -264,10 +262,10 @@ module cbm_carrier_loop
     else c10_third_q <= c9_third_q;
   end
 
-  assign c10_phase = (reset_c[10] || c10_restart_q) ? '0 : phase_q[index_c[10]];
+  assign c10_phase = reset_c[10] ? '0 : phase_q[index_c[10]];
 
   logic c11_update_q;
-  logic c11_restart_q;
+  logic c11_hold_q;
   logic c11_drift_update_q;
   logic signed [DriftSumW-1:0] c11_gain_sum_q;
   loop_t c11_drift_keep_q;
@@ -277,7 +275,7 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c11_update_q <= 1'b0;
-      c11_restart_q <= 1'b0;
+      c11_hold_q <= 1'b0;
       c11_drift_update_q <= 1'b0;
       c11_gain_sum_q <= '0;
       c11_drift_keep_q <= '0;
@@ -285,7 +283,7 @@ module cbm_carrier_loop
       c11_prop_q <= '0;
     end else begin
       c11_update_q <= c10_update_q;
-      c11_restart_q <= c10_restart_q;
+      c11_hold_q <= c10_hold_q;
       c11_drift_update_q <= c10_update_q && c10_third_q;
       c11_gain_sum_q <= DriftSumW'(c10_integ_q) + DriftSumW'(c10_fll_q);
       c11_drift_keep_q <= c10_drift_keep_q;
@@ -297,9 +295,13 @@ module cbm_carrier_loop
   loop_t c11_freq;
   loop_t c11_drift;
 
-  assign c11_freq  = (reset_c[11] || c11_restart_q) ? '0 : freq_q[index_c[11]];
+  assign c11_freq = reset_c[11] ? '0 : freq_q[index_c[11]];
 
-  assign c11_drift = c11_drift_update_q ? sat_loop(64'($signed(c11_drift_sum))) : c11_drift_keep_q;
+  always_comb begin
+    c11_drift = c11_drift_keep_q;
+    if (c11_hold_q) c11_drift = '0;
+    else if (c11_drift_update_q) c11_drift = sat_loop(64'($signed(c11_drift_sum)));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,6 +312,7 @@ module cbm_carrier_loop
   end
 
   logic c12_update_q;
+  logic c12_hold_q;
   logic signed [FreqSumW-1:0] c12_freq_part_q;
   loop_t c12_drift_q;
   loop_t c12_freq_q;
@@ -319,6 +322,7 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c12_update_q <= 1'b0;
+      c12_hold_q <= 1'b0;
       c12_freq_part_q <= '0;
       c12_drift_q <= '0;
       c12_freq_q <= '0;
@@ -326,6 +330,7 @@ module cbm_carrier_loop
       c12_phase_sum_q <= '0;
     end else begin
       c12_update_q <= c11_update_q;
+      c12_hold_q <= c11_hold_q;
       c12_freq_part_q <= FreqSumW'(c11_freq) + FreqSumW'(c11_gain_sum_q);
       c12_drift_q <= c11_drift;
       c12_freq_q <= c11_freq;
@@ -335,6 +340,7 @@ module cbm_carrier_loop
   end
 
   logic c13_update_q;
+  logic c13_hold_q;
   logic signed [FreqSumW-1:0] c13_freq_sum_q;
   loop_t c13_freq_q;
   logic [PhaseAccW-1:0] c13_phase_q;
@@ -343,12 +349,14 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c13_update_q <= 1'b0;
+      c13_hold_q <= 1'b0;
       c13_freq_sum_q <= '0;
       c13_freq_q <= '0;
       c13_phase_q <= '0;
       c13_phase_sum_q <= '0;
     end else begin
       c13_update_q <= c12_update_q;
+      c13_hold_q <= c12_hold_q;
       c13_freq_sum_q <= c12_freq_part_q + FreqSumW'(c12_drift_q);
       c13_freq_q <= c12_freq_q;
       c13_phase_q <= c12_phase_q;
@@ -364,7 +372,10 @@ module cbm_carrier_loop
         phase_q[c] <= '0;
       end
     end else if (active_c[13]) begin
-      if (c13_update_q) begin
+      if (c13_hold_q) begin
+        freq_q[index_c[13]]  <= '0;
+        phase_q[index_c[13]] <= '0;
+      end else if (c13_update_q) begin
         freq_q[index_c[13]]  <= sat_loop(64'(c13_freq_sum_q));
         phase_q[index_c[13]] <= c13_phase_sum_q;
       end else begin
@@ -381,7 +392,8 @@ module cbm_carrier_loop
 
   // assertions
   `CBM_ASSERT(a_drift_sum_aligned, c11_drift_valid == c11_drift_update_q, clk_i, rst_ni)
-  `CBM_ASSERT(a_restart_on_update, c8_restart_q |-> c8_update_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_hold_on_update, c8_hold_q |-> c8_update_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_hold_aligned, c13_hold_q |-> c13_update_q && active_c[13], clk_i, rst_ni)
   `CBM_ASSERT(a_aid_only_unlocked, c10_fll_q != '0 |-> $past(c9_fll_enable_q && !c9_car_lock_q),
               clk_i, rst_ni)
 
