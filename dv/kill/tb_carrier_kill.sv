@@ -5,8 +5,8 @@ module tb_carrier_kill
   localparam int NumChannels = 2;
   localparam int Slots = 8;
   localparam int WarmStrobes = 16;
-  localparam int RestartStrobes = 1024;
-  localparam int Restarts = 3;
+  localparam int DropStrobes = 1024;
+  localparam int Windows = 3;
   localparam int CorrLatency = 14;
   localparam longint Watchdog = 4000000;
 
@@ -15,6 +15,10 @@ module tb_carrier_kill
   localparam longint SignalI = 16000;
   localparam longint SignalQ = 7000;
   localparam int StillStrobes = 128;
+  localparam longint NoiseSpan = 4000;
+  localparam int OnsetStrobe = DropStrobes + 64;
+  localparam int EarlyOnsetStrobe = 300;
+  localparam int PassWithin = 8;
   localparam int PhaseStrobes = 32;
   localparam int Phases = 5;
   localparam int LockOffDelta[Phases] = '{0, 1, -1, -2, 2};
@@ -24,6 +28,7 @@ module tb_carrier_kill
   logic rst_n = 1'b0;
   longint cycle = 0;
   bit near_lock_case;
+  bit onset_case;
 
   always #1 clk = !clk;
 
@@ -72,6 +77,7 @@ module tb_carrier_kill
   int on_time_count = 0;
   bit counting = 1'b0;
   longint freq_after[$];
+  longint phase_after[$];
   int lock_tokens = 0;
 
   always @(posedge clk) begin
@@ -80,6 +86,7 @@ module tb_carrier_kill
         counting = 1'b1;
         on_time_count = 0;
         freq_after.delete();
+        phase_after.delete();
       end
       if (counting && interp.strobe && interp.on_time) begin
         on_time_count++;
@@ -88,6 +95,7 @@ module tb_carrier_kill
             begin
               repeat (CorrLatency + 2) @(posedge clk);
               freq_after.push_back(longint'(corr[0].freq));
+              phase_after.push_back(longint'(corr[0].phase));
             end
           join_none
         end
@@ -122,6 +130,9 @@ module tb_carrier_kill
   longint model_fl;
   longint model_f;
   longint model_d;
+  longint model_ph;
+  bit model_present;
+  bit model_seeded;
   longint model_prev_i;
   longint model_prev_q;
   int model_warm;
@@ -136,12 +147,15 @@ module tb_carrier_kill
     longint due;
     int strobe;
     int phase;
-    bit restart;
+    bit hold;
+    bit pass;
+    bit drop;
     bit near;
     longint lock_off;
     longint level;
     longint f_before;
     longint f_expected;
+    longint ph_expected;
     longint f_full;
     longint f_half;
   } expected_t;
@@ -154,6 +168,9 @@ module tb_carrier_kill
     model_fl = 0;
     model_f = 0;
     model_d = 0;
+    model_ph = 0;
+    model_present = 1'b0;
+    model_seeded = 1'b0;
     model_prev_i = 0;
     model_prev_q = 0;
     model_warm = 0;
@@ -175,8 +192,10 @@ module tb_carrier_kill
     longint cross_term;
     longint dot_term;
     longint level;
-    bit step;
-    bit restart;
+    bit pass;
+    bit drop;
+    bit hold;
+    bit unknown;
     bit near;
     longint aid_full;
     longint aid_half;
@@ -206,15 +225,18 @@ module tb_carrier_kill
       level_still = (level == model_level) ? level_still + 1 : 0;
       model_level = level;
 
-      step = !model_car_lock && 2 * top > 5 * (model_fl >> 8);
-      restart = !model_car_lock && (step || model_miss == RestartStrobes - 1);
-      model_fl = step ? 512 * top : model_fl + i * i + q * q - (model_fl >> 8);
-      model_miss = (model_car_lock || restart) ? 0 : model_miss + 1;
+      // presence, its drop and the hold, all from the state before this strobe
+      pass = !model_car_lock && (!model_present || model_seeded) && 2 * top > 5 * (model_fl >> 8);
+      drop = !model_car_lock && model_present && !pass && model_miss == DropStrobes - 1;
+      hold = !model_car_lock && (!model_present || pass || drop);
+      unknown = model_fl == 0;
+      if (pass && unknown) model_fl = 512 * top;
+      else if (!pass && (!model_present || model_seeded))
+        model_fl = model_fl + i * i + q * q - (model_fl >> 8);
+      if (pass) model_seeded = unknown;
+      model_miss = (model_car_lock || !model_present || pass || drop) ? 0 : model_miss + 1;
+      model_present = model_car_lock || pass || (model_present && !drop);
       e.f_before = model_f;
-      if (restart) begin
-        model_f = 0;
-        model_d = 0;
-      end
 
       near = level > (longint'(c.car_lock_off) >> 1);
       model_d = c.third_enable ? sat(model_d + gain(ep, c.cr_k3, 0), 48) : 0;
@@ -222,6 +244,12 @@ module tb_carrier_kill
       aid_half = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, -1) : 0;
       base = model_f + gain(ep, c.cr_ki, 0) + model_d;
       model_f = sat(base + (near ? aid_half : aid_full), 48);
+      model_ph = (model_ph + gain(ep, c.cr_kp, 0)) & ((longint'(1) <<< 40) - 1);
+      if (hold) begin
+        model_f  = 0;
+        model_d  = 0;
+        model_ph = 0;
+      end
 
       if (!model_car_lock && level > longint'(c.car_lock_on)) model_car_lock = 1'b1;
       else if (model_car_lock && level < longint'(c.car_lock_off)) model_car_lock = 1'b0;
@@ -230,11 +258,14 @@ module tb_carrier_kill
       e.due = cycle + CorrLatency + 2;
       e.strobe = ready_strobes;
       e.phase = phase;
-      e.restart = restart;
+      e.hold = hold;
+      e.pass = pass;
+      e.drop = drop;
       e.near = near;
       e.lock_off = longint'(c.car_lock_off);
       e.level = level;
       e.f_expected = model_f;
+      e.ph_expected = model_ph;
       e.f_full = sat(base + aid_full, 48);
       e.f_half = sat(base + aid_half, 48);
       expected.push_back(e);
@@ -246,13 +277,17 @@ module tb_carrier_kill
 
   // interpolants as driven: I constant, Q alternating in sign on the on-time points
   int premise_checked = 0;
+  longint signal_frame = longint'(1) <<< 40;
+  int onset_ready = 0;
 
   always @(posedge clk) begin
-    if (near_lock_case && rst_n && interp.slot && interp.channel == '0) begin
+    if (rst_n && interp.slot && interp.channel == '0) begin
       if (interp.channel_reset) model_clear();
       if (interp.strobe && interp.on_time) begin
-        if (model_warm == 16) begin
+        if ((near_lock_case || onset_case) && model_warm == 16
+            && longint'(interp.position.frame) >= signal_frame) begin
           int symbol_index;
+          if (onset_ready == 0) onset_ready = ready_strobes + 1;
           symbol_index = (int'(interp.position.frame) - (ResetFrame - 2)) / 4;
           check(interp.position.frac == '0
                 && (int'(interp.position.frame) - (ResetFrame - 2)) % 4 == 0
@@ -278,6 +313,9 @@ module tb_carrier_kill
   longint held_level;
   int held_after;
   longint last_freq = 0;
+  int pass_strobes[$];
+  int drop_strobes[$];
+  int held_strobes = 0;
 
   always @(posedge clk) begin
     if (expected.size() != 0 && expected[0].due == cycle) begin
@@ -299,12 +337,20 @@ module tb_carrier_kill
 
       check(rtl_level == e.level, $sformatf("strobe %0d: lock level %0d, expected %0d", e.strobe,
                                             rtl_level, e.level));
+      check(longint'(corr[0].phase) == (e.ph_expected >>> 16), $sformatf(
+            "strobe %0d: phase %0d, expected %0d", e.strobe, corr[0].phase,
+            e.ph_expected >>> 16));
+      check(!e.hold || (freq == 0 && corr[0].phase == '0), $sformatf(
+            "strobe %0d: held, but frequency %0d and phase %0d", e.strobe, freq, corr[0].phase));
+      if (e.pass) pass_strobes.push_back(e.strobe);
+      if (e.drop) drop_strobes.push_back(e.strobe);
+      if (e.hold) held_strobes++;
       check(freq == (e.f_expected >>> 16), $sformatf(
             "strobe %0d (car_lock_off %0d, level %0d): frequency %0d, expected %0d with the %s aid",
             e.strobe, e.lock_off, e.level, freq, e.f_expected >>> 16,
             e.near ? "half-gain" : "double-gain"));
 
-      if (e.phase >= 0 && !e.restart) begin
+      if (e.phase >= 0 && !e.hold) begin
         phase_strobes[e.phase]++;
         phase_lock_off[e.phase] = e.lock_off;
         phase_level[e.phase] = e.level;
@@ -329,7 +375,8 @@ module tb_carrier_kill
 
   // one frame of slot tokens, noise on every channel but a fixed sample on channel 0 if given
   task automatic drive_frame(input longint frame, input longint reset_frame, input bit fixed_first,
-                             input longint first_re, input longint first_im);
+                             input longint first_re, input longint first_im,
+                             input longint first_span = 20000);
     for (int s = 0; s < Slots; s++) begin
       mf <= '0;
       mf.slot <= 1'b1;
@@ -341,6 +388,9 @@ module tb_carrier_kill
       if (s == 0 && fixed_first) begin
         mf.sample.re <= DemodW'(first_re);
         mf.sample.im <= DemodW'(first_im);
+      end else if (s == 0) begin
+        mf.sample.re <= DemodW'($signed($urandom % (2 * first_span + 1)) - first_span);
+        mf.sample.im <= DemodW'($signed($urandom % (2 * first_span + 1)) - first_span);
       end else begin
         mf.sample.re <= DemodW'($signed($urandom % 40001) - 20000);
         mf.sample.im <= DemodW'($signed($urandom % 40001) - 20000);
@@ -353,54 +403,129 @@ module tb_carrier_kill
 
   task automatic run_restart();
     longint frame;
-    longint jump_max;
-    int jump_at;
+    int last;
 
-    // noise alone, so carrier lock never comes and the loop restarts every 1024 ready strobes
-    // after the power step of the first one
+    // noise alone: present from the reset's first ready strobe, since the floor is not yet
+    // known, dropped after DropStrobes without lock and held at zero from then on
     frame = ResetFrame;
-    while (on_time_count < WarmStrobes + Restarts * RestartStrobes + 9
-           && cycle < Watchdog) begin
+    while (on_time_count < WarmStrobes + Windows * DropStrobes + 9 && cycle < Watchdog) begin
       drive_frame(frame, ResetFrame, 1'b0, 0, 0);
       frame++;
     end
     repeat (CorrLatency + 8) @(posedge clk);
 
+    last = freq_after.size();
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens of noise", lock_tokens));
-    check(freq_after.size() >= Restarts * RestartStrobes, $sformatf(
-          "only %0d ready strobes", freq_after.size()));
+    check(last >= Windows * DropStrobes, $sformatf("only %0d ready strobes", last));
+    check(pass_strobes.size() == 1 && pass_strobes[0] == 1, $sformatf(
+          "%0d presence passes, the first at ready strobe %0d, expected one at strobe 1",
+          pass_strobes.size(), pass_strobes.size() != 0 ? pass_strobes[0] : -1));
+    check(drop_strobes.size() == 1 && drop_strobes[0] == DropStrobes + 1, $sformatf(
+          "%0d drops, the first at ready strobe %0d, expected one at strobe %0d",
+          drop_strobes.size(), drop_strobes.size() != 0 ? drop_strobes[0] : -1, DropStrobes + 1));
 
-    // the restart clears F before its strobe's own update, the largest step of its stretch
-    for (int r = 1; r <= Restarts && freq_after.size() >= r * RestartStrobes + 1; r++) begin
-      jump_max = -1;
-      jump_at = -1;
-      for (int k = (r - 1) * RestartStrobes + 2; k < r * RestartStrobes + 9 && k < freq_after.size(); k++) begin
-        longint jump;
-        jump = freq_after[k] - freq_after[k-1];
-        if (jump < 0) jump = -jump;
-        if (jump > jump_max) begin
-          jump_max = jump;
-          jump_at = k + 1;
-        end
-      end
-      $display("restart %0d: largest step %0d at ready strobe %0d, after it %0d", r, jump_max,
-               jump_at, freq_after[jump_at-1]);
-      check(jump_at == r * RestartStrobes + 1, $sformatf(
-            "restart %0d at ready strobe %0d, expected %0d", r, jump_at, r * RestartStrobes + 1));
+    // held at the pass, released at the next strobe, and held again from the drop
+    if (last > DropStrobes + 1) begin
+      int moved;
+      int nonzero_after;
+      moved = 0;
+      nonzero_after = 0;
+      for (int k = 2; k <= DropStrobes; k++) if (freq_after[k-1] != freq_after[k-2]) moved++;
+      for (int k = DropStrobes + 1; k <= last; k++)
+        if (freq_after[k-1] != 0 || phase_after[k-1] != 0) nonzero_after++;
+      $display("released window: frequency moved on %0d of %0d strobes, %0d nonzero after the drop",
+               moved, DropStrobes - 1, nonzero_after);
+      check(freq_after[0] == 0 && phase_after[0] == 0, $sformatf(
+            "pass strobe: frequency %0d and phase %0d, expected the hold", freq_after[0],
+            phase_after[0]));
+      check(freq_after[1] != 0, "frequency still zero at the release strobe");
+      check(moved > DropStrobes / 2, $sformatf("frequency moved on only %0d released strobes",
+                                                moved));
+      check(freq_after[DropStrobes-1] != 0, "frequency zero on the strobe before the drop");
+      check(nonzero_after == 0, $sformatf("%0d nonzero corrections after the drop",
+                                          nonzero_after));
+      check(held_strobes == 1 + last - DropStrobes, $sformatf(
+            "%0d held strobes, expected %0d", held_strobes, 1 + last - DropStrobes));
+    end
+  endtask
+
+  // weak noise from the reset, then the signal within the presence that the reset's pass began
+  task automatic run_onset();
+    longint frame;
+    int offset;
+    int onset_pass;
+    int walked;
+
+    frame = ResetFrame;
+    while (cycle < Watchdog
+           && !(ready_strobes >= EarlyOnsetStrobe && (int'(frame) - (ResetFrame - 2)) % 4 == 0)) begin
+      drive_frame(frame, ResetFrame, 1'b0, 0, 0, NoiseSpan);
+      frame++;
+    end
+    signal_frame = frame;
+
+    onset_pass = 0;
+    while (cycle < Watchdog && !(onset_pass > 0 && ready_strobes > onset_pass + DropStrobes + 4)) begin
+      offset = int'(frame) - (ResetFrame - 2);
+      if (offset % 4 == 0 && onset_pass == 0 && pass_strobes.size() > 1)
+        onset_pass = pass_strobes[1];
+      if (offset % 4 != 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, 0);
+      else if ((offset / 4) % 2 == 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, SignalQ);
+      else drive_frame(frame, ResetFrame, 1'b1, SignalI, -SignalQ);
+      frame++;
+    end
+    repeat (CorrLatency + 8) @(posedge clk);
+
+    $write("signal from ready strobe %0d, passes at", onset_ready);
+    foreach (pass_strobes[k]) $write(" %0d", pass_strobes[k]);
+    $write(", drops at");
+    foreach (drop_strobes[k]) $write(" %0d", drop_strobes[k]);
+    $display("");
+    check(premise_checked > 0, "no ready on-time interpolant");
+    check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
+    check(pass_strobes.size() == 3 && drop_strobes.size() == 1, $sformatf(
+          "%0d passes and %0d drops, expected 3 and 1", pass_strobes.size(), drop_strobes.size()));
+    if (pass_strobes.size() == 3 && drop_strobes.size() == 1) begin
+      walked = 0;
+      for (int k = 2; k < onset_ready; k++) if (freq_after[k-1] != 0) walked++;
+      $display("frequency nonzero on %0d of the %0d released strobes ahead of the signal", walked,
+               onset_ready - 2);
+      check(pass_strobes[0] == 1 && walked > (onset_ready - 2) / 2, $sformatf(
+            "reset pass at %0d, frequency nonzero on %0d strobes ahead of the signal",
+            pass_strobes[0], walked));
+      check(onset_pass >= onset_ready && onset_pass < onset_ready + PassWithin, $sformatf(
+            "signal from strobe %0d passes at %0d", onset_ready, onset_pass));
+      check(freq_after[onset_pass-1] == 0 && phase_after[onset_pass-1] == 0
+            && freq_after[onset_pass] != 0, "no hold at the signal's pass or no release after it");
+      check(drop_strobes[0] == onset_pass + DropStrobes
+            && pass_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
+            "signal presence dropped at %0d and passed again at %0d after the pass at %0d",
+            drop_strobes[0], pass_strobes[2], onset_pass));
     end
   endtask
 
   task automatic run_near_lock();
     longint frame;
     int offset;
+    int onset_pass;
 
+    // weak noise first, past the drop of the reset's presence, so that the signal is a step
     frame = ResetFrame;
+    while (cycle < Watchdog
+           && !(ready_strobes >= OnsetStrobe && (int'(frame) - (ResetFrame - 2)) % 4 == 0)) begin
+      drive_frame(frame, ResetFrame, 1'b0, 0, 0, NoiseSpan);
+      frame++;
+    end
+    signal_frame = frame;
+
+    onset_pass = 0;
     while (cycle < Watchdog) begin
       offset = int'(frame) - (ResetFrame - 2);
 
       // the settings change only between channel 0's on-time tokens
-      if (offset % 4 == 0 && frame > ResetFrame) begin
-        if (phase < 0 && ready_strobes > 0 && level_still >= StillStrobes) begin
+      if (offset % 4 == 0) begin
+        if (onset_pass == 0 && pass_strobes.size() > 1) onset_pass = pass_strobes[1];
+        if (phase < 0 && onset_ready > 0 && level_still >= StillStrobes) begin
           held_level = model_level;
           held_after = ready_strobes;
           phase = 0;
@@ -408,8 +533,9 @@ module tb_carrier_kill
                      && expected.size() == 0) begin
           phase++;
         end
-        if (phase >= Phases) break;
-        if (phase >= 0) cfg[0].car_lock_off <= LockThreshW'(2 * held_level + LockOffDelta[phase]);
+        if (phase >= Phases && onset_pass > 0 && ready_strobes > onset_pass + DropStrobes + 4)
+          break;
+        if (phase >= 0 && phase < Phases) cfg[0].car_lock_off <= LockThreshW'(2 * held_level + LockOffDelta[phase]);
       end
 
       if (offset % 4 != 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, 0);
@@ -423,6 +549,34 @@ module tb_carrier_kill
     check(held_level >= 2 && 2 * held_level + 2 < 65536, $sformatf(
           "lock level %0d leaves no room for the thresholds", held_level));
     check(premise_checked > 0, "no ready on-time interpolant");
+
+    // presence from the reset, its drop, the signal's step and the retry after the next drop
+    $write("signal from ready strobe %0d, passes at", onset_ready);
+    foreach (pass_strobes[k]) $write(" %0d", pass_strobes[k]);
+    $write(", drops at");
+    foreach (drop_strobes[k]) $write(" %0d", drop_strobes[k]);
+    $display("");
+    check(pass_strobes.size() == 3 && drop_strobes.size() == 2, $sformatf(
+          "%0d passes and %0d drops, expected 3 and 2", pass_strobes.size(), drop_strobes.size()));
+    if (pass_strobes.size() == 3 && drop_strobes.size() == 2) begin
+      int early;
+      early = 0;
+      check(pass_strobes[0] == 1 && drop_strobes[0] == DropStrobes + 1, $sformatf(
+            "reset presence from %0d to %0d", pass_strobes[0], drop_strobes[0]));
+      check(onset_pass >= onset_ready && onset_pass < onset_ready + PassWithin, $sformatf(
+            "signal from strobe %0d passes at %0d", onset_ready, onset_pass));
+      check(drop_strobes[1] == onset_pass + DropStrobes
+            && pass_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
+            "signal presence dropped at %0d and passed again at %0d after the pass at %0d",
+            drop_strobes[1], pass_strobes[2], onset_pass));
+      for (int k = drop_strobes[0]; k <= onset_pass; k++)
+        if (freq_after[k-1] != 0 || phase_after[k-1] != 0) early++;
+      check(early == 0, $sformatf("%0d nonzero corrections between the drop and the signal's pass",
+                                  early));
+      check(freq_after[onset_pass] != 0, "frequency still zero at the signal's release strobe");
+      check(freq_after[pass_strobes[2]-1] == 0 && freq_after[pass_strobes[2]] != 0,
+            "no hold at the second pass or no release after it");
+    end
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
     for (int p = 0; p < Phases; p++) begin
       $write("car_lock_off %0d, half %0d, level %0d: %0d strobes, %0d at double gain, %0d at half",
@@ -445,6 +599,7 @@ module tb_carrier_kill
 
   initial begin
     near_lock_case = $test$plusargs("near_lock");
+    onset_case = $test$plusargs("onset");
     mf = '0;
     for (int c = 0; c < NumChannels; c++) begin
       cfg[c] = '0;
@@ -464,20 +619,25 @@ module tb_carrier_kill
 
     // Channel 0's on-time interpolants fall exactly on samples of constant power and
     // I^2 - Q^2, so the lock level settles while the frequency error stays large. Carrier
-    // lock is out of reach, so the aid runs on every ready strobe.
-    if (near_lock_case) begin
+    // lock is out of reach, so the aid runs on every released strobe. The timing loop has
+    // no gain, so that the weak noise ahead of the signal leaves the strobes on the samples.
+    if (near_lock_case || onset_case) begin
       cfg[0].interval = IntervalW'(64'h200000);
       cfg[0].car_lock_on = 16'hFFFF;
+      cfg[0].tr_kp = '0;
+      cfg[0].tr_ki = '0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
     if (near_lock_case) run_near_lock();
+    else if (onset_case) run_onset();
     else run_restart();
 
     check(cycle < Watchdog, "cycle watchdog");
     if (near_lock_case) u_check.report("carrier near-lock", "carrier near-lock checks: ");
+    else if (onset_case) u_check.report("carrier onset", "carrier onset checks: ");
     else u_check.report("carrier restart", "carrier restart checks: ");
   end
 

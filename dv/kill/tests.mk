@@ -34,10 +34,14 @@ kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,22,+CASE=
 TESTS += kill_sys_soft_reset_pair
 kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
 
-# carrier loop on noise alone: restarts exactly every 1024 ready strobes, never locked
+# carrier loop on noise alone: released by the reset's presence pass, dropped and held at zero after 1024 ready strobes, never locked
 TESTS += kill_carrier_restart
 kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,1,)
 
 # lock level held at exactly half the lock-off threshold, where the aid runs at twice its gain, and one above it, where it runs at half
 TESTS += kill_carrier_near_lock
 kill_carrier_near_lock_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,2,+near_lock)
+
+# signal step within the reset's presence: held at its pass, released at the next strobe, dropped after 1024 strobes without lock and passed again
+TESTS += kill_carrier_onset
+kill_carrier_onset_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,3,+onset)
