@@ -414,12 +414,12 @@ While carrier lock is clear and no signal is present, ``F``, ``D`` and ``Ph`` ar
 zero, so that every carrier that appears is acquired from the same state whatever the
 channel received before it. Presence is a step of the channel's power. Each channel keeps
 a floor ``Fl``, a 256-strobe average of the on-time power p with eight fraction bits, and
-the test passes when the mean of ``Pf`` exceeds 2.5 times the floor. The strobe that passes
-is still held, and the loop is released at the next ready on-time strobe, whose update is
-the first to move ``F``, ``D`` or ``Ph``. Presence lasts while carrier lock is set. It is
-dropped when carrier lock has been absent for 1024 ready on-time strobes, counted from the
-pass or from the loss of lock in ``miss``, and the drop returns the loop to zero and holds
-it there again.
+the test passes when the mean of ``Pf`` exceeds 2.5 times the floor. The loop is released
+at the strobe that passes. That strobe's update starts from ``F`` = ``D`` = ``Ph`` = 0 and
+is the first to move them. Presence lasts while carrier lock is set. It is dropped when
+carrier lock has been absent for 1024 ready on-time strobes, counted in ``miss`` from the
+pass or from the loss of lock, and the drop returns the loop to zero and holds it there
+again.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +431,7 @@ it there again.
    * - false pass on noise alone
      - 1.5e-8 per ready on-time strobe
    * - release
-     - the first ready on-time strobe after the pass
+     - the ready on-time strobe that passes
    * - drop
      - 1024 ready on-time strobes without carrier lock
 
@@ -454,13 +454,14 @@ update, ``Pf`` before the strobe's own update, and ``present``, ``seeded``, ``mi
    unknown = Fl == 0
    pass    = !car_lock && (!present || seeded) && 2 * mean > 5 * floor(Fl / 256)
    drop    = !car_lock && present && !pass && miss == 1023
-   hold    = !car_lock && (!present || pass || drop)
+   hold    = !car_lock && !pass && (!present || drop)
    miss    = (car_lock || !present || pass || drop) ? 0 : miss + 1
    Fl      = (pass && unknown) ? 512 * mean
            : (!pass && (!present || seeded)) ? Fl + p - floor(Fl / 256)
            : Fl
    seeded  = pass ? unknown : seeded
    present = car_lock || pass || (present && !drop)
+   if pass: F = 0, D = 0, Ph = 0
 
 The loop update of the strobe follows, and when ``hold`` is set its results are replaced
 by ``F`` = 0, ``D`` = 0 and ``Ph`` = 0.
@@ -472,12 +473,11 @@ is one false pass in about 13 seconds per channel. A false pass releases the loo
 1024 strobes at most, after which the drop returns it to zero and the floor, which stood
 still, does not pass again. The pass at a reset is the exception, because on noise it
 is certain, and it releases the loop for one such window. A carrier that starts within
-that window is still acquired from zero, from the strobe after its own step. At an Es/N0
-of 6 dB the power rises 4.98 times, and the mean of ``Pf`` passes 2.5 times a settled
-floor about eight strobes after the onset. In the first few hundred strobes after a
-reset the seeded floor lies above the noise, so a weak carrier's step there passes later,
-or not at all, and that carrier is then acquired from the state the loop reached since the
-reset.
+that window is still acquired from zero, from its own step. At an Es/N0 of 6 dB the power
+rises 4.98 times, and the mean of ``Pf`` passes 2.5 times a settled floor about eight
+strobes after the onset. In the first few hundred strobes after a reset the seeded floor
+lies above the noise, so a weak carrier's step there passes later, or not at all, and that
+carrier is then acquired from the state the loop reached since the reset.
 
 The test sees power only, so some signals are not told from noise. A carrier that is
 present at the reset and does not lock within its window, and a carrier that fades in more
@@ -666,106 +666,106 @@ integrator. Each run checks, per channel:
      - Decision errors in the first 250 symbols after lock (of 1750)
      - Result
    * - ``loops_acq_0``
-     - 576
+     - 593
      - 7.72
-     - 0.0322
-     - 78
-     - 0.04
-     - 4
+     - 0.0318
+     - 108
+     - 0.09
+     - 7
      - pass
    * - ``loops_acq_1``
-     - 300
+     - 341
      - 7.95
      - 0.0302
      - 34
-     - -0.04
+     - -0.06
      - 4
      - pass
    * - ``loops_acq_2``
-     - 292
+     - 280
      - 8.25
      - 0.0269
      - 84
-     - 0.52
-     - 5
+     - 0.54
+     - 4
      - pass
    * - ``loops_acq_3``
-     - 362
-     - 6.95
+     - 341
+     - 6.94
      - 0.0231
      - 63
-     - -0.02
-     - 7
+     - 0.03
+     - 6
      - pass
    * - ``loops_acq_4``
-     - 516
+     - 445
      - 7.16
-     - 0.0339
+     - 0.0333
      - 40
      - -0.47
      - 8
      - pass
    * - ``loops_acq_5``
-     - 365
+     - 343
      - 6.94
      - 0.0263
-     - 121
-     - 0.44
-     - 10
+     - 89
+     - 0.39
+     - 7
      - pass
    * - ``loops_acq_6``
-     - 380
+     - 353
      - 8.06
-     - 0.0257
+     - 0.0241
      - 42
-     - 0.39
-     - 14
+     - 0.35
+     - 10
      - pass
    * - ``loops_acq_7``
-     - 575
+     - 493
      - 7.72
-     - 0.0312
-     - 32
-     - -0.27
+     - 0.0309
+     - 28
+     - -0.28
      - 8
      - pass
    * - ``loops_acq_level_low``
-     - 361
+     - 299
      - 7.84
-     - 0.0293
+     - 0.0291
      - 47
-     - 0.55
-     - 11
+     - 0.62
+     - 8
      - pass
    * - ``loops_acq_level_high``
-     - 543
-     - 7.45
-     - 0.0247
-     - 36
-     - 0.25
-     - 11
+     - 336
+     - 7.44
+     - 0.0326
+     - 37
+     - 0.29
+     - 12
      - pass
    * - ``loops_acq_level_m30``
-     - 517
+     - 424
      - 7.18
-     - 0.0314
-     - 90
-     - -0.16
-     - 10
+     - 0.0336
+     - 71
+     - -0.12
+     - 9
      - pass
    * - ``loops_acq_random_timing``
-     - 430
+     - 334
      - 7.68
-     - 0.0229
-     - 92
-     - 0.26
-     - 5
+     - 0.0228
+     - 74
+     - 0.18
+     - 4
      - pass
    * - ``loops_acq_random_carrier``
-     - 307
+     - 441
      - 7.82
-     - 0.0207
-     - 32
+     - 0.0215
+     - 29
      - 0.25
      - 8
      - pass
@@ -774,7 +774,7 @@ The testbench also counts decision errors on the interpolant's real part against
 symbols, taking the smaller of the two counts because the carrier phase is ambiguous by
 half a cycle. Over the seven channels of each run these were 0.26% to 0.42% from symbol
 700 on, against 0.23% for ideal BPSK at 6 dB. In the first 250 symbols after lock they
-were 0.23% to 0.80%.
+were 0.23% to 0.69%.
 
 ``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the
 three level runs, and gives the mean and latest lock per rate over 62 channels at 1.25

@@ -521,7 +521,7 @@ package cbm_refmodel_pkg;
       pass = !lock_before && (!present || floor_seeded)
           && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
       drop = !lock_before && present && !pass && unlocked == DropStrobes - 1;
-      hold = !lock_before && (!present || pass || drop);
+      hold = !lock_before && !pass && (!present || drop);
       unlocked = (lock_before || !present || pass || drop) ? 0 : unlocked + 1;
       unknown = power_floor == 0.0;
       if (pass && unknown) power_floor = 2.0 * FloorLength * (power_avg / 16.0);
@@ -530,6 +530,11 @@ package cbm_refmodel_pkg;
       if (pass) floor_seeded = unknown;
       present = lock_before || pass || (present && !drop);
       if (pass || drop) clears++;
+      if (pass) begin
+        freq  = 0.0;
+        phase = 0.0;
+        drift = 0.0;
+      end
 
       // the aid runs at twice its gain far from lock and at half once the lock level, already
       // updated, nears lock

@@ -85,7 +85,8 @@ module cbm_carrier
       .power_mean_o(c4_power_mean)
   );
 
-  // carrier lock, signal presence and hold
+  // carrier lock, signal presence, restart and hold
+  logic c8_restart;
   logic c8_hold;
   logic c8_car_lock;
   logic signed [LockLevelW-1:0] c8_lock_level;
@@ -107,6 +108,7 @@ module cbm_carrier
       .power_i(c4_power),
       .power_mean_i(c4_power_mean),
       .car_lock_o(car_lock),
+      .restart_o(c8_restart),
       .hold_o(c8_hold),
       .lock_o(c8_car_lock),
       .level_o(c8_lock_level)
@@ -129,6 +131,7 @@ module cbm_carrier
       .update_i(c7_update),
       .phase_error_i(c7_phase_error),
       .freq_error_i(c8_freq_error),
+      .restart_i(c8_restart),
       .hold_i(c8_hold),
       .car_lock_i(c8_car_lock),
       .lock_level_i(c8_lock_level),

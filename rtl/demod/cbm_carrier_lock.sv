@@ -21,6 +21,7 @@ module cbm_carrier_lock
     input logic [2*DemodW:0] power_mean_i,
 
     output logic [NumChannels-1:0] car_lock_o,
+    output logic restart_o,
     output logic hold_o,
     output logic lock_o,
     output logic signed [LockLevelW-1:0] level_o
@@ -200,7 +201,7 @@ module cbm_carrier_lock
       c8_seeded_q <= c7_seeded;
       c8_pass_q <= c7_update_q && c7_pass;
       c8_drop_q <= c7_update_q && !c7_car_lock && c7_present && c7_last_miss && !c7_pass;
-      c8_hold_q <= c7_update_q && !c7_car_lock && (!c7_present || c7_last_miss || c7_pass);
+      c8_hold_q <= c7_update_q && !c7_car_lock && !c7_pass && (!c7_present || c7_last_miss);
     end
   end
 
@@ -303,6 +304,7 @@ module cbm_carrier_lock
     assign car_lock_o[c] = car_lock_q[c];
   end
 
+  assign restart_o = c8_pass_q;
   assign hold_o = c8_hold_q;
   assign lock_o = c8_car_lock;
   assign level_o = c8_lock_level;
@@ -313,11 +315,11 @@ module cbm_carrier_lock
               rst_ni)
   `CBM_ASSERT_NEVER(a_miss_while_locked, c8_update_q && c8_car_lock && c8_miss_next != '0, clk_i,
                     rst_ni)
-  `CBM_ASSERT(a_pass_held, c8_pass_q |-> c8_hold_q && (!c8_present_q || c8_seeded_q), clk_i,
+  `CBM_ASSERT(a_pass_released, c8_pass_q |-> !c8_hold_q && (!c8_present_q || c8_seeded_q), clk_i,
               rst_ni)
   `CBM_ASSERT(a_drop_held, c8_drop_q |-> c8_hold_q && c8_present_q, clk_i, rst_ni)
-  `CBM_ASSERT(a_absent_held, c8_update_q && !c8_car_lock && !c8_present_q |-> c8_hold_q, clk_i,
-              rst_ni)
+  `CBM_ASSERT(a_absent_held, c8_update_q && !c8_car_lock && !c8_present_q && !c8_pass_q
+              |-> c8_hold_q, clk_i, rst_ni)
   `CBM_COVER(c_drop, c8_drop_q, clk_i, rst_ni)
   `CBM_COVER(c_pass_after_drop, c8_pass_q && !c8_present_q && !c8_floor_unknown_q, clk_i, rst_ni)
   `CBM_COVER(c_pass_while_seeded, c8_pass_q && c8_present_q, clk_i, rst_ni)

@@ -19,6 +19,7 @@ module cbm_carrier_loop
     input logic update_i,
     input logic signed [NormW-1:0] phase_error_i,
     input logic signed [NormW-1:0] freq_error_i,
+    input logic restart_i,
     input logic hold_i,
     input logic car_lock_i,
     input logic signed [LockLevelW-1:0] lock_level_i,
@@ -88,10 +89,11 @@ module cbm_carrier_loop
   loop_t freq_q[NumChannels];
   logic [PhaseAccW-1:0] phase_q[NumChannels];
 
-  // errors, hold and lock from the detectors and the lock detector
+  // errors, restart, hold and lock from the detectors and the lock detector
   logic c7_update_q;
   logic signed [NormW-1:0] c7_phase_error_q;
   logic signed [NormW-1:0] c8_freq_error_q;
+  logic c8_restart_q;
   logic c8_hold_q;
   logic c8_car_lock;
   logic signed [LockLevelW-1:0] c8_lock_level;
@@ -99,6 +101,7 @@ module cbm_carrier_loop
   assign c7_update_q = update_i;
   assign c7_phase_error_q = phase_error_i;
   assign c8_freq_error_q = freq_error_i;
+  assign c8_restart_q = restart_i;
   assign c8_hold_q = hold_i;
   assign c8_car_lock = car_lock_i;
   assign c8_lock_level = lock_level_i;
@@ -173,6 +176,7 @@ module cbm_carrier_loop
   end
 
   logic c9_update_q;
+  logic c9_restart_q;
   logic c9_hold_q;
   logic c9_car_lock_q;
   logic [PhaseAccW-1:0] c9_prop_q;
@@ -182,6 +186,7 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c9_update_q <= 1'b0;
+      c9_restart_q <= 1'b0;
       c9_hold_q <= 1'b0;
       c9_car_lock_q <= 1'b0;
       c9_prop_q <= '0;
@@ -189,6 +194,7 @@ module cbm_carrier_loop
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
+      c9_restart_q <= c8_restart_q;
       c9_hold_q <= c8_hold_q;
       c9_car_lock_q <= c8_car_lock;
       c9_prop_q <= PhaseAccW'(apply_gain(c8_phase_gain_q, c8_cfg_q.kp[GainW-1-:ShiftW]));
@@ -205,7 +211,9 @@ module cbm_carrier_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) c9_drift_read_q <= '0;
-    else c9_drift_read_q <= (reset_c[8] || !c8_cfg_q.third_enable) ? '0 : drift_q[index_c[8]];
+    else
+      c9_drift_read_q <= (reset_c[8] || c8_restart_q || !c8_cfg_q.third_enable) ? '0
+          : drift_q[index_c[8]];
   end
 
   logic c11_drift_valid;
@@ -228,6 +236,7 @@ module cbm_carrier_loop
   );
 
   logic c10_update_q;
+  logic c10_restart_q;
   logic c10_hold_q;
   logic [PhaseAccW-1:0] c10_prop_q;
   loop_t c10_integ_q;
@@ -237,6 +246,7 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c10_update_q <= 1'b0;
+      c10_restart_q <= 1'b0;
       c10_hold_q <= 1'b0;
       c10_prop_q <= '0;
       c10_integ_q <= '0;
@@ -244,6 +254,7 @@ module cbm_carrier_loop
       c10_drift_keep_q <= '0;
     end else begin
       c10_update_q <= c9_update_q;
+      c10_restart_q <= c9_restart_q;
       c10_hold_q <= c9_hold_q;
       c10_prop_q <= c9_prop_q;
       c10_integ_q <= apply_gain(c8_phase_gain_q, c9_integ_shift_q);
@@ -262,9 +273,10 @@ module cbm_carrier_loop
     else c10_third_q <= c9_third_q;
   end
 
-  assign c10_phase = reset_c[10] ? '0 : phase_q[index_c[10]];
+  assign c10_phase = (reset_c[10] || c10_restart_q) ? '0 : phase_q[index_c[10]];
 
   logic c11_update_q;
+  logic c11_restart_q;
   logic c11_hold_q;
   logic c11_drift_update_q;
   logic signed [DriftSumW-1:0] c11_gain_sum_q;
@@ -275,6 +287,7 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c11_update_q <= 1'b0;
+      c11_restart_q <= 1'b0;
       c11_hold_q <= 1'b0;
       c11_drift_update_q <= 1'b0;
       c11_gain_sum_q <= '0;
@@ -283,6 +296,7 @@ module cbm_carrier_loop
       c11_prop_q <= '0;
     end else begin
       c11_update_q <= c10_update_q;
+      c11_restart_q <= c10_restart_q;
       c11_hold_q <= c10_hold_q;
       c11_drift_update_q <= c10_update_q && c10_third_q;
       c11_gain_sum_q <= DriftSumW'(c10_integ_q) + DriftSumW'(c10_fll_q);
@@ -295,7 +309,7 @@ module cbm_carrier_loop
   loop_t c11_freq;
   loop_t c11_drift;
 
-  assign c11_freq = reset_c[11] ? '0 : freq_q[index_c[11]];
+  assign c11_freq = (reset_c[11] || c11_restart_q) ? '0 : freq_q[index_c[11]];
 
   always_comb begin
     c11_drift = c11_drift_keep_q;
@@ -392,6 +406,7 @@ module cbm_carrier_loop
 
   // assertions
   `CBM_ASSERT(a_drift_sum_aligned, c11_drift_valid == c11_drift_update_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_restart_on_update, c8_restart_q |-> c8_update_q && !c8_hold_q, clk_i, rst_ni)
   `CBM_ASSERT(a_hold_on_update, c8_hold_q |-> c8_update_q, clk_i, rst_ni)
   `CBM_ASSERT(a_hold_aligned, c13_hold_q |-> c13_update_q && active_c[13], clk_i, rst_ni)
   `CBM_ASSERT(a_aid_only_unlocked, c10_fll_q != '0 |-> $past(c9_fll_enable_q && !c9_car_lock_q),
