@@ -153,6 +153,7 @@ module tb_carrier_kill
     bit near;
     longint lock_off;
     longint level;
+    longint f_walked;
     longint f_before;
     longint f_expected;
     longint ph_expected;
@@ -228,7 +229,7 @@ module tb_carrier_kill
       // presence, its drop and the hold, all from the state before this strobe
       pass = !model_car_lock && (!model_present || model_seeded) && 2 * top > 5 * (model_fl >> 8);
       drop = !model_car_lock && model_present && !pass && model_miss == DropStrobes - 1;
-      hold = !model_car_lock && (!model_present || pass || drop);
+      hold = !model_car_lock && !pass && (!model_present || drop);
       unknown = model_fl == 0;
       if (pass && unknown) model_fl = 512 * top;
       else if (!pass && (!model_present || model_seeded))
@@ -236,6 +237,12 @@ module tb_carrier_kill
       if (pass) model_seeded = unknown;
       model_miss = (model_car_lock || !model_present || pass || drop) ? 0 : model_miss + 1;
       model_present = model_car_lock || pass || (model_present && !drop);
+      e.f_walked = model_f;
+      if (pass) begin
+        model_f  = 0;
+        model_d  = 0;
+        model_ph = 0;
+      end
       e.f_before = model_f;
 
       near = level > (longint'(c.car_lock_off) >> 1);
@@ -314,6 +321,7 @@ module tb_carrier_kill
   int held_after;
   longint last_freq = 0;
   int pass_strobes[$];
+  longint pass_walked[$];
   int drop_strobes[$];
   int held_strobes = 0;
 
@@ -342,7 +350,10 @@ module tb_carrier_kill
             e.ph_expected >>> 16));
       check(!e.hold || (freq == 0 && corr[0].phase == '0), $sformatf(
             "strobe %0d: held, but frequency %0d and phase %0d", e.strobe, freq, corr[0].phase));
-      if (e.pass) pass_strobes.push_back(e.strobe);
+      if (e.pass) begin
+        pass_strobes.push_back(e.strobe);
+        pass_walked.push_back(e.f_walked);
+      end
       if (e.drop) drop_strobes.push_back(e.strobe);
       if (e.hold) held_strobes++;
       check(freq == (e.f_expected >>> 16), $sformatf(
@@ -424,7 +435,7 @@ module tb_carrier_kill
           "%0d drops, the first at ready strobe %0d, expected one at strobe %0d",
           drop_strobes.size(), drop_strobes.size() != 0 ? drop_strobes[0] : -1, DropStrobes + 1));
 
-    // held at the pass, released at the next strobe, and held again from the drop
+    // released at the pass and held again from the drop
     if (last > DropStrobes + 1) begin
       int moved;
       int nonzero_after;
@@ -435,17 +446,14 @@ module tb_carrier_kill
         if (freq_after[k-1] != 0 || phase_after[k-1] != 0) nonzero_after++;
       $display("released window: frequency moved on %0d of %0d strobes, %0d nonzero after the drop",
                moved, DropStrobes - 1, nonzero_after);
-      check(freq_after[0] == 0 && phase_after[0] == 0, $sformatf(
-            "pass strobe: frequency %0d and phase %0d, expected the hold", freq_after[0],
-            phase_after[0]));
-      check(freq_after[1] != 0, "frequency still zero at the release strobe");
+      check(freq_after[0] != 0, "frequency still zero after the pass strobe");
       check(moved > DropStrobes / 2, $sformatf("frequency moved on only %0d released strobes",
                                                 moved));
       check(freq_after[DropStrobes-1] != 0, "frequency zero on the strobe before the drop");
       check(nonzero_after == 0, $sformatf("%0d nonzero corrections after the drop",
                                           nonzero_after));
-      check(held_strobes == 1 + last - DropStrobes, $sformatf(
-            "%0d held strobes, expected %0d", held_strobes, 1 + last - DropStrobes));
+      check(held_strobes == last - DropStrobes, $sformatf(
+            "%0d held strobes, expected %0d", held_strobes, last - DropStrobes));
     end
   endtask
 
@@ -495,8 +503,10 @@ module tb_carrier_kill
             pass_strobes[0], walked));
       check(onset_pass >= onset_ready && onset_pass < onset_ready + PassWithin, $sformatf(
             "signal from strobe %0d passes at %0d", onset_ready, onset_pass));
-      check(freq_after[onset_pass-1] == 0 && phase_after[onset_pass-1] == 0
-            && freq_after[onset_pass] != 0, "no hold at the signal's pass or no release after it");
+      check(pass_walked.size() > 1 && pass_walked[1] != 0,
+            "frequency zero ahead of the signal's pass, so its restart is not seen");
+      check(freq_after[onset_pass-2] != 0 && freq_after[onset_pass-1] != freq_after[onset_pass-2],
+            "frequency zero or unchanged around the signal's pass");
       check(drop_strobes[0] == onset_pass + DropStrobes
             && pass_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
             "signal presence dropped at %0d and passed again at %0d after the pass at %0d",
@@ -569,13 +579,13 @@ module tb_carrier_kill
             && pass_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
             "signal presence dropped at %0d and passed again at %0d after the pass at %0d",
             drop_strobes[1], pass_strobes[2], onset_pass));
-      for (int k = drop_strobes[0]; k <= onset_pass; k++)
+      for (int k = drop_strobes[0]; k < onset_pass; k++)
         if (freq_after[k-1] != 0 || phase_after[k-1] != 0) early++;
       check(early == 0, $sformatf("%0d nonzero corrections between the drop and the signal's pass",
                                   early));
-      check(freq_after[onset_pass] != 0, "frequency still zero at the signal's release strobe");
-      check(freq_after[pass_strobes[2]-1] == 0 && freq_after[pass_strobes[2]] != 0,
-            "no hold at the second pass or no release after it");
+      check(freq_after[onset_pass-1] != 0, "frequency still zero after the signal's pass");
+      check(freq_after[pass_strobes[2]-2] == 0 && freq_after[pass_strobes[2]-1] != 0,
+            "no hold at the drop or no release at the pass after it");
     end
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
     for (int p = 0; p < Phases; p++) begin

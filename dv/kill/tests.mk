@@ -42,6 +42,6 @@ kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_k
 TESTS += kill_carrier_near_lock
 kill_carrier_near_lock_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,2,+near_lock)
 
-# signal step within the reset's presence: held at its pass, released at the next strobe, dropped after 1024 strobes without lock and passed again
+# signal step within the reset's presence: the loop restarts from zero at its pass, drops after 1024 strobes without lock and passes again
 TESTS += kill_carrier_onset
 kill_carrier_onset_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,3,+onset)
