@@ -419,7 +419,9 @@ at the strobe that passes. That strobe's update starts from ``F`` = ``D`` = ``Ph
 is the first to move them. Presence lasts while carrier lock is set. It is dropped when
 carrier lock has been absent for 1024 ready on-time strobes, counted in ``miss`` from the
 pass or from the loss of lock, and the drop returns the loop to zero and holds it there
-again.
+again. ``F`` has no limit below its saturation, and on noise alone the frequency-locked aid
+moves it in a random walk that leaves the aid's pull-in range of a quarter of the symbol
+rate within a few thousand symbols, which the drop prevents.
 
 .. list-table::
    :header-rows: 1
@@ -837,8 +839,8 @@ MBd channels past 600 (seeds 12 and 27), and the aid at its own gain far from lo
 
 The doubled aid walks ``F`` further on noise alone. The receive testbench resets each
 channel 114 to 379 symbols ahead of its onset, so the reset's presence releases the loop on
-noise. In ``rx_large_acq_5m`` the channels then reach -586 to +823 kHz at onset, and their
-steps pass 15 to 29 strobes after it and restart the loop from zero (``make
+noise. In ``rx_large_acq_5m`` the channels then reach -443 to +493 kHz at onset, and their
+steps pass 18 to 28 strobes after it and restart the loop from zero (``make
 rx-acq-study``). Without a presence test, the doubled aid was not adopted because one
 channel of that test walked past 2 MHz and never locked. A step test against 1.5 times the
 64-strobe power average lengthened acquisition in both testbenches, because it passed on
