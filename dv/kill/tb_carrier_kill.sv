@@ -18,6 +18,7 @@ module tb_carrier_kill
   localparam longint NoiseSpan = 4000;
   localparam int OnsetStrobe = DropStrobes + 64;
   localparam int EarlyOnsetStrobe = 300;
+  localparam int SaturateStrobes = 400;
   localparam int PassWithin = 8;
   localparam int PhaseStrobes = 32;
   localparam int Phases = 5;
@@ -29,6 +30,9 @@ module tb_carrier_kill
   longint cycle = 0;
   bit near_lock_case;
   bit onset_case;
+  bit saturate_case;
+  int sat_phase = -1;
+  bit sat_near[$][2];
 
   always #1 clk = !clk;
 
@@ -276,6 +280,7 @@ module tb_carrier_kill
       e.f_full = sat(base + aid_full, 48);
       e.f_half = sat(base + aid_half, 48);
       expected.push_back(e);
+      if (sat_phase >= 0 && !hold) sat_near.push_back('{sat_phase[0], near});
     end
 
     model_prev_i = i;
@@ -514,6 +519,54 @@ module tb_carrier_kill
     end
   endtask
 
+  // full-scale integral and aid gains on noise, so that F reaches both limits, first with the
+  // aid's shift at its top and then at zero
+  task automatic run_saturate();
+    longint frame;
+    int offset;
+    int limit_high;
+    int limit_low;
+    int near_count[2];
+    int far_count[2];
+
+    frame = ResetFrame;
+    sat_phase = 0;
+    while (cycle < Watchdog && ready_strobes < 2 * SaturateStrobes) begin
+      offset = int'(frame) - (ResetFrame - 2);
+      if (offset % 4 == 0 && sat_phase == 0 && ready_strobes >= SaturateStrobes) begin
+        sat_phase = 1;
+        cfg[0].cr_kf <= 16'h07FF;
+      end
+      drive_frame(frame, ResetFrame, 1'b0, 0, 0);
+      frame++;
+    end
+    repeat (CorrLatency + 8) @(posedge clk);
+
+    limit_high = 0;
+    limit_low = 0;
+    foreach (freq_after[k]) begin
+      if (freq_after[k] == longint'(32'sh7FFFFFFF)) limit_high++;
+      if (freq_after[k] == -longint'(32'sh7FFFFFFF) - 1) limit_low++;
+    end
+    near_count = '{0, 0};
+    far_count = '{0, 0};
+    foreach (sat_near[k]) begin
+      if (sat_near[k][1]) near_count[sat_near[k][0]]++;
+      else far_count[sat_near[k][0]]++;
+    end
+    $display("frequency word at its upper limit after %0d strobes, at its lower after %0d",
+             limit_high, limit_low);
+    $display("aid shift 31: %0d strobes near lock, %0d far; shift 0: %0d near, %0d far",
+             near_count[0], far_count[0], near_count[1], far_count[1]);
+    check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
+    check(freq_after.size() >= 2 * SaturateStrobes, $sformatf("only %0d ready strobes",
+                                                              freq_after.size()));
+    check(limit_high > 0 && limit_low > 0, "the frequency word did not reach both limits");
+    check(far_count[0] > 0 && near_count[1] > 0, $sformatf(
+          "no far strobe at shift 31 (%0d) or no near strobe at shift 0 (%0d)", far_count[0],
+          near_count[1]));
+  endtask
+
   task automatic run_near_lock();
     longint frame;
     int offset;
@@ -610,6 +663,7 @@ module tb_carrier_kill
   initial begin
     near_lock_case = $test$plusargs("near_lock");
     onset_case = $test$plusargs("onset");
+    saturate_case = $test$plusargs("saturate");
     mf = '0;
     for (int c = 0; c < NumChannels; c++) begin
       cfg[c] = '0;
@@ -627,15 +681,20 @@ module tb_carrier_kill
       cfg[c].car_lock_off = 16'h0400;
     end
 
-    // Channel 0's on-time interpolants fall exactly on samples of constant power and
-    // I^2 - Q^2, so the lock level settles while the frequency error stays large. Carrier
-    // lock is out of reach, so the aid runs on every released strobe. The timing loop has
-    // no gain, so that the weak noise ahead of the signal leaves the strobes on the samples.
-    if (near_lock_case || onset_case) begin
+    // In the near-lock and onset cases channel 0's on-time interpolants fall exactly on
+    // samples of constant power and I^2 - Q^2, so the lock level settles while the frequency
+    // error stays large. Carrier lock is out of reach, so the aid runs on every released
+    // strobe. The timing loop has no gain, so that noise leaves the strobes on the samples.
+    if (near_lock_case || onset_case || saturate_case) begin
       cfg[0].interval = IntervalW'(64'h200000);
       cfg[0].car_lock_on = 16'hFFFF;
       cfg[0].tr_kp = '0;
       cfg[0].tr_ki = '0;
+    end
+    if (saturate_case) begin
+      cfg[0].cr_ki = 16'hFFFF;
+      cfg[0].cr_kf = 16'hFFFF;
+      cfg[0].car_lock_off = '0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -643,12 +702,14 @@ module tb_carrier_kill
 
     if (near_lock_case) run_near_lock();
     else if (onset_case) run_onset();
+    else if (saturate_case) run_saturate();
     else run_restart();
 
     check(cycle < Watchdog, "cycle watchdog");
-    if (near_lock_case) u_check.report("carrier near-lock", "carrier near-lock checks: ");
-    else if (onset_case) u_check.report("carrier onset", "carrier onset checks: ");
-    else u_check.report("carrier restart", "carrier restart checks: ");
+    if (near_lock_case) u_check.report("carrier near-lock");
+    else if (onset_case) u_check.report("carrier onset");
+    else if (saturate_case) u_check.report("carrier saturation");
+    else u_check.report("carrier restart");
   end
 
   initial begin
