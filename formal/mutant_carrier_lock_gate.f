@@ -1,0 +1,2 @@
+--library gate
+gate/cbm_carrier_lock.sv
