@@ -324,8 +324,18 @@ this one.
        negative and ``sym_lock`` never sets
      - M18
    * - ``kill_carrier_restart``
-     - carrier loop on noise alone, cleared exactly every 1,024 ready strobes, never locked
-     - M63, M66
+     - carrier loop on noise alone, released by the reset's presence pass and held at zero
+       from its drop 1,024 ready strobes later, never locked, every correction against a
+       model of the rule
+     - M63
+   * - ``kill_carrier_onset``
+     - a signal step within the reset's presence, restarting the loop from zero at its own
+       pass, then the drop after 1,024 strobes without lock and the pass that follows it
+     - none
+   * - ``kill_carrier_saturate``
+     - full-scale integral and aid gains on noise, the frequency word at both limits and
+       the aid's shift held at 31 far from lock and at 0 near it
+     - none
    * - ``kill_carrier_near_lock``
      - lock level at exactly half the lock-off threshold (full aid gain) and one above
        it (half gain), every frequency step against the gain rule
