@@ -472,8 +472,8 @@ On noise alone the test passes with a probability of 1.5e-8 per decision, the
 saddlepoint approximation of the 16-strobe average against the exact power, which ``make
 loops-lock-noise`` prints together with the rate measured against the floor. At 5 MBd that
 is one false pass in about 13 seconds per channel. A false pass releases the loop for
-1024 strobes at most, after which the drop returns it to zero and the floor, which stood
-still, does not pass again. The pass at a reset is the exception, because on noise it
+1024 strobes at most, after which the drop returns it to zero, and the floor, which stood
+still, makes a further pass no more likely than the first. The pass at a reset is the exception, because on noise it
 is certain, and it releases the loop for one such window. A carrier that starts within
 that window is still acquired from zero, from its own step. At an Es/N0 of 6 dB the power
 rises 4.98 times, and the mean of ``Pf`` passes 2.5 times a settled floor about eight
