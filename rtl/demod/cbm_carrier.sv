@@ -85,8 +85,9 @@ module cbm_carrier
       .power_mean_o(c4_power_mean)
   );
 
-  // carrier lock, signal presence and restart
+  // carrier lock, signal presence, restart and hold
   logic c8_restart;
+  logic c8_hold;
   logic c8_car_lock;
   logic signed [LockLevelW-1:0] c8_lock_level;
 
@@ -108,6 +109,7 @@ module cbm_carrier
       .power_mean_i(c4_power_mean),
       .car_lock_o(car_lock),
       .restart_o(c8_restart),
+      .hold_o(c8_hold),
       .lock_o(c8_car_lock),
       .level_o(c8_lock_level)
   );
@@ -130,6 +132,7 @@ module cbm_carrier
       .phase_error_i(c7_phase_error),
       .freq_error_i(c8_freq_error),
       .restart_i(c8_restart),
+      .hold_i(c8_hold),
       .car_lock_i(c8_car_lock),
       .lock_level_i(c8_lock_level),
       .corr_o(corr_o)
