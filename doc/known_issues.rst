@@ -64,12 +64,6 @@ Targets and checks not met
        carrier units were not laid out again after their split and lock detector changes,
        and ``make synth`` and ``make gate`` were not run again on the current RTL
        (``doc/flow.rst``).
-   * - Deliberate fault M66
-     - The fault that forces the carrier loop's miss count to all ones on a reset token
-       (``cbm_carrier_lock.sv``) survives ``kill_carrier_restart``, ``loops_acq_0`` and
-       ``loops_acq_3`` since the loop is also cleared at a power step. It is listed as a
-       known survivor of ``make mutants`` until a test kills it or a proof shows it
-       equivalent.
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's offset on the repeated frame, which depends
        on the symbol rate and the pulse (about +0.8 ns at 2.5 MBd, -2.4 ns at 1.25 MBd and
@@ -86,9 +80,6 @@ Weaknesses
 - After reset the synthesized netlist's record data holds unknown bits while
   ``rec_tvalid_o`` is low, because the record data registers have no reset
   (``make gate-reset``).
-- The carrier loop restarts after 1,024 ready strobes without carrier lock, a fixed count
-  with no register. A signal that returns just after the frequency integrator has walked
-  out of the aid's pull-in range waits for the next restart.
 - Symbol lock can toggle on noise alone during a signal gap, because the eye level then sits
   between the lock thresholds, and a strong return can set carrier lock for a few strobes
   before the power average settles.
@@ -115,13 +106,19 @@ Weaknesses
 - The sequencer's slot grid is set from the channelizer's delay constant. The
   ``c_off_grid`` cover point, which guards a mismatch of the two, cannot be reached in the
   block and is excluded from coverage with that reason.
-- The carrier loop is not held at zero while only noise is present. It is cleared when the
-  channel's power steps above its floor while carrier lock is clear, and every 1,024 ready
-  strobes without lock, so a carrier is acquired from zero eight to 27 strobes after it
-  appears. After a reset the floor is unknown, so the first strobe passes the test, and a
-  carrier that fades in more slowly than the floor follows is acquired from the last
-  clear. On noise the frequency-locked aid, at twice its gain far from lock, walks up to
-  about 950 kHz between clears.
+- The carrier loop's presence test cannot tell a carrier from noise at a channel's reset,
+  because the floor is then unknown, so the first ready strobe always passes and the loop
+  runs on noise for up to 1,024 strobes after each reset. A weak carrier starting in that
+  time may not step above the floor seeded at the reset, and is then acquired from the
+  state the aid walked to (rx-acq-study shows steps passing 18 to 28 strobes after onset
+  from walks of up to about 490 kHz in ``rx_large_acq_5m``).
+- A carrier already present at a channel's reset that does not lock within 1,024 strobes,
+  or a carrier that fades in more slowly than the floor follows, is held at zero until its
+  power steps again. The previous design retried every 1,024 strobes. A rise of the noise
+  level by 2.5 times while a signal is present passes the test again after every drop, and a
+  carrier that returns within 1,024 strobes of losing lock is acquired from the state the
+  loop reached on the noise. Only the kill bench (``kill_carrier_restart``) drives a carrier
+  that fails its first 1,024-strobe window.
 - At 5 MBd the carrier lock level can stay near -0.4 for hundreds of symbols while the
   Costas loop is held off its axis against the aid's bias.
 - A false candidate stronger than the real sync word holds a channel in the candidate
