@@ -68,8 +68,8 @@ in a second run, so ``make synth`` keeps these stages where the RTL writes them.
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
 channelizer, the matched filter and the mixer moved (see Place and route).
 
-Results of ``make synth`` at 3000 ps, from the release RTL with these constraints and
-retiming. The slacks are measured with the 200 ps synthesis uncertainty, so against the
+Results of ``make synth`` at 3000 ps, from the RTL of commit 55da942 with these constraints
+and retiming. The slacks are measured with the 200 ps synthesis uncertainty, so against the
 sign-off clock every path has 140 ps more. ``summary.txt`` counts the endpoints that would
 still fail against the sign-off uncertainty, those below -140 ps.
 
@@ -84,27 +84,29 @@ still fail against the sign-off uncertainty, those below -140 ps.
      - Worst slack, ideal clock (ps)
      - Failing endpoints, ideal clock
      - Failing endpoints, ideal clock at sign-off uncertainty
+     - Make target
    * - small
-     - 234,737
-     - 55,082
-     - 45,766
-     - +6.9
-     - -274.1
-     - 194
-     - 32
+     - 264,913
+     - 62,373
+     - 54,489
+     - +2.5
+     - -234.0
+     - 283
+     - 37
+     - ``synth-small``
    * - large
-     - 440,714
-     - 108,982
-     - 90,088
-     - +69.5
-     - -217.1
-     - 124
-     - 17
+     - 477,181
+     - 116,749
+     - 99,073
+     - +72.9
+     - -300.1
+     - 271
+     - 37
+     - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 6.9 ps to
-spare, on the DPLL's ``avg_freq_next_q``, and the large build with 69.5 ps on the frame
-sync's ``u_thresh_level`` product. The paths that fail with an ideal clock end in these
-modules:
+Both builds meet the clock by the layout estimate. The small build does so with 2.5 ps to
+spare, on ``part_q`` of the epoch arithmetic, and the large build with 72.9 ps on the DPLL's
+``avg_freq_next_q``. The paths that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -114,63 +116,98 @@ modules:
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
      - Worst path
+   * - ``cbm_carrier_detect``
+     - 19 / 40
+     - 1 / 14
+     - -150.0 / -300.1
+     - ``c3_product_q`` from the slot flag of the carrier's ``token_q`` (large),
+       ``c6_shared_q`` from ``c5_scale_q`` (small)
+   * - ``cbm_timing_detector``
+     - 15 / 13
+     - 3 / 2
+     - -234.0 / -182.9
+     - ``s15_shared_q`` from the slot flag of the carrier's ``token_q``
+   * - ``cbm_mul_pipe`` (FFT, window, matched filter, transmitter, frame sync, mixer and
+       NCO products)
+     - 137 / 154
+     - 31 / 19
+     - -232.1 / -230.1
+     - ``product_q`` of the FFT's complex multipliers
+   * - ``cbm_timing_interp``
+     - 14 / 13
+     - 2 / 2
+     - -160.0 / -175.2
+     - ``s8_m1_q`` from ``s7_mu_q``
+   * - ``cbm_tx_shape``
+     - 4 / 2
+     - 0 / 0
+     - -132.9 / -115.8
+     - ``sec_ahead_q`` from ``sample_sec_q``
+   * - ``cbm_refsel_marker``
+     - 12 / 5
+     - 0 / 0
+     - -126.2 / -51.9
+     - ``excess_q`` from the selector's ``state_q``
    * - ``cbm_chz_input``
-     - 6 / 10
-     - 4 / 3
-     - -274.1 / -217.1
+     - 3 / 6
+     - 0 / 0
+     - -113.7 / -105.3
      - ``estimate_q`` from ``dc_shift2_q``, a loop through a variable shift
-   * - ``cbm_mul_pipe`` (FFT twiddle, frame sync threshold, NCO code and matched filter products)
-     - 106 / 84
-     - 18 / 14
-     - -234.1 / -207.8
-     - ``product_q`` of the FFT's complex multipliers, and of the frame sync's ``u_thresh_level``
-   * - ``cbm_carrier``
-     - 16 / 7
-     - 3 / 0
-     - -172.5 / -112.8
-     - ``c6_balance_q``
-   * - ``cbm_refsel``
-     - 8 / 3
-     - 2 / 0
-     - -167.8 / -49.3
-     - ``excess_q``
-   * - ``cbm_timing``
-     - 21 / 14
-     - 5 / 0
-     - -159.1 / -87.0
-     - ``s8_m1_q`` and ``s15_shared_q``
    * - ``cbm_dpll``
-     - 15 / 5
+     - 34 / 18
      - 0 / 0
-     - -114.8 / -29.6
-     - ``drift_diff_q`` from ``avg_drift_q`` (small), ``avg_freq_next_q`` from ``avg_freq_q``
+     - -109.7 / -82.1
+     - ``avg_drift_next_q`` from ``avg_drift_q`` (small), ``drift_q`` from ``integ_q``
+       (large)
    * - ``cbm_epoch_arith``
-     - 15 / 0
+     - 8 / 4
      - 0 / 0
-     - -105.5 / none
-     - ``part_q`` from ``state_q``
+     - -108.0 / -35.8
+     - ``offset_q`` from ``mul_b_q`` (small), ``num_q`` from ``state_q`` (large)
+   * - ``cbm_carrier_loop``
+     - 9 / 0
+     - 0 / 0
+     - -94.9 / none
+     - ``c11_gain_sum_q`` from ``c10_fll_q``
    * - ``cbm_add_pipe``
-     - 2 / 0
+     - 3 / 0
      - 0 / 0
-     - -76.2 / none
+     - -94.6 / none
      - the carrier loop's ``u_drift_sum`` from ``c9_drift_q``
+   * - ``cbm_refsel_quality``
+     - 0 / 8
+     - 0 / 0
+     - none / -72.0
+     - ``eligible_q`` from ``ref_q`` of the rank
    * - ``cbm_nco``
-     - 4 / 1
+     - 4 / 2
      - 0 / 0
-     - -50.3 / -14.1
+     - -73.3 / -58.8
      - ``sec_q`` from ``aligned_q``
-   * - ``cbm_toa``
-     - 1 / 0
+   * - ``cbm_carrier_lock``
+     - 4 / 4
      - 0 / 0
-     - -5.4 / none
-     - ``sum1_next_q``
+     - -62.9 / -60.5
+     - ``c8_floor_decay_q`` from ``c7_floor_q``
+   * - ``cbm_chz_cmul``
+     - 13 / 0
+     - 0 / 0
+     - -44.5 / none
+     - ``overflow_q`` from a product register
+   * - ``cbm_tx_frame``
+     - 4 / 2
+     - 0 / 0
+     - -25.3 / -8.0
+     - ``center_q`` (small) and ``expiry_q`` (large) from ``frame_q``
 
-Against the sign-off uncertainty, 32 of the small build's endpoints would still fail, down
-to -134.1 ps on ``estimate_q`` of ``cbm_chz_input``, and 17 of the large build's, down to
--77.1 ps on the same register. No register moved in either build, so the change from the
-release figures (49 and 2) comes from the synthesis run itself and not from retiming.
-The worst of them are the loop of ``cbm_chz_input`` and the multipliers of the FFT and
-the frame sync threshold, which need their stages moved into the product.
+Against the sign-off uncertainty, 37 endpoints of each build would still fail, down to
+-94.0 ps on ``s15_shared_q`` of the timing detector in the small build and to -160.1 ps on
+``c3_product_q`` of the carrier detector in the large one. No register moved in either
+build. The worst two start at the slot flag of the carrier's token pipeline. The timing
+detector delays the same token fields, and synthesis merged its header registers into the
+carrier's, so one register selects the operands of the shared multipliers in both units.
+The loop of ``cbm_chz_input``, the worst path of the release RTL, now fails only with the
+synthesis uncertainty.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -628,8 +665,8 @@ the transmit path and with frame lock by confirmation. These units were laid out
 ``make pnr-<build>-<unit>`` and proved with ``make equivalence-<build>-<unit>`` from the
 commits in the RTL column, whose RTL of each unit is that of the current tree. The timing
 and carrier units were split into modules and their lock detectors changed after the runs
-above, and they were not laid out again, so their figures above are those of the release
-RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
+above. They were laid out again in the same way, each as one unit with its modules inside
+it, and neither was retimed.
 
 .. list-table::
    :header-rows: 1
@@ -643,6 +680,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - Hold BC (ps)
      - Equivalence
      - RTL
+     - Make target
    * - small
      - tx
      - 33,053
@@ -652,6 +690,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +7.0
      - equivalent
      - 005eebf
+     - ``pnr-small-tx``
    * - small
      - regs
      - 22,637
@@ -661,6 +700,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +18.9
      - equivalent
      - 2ead2fa
+     - ``pnr-small-regs``
    * - small
      - refsel
      - 13,841
@@ -670,6 +710,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +10.5
      - equivalent
      - 2ead2fa
+     - ``pnr-small-refsel``
    * - small
      - record
      - 11,918
@@ -679,6 +720,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +15.5
      - undecided (exit 2)
      - fb19e3f
+     - ``pnr-small-record``
    * - small
      - nco
      - 21,544
@@ -688,6 +730,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +8.7
      - equivalent
      - ac41bfd
+     - ``pnr-small-nco``
    * - small
      - framesync
      - 18,309
@@ -697,6 +740,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +7.7
      - equivalent
      - ac41bfd
+     - ``pnr-small-framesync``
    * - small
      - seq
      - 2,448
@@ -706,6 +750,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +11.5
      - equivalent
      - 8f9d1b0
+     - ``pnr-small-seq``
    * - large
      - regs
      - 49,635
@@ -715,6 +760,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +18.8
      - equivalent
      - fb19e3f
+     - ``pnr-large-regs``
    * - large
      - refsel
      - 28,423
@@ -724,6 +770,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +14.3
      - equivalent
      - fb19e3f
+     - ``pnr-large-refsel``
    * - large
      - framesync
      - 45,204
@@ -733,6 +780,7 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +9.2
      - equivalent
      - fb19e3f
+     - ``pnr-large-framesync``
    * - large
      - seq
      - 7,013
@@ -742,6 +790,47 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - +12.1
      - equivalent
      - 8f9d1b0
+     - ``pnr-large-seq``
+   * - small
+     - timing
+     - 19,997
+     - 1,525
+     - 3,052
+     - +232.3
+     - +8.4
+     - equivalent
+     - 55da942
+     - ``pnr-small-timing``
+   * - small
+     - carrier
+     - 21,752
+     - 1,841
+     - 3,274
+     - +328.2
+     - +8.7
+     - equivalent
+     - 55da942
+     - ``pnr-small-carrier``
+   * - large
+     - timing
+     - 31,239
+     - 1,954
+     - 4,802
+     - +246.7
+     - +8.1
+     - equivalent
+     - 55da942
+     - ``pnr-large-timing``
+   * - large
+     - carrier
+     - 31,648
+     - 2,210
+     - 4,813
+     - +300.5
+     - +9.0
+     - equivalent
+     - 55da942
+     - ``pnr-large-carrier``
 
 Every one of these units has all nets routed and no DRC error. The record unit's proof ends
 undecided. Its diagnosis finds 1,106 registers without a partner, among them RTL registers
@@ -924,7 +1013,8 @@ cycles after the synchronized release that every control output (``pready_o``,
 ``time_valid_o`` and ``irq_o``) is known. The data outputs are counted but not checked, because registers
 without reset may hold unknown data until they are first written.
 
-Results of ``make gate`` on the netlist of ``make synth-small`` from the release RTL:
+Results of ``make gate`` on the netlist of ``make synth-small`` from the RTL of commit
+55da942:
 
 .. list-table::
    :header-rows: 1
