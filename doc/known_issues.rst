@@ -49,14 +49,17 @@ Targets and checks not met
      - Missed at all four points (above), with the cause found.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +6.9 ps, large +69.5 ps, from the release RTL). Timed with an ideal clock,
-       unbuffered wires and the 60 ps sign-off uncertainty, 32 endpoints of the small build
-       and 17 of the large build still fail, worst -134.1 ps and -77.1 ps, in the DC
-       estimate's loop through a variable shift (``cbm_chz_input``) and in products of the
-       shared pipelined multiplier. Retiming its stages works when a unit is synthesized
-       alone for layout, but in the whole builds synthesis moved no register, with three
-       or four edges of reset. These were two attempts. Every unit meets timing after
-       layout (``make pnr``).
+       (small +2.5 ps, large +72.9 ps, on the RTL before the carrier presence change). Timed
+       with an ideal clock, unbuffered wires and the 60 ps sign-off uncertainty, 37
+       endpoints of each build fail, worst -234.0 ps (small) and -300.1 ps (large). The
+       worst paths start at the carrier's token slot flag, which synthesis merged with the
+       timing detector's copy, so that one register selects the operands of the shared
+       multipliers in both units. The rest are products of the shared pipelined multiplier
+       and a few in the carrier and timing detectors and the timing interpolator. The
+       whole builds' ideal-clock figures move by 100 to 200 ps between runs after small
+       RTL changes (``cbm_chz_input``'s loop, the worst at the last count, is now -113.7 ps).
+       Retiming moved no register in the whole builds. These were two attempts. Every unit
+       meets timing after layout (``make pnr``).
    * - Equivalence of the routed record unit
      - The proof of the small build's routed record unit ends undecided (exit 2) since the
        record FIFO holds three-beat records (``make equivalence-small-record``). The other
