@@ -4,7 +4,8 @@ Record stream
 The record stream (``cbm_record``) sends every epoch record and every transmit record to
 software over the 128-bit AXI4-Stream master port. Each record is three beats, and
 ``rec_tlast_o`` is high on the third. Records enter a FIFO of eight whole records and leave in
-the order in which they entered it.
+the order in which they entered it. The FIFO holds each record's fields and its type (269 bits
+a record, in flops), and the three beats are formed from the oldest record as it leaves.
 
 Flow
 ^^^^
