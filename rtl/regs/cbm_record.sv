@@ -52,6 +52,7 @@ module cbm_record
   logic tx_wait_q;
   tx_record_t tx_wait_data_q;
   logic [BeatW-1:0] beat_q;
+  logic [BeatW-1:0] beat_index;
   logic drop_q;
   logic [$clog2(Depth+1)-1:0] level;
 
@@ -141,10 +142,14 @@ module cbm_record
     packed_record[383:382] = head.transmit ? RecordTransmit : RecordReceive;
   end
 
+  // the unused fourth count selects the last beat, so that the output is defined in every
+  // state of the counter and not only in those reached from reset
+  assign beat_index = (beat_q > LastBeat) ? LastBeat : beat_q;
+
   assign tvalid_o = !empty;
-  assign tlast_o  = (beat_q == LastBeat);
-  assign tdata_o  = packed_record[beat_q*AxisDataW+:AxisDataW];
-  assign drop_o   = drop_q;
+  assign tlast_o = (beat_q == LastBeat);
+  assign tdata_o = packed_record[beat_index*AxisDataW+:AxisDataW];
+  assign drop_o = drop_q;
 
   logic unused_level;
   assign unused_level = ^level;
