@@ -672,13 +672,13 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - 2ead2fa
    * - small
      - record
-     - 11,918
-     - 1,724
-     - 1,528
-     - +1668.6
-     - +15.5
-     - undecided (exit 2)
-     - fb19e3f
+     - 12,127
+     - 2,014
+     - 1,550
+     - +1604.5
+     - +19.5
+     - equivalent
+     - fe9ba4d
    * - small
      - nco
      - 21,544
@@ -743,12 +743,12 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - equivalent
      - 8f9d1b0
 
-Every one of these units has all nets routed and no DRC error. The record unit's proof ends
-undecided. Its diagnosis finds 1,106 registers without a partner, among them RTL registers
-that it takes to be constant, and it differs on ``tdata_o`` from power-up. The FIFO now
-holds three-beat records in which many bits are always written as zero and have no reset,
-which is the likely cause, but this was not traced further. An undecided proof is a failed
-check, and it is listed in the known issues.
+Every one of these units has all nets routed and no DRC error. The record unit's FIFO
+holds the record fields rather than the three beats, so that no register is always written
+as zero. Its proof was still undecided with that change alone, and its diagnosis showed
+``tdata_o`` differing when the beat counter held its unused fourth value, for which the RTL
+selected bits beyond the record. That value now selects the last beat, and
+``make equivalence-small-record`` passed in 7 s.
 
 Equivalence
 -----------
