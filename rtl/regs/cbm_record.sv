@@ -28,17 +28,19 @@ module cbm_record
     epoch_record_t fields;
   } stored_record_t;
 
-  localparam int unsigned RecordW = RecordBeats * AxisDataW;
+  localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam int unsigned ImageW = (2 ** BeatW) * AxisDataW;
   localparam int unsigned StoredW = $bits(stored_record_t);
   localparam int unsigned FlopArrayBits = 4096;
   localparam int unsigned StatusLowW = 7;
-  localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam logic [BeatW-1:0] LastBeat = BeatW'(RecordBeats - 1);
 
   stored_record_t stored_tx;
   stored_record_t push_data;
   stored_record_t head;
-  logic [RecordW-1:0] packed_record;
+  // the beat counter's unused values read zero beats, so that the output is defined in every
+  // state of the counter and not only in those reached from reset
+  logic [ImageW-1:0] packed_record;
   tx_record_t tx_data;
   logic full;
   logic empty;
@@ -52,7 +54,6 @@ module cbm_record
   logic tx_wait_q;
   tx_record_t tx_wait_data_q;
   logic [BeatW-1:0] beat_q;
-  logic [BeatW-1:0] beat_index;
   logic drop_q;
   logic [$clog2(Depth+1)-1:0] level;
 
@@ -142,14 +143,10 @@ module cbm_record
     packed_record[383:382] = head.transmit ? RecordTransmit : RecordReceive;
   end
 
-  // the unused fourth count selects the last beat, so that the output is defined in every
-  // state of the counter and not only in those reached from reset
-  assign beat_index = (beat_q > LastBeat) ? LastBeat : beat_q;
-
   assign tvalid_o = !empty;
-  assign tlast_o = (beat_q == LastBeat);
-  assign tdata_o = packed_record[beat_index*AxisDataW+:AxisDataW];
-  assign drop_o = drop_q;
+  assign tlast_o  = (beat_q == LastBeat);
+  assign tdata_o  = packed_record[beat_q*AxisDataW+:AxisDataW];
+  assign drop_o   = drop_q;
 
   logic unused_level;
   assign unused_level = ^level;
