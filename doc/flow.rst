@@ -672,13 +672,13 @@ RTL. Nor were ``make synth`` and ``make gate`` run again on the current RTL.
      - 2ead2fa
    * - small
      - record
-     - 12,127
-     - 2,014
-     - 1,550
-     - +1604.5
-     - +19.5
+     - 12,067
+     - 1,969
+     - 1,538
+     - +1650.4
+     - +16.4
      - equivalent
-     - fe9ba4d
+     - cb9b3f0
    * - small
      - nco
      - 21,544
@@ -747,8 +747,8 @@ Every one of these units has all nets routed and no DRC error. The record unit's
 holds the record fields rather than the three beats, so that no register is always written
 as zero. Its proof was still undecided with that change alone, and its diagnosis showed
 ``tdata_o`` differing when the beat counter held its unused fourth value, for which the RTL
-selected bits beyond the record. That value now selects the last beat, and
-``make equivalence-small-record`` passed in 7 s.
+selected bits beyond the record. That value now reads a zero beat, and
+``make equivalence-small-record`` passed in 4 s.
 
 Equivalence
 -----------
