@@ -713,13 +713,13 @@ it, and neither was retimed.
      - ``pnr-small-refsel``
    * - small
      - record
-     - 11,918
-     - 1,724
-     - 1,528
-     - +1668.6
-     - +15.5
-     - undecided (exit 2)
-     - fb19e3f
+     - 12,067
+     - 1,969
+     - 1,538
+     - +1650.4
+     - +16.4
+     - equivalent
+     - cb9b3f0
      - ``pnr-small-record``
    * - small
      - nco
@@ -832,12 +832,12 @@ it, and neither was retimed.
      - 55da942
      - ``pnr-large-carrier``
 
-Every one of these units has all nets routed and no DRC error. The record unit's proof ends
-undecided. Its diagnosis finds 1,106 registers without a partner, among them RTL registers
-that it takes to be constant, and it differs on ``tdata_o`` from power-up. The FIFO now
-holds three-beat records in which many bits are always written as zero and have no reset,
-which is the likely cause, but this was not traced further. An undecided proof is a failed
-check, and it is listed in the known issues.
+Every one of these units has all nets routed and no DRC error. The record unit's FIFO
+holds the record fields rather than the three beats, so that no register is always written
+as zero. Its proof was still undecided with that change alone, and its diagnosis showed
+``tdata_o`` differing when the beat counter held its unused fourth value, for which the RTL
+selected bits beyond the record. That value now reads a zero beat, and
+``make equivalence-small-record`` passed in 4 s.
 
 Equivalence
 -----------
