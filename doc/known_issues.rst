@@ -60,13 +60,6 @@ Targets and checks not met
        RTL changes (``cbm_chz_input``'s loop, the worst at the last count, is now -113.7 ps).
        Retiming moved no register in the whole builds. These were two attempts. Every unit
        meets timing after layout (``make pnr``).
-   * - Equivalence of the routed record unit
-     - The proof of the small build's routed record unit ends undecided (exit 2) since the
-       record FIFO holds three-beat records (``make equivalence-small-record``). The other
-       units laid out again after the transmit path are proved equivalent. The timing and
-       carrier units were not laid out again after their split and lock detector changes,
-       and ``make synth`` and ``make gate`` were not run again on the current RTL
-       (``doc/flow.rst``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's offset on the repeated frame, which depends
        on the symbol rate and the pulse (about +0.8 ns at 2.5 MBd, -2.4 ns at 1.25 MBd and
