@@ -666,7 +666,9 @@ the transmit path and with frame lock by confirmation. These units were laid out
 commits in the RTL column, whose RTL of each unit is that of the current tree. The timing
 and carrier units were split into modules and their lock detectors changed after the runs
 above. They were laid out again in the same way, each as one unit with its modules inside
-it, and neither was retimed.
+it, and neither was retimed. The carrier unit changed once more when its loop came to be
+held at zero until the channel's presence test passes, and its two rows give the figures
+of that RTL, again without retiming.
 
 .. list-table::
    :header-rows: 1
@@ -803,13 +805,13 @@ it, and neither was retimed.
      - ``pnr-small-timing``
    * - small
      - carrier
-     - 21,752
-     - 1,841
-     - 3,274
-     - +328.2
-     - +8.7
+     - 21,863
+     - 1,944
+     - 3,292
+     - +369.8
+     - +9.3
      - equivalent
-     - 55da942
+     - 081189a
      - ``pnr-small-carrier``
    * - large
      - timing
@@ -823,13 +825,13 @@ it, and neither was retimed.
      - ``pnr-large-timing``
    * - large
      - carrier
-     - 31,648
-     - 2,210
-     - 4,813
-     - +300.5
-     - +9.0
+     - 31,815
+     - 1,999
+     - 4,841
+     - +350.8
+     - +9.2
      - equivalent
-     - 55da942
+     - 081189a
      - ``pnr-large-carrier``
 
 Every one of these units has all nets routed and no DRC error. The record unit's proof ends
