@@ -46,7 +46,7 @@ the cable between them.
   Costas loop with a frequency-locked aid and an optional third order, detectors
   normalized by a mantissa reciprocal of the signal power and rounded to nearest, soft
   symbols scaled to the signal level, carrier and symbol lock detectors that stay clear on
-  noise alone, a clear of the carrier loop when a signal appears, M2M4 moments.
+  noise alone, a carrier loop held at zero until a power step shows a signal, M2M4 moments.
 - Frame sync with a soft 64-symbol correlator on both polarities, a threshold relative to
   the measured signal level, frame lock on a candidate's passing CRC or on its confirming
   sync word one epoch later, flywheel, slip detection and CRC-16 check. No epoch marker is
@@ -88,8 +88,8 @@ The two-way exchange between two blocks meets its RMS target but not its mean ta
 cable delay comes out 0.7 to 0.9 ns long in the block and the double-precision models alike,
 because the receiver's timing loop settles off the ideal sampling point on the repeated
 frame, and on the 500 ns cable the echo biases both stamps by a few nanoseconds. Timed with
-an ideal clock and the sign-off uncertainty, 32 endpoints of the small build and 17 of the
-large one fail, although every unit meets timing after layout. The block is laid out unit by
+an ideal clock and the sign-off uncertainty, 37 endpoints of each build fail, although every
+unit meets timing after layout. The block is laid out unit by
 unit and never assembled. These and the other open items are listed with their causes in
 `doc/known_issues.rst`.
 
@@ -133,17 +133,18 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | not measured on the current tree before landing; the CI run of `make coverage` measures it. On release 1.0 it was 99.5% and 97.1% over the block and at least 96.7% and 92.9% per file, and every transmitter file reaches at least 93.5% of lines and 90.5% of branches in the transmitter's own runs | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five added. The 45 rows in files that changed were run on the current tree: 39 killed, 3 proved equivalent by eqy, 2 waived with reasons, and M66 survives (known issue). The rows in unchanged files were not rerun before landing | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +224.5 ps and +7.7 ps over the units laid out from the release RTL, +288.3 ps and +7.0 ps over the transmitter and the units laid out again after it; all nets routed, no DRC error | no negative slack | `make pnr` |
-| Routed units equal to their RTL | 25 of 25 from the release RTL; 10 of the 11 laid out again, the record unit undecided (known issue) | all | `make equivalence` |
-| Synthesized small build in the simulator, release RTL | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +224.5 ps and +7.7 ps over the units laid out from the release RTL, +232.3 ps and +7.0 ps over the transmitter and the units laid out again after it (timing, carrier, record, regs, refsel, nco, framesync, seq); all nets routed, no DRC error | no negative slack | `make pnr` |
+| Routed units equal to their RTL | 25 of 25 from the release RTL, and every one of the 15 laid out again | all | `make equivalence` |
+| Synthesized small build in the simulator, current RTL before the carrier presence change | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds of the release RTL (small 234,737 cells and 45,766 um2, large 440,714 cells and
-90,088 um2). `make pnr` takes both builds unit by unit, because each is far past 40,000
+both builds (small 264,913 cells and 54,489 um2 at +2.5 ps, large 477,181 cells and
+99,073 um2 at +72.9 ps), from the current RTL before the carrier presence change and the
+record FIFO's fields. `make pnr` takes both builds unit by unit, because each is far past 40,000
 cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
 own clock uncertainty. The units whose RTL is unchanged since the release were laid out
-from it, and the transmitter and the units that changed with it were laid out again from
-the current RTL, except the timing and carrier units. The assembled block has not been laid
+from it, and the transmitter and every unit that changed after the release were laid out
+again from the current RTL. The assembled block has not been laid
 out. `doc/flow.rst` gives the figures per unit and the paths that still fail when timed
 with an ideal clock.
 
