@@ -462,6 +462,25 @@ module tb_carrier_kill
     end
   endtask
 
+  // weak noise from the reset up to a ready strobe count, ending on channel 0's token
+  task automatic drive_noise_until(inout longint frame, input int strobes);
+    while (cycle < Watchdog
+           && !(ready_strobes >= strobes && (int'(frame) - (ResetFrame - 2)) % 4 == 0)) begin
+      drive_frame(frame, ResetFrame, 1'b0, 0, 0, NoiseSpan);
+      frame++;
+    end
+    signal_frame = frame;
+  endtask
+
+  // the signal, its quadrature part flipping every other on-time token
+  task automatic drive_signal_frame(input longint frame);
+    int offset;
+    offset = int'(frame) - (ResetFrame - 2);
+    if (offset % 4 != 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, 0);
+    else if ((offset / 4) % 2 == 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, SignalQ);
+    else drive_frame(frame, ResetFrame, 1'b1, SignalI, -SignalQ);
+  endtask
+
   // weak noise from the reset, then the signal within the presence that the reset's pass began
   task automatic run_onset();
     longint frame;
@@ -470,21 +489,14 @@ module tb_carrier_kill
     int walked;
 
     frame = ResetFrame;
-    while (cycle < Watchdog
-           && !(ready_strobes >= EarlyOnsetStrobe && (int'(frame) - (ResetFrame - 2)) % 4 == 0)) begin
-      drive_frame(frame, ResetFrame, 1'b0, 0, 0, NoiseSpan);
-      frame++;
-    end
-    signal_frame = frame;
+    drive_noise_until(frame, EarlyOnsetStrobe);
 
     onset_pass = 0;
     while (cycle < Watchdog && !(onset_pass > 0 && ready_strobes > onset_pass + DropStrobes + 4)) begin
       offset = int'(frame) - (ResetFrame - 2);
       if (offset % 4 == 0 && onset_pass == 0 && pass_strobes.size() > 1)
         onset_pass = pass_strobes[1];
-      if (offset % 4 != 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, 0);
-      else if ((offset / 4) % 2 == 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, SignalQ);
-      else drive_frame(frame, ResetFrame, 1'b1, SignalI, -SignalQ);
+      drive_signal_frame(frame);
       frame++;
     end
     repeat (CorrLatency + 8) @(posedge clk);
@@ -574,12 +586,7 @@ module tb_carrier_kill
 
     // weak noise first, past the drop of the reset's presence, so that the signal is a step
     frame = ResetFrame;
-    while (cycle < Watchdog
-           && !(ready_strobes >= OnsetStrobe && (int'(frame) - (ResetFrame - 2)) % 4 == 0)) begin
-      drive_frame(frame, ResetFrame, 1'b0, 0, 0, NoiseSpan);
-      frame++;
-    end
-    signal_frame = frame;
+    drive_noise_until(frame, OnsetStrobe);
 
     onset_pass = 0;
     while (cycle < Watchdog) begin
@@ -601,9 +608,7 @@ module tb_carrier_kill
         if (phase >= 0 && phase < Phases) cfg[0].car_lock_off <= LockThreshW'(2 * held_level + LockOffDelta[phase]);
       end
 
-      if (offset % 4 != 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, 0);
-      else if ((offset / 4) % 2 == 0) drive_frame(frame, ResetFrame, 1'b1, SignalI, SignalQ);
-      else drive_frame(frame, ResetFrame, 1'b1, SignalI, -SignalQ);
+      drive_signal_frame(frame);
       frame++;
     end
     repeat (CorrLatency + 8) @(posedge clk);
