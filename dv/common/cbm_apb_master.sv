@@ -58,8 +58,18 @@ module cbm_apb_master #(
     input pslverr_i;
   endclocking
 
+  // the tasks hand their value to this one process, which writes it in the same time step.
+  // A nonblocking write in the task itself gets a flag of its own at every inlined call
+  // under Verilator, and all of them are tested at each edge, which slowed the system runs
+  // several times over.
+  drive_t drive_next = '0;
+  int unsigned drive_count = 0;
+
+  always @(drive_count) drive_q <= drive_next;
+
   task automatic drive(input drive_t value);
-    drive_q <= value;
+    drive_next = value;
+    drive_count++;
   endtask
 
   // the bus goes idle at the falling edge after an access, unless another one
