@@ -210,3 +210,10 @@ coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --runs dv/coverage/runs.txt \
 		--exclusions dv/coverage/exclusions.txt --build $(BUILD)/coverage \
 		--jobs $(JOBS) --verilator $(VERILATOR)
+
+# coverage-extra: the same measure with the receive cases of runs_extra.txt added, outside ci
+.PHONY: coverage-extra
+coverage-extra:
+	$(PYTHON) dv/coverage/run_coverage.py --runs dv/coverage/runs.txt dv/coverage/runs_extra.txt \
+		--exclusions dv/coverage/exclusions.txt --build $(BUILD)/coverage_extra \
+		--jobs $(JOBS) --verilator $(VERILATOR)

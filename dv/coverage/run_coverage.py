@@ -3,12 +3,15 @@ import argparse
 import collections
 import concurrent.futures
 import fnmatch
+import heapq
+import itertools
 import os
 import pathlib
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 VERILATE_FLAGS = [
@@ -96,7 +99,48 @@ def write_makefile(target, top):
     return makefile, len(large)
 
 
-def build(model, label, verilator, build_dir, jobserver):
+class Slots:
+    """The step's CPU slots, one token each in a jobserver that make's compile jobs share.
+
+    Every verilation, model compile and run holds one slot, and make takes more for its
+    parallel jobs, so that no more than the given number of processes run at once. Waiting
+    work is served in the order of the run list, so that the builds and runs listed first,
+    the longest, start first."""
+
+    def __init__(self, path, count):
+        self.path = path
+        self.handle = os.open(path, os.O_RDWR)
+        os.write(self.handle, b"+" * count)
+        self.condition = threading.Condition()
+        self.waiting = []
+        self.sequence = itertools.count()
+        self.reading = False
+
+    def acquire(self, priority):
+        entry = (priority, next(self.sequence))
+        with self.condition:
+            heapq.heappush(self.waiting, entry)
+            while self.waiting[0] != entry or self.reading:
+                self.condition.wait()
+            self.reading = True
+        try:
+            token = os.read(self.handle, 1)
+        finally:
+            with self.condition:
+                self.waiting.remove(entry)
+                heapq.heapify(self.waiting)
+                self.reading = False
+                self.condition.notify_all()
+        return token
+
+    def release(self, token):
+        os.write(self.handle, token)
+
+    def close(self):
+        os.close(self.handle)
+
+
+def build(model, label, verilator, build_dir, slots, priority):
     file_list, top, options = model
     target = build_dir / f"obj_{label}"
     log = build_dir / f"build_{label}.log"
@@ -107,34 +151,46 @@ def build(model, label, verilator, build_dir, jobserver):
     started = time.monotonic()
     large = 0
     with log.open("w") as handle:
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        token = slots.acquire(priority)
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        finally:
+            slots.release(token)
         if result.returncode == 0:
-            # every model's compile draws its jobs from the one pool of the coverage step
+            # make runs one job on this slot and takes the others from the shared tokens
             makefile, large = write_makefile(target, top)
             environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
-            environment["MAKEFLAGS"] = f"-j --jobserver-auth=fifo:{jobserver}"
-            result = subprocess.run(
-                ["make", "-C", str(target), "-f", makefile.name],
-                stdout=handle,
-                stderr=subprocess.STDOUT,
-                env=environment,
-            )
+            environment["MAKEFLAGS"] = f"-j --jobserver-auth=fifo:{slots.path}"
+            token = slots.acquire(priority)
+            try:
+                result = subprocess.run(
+                    ["make", "-C", str(target), "-f", makefile.name],
+                    stdout=handle,
+                    stderr=subprocess.STDOUT,
+                    env=environment,
+                )
+            finally:
+                slots.release(token)
     return model, result.returncode, target / "sim", log, time.monotonic() - started, large
 
 
-def run(case, binary, build_dir, timeout):
+def run(case, binary, build_dir, timeout, slots, priority):
     data = build_dir / "data" / f"{case['name']}.dat"
     log = build_dir / "logs" / f"{case['name']}.log"
     data.unlink(missing_ok=True)
     command = [str(binary), f"+verilator+seed+{case['seed']}", f"+verilator+coverage+file+{data}"]
     command += case["args"]
+    token = slots.acquire(priority)
     started = time.monotonic()
-    with log.open("w") as handle:
-        try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = "time-out"
+    try:
+        with log.open("w") as handle:
+            try:
+                result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+                code = result.returncode
+            except subprocess.TimeoutExpired:
+                code = "time-out"
+    finally:
+        slots.release(token)
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", log.read_text(errors="replace"), re.M)
     return case["name"], code, data, summary[-1] if summary else None, time.monotonic() - started
 
@@ -180,10 +236,14 @@ def rtl_name(file_name):
     return None
 
 
-def build_models_and_runs(args, runs, models, labels, jobserver, results, build_lines, problems):
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+def build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems):
+    # a thread for every build and run, each of which waits for its slot
+    order = {case["name"]: index for index, case in enumerate(runs)}
+    first = {model: min(order[case["name"]] for case in runs if key(case) == model) for model in models}
+    workers = len(models) + len(runs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = {
-            pool.submit(build, model, labels[model], args.verilator, args.build, jobserver): ("build", model)
+            pool.submit(build, model, labels[model], args.verilator, args.build, slots, first[model]): ("build", model)
             for model in models
         }
         while pending:
@@ -200,9 +260,14 @@ def build_models_and_runs(args, runs, models, labels, jobserver, results, build_
                     problems.append(f"build of {labels[model]} failed, see {log}")
                     continue
                 for case in runs:
-                    if (case["file_list"], case["top"], case["options"]) == model:
-                        pending[pool.submit(run, case, binary, args.build, args.timeout)] = ("run", case)
+                    if key(case) == model:
+                        submitted = pool.submit(run, case, binary, args.build, args.timeout, slots, order[case["name"]])
+                        pending[submitted] = ("run", case)
     return not problems
+
+
+def key(case):
+    return case["file_list"], case["top"], case["options"]
 
 
 def build_and_run(args, runs, prepare, problems):
@@ -212,7 +277,7 @@ def build_and_run(args, runs, prepare, problems):
             return None, None
 
     # builds in the order of their first run, each build's runs as soon as it is ready
-    models = list(dict.fromkeys((case["file_list"], case["top"], case["options"]) for case in runs))
+    models = list(dict.fromkeys(key(case) for case in runs))
     labels = {}
     for model in models:
         label = model[1]
@@ -220,19 +285,17 @@ def build_and_run(args, runs, prepare, problems):
             label += "_" + str(len(labels))
         labels[model] = label
 
-    # a jobserver shared by the compiles, each of which also runs one job of its own
     jobserver = (args.build / "jobserver").resolve()
     jobserver.unlink(missing_ok=True)
     os.mkfifo(jobserver)
-    tokens = os.open(jobserver, os.O_RDWR | os.O_NONBLOCK)
-    os.write(tokens, b"+" * max(args.jobs - 1, 0))
+    slots = Slots(jobserver, max(args.jobs, 1))
 
     results = []
     build_lines = []
     try:
-        finished = build_models_and_runs(args, runs, models, labels, jobserver, results, build_lines, problems)
+        finished = build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems)
     finally:
-        os.close(tokens)
+        slots.close()
         jobserver.unlink(missing_ok=True)
     if not finished:
         return None, build_lines
@@ -261,7 +324,7 @@ def percent(pair):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--runs", required=True, type=pathlib.Path)
+    parser.add_argument("--runs", required=True, type=pathlib.Path, nargs="+")
     parser.add_argument("--exclusions", required=True, type=pathlib.Path)
     parser.add_argument("--build", required=True, type=pathlib.Path)
     parser.add_argument("--jobs", type=int, default=2)
@@ -273,7 +336,15 @@ def main():
     parser.add_argument("--report-only", action="store_true", help="merge the data of the last runs")
     args = parser.parse_args()
 
-    runs, prepare = read_runs(args.runs, args.build)
+    runs = []
+    prepare = []
+    for path in args.runs:
+        more_runs, more_prepare = read_runs(path, args.build)
+        runs += more_runs
+        prepare += [command for command in more_prepare if command not in prepare]
+    names = [case["name"] for case in runs]
+    if len(set(names)) != len(names):
+        sys.exit("run names must be unique across the run lists")
     file_exclusions, cover_exclusions = read_exclusions(args.exclusions)
     if args.only:
         unknown = set(args.only) - {case["name"] for case in runs}
