@@ -10,8 +10,8 @@ module tb_refsel
   localparam longint Spacing = 200;
   localparam longint ThreshNs = 100;
 
-  logic clk;
-  logic rst_n = 1'b0;
+  logic   clk;
+  logic   rst_n = 1'b0;
   longint cycle;
 
   cbm_tb_clock #(
@@ -107,8 +107,8 @@ module tb_refsel
   // time in 2^-16 ns
   function automatic toa_time_t toa_of(input longint ticks);
     toa_time_t toa;
-    toa.sec = SecW'(ticks / TicksPerSecond);
-    toa.ns = NsW'((ticks % TicksPerSecond) / TicksPerNs);
+    toa.sec  = SecW'(ticks / TicksPerSecond);
+    toa.ns   = NsW'((ticks % TicksPerSecond) / TicksPerNs);
     toa.frac = ToaFracW'(ticks % TicksPerNs);
     return toa;
   endfunction
@@ -117,14 +117,14 @@ module tb_refsel
     time_step_t step;
     longint sec;
     longint rest;
-    sec = ticks / TicksPerSecond;
+    sec  = ticks / TicksPerSecond;
     rest = ticks - sec * TicksPerSecond;
     if (rest < 0) begin
       sec--;
       rest += TicksPerSecond;
     end
-    step.sec = SecW'(sec);
-    step.ns = NsW'(rest / TicksPerNs);
+    step.sec  = SecW'(sec);
+    step.ns   = NsW'(rest / TicksPerNs);
     step.frac = NsFracW'(rest % TicksPerNs) << (NsFracW - ToaFracW);
     return step;
   endfunction
@@ -136,8 +136,8 @@ module tb_refsel
 
   // one epoch record, a marker unless crc_ok or toa_valid is cleared
   task automatic send(input int channel, input longint sec, input int index, input bit sos,
-                      input longint toa_ticks, input bit crc_ok = 1'b1,
-                      input bit toa_valid = 1'b1, input bit locked = 1'b1);
+                      input longint toa_ticks, input bit crc_ok = 1'b1, input bit toa_valid = 1'b1,
+                      input bit locked = 1'b1);
     epoch_record_t value;
     value = '0;
     value.channel = channel_t'(channel);
@@ -178,29 +178,38 @@ module tb_refsel
     int updates_before;
     longint sent;
     mismatch_before = mismatch_count[channel];
-    outlier_before = outlier_count[channel];
-    updates_before = updates.size();
+    outlier_before  = outlier_count[channel];
+    updates_before  = updates.size();
     send(channel, sec, index, sos, toa_ticks);
     sent = record_cycles[$];
     repeat (RefLatency + 4) @(posedge clk);
     @(negedge clk);
-    u_check.check(mismatch_count[channel] - mismatch_before == int'(outcome.mismatch),
-                  $sformatf("%s: %0d index mismatch pulses, %0d expected", what,
-                            mismatch_count[channel] - mismatch_before, outcome.mismatch));
-    u_check.check(outlier_count[channel] - outlier_before == int'(outcome.outlier),
-                  $sformatf("%s: %0d outlier pulses, %0d expected", what,
-                            outlier_count[channel] - outlier_before, outcome.outlier));
+    u_check.check(mismatch_count[channel] - mismatch_before == int'(outcome.mismatch), $sformatf(
+                  "%s: %0d index mismatch pulses, %0d expected",
+                  what,
+                  mismatch_count[channel] - mismatch_before,
+                  outcome.mismatch
+                  ));
+    u_check.check(outlier_count[channel] - outlier_before == int'(outcome.outlier), $sformatf(
+                  "%s: %0d outlier pulses, %0d expected",
+                  what,
+                  outlier_count[channel] - outlier_before,
+                  outcome.outlier
+                  ));
     if (outcome.update >= 0) begin
       u_check.check(updates.size() - updates_before == outcome.update, $sformatf(
-                    "%s: %0d updates released, %0d expected", what,
-                    updates.size() - updates_before, outcome.update));
+                    "%s: %0d updates released, %0d expected",
+                    what,
+                    updates.size() - updates_before,
+                    outcome.update
+                    ));
     end
     released = '0;
     if (updates.size() > updates_before) begin
       released = updates[$];
       u_check.check(update_cycles[$] - sent == RefLatency, $sformatf(
-                    "%s: update released %0d cycles after the record", what,
-                    update_cycles[$] - sent));
+                    "%s: update released %0d cycles after the record", what, update_cycles[$] - sent
+                    ));
       u_check.check(released.channel == channel_t'(channel), $sformatf(
                     "%s: update names channel %0d", what, released.channel));
     end
@@ -209,8 +218,8 @@ module tb_refsel
   function automatic outcome_t outcome(input bit mismatch, input bit outlier, input int update);
     outcome_t value;
     value.mismatch = mismatch;
-    value.outlier = outlier;
-    value.update = update;
+    value.outlier  = outlier;
+    value.update   = update;
     return value;
   endfunction
 
@@ -256,7 +265,7 @@ module tb_refsel
     end
     local_period = PeriodW'(period_ns);
     switch_count = 0;
-    lost_count = 0;
+    lost_count   = 0;
     updates.delete();
     update_cycles.delete();
     repeat (5) @(posedge clk);
@@ -265,7 +274,7 @@ module tb_refsel
     repeat (10) @(posedge clk);
   endtask
 
-`include "refsel_cases.svh"
+  `include "refsel_cases.svh"
 
   initial begin
     string name;
