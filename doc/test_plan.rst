@@ -354,17 +354,33 @@ because the simulator counts none. ``make coverage`` builds every testbench name
 writes ``coverage.txt`` with one row per RTL file (a unit) below ``$(BUILD)/coverage``. The
 runs are the receive and system cases of ``tb_rx`` and ``tb_sys`` and the unit testbenches
 of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco`` and
-``dv/regs``. The large and twin receive benches are not built, because none of their cases
-reached a line, branch or cover point that the other runs miss, and each costs as much to
-build as ``tb_rx``.
+``dv/regs``, ``dv/refsel`` and ``dv/tx``.
 
-Verilator converts every testbench to C++, and make compiles the models side by side. All
-compiles draw their jobs from one jobserver of ``JOBS`` jobs (the number of cores by
-default), so a large model is compiled file by file in parallel while the small ones fill
-the gaps, and every run starts as soon as its model is built. A generated file above 8 MB
-is compiled at -O0 instead of Verilator's -Os. Only ``tb_sys`` has one. Its test cases are
-inlined into one coroutine of about 400,000 lines of C++ (27 MB), which runs the test
-sequence and not the design, and which took most of the step's time at -Os.
+Runs that add nothing to the others are listed apart in ``dv/coverage/runs_extra.txt``.
+These are the level, sync threshold and false hit cases of ``tb_rx`` and the cases of the
+large and twin receive benches, whose two builds cost more than the rest of the step, and
+the runs of a minute or more whose lines, branches and cover points were all reached by the
+remaining runs: ``sys_jam``, ``sys_tx_stream``, ``sys_reset_stream``, ``rx_acq_1m25`` and
+``rx_retune``. ``make coverage`` leaves them out. ``make coverage-extra``, which is not part
+of ``make ci``, runs them together with the runs of ``runs.txt`` below
+``$(BUILD)/coverage_extra`` and judges the merged data by the same targets.
+
+Verilator converts every testbench to C++, and make compiles the models side by side.
+Every verilation, compile job and run holds one of ``JOBS`` slots (the number of cores by
+default), which make's jobserver shares, so a large model is compiled file by file in
+parallel while the small ones fill the gaps. Every run starts as soon as its model is built
+and a slot is free. Waiting work is served in the order of ``runs.txt``, which lists the
+longest runs first, so that ``tb_sys`` and ``tb_rx`` are built first and their long runs
+start early. A generated file above 8 MB is compiled at -O0 instead of Verilator's -Os.
+Only ``tb_sys`` has one. Its test cases are inlined into one coroutine of about 590,000
+lines of C++ (40 MB), which runs the test sequence and not the design, and which took most
+of the step's time at -Os.
+
+The APB master of ``dv/common`` writes the bus from one process, to which its tasks hand
+each new value. Under Verilator a nonblocking write inside an inlined task gets its own
+flag at every call site, and the system testbench had about 4,400 of them, all tested at
+every edge. That took about half of the run time of every system case and made
+``sys_tx_jam`` (16.1 million cycles) exceed the per-run limit of 1,800 s.
 
 A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
 The target fails when any of the following holds:
@@ -425,6 +441,27 @@ RTL.
      - The sequencer test with the first input frame delayed by 22 and 23 cycles, which
        checks that the output frame follows the shared frame counter from other start
        offsets.
+   * - ``refsel_markers``
+     - reference selector
+     - One channel's markers driven into ``cbm_refsel`` at epoch periods of 1 ms and 50 us,
+       with the loop's jam played by the testbench. Before the jam, an index with n P of a
+       second or more and, at 50 us, a start-of-second marker with a nonzero index are
+       counted as index mismatches and dropped, and no jam is asked for by markers two
+       epochs apart, by a spacing 150 ns beyond the period, by epoch 0 without the
+       start-of-second flag, by unnumbered markers at 50 us, or by a pair split by a new
+       generation or a software load. An agreeing pair across the second asks for the jam
+       with its offset and makes the channel the reference. After the jam, epoch numbers
+       1054, 20000 and -1 and a ToA two seconds after its timecode are dropped and counted,
+       a ToA 0.6 periods late is counted and rejected as an outlier, and the index is
+       resolved modulo 1024 up to epoch 19999. Three outliers leave the average and the
+       fourth reseeds it, and a second jam and a new generation clear it. Every update is
+       released 1024 cycles after its record, with the offset and phase of its marker.
+   * - ``refsel_sos_index``
+     - reference selector
+     - At 1 ms, a start-of-second marker with index 3 before the jam must be counted as an
+       index mismatch and dropped, so the marker of epoch 4 after it asks for no jam. It is
+       a known failure, because the selector takes the index as the epoch number and the
+       pair asks for the jam.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.

@@ -13,14 +13,15 @@ two large builds. A test is selected with
 protocol fault or its cycle watchdog.
 
 ``tb_rx``, ``tb_rx_large`` and ``tb_rx_large_twin`` also build under Verilator 5.052, where
-``make coverage`` runs ``rx_frames``, ``rx_acq_1m25``, ``rx_acq_5m``, ``rx_slip``,
-``rx_wrap_5m``, ``rx_chreset``, ``rx_retune``, ``rx_early_access`` and the level, sync
-threshold and false hit runs on ``tb_rx``, the three large-build acquisition runs on
-``tb_rx_large`` and the two large retune runs on ``tb_rx_large_twin``. The last nineteen were
-run once with ``dv/coverage/run_coverage.py --only``. Each gave the same count of passed and
+``make coverage`` runs ``rx_frames``, ``rx_acq_5m``, ``rx_slip``, ``rx_wrap_5m``,
+``rx_chreset`` and ``rx_early_access`` on ``tb_rx``. ``rx_acq_1m25``, ``rx_retune``, the
+level, sync threshold and false hit runs on ``tb_rx``, the three large-build acquisition runs
+on ``tb_rx_large`` and the two large retune runs on ``tb_rx_large_twin`` are listed in
+``dv/coverage/runs_extra.txt`` and run by ``make coverage-extra``. These nineteen were run
+once with ``dv/coverage/run_coverage.py --only``. Each gave the same count of passed and
 failed checks as in the simulator, and only ``rx_large_acq_5m`` fails, on the same late
 channel. The three benches took 912 to 1,009 s each to build, sharing two jobs, and the
-nineteen runs 47 to 438 s each, 2,542 s in all, which ``make coverage`` now spends as well.
+nineteen runs 47 to 438 s each, 2,542 s in all.
 
 Signal models
 ^^^^^^^^^^^^^
