@@ -379,8 +379,10 @@ of the step's time at -Os.
 The APB master of ``dv/common`` writes the bus from one process, to which its tasks hand
 each new value. Under Verilator a nonblocking write inside an inlined task gets its own
 flag at every call site, and the system testbench had about 4,400 of them, all tested at
-every edge. That took about half of the run time of every system case and made
-``sys_tx_jam`` (16.1 million cycles) exceed the per-run limit of 1,800 s.
+every edge. In a profile of ``sys_tx_jam`` they took half of the run time, and its first
+300,000 cycles took 33.4 s with them and 11.3 s without them on the same loaded machine. The
+whole case (16.1 million cycles) had exceeded the per-run limit of 1,800 s, and it now passes
+all 1,851,436 checks, the count of ``make test``.
 
 A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
 The target fails when any of the following holds:

@@ -382,9 +382,9 @@ Every test's length is set by its own waits on the carrier models' time, so it t
 same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that number.
 ``sys_jam`` has a watchdog of 5,000,000 cycles in ``dv/sys/tests.mk`` and in the extra
 coverage run list (``dv/coverage/runs_extra.txt``), and it ends after 4,400,092 cycles. It passed all
-148,549 checks in ``make test`` and again under Verilator 5.052 in ``make coverage``, with
-the jam in the same cycle (3,029,155) and the same local time less master time after it
-(-1,694.132 ns).
+148,549 checks in ``make test`` and again under Verilator 5.052 in
+``dv/coverage/run_coverage.py``, with the jam in the same cycle (3,029,155) and the same
+local time less master time after it (-1,694.222 ns).
 
 .. list-table::
    :header-rows: 1
