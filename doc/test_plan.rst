@@ -486,7 +486,10 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over 40 runs in the release run, all targets met:
+Results of ``make coverage`` over the 52 runs of ``runs.txt``, with ``JOBS`` = 8. Every
+target is met except the branches of ``cbm_carrier_loop.sv`` (43 of 48, 89.6%). Its missed
+arms are both limits of the loop's saturation (lines 53 and 54) and the steps of the aid's
+shift (lines 65 and 66).
 
 .. list-table::
    :header-rows: 1
@@ -588,17 +591,35 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 100.0
      - 0 of 0
    * - ``cbm_carrier.sv``
-     - 379 of 380
-     - 99.7
-     - 133 of 140
-     - 95.0
-     - 3 of 3
-   * - ``cbm_framesync.sv``
-     - 208 of 208
+     - 8 of 8
      - 100.0
-     - 54 of 56
-     - 96.4
-     - 5 of 5
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_carrier_detect.sv``
+     - 175 of 176
+     - 99.4
+     - 64 of 66
+     - 97.0
+     - 2 of 2
+   * - ``cbm_carrier_lock.sv``
+     - 94 of 94
+     - 100.0
+     - 38 of 38
+     - 100.0
+     - 2 of 2
+   * - ``cbm_carrier_loop.sv``
+     - 154 of 155
+     - 99.4
+     - 43 of 48
+     - 89.6
+     - 0 of 0
+   * - ``cbm_framesync.sv``
+     - 221 of 221
+     - 100.0
+     - 56 of 58
+     - 96.6
+     - 8 of 8
    * - ``cbm_mf.sv``
      - 114 of 114
      - 100.0
@@ -612,9 +633,9 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 96.9
      - 1 of 1
    * - ``cbm_seq.sv``
-     - 88 of 89
-     - 98.9
-     - 28 of 28
+     - 83 of 84
+     - 98.8
+     - 24 of 24
      - 100.0
      - 2 of 3
    * - ``cbm_sincos.sv``
@@ -624,27 +645,63 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 100.0
      - 0 of 0
    * - ``cbm_timing.sv``
-     - 432 of 432
+     - 3 of 3
      - 100.0
-     - 150 of 158
-     - 94.9
-     - 4 of 4
-   * - ``cbm_record.sv``
-     - 33 of 33
+     - 0 of 0
      - 100.0
-     - 6 of 6
+     - 3 of 3
+   * - ``cbm_timing_detector.sv``
+     - 157 of 157
+     - 100.0
+     - 62 of 62
+     - 100.0
+     - 1 of 1
+   * - ``cbm_timing_filter.sv``
+     - 99 of 99
+     - 100.0
+     - 39 of 42
+     - 92.9
+     - 1 of 1
+   * - ``cbm_timing_interp.sv``
+     - 165 of 165
+     - 100.0
+     - 38 of 40
+     - 95.0
+     - 1 of 1
+   * - ``cbm_timing_lock.sv``
+     - 53 of 53
+     - 100.0
+     - 20 of 20
      - 100.0
      - 2 of 2
+   * - ``cbm_record.sv``
+     - 56 of 56
+     - 100.0
+     - 12 of 12
+     - 100.0
+     - 4 of 4
    * - ``cbm_regs.sv``
-     - 416 of 417
-     - 99.8
-     - 69 of 70
-     - 98.6
-     - 3 of 3
+     - 225 of 225
+     - 100.0
+     - 32 of 32
+     - 100.0
+     - 0 of 0
    * - ``cbm_regs_counter.sv``
      - 12 of 12
      - 100.0
      - 4 of 4
+     - 100.0
+     - 1 of 1
+   * - ``cbm_regs_shadow.sv``
+     - 147 of 147
+     - 100.0
+     - 47 of 48
+     - 97.9
+     - 2 of 2
+   * - ``cbm_regs_status.sv``
+     - 120 of 120
+     - 100.0
+     - 12 of 12
      - 100.0
      - 1 of 1
    * - ``cbm_dpll.sv``
@@ -654,11 +711,11 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 98.1
      - 2 of 2
    * - ``cbm_edge.sv``
-     - 62 of 62
+     - 140 of 140
      - 100.0
-     - 16 of 16
+     - 30 of 30
      - 100.0
-     - 2 of 2
+     - 3 of 3
    * - ``cbm_epoch.sv``
      - 86 of 86
      - 100.0
@@ -678,10 +735,28 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 100.0
      - 2 of 2
    * - ``cbm_refsel.sv``
-     - 324 of 335
-     - 96.7
-     - 58 of 62
-     - 93.5
+     - 65 of 65
+     - 100.0
+     - 22 of 22
+     - 100.0
+     - 0 of 0
+   * - ``cbm_refsel_marker.sv``
+     - 148 of 148
+     - 100.0
+     - 24 of 24
+     - 100.0
+     - 2 of 2
+   * - ``cbm_refsel_quality.sv``
+     - 56 of 56
+     - 100.0
+     - 18 of 18
+     - 100.0
+     - 1 of 1
+   * - ``cbm_refsel_rank.sv``
+     - 99 of 102
+     - 97.1
+     - 25 of 26
+     - 96.2
      - 2 of 2
    * - ``cbm_toa.sv``
      - 121 of 121
@@ -695,24 +770,53 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 2 of 2
      - 100.0
      - 0 of 0
+   * - ``cbm_tx_frame.sv``
+     - 209 of 218
+     - 95.9
+     - 38 of 42
+     - 90.5
+     - 2 of 2
+   * - ``cbm_tx_interp.sv``
+     - 54 of 54
+     - 100.0
+     - 8 of 8
+     - 100.0
+     - 0 of 0
+   * - ``cbm_tx_mix.sv``
+     - 43 of 46
+     - 93.5
+     - 8 of 8
+     - 100.0
+     - 0 of 0
+   * - ``cbm_tx_shape.sv``
+     - 233 of 234
+     - 99.6
+     - 48 of 48
+     - 100.0
+     - 2 of 2
    * - total
-     - 3439 of 3456
+     - 4304 of 4326
      - 99.5
-     - 878 of 904
-     - 97.1
-     - 40 of 41
+     - 1074 of 1098
+     - 97.8
+     - 58 of 59
 
-Of the 41 cover points 40 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
+Of the 59 cover points 58 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
 ``dv/coverage/exclusions.txt`` as unreachable in the block, because every channelizer labels
 its pairs from the shared frame counter and the sequencer's grid is set from the same
-channelizer delay. Every run passes all of its checks. The arm of ``cbm_chz_round.sv`` for a
-value that does not fit before rounding, and one arm of the FFT stage's clip in
-``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. Without its data these two
-files fall to 50.0% and 85.7% of their branches.
+channelizer delay. Every run passes all of its checks except ``regs_unit_large``, which
+fails 2 of its 3,084 under Verilator (a pulse table word at 0x359C reads back another value)
+and passes in ``make test``. The arm of ``cbm_chz_round.sv`` for a value that does not fit
+before rounding, one arm of the FFT stage's clip in ``cbm_chz_sdf.sv`` and one branch of
+``cbm_timing_filter.sv`` are reached only by ``sys_random_init``. Without its data these
+three files fall to 50.0%, 85.7% and 90.5% of their branches. The same totals were measured
+with the five long runs now in ``runs_extra.txt`` added, so moving them lost nothing.
 
-In the release run the builds and runs of ``make coverage`` took 400 s with ``JOBS`` = 8. The
-step ends with ``sys_jam``, so the build of ``tb_sys`` (169 s) and that run (231 s) set its
-length. ``tb_rx`` took 204 s to build.
+The builds and runs of ``make coverage`` took 1,700 s (1,704 s for the make target) while
+other work shared the machine's 8 cores at a load average of about 17, so this is an upper
+bound. The step ends with ``sys_tx_jam``, so the build of ``tb_sys`` (821 s) and that run
+(873 s, 16.1 million cycles) set its length. ``tb_rx`` took 1,008 s to build, and
+``sys_tx_own_loop`` (175 s) is the next longest run.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
