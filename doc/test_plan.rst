@@ -364,17 +364,35 @@ because the simulator counts none. ``make coverage`` builds every testbench name
 writes ``coverage.txt`` with one row per RTL file (a unit) below ``$(BUILD)/coverage``. The
 runs are the receive and system cases of ``tb_rx`` and ``tb_sys`` and the unit testbenches
 of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco`` and
-``dv/regs``. The large and twin receive benches are not built, because none of their cases
-reached a line, branch or cover point that the other runs miss, and each costs as much to
-build as ``tb_rx``.
+``dv/regs``, ``dv/refsel`` and ``dv/tx``.
 
-Verilator converts every testbench to C++, and make compiles the models side by side. All
-compiles draw their jobs from one jobserver of ``JOBS`` jobs (the number of cores by
-default), so a large model is compiled file by file in parallel while the small ones fill
-the gaps, and every run starts as soon as its model is built. A generated file above 8 MB
-is compiled at -O0 instead of Verilator's -Os. Only ``tb_sys`` has one. Its test cases are
-inlined into one coroutine of about 400,000 lines of C++ (27 MB), which runs the test
-sequence and not the design, and which took most of the step's time at -Os.
+Runs that add nothing to the others are listed apart in ``dv/coverage/runs_extra.txt``.
+These are the level, sync threshold and false hit cases of ``tb_rx`` and the cases of the
+large and twin receive benches, whose two builds cost more than the rest of the step, and
+the runs of a minute or more whose lines, branches and cover points were all reached by the
+remaining runs: ``sys_jam``, ``sys_tx_stream``, ``sys_reset_stream``, ``rx_acq_1m25`` and
+``rx_retune``. ``make coverage`` leaves them out. ``make coverage-extra``, which is not part
+of ``make ci``, runs them together with the runs of ``runs.txt`` below
+``$(BUILD)/coverage_extra`` and judges the merged data by the same targets.
+
+Verilator converts every testbench to C++, and make compiles the models side by side.
+Every verilation, compile job and run holds one of ``JOBS`` slots (the number of cores by
+default), which make's jobserver shares, so a large model is compiled file by file in
+parallel while the small ones fill the gaps. Every run starts as soon as its model is built
+and a slot is free. Waiting work is served in the order of ``runs.txt``, which lists the
+longest runs first, so that ``tb_sys`` and ``tb_rx`` are built first and their long runs
+start early. A generated file above 8 MB is compiled at -O0 instead of Verilator's -Os.
+Only ``tb_sys`` has one. Its test cases are inlined into one coroutine of about 590,000
+lines of C++ (40 MB), which runs the test sequence and not the design, and which took most
+of the step's time at -Os.
+
+The APB master of ``dv/common`` writes the bus from one process, to which its tasks hand
+each new value. Under Verilator a nonblocking write inside an inlined task gets its own
+flag at every call site, and the system testbench had about 4,400 of them, all tested at
+every edge. In a profile of ``sys_tx_jam`` they took half of the run time, and its first
+300,000 cycles took 33.4 s with them and 11.3 s without them on the same loaded machine. The
+whole case (16.1 million cycles) had exceeded the per-run limit of 1,800 s, and it now passes
+all 1,851,436 checks, the count of ``make test``.
 
 A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
 The target fails when any of the following holds:
@@ -435,6 +453,27 @@ RTL.
      - The sequencer test with the first input frame delayed by 22 and 23 cycles, which
        checks that the output frame follows the shared frame counter from other start
        offsets.
+   * - ``refsel_markers``
+     - reference selector
+     - One channel's markers driven into ``cbm_refsel`` at epoch periods of 1 ms and 50 us,
+       with the loop's jam played by the testbench. Before the jam, an index with n P of a
+       second or more and, at 50 us, a start-of-second marker with a nonzero index are
+       counted as index mismatches and dropped, and no jam is asked for by markers two
+       epochs apart, by a spacing 150 ns beyond the period, by epoch 0 without the
+       start-of-second flag, by unnumbered markers at 50 us, or by a pair split by a new
+       generation or a software load. An agreeing pair across the second asks for the jam
+       with its offset and makes the channel the reference. After the jam, epoch numbers
+       1054, 20000 and -1 and a ToA two seconds after its timecode are dropped and counted,
+       a ToA 0.6 periods late is counted and rejected as an outlier, and the index is
+       resolved modulo 1024 up to epoch 19999. Three outliers leave the average and the
+       fourth reseeds it, and a second jam and a new generation clear it. Every update is
+       released 1024 cycles after its record, with the offset and phase of its marker.
+   * - ``refsel_sos_index``
+     - reference selector
+     - At 1 ms, a start-of-second marker with index 3 before the jam must be counted as an
+       index mismatch and dropped, so the marker of epoch 4 after it asks for no jam. It is
+       a known failure, because the selector takes the index as the epoch number and the
+       pair asks for the jam.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
@@ -457,7 +496,10 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over 40 runs in the release run, all targets met:
+Results of ``make coverage`` over the 52 runs of ``runs.txt``, with ``JOBS`` = 8. Every
+target is met except the branches of ``cbm_carrier_loop.sv`` (43 of 48, 89.6%). Its missed
+arms are both limits of the loop's saturation (lines 53 and 54) and the steps of the aid's
+shift (lines 65 and 66).
 
 .. list-table::
    :header-rows: 1
@@ -559,17 +601,35 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 100.0
      - 0 of 0
    * - ``cbm_carrier.sv``
-     - 379 of 380
-     - 99.7
-     - 133 of 140
-     - 95.0
-     - 3 of 3
-   * - ``cbm_framesync.sv``
-     - 208 of 208
+     - 8 of 8
      - 100.0
-     - 54 of 56
-     - 96.4
-     - 5 of 5
+     - 2 of 2
+     - 100.0
+     - 0 of 0
+   * - ``cbm_carrier_detect.sv``
+     - 175 of 176
+     - 99.4
+     - 64 of 66
+     - 97.0
+     - 2 of 2
+   * - ``cbm_carrier_lock.sv``
+     - 94 of 94
+     - 100.0
+     - 38 of 38
+     - 100.0
+     - 2 of 2
+   * - ``cbm_carrier_loop.sv``
+     - 154 of 155
+     - 99.4
+     - 43 of 48
+     - 89.6
+     - 0 of 0
+   * - ``cbm_framesync.sv``
+     - 221 of 221
+     - 100.0
+     - 56 of 58
+     - 96.6
+     - 8 of 8
    * - ``cbm_mf.sv``
      - 114 of 114
      - 100.0
@@ -583,9 +643,9 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 96.9
      - 1 of 1
    * - ``cbm_seq.sv``
-     - 88 of 89
-     - 98.9
-     - 28 of 28
+     - 83 of 84
+     - 98.8
+     - 24 of 24
      - 100.0
      - 2 of 3
    * - ``cbm_sincos.sv``
@@ -595,27 +655,63 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 100.0
      - 0 of 0
    * - ``cbm_timing.sv``
-     - 432 of 432
+     - 3 of 3
      - 100.0
-     - 150 of 158
-     - 94.9
-     - 4 of 4
-   * - ``cbm_record.sv``
-     - 33 of 33
+     - 0 of 0
      - 100.0
-     - 6 of 6
+     - 3 of 3
+   * - ``cbm_timing_detector.sv``
+     - 157 of 157
+     - 100.0
+     - 62 of 62
+     - 100.0
+     - 1 of 1
+   * - ``cbm_timing_filter.sv``
+     - 99 of 99
+     - 100.0
+     - 39 of 42
+     - 92.9
+     - 1 of 1
+   * - ``cbm_timing_interp.sv``
+     - 165 of 165
+     - 100.0
+     - 38 of 40
+     - 95.0
+     - 1 of 1
+   * - ``cbm_timing_lock.sv``
+     - 53 of 53
+     - 100.0
+     - 20 of 20
      - 100.0
      - 2 of 2
+   * - ``cbm_record.sv``
+     - 56 of 56
+     - 100.0
+     - 12 of 12
+     - 100.0
+     - 4 of 4
    * - ``cbm_regs.sv``
-     - 416 of 417
-     - 99.8
-     - 69 of 70
-     - 98.6
-     - 3 of 3
+     - 225 of 225
+     - 100.0
+     - 32 of 32
+     - 100.0
+     - 0 of 0
    * - ``cbm_regs_counter.sv``
      - 12 of 12
      - 100.0
      - 4 of 4
+     - 100.0
+     - 1 of 1
+   * - ``cbm_regs_shadow.sv``
+     - 147 of 147
+     - 100.0
+     - 47 of 48
+     - 97.9
+     - 2 of 2
+   * - ``cbm_regs_status.sv``
+     - 120 of 120
+     - 100.0
+     - 12 of 12
      - 100.0
      - 1 of 1
    * - ``cbm_dpll.sv``
@@ -625,11 +721,11 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 98.1
      - 2 of 2
    * - ``cbm_edge.sv``
-     - 62 of 62
+     - 140 of 140
      - 100.0
-     - 16 of 16
+     - 30 of 30
      - 100.0
-     - 2 of 2
+     - 3 of 3
    * - ``cbm_epoch.sv``
      - 86 of 86
      - 100.0
@@ -649,10 +745,28 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 100.0
      - 2 of 2
    * - ``cbm_refsel.sv``
-     - 324 of 335
-     - 96.7
-     - 58 of 62
-     - 93.5
+     - 65 of 65
+     - 100.0
+     - 22 of 22
+     - 100.0
+     - 0 of 0
+   * - ``cbm_refsel_marker.sv``
+     - 148 of 148
+     - 100.0
+     - 24 of 24
+     - 100.0
+     - 2 of 2
+   * - ``cbm_refsel_quality.sv``
+     - 56 of 56
+     - 100.0
+     - 18 of 18
+     - 100.0
+     - 1 of 1
+   * - ``cbm_refsel_rank.sv``
+     - 99 of 102
+     - 97.1
+     - 25 of 26
+     - 96.2
      - 2 of 2
    * - ``cbm_toa.sv``
      - 121 of 121
@@ -666,24 +780,53 @@ Results of ``make coverage`` over 40 runs in the release run, all targets met:
      - 2 of 2
      - 100.0
      - 0 of 0
+   * - ``cbm_tx_frame.sv``
+     - 209 of 218
+     - 95.9
+     - 38 of 42
+     - 90.5
+     - 2 of 2
+   * - ``cbm_tx_interp.sv``
+     - 54 of 54
+     - 100.0
+     - 8 of 8
+     - 100.0
+     - 0 of 0
+   * - ``cbm_tx_mix.sv``
+     - 43 of 46
+     - 93.5
+     - 8 of 8
+     - 100.0
+     - 0 of 0
+   * - ``cbm_tx_shape.sv``
+     - 233 of 234
+     - 99.6
+     - 48 of 48
+     - 100.0
+     - 2 of 2
    * - total
-     - 3439 of 3456
+     - 4304 of 4326
      - 99.5
-     - 878 of 904
-     - 97.1
-     - 40 of 41
+     - 1074 of 1098
+     - 97.8
+     - 58 of 59
 
-Of the 41 cover points 40 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
+Of the 59 cover points 58 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
 ``dv/coverage/exclusions.txt`` as unreachable in the block, because every channelizer labels
 its pairs from the shared frame counter and the sequencer's grid is set from the same
-channelizer delay. Every run passes all of its checks. The arm of ``cbm_chz_round.sv`` for a
-value that does not fit before rounding, and one arm of the FFT stage's clip in
-``cbm_chz_sdf.sv``, are reached only by ``sys_random_init``. Without its data these two
-files fall to 50.0% and 85.7% of their branches.
+channelizer delay. Every run passes all of its checks except ``regs_unit_large``, which
+fails 2 of its 3,084 under Verilator (a pulse table word at 0x359C reads back another value)
+and passes in ``make test``. The arm of ``cbm_chz_round.sv`` for a value that does not fit
+before rounding, one arm of the FFT stage's clip in ``cbm_chz_sdf.sv`` and one branch of
+``cbm_timing_filter.sv`` are reached only by ``sys_random_init``. Without its data these
+three files fall to 50.0%, 85.7% and 90.5% of their branches. The same totals were measured
+with the five long runs now in ``runs_extra.txt`` added, so moving them lost nothing.
 
-In the release run the builds and runs of ``make coverage`` took 400 s with ``JOBS`` = 8. The
-step ends with ``sys_jam``, so the build of ``tb_sys`` (169 s) and that run (231 s) set its
-length. ``tb_rx`` took 204 s to build.
+The builds and runs of ``make coverage`` took 1,700 s (1,704 s for the make target) while
+other work shared the machine's 8 cores at a load average of about 17, so this is an upper
+bound. The step ends with ``sys_tx_jam``, so the build of ``tb_sys`` (821 s) and that run
+(873 s, 16.1 million cycles) set its length. ``tb_rx`` took 1,008 s to build, and
+``sys_tx_own_loop`` (175 s) is the next longest run.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
