@@ -208,7 +208,8 @@ phase in 2^-16 ns (signed 40 bits, saturated at +-2^23 ns) for the loop.
 Pairs. A marker pairs with the channel's previous marker when it is the next epoch, both
 ToAs lie in the same or adjacent seconds, and the ToA spacing is within ``outlier_thresh``
 of P. The next epoch has the same timecode seconds and the previous index + 1 (modulo
-1024), or the next seconds, index 0 and the start-of-second flag. Before the loop has jammed, a paired marker with
+1024), or the next seconds, index 0 and the start-of-second flag. A dropped marker leaves
+the channel's previous marker as it was. Before the loop has jammed, a paired marker with
 a known n, lock, Es/N0 at least ``min_esn0`` and ``epoch_period`` equal to the local epoch
 period asks the loop to jam (``jam_ok``), and its channel becomes the reference, provided
 the channel may be taken (below).

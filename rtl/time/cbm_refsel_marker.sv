@@ -115,6 +115,7 @@ module cbm_refsel_marker
   logic signed [DiffW-1:0] pair_dev;
   logic [EpochIndexW-1:0] index_next;
   logic index_follows;
+  logic sos_nonzero;
 
   assign period_work = period_i;
   assign half_period = WideW'(period_work >> 1);
@@ -132,6 +133,7 @@ module cbm_refsel_marker
   assign offset_wrap = NsW'(toa_ns_wrap_q - base_q);
   assign phase_ns = base_cleared_q ? toa_rel_q : phase_ns_q;
   assign index_next = last_index_q[chan_i] + 1'b1;
+  assign sos_nonzero = work_i.timecode.status[TcStatusSos] && (work_i.timecode.index != '0);
 
   // the first epoch of a second follows the last of the one before, whatever its index
   assign index_follows = ((work_i.timecode.sec == last_sec_q[chan_i])
@@ -255,11 +257,11 @@ module cbm_refsel_marker
               known_q <= 1'b1;
             end
           end else if (span_q >= WideW'(NsPerSecond)) begin
-            mismatch_q <= (base_q >= WideW'(NsPerSecond));
+            mismatch_q <= (base_q >= WideW'(NsPerSecond)) || sos_nonzero;
             known_q <= 1'b1;
           end else begin
             known_q <= work_i.timecode.status[TcStatusSos];
-            mismatch_q <= work_i.timecode.status[TcStatusSos] && (work_i.timecode.index != '0);
+            mismatch_q <= sos_nonzero;
             base_q <= '0;
             base_cleared_q <= 1'b1;
           end
@@ -294,10 +296,13 @@ module cbm_refsel_marker
           pair_q <= last_valid_q[chan_i] && index_follows && (pair_dev <= pair_threshold)
                  && (-pair_dev <= pair_threshold)
                  && (pair_next_second || (work_i.toa.sec == last_toa_q[chan_i].sec));
-          last_valid_q[chan_i] <= 1'b1;
-          last_toa_q[chan_i] <= work_i.toa;
-          last_index_q[chan_i] <= work_i.timecode.index;
-          last_sec_q[chan_i] <= work_i.timecode.sec;
+          // a dropped marker leaves the history as it was
+          if (!mismatch_q) begin
+            last_valid_q[chan_i] <= 1'b1;
+            last_toa_q[chan_i] <= work_i.toa;
+            last_index_q[chan_i] <= work_i.timecode.index;
+            last_sec_q[chan_i] <= work_i.timecode.sec;
+          end
         end
 
         SelStep: begin
