@@ -797,7 +797,9 @@ module tb_regs
     // pulse table words 0 to 511 through the RAM forwarding
     for (int t = 0; t < 6; t++) begin
       int unsigned word;
-      word = (t == 0) ? 0 : ((t == 5) ? 511 : $urandom_range(1, 510));
+      // distinct words, so that no later write changes an earlier word's expected value
+      do word = (t == 0) ? 0 : ((t == 5) ? 511 : $urandom_range(1, 510));
+      while (16'h3000 + 16'(word) * 4 inside {addresses});
       ram_delay = $urandom_range(0, 6);
       addresses.push_back(16'h3000 + 16'(word) * 4);
       words.push_back($urandom());
