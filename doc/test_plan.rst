@@ -471,9 +471,8 @@ RTL.
    * - ``refsel_sos_index``
      - reference selector
      - At 1 ms, a start-of-second marker with index 3 before the jam must be counted as an
-       index mismatch and dropped, so the marker of epoch 4 after it asks for no jam. It is
-       a known failure, because the selector takes the index as the epoch number and the
-       pair asks for the jam.
+       index mismatch and dropped, and the dropped marker leaves the pair history as it was,
+       so the marker of epoch 4 after it asks for no jam.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
