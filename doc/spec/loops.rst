@@ -145,6 +145,25 @@ test-loops_acq_0`` the timing loop then locked 0.020 to 0.026 symbol early on th
 detectors carry no such offset, and the frequency detector is steadier with the newer
 scale. A channel reset clears S together with ``Pf`` and ``warm``.
 
+Timing recovery's average ``Pt`` has eight fraction bits instead of four. It follows 16
+strobes until symbol lock and 256 strobes under symbol lock, with L the channel's
+``sym_lock`` before the strobe:
+
+.. code-block:: text
+
+   at an on-time strobe of timing recovery:
+     S    = scale(floor(Pt / 16))
+     Pt   = (warm == 0) ? 256 * p
+          : L ? Pt + p - floor(Pt / 256)
+          : Pt + 16 * p - floor(Pt / 16)
+
+Because the received pulses overlap, every recent on-time power depends on the same
+neighbouring symbols as the Gardner output, and a 16-strobe average therefore correlates
+with the error through the data. With the transmitter's tapered pulse at 2.5 MBd that moved
+the timing lock point about 1.1 ns late. The 256-strobe average weights each power 16
+times less. The short average is kept until symbol lock so that the loop gain follows the
+signal level while it acquires.
+
 A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only
 on ready strobes, so they stay idle for the first 16 on-time strobes after a reset while
 the matched filter fills and the average settles.
@@ -247,21 +266,30 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
    g     = (I(k-1) - I(k)) * I(m) + (Q(k-1) - Q(k)) * Q(m)
    e     = norm(g)
    boost = sym_lock ? 0 : 1
-   integ = clamp(integ + gain(e, tr_ki, 4 * boost), -2^28, 2^28)
-   corr  = clamp(gain(e, tr_kp, 3 * boost) + integ, -2^40, 2^40 - 1)
+   integ = clamp(integ + floor(gain(e, tr_ki, 5 * boost) / 2), -2^28, 2^28)
+   corr  = clamp(floor(gain(e, tr_kp, 4 * boost) / 2) + integ, -2^40, 2^40 - 1)
 
 The real parts of the detector's products are formed a cycle ahead of the imaginary parts
 on the same multipliers. The error and the eye metric share one reciprocal multiplier,
 and the proportional and integral gain products one gain multiplier, the error's a cycle
 ahead. The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units
-of 2^-40 sample, so a normalized error of 1.0 with mantissa m and shift s moves the step
-by m * 2^(s-28) samples. The integrator carries only the symbol-rate offset, so it is
-held to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock``
-is clear the proportional shift is raised by 3 and the integral shift by 4, to speed
-acquisition and to leave the Gardner detector's unstable point quickly. A channel whose
-timing lies near that point at onset otherwise stays there for hundreds of symbols at
-6 dB. With a raise of 2, channel 0 of ``rx_acq_1m25`` stayed within 0.08 symbol of it
-from onset to symbol 450 and took symbol lock at symbol 932.
+of 2^-40 sample, so in tracking a normalized error of 1.0 with mantissa m and shift s moves
+the step by m * 2^(s-29) samples. The integrator carries only the symbol-rate offset, so it
+is held to 2^-12 sample per step, about 29 ppm at the longest interval. While ``sym_lock``
+is clear the proportional shift is raised by 4 and the integral shift by 5, so that the
+loop acquires at 8 and 16 times the words' gains and leaves the Gardner detector's
+unstable point quickly. A channel whose timing lies near that point at onset otherwise
+stays there for hundreds of symbols at 6 dB. At half these acquisition gains, channel 0 of
+``rx_acq_1m25`` stayed within 0.08 symbol of it from onset to symbol 450 and took symbol
+lock at symbol 932.
+
+Tracking runs at half the words' gains. Each correction moves the next on-time point
+before it is sampled, and through the pulses' overlap that move correlates with the next
+Gardner output, which settles the loop early by an amount proportional to the
+proportional gain. With the transmitter's tapered pulse at 2.5 MBd and the recommended
+words at their full gains in tracking, the receive model's ToA came out 0.61 ns early
+(``make test-rx_toa_model_pulse`` with the 256-strobe average), and 0.28 ns early at half
+the gains.
 
 A ``corr`` computed at the on-time strobe of data token n is used for the first time by
 the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
@@ -531,8 +559,8 @@ Recommended settings
 The interval is the half-symbol period in bin samples, (20.8333 MHz / symbol rate) / 2,
 as unsigned Q4.20. The gains were tuned with the loop testbench at an Es/N0 of 6 dB.
 They set a carrier loop noise bandwidth near 0.04 of the symbol rate (0.02 at 5 MBd,
-where the loop delay is longest in symbols) and a timing loop near 0.003 in tracking and
-about eight times that while acquiring.
+where the loop delay is longest in symbols) and a timing loop near 0.0015 in tracking and
+about sixteen times that while acquiring.
 
 .. list-table::
    :header-rows: 1

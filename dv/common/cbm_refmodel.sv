@@ -279,6 +279,7 @@ package cbm_refmodel_pkg;
     complex_t last_on;
     complex_t last_mid;
     real power_avg;
+    real timing_power;
     real soft_avg;
     real timing_scale;
     int warm;
@@ -341,6 +342,7 @@ package cbm_refmodel_pkg;
       last_on = '{0.0, 0.0};
       last_mid = '{0.0, 0.0};
       power_avg = 0.0;
+      timing_power = 0.0;
       soft_avg = 0.0;
       timing_scale = norm_scale(0.0);
       warm = 0;
@@ -460,13 +462,18 @@ package cbm_refmodel_pkg;
         timing_update(y, timing_scale);
         carrier_update(y, scale, car_lock_in);
       end
-      timing_scale = scale;
+      timing_scale = norm_scale(timing_power / 256.0);
 
       // the first strobe after a reset gives a zero soft symbol
       soft_gain = (warm == 0) ? 0.0 : soft_scale(soft_avg / 64.0);
       soft_avg = (warm == 0) ? 64.0 * cnorm(y) : soft_avg + cnorm(y) - soft_avg / 64.0;
 
       power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
+
+      // timing's own average spans 256 strobes under symbol lock
+      if (warm == 0) timing_power = 256.0 * cnorm(y);
+      else if (sym_lock_in) timing_power = timing_power + cnorm(y) - timing_power / 256.0;
+      else timing_power = timing_power + 16.0 * cnorm(y) - timing_power / 16.0;
       if (warm < 16) warm++;
       last_on = y;
       symbol_step(y, soft_gain, position, frame, car_lock_in, sym_lock_in);
@@ -479,9 +486,9 @@ package cbm_refmodel_pkg;
       error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im,
                         scale);
       boost = sym_lock ? 0 : 1;
-      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 4 * boost) / TimingUnit,
+      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 5 * boost) / 2.0 / TimingUnit,
                            -IntegLimit, IntegLimit);
-      timing_corr = gain(error, cfg.tr_kp, 3 * boost) / TimingUnit + timing_integ;
+      timing_corr = gain(error, cfg.tr_kp, 4 * boost) / 2.0 / TimingUnit + timing_integ;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(

@@ -55,6 +55,7 @@ module cbm_timing
       .rst_ni(rst_ni),
       .interp_next_i(interp_next),
       .interp_i(interp_o),
+      .sym_lock_i(sym_lock),
       .s15_header_o(s15_header),
       .s16_header_o(s16_header),
       .s16_error_o(s16_error),

@@ -13,6 +13,7 @@ module cbm_timing_detector
     input interp_token_t interp_next_i,
     input interp_token_t interp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NumChannels-1:0] sym_lock_i,
 
     output timing_header_t s15_header_o,
     output timing_header_t s16_header_o,
@@ -35,6 +36,8 @@ module cbm_timing_detector
   localparam int unsigned WarmupStrobes = 16;
   localparam int unsigned WarmupW = 5;
   localparam int unsigned ScaledW = MetricW + RecipW + 1;
+  localparam int unsigned TrackFracW = 8;
+  localparam int unsigned TimingAvgW = PowerAvgW + TrackFracW - PowerFracW;
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic signed [SampleW-1:0] sample_t;
@@ -48,7 +51,7 @@ module cbm_timing_detector
   demod_sample_t last_mid_q[NumChannels];
   logic signed [PowerSumW-1:0] mid_balance_q[NumChannels];
   logic signed [PowerSumW-1:0] last_on_balance_q[NumChannels];
-  logic [PowerAvgW-1:0] power_avg_q[NumChannels];
+  logic [TimingAvgW-1:0] power_avg_q[NumChannels];
   norm_scale_t scale_q[NumChannels];
   logic [WarmupW-1:0] warmup_q[NumChannels];
 
@@ -230,9 +233,11 @@ module cbm_timing_detector
   // is safe because a channel's tokens never come on consecutive cycles.
   logic s13_reset;
   index_t s13_index;
-  logic [PowerAvgW-1:0] s13_power_avg;
-  logic [PowerAvgW-1:0] s14_power_avg_q;
-  logic [PowerAvgW-1:0] s14_power_decay_q;
+  logic s13_locked;
+  logic [TimingAvgW-1:0] s13_power_avg;
+  logic s14_locked_q;
+  logic [TimingAvgW-1:0] s14_power_avg_q;
+  logic [TimingAvgW-1:0] s14_power_decay_q;
   norm_scale_t s14_scale_q;
   logic [WarmupW-1:0] s14_warmup_q;
   logic signed [PowerSumW-1:0] s14_mid_balance_q;
@@ -241,9 +246,11 @@ module cbm_timing_detector
   assign s13_reset = active(header_q[13].slot, header_q[13].channel) && header_q[13].channel_reset;
   assign s13_index = index_t'(header_q[13].channel);
   assign s13_power_avg = power_avg_q[s13_index];
+  assign s13_locked = !s13_reset && sym_lock_i[s13_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s14_locked_q <= 1'b0;
       s14_power_avg_q <= '0;
       s14_power_decay_q <= '0;
       s14_scale_q <= '0;
@@ -251,8 +258,10 @@ module cbm_timing_detector
       s14_mid_balance_q <= '0;
       s14_last_on_balance_q <= '0;
     end else begin
+      s14_locked_q <= s13_locked;
       s14_power_avg_q <= s13_reset ? '0 : s13_power_avg;
-      s14_power_decay_q <= s13_reset ? '0 : s13_power_avg - (s13_power_avg >> PowerFracW);
+      s14_power_decay_q <= s13_reset ? '0
+          : s13_power_avg - (s13_power_avg >> (s13_locked ? TrackFracW : PowerFracW));
       s14_scale_q <= s13_reset ? '0 : scale_q[s13_index];
       s14_warmup_q <= s13_reset ? '0 : warmup_q[s13_index];
       s14_mid_balance_q <= s13_reset ? '0 : mid_balance_q[s13_index];
@@ -264,14 +273,15 @@ module cbm_timing_detector
   index_t s14_index;
   logic s14_on_time;
   logic s14_mid;
-  logic [PowerAvgW-1:0] s14_power_avg;
+  logic [TimingAvgW-1:0] s14_power_avg;
+  logic [TimingAvgW-1:0] s14_power_add;
   logic [WarmupW-1:0] s14_warmup;
   logic s14_primed;
   logic s14_ready;
   logic signed [PowerSumW-1:0] s14_mid_balance;
   logic signed [PowerSumW-1:0] s14_last_on_balance;
   logic signed [PowerSumW:0] s14_on_balance_sum;
-  logic [PowerAvgW-1:0] s14_power_avg_next;
+  logic [TimingAvgW-1:0] s14_power_avg_next;
 
   assign s14_active = active(header_q[14].slot, header_q[14].channel);
   assign s14_index = index_t'(header_q[14].channel);
@@ -285,13 +295,19 @@ module cbm_timing_detector
   assign s14_last_on_balance = s14_last_on_balance_q;
   assign s14_on_balance_sum = (PowerSumW + 1)'(s14_last_on_balance)
       + (PowerSumW + 1)'(s14_balance_q);
+  assign s14_power_add = s14_locked_q
+      ? TimingAvgW'(s14_power_q)
+      : TimingAvgW'(s14_power_q) << (TrackFracW - PowerFracW);
   assign s14_power_avg_next = s14_primed
-      ? s14_power_decay_q + PowerAvgW'(s14_power_q)
-      : PowerAvgW'(s14_power_q) << PowerFracW;
+      ? s14_power_decay_q + s14_power_add
+      : TimingAvgW'(s14_power_q) << TrackFracW;
 
   // The detectors use the scale taken before the previous on-time strobe. An average
   // that holds y(k-1) correlates with the Gardner output and shifts the lock point in
   // proportion to the noise power.
+  // Under symbol lock the average spans 256 strobes instead of 16. The pulses' overlap
+  // makes every recent power term depend on the same symbols as the Gardner output, and
+  // with a 16-strobe average that moved the lock point by about 1 ns at 2.5 MBd.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -303,7 +319,8 @@ module cbm_timing_detector
       end
     end else if (s14_active) begin
       power_avg_q[s14_index] <= s14_on_time ? s14_power_avg_next : s14_power_avg;
-      scale_q[s14_index] <= s14_on_time ? power_scale(s14_power_avg) : s14_scale_q;
+      scale_q[s14_index] <= s14_on_time
+          ? power_scale(PowerAvgW'(s14_power_avg >> (TrackFracW - PowerFracW))) : s14_scale_q;
       warmup_q[s14_index] <= (s14_on_time && !s14_ready) ? s14_warmup + 1'b1 : s14_warmup;
       mid_balance_q[s14_index] <= s14_mid ? s14_balance_q : s14_mid_balance;
       last_on_balance_q[s14_index] <= s14_on_time ? s14_balance_q : s14_last_on_balance;

@@ -33,8 +33,10 @@ module cbm_timing_filter
   localparam int unsigned MantW = 11;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
-  localparam int unsigned AcqPropBoost = 3;
-  localparam int unsigned AcqIntegBoost = 4;
+  // Every gain product is halved after its shift, so acquisition runs at 8 and 16 times the
+  // gain words and tracking at half of them.
+  localparam int unsigned AcqPropBoost = 4;
+  localparam int unsigned AcqIntegBoost = 5;
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -51,7 +53,7 @@ module cbm_timing_filter
 
   function automatic logic signed [CorrW-1:0] apply_gain(input logic signed [GainProductW-1:0] v,
                                                          input logic [ShiftW-1:0] shift);
-    return sat_corr(64'(v) <<< shift);
+    return sat_corr((64'(v) <<< shift) >>> 1);
   endfunction
 
   function automatic logic active(input logic slot, input channel_t channel);
