@@ -159,10 +159,9 @@ strobes until symbol lock and 256 strobes under symbol lock, with L the channel'
 
 Because the received pulses overlap, every recent on-time power depends on the same
 neighbouring symbols as the Gardner output, and a 16-strobe average therefore correlates
-with the error through the data. With the transmitter's tapered pulse at 2.5 MBd that moved
-the timing lock point about 1.1 ns late. The 256-strobe average weights each power 16
-times less. The short average is kept until symbol lock so that the loop gain follows the
-signal level while it acquires.
+with the error through the data and moves the lock point late. The 256-strobe average
+weights each power 16 times less. The short average is kept until symbol lock so that the
+loop gain follows the signal level while it acquires.
 
 A strobe is *ready* when ``warm`` was 16 before it. Loops and lock detectors update only
 on ready strobes, so they stay idle for the first 16 on-time strobes after a reset while
@@ -286,10 +285,11 @@ lock at symbol 932.
 Tracking runs at half the words' gains. Each correction moves the next on-time point
 before it is sampled, and through the pulses' overlap that move correlates with the next
 Gardner output, which settles the loop early by an amount proportional to the
-proportional gain. With the transmitter's tapered pulse at 2.5 MBd and the recommended
-words at their full gains in tracking, the receive model's ToA came out 0.61 ns early
-(``make test-rx_toa_model_pulse`` with the 256-strobe average), and 0.28 ns early at half
-the gains.
+proportional gain. ``make test-rx_toa_model_pulse`` (the receive model with the
+transmitter's tapered pulse at 2.5 MBd and 40 dB) finds the mean ToA 0.28 ns early. The
+same run found it 0.80 ns late with the 16-strobe average and the words' full gains in
+tracking, 0.61 ns early with the 256-strobe average at full gains, and 0.13 ns early at a
+quarter of them, where the loop then took about 30 epochs to settle after symbol lock.
 
 A ``corr`` computed at the on-time strobe of data token n is used for the first time by
 the schedule at token n + 2 of that channel. A channel reset clears ``corr`` and
