@@ -42,6 +42,17 @@ def errors(rows, first, second):
     return offset, delay
 
 
+def one_way(rows, first, second):
+    """Each direction's ToA less the far on-time point, the pin delays, the cable and the
+    offset, so that a bias of one carrier shows apart from one common to both."""
+    forward = []
+    backward = []
+    for row in rows:
+        forward.append(row[first] - row[5] - TX_PIN_NS - RX_DELAY_NS - row[6])
+        backward.append(row[second] + row[5] - TX_PIN_NS - RX_DELAY_NS - row[6])
+    return forward, backward
+
+
 def stats(values, batches):
     """Mean, RMS about zero and the standard error of the mean from batch means, because the
     receivers' loops correlate the errors of neighbouring epochs."""
@@ -118,6 +129,13 @@ def main():
                 failures.append(f"{name}: mean error {mean:.4f} ns beyond {args.sigmas} "
                                 f"standard errors ({stderr:.4f} ns) of the truth")
         lines.extend(notes)
+        for chain, first, second in (("block", 1, 2), ("model", 3, 4)):
+            forward, backward = one_way(rows, first, second)
+            words = []
+            for name, values in (("A to B", forward), ("B to A", backward)):
+                mean, rms, stderr = stats(values, batches)
+                words.append(f"{name} {mean:.4f} ns (standard error {stderr:.4f}, RMS {rms:.4f})")
+            lines.append(f"{chain} one-way errors: " + ", ".join(words))
     lines.extend(f"FAIL: {failure}" for failure in failures)
     text = "\n".join(lines)
     print(text)
