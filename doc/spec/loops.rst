@@ -264,9 +264,11 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
 
    g     = (I(k-1) - I(k)) * I(m) + (Q(k-1) - Q(k)) * Q(m)
    e     = norm(g)
-   boost = sym_lock ? 0 : 1
-   integ = clamp(integ + floor(gain(e, tr_ki, 5 * boost) / 2), -2^28, 2^28)
-   corr  = clamp(floor(gain(e, tr_kp, 4 * boost) / 2) + integ, -2^40, 2^40 - 1)
+   boost  = sym_lock ? 0 : 1
+   settle = (sym_lock && count < 1024) ? 1 : 0
+   integ  = clamp(integ + floor(gain(e, tr_ki, 5 * boost + settle) / 2), -2^28, 2^28)
+   corr   = clamp(floor(gain(e, tr_kp, 4 * boost + settle) / 2) + integ, -2^40, 2^40 - 1)
+   count  = sym_lock ? count + settle : 0
 
 The real parts of the detector's products are formed a cycle ahead of the imaginary parts
 on the same multipliers. The error and the eye metric share one reciprocal multiplier,
@@ -282,11 +284,18 @@ stays there for hundreds of symbols at 6 dB. At half these acquisition gains, ch
 ``rx_acq_1m25`` stayed within 0.08 symbol of it from onset to symbol 450 and took symbol
 lock at symbol 932.
 
-Tracking runs at half the words' gains. Each correction moves the next on-time point
-before it is sampled, and through the pulses' overlap that move correlates with the next
-Gardner output, which settles the loop early by an amount proportional to the
+``count`` is kept per channel and cleared by a channel reset. The first 1,024 ready
+on-time strobes under symbol lock run at the words' gains, so that the loop settles from
+its lock point at the wider bandwidth. At half the gains from symbol lock on, channel 1 of
+``loops_acq_level_m30`` (1.25 MBd) still lay 0.056 symbol early from symbol 700 on, with
+an RMS timing error of 0.058 symbol against the test's 0.05, and 0.035 symbol with the
+settling strobes.
+
+After them tracking runs at half the words' gains. Each correction moves the next on-time
+point before it is sampled, and through the pulses' overlap that move correlates with the
+next Gardner output, which settles the loop early by an amount proportional to the
 proportional gain. ``make test-rx_toa_model_pulse`` (the receive model with the
-transmitter's tapered pulse at 2.5 MBd and 40 dB) finds the mean ToA 0.28 ns early. The
+transmitter's tapered pulse at 2.5 MBd and 40 dB) finds the mean ToA 0.30 ns early. The
 same run found it 0.80 ns late with the 16-strobe average and the words' full gains in
 tracking, 0.61 ns early with the 256-strobe average at full gains, and 0.13 ns early at a
 quarter of them, where the loop then took about 30 epochs to settle after symbol lock.

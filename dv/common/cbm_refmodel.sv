@@ -24,6 +24,7 @@ package cbm_refmodel_pkg;
   localparam real FreqUnit = 281474976710656.0;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
+  localparam int unsigned SettleStrobes = 1024;
   localparam int unsigned RestartStrobes = 1024;
   localparam real FloorLength = 256.0;
 
@@ -275,6 +276,7 @@ package cbm_refmodel_pkg;
     bit next_on_time;
     real timing_delay[TimingDelay];
     real timing_corr;
+    int unsigned settle;
     real timing_integ;
     complex_t last_on;
     complex_t last_mid;
@@ -338,6 +340,7 @@ package cbm_refmodel_pkg;
       next_on_time = 1;
       foreach (timing_delay[i]) timing_delay[i] = 0.0;
       timing_corr = 0.0;
+      settle = 0;
       timing_integ = 0.0;
       last_on = '{0.0, 0.0};
       last_mid = '{0.0, 0.0};
@@ -483,12 +486,15 @@ package cbm_refmodel_pkg;
     function void timing_update(complex_t y, real scale);
       real error;
       int  boost;
+      int  settling;
       error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im,
                         scale);
       boost = sym_lock ? 0 : 1;
-      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 5 * boost) / 2.0 / TimingUnit,
-                           -IntegLimit, IntegLimit);
-      timing_corr = gain(error, cfg.tr_kp, 4 * boost) / 2.0 / TimingUnit + timing_integ;
+      settling = sym_lock && settle < SettleStrobes;
+      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 5 * boost + settling) / 2.0 /
+                           TimingUnit, -IntegLimit, IntegLimit);
+      timing_corr = gain(error, cfg.tr_kp, 4 * boost + settling) / 2.0 / TimingUnit + timing_integ;
+      settle = !sym_lock ? 0 : settling ? settle + 1 : settle;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(

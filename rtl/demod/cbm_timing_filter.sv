@@ -34,9 +34,12 @@ module cbm_timing_filter
   localparam int unsigned ShiftW = 5;
   localparam int unsigned GainProductW = NormW + MantW + 1;
   // Every gain product is halved after its shift, so acquisition runs at 8 and 16 times the
-  // gain words and tracking at half of them.
+  // gain words, the first SettleStrobes strobes under symbol lock at the words' gains, and
+  // tracking after them at half the words' gains.
   localparam int unsigned AcqPropBoost = 4;
   localparam int unsigned AcqIntegBoost = 5;
+  localparam int unsigned SettleStrobes = 1024;
+  localparam int unsigned SettleW = $clog2(SettleStrobes + 1);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -64,6 +67,7 @@ module cbm_timing_filter
   logic signed [CorrW-1:0] corr_q[NumChannels];
   logic signed [CorrW-1:0] integ_q[NumChannels];
   gen_t gen_q[NumChannels];
+  logic [SettleW-1:0] settle_q[NumChannels];
 
   timing_header_t header_q[19:23];
 
@@ -120,6 +124,7 @@ module cbm_timing_filter
 
   // wider loop until symbol lock
   logic s18_sym_lock;
+  logic s18_settling;
   logic [  ShiftW:0] s18_prop_boost;
   logic [  ShiftW:0] s18_integ_boost;
   logic [ShiftW-1:0] s18_prop_shift;
@@ -130,8 +135,10 @@ module cbm_timing_filter
 
   assign s18_sym_lock = s18_sym_lock_i;
   assign s18_prop_boost = (ShiftW + 1)'(s18_cfg_q.kp[GainW-1-:ShiftW])
+      + (ShiftW + 1)'(s18_settling)
       + (s18_sym_lock ? '0 : (ShiftW + 1)'(AcqPropBoost));
   assign s18_integ_boost = (ShiftW + 1)'(s18_cfg_q.ki[GainW-1-:ShiftW])
+      + (ShiftW + 1)'(s18_settling)
       + (s18_sym_lock ? '0 : (ShiftW + 1)'(AcqIntegBoost));
   assign s18_prop_shift = s18_prop_boost[ShiftW] ? '1 : s18_prop_boost[ShiftW-1:0];
   assign s18_integ_shift = s18_integ_boost[ShiftW] ? '1 : s18_integ_boost[ShiftW-1:0];
@@ -157,6 +164,19 @@ module cbm_timing_filter
   assign s18_active = active(s18_header_i.slot, s18_header_i.channel);
   assign s18_reset = s18_active && s18_header_i.channel_reset;
   assign s18_index = index_t'(s18_header_i.channel);
+  assign s18_settling = s18_sym_lock && (settle_q[s18_index] != SettleW'(SettleStrobes));
+
+  // ready on-time strobes since symbol lock, read and written in the strobe's own stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) settle_q[c] <= '0;
+    end else if (s18_reset) begin
+      settle_q[s18_index] <= '0;
+    end else if (s18_active && s18_update_q) begin
+      if (!s18_sym_lock) settle_q[s18_index] <= '0;
+      else if (s18_settling) settle_q[s18_index] <= settle_q[s18_index] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s19_integ_read_q <= '0;
@@ -300,5 +320,6 @@ module cbm_timing_filter
   `CBM_ASSERT(a_integ_range, 64'(s19_integ_read_q) <= IntegLimit && 64'(s19_integ_read_q) >= -IntegLimit,
               clk_i, rst_ni)
   `CBM_COVER(c_integ_clamped, s21_update_q && s21_integ_next == CorrW'(IntegLimit), clk_i, rst_ni)
+  `CBM_COVER(c_settled, s18_update_q && s18_sym_lock && !s18_settling, clk_i, rst_ni)
 
 endmodule
