@@ -86,6 +86,8 @@ module cbm_timing_filter
   logic [MantW-1:0] s16_kp_q;
   gain_cfg_t s17_cfg_q;
   gain_cfg_t s18_cfg_q;
+  logic s17_settled_q;
+  logic s18_settled_q;
 
   assign s15_index = index_t'(s15_header_i.channel);
   assign s16_index = index_t'(s16_header_i.channel);
@@ -95,10 +97,14 @@ module cbm_timing_filter
       s16_kp_q  <= '0;
       s17_cfg_q <= '0;
       s18_cfg_q <= '0;
+      s17_settled_q <= 1'b0;
+      s18_settled_q <= 1'b0;
     end else begin
       s16_kp_q  <= cfg_i[s15_index].tr_kp[MantW-1:0];
       s17_cfg_q <= '{kp: cfg_i[s16_index].tr_kp, ki: cfg_i[s16_index].tr_ki};
       s18_cfg_q <= s17_cfg_q;
+      s17_settled_q <= settle_q[s16_index] == SettleW'(SettleStrobes);
+      s18_settled_q <= s17_settled_q;
     end
   end
 
@@ -164,9 +170,9 @@ module cbm_timing_filter
   assign s18_active = active(s18_header_i.slot, s18_header_i.channel);
   assign s18_reset = s18_active && s18_header_i.channel_reset;
   assign s18_index = index_t'(s18_header_i.channel);
-  assign s18_settling = s18_sym_lock && (settle_q[s18_index] != SettleW'(SettleStrobes));
+  assign s18_settling = s18_sym_lock && !s18_settled_q;
 
-  // ready on-time strobes since symbol lock, read and written in the strobe's own stage
+  // ready on-time strobes since symbol lock, read at s16 with the gains and written at s18
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) settle_q[c] <= '0;
