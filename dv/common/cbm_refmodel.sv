@@ -25,6 +25,7 @@ package cbm_refmodel_pkg;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
   localparam int unsigned DropStrobes = 1024;
+  localparam int unsigned SettleStrobes = 1024;
   localparam real FloorLength = 256.0;
 
   // matched-filter centre and prototype centre, from an adc sample to the position grid
@@ -275,10 +276,12 @@ package cbm_refmodel_pkg;
     bit next_on_time;
     real timing_delay[TimingDelay];
     real timing_corr;
+    int unsigned settle;
     real timing_integ;
     complex_t last_on;
     complex_t last_mid;
     real power_avg;
+    real timing_power;
     real soft_avg;
     real timing_scale;
     int warm;
@@ -339,10 +342,12 @@ package cbm_refmodel_pkg;
       next_on_time = 1;
       foreach (timing_delay[i]) timing_delay[i] = 0.0;
       timing_corr = 0.0;
+      settle = 0;
       timing_integ = 0.0;
       last_on = '{0.0, 0.0};
       last_mid = '{0.0, 0.0};
       power_avg = 0.0;
+      timing_power = 0.0;
       soft_avg = 0.0;
       timing_scale = norm_scale(0.0);
       warm = 0;
@@ -464,13 +469,18 @@ package cbm_refmodel_pkg;
         timing_update(y, timing_scale);
         carrier_update(y, scale, car_lock_in);
       end
-      timing_scale = scale;
+      timing_scale = norm_scale(timing_power / 256.0);
 
       // the first strobe after a reset gives a zero soft symbol
       soft_gain = (warm == 0) ? 0.0 : soft_scale(soft_avg / 64.0);
       soft_avg = (warm == 0) ? 64.0 * cnorm(y) : soft_avg + cnorm(y) - soft_avg / 64.0;
 
       power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
+
+      // timing's own average spans 256 strobes under symbol lock
+      if (warm == 0) timing_power = 256.0 * cnorm(y);
+      else if (sym_lock_in) timing_power = timing_power + cnorm(y) - timing_power / 256.0;
+      else timing_power = timing_power + 16.0 * cnorm(y) - timing_power / 16.0;
       if (warm < 16) warm++;
       last_on = y;
       symbol_step(y, soft_gain, position, frame, car_lock_in, sym_lock_in);
@@ -480,12 +490,15 @@ package cbm_refmodel_pkg;
     function void timing_update(complex_t y, real scale);
       real error;
       int  boost;
+      int  settling;
       error = normalize((last_on.re - y.re) * last_mid.re + (last_on.im - y.im) * last_mid.im,
                         scale);
       boost = sym_lock ? 0 : 1;
-      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 4 * boost) / TimingUnit,
-                           -IntegLimit, IntegLimit);
-      timing_corr = gain(error, cfg.tr_kp, 3 * boost) / TimingUnit + timing_integ;
+      settling = sym_lock && settle < SettleStrobes;
+      timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 5 * boost + settling) / 2.0 /
+                           TimingUnit, -IntegLimit, IntegLimit);
+      timing_corr = gain(error, cfg.tr_kp, 4 * boost + settling) / 2.0 / TimingUnit + timing_integ;
+      settle = !sym_lock ? 0 : settling ? settle + 1 : settle;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
         sym_level += normalize(
