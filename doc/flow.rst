@@ -669,6 +669,10 @@ above. They were laid out again in the same way, each as one unit with its modul
 it, and neither was retimed. The carrier unit changed once more when its loop came to be
 held at zero until the channel's presence test passes, and its two rows give the figures
 of that RTL, again without retiming.
+The timing unit changed again when its lock point was moved. Under symbol lock it now
+averages its own power over 256 strobes, and each channel keeps its gains for the first
+1,024 strobes and then tracks with half of them, which adds a settling count per channel.
+Its two rows give the figures of that RTL, again without retiming.
 
 .. list-table::
    :header-rows: 1
@@ -795,13 +799,13 @@ of that RTL, again without retiming.
      - ``pnr-large-seq``
    * - small
      - timing
-     - 19,997
-     - 1,525
-     - 3,052
-     - +232.3
-     - +8.4
+     - 20,282
+     - 1,589
+     - 3,091
+     - +312.8
+     - +8.0
      - equivalent
-     - 55da942
+     - c337b61
      - ``pnr-small-timing``
    * - small
      - carrier
@@ -815,13 +819,13 @@ of that RTL, again without retiming.
      - ``pnr-small-carrier``
    * - large
      - timing
-     - 31,239
-     - 1,954
-     - 4,802
-     - +246.7
-     - +8.1
+     - 31,404
+     - 1,620
+     - 4,887
+     - +273.5
+     - +8.6
      - equivalent
-     - 55da942
+     - c337b61
      - ``pnr-large-timing``
    * - large
      - carrier
