@@ -193,12 +193,11 @@ center must be within 0.1 ns of 721.5 ns and 1,489.5 ns. Both bins give 721.53 n
 40 dB without the echo, the first with the transmitter's tapered pulse and the second with
 the untapered root-raised-cosine, and also average the error of every on-time strobe by
 its symbol in the frame. Both check the mean ToA error within 4 ns, as above. The mean ToA
-error is 0.804 ns with the tapered pulse and -0.137 ns without the taper. The strobe error
-averages 0.63 ns over the sync word, 0.84 ns over the timecode and 1.00 ns over the fill
-with the tapered pulse, and -0.48, -0.18 and 0.13 ns without the taper. In blocks of ten
-symbols it wanders by 1 to 2 ns along the frame in nearly the same shape for both pulses. This is
-the timing loop's offset on the frame that the time of arrival reference describes, and it
-accounts for the cable delay of the two-way exchange coming out long.
+error is -0.297 ns with the tapered pulse and -0.287 ns without the taper. The strobe
+error averages -0.40 ns over the sync word, -0.32 ns over the timecode and 0.08 ns over the
+fill with the tapered pulse, and -0.44, -0.32 and 0.09 ns without the taper. This is the
+timing loop's residual offset on the frame that the loops specification describes, and
+the same in both directions of the two-way exchange.
 
 ToA results
 ^^^^^^^^^^^

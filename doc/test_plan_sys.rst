@@ -620,78 +620,82 @@ less the model's, with its own standard error.
      - B less M (SE)
    * - 5 ns, 10 dB, ``make test-twoway_5ns_10db``
      - offset
-     - 0.314 (0.214)
-     - 4.114
-     - 0.366
-     - 4.109
-     - 1.001
-     - -0.052 (0.185)
+     - 0.229 (0.222)
+     - 3.712
+     - 0.282
+     - 3.502
+     - 1.060
+     - -0.052 (0.199)
    * -
      - delay
-     - 0.684 (0.201)
-     - 3.912
-     - 0.907
-     - 3.749
-     - 1.043
-     - -0.224 (0.179)
+     - -0.192 (0.209)
+     - 3.325
+     - -0.167
+     - 3.224
+     - 1.031
+     - -0.025 (0.177)
    * - 5 ns, 20 dB, ``make test-twoway_5ns_20db``
      - offset
-     - 0.047 (0.056)
-     - 1.431
-     - 0.019
-     - 1.459
-     - 0.981
-     - 0.028 (0.064)
+     - -0.011 (0.053)
+     - 1.122
+     - -0.024
+     - 1.157
+     - 0.970
+     - 0.013 (0.062)
    * -
      - delay
-     - 0.761 (0.057)
-     - 1.604
-     - 0.875
-     - 1.751
-     - 0.916
-     - -0.115 (0.058)
+     - -0.127 (0.057)
+     - 1.128
+     - -0.118
+     - 1.185
+     - 0.952
+     - -0.009 (0.055)
    * - 500 ns with echo, 10 dB, ``make test-twoway_500ns_10db``
      - offset
-     - -3.010 (0.182)
-     - 4.901
-     - -3.233
-     - 5.002
-     - 0.980
-     - 0.223 (0.195)
+     - -2.828 (0.182)
+     - 4.523
+     - -3.111
+     - 4.653
+     - 0.972
+     - 0.283 (0.189)
    * -
      - delay
-     - 3.557 (0.231)
-     - 5.345
-     - 3.992
-     - 5.718
-     - 0.935
-     - -0.435 (0.179)
+     - 2.578 (0.225)
+     - 4.434
+     - 2.849
+     - 4.538
+     - 0.977
+     - -0.271 (0.165)
    * - 500 ns with echo, 20 dB, ``make test-twoway_500ns_20db``
      - offset
-     - -3.083 (0.070)
-     - 3.438
-     - -3.152
-     - 3.497
-     - 0.983
-     - 0.069 (0.070)
+     - -2.903 (0.070)
+     - 3.150
+     - -2.948
+     - 3.181
+     - 0.990
+     - 0.044 (0.068)
    * -
      - delay
-     - 3.933 (0.065)
-     - 4.178
-     - 4.074
-     - 4.309
-     - 0.969
-     - -0.141 (0.063)
+     - 2.865 (0.063)
+     - 3.059
+     - 2.898
+     - 3.104
+     - 0.986
+     - -0.033 (0.058)
 
 Every ratio is within 1.25 and every block mean is within three standard errors of the
 model's (``make test-twoway_5ns_10db_ratio`` and the other three ``_ratio`` targets pass).
-The means against the truth are not met. The cable delay comes out 0.68 to 0.76 ns long
-in the block and 0.88 to 0.91 ns long in the model without an echo, so on average each
-ToA less its far on-time point exceeds the stated pin delays and the cable by that much at
-bins 3 and 5 (the loopback run finds 0.84 ns on bin 3). On the 500 ns cable the echo
-adds about -3 ns to the offset and +3 to 4 ns to the delay in both, because it shifts the
-ToA of the two carriers differently. The four full targets are therefore listed as known
-failures.
+On the 5 ns cable the means against the truth are met at both levels, so
+``twoway_5ns_10db`` and ``twoway_5ns_20db`` pass. The delay's margin at 20 dB is small
+(-0.127 ns against a limit of 0.171 ns), because the timing loop's residual offset of
+about -0.3 ns at 40 dB (``make test-rx_toa_model_pulse``) is common to both directions and
+only mostly cancels. On the 500 ns cable the means are not met. The echo arrives 1 us late
+at 0.1 of the direct wave, in quadrature with the bin 3 carrier and 30 degrees from the
+bin 5 carrier, so the ToA of A's frames at B stays within 0.3 ns of the truth while that
+of B's frames at A comes out 5.4 ns (10 dB) and 5.8 ns (20 dB) late, in block and model
+alike (each run prints both one-way errors). That moves the offset by about -2.9 ns and
+the delay by +2.6 to +2.9 ns. No receiver without an equalizer removes it, and the two
+500 ns points are listed as known failures.
 
 The stated delays and the testbench's path are not the cause. The transmitter's DAC samples
 match the ideal waveform with its pin delay of 108 cycles within 0.2 ps (``make
@@ -699,13 +703,7 @@ test-tx_unit_wave_2m5_a35``), every run checks the cable filter's group delay at
 carriers as above, and the receive model's linear path delays a lone tapered pulse by
 1,489.51 ns at bin 3 and 1,489.53 ns at bin 5 (``make test-rx_delay_bin3``,
 ``rx_delay_bin5``). The DAC value and the ADC value of a cycle are both taken at that
-cycle's local time in the specifications, as in the testbench. The excess is the timing
-loop's offset on the frame, which the time of arrival reference describes. The receive
-model alone, fed the transmitter's frames and tapered pulse at 40 dB, gives a mean ToA
-error of 0.804 ns in bin 3 (``make test-rx_toa_model_pulse``), and -0.137 ns with the
-untapered pulse (``make test-rx_toa_model_rrc``). The offset is the same in both
-directions, so it lengthens the delay and leaves the offset unbiased, and on the 500 ns
-cable it is part of the echo point's delay error.
+cycle's local time in the specifications, as in the testbench.
 
 B's frequency word carries the proportional term of the latest epoch's error, about
 0.32 ppm per ns, and single-epoch errors scatter by nanoseconds, so the steered value is
@@ -713,8 +711,8 @@ judged on the integrator's top 40 bits. After the jam the integrator gathers the
 error of the 4 ppm step and reaches 1 - (1 + wn t) exp(-wn t) of its final value, 52% after
 110 epochs and 98% after 370. ``twoway_steer`` runs the 500 ns point at 20 dB for 350
 measured epochs, about 370 after the jam, and requires that part within 10% of
--3,377,699,721. It passed with -3,273,941,967 (-3.877 ppm, 3.1% short), while the
-frequency word read -4.789 ppm at the same time.
+-3,377,699,721. It passed with -3,277,420,416 (-3.881 ppm, 3.0% short), while the
+frequency word read -4.727 ppm at the same time.
 
 Loopback
 """"""""
@@ -726,7 +724,7 @@ scheduled on-time point must equal D_tx + D_rx + 5 ns = 1,818.5 ns. The toleranc
 derived from the timing bound of the 64-symbol sync word at this Es/N0, sigma = T /
 sqrt(8 pi^2 xi N Es/N0) = 1.916 ns with xi = 0.0863 and N = 64. Each epoch must lie within
 5 sigma and the mean of 20 epochs within 3 sigma / sqrt(20) = 1.285 ns. The run passed
-with a mean of 0.840 ns above 1,818.5 ns and an RMS error of 2.316 ns, every frame decoded.
+with a mean of 0.256 ns below 1,818.5 ns and an RMS error of 1.689 ns, every frame decoded.
 
 Transmit path
 ^^^^^^^^^^^^^
