@@ -14,19 +14,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``twoway_5ns_10db``, ``twoway_5ns_20db``, ``twoway_500ns_10db``,
-       ``twoway_500ns_20db``
-     - The two-way exchange meets its RMS target (the block within 0.92 to 1.04 of the
-       double-precision models' stamps, ``twoway_*_ratio``) and the block's means agree with
-       the models', but the means against the truth fail, in block and models alike. The
-       cable delay comes out 0.7 to 0.9 ns long. The stated pin delays were measured and
-       hold (``rx_delay_bin3``, ``rx_delay_bin5``, ``tx_unit_wave_*``); the excess is a
-       timing-loop offset on the repeated frame, +0.80 ns with the transmitter's tapered
-       pulse at 2.5 MBd and -0.14 ns with the plain root-raised cosine
-       (``rx_toa_model_pulse``, ``rx_toa_model_rrc``), which depends on the symbol rate and
-       the pulse. On the 500 ns cable the echo 1 us late at 0.1 moves the offset by about
-       -3 ns and the delay by about +3 ns more, which no receiver without an equalizer
-       removes.
+   * - ``twoway_500ns_10db``, ``twoway_500ns_20db``
+     - The two-way exchange meets its RMS target at all four points (the block within 0.95
+       to 1.06 of the double-precision models' stamps, ``twoway_*_ratio``) and its means
+       against the truth on the 5 ns cable, but not on the 500 ns cable, in block and
+       models alike. The echo 1 us late at 0.1 lies in quadrature with the bin 3 carrier and
+       30 degrees from the bin 5 carrier, so the ToA of B's frames at A comes out 5.4 to
+       5.8 ns late while that of A's frames at B stays within 0.3 ns. The offset moves by
+       about -2.9 ns and the delay by +2.6 to +2.9 ns, which no receiver without an
+       equalizer removes.
 
 Targets and checks not met
 --------------------------
@@ -46,7 +42,9 @@ Targets and checks not met
        mean phase error is 1.22 degrees against its 1.0 degree limit, about two standard
        deviations of that mean over 2,180 symbols.
    * - Two-way exchange, means against the truth
-     - Missed at all four points (above), with the cause found.
+     - Met on the 5 ns cable and missed on the 500 ns cable with its echo (above). At 5 ns
+       and 20 dB the delay's mean is -0.127 ns against a limit of 0.171 ns
+       (``make test-twoway_5ns_20db``), a small margin.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
        (small +2.5 ps, large +72.9 ps, on the RTL before the carrier presence change). Timed
@@ -61,10 +59,11 @@ Targets and checks not met
        Retiming moved no register in the whole builds. These were two attempts. Every unit
        meets timing after layout (``make pnr``).
    * - Absolute time of arrival
-     - A record's ToA carries the timing loop's offset on the repeated frame, which depends
-       on the symbol rate and the pulse (about +0.8 ns at 2.5 MBd, -2.4 ns at 1.25 MBd and
-       0.0 ns at 5 MBd with the tapered pulse, by single model runs). The specification
-       states the linear path's delay and leaves this offset to calibration.
+     - A record's ToA carries the timing loop's residual offset on the frame, -0.30 ns with
+       the transmitter's tapered pulse and -0.29 ns with the plain root-raised cosine at
+       2.5 MBd and 40 dB (``make test-rx_toa_model_pulse``, ``make test-rx_toa_model_rrc``).
+       Other symbol rates were not measured after the timing loop's lock-point change. The
+       specification states the linear path's delay and leaves this offset to calibration.
 
 Weaknesses
 ----------
@@ -106,7 +105,7 @@ Weaknesses
   because the floor is then unknown, so the first ready strobe always passes and the loop
   runs on noise for up to 1,024 strobes after each reset. A weak carrier starting in that
   time may not step above the floor seeded at the reset, and is then acquired from the
-  state the aid walked to (rx-acq-study shows steps passing 18 to 28 strobes after onset
+  state the aid walked to (``make rx-acq-study`` shows steps passing 18 to 28 strobes after onset
   from walks of up to about 490 kHz in ``rx_large_acq_5m``).
 - A carrier already present at a channel's reset that does not lock within 1,024 strobes,
   or a carrier that fades in more slowly than the floor follows, is held at zero until its
@@ -137,11 +136,18 @@ Weaknesses
   least one edge, which the specification states as the minimum reset.
 - The ToA change-of-mean checks pass on both builds, but with eight runs per point a
   channel without a real difference fails them about 1% of the time. In one intermediate
-  tree the small build's channel 0 failed at 3.1 standard errors against a limit of three.
-  The floor of the timing correction in the interpolation step (``W`` in the loop
+  tree the large build's channel 3 failed at 0.017 ns against a limit of 0.016 ns. The
+  floor of the timing correction in the interpolation step (``W`` in the loop
   specification) biases the block against the model's exact step by about 0.009 ns at
   10 dB. Rounding it removed that bias but moved the first clear of the carrier restart
   test (``kill_carrier_restart``), so the floor was kept.
-- ``make coverage`` and the whole of ``make mutants`` were not run on the current tree before
-  it landed, and the coverage figures in the test plan are those of release 1.0. The mutant
-  rows in every changed file were run on it.
+- Under symbol lock the timing loop's own power average spans 256 strobes, so it follows a
+  step of the input level 16 times more slowly than before, and after its first 1,024
+  strobes the loop tracks at half its gain words. No test steps the level or the delay
+  while a channel is locked.
+- The register testbench's pulse-table case drew its six words at random and could draw
+  one twice, which failed it under the other simulator's random sequence. It now draws
+  distinct words.
+- The routed units are proved equal to their RTL with the registers matched freely from
+  power-up rather than from reset, and the equivalence step does not check the control of
+  clock gates or crossings (``doc/flow.rst``).
