@@ -145,9 +145,6 @@ Weaknesses
   step of the input level 16 times more slowly than before, and after its first 1,024
   strobes the loop tracks at half its gain words. No test steps the level or the delay
   while a channel is locked.
-- The register testbench's pulse-table case drew its six words at random and could draw
-  one twice, which failed it under the other simulator's random sequence. It now draws
-  distinct words.
 - The routed units are proved equal to their RTL with the registers matched freely from
   power-up rather than from reset, and the equivalence step does not check the control of
   clock gates or crossings (``doc/flow.rst``).
