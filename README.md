@@ -84,10 +84,9 @@ multiplier is exact or sized by a word-length sweep (`doc/sizing.rst`, with the 
 in `doc/sizing/transmit.rst`). Each figure in the table names the make target that measured
 it, on the current RTL unless the row says otherwise.
 
-The two-way exchange between two blocks meets its RMS target but not its mean target: the
-cable delay comes out 0.7 to 0.9 ns long in the block and the double-precision models alike,
-because the receiver's timing loop settles off the ideal sampling point on the repeated
-frame, and on the 500 ns cable the echo biases both stamps by a few nanoseconds. Timed with
+The two-way exchange between two blocks meets its RMS target at every point and its mean
+target on the 5 ns cable, but not on the 500 ns cable, whose echo makes one direction's time
+of arrival about 5.5 ns late in the block and the double-precision models alike. Timed with
 an ideal clock and the sign-off uncertainty, 37 endpoints of each build fail, although every
 unit meets timing after layout. The block is laid out unit by
 unit and never assembled. These and the other open items are listed with their causes in
@@ -118,18 +117,18 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise), on the release 1.0 channelizer, which has not changed since | at least 12 dB | `make chz-report` |
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
-| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.000 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
-| The same, large build, eight channels | 1.000 at 10 dB, 1.001 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
+| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.004 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
+| The same, large build, eight channels | 1.000 at 10 dB, 1.000 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
 | Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, and after 20 epochs of noise with onset at +200 and -200 kHz at two input levels | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db` |
 | Lock detectors on noise alone, false-assert probability per decision | carrier lock 1.1e-12, symbol lock 1.4e-10 or less | at most 1e-9 | `make loops-lock-noise` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz, on the release 1.0 loop, which has not changed since | within 5% | `make dpll-report` |
 | Local time step at a reference switch | 0.029 ns between the four epochs before the loss and the four after the switch, and 0.003 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
 | Transmitter's added RMS error in the occupied band, below a 14-bit DAC's quantization noise | 20.0 to 22.9 dB over both roll-offs at 1.25, 2.5 and 5 MBd | at least 12 dB | `make test-tx_unit_wave_1m25_a25` and the five other `tx_unit_wave_*` |
 | Transmitter's images and spurs, worst channelizer bin other than the carrier's | -78.5 dB below the carrier's bin | at least 60 dB below | the same targets |
-| Two-way exchange, RMS error of the clock offset and the cable delay over the double-precision models' | 0.92 to 1.04 at 5 ns and 500 ns, 10 and 20 dB | at most 1.25 | `make test-twoway_5ns_10db_ratio` and the three other `twoway_*_ratio` |
-| Two-way exchange, means against the truth | cable delay 0.7 to 0.9 ns long (5 ns cable), offset about -3 ns and delay about +4 ns (500 ns cable with its echo), in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db` and the three other points |
+| Two-way exchange, RMS error of the clock offset and the cable delay over the double-precision models' | 0.95 to 1.06 at 5 ns and 500 ns, 10 and 20 dB | at most 1.25 | `make test-twoway_5ns_10db_ratio` and the three other `twoway_*_ratio` |
+| Two-way exchange, means against the truth | 5 ns cable: offset 0.229 and -0.011 ns, delay -0.192 and -0.127 ns at 10 and 20 dB, within three standard errors; 500 ns cable with its echo: offset about -2.9 ns and delay +2.6 to +2.9 ns, in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db`, `test-twoway_5ns_20db` and the two 500 ns points |
 | Discipline loop's frequency word steered in the two-way exchange | integrator at -3.88 ppm against -4.00 ppm of offset | at a steered value | `make test-twoway_steer` |
-| Loopback, ToA less scheduled on-time point | 0.84 ns above the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
+| Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
 | Line and branch coverage, worst RTL file | not measured on the current tree before landing; the CI run of `make coverage` measures it. On release 1.0 it was 99.5% and 97.1% over the block and at least 96.7% and 92.9% per file, and every transmitter file reaches at least 93.5% of lines and 90.5% of branches in the transmitter's own runs | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five added. The 45 rows in files that changed were run on the current tree: 39 killed, 3 proved equivalent by eqy, 2 waived with reasons, and M66 survives (known issue). The rows in unchanged files were not rerun before landing | all, at most two waived | `make mutants` |
