@@ -39,7 +39,7 @@ Targets and checks not met
        5 MBd channel at -200 kHz locks at symbol 601 against its 600-symbol bound, because
        the carrier pull-in at 5 MBd is slow and widely spread (about 95 symbols standard
        deviation against about 40 at the lower rates). On seed 25 the 2.5 MBd drift channel's
-       mean phase error is 1.22 degrees against its 1.0 degree limit, about two standard
+       mean phase error is 1.23 degrees against its 1.0 degree limit, about two standard
        deviations of that mean over 2,180 symbols.
    * - Two-way exchange, means against the truth
      - Met on the 5 ns cable and missed on the 500 ns cable with its echo (above). At 5 ns
