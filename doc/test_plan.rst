@@ -495,10 +495,10 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over the 52 runs of ``runs.txt``, with ``JOBS`` = 8. Every
-target is met except the branches of ``cbm_carrier_loop.sv`` (43 of 48, 89.6%). Its missed
-arms are both limits of the loop's saturation (lines 53 and 54) and the steps of the aid's
-shift (lines 65 and 66).
+Results of ``make coverage`` over the 52 runs of ``runs.txt``, in a clean-clone run of
+``.ci/run`` with ``JOBS`` = 8 on the current tree. Every file reaches 90% of its lines and
+branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_frame.sv`` at
+90.5% of branches.
 
 .. list-table::
    :header-rows: 1
@@ -612,16 +612,16 @@ shift (lines 65 and 66).
      - 97.0
      - 2 of 2
    * - ``cbm_carrier_lock.sv``
-     - 94 of 94
+     - 119 of 119
      - 100.0
-     - 38 of 38
+     - 42 of 42
      - 100.0
-     - 2 of 2
+     - 3 of 3
    * - ``cbm_carrier_loop.sv``
-     - 154 of 155
-     - 99.4
-     - 43 of 48
-     - 89.6
+     - 171 of 171
+     - 100.0
+     - 42 of 46
+     - 91.3
      - 0 of 0
    * - ``cbm_framesync.sv``
      - 221 of 221
@@ -660,17 +660,17 @@ shift (lines 65 and 66).
      - 100.0
      - 3 of 3
    * - ``cbm_timing_detector.sv``
-     - 157 of 157
+     - 163 of 163
      - 100.0
-     - 62 of 62
+     - 64 of 64
      - 100.0
      - 1 of 1
    * - ``cbm_timing_filter.sv``
-     - 99 of 99
+     - 112 of 112
      - 100.0
-     - 39 of 42
-     - 92.9
-     - 1 of 1
+     - 43 of 46
+     - 93.5
+     - 2 of 2
    * - ``cbm_timing_interp.sv``
      - 165 of 165
      - 100.0
@@ -684,11 +684,11 @@ shift (lines 65 and 66).
      - 100.0
      - 2 of 2
    * - ``cbm_record.sv``
-     - 56 of 56
+     - 51 of 51
      - 100.0
-     - 12 of 12
+     - 14 of 14
      - 100.0
-     - 4 of 4
+     - 6 of 6
    * - ``cbm_regs.sv``
      - 225 of 225
      - 100.0
@@ -750,9 +750,9 @@ shift (lines 65 and 66).
      - 100.0
      - 0 of 0
    * - ``cbm_refsel_marker.sv``
-     - 148 of 148
+     - 149 of 149
      - 100.0
-     - 24 of 24
+     - 26 of 26
      - 100.0
      - 2 of 2
    * - ``cbm_refsel_quality.sv``
@@ -804,28 +804,26 @@ shift (lines 65 and 66).
      - 100.0
      - 2 of 2
    * - total
-     - 4304 of 4326
+     - 4361 of 4382
      - 99.5
-     - 1074 of 1098
-     - 97.8
-     - 58 of 59
+     - 1087 of 1110
+     - 97.9
+     - 62 of 63
 
-Of the 59 cover points 58 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
+Of the 63 cover points 62 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
 ``dv/coverage/exclusions.txt`` as unreachable in the block, because every channelizer labels
 its pairs from the shared frame counter and the sequencer's grid is set from the same
-channelizer delay. Every run passes all of its checks except ``regs_unit_large``, which
-fails 2 of its 3,084 under Verilator (a pulse table word at 0x359C reads back another value)
-and passes in ``make test``. The arm of ``cbm_chz_round.sv`` for a value that does not fit
-before rounding, one arm of the FFT stage's clip in ``cbm_chz_sdf.sv`` and one branch of
-``cbm_timing_filter.sv`` are reached only by ``sys_random_init``. Without its data these
-three files fall to 50.0%, 85.7% and 90.5% of their branches. The same totals were measured
-with the five long runs now in ``runs_extra.txt`` added, so moving them lost nothing.
+channelizer delay. Every run passes all of its checks. In a run of the same list on the
+tree before the carrier presence and timing lock-point changes, the arm of
+``cbm_chz_round.sv`` for a value that does not fit before rounding and one arm of the FFT
+stage's clip in ``cbm_chz_sdf.sv`` were reached only by ``sys_random_init``.
 
-The builds and runs of ``make coverage`` took 1,700 s (1,704 s for the make target) while
-other work shared the machine's 8 cores at a load average of about 17, so this is an upper
-bound. The step ends with ``sys_tx_jam``, so the build of ``tb_sys`` (821 s) and that run
-(873 s, 16.1 million cycles) set its length. ``tb_rx`` took 1,008 s to build, and
-``sys_tx_own_loop`` (175 s) is the next longest run.
+The builds and runs of ``make coverage`` took 1,033 s of the run, with the machine's
+8 cores shared only by the step itself. The step ends with ``sys_tx_jam`` (740 s), after
+the build of ``tb_sys`` (293 s). The runs in ``runs_extra.txt`` (``make coverage-extra``,
+outside CI) added no line, branch or cover point over the list's own runs on the tree
+before the carrier presence and timing lock-point changes, and were not run on the current
+tree.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
