@@ -95,7 +95,7 @@ covers it.
      - high
      - Carry-select nanosecond candidates beside the fraction add, a registered seconds
        increment, and edge generators that compare against predicted time.
-     - ``make synth`` at 3.0 ns at the slow corner: met by the layout estimate, and no endpoint of ``cbm_nco`` fails with an ideal clock (others do, see the known issues)
+     - ``make synth`` at 3.0 ns at the slow corner: met by the layout estimate, and no endpoint of ``cbm_nco`` fails with an ideal clock at the sign-off uncertainty (others do, see the known issues)
    * - 11
      - A reference lost for 100 s in holdover returns 100 ns off. A build-out that keeps
        the loop's phase error continuous absorbs the 100 ns and keeps it forever.

@@ -68,7 +68,7 @@ in a second run, so ``make synth`` keeps these stages where the RTL writes them.
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
 channelizer, the matched filter and the mixer moved (see Place and route).
 
-Results of ``make synth`` at 3000 ps, from the RTL of commit 55da942 with these constraints
+Results of ``make synth`` at 3000 ps, from the RTL of commit 2a3faff with these constraints
 and retiming. The slacks are measured with the 200 ps synthesis uncertainty, so against the
 sign-off clock every path has 140 ps more. ``summary.txt`` counts the endpoints that would
 still fail against the sign-off uncertainty, those below -140 ps.
@@ -86,27 +86,27 @@ still fail against the sign-off uncertainty, those below -140 ps.
      - Failing endpoints, ideal clock at sign-off uncertainty
      - Make target
    * - small
-     - 264,913
-     - 62,373
-     - 54,489
-     - +2.5
-     - -234.0
-     - 283
-     - 37
+     - 265,381
+     - 62,427
+     - 54,560
+     - +0.8
+     - -264.7
+     - 302
+     - 53
      - ``synth-small``
    * - large
-     - 477,181
-     - 116,749
-     - 99,073
-     - +72.9
-     - -300.1
-     - 271
-     - 37
+     - 470,385
+     - 116,905
+     - 99,227
+     - +31.5
+     - -181.6
+     - 184
+     - 8
      - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 2.5 ps to
-spare, on ``part_q`` of the epoch arithmetic, and the large build with 72.9 ps on the DPLL's
-``avg_freq_next_q``. The paths that fail with an ideal clock end in these modules:
+Both builds meet the clock by the layout estimate. The small build does so with 0.8 ps to
+spare, on ``base_q`` of the selector's marker unit, and the large build with 31.5 ps on the
+DPLL's ``avg_drift_next_q``. The paths that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -115,99 +115,77 @@ spare, on ``part_q`` of the epoch arithmetic, and the large build with 72.9 ps o
      - Failing endpoints (small / large)
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
-     - Worst path
-   * - ``cbm_carrier_detect``
-     - 19 / 40
-     - 1 / 14
-     - -150.0 / -300.1
-     - ``c3_product_q`` from the slot flag of the carrier's ``token_q`` (large),
-       ``c6_shared_q`` from ``c5_scale_q`` (small)
-   * - ``cbm_timing_detector``
-     - 15 / 13
+   * - ``cbm_mul_pipe``
+     - 159 / 105
+     - 44 / 3
+     - -264.7 / -162.9
+   * - ``cbm_chz_input``
+     - 5 / 8
      - 3 / 2
-     - -234.0 / -182.9
-     - ``s15_shared_q`` from the slot flag of the carrier's ``token_q``
-   * - ``cbm_mul_pipe`` (FFT, window, matched filter, transmitter, frame sync, mixer and
-       NCO products)
-     - 137 / 154
-     - 31 / 19
-     - -232.1 / -230.1
-     - ``product_q`` of the FFT's complex multipliers
+     - -222.5 / -181.6
    * - ``cbm_timing_interp``
-     - 14 / 13
+     - 17 / 5
+     - 2 / 0
+     - -177.9 / -83.9
+   * - ``cbm_timing_detector``
+     - 9 / 15
+     - 2 / 0
+     - -166.6 / -87.6
+   * - ``cbm_dpll``
+     - 19 / 16
+     - 0 / 1
+     - -120.4 / -166.6
+   * - ``cbm_carrier_detect``
+     - 18 / 19
      - 2 / 2
-     - -160.0 / -175.2
-     - ``s8_m1_q`` from ``s7_mu_q``
+     - -160.2 / -153.4
+   * - ``cbm_refsel_marker``
+     - 11 / 5
+     - 0 / 0
+     - -120.2 / -119.5
+   * - ``cbm_carrier_loop``
+     - 6 / 7
+     - 0 / 0
+     - -119.5 / -65.6
+   * - ``cbm_tx_frame``
+     - 25 / 0
+     - 0 / 0
+     - -108.8 / none
    * - ``cbm_tx_shape``
      - 4 / 2
      - 0 / 0
-     - -132.9 / -115.8
-     - ``sec_ahead_q`` from ``sample_sec_q``
-   * - ``cbm_refsel_marker``
-     - 12 / 5
-     - 0 / 0
-     - -126.2 / -51.9
-     - ``excess_q`` from the selector's ``state_q``
-   * - ``cbm_chz_input``
-     - 3 / 6
-     - 0 / 0
-     - -113.7 / -105.3
-     - ``estimate_q`` from ``dc_shift2_q``, a loop through a variable shift
-   * - ``cbm_dpll``
-     - 34 / 18
-     - 0 / 0
-     - -109.7 / -82.1
-     - ``avg_drift_next_q`` from ``avg_drift_q`` (small), ``drift_q`` from ``integ_q``
-       (large)
-   * - ``cbm_epoch_arith``
-     - 8 / 4
-     - 0 / 0
-     - -108.0 / -35.8
-     - ``offset_q`` from ``mul_b_q`` (small), ``num_q`` from ``state_q`` (large)
-   * - ``cbm_carrier_loop``
-     - 9 / 0
-     - 0 / 0
-     - -94.9 / none
-     - ``c11_gain_sum_q`` from ``c10_fll_q``
-   * - ``cbm_add_pipe``
-     - 3 / 0
-     - 0 / 0
-     - -94.6 / none
-     - the carrier loop's ``u_drift_sum`` from ``c9_drift_q``
+     - -104.6 / -67.6
    * - ``cbm_refsel_quality``
-     - 0 / 8
+     - 1 / 1
      - 0 / 0
-     - none / -72.0
-     - ``eligible_q`` from ``ref_q`` of the rank
-   * - ``cbm_nco``
-     - 4 / 2
+     - -83.2 / -23.9
+   * - ``cbm_epoch_arith``
+     - 17 / 0
      - 0 / 0
-     - -73.3 / -58.8
-     - ``sec_q`` from ``aligned_q``
+     - -80.6 / none
    * - ``cbm_carrier_lock``
-     - 4 / 4
+     - 6 / 1
      - 0 / 0
-     - -62.9 / -60.5
-     - ``c8_floor_decay_q`` from ``c7_floor_q``
-   * - ``cbm_chz_cmul``
-     - 13 / 0
+     - -70.0 / -13.9
+   * - ``cbm_nco``
+     - 4 / 0
      - 0 / 0
-     - -44.5 / none
-     - ``overflow_q`` from a product register
-   * - ``cbm_tx_frame``
-     - 4 / 2
+     - -37.0 / none
+   * - ``cbm_add_pipe``
+     - 1 / 0
      - 0 / 0
-     - -25.3 / -8.0
-     - ``center_q`` (small) and ``expiry_q`` (large) from ``frame_q``
+     - -25.8 / none
 
-Against the sign-off uncertainty, 37 endpoints of each build would still fail, down to
--94.0 ps on ``s15_shared_q`` of the timing detector in the small build and to -160.1 ps on
-``c3_product_q`` of the carrier detector in the large one. No register moved in either
-build. The worst two start at the slot flag of the carrier's token pipeline. The timing
-detector delays the same token fields, and synthesis merged its header registers into the
-carrier's, so one register selects the operands of the shared multipliers in both units.
-The loop of ``cbm_chz_input``, the worst path of the release RTL, now fails only with the
-synthesis uncertainty.
+Against the sign-off uncertainty, 53 endpoints of the small build and 8 of the large one
+would still fail, down to -124.7 ps on a product of the FFT's complex multipliers in the
+small build and to -41.6 ps on ``estimate_q`` of ``cbm_chz_input``, the loop through a
+variable shift, in the large one. No register moved in either build. The previous run, from
+the RTL of commit 55da942 before the carrier presence hold, the record FIFO's fields, the
+selector's start-of-second rule and the timing lock-point change, counted 37 endpoints in
+each build, down to -94.0 ps and -160.1 ps, with the worst paths starting at the carrier's
+token slot flag, which synthesis had merged with the timing detector's copy. The whole
+builds' ideal-clock figures move by 100 to 200 ps between runs after small RTL changes,
+so one run's endpoint list says little about a single path.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -1020,7 +998,7 @@ cycles after the synchronized release that every control output (``pready_o``,
 without reset may hold unknown data until they are first written.
 
 Results of ``make gate`` on the netlist of ``make synth-small`` from the RTL of commit
-55da942:
+2a3faff:
 
 .. list-table::
    :header-rows: 1

@@ -47,17 +47,16 @@ Targets and checks not met
        (``make test-twoway_5ns_20db``), a small margin.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +2.5 ps, large +72.9 ps, on the RTL before the carrier presence change). Timed
-       with an ideal clock, unbuffered wires and the 60 ps sign-off uncertainty, 37
-       endpoints of each build fail, worst -234.0 ps (small) and -300.1 ps (large). The
-       worst paths start at the carrier's token slot flag, which synthesis merged with the
-       timing detector's copy, so that one register selects the operands of the shared
-       multipliers in both units. The rest are products of the shared pipelined multiplier
-       and a few in the carrier and timing detectors and the timing interpolator. The
-       whole builds' ideal-clock figures move by 100 to 200 ps between runs after small
-       RTL changes (``cbm_chz_input``'s loop, the worst at the last count, is now -113.7 ps).
-       Retiming moved no register in the whole builds. These were two attempts. Every unit
-       meets timing after layout (``make pnr``).
+       (small +0.8 ps, large +31.5 ps). Timed with an ideal clock, unbuffered wires and the
+       60 ps sign-off uncertainty, 53 endpoints of the small build and 8 of the large build
+       fail, worst -124.7 ps on a product of the FFT's complex multipliers (small) and
+       -41.6 ps in the DC estimate's loop through a variable shift (``cbm_chz_input``,
+       large). Most are products of the shared pipelined multiplier, and a few end in the
+       carrier and timing detectors, the timing interpolator and the DPLL. The whole
+       builds' ideal-clock figures move by 100 to 200 ps between runs after small RTL
+       changes (the previous run counted 37 in each build). Retiming moved no register in
+       the whole builds. These were two attempts. Every unit meets timing after layout
+       (``make pnr``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's residual offset on the frame, -0.30 ns with
        the transmitter's tapered pulse and -0.29 ns with the plain root-raised cosine at

@@ -87,8 +87,8 @@ it, on the current RTL unless the row says otherwise.
 The two-way exchange between two blocks meets its RMS target at every point and its mean
 target on the 5 ns cable, but not on the 500 ns cable, whose echo makes one direction's time
 of arrival about 5.5 ns late in the block and the double-precision models alike. Timed with
-an ideal clock and the sign-off uncertainty, 37 endpoints of each build fail, although every
-unit meets timing after layout. The block is laid out unit by
+an ideal clock and the sign-off uncertainty, 53 endpoints of the small build and 8 of the
+large one fail, although every unit meets timing after layout. The block is laid out unit by
 unit and never assembled. These and the other open items are listed with their causes in
 `doc/known_issues.rst`.
 
@@ -137,16 +137,16 @@ Each figure names the make target that measured it.
 | Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five among them: 57 killed, 7 proved equivalent (four by eqy, three by sequential proofs), 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +224.5 ps and +7.7 ps over the units laid out from the release RTL, +273.5 ps and +7.0 ps over the transmitter and the units laid out again after it (timing, carrier, record, regs, refsel, nco, framesync, seq); all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | 25 of 25 from the release RTL, and every one of the 15 laid out again | all | `make equivalence` |
-| Synthesized small build in the simulator, current RTL before the carrier presence change | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
+| Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds (small 264,913 cells and 54,489 um2 at +2.5 ps, large 477,181 cells and
-99,073 um2 at +72.9 ps), from the current RTL before the carrier presence change and the
-record FIFO's fields. `make pnr` takes both builds unit by unit, because each is far past 40,000
+both builds (small 265,381 cells and 54,560 um2 at +0.8 ps, large 470,385 cells and
+99,227 um2 at +31.5 ps). `make pnr` takes both builds unit by unit, because each is far past 40,000
 cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
 own clock uncertainty. The units whose RTL is unchanged since the release were laid out
 from it, and the transmitter and every unit that changed after the release were laid out
-again from the current RTL. The assembled block has not been laid
+again from the current RTL, except the selector (`refsel`), whose marker rule changed
+after its layout. The assembled block has not been laid
 out. `doc/flow.rst` gives the figures per unit and the paths that still fail when timed
 with an ideal clock.
 
