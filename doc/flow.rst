@@ -650,7 +650,9 @@ of that RTL, again without retiming.
 The timing unit changed again when its lock point was moved. Under symbol lock it now
 averages its own power over 256 strobes, and each channel keeps its gains for the first
 1,024 strobes and then tracks with half of them, which adds a settling count per channel.
-Its two rows give the figures of that RTL, again without retiming.
+Its two rows give the figures of that RTL, again without retiming. The selector's rows
+were laid out again after its marker unit came to drop a start-of-second marker with a
+nonzero index before the jam and to keep dropped markers out of the pair history.
 
 .. list-table::
    :header-rows: 1
@@ -687,13 +689,13 @@ Its two rows give the figures of that RTL, again without retiming.
      - ``pnr-small-regs``
    * - small
      - refsel
-     - 13,841
-     - 1,244
-     - 1,950
-     - +288.3
-     - +10.5
+     - 13,827
+     - 1,508
+     - 1,948
+     - +280.9
+     - +14.6
      - equivalent
-     - 2ead2fa
+     - 2a3faff
      - ``pnr-small-refsel``
    * - small
      - record
@@ -747,13 +749,13 @@ Its two rows give the figures of that RTL, again without retiming.
      - ``pnr-large-regs``
    * - large
      - refsel
-     - 28,423
-     - 2,182
-     - 4,128
-     - +303.4
-     - +14.3
+     - 28,094
+     - 1,742
+     - 4,110
+     - +322.0
+     - +14.2
      - equivalent
-     - fb19e3f
+     - 2a3faff
      - ``pnr-large-refsel``
    * - large
      - framesync

@@ -145,8 +145,7 @@ both builds (small 265,381 cells and 54,560 um2 at +0.8 ps, large 470,385 cells 
 cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
 own clock uncertainty. The units whose RTL is unchanged since the release were laid out
 from it, and the transmitter and every unit that changed after the release were laid out
-again from the current RTL, except the selector (`refsel`), whose marker rule changed
-after its layout. The assembled block has not been laid
+again from the current RTL. The assembled block has not been laid
 out. `doc/flow.rst` gives the figures per unit and the paths that still fail when timed
 with an ideal clock.
 
