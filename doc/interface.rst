@@ -275,6 +275,7 @@ Units
 .. include:: spec/channelizer.rst
 .. include:: spec/front_end.rst
 .. include:: spec/loops.rst
+.. include:: spec/equalizer.rst
 .. include:: spec/frame.rst
 .. include:: spec/time.rst
 .. include:: spec/transmit.rst

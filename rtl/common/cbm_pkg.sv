@@ -104,6 +104,20 @@ package cbm_pkg;
   localparam int unsigned TxInterpW = 20;
   localparam int unsigned EpochNumW = 15;
 
+  // equalizer
+  localparam int unsigned EqTaps = 24;
+  localparam int unsigned EqFirstTap = 2;
+  localparam int unsigned EqLookahead = 3;
+  localparam int unsigned EqDelay = 2 * EqLookahead;
+  localparam int unsigned EqPulseTerms = 2 * EqLookahead;
+  localparam int unsigned EqPulseW = 16;
+  localparam int unsigned EqPulseFracW = 14;
+  localparam int unsigned EqTapW = 28;
+  localparam int unsigned EqTapFracW = 12;
+  localparam int unsigned EqStepW = 4;
+  localparam int unsigned EqSettleW = 16;
+  localparam int unsigned EqSettleDefault = 5000;
+
   typedef logic [ChannelW-1:0] channel_t;
   typedef logic [FrameW-1:0] frame_t;
   typedef logic [GenW-1:0] gen_t;
@@ -178,6 +192,13 @@ package cbm_pkg;
     logic sym_lock;
   } interp_token_t;
 
+  // equalizer state carried to the record
+  typedef struct packed {
+    logic on;
+    logic adapt;
+    logic settled;
+  } eq_state_t;
+
   typedef struct packed {
     logic slot;
     channel_t channel;
@@ -189,6 +210,7 @@ package cbm_pkg;
     logic [PowerW-1:0] power;
     logic car_lock;
     logic sym_lock;
+    eq_state_t eq;
   } symbol_token_t;
 
   // per-channel carrier correction fed back to the mixer
@@ -238,6 +260,7 @@ package cbm_pkg;
     logic car_lock;
     logic sym_lock;
     logic frame_lock;
+    eq_state_t eq;
     moments_t moments;
   } frame_event_t;
 
@@ -274,6 +297,7 @@ package cbm_pkg;
     toa_time_t toa;
     logic toa_valid;
     logic [EpochCountW-1:0] epoch_count;
+    eq_state_t eq;
   } epoch_record_t;
 
   // one transmitted epoch, issued when its sync word starts
@@ -337,6 +361,7 @@ package cbm_pkg;
   typedef struct packed {
     logic mixer_saturation;
     logic mf_saturation;
+    logic eq_saturation;
   } demod_events_t;
 
   typedef struct packed {
@@ -401,6 +426,10 @@ package cbm_pkg;
     logic signed [GroupDelayW-1:0] group_delay;
     logic [3:0] priority_level;
     logic [PeriodW-1:0] epoch_period;
+    logic eq_enable;
+    logic eq_adapt;
+    logic [EqStepW-1:0] eq_step;
+    logic [EqPulseTerms-1:0][EqPulseW-1:0] eq_pulse;
   } chan_cfg_t;
 
   typedef struct packed {
@@ -412,6 +441,7 @@ package cbm_pkg;
     logic [31:0] buildout_step;
     logic [3:0] offset_avg_shift;
     logic [MaxChannels-1:0] ref_enable;
+    logic [EqSettleW-1:0] eq_settle;
   } sel_cfg_t;
 
   localparam int unsigned AcqSteps = 4;

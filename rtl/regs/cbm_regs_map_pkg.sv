@@ -200,6 +200,12 @@ package cbm_regs_map_pkg;
 
   localparam chz_cfg_t ChzCfgReset = '{enable: 1'b0, dc_enable: 1'b1, dc_shift: DcShiftReset};
 
+  // raised cosine of roll-off 0.25 at the mid point's offsets, element m + 2 holds q_m, in Q2.14
+  localparam logic [EqStepW-1:0] EqStepReset = 4'd10;
+  localparam logic [EqPulseTerms-1:0][EqPulseW-1:0] EqPulseReset = {
+    16'h058B, 16'hF41F, 16'h2827, 16'h2827, 16'hF41F, 16'h058B
+  };
+
   localparam chan_cfg_t ChanCfgReset = '{
       enable: 1'b0,
       input_sel: '0,
@@ -224,7 +230,11 @@ package cbm_regs_map_pkg;
       miss_limit: 4'd3,
       group_delay: '0,
       priority_level: '0,
-      epoch_period: EpochPeriodReset
+      epoch_period: EpochPeriodReset,
+      eq_enable: 1'b0,
+      eq_adapt: 1'b0,
+      eq_step: EqStepReset,
+      eq_pulse: EqPulseReset
   };
 
   localparam sel_cfg_t SelCfgReset = '{
@@ -235,7 +245,8 @@ package cbm_regs_map_pkg;
       crc_window: 4'd8,
       buildout_step: BuildoutStepReset,
       offset_avg_shift: 4'd4,
-      ref_enable: '1
+      ref_enable: '1,
+      eq_settle: EqSettleW'(EqSettleDefault)
   };
 
   localparam dpll_cfg_t DpllCfgReset = '{
