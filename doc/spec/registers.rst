@@ -57,6 +57,10 @@ Address map
      - 0x2000 + c x 0x80
      - 0x80
      - taps 0 to 16, one word each
+   * - equalizer taps of channel c
+     - 0x2800 + c x 0x100
+     - 0x100
+     - words 0 to 47, the real and imaginary parts of taps 2 to 25
    * - window coefficients of channelizer n
      - 0x4000 + n x 0x800
      - 0x800
@@ -66,7 +70,7 @@ Address bits 1:0 are ignored, so every access is a word access. An address outsi
 windows, or an offset that no table below lists, is unmapped.
 
 The windows of channels c >= ``NumChannels`` and channelizers n >= ``NumInputs`` (and their
-coefficient windows) are absent in a build. Their listed registers read as zero, and writes
+coefficient and tap windows) are absent in a build. Their listed registers read as zero, and writes
 to them complete without error and change nothing. Their unlisted offsets are unmapped as
 anywhere else.
 
@@ -87,8 +91,9 @@ the cycle after the setup edge and held, with its address and data, until the un
 ``ack`` for one cycle. PREADY is asserted in the cycle after the ``ack``, with the unit's
 ``rdata`` on PRDATA and its ``err`` on PSLVERR. The window RAM of channelizer n takes word
 address = tap. The matched-filter RAM, one port for all channels, takes word address
-c x 32 + tap. A coefficient RAM has no write mask, so a coefficient write must have
-``pstrb_i`` = 0xF.
+c x 32 + tap. The equalizer, also one port for all channels, takes word address c x 64 + w
+for word w of channel c's tap window. A coefficient RAM has no write mask, so a coefficient
+or tap write must have ``pstrb_i`` = 0xF.
 
 .. list-table:: PSLVERR
    :header-rows: 1
@@ -101,10 +106,15 @@ c x 32 + tap. A coefficient RAM has no write mask, so a coefficient write must h
      - PSLVERR, no change
    * - matched-filter tap 17 to 31
      - PSLVERR, not forwarded
-   * - coefficient write with ``pstrb_i`` other than 0xF
+   * - equalizer tap window word 48 to 63
+     - PSLVERR, not forwarded
+   * - coefficient or tap write with ``pstrb_i`` other than 0xF
      - PSLVERR, not forwarded
    * - coefficient access that the unit refuses (its channelizer or channel runs)
      - PSLVERR from the unit's ``err``, no change
+   * - tap write while the channel's applied configuration has both ``ON`` and ``ADAPT`` of
+       ``CHAN_EQ_CTRL`` set
+     - PSLVERR from the equalizer's ``err``, no change
 
 While the block is in reset, PREADY is low. The first access may start in the first cycle
 after the synchronized reset release. A reset in the middle of an access abandons it,
@@ -443,7 +453,8 @@ half-symbol interval at 2.5 MBd.
      - 0x38
      - W1C
      - 0x00000000
-     - 0 mixer product saturation, 1 matched filter output saturation
+     - 0 mixer product saturation, 1 matched filter output saturation, 2 ``EQ_SAT``
+       equalizer tap saturation
    * - ``CHAN_CRC_ERRORS``
      - 0x40
      - WC
@@ -484,6 +495,40 @@ half-symbol interval at 2.5 MBd.
      - WC
      - 0x00000000
      - 15:0 count
+   * - ``CHAN_EQ_CTRL``
+     - 0x60
+     - SH
+     - 0x00000A00
+     - 0 ``ON`` (``eq_enable``), 1 ``ADAPT`` (``eq_adapt``), 11:8 ``STEP`` (``eq_step``)
+   * - ``CHAN_EQ_PULSE0``
+     - 0x64
+     - SH
+     - 0xF41F058B
+     - 15:0 q_-2, 31:16 q_-1 (``eq_pulse[0]`` and ``eq_pulse[1]``)
+   * - ``CHAN_EQ_PULSE1``
+     - 0x68
+     - SH
+     - 0x28272827
+     - 15:0 q_0, 31:16 q_1 (``eq_pulse[2]`` and ``eq_pulse[3]``)
+   * - ``CHAN_EQ_PULSE2``
+     - 0x6C
+     - SH
+     - 0x058BF41F
+     - 15:0 q_2, 31:16 q_3 (``eq_pulse[4]`` and ``eq_pulse[5]``)
+   * - ``CHAN_EQ_STATUS``
+     - 0x70
+     - RO
+     - 0x00000000
+     - 0 on, 1 adapting, 2 settled, 3 equalized path, 31:16 settle count
+   * - ``CHAN_EQ_CLEAR``
+     - 0x74
+     - W1P
+     - 0x00000000
+     - 0 GO, clears the taps at the channel's next boundary
+
+The equalizer registers are described in Equalizer, Registers. The pulse constants are
+signed with 14 fraction bits and reset to the raised cosine of roll-off 0.25. ``STEP``
+values below 4 act as 4, and the register reads back the value written.
 
 The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
 in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
@@ -542,8 +587,14 @@ Reference selector registers
      - RO
      - 0x00000000
      - build-out bits 39:32, sign-extended
+   * - ``SEL_EQ_SETTLE``
+     - 0x2C
+     - SH
+     - 0x00001388
+     - 15:0 ``eq_settle``, the settle threshold in symbols (5,000 after reset)
 
-The build-out is signed, in 2^-16 ns.
+The build-out is signed, in 2^-16 ns. The settle threshold is described in Equalizer,
+Settle count and reference selection.
 
 Discipline loop registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -895,6 +946,13 @@ Coefficient windows
 Each coefficient is one word, read and written whole. The units define which bits they
 keep and refuse an access while their channelizer or channel runs. The register block
 keeps no copy.
+
+The equalizer tap window of channel c (0x2800 + c x 0x100) holds the real part of tap i in
+word 2 (i - 2) and its imaginary part in the next word, sign-extended, for i = 2 to 25.
+An access completes at the channel's next token boundary, within two of its tokens
+(32 cycles). Reads are accepted at any time. The equalizer refuses a write while the
+channel's applied ``CHAN_EQ_CTRL`` has both ``ON`` and ``ADAPT`` set, as Equalizer, Tap
+window describes.
 
 The transmit pulse table window (0x3000 to 0x37FF, word w at 0x3000 + 4 w) is forwarded to
 the transmitter in the same way. The transmitter refuses an access unless it is idle

@@ -4,7 +4,7 @@ Record stream
 The record stream (``cbm_record``) sends every epoch record and every transmit record to
 software over the 128-bit AXI4-Stream master port. Each record is three beats, and
 ``rec_tlast_o`` is high on the third. Records enter a FIFO of eight whole records and leave in
-the order in which they entered it. The FIFO holds each record's fields and its type (269 bits
+the order in which they entered it. The FIFO holds each record's fields and its type (272 bits
 a record, in flops), and the three beats are formed from the oldest record as it leaves.
 
 Flow
@@ -36,7 +36,9 @@ Bit numbers are within the 128-bit beat. Bits 127:126 of the third beat give the
 type: 0 for a receive record and 1 for a transmit record. Bits not listed are zero.
 
 Receive records carry the fields of ``epoch_record_t``, with the meaning that the frame and
-epoch units give them.
+epoch units give them. The equalizer state is the one at the sync detection, as Equalizer,
+Settle count and reference selection describes. A channel whose equalizer is off has the
+three bits zero.
 
 .. list-table:: Receive record, beat 0, header and timecode
    :header-rows: 1
@@ -97,6 +99,12 @@ epoch units give them.
      - Field
    * - 12:0
      - ``timecode.status`` bits 19:7
+   * - 16
+     - ``eq.on``, the channel's equalizer is on
+   * - 17
+     - ``eq.adapt``, the channel's equalizer is adapting
+   * - 18
+     - ``eq.settled``, the channel's equalizer is settled
    * - 127:126
      - record type, 0
 

@@ -66,6 +66,9 @@ package cbm_tb_regs_pkg;
     bits[253:222] = r.epoch_count;
     bits[254] = r.toa_valid;
     bits[268:256] = r.timecode.status[19:7];
+    bits[272] = r.eq.on;
+    bits[273] = r.eq.adapt;
+    bits[274] = r.eq.settled;
     bits[383:382] = 2'd0;
     return bits;
   endfunction

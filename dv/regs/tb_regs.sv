@@ -72,6 +72,14 @@ module tb_regs
   ram_rsp_t chz_ram_rsp[NumInputs];
   ram_req_t mf_ram_req;
   ram_rsp_t mf_ram_rsp;
+  ram_req_t eq_ram_req;
+  ram_rsp_t eq_ram_rsp;
+
+  // equalizer control and state
+  logic [NumChannels-1:0] eq_clear;
+  eq_state_t eq_state[NumChannels];
+  logic [EqSettleW-1:0] eq_settle_count[NumChannels];
+  logic [NumChannels-1:0] eq_path = '0;
 
   // events and status
   chz_events_t chz_events[NumInputs];
@@ -115,6 +123,8 @@ module tb_regs
     for (int n = 0; n < NumInputs; n++) chz_events[n] = '0;
     for (int c = 0; c < NumChannels; c++) chan_events[c] = '0;
     for (int c = 0; c < NumChannels; c++) demod_events[c] = '0;
+    for (int c = 0; c < NumChannels; c++) eq_state[c] = '0;
+    for (int c = 0; c < NumChannels; c++) eq_settle_count[c] = '0;
   end
 
   cbm_regs #(
@@ -155,6 +165,12 @@ module tb_regs
       .mf_ram_rsp_i(mf_ram_rsp),
       .tx_ram_req_o(tx_ram_req),
       .tx_ram_rsp_i(tx_ram_rsp),
+      .eq_ram_req_o(eq_ram_req),
+      .eq_ram_rsp_i(eq_ram_rsp),
+      .eq_clear_o(eq_clear),
+      .eq_state_i(eq_state),
+      .eq_settle_count_i(eq_settle_count),
+      .eq_path_i(eq_path),
       .chz_events_i(chz_events),
       .chan_events_i(chan_events),
       .demod_events_i(demod_events),
@@ -265,6 +281,32 @@ module tb_regs
     end
   end
 
+  // equalizer tap model
+  logic [31:0] eq_mem[512];
+  int unsigned eq_wait = 0;
+  int unsigned eq_ram_requests = 0;
+
+  initial eq_ram_rsp = '0;
+
+  always @(posedge clk) begin
+    eq_ram_rsp <= '0;
+    if (eq_ram_req.req && !eq_ram_rsp.ack) begin
+      if (eq_wait == ram_delay) begin
+        eq_wait <= 0;
+        eq_ram_requests <= eq_ram_requests + 1;
+        last_ram_addr <= eq_ram_req.addr;
+        eq_ram_rsp.ack <= 1'b1;
+        eq_ram_rsp.err <= ram_forbid;
+        if (!ram_forbid && eq_ram_req.we) eq_mem[eq_ram_req.addr[8:0]] <= eq_ram_req.wdata;
+        eq_ram_rsp.rdata <= ram_forbid ? 32'hDEAD_BEEF : eq_mem[eq_ram_req.addr[8:0]];
+      end else begin
+        eq_wait <= eq_wait + 1;
+      end
+    end else begin
+      eq_wait <= 0;
+    end
+  end
+
   // pulse table model, which refuses access unless the transmitter is idle
   logic [31:0] tx_mem[512];
   int unsigned pulse_wait = 0;
@@ -300,12 +342,15 @@ module tb_regs
   int unsigned time_load_pulses = 0;
   int unsigned preload_pulses = 0;
   int unsigned retune_cycle = 0;
+  int unsigned eq_clear_pulses[NumChannels];
+  int unsigned eq_clear_cycle = 0;
 
   initial begin
     for (int n = 0; n < NumInputs; n++) chz_reset_pulses[n] = 0;
     for (int c = 0; c < NumChannels; c++) begin
       chan_reset_pulses[c]  = 0;
       chan_retune_pulses[c] = 0;
+      eq_clear_pulses[c] = 0;
     end
   end
 
@@ -314,6 +359,10 @@ module tb_regs
       for (int n = 0; n < NumInputs; n++) if (chz_reset[n]) chz_reset_pulses[n]++;
       for (int c = 0; c < NumChannels; c++) begin
         if (chan_reset[c]) chan_reset_pulses[c]++;
+        if (eq_clear[c]) begin
+          eq_clear_pulses[c]++;
+          eq_clear_cycle = cycle;
+        end
         if (chan_retune[c]) begin
           chan_retune_pulses[c]++;
           retune_cycle = cycle;
@@ -493,7 +542,7 @@ module tb_regs
         16'h00FC,
         16'h0110,
         16'h043C,
-        16'h0460,
+        16'h0478,
         16'h047C,
         16'h0814,
         16'h091C,
@@ -507,6 +556,9 @@ module tb_regs
         16'h1000,
         16'h2044,
         16'h207C,
+        16'h28C0,
+        16'h28FC,
+        16'h2400,
         16'h3800,
         16'h6000,
         16'h8000,
@@ -521,6 +573,7 @@ module tb_regs
     requests = ram_requests;
     expect_error(1'b1, 16'h2000, 4'b0011, "partial RAM write");
     expect_error(1'b1, 16'h4000, 4'b1110, "partial RAM write");
+    expect_error(1'b1, 16'h2804, 4'b0111, "partial tap write");
     idle(10);
     u_check.check(ram_requests == requests, "a partial RAM write reached the RAM");
 
@@ -531,6 +584,14 @@ module tb_regs
       expect_read(chan_addr(NumChannels, 8'h04), 32'h0, "absent channel");
       apb(1'b1, 16'h2000 + 16'(NumChannels) * 16'h80, 32'h1, 4'hF, data, err);
       u_check.check(!err, "write to an absent channel's coefficients gave PSLVERR");
+      apb(1'b1, 16'h2800 + 16'(NumChannels) * 16'h100, 32'h1, 4'hF, data, err);
+      u_check.check(!err, "write to an absent channel's taps gave PSLVERR");
+      expect_read(16'h2800 + 16'(NumChannels) * 16'h100 + 16'h4, 32'h0, "absent channel's taps");
+      expect_error(1'b0, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'hC0, 4'h0,
+                   "absent channel's tap word 48");
+      idle(10);
+      u_check.check(ram_requests == requests && eq_ram_requests == 0,
+                    "an absent channel's window reached a RAM");
     end
     if (NumInputs < MaxInputs) begin
       expect_read(16'h0180, 32'h0, "absent channelizer");
@@ -569,6 +630,18 @@ module tb_regs
               "matched filter %0d tap %0d went to 0x%0h", c, t, last_ram_addr));
       end
     end
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int t = 0; t < 3; t++) begin
+        int unsigned word;
+        word = (t == 2) ? 47 : $urandom_range(23 * t, 23 * t + 22);
+        ram_delay = $urandom_range(0, 6);
+        addresses.push_back(16'h2800 + 16'(c) * 16'h100 + 16'(word) * 4);
+        expected.push_back($urandom());
+        wr(addresses[$], expected[$]);
+        u_check.check(last_ram_addr == RamAddrW'(c * 64 + word), $sformatf(
+              "equalizer %0d word %0d went to 0x%0h", c, word, last_ram_addr));
+      end
+    end
     foreach (addresses[i]) expect_read(addresses[i], expected[i], "coefficient read back");
 
     // a forbidden access ends in PSLVERR and changes nothing
@@ -577,9 +650,111 @@ module tb_regs
     u_check.check(err, "forbidden RAM write gave no PSLVERR");
     apb(1'b0, addresses[0], '0, 4'h0, data, err);
     u_check.check(err, "forbidden RAM read gave no PSLVERR");
+    apb(1'b1, addresses[$], 32'h0BAD_0BAD, 4'hF, data, err);
+    u_check.check(err, "forbidden tap write gave no PSLVERR");
     ram_forbid = 1'b0;
     expect_read(addresses[0], expected[0], "RAM after a forbidden write");
+    expect_read(addresses[$], expected[$], "taps after a forbidden write");
     ram_delay = 3;
+  endtask
+
+  // equalizer control, status, clear and saturation flag
+  task automatic test_equalizer();
+    logic [31:0] pulse[3];
+    int unsigned requests;
+    int unsigned retunes;
+
+    // shadowed with the channel, committed together with the settle threshold
+    for (int k = 0; k < 3; k++) pulse[k] = $urandom();
+    wr(chan_addr(NumChannels - 1, 8'h60), 32'h0000_0703);
+    for (int k = 0; k < 3; k++) wr(chan_addr(NumChannels - 1, 8'h64 + 8'(4 * k)), pulse[k]);
+    wr(16'h082C, 32'h0000_1234);
+    retunes = chan_retune_pulses[NumChannels-1];
+    u_check.check(!chan_cfg[NumChannels-1].eq_enable && sel_cfg.eq_settle == 16'd5000,
+                  "equalizer configuration changed before the commit");
+    wr(AddrCommit, 32'h2);
+    idle(1);
+    u_check.check(chan_cfg[NumChannels-1].eq_enable && chan_cfg[NumChannels-1].eq_adapt &&
+                  chan_cfg[NumChannels-1].eq_step == 4'd7, "equalizer control not committed");
+    for (int k = 0; k < 3; k++) begin
+      u_check.check({chan_cfg[NumChannels-1].eq_pulse[2*k+1],
+                     chan_cfg[NumChannels-1].eq_pulse[2*k]} == pulse[k],
+                    $sformatf("pulse word %0d not committed", k));
+    end
+    u_check.check(sel_cfg.eq_settle == 16'h1234, "settle threshold not committed");
+    u_check.check(!chan_cfg[0].eq_enable, "equalizer of channel 0 turned on");
+    u_check.check(chan_retune_pulses[NumChannels-1] == retunes, "an equalizer commit retuned");
+    wr(chan_addr(NumChannels - 1, 8'h60), 32'h0000_0A00);
+    wr(chan_addr(NumChannels - 1, 8'h64), 32'hF41F_058B);
+    wr(chan_addr(NumChannels - 1, 8'h68), 32'h2827_2827);
+    wr(chan_addr(NumChannels - 1, 8'h6C), 32'h058B_F41F);
+    wr(16'h082C, 32'h0000_1388);
+    wr(AddrCommit, 32'h2);
+    idle(1);
+    u_check.check(chan_cfg[NumChannels-1] == cbm_regs_map_pkg::ChanCfgReset,
+                  "equalizer configuration not restored");
+
+    // live status
+    for (int c = 0; c < NumChannels; c++) begin
+      eq_state[c] = 3'(c + 5);
+      eq_path[c] = c[0];
+      eq_settle_count[c] = 16'(16'hA001 + c * 16'h111);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_read(chan_addr(c, 8'h70),
+                  {16'(16'hA001 + c * 16'h111), 12'h0, c[0], eq_state[c].settled,
+                   eq_state[c].adapt, eq_state[c].on},
+                  $sformatf("equalizer status of channel %0d", c));
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      eq_state[c] = '0;
+      eq_settle_count[c] = '0;
+    end
+    eq_path = '0;
+
+    // a clear is one pulse on its own channel, and reads zero
+    requests = eq_ram_requests;
+    for (int c = 0; c < NumChannels; c++) begin
+      int unsigned pulses_before[NumChannels];
+      for (int k = 0; k < NumChannels; k++) pulses_before[k] = eq_clear_pulses[k];
+      wr(chan_addr(c, 8'h74), 32'h0000_0000);
+      wr(chan_addr(c, 8'h74), 32'hFFFF_FFFE);
+      for (int k = 0; k < NumChannels; k++) begin
+        u_check.check(eq_clear_pulses[k] == pulses_before[k],
+                      $sformatf("clear of channel %0d without bit 0 pulsed channel %0d", c, k));
+      end
+      wr(chan_addr(c, 8'h74), 32'h0000_0001);
+      idle(2);
+      for (int k = 0; k < NumChannels; k++) begin
+        u_check.check(eq_clear_pulses[k] == pulses_before[k] + ((k == c) ? 1 : 0), $sformatf(
+                      "clear of channel %0d gave %0d pulses on channel %0d",
+                      c, eq_clear_pulses[k] - pulses_before[k], k));
+      end
+      expect_read(chan_addr(c, 8'h74), 32'h0, "equalizer clear reads zero");
+    end
+    u_check.check(eq_ram_requests == requests, "a clear reached the tap port");
+
+    // tap saturation is sticky, W1C, and raises the channel's error bit
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
+    for (int c = 0; c < NumChannels; c++) begin
+      @(negedge clk);
+      demod_events[c].eq_saturation = 1'b1;
+      @(negedge clk);
+      demod_events[c] = '0;
+    end
+    idle(2);
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_read(chan_addr(c, 8'h38), 32'h0000_0004,
+                  $sformatf("equalizer saturation flag of channel %0d", c));
+    end
+    expect_read(AddrIntStatus, ((32'h1 << NumChannels) - 1) << 24, "equalizer saturation interrupts");
+    wr(chan_addr(0, 8'h38), 32'h0000_0003);
+    expect_read(chan_addr(0, 8'h38), 32'h0000_0004, "equalizer flag kept by other clears");
+    for (int c = 0; c < NumChannels; c++) begin
+      wr(chan_addr(c, 8'h38), 32'h0000_0004);
+      expect_read(chan_addr(c, 8'h38), 32'h0, $sformatf("equalizer flag of channel %0d cleared", c));
+    end
+    wr(AddrIntStatus, 32'hFFFF_FFFF);
   endtask
 
   // shadow registers, commit, retune
@@ -1456,6 +1631,7 @@ module tb_regs
     wait (stage == 9);
     test_interrupts();
     test_demod_flags();
+    test_equalizer();
     stage = 10;
   end
 
@@ -1518,6 +1694,7 @@ module tb_regs
       for (int t = 0; t < 512; t++) chz_mem[n][t] = '0;
     end
     foreach (mf_mem[t]) mf_mem[t] = '0;
+    foreach (eq_mem[t]) eq_mem[t] = '0;
 
     repeat (3) @(negedge clk);
     u_check.check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");

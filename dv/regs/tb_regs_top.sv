@@ -246,7 +246,7 @@ module tb_regs_top
         16'h0024,
         16'h0110,
         16'h043C,
-        16'h0460,
+        16'h0478,
         16'h0814,
         16'h094C,
         16'h0A14,
@@ -254,6 +254,7 @@ module tb_regs_top
         16'h0C38,
         16'h1000,
         16'h2044,
+        16'h28C0,
         16'h3800,
         16'h6000,
         16'h8000
@@ -472,6 +473,8 @@ module tb_regs_top
     wr(AddrIntStatus, 32'hFFFF_FFFF);
   endtask
 
+  `include "regs_eq_cases.svh"
+
   int unsigned stage = 0;
 
   initial begin
@@ -514,6 +517,13 @@ module tb_regs_top
   end
 
   initial begin
+    wait (stage == 6);
+    test_equalizer();
+    $display("%0d: test_equalizer done", cycle);
+    stage = 7;
+  end
+
+  initial begin
     rst_n = 1'b0;
     load_register_map(map);
     repeat (3) @(posedge clk);
@@ -521,7 +531,7 @@ module tb_regs_top
     rst_n <= 1'b1;
     repeat (ResetSyncCycles + 1) @(posedge clk);
     stage = 1;
-    wait (stage == 6);
+    wait (stage == 7);
     idle(5);
     u_check.check(u_apb.timeout_count == 0, "APB time-out");
     u_check.check(u_sink.error_count == 0, "stream protocol fault");

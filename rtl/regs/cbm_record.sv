@@ -140,6 +140,9 @@ module cbm_record
     packed_record[253:222] = head.fields.epoch_count;
     packed_record[254] = head.fields.toa_valid;
     packed_record[268:256] = head.fields.timecode.status[TcStatusW-1:StatusLowW];
+    packed_record[272] = head.fields.eq.on;
+    packed_record[273] = head.fields.eq.adapt;
+    packed_record[274] = head.fields.eq.settled;
     packed_record[383:382] = head.transmit ? RecordTransmit : RecordReceive;
   end
 

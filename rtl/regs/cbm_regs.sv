@@ -44,6 +44,13 @@ module cbm_regs
     input  ram_rsp_t mf_ram_rsp_i,
     output ram_req_t tx_ram_req_o,
     input  ram_rsp_t tx_ram_rsp_i,
+    output ram_req_t eq_ram_req_o,
+    input  ram_rsp_t eq_ram_rsp_i,
+
+    output logic [NumChannels-1:0] eq_clear_o,
+    input eq_state_t eq_state_i[NumChannels],
+    input logic [EqSettleW-1:0] eq_settle_count_i[NumChannels],
+    input logic [NumChannels-1:0] eq_path_i,
 
     input chz_events_t chz_events_i[NumInputs],
     input chan_events_t chan_events_i[NumChannels],
@@ -81,7 +88,8 @@ module cbm_regs
 
   localparam int unsigned MfTarget = NumInputs;
   localparam int unsigned TxTarget = NumInputs + 1;
-  localparam int unsigned TargetW = $clog2(NumInputs + 2);
+  localparam int unsigned EqTarget = NumInputs + 2;
+  localparam int unsigned TargetW = $clog2(NumInputs + 3);
   localparam int unsigned ChzCountW = 32;
 
   // address fields
@@ -93,6 +101,8 @@ module cbm_regs
   logic [InputW-1:0] coef_input;
   logic [ProtoTapW-1:0] coef_tap;
   logic [$clog2(TxPulseWords)-1:0] pulse_word;
+  channel_t eq_channel;
+  logic [$clog2(EqWindowWords)-1:0] eq_word;
 
   assign offset = {paddr_i[7:2], 2'b00};
   assign window_offset = {paddr_i[6:2], 2'b00};
@@ -102,6 +112,8 @@ module cbm_regs
   assign coef_input = paddr_i[11];
   assign coef_tap = paddr_i[10:2];
   assign pulse_word = paddr_i[10:2];
+  assign eq_channel = paddr_i[10:8];
+  assign eq_word = paddr_i[7:2];
 
   logic win_global;
   logic win_chz;
@@ -114,6 +126,7 @@ module cbm_regs
   logic win_pulse;
   logic win_mf;
   logic win_coef;
+  logic win_eq;
   logic win_ram;
 
   assign win_global = (paddr_i[15:8] == 8'h00);
@@ -127,7 +140,8 @@ module cbm_regs
   assign win_pulse = (paddr_i[15:11] == 5'b0011_0);
   assign win_mf = (paddr_i[15:10] == 6'b0010_00);
   assign win_coef = (paddr_i[15:12] == 4'b0100);
-  assign win_ram = win_mf || win_coef || win_pulse;
+  assign win_eq = (paddr_i[15:11] == 5'b0010_1);
+  assign win_ram = win_mf || win_coef || win_pulse || win_eq;
 
   // register groups
   reg_access_t decoded;
@@ -282,8 +296,17 @@ module cbm_regs
             read_value[2] = frame_lock_i[c];
             read_value[3] = polarity_i[c];
           end else if (window_offset == ChanFlags) begin
-            read_value[0] = chan_flags[c].mixer_saturation;
-            read_value[1] = chan_flags[c].mf_saturation;
+            read_value[FlagMixerSat] = chan_flags[c].mixer_saturation;
+            read_value[FlagMfSat] = chan_flags[c].mf_saturation;
+            read_value[FlagEqSat] = chan_flags[c].eq_saturation;
+          end else if (window_offset == ChanEqStatus) begin
+            read_value[0] = eq_state_i[c].on;
+            read_value[1] = eq_state_i[c].adapt;
+            read_value[2] = eq_state_i[c].settled;
+            read_value[3] = eq_path_i[c];
+            read_value[16+:EqSettleW] = eq_settle_count_i[c];
+          end else if (window_offset == ChanEqClear) begin
+            read_value = '0;
           end else if (access == AccWc) begin
             read_value[CounterW-1:0] = chan_count[c][window_offset[4:2]];
           end else begin
@@ -359,6 +382,11 @@ module cbm_regs
       present = (32'(coef_input) < NumInputs);
       ram_target = TargetW'(coef_input);
       ram_addr = RamAddrW'(coef_tap);
+    end else if (win_eq) begin
+      access = (32'(eq_word) < EqTapWords) ? AccRw : AccNone;
+      present = (32'(eq_channel) < NumChannels);
+      ram_target = TargetW'(EqTarget);
+      ram_addr = RamAddrW'({eq_channel, eq_word});
     end
   end
 
@@ -445,6 +473,7 @@ module cbm_regs
       .chz_cfg_o(chz_cfg),
       .chz_reset_o(chz_reset_o),
       .chan_reset_o(chan_reset_o),
+      .eq_clear_o(eq_clear_o),
       .dpll_reset_o(dpll_reset_o),
       .tx_reset_o(tx_reset_o),
       .irq_o(irq_o),
@@ -474,6 +503,9 @@ module cbm_regs
     end
     if (32'(ram_target_q) == TxTarget) begin
       ram_rsp = tx_ram_rsp_i;
+    end
+    if (32'(ram_target_q) == EqTarget) begin
+      ram_rsp = eq_ram_rsp_i;
     end
   end
 
@@ -552,6 +584,10 @@ module cbm_regs
     tx_ram_req_o.we = ram_we_q;
     tx_ram_req_o.addr = ram_addr_q;
     tx_ram_req_o.wdata = ram_wdata_q;
+    eq_ram_req_o.req = ram_busy_q && (32'(ram_target_q) == EqTarget);
+    eq_ram_req_o.we = ram_we_q;
+    eq_ram_req_o.addr = ram_addr_q;
+    eq_ram_req_o.wdata = ram_wdata_q;
   end
 
   assign chz_cfg_o = chz_cfg;
@@ -572,6 +608,9 @@ module cbm_regs
               rst_ni)
   `CBM_ASSERT_NEVER(a_mf_ack_unrequested, mf_ram_rsp_i.ack && !mf_ram_req_o.req, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_tx_ack_unrequested, tx_ram_rsp_i.ack && !tx_ram_req_o.req, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_eq_ack_unrequested, eq_ram_rsp_i.ack && !eq_ram_req_o.req, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_eq_word_range,
+                    eq_ram_req_o.req && (eq_ram_req_o.addr[5:0] >= 6'(EqTapWords)), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_write_and_read, reg_write && reg_read, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_ready_known, pready_o, clk_i, rst_ni)
 

@@ -70,6 +70,21 @@ package cbm_regs_map_pkg;
   localparam logic [6:0] ChanFlags = 7'h38;
   localparam logic [6:0] ChanCountBase = 7'h40;
   localparam int unsigned ChanCounters = 8;
+  localparam logic [6:0] ChanEqCtrl = 7'h60;
+  localparam logic [6:0] ChanEqPulse0 = 7'h64;
+  localparam logic [6:0] ChanEqPulse1 = 7'h68;
+  localparam logic [6:0] ChanEqPulse2 = 7'h6C;
+  localparam logic [6:0] ChanEqStatus = 7'h70;
+  localparam logic [6:0] ChanEqClear = 7'h74;
+
+  // channel flag bits
+  localparam int unsigned FlagMixerSat = 0;
+  localparam int unsigned FlagMfSat = 1;
+  localparam int unsigned FlagEqSat = 2;
+
+  // equalizer tap window, 64 words a channel of which the first 48 hold taps
+  localparam int unsigned EqWindowWords = 64;
+  localparam int unsigned EqTapWords = 2 * EqTaps;
 
   // channel counter order
   localparam int unsigned CntCrcError = 0;
@@ -90,6 +105,7 @@ package cbm_regs_map_pkg;
   localparam logic [7:0] SelEligible = 8'h20;
   localparam logic [7:0] SelBuildoutLo = 8'h24;
   localparam logic [7:0] SelBuildoutHi = 8'h28;
+  localparam logic [7:0] SelEqSettle = 8'h2C;
 
   // discipline loop window
   localparam logic [7:0] DpllCtrl = 8'h00;
@@ -303,9 +319,11 @@ package cbm_regs_map_pkg;
     unique case (offset)
       ChanCtrl: access = AccRw;
       ChanRoute, ChanTune, ChanInterval, ChanEpochLen, ChanEpochPeriod, ChanTrGain, ChanCrGain,
-      ChanCrAid, ChanCarLock, ChanSymLock, ChanSync, ChanGroupDelay:
+      ChanCrAid, ChanCarLock, ChanSymLock, ChanSync, ChanGroupDelay, ChanEqCtrl, ChanEqPulse0,
+      ChanEqPulse1, ChanEqPulse2:
       access = AccSh;
-      ChanStatus: access = AccRo;
+      ChanStatus, ChanEqStatus: access = AccRo;
+      ChanEqClear: access = AccW1p;
       ChanFlags: access = AccW1c;
       default: begin
         if (offset >= ChanCountBase && offset < ChanCountBase + 7'(4 * ChanCounters)) begin
@@ -345,6 +363,14 @@ package cbm_regs_map_pkg;
         value[27:24] = cfg.miss_limit;
       end
       ChanGroupDelay: value = cfg.group_delay;
+      ChanEqCtrl: begin
+        value[0] = cfg.eq_enable;
+        value[1] = cfg.eq_adapt;
+        value[8+:EqStepW] = cfg.eq_step;
+      end
+      ChanEqPulse0: value = {cfg.eq_pulse[1], cfg.eq_pulse[0]};
+      ChanEqPulse1: value = {cfg.eq_pulse[3], cfg.eq_pulse[2]};
+      ChanEqPulse2: value = {cfg.eq_pulse[5], cfg.eq_pulse[4]};
       default: value = '0;
     endcase
     return value;
@@ -376,6 +402,14 @@ package cbm_regs_map_pkg;
         next.miss_limit  = value[27:24];
       end
       ChanGroupDelay: next.group_delay = value;
+      ChanEqCtrl: begin
+        next.eq_enable = value[0];
+        next.eq_adapt  = value[1];
+        next.eq_step   = value[8+:EqStepW];
+      end
+      ChanEqPulse0: {next.eq_pulse[1], next.eq_pulse[0]} = value;
+      ChanEqPulse1: {next.eq_pulse[3], next.eq_pulse[2]} = value;
+      ChanEqPulse2: {next.eq_pulse[5], next.eq_pulse[4]} = value;
       default: next = cfg;
     endcase
     return next;
@@ -385,7 +419,7 @@ package cbm_regs_map_pkg;
   function automatic access_e sel_access(logic [7:0] offset);
     access_e access;
     unique case (offset)
-      SelOutlier, SelSwitch, SelBuildout, SelQuality, SelRefEnable: access = AccSh;
+      SelOutlier, SelSwitch, SelBuildout, SelQuality, SelRefEnable, SelEqSettle: access = AccSh;
       SelEligible, SelBuildoutLo, SelBuildoutHi: access = AccRo;
       default: access = AccNone;
     endcase
@@ -406,6 +440,7 @@ package cbm_regs_map_pkg;
         value[31:24] = cfg.lost_epochs;
       end
       SelRefEnable: value[MaxChannels-1:0] = cfg.ref_enable;
+      SelEqSettle: value[EqSettleW-1:0] = cfg.eq_settle;
       default: value = '0;
     endcase
     return value;
@@ -425,6 +460,7 @@ package cbm_regs_map_pkg;
         next.lost_epochs = value[31:24];
       end
       SelRefEnable: next.ref_enable = value[MaxChannels-1:0];
+      SelEqSettle: next.eq_settle = value[EqSettleW-1:0];
       default: next = cfg;
     endcase
     return next;

@@ -23,6 +23,7 @@ module cbm_regs_status
     output chz_cfg_t chz_cfg_o[NumInputs],
     output logic [NumInputs-1:0] chz_reset_o,
     output logic [NumChannels-1:0] chan_reset_o,
+    output logic [NumChannels-1:0] eq_clear_o,
     output logic dpll_reset_o,
     output logic tx_reset_o,
     output logic irq_o,
@@ -99,6 +100,8 @@ module cbm_regs_status
   logic [NumInputs-1:0] chz_reset_d;
   logic [NumChannels-1:0] chan_reset_q;
   logic [NumChannels-1:0] chan_reset_d;
+  logic [NumChannels-1:0] eq_clear_q;
+  logic [NumChannels-1:0] eq_clear_d;
   logic dpll_reset_q;
   logic dpll_reset_d;
   logic tx_reset_q;
@@ -129,7 +132,7 @@ module cbm_regs_status
       int_event[IntErrorBase+c] = chan_events_i[c].crc_error || chan_events_i[c].cycle_slip ||
           chan_events_i[c].request_overrun || chan_events_i[c].index_mismatch ||
           chan_events_i[c].outlier || demod_events_i[c].mixer_saturation ||
-          demod_events_i[c].mf_saturation;
+          demod_events_i[c].mf_saturation || demod_events_i[c].eq_saturation;
     end
   end
 
@@ -207,13 +210,19 @@ module cbm_regs_status
       // sticky saturation flags
       chan_flags_d[c] = chan_flags_q[c];
       if (selected && window_offset == ChanFlags) begin
-        chan_flags_d[c].mixer_saturation = chan_flags_q[c].mixer_saturation && !set_bits[0];
-        chan_flags_d[c].mf_saturation = chan_flags_q[c].mf_saturation && !set_bits[1];
+        chan_flags_d[c].mixer_saturation = chan_flags_q[c].mixer_saturation &&
+            !set_bits[FlagMixerSat];
+        chan_flags_d[c].mf_saturation = chan_flags_q[c].mf_saturation && !set_bits[FlagMfSat];
+        chan_flags_d[c].eq_saturation = chan_flags_q[c].eq_saturation && !set_bits[FlagEqSat];
       end
       chan_flags_d[c].mixer_saturation = chan_flags_d[c].mixer_saturation ||
           demod_events_i[c].mixer_saturation;
       chan_flags_d[c].mf_saturation = chan_flags_d[c].mf_saturation ||
           demod_events_i[c].mf_saturation;
+      chan_flags_d[c].eq_saturation = chan_flags_d[c].eq_saturation ||
+          demod_events_i[c].eq_saturation;
+
+      eq_clear_d[c] = selected && (window_offset == ChanEqClear) && set_bits[0];
 
       for (int k = 0; k < ChanCounters; k++) begin
         chan_count_clear[c][k] = selected && (window_offset == ChanCountBase + 7'(4 * k));
@@ -247,6 +256,7 @@ module cbm_regs_status
       irq_q <= 1'b0;
       chz_reset_q <= '0;
       chan_reset_q <= '0;
+      eq_clear_q <= '0;
       dpll_reset_q <= 1'b0;
       tx_reset_q <= 1'b0;
       tx_saturation_q <= 1'b0;
@@ -265,6 +275,7 @@ module cbm_regs_status
       irq_q <= |(int_status_q & int_enable_q);
       chz_reset_q <= chz_reset_d;
       chan_reset_q <= chan_reset_d;
+      eq_clear_q <= eq_clear_d;
       dpll_reset_q <= dpll_reset_d;
       tx_reset_q <= tx_reset_d;
       tx_saturation_q <= tx_saturation_d;
@@ -327,6 +338,7 @@ module cbm_regs_status
   assign chz_cfg_o = chz_cfg_q;
   assign chz_reset_o = chz_reset_q;
   assign chan_reset_o = chan_reset_q;
+  assign eq_clear_o = eq_clear_q;
   assign dpll_reset_o = dpll_reset_q;
   assign tx_reset_o = tx_reset_q;
   assign tx_saturation_o = tx_saturation_q;
@@ -348,6 +360,7 @@ module cbm_regs_status
   `CBM_ASSERT(a_irq_follows_status, irq_q |-> $past(|(int_status_q & int_enable_q)), clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `CBM_ASSERT(a_tx_saturation_sticky, tx_saturation_i |=> tx_saturation_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_eq_clear_pulse, |eq_clear_q |-> $past(reg_write && win_chan), clk_i, rst_ni)
   `CBM_COVER(c_clear_meets_event, reg_write && win_global && offset == RegIntStatus && |int_event,
              clk_i, rst_ni)
 
