@@ -12,7 +12,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 
 TESTS :=
-include $(sort $(wildcard dv/*/tests.mk))
+include $(sort $(wildcard dv/*/tests.mk dv/*/*_tests.mk))
 
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 

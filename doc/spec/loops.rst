@@ -46,15 +46,40 @@ Ports
      - logic [NumChannels-1:0]
      - carrier lock flags, from ``car_lock_o``
    * - ``cbm_timing``
+     - ``interp_next_o``
+     - out
+     - ``interp_token_t``
+     - the token of ``interp_o`` a cycle early, unregistered
+   * - ``cbm_timing``
      - ``interp_o``
      - out
      - ``interp_token_t``
      - one token per input cycle
+   * - ``cbm_timing``
+     - ``eq_next_i``, ``eq_i``
+     - in
+     - ``interp_token_t``
+     - equalized stream, in the slot timing of ``interp_next_o`` and ``interp_o``
+   * - ``cbm_timing``
+     - ``sym_lock_o``
+     - out
+     - logic [NumChannels-1:0]
+     - symbol lock flag per channel
    * - ``cbm_carrier``
      - ``interp_i``
      - in
      - ``interp_token_t``
      - from ``cbm_timing``
+   * - ``cbm_carrier``
+     - ``eq_i``
+     - in
+     - ``interp_token_t``
+     - equalized stream, in the slot timing of ``interp_i``
+   * - ``cbm_carrier``
+     - ``eq_state_i[NumChannels]``
+     - in
+     - ``eq_state_t``
+     - equalizer state per channel, copied into the symbol token
    * - ``cbm_carrier``
      - ``symbol_o``
      - out
@@ -532,8 +557,9 @@ which its proportional path overcomes, and its acquisition does not depend on th
 Output token and lock loss
 """"""""""""""""""""""""""
 
-``symbol_o`` carries the header of the input token and its ``position``. ``strobe`` is 1
-only for on-time interpolants. The block has no gain control ahead of the loops, so the
+``symbol_o`` carries the header, ``position`` and ``sym_lock`` of the equalized token
+(``eq_i``) and the channel's equalizer state in ``eq``. ``strobe`` is 1 only for on-time
+interpolants. The block has no gain control ahead of the loops, so the
 soft symbols are scaled by the reciprocal square root of the channel's own signal level.
 At an Es/N0 of 6 dB their RMS then stays near 27 LSB from the default input level down to
 at least 30 dB below it. The level ``Pl`` is a slower average of the same power p as
@@ -580,7 +606,7 @@ Latencies and loop delay
      - Cycles
    * - ``mf_i`` to ``interp_o``
      - 11
-   * - ``interp_i`` to ``symbol_o`` and ``lock_loss_o``
+   * - ``eq_i`` to ``symbol_o`` and ``lock_loss_o``
      - 5
    * - on-time token at ``interp_i`` to the new ``corr_o``
      - 14
@@ -605,6 +631,144 @@ is safe because a channel's tokens are 16 cycles apart and tokens with ``slot`` 
 arrive on consecutive cycles, which both units assert. Only the timing correction crosses
 stages, and it is defined to apply from token n + 2. ``sym_lock`` and ``car_lock`` on a
 token reflect the strobes of the channel's earlier tokens, never its own.
+
+Equalized path
+^^^^^^^^^^^^^^
+
+The equalizer (``cbm_eq``) sits between the two units. It takes ``interp_next_o`` and
+``interp_o`` and returns the equalized stream on ``eq_next_i`` and ``eq_i`` with the same
+slot timing, and each of its outputs carries the position of its own interpolant. A
+channel on the undelayed path gets its interpolants back unchanged in the same cycles, so
+both units then behave exactly as described in the sections above. The equalizer
+specification gives the path modes and the equalizer's own schedule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Undelayed stream (``interp_o``, ``interp_i``)
+     - Equalized stream (``eq_next_i``, ``eq_i``)
+   * - ``cbm_timing``
+     - interpolator, schedule and ``interp_o``
+     - Gardner detector, ``Pt`` and its scale, eye metric, symbol lock, loop filter error
+   * - ``cbm_carrier``
+     - Costas and frequency detectors, ``Pf`` and its scale, ``warm``, carrier lock,
+       signal presence, loop filter and corrections
+     - ``Pl`` with its first-strobe rule and the soft-symbol scale, ``soft_symbol``,
+       ``power``, the token's header, ``strobe``, ``position`` and ``sym_lock``, lock
+       loss
+
+On the equalized path ``Pl`` starts from its own first on-time strobe, which follows that
+of ``Pf`` by L symbols. The carrier loop, its lock and the signal presence test keep the
+delay and gains of the undelayed path in every mode. The token's ``car_lock`` is the
+channel's flag in the slot of the equalized token.
+
+Timing loop delay
+"""""""""""""""""
+
+On the equalized path the Gardner error of on-time output k is formed when y(k) leaves
+the equalizer. That happens L symbols after x(k) arrived (``EqLookahead`` = 3, so
+``EqDelay`` = 6 interpolants), plus the one token (16 cycles) between the compute token
+of x(k + 2L) and the update token in which y(k) leaves. The detector, lock and filter
+pipeline is unchanged, so the correction is first read by the schedule at token n + 3 of
+the channel, counted from the compute token n of x(k + 2L).
+
+At 1.25 and 2.5 MBd the mid strobe after x(k + 2L) comes at least four tokens later and
+takes the new correction, so the loop delay grows by exactly L symbols. At 5 MBd the mid
+strobe follows the on-time strobe by 2.08 samples and usually misses the correction,
+which then applies from the step after the next on-time strobe. The delay there grows by
+about L + 0.5 symbols.
+
+The loop keeps its gain words on the equalized path. The margins below were computed from
+the loop equations above, linearized per symbol, with the detector gain taken from the
+composite pulse of the loop testbench (root-raised-cosine transmit pulse and 33-tap
+matched filter, roll-off 0.25) and no noise. That gain is 0.56, 0.66 and 0.76 normalized
+units per symbol of timing error at 1.25, 2.5 and 5 MBd. The model's noise bandwidth in
+tracking is 0.0014 to 0.0016 of the symbol rate, in line with the recommended settings.
+Noise lowers the normalized detector gain (to about 0.8 times at 6 dB), which lowers the
+crossover and raises every margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Gains
+     - Crossover (rad per symbol)
+     - Phase margin, undelayed (degrees)
+     - Phase margin, equalized (degrees)
+     - Gain margin, undelayed (dB)
+     - Gain margin, equalized (dB)
+   * - 1.25 MBd
+     - tracking
+     - 0.0033
+     - 44.3
+     - 43.7
+     - 52.7
+     - 43.4
+   * - 1.25 MBd
+     - settling
+     - 0.0055
+     - 57.9
+     - 56.9
+     - 46.6
+     - 37.4
+   * - 1.25 MBd
+     - acquisition
+     - 0.038
+     - 76.7
+     - 70.2
+     - 28.5
+     - 19.3
+   * - 2.5 MBd
+     - tracking
+     - 0.0037
+     - 47.6
+     - 46.9
+     - 51.2
+     - 41.9
+   * - 2.5 MBd
+     - settling
+     - 0.0063
+     - 61.2
+     - 60.2
+     - 45.1
+     - 35.9
+   * - 2.5 MBd
+     - acquisition
+     - 0.045
+     - 77.6
+     - 69.9
+     - 27.0
+     - 17.8
+   * - 5 MBd
+     - tracking
+     - 0.0041
+     - 50.2
+     - 49.4
+     - 50.0
+     - 40.0
+   * - 5 MBd
+     - settling
+     - 0.0070
+     - 63.7
+     - 62.3
+     - 44.0
+     - 34.0
+   * - 5 MBd
+     - acquisition
+     - 0.051
+     - 78.1
+     - 67.9
+     - 25.9
+     - 15.8
+
+Tracking is half the words' gains, settling the words' gains for the first 1,024 strobes
+under symbol lock, and acquisition 8 and 16 times the words' gains before symbol lock. At
+roll-off 0.35 the detector gain is about 1.45 times higher, and the equalized phase
+margin is 51.0 to 56.1 degrees in tracking and 64.0 to 68.8 degrees in acquisition. The
+delay costs under a degree in tracking, where the crossover is far below 1 / L, and 6.5 to
+14.5 degrees and 9 to 10 dB of gain margin in acquisition, so the gain words need no
+change on the equalized path.
 
 Recommended settings
 ^^^^^^^^^^^^^^^^^^^^

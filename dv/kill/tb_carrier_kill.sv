@@ -46,6 +46,7 @@ module tb_carrier_kill
 
   chan_cfg_t cfg[NumChannels];
   mf_token_t mf;
+  interp_token_t interp_next;
   interp_token_t interp;
   symbol_token_t symbol;
   carrier_corr_t corr[NumChannels];
@@ -61,7 +62,11 @@ module tb_carrier_kill
       .cfg_i(cfg),
       .mf_i(mf),
       .car_lock_i(car_lock),
-      .interp_o(interp)
+      .interp_next_o(interp_next),
+      .interp_o(interp),
+      .eq_next_i(interp_next),
+      .eq_i(interp),
+      .sym_lock_o()
   );
 
   cbm_carrier #(
@@ -71,6 +76,8 @@ module tb_carrier_kill
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .interp_i(interp),
+      .eq_i(interp),
+      .eq_state_i('{default: '0}),
       .symbol_o(symbol),
       .corr_o(corr),
       .lock_loss_o(lock_loss),

@@ -26,6 +26,7 @@ module tb_timing_kill
 
   chan_cfg_t cfg[NumChannels];
   mf_token_t mf;
+  interp_token_t interp_next;
   interp_token_t interp;
 
   cbm_timing #(
@@ -36,7 +37,11 @@ module tb_timing_kill
       .cfg_i(cfg),
       .mf_i(mf),
       .car_lock_i('0),
-      .interp_o(interp)
+      .interp_next_o(interp_next),
+      .interp_o(interp),
+      .eq_next_i(interp_next),
+      .eq_i(interp),
+      .sym_lock_o()
   );
 
   // per channel, from its latest reset token at the output

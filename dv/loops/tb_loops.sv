@@ -33,6 +33,7 @@ module tb_loops;
   logic rst_n;
   chan_cfg_t cfg[NumChannels];
   mf_token_t mf;
+  interp_token_t interp_next;
   interp_token_t interp;
   symbol_token_t symbol;
   carrier_corr_t corr[NumChannels];
@@ -49,7 +50,11 @@ module tb_loops;
       .cfg_i(cfg),
       .mf_i(mf),
       .car_lock_i(car_lock),
-      .interp_o(interp)
+      .interp_next_o(interp_next),
+      .interp_o(interp),
+      .eq_next_i(interp_next),
+      .eq_i(interp),
+      .sym_lock_o()
   );
 
   cbm_carrier #(
@@ -59,6 +64,8 @@ module tb_loops;
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .interp_i(interp),
+      .eq_i(interp),
+      .eq_state_i('{default: '0}),
       .symbol_o(symbol),
       .corr_o(corr),
       .lock_loss_o(lock_loss),
@@ -69,6 +76,7 @@ module tb_loops;
   int isolation_errors;
   int isolation_checked;
   mf_token_t mf_other;
+  interp_token_t interp_next_other;
   interp_token_t interp_other;
   symbol_token_t symbol_other;
   carrier_corr_t corr_other[NumChannels];
@@ -91,7 +99,11 @@ module tb_loops;
       .cfg_i(cfg),
       .mf_i(mf_other),
       .car_lock_i(car_lock_other),
-      .interp_o(interp_other)
+      .interp_next_o(interp_next_other),
+      .interp_o(interp_other),
+      .eq_next_i(interp_next_other),
+      .eq_i(interp_other),
+      .sym_lock_o()
   );
 
   cbm_carrier #(
@@ -101,6 +113,8 @@ module tb_loops;
       .rst_ni(rst_n),
       .cfg_i(cfg),
       .interp_i(interp_other),
+      .eq_i(interp_other),
+      .eq_state_i('{default: '0}),
       .symbol_o(symbol_other),
       .corr_o(corr_other),
       .lock_loss_o(lock_loss_other),

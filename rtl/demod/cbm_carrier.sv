@@ -11,6 +11,10 @@ module cbm_carrier
 
     input interp_token_t interp_i,
 
+    // equalized stream, in the same slot timing, and the equalizer state for the tokens
+    input interp_token_t eq_i,
+    input eq_state_t eq_state_i[NumChannels],
+
     output symbol_token_t symbol_o,
     output carrier_corr_t corr_o[NumChannels],
     output logic [NumChannels-1:0] lock_loss_o,
@@ -52,6 +56,29 @@ module cbm_carrier
     assign index_c[g]   = index_t'(token_q[g].channel);
   end
 
+  // equalized stream, staged as far as the symbol path reads it
+  interp_token_t eq_q[1:5];
+  logic eq_active_c[1:5];
+  logic eq_reset_c[1:5];
+  logic eq_on_time_c[1:5];
+  index_t eq_index_c[1:5];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 1; g <= 5; g++) eq_q[g] <= '0;
+    end else begin
+      eq_q[1] <= eq_i;
+      for (int g = 2; g <= 5; g++) eq_q[g] <= eq_q[g-1];
+    end
+  end
+
+  for (genvar g = 1; g <= 5; g++) begin : gen_eq_stage_flags
+    assign eq_active_c[g]  = active(eq_q[g].slot, eq_q[g].channel);
+    assign eq_reset_c[g]   = eq_active_c[g] && eq_q[g].channel_reset;
+    assign eq_on_time_c[g] = eq_active_c[g] && eq_q[g].strobe && eq_q[g].on_time;
+    assign eq_index_c[g]   = index_t'(eq_q[g].channel);
+  end
+
   // detectors, normalization and output token
   logic [NumChannels-1:0] car_lock;
   logic c7_update;
@@ -67,13 +94,19 @@ module cbm_carrier
   ) u_detect (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .scale_read_i(active(interp_i.slot, interp_i.channel) && !interp_i.channel_reset),
-      .scale_index_i(index_t'(interp_i.channel)),
+      .scale_read_i(active(eq_i.slot, eq_i.channel) && !eq_i.channel_reset),
+      .scale_index_i(index_t'(eq_i.channel)),
       .token_i(token_q),
       .active_i(active_c),
       .reset_i(reset_c),
       .on_time_i(on_time_c),
       .index_i(index_c),
+      .eq_token_i(eq_q),
+      .eq_active_i(eq_active_c),
+      .eq_reset_i(eq_reset_c),
+      .eq_on_time_i(eq_on_time_c),
+      .eq_index_i(eq_index_c),
+      .eq_state_i(eq_state_i),
       .car_lock_i(car_lock),
       .symbol_o(symbol_o),
       .lock_loss_o(lock_loss_o),
@@ -142,6 +175,9 @@ module cbm_carrier
 
   // assertions
   `CBM_ASSERT(a_slot_spacing, interp_i.slot |=> !interp_i.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_eq_slot_timing,
+              eq_i.slot == interp_i.slot && (!eq_i.slot || eq_i.channel == interp_i.channel),
+              clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_car_lock_known, car_lock, clk_i, rst_ni)
   `CBM_ASSERT(a_update_on_time, c7_update |-> on_time_c[7], clk_i, rst_ni)
 

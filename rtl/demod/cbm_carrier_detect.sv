@@ -15,6 +15,12 @@ module cbm_carrier_detect
     input logic reset_i[1:13],
     input logic on_time_i[1:13],
     input logic [IndexW-1:0] index_i[1:13],
+    input interp_token_t eq_token_i[1:5],
+    input logic eq_active_i[1:5],
+    input logic eq_reset_i[1:5],
+    input logic eq_on_time_i[1:5],
+    input logic [IndexW-1:0] eq_index_i[1:5],
+    input eq_state_t eq_state_i[NumChannels],
     input logic [NumChannels-1:0] car_lock_i,
 
     output symbol_token_t symbol_o,
@@ -56,12 +62,22 @@ module cbm_carrier_detect
   logic reset_c[1:13];
   logic on_time_c[1:13];
   index_t index_c[1:13];
+  interp_token_t eq_q[1:5];
+  logic eq_active_c[1:5];
+  logic eq_reset_c[1:5];
+  logic eq_on_time_c[1:5];
+  index_t eq_index_c[1:5];
 
-  assign token_q   = token_i;
-  assign active_c  = active_i;
-  assign reset_c   = reset_i;
+  assign token_q = token_i;
+  assign active_c = active_i;
+  assign reset_c = reset_i;
   assign on_time_c = on_time_i;
-  assign index_c   = index_i;
+  assign index_c = index_i;
+  assign eq_q = eq_token_i;
+  assign eq_active_c = eq_active_i;
+  assign eq_reset_c = eq_reset_i;
+  assign eq_on_time_c = eq_on_time_i;
+  assign eq_index_c = eq_index_i;
 
   // per-channel state
   demod_sample_t last_on_q[NumChannels];
@@ -69,6 +85,7 @@ module cbm_carrier_detect
   logic [LevelAvgW-1:0] level_avg_q[NumChannels];
   amp_scale_t amp_scale_q[NumChannels];
   logic [WarmupW-1:0] warmup_q[NumChannels];
+  logic level_primed_q[NumChannels];
   logic last_car_lock_q[NumChannels];
   logic last_sym_lock_q[NumChannels];
 
@@ -113,10 +130,10 @@ module cbm_carrier_detect
     end else begin
       c1_amp_scale_q <= scale_read_i ? amp_scale_q[scale_index_i] : '0;
 
-      c2_amp_product_q[0] <= AmpProductW'(token_q[1].sample.re) * AmpProductW'($signed(
+      c2_amp_product_q[0] <= AmpProductW'(eq_q[1].sample.re) * AmpProductW'($signed(
           {1'b0, c1_amp_scale_q.amp}
       ));
-      c2_amp_product_q[1] <= AmpProductW'(token_q[1].sample.im) * AmpProductW'($signed(
+      c2_amp_product_q[1] <= AmpProductW'(eq_q[1].sample.im) * AmpProductW'($signed(
           {1'b0, c1_amp_scale_q.amp}
       ));
       c2_amp_shift_q <= c1_amp_scale_q.shift;
@@ -167,8 +184,21 @@ module cbm_carrier_detect
     end
   end
 
+  // power of the equalized interpolant for the level average
+  logic [SquareW-1:0] c3_eq_square_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c3_eq_square_q <= '{default: '0};
+    end else begin
+      c3_eq_square_q[0] <= SquareW'(eq_q[2].sample.re) * SquareW'(eq_q[2].sample.re);
+      c3_eq_square_q[1] <= SquareW'(eq_q[2].sample.im) * SquareW'(eq_q[2].sample.im);
+    end
+  end
+
   // sums, the dot and cross products a cycle after the others
   logic [SumW-1:0] c4_power_q;
+  logic [SumW-1:0] c4_eq_power_q;
   logic signed [MetricW-1:0] c4_balance_q;
   logic signed [MetricW-1:0] c4_iq_q;
   logic signed [MetricW-1:0] c5_dot_q;
@@ -177,12 +207,14 @@ module cbm_carrier_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c4_power_q <= '0;
+      c4_eq_power_q <= '0;
       c4_balance_q <= '0;
       c4_iq_q <= '0;
       c5_dot_q <= '0;
       c5_cross_q <= '0;
     end else begin
       c4_power_q <= SumW'(MetricW'(c3_product_q[0]) + MetricW'(c3_product_q[1]));
+      c4_eq_power_q <= SumW'(c3_eq_square_q[0]) + SumW'(c3_eq_square_q[1]);
       c4_balance_q <= MetricW'(c3_product_q[0]) - MetricW'(c3_product_q[1]);
       c4_iq_q <= MetricW'(c3_product_q[2]);
       c5_dot_q <= MetricW'(c3_product_q[0]) + MetricW'(c3_product_q[1]);
@@ -192,7 +224,8 @@ module cbm_carrier_detect
 
   // power average, output token and lock-loss events
   // The channel's state is read at c3, a cycle before its write at c4, which
-  // is safe because a channel's tokens never come on consecutive cycles.
+  // is safe because a channel's tokens never come on consecutive cycles. The power average
+  // follows the undelayed stream, and the level average, locks and token the equalized one.
   logic [PowerAvgW-1:0] c3_power_avg;
   logic [PowerAvgW-1:0] c4_power_avg_q;
   logic [PowerAvgW-1:0] c4_power_decay_q;
@@ -200,12 +233,13 @@ module cbm_carrier_detect
   logic [LevelAvgW-1:0] c4_level_avg_q;
   logic [LevelAvgW-1:0] c4_level_decay_q;
   logic [WarmupW-1:0] c4_warmup_q;
+  logic c4_level_primed_q;
   logic c4_car_lock_q;
   logic c4_last_car_lock_q;
   logic c4_last_sym_lock_q;
 
   assign c3_power_avg = power_avg_q[index_c[3]];
-  assign c3_level_avg = level_avg_q[index_c[3]];
+  assign c3_level_avg = level_avg_q[eq_index_c[3]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,18 +248,20 @@ module cbm_carrier_detect
       c4_level_avg_q <= '0;
       c4_level_decay_q <= '0;
       c4_warmup_q <= '0;
+      c4_level_primed_q <= 1'b0;
       c4_car_lock_q <= 1'b0;
       c4_last_car_lock_q <= 1'b0;
       c4_last_sym_lock_q <= 1'b0;
     end else begin
       c4_power_avg_q <= reset_c[3] ? '0 : c3_power_avg;
       c4_power_decay_q <= reset_c[3] ? '0 : c3_power_avg - (c3_power_avg >> PowerFracW);
-      c4_level_avg_q <= reset_c[3] ? '0 : c3_level_avg;
-      c4_level_decay_q <= reset_c[3] ? '0 : c3_level_avg - (c3_level_avg >> LevelFracW);
       c4_warmup_q <= reset_c[3] ? '0 : warmup_q[index_c[3]];
-      c4_car_lock_q <= active_c[3] && !reset_c[3] && car_lock_i[index_c[3]];
-      c4_last_car_lock_q <= last_car_lock_q[index_c[3]];
-      c4_last_sym_lock_q <= last_sym_lock_q[index_c[3]];
+      c4_level_avg_q <= eq_reset_c[3] ? '0 : c3_level_avg;
+      c4_level_decay_q <= eq_reset_c[3] ? '0 : c3_level_avg - (c3_level_avg >> LevelFracW);
+      c4_level_primed_q <= !eq_reset_c[3] && level_primed_q[eq_index_c[3]];
+      c4_car_lock_q <= eq_active_c[3] && !eq_reset_c[3] && car_lock_i[eq_index_c[3]];
+      c4_last_car_lock_q <= last_car_lock_q[eq_index_c[3]];
+      c4_last_sym_lock_q <= last_sym_lock_q[eq_index_c[3]];
     end
   end
 
@@ -249,29 +285,30 @@ module cbm_carrier_detect
   assign c4_power_avg_next = c4_primed
       ? c4_power_decay_q + PowerAvgW'(c4_power_q)
       : PowerAvgW'(c4_power_q) << PowerFracW;
-  assign c4_level_avg_next = c4_primed
-      ? c4_level_decay_q + LevelAvgW'(c4_power_q)
-      : LevelAvgW'(c4_power_q) << LevelFracW;
+  assign c4_level_avg_next = c4_level_primed_q
+      ? c4_level_decay_q + LevelAvgW'(c4_eq_power_q)
+      : LevelAvgW'(c4_eq_power_q) << LevelFracW;
   assign c4_car_lock = c4_car_lock_q;
-  assign c4_sym_lock = token_q[4].sym_lock;
+  assign c4_sym_lock = eq_q[4].sym_lock;
   assign c4_soft_wide = ((ScaledSymbolW + 1)'(c4_scaled_q)
       + (ScaledSymbolW + 1)'(1 <<< (ScaledFracW - 1))) >>> ScaledFracW;
   assign c4_power = PowerW'((c4_scaled_square_q[0] + c4_scaled_square_q[1]
       + ScaledSquareW'(1 << (2 * ScaledFracW - 1))) >> (2 * ScaledFracW));
-  assign c4_lost = active_c[4] && !reset_c[4]
+  assign c4_lost = eq_active_c[4] && !eq_reset_c[4]
       && ((c4_last_car_lock_q && !c4_car_lock) || (c4_last_sym_lock_q && !c4_sym_lock));
 
   always_comb begin
     c4_symbol = '0;
-    c4_symbol.slot = token_q[4].slot;
-    c4_symbol.channel = token_q[4].channel;
-    c4_symbol.channel_reset = token_q[4].channel_reset;
-    c4_symbol.gen = token_q[4].gen;
-    c4_symbol.strobe = on_time_c[4];
-    c4_symbol.position = token_q[4].position;
+    c4_symbol.slot = eq_q[4].slot;
+    c4_symbol.channel = eq_q[4].channel;
+    c4_symbol.channel_reset = eq_q[4].channel_reset;
+    c4_symbol.gen = eq_q[4].gen;
+    c4_symbol.strobe = eq_on_time_c[4];
+    c4_symbol.position = eq_q[4].position;
     c4_symbol.car_lock = c4_car_lock;
     c4_symbol.sym_lock = c4_sym_lock;
-    if (on_time_c[4]) begin
+    if (eq_active_c[4]) c4_symbol.eq = eq_state_i[eq_index_c[4]];
+    if (eq_on_time_c[4]) begin
       if (c4_soft_wide > (ScaledSymbolW + 1)'((1 <<< (SoftW - 1)) - 1))
         c4_symbol.soft_symbol = {1'b0, {(SoftW - 1) {1'b1}}};
       else if (c4_soft_wide < -(ScaledSymbolW + 1)'(1 <<< (SoftW - 1)))
@@ -285,17 +322,27 @@ module cbm_carrier_detect
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         power_avg_q[c] <= '0;
-        level_avg_q[c] <= '0;
         warmup_q[c] <= '0;
-        last_car_lock_q[c] <= 1'b0;
-        last_sym_lock_q[c] <= 1'b0;
       end
     end else if (active_c[4]) begin
       power_avg_q[index_c[4]] <= on_time_c[4] ? c4_power_avg_next : c4_power_avg;
-      level_avg_q[index_c[4]] <= on_time_c[4] ? c4_level_avg_next : c4_level_avg_q;
       warmup_q[index_c[4]] <= (on_time_c[4] && !c4_ready) ? c4_warmup + 1'b1 : c4_warmup;
-      last_car_lock_q[index_c[4]] <= c4_car_lock;
-      last_sym_lock_q[index_c[4]] <= c4_sym_lock;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        level_avg_q[c] <= '0;
+        level_primed_q[c] <= 1'b0;
+        last_car_lock_q[c] <= 1'b0;
+        last_sym_lock_q[c] <= 1'b0;
+      end
+    end else if (eq_active_c[4]) begin
+      level_avg_q[eq_index_c[4]] <= eq_on_time_c[4] ? c4_level_avg_next : c4_level_avg_q;
+      level_primed_q[eq_index_c[4]] <= eq_on_time_c[4] || c4_level_primed_q;
+      last_car_lock_q[eq_index_c[4]] <= c4_car_lock;
+      last_sym_lock_q[eq_index_c[4]] <= c4_sym_lock;
     end
   end
 
@@ -319,7 +366,7 @@ module cbm_carrier_detect
     end else begin
       c5_symbol_q <= c4_symbol;
       c5_lost_q   <= '0;
-      if (c4_lost) c5_lost_q[index_c[4]] <= 1'b1;
+      if (c4_lost) c5_lost_q[eq_index_c[4]] <= 1'b1;
       c5_update_q <= on_time_c[4] && c4_ready;
       c5_scale_q <= power_scale(c4_power_avg);
       c5_level_avg_q <= c4_level_avg_next;
@@ -333,10 +380,10 @@ module cbm_carrier_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) amp_scale_q[c] <= '0;
-    end else if (on_time_c[5]) begin
-      amp_scale_q[index_c[5]] <= level_scale(c5_level_avg_q);
-    end else if (reset_c[5]) begin
-      amp_scale_q[index_c[5]] <= '0;
+    end else if (eq_on_time_c[5]) begin
+      amp_scale_q[eq_index_c[5]] <= level_scale(c5_level_avg_q);
+    end else if (eq_reset_c[5]) begin
+      amp_scale_q[eq_index_c[5]] <= '0;
     end
   end
   assign lock_loss_o = c5_lost_q;

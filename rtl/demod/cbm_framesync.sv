@@ -53,6 +53,7 @@ module cbm_framesync
     logic [PowerW-1:0] power;
     logic car_lock;
     logic sym_lock;
+    eq_state_t eq;
     logic full;
   } stage_t;
 
@@ -67,6 +68,7 @@ module cbm_framesync
     logic sym_held;
     logic car_prev;
     logic sym_prev;
+    eq_state_t eq;
     logic [SinceW-1:0] since;
     logic [MissW-1:0] misses;
     logic [BitIndexW-1:0] bit_index;
@@ -99,6 +101,7 @@ module cbm_framesync
         in_q.power <= sym_i.power;
         in_q.car_lock <= sym_i.car_lock;
         in_q.sym_lock <= sym_i.sym_lock;
+        in_q.eq <= sym_i.eq;
       end
     end
   end
@@ -458,6 +461,7 @@ module cbm_framesync
             event_next.car_lock = state_next.car_held;
             event_next.sym_lock = state_next.sym_held;
             event_next.frame_lock = state_next.locked;
+            event_next.eq = state_cur.eq;
             event_next.moments = state_next.moments;
             chan_next.crc_error = !crc_ok;
             state_next.moments = '0;
@@ -478,12 +482,14 @@ module cbm_framesync
           state_next.timecode = '0;
           state_next.car_held = s5_q.car_lock;
           state_next.sym_held = s5_q.sym_lock;
+          state_next.eq = s5_q.eq;
           event_next.detect = 1'b1;
           event_next.polarity = negative_q;
           event_next.slip = state_next.slip;
           event_next.car_lock = s5_q.car_lock;
           event_next.sym_lock = s5_q.sym_lock;
           event_next.frame_lock = state_next.locked;
+          event_next.eq = s5_q.eq;
           chan_next.cycle_slip = state_next.slip;
         end else if (state_cur.locked && since_next >= window_high_q) begin
           // flywheel miss

@@ -13,7 +13,14 @@ module cbm_timing
     input mf_token_t mf_i,
     input logic [NumChannels-1:0] car_lock_i,
 
-    output interp_token_t interp_o
+    output interp_token_t interp_next_o,
+    output interp_token_t interp_o,
+
+    // equalized stream, in the interpolator's slot timing
+    input interp_token_t eq_next_i,
+    input interp_token_t eq_i,
+
+    output logic [NumChannels-1:0] sym_lock_o
 );
 
   `include "cbm_assert.svh"
@@ -21,7 +28,6 @@ module cbm_timing
   logic signed [CorrW-1:0] corr[NumChannels];
   logic [NumChannels-1:0] sym_lock;
   timing_header_t step_header;
-  interp_token_t interp_next;
   timing_header_t s15_header;
   timing_header_t s16_header;
   logic signed [NormW-1:0] s16_error;
@@ -43,7 +49,7 @@ module cbm_timing
       .corr_i(corr),
       .sym_lock_i(sym_lock),
       .step_header_o(step_header),
-      .interp_next_o(interp_next),
+      .interp_next_o(interp_next_o),
       .interp_o(interp_o)
   );
 
@@ -53,8 +59,8 @@ module cbm_timing
   ) u_detector (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .interp_next_i(interp_next),
-      .interp_i(interp_o),
+      .interp_next_i(eq_next_i),
+      .interp_i(eq_i),
       .sym_lock_i(sym_lock),
       .s15_header_o(s15_header),
       .s16_header_o(s16_header),
@@ -99,9 +105,15 @@ module cbm_timing
       .corr_o(corr)
   );
 
+  assign sym_lock_o = sym_lock;
+
   // assertions
   `CBM_ASSERT(a_slot_spacing, mf_i.slot |=> !mf_i.slot, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_interp_known, interp_o, clk_i, rst_ni)
+  `CBM_ASSERT(a_eq_slot_timing,
+              eq_i.slot == interp_o.slot && (!eq_i.slot || eq_i.channel == interp_o.channel),
+              clk_i, rst_ni)
+  `CBM_ASSERT(a_eq_next_slot_timing, eq_next_i.slot == interp_next_o.slot, clk_i, rst_ni)
   `CBM_COVER(c_strobe_on_time, interp_o.strobe && interp_o.on_time, clk_i, rst_ni)
   `CBM_COVER(c_strobe_mid, interp_o.strobe && !interp_o.on_time, clk_i, rst_ni)
   `CBM_COVER(c_sym_lock, interp_o.sym_lock, clk_i, rst_ni)

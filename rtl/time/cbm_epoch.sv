@@ -40,6 +40,7 @@ module cbm_epoch
     logic car_lock;
     logic sym_lock;
     logic frame_lock;
+    eq_state_t eq;
     logic [EpochCountW-1:0] epoch_count;
     logic toa_allowed;
   } fields_t;
@@ -184,6 +185,7 @@ module cbm_epoch
         fields_q[request_index].car_lock <= request_event_i.car_lock;
         fields_q[request_index].sym_lock <= request_event_i.sym_lock;
         fields_q[request_index].frame_lock <= request_event_i.frame_lock;
+        fields_q[request_index].eq <= request_event_i.eq;
         fields_q[request_index].epoch_count <= request_snapshot_i.stamp.epoch_count;
         fields_q[request_index].toa_allowed <= request_snapshot_i.window_valid
             && (request_snapshot_i.first_jam_count == request_jam_count_i)
@@ -228,6 +230,7 @@ module cbm_epoch
         record_o.toa <= release_results.toa;
         record_o.toa_valid <= release_fields.toa_allowed && release_results.toa_range_ok;
         record_o.epoch_count <= release_fields.epoch_count;
+        record_o.eq <= release_fields.eq;
       end
     end
   end

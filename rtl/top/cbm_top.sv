@@ -76,6 +76,9 @@ module cbm_top
   ram_rsp_t chz_ram_rsp[NumInputs];
   ram_req_t mf_ram_req;
   ram_rsp_t mf_ram_rsp;
+  ram_req_t eq_ram_req;
+  ram_rsp_t eq_ram_rsp;
+  logic [NumChannels-1:0] eq_clear;
 
   // frame grid
   frame_t frame;
@@ -160,22 +163,57 @@ module cbm_top
       .saturation_o(mf_saturation)
   );
 
-  // timing and carrier recovery
+  // timing recovery, equalizer and carrier recovery
+  interp_token_t interp_next;
   interp_token_t interp_token;
+  interp_token_t eq_next;
+  interp_token_t eq_token;
   symbol_token_t symbol_token;
   logic [NumChannels-1:0] lock_loss;
-
   logic [NumChannels-1:0] car_lock;
+  logic [NumChannels-1:0] sym_lock;
+  eq_state_t eq_state[NumChannels];
+  logic [EqSettleW-1:0] eq_settle_count[NumChannels];
+  logic [NumChannels-1:0] eq_path;
+  logic [NumChannels-1:0] eq_change;
+  logic [NumChannels-1:0] eq_saturation;
 
   cbm_timing #(
       .NumChannels(NumChannels)
   ) u_timing (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .cfg_i     (chan_cfg),
-      .mf_i      (filtered_token),
-      .car_lock_i(car_lock),
-      .interp_o  (interp_token)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (chan_cfg),
+      .mf_i         (filtered_token),
+      .car_lock_i   (car_lock),
+      .interp_next_o(interp_next),
+      .interp_o     (interp_token),
+      .eq_next_i    (eq_next),
+      .eq_i         (eq_token),
+      .sym_lock_o   (sym_lock)
+  );
+
+  cbm_eq #(
+      .NumChannels(NumChannels)
+  ) u_eq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (chan_cfg),
+      .settle_thresh_i(sel_cfg.eq_settle),
+      .clear_i        (eq_clear),
+      .car_lock_i     (car_lock),
+      .sym_lock_i     (sym_lock),
+      .interp_next_i  (interp_next),
+      .interp_i       (interp_token),
+      .tap_req_i      (eq_ram_req),
+      .tap_rsp_o      (eq_ram_rsp),
+      .eq_next_o      (eq_next),
+      .eq_o           (eq_token),
+      .state_o        (eq_state),
+      .settle_count_o (eq_settle_count),
+      .path_o         (eq_path),
+      .change_o       (eq_change),
+      .saturation_o   (eq_saturation)
   );
 
   cbm_carrier #(
@@ -185,6 +223,8 @@ module cbm_top
       .rst_ni     (rst_n),
       .cfg_i      (chan_cfg),
       .interp_i   (interp_token),
+      .eq_i       (eq_token),
+      .eq_state_i (eq_state),
       .symbol_o   (symbol_token),
       .corr_o     (carrier_corr),
       .lock_loss_o(lock_loss),
@@ -319,6 +359,8 @@ module cbm_top
       .chan_cfg_i      (chan_cfg),
       .gen_i           (chan_gen),
       .chan_events_i   (chan_events),
+      .eq_state_i      (eq_state),
+      .eq_change_i     (eq_change),
       .local_period_i  (nco_cfg.epoch_period),
       .tx_enable_i     (tx_cfg.enable),
       .tx_ref_id_i     (tx_cfg.ref_id),
@@ -401,7 +443,6 @@ module cbm_top
       .soft_rst_i    (tx_reset),
       .cfg_i         (tx_cfg),
       .time_i        (local_time),
-      .increment_i   (increment),
       .epoch_i       (epoch_boundary),
       .epoch_period_i(nco_cfg.epoch_period),
       .stepped_i     (time_stepped),
@@ -431,6 +472,7 @@ module cbm_top
       chan_events[channel].outlier = outlier[channel];
       demod_events[channel].mixer_saturation = mixer_saturation[channel];
       demod_events[channel].mf_saturation = mf_saturation[channel];
+      demod_events[channel].eq_saturation = eq_saturation[channel];
     end
 
     // lock flags follow the channel's latest symbol token
@@ -484,6 +526,12 @@ module cbm_top
       .mf_ram_rsp_i         (mf_ram_rsp),
       .tx_ram_req_o         (tx_ram_req),
       .tx_ram_rsp_i         (tx_ram_rsp),
+      .eq_ram_req_o         (eq_ram_req),
+      .eq_ram_rsp_i         (eq_ram_rsp),
+      .eq_clear_o           (eq_clear),
+      .eq_state_i           (eq_state),
+      .eq_settle_count_i    (eq_settle_count),
+      .eq_path_i            (eq_path),
       .chz_events_i         (chz_events),
       .chan_events_i        (chan_events),
       .demod_events_i       (demod_events),
