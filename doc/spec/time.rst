@@ -171,8 +171,9 @@ Reference selector
 
 The selector reads ``epoch_record_t`` (``record_valid_i``, one cycle), the channels'
 ``chan_cfg_t`` (``enable``, ``priority_level``, ``epoch_period``), the current generation of
-every channel (``gen_i``), the channels' lock-loss event pulses, ``sel_cfg_t`` and the
-transmitter's active ``enable`` and ``ref_id`` (``tx_enable_i``, ``tx_ref_id_i``). A record
+every channel (``gen_i``), the channels' lock-loss event pulses, ``sel_cfg_t``, the
+transmitter's active ``enable`` and ``ref_id`` (``tx_enable_i``, ``tx_ref_id_i``) and each
+channel's equalizer state and change pulse (``eq_state_i``, ``eq_change_i``). A record
 is ignored when its channel is disabled or its ``gen`` differs from the channel's current
 generation. Each accepted record waits in its channel's slot and is served in channel order,
 one at a time. The quality tracker with the eligibility rules (``cbm_refsel_quality``), the
@@ -212,7 +213,7 @@ of P. The next epoch has the same timecode seconds and the previous index + 1 (m
 the channel's previous marker as it was. Before the loop has jammed, a paired marker with
 a known n, lock, Es/N0 at least ``min_esn0`` and ``epoch_period`` equal to the local epoch
 period asks the loop to jam (``jam_ok``), and its channel becomes the reference, provided
-the channel may be taken (below).
+the channel may be taken (below) and its equalizer is off or settled.
 
 Outliers. After the jam each channel keeps the average a of its marker phases,
 a <- a + (p - a) >> ``offset_avg_shift``, seeded by its first marker. A marker whose phase
@@ -231,7 +232,8 @@ record since reset or the loop's soft reset has no kept ID and is not excluded t
 Eligibility. A channel is eligible when it may be taken, it is enabled and locked, its Es/N0 is at least
 ``min_esn0``, its last ``crc_window`` records passed CRC, its ``epoch_period`` equals the
 local epoch period, its average is seeded, fewer than ``lost_epochs`` epoch ticks have
-passed since its last marker, and, while a reference is live, its average is within
+passed since its last marker, its equalizer is off or settled (``eq_state_i`` fields
+``on`` and ``settled``), and, while a reference is live, its average is within
 ``outlier_thresh`` of the reference's. A lost reference's average is never used for this
 comparison.
 
@@ -241,8 +243,9 @@ loop has jammed, the best channel replaces a live reference when the reference i
 eligible (and its average is seeded), when the best has a higher priority, or when it has
 the same priority and an Es/N0 above the reference's by more than ``switch_margin[15:0]``.
 Without a live reference the best channel is taken at the end of the next record's
-service. Every change of reference
-pulses ``ref_switch_o``.
+service. A channel is taken only if it is still eligible and not lost when the ranking
+ends, so a channel that leaves eligibility while the others are ranked waits for the next
+record. Every change of reference, and every take after holdover, pulses ``ref_switch_o``.
 
 Build-out. The loop sees e = p - b, where p is the reference's phase and b the build-out.
 At the first used marker of a new reference (after a switch or after holdover), b is set
@@ -257,6 +260,28 @@ it, or it may no longer be taken (its ``ref_enable`` bit is cleared by a commit,
 found to be the own carrier). ``ref_live_o`` falls, ``ref_lost_o`` pulses and the loop enters
 holdover. The selector later takes the best eligible channel through the build-out, as
 after any loss.
+
+Equalizer changes. An ``eq_change_i`` pulse counts when the channel's equalizer is on in
+the cycle of the pulse or was on in the cycle before, so a change to an equalizer that
+stays off (a step or pulse constant committed, a tap written) has no effect on the
+selector. The equalizer must show the state that the change leaves in the cycle of its
+pulse. A counted change on the live reference drops it at once by the loss path above:
+``ref_live_o`` falls and ``ref_lost_o`` pulses in the next cycle, as for a lock-loss pulse,
+and the loop enters holdover. The loss is counted and raises the interrupt as any other
+loss, and software can read the channel's equalizer status to tell the cause.
+
+After such a change the selector waits to resume the same channel. The channel is resumed
+when the ranking at the end of a record's service, by the usual rules, makes it the best
+eligible channel, which is no earlier than the record after its equalizer is off or settled
+again. It is resumed without build-out: b keeps its value, or its pending state when the
+channel had not yet had a used marker, and the next used marker passes e = p - b, so the
+loop removes the change of ToA bias at its own bandwidth. ``ref_switch_o`` pulses at the
+resumption. The wait ends, and the next reference is taken through the build-out, when
+another channel is taken first (any eligible channel is the best while the changed one is
+not settled, so it is taken at the end of the next record's service), when the waiting
+channel meets a loss condition above, and at a loop jam, a software load or the loop's
+soft reset. A change before the loop has jammed drops the reference with no wait, and
+further changes of the waiting channel keep the wait.
 
 A loop jam, a software load and the loop's soft reset clear every channel's pair history
 and average, because offsets from before them are on another time scale. A software load

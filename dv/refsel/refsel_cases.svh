@@ -216,3 +216,206 @@ task automatic case_sos_index();
   expect_marker("epoch 4 after it", 0, S, 4, 1'b0, master_ticks(S, 4, P) + start_offset, outcome(
                 0, 0, 0), released);
 endtask
+
+// channel 0 with its equalizer at a higher priority than channel 1, whose equalizer is off
+localparam longint EqPeriod = 1_000_000;
+localparam longint EqSec = 100;
+
+task automatic eq_start(input bit on, input bit settled);
+  start(EqPeriod);
+  cfg.buildout_step = 32'h0;
+  chan_cfg[1].enable = 1'b1;
+  chan_cfg[0].priority_level = 4'd2;
+  eq_state[0].on = on;
+  eq_state[0].settled = settled;
+  repeat (Spacing) @(posedge clk);
+endtask
+
+// an agreeing pair of the channel before the jam, then the jam
+task automatic eq_jam(input int channel, input int index);
+  longint start_offset;
+  ref_update_t released;
+  start_offset = 1234 * TicksPerNs + TicksPerNs / 2;
+  expect_marker("first of the pair before the jam", channel, EqSec, index, 1'b0, master_ticks(
+                EqSec, index, EqPeriod) + start_offset, outcome(0, 0, 0), released);
+  expect_marker("second of the pair before the jam", channel, EqSec, index + 1, 1'b0, master_ticks(
+                EqSec, index + 1, EqPeriod) + start_offset, outcome(0, 0, 1), released);
+  u_check.check(released.jam_ok && ref_live && ref_channel == channel_t'(channel), $sformatf(
+                "channel %0d asks for the jam and becomes the reference", channel));
+  play_jam();
+endtask
+
+// one equalizer change, with the state it leaves, and the reference one cycle later
+task automatic eq_change_pulse(input int channel, input bit on, input bit settled,
+                               input bit drops);
+  int lost;
+  bit live_before;
+  lost = lost_count;
+  live_before = ref_live;
+  @(negedge clk);
+  eq_state[channel].on = on;
+  eq_state[channel].settled = settled;
+  eq_change[channel] = 1'b1;
+  @(negedge clk);
+  eq_change[channel] = 1'b0;
+  if (drops) begin
+    u_check.check(live_before && !ref_live && ref_lost, $sformatf(
+                  "change on channel %0d: live %0d lost %0d one cycle later", channel, ref_live,
+                  ref_lost));
+  end
+  repeat (Spacing) @(posedge clk);
+  if (drops) begin
+    u_check.check(lost_count == lost + 1, $sformatf(
+                  "change on channel %0d: %0d loss pulses", channel, lost_count - lost));
+  end else begin
+    u_check.check(ref_live == live_before && lost_count == lost, $sformatf(
+                  "change on channel %0d leaves the reference as it was", channel));
+  end
+endtask
+
+// the marker after the first outcome of an update, its phase and the build-out it leaves
+task automatic expect_used(input string what, input int channel, input int index,
+                           input longint phase_ticks, input longint offset_ticks,
+                           input longint buildout_ticks);
+  ref_update_t released;
+  expect_marker(what, channel, EqSec + 3, index, 1'b0, master_ticks(EqSec + 3, index, EqPeriod
+                ) + offset_ticks, outcome(0, 0, 1), released);
+  u_check.check(released.phase_err == PhaseErrW'(phase_ticks), $sformatf(
+                "%s: phase %0d, %0d expected", what, released.phase_err, phase_ticks));
+  u_check.check(buildout == PhaseErrW'(buildout_ticks), $sformatf(
+                "%s: build-out %0d, %0d expected", what, buildout, buildout_ticks));
+endtask
+
+task automatic expect_unused(input string what, input int channel, input int index,
+                             input longint offset_ticks);
+  ref_update_t released;
+  expect_marker(what, channel, EqSec + 3, index, 1'b0, master_ticks(EqSec + 3, index, EqPeriod
+                ) + offset_ticks, outcome(0, 0, 0), released);
+endtask
+
+// channel 0 on and unsettled is never taken, before or after the jam, until it settles
+task automatic case_eq_unsettled();
+  localparam longint Residual1 = 2 * TicksPerNs;
+  localparam longint Residual0 = 40 * TicksPerNs;
+  ref_update_t released;
+
+  eq_start(1'b1, 1'b0);
+  expect_marker("unsettled marker before the jam", 0, EqSec, 10, 1'b0, master_ticks(
+                EqSec, 10, EqPeriod) + 1234 * TicksPerNs, outcome(0, 0, 0), released);
+  expect_marker("unsettled pair before the jam", 0, EqSec, 11, 1'b0, master_ticks(
+                EqSec, 11, EqPeriod) + 1234 * TicksPerNs, outcome(0, 0, 0), released);
+  u_check.check(!ref_live && switch_count == 0, "an unsettled pair asks for no jam");
+
+  eq_jam(1, 20);
+  expect_used("channel 1 after the jam", 1, 30, Residual1, Residual1, 0);
+  for (int k = 0; k < 4; k++) begin
+    expect_unused($sformatf("unsettled channel 0, marker %0d", k), 0, 31 + 2 * k, Residual0);
+    expect_used($sformatf("channel 1 beside it, marker %0d", k), 1, 32 + 2 * k, Residual1,
+                Residual1, 0);
+    u_check.check(!eligible[0] && eligible[1] && ref_channel == 1 && switch_count == 1,
+                  "unsettled channel 0 is not eligible and not taken");
+  end
+
+  // changes of an equalizer that is off before and after leave its channel alone
+  eq_change_pulse(1, 1'b0, 1'b0, 1'b0);
+  expect_used("channel 1 after a change with its equalizer off", 1, 40, Residual1, Residual1, 0);
+
+  // once settled, channel 0 wins on priority through the build-out
+  @(negedge clk);
+  eq_state[0].settled = 1'b1;
+  expect_unused("channel 0 settled", 0, 41, Residual0);
+  u_check.check(eligible[0] && ref_channel == 0 && switch_count == 2,
+                "settled channel 0 is eligible and taken");
+  expect_used("first marker of channel 0", 0, 42, Residual1, Residual0, Residual0 - Residual1);
+endtask
+
+// the reference's change, holdover, and the same channel resumed with its build-out
+task automatic case_eq_resume();
+  localparam longint Residual1 = 2 * TicksPerNs;
+  localparam longint Residual0 = 40 * TicksPerNs;
+  localparam longint Bias = 5 * TicksPerNs;
+  int switches;
+
+  eq_start(1'b1, 1'b1);
+  eq_jam(1, 20);
+  expect_used("channel 1 after the jam", 1, 30, Residual1, Residual1, 0);
+  expect_unused("channel 0 seeds its average and is taken", 0, 31, Residual0);
+  u_check.check(ref_channel == 0 && switch_count == 2, "settled channel 0 taken on priority");
+  expect_used("first marker of channel 0", 0, 32, Residual1, Residual0, Residual0 - Residual1);
+  expect_used("second marker of channel 0", 0, 33, Residual1, Residual0, Residual0 - Residual1);
+
+  // channel 1 may no longer be taken, so nothing else competes
+  @(negedge clk);
+  cfg.ref_enable[1] = 1'b0;
+  repeat (Spacing) @(posedge clk);
+
+  eq_change_pulse(0, 1'b1, 1'b0, 1'b1);
+  switches = switch_count;
+  for (int k = 0; k < 3; k++) begin
+    expect_unused($sformatf("channel 0 unsettled in holdover, marker %0d", k), 0, 34 + k,
+                  Residual0 + Bias);
+    u_check.check(!ref_live && !eligible[0], "no reference while channel 0 settles");
+  end
+  u_check.check(buildout == PhaseErrW'(Residual0 - Residual1), "build-out kept in holdover");
+
+  @(negedge clk);
+  eq_state[0].settled = 1'b1;
+  expect_unused("channel 0 settled again", 0, 37, Residual0 + Bias);
+  u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 1,
+                "channel 0 resumed once settled");
+  expect_used("first marker after the resumption", 0, 38, Residual1 + Bias, Residual0 + Bias,
+              Residual0 - Residual1);
+  expect_used("second marker after the resumption", 0, 39, Residual1 + Bias, Residual0 + Bias,
+              Residual0 - Residual1);
+endtask
+
+// another channel taken in holdover by the usual rules ends the resumption
+task automatic case_eq_other();
+  localparam longint Residual1 = 2 * TicksPerNs;
+  localparam longint Residual0 = 40 * TicksPerNs;
+  localparam longint Bias = 5 * TicksPerNs;
+  int switches;
+
+  eq_start(1'b1, 1'b1);
+  eq_jam(1, 20);
+  expect_used("channel 1 after the jam", 1, 30, Residual1, Residual1, 0);
+  expect_unused("channel 0 seeds its average and is taken", 0, 31, Residual0);
+  expect_used("first marker of channel 0", 0, 32, Residual1, Residual0, Residual0 - Residual1);
+
+  eq_change_pulse(0, 1'b1, 1'b0, 1'b1);
+  switches = switch_count;
+  expect_unused("channel 0 unsettled in holdover", 0, 33, Residual0 + Bias);
+  u_check.check(ref_live && ref_channel == 1 && switch_count == switches + 1,
+                "channel 1 taken at the end of the next record in holdover");
+  expect_used("channel 1 through the build-out", 1, 35, Residual1, Residual1, 0);
+
+  // settled again, channel 0 wins on priority and goes through the build-out
+  @(negedge clk);
+  eq_state[0].settled = 1'b1;
+  expect_unused("channel 0 settled again", 0, 36, Residual0 + Bias);
+  u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 2,
+                "channel 0 taken back on priority");
+  expect_used("channel 0 through the build-out", 0, 37, Residual1, Residual0 + Bias,
+              Residual0 + Bias - Residual1);
+endtask
+
+// a loop jam while the changed reference waits ends the wait
+task automatic case_eq_jam();
+  localparam longint Residual0 = 40 * TicksPerNs;
+  localparam longint Bias = 5 * TicksPerNs;
+
+  eq_start(1'b1, 1'b1);
+  @(negedge clk);
+  cfg.ref_enable[1] = 1'b0;
+  eq_jam(0, 20);
+  expect_used("channel 0 after the jam", 0, 30, Residual0, Residual0, 0);
+  expect_used("channel 0 again", 0, 31, Residual0, Residual0, 0);
+
+  eq_change_pulse(0, 1'b1, 1'b0, 1'b1);
+  play_jam();
+  @(negedge clk);
+  eq_state[0].settled = 1'b1;
+  expect_unused("channel 0 settled after the jam", 0, 32, Residual0 + Bias);
+  u_check.check(ref_live && ref_channel == 0, "channel 0 taken after the jam");
+  expect_used("channel 0 through the build-out", 0, 33, Residual0, Residual0 + Bias, Bias);
+endtask

@@ -38,6 +38,8 @@ module tb_refsel
   logic jammed = 1'b0;
   logic jam = 1'b0;
   logic time_load = 1'b0;
+  eq_state_t eq_state[NumChannels];
+  logic [NumChannels-1:0] eq_change = '0;
 
   ref_update_t update;
   logic ref_live;
@@ -68,6 +70,8 @@ module tb_refsel
       .jammed_i        (jammed),
       .jam_i           (jam),
       .time_load_i     (time_load),
+      .eq_state_i      (eq_state),
+      .eq_change_i     (eq_change),
       .update_o        (update),
       .ref_live_o      (ref_live),
       .ref_channel_o   (ref_channel),
@@ -260,10 +264,12 @@ module tb_refsel
       chan_cfg[c].epoch_period = PeriodW'(period_ns);
       gen[c] = '0;
       chan_events[c] = '0;
+      eq_state[c] = '0;
       mismatch_count[c] = 0;
       outlier_count[c] = 0;
     end
     local_period = PeriodW'(period_ns);
+    eq_change = '0;
     switch_count = 0;
     lost_count   = 0;
     updates.delete();
@@ -282,6 +288,10 @@ module tb_refsel
     case (name)
       "markers": case_markers();
       "sos_index": case_sos_index();
+      "eq_unsettled": case_eq_unsettled();
+      "eq_resume": case_eq_resume();
+      "eq_other": case_eq_other();
+      "eq_jam": case_eq_jam();
       default: u_check.fail($sformatf("unknown case %s", name));
     endcase
     u_check.report("refsel");

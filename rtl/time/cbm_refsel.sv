@@ -25,6 +25,9 @@ module cbm_refsel
     input logic jam_i,
     input logic time_load_i,
 
+    input eq_state_t eq_state_i[NumChannels],
+    input logic [NumChannels-1:0] eq_change_i,
+
     output ref_update_t update_o,
     output logic ref_live_o,
     output channel_t ref_channel_o,
@@ -66,6 +69,8 @@ module cbm_refsel
   logic [NumChannels-1:0] lost;
   logic [NumChannels-1:0] takeable;
   logic [NumChannels-1:0] eligible;
+  logic [NumChannels-1:0] settled;
+  logic [NumChannels-1:0] change;
   logic [EsN0W-1:0] esn0[NumChannels];
   logic [NumChannels-1:0] average_valid;
   logic signed [PhaseErrW-1:0] average[NumChannels];
@@ -208,6 +213,8 @@ module cbm_refsel
       .tx_enable_i(tx_enable_i),
       .tx_ref_id_i(tx_ref_id_i),
       .epoch_tick_i(epoch_tick_i),
+      .eq_state_i(eq_state_i),
+      .eq_change_i(eq_change_i),
       .record_i(record_i),
       .accept_i(accept_record),
       .state_i(state_q),
@@ -223,6 +230,8 @@ module cbm_refsel
       .lost_o(lost),
       .takeable_o(takeable),
       .eligible_o(eligible),
+      .settled_o(settled),
+      .change_o(change),
       .esn0_o(esn0)
   );
 
@@ -270,6 +279,7 @@ module cbm_refsel
       .chan_cfg_i(chan_cfg_i),
       .local_period_i(local_period_i),
       .jammed_i(jammed_i),
+      .jam_i(jam_i),
       .time_load_i(time_load_i),
       .now_i(now_q),
       .state_i(state_q),
@@ -288,6 +298,8 @@ module cbm_refsel
       .lost_i(lost),
       .takeable_i(takeable),
       .eligible_i(eligible),
+      .settled_i(settled),
+      .change_i(change),
       .esn0_i(esn0),
       .average_valid_i(average_valid),
       .scan_done_o(scan_done),

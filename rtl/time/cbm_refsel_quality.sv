@@ -20,6 +20,10 @@ module cbm_refsel_quality
     input logic tx_enable_i,
     input logic [RefIdW-1:0] tx_ref_id_i,
     input logic epoch_tick_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eq_state_t eq_state_i[NumChannels],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NumChannels-1:0] eq_change_i,
 
     // records accepted this cycle
     /* verilator lint_off UNUSEDSIGNAL */
@@ -46,6 +50,8 @@ module cbm_refsel_quality
     output logic [NumChannels-1:0] lost_o,
     output logic [NumChannels-1:0] takeable_o,
     output logic [NumChannels-1:0] eligible_o,
+    output logic [NumChannels-1:0] settled_o,
+    output logic [NumChannels-1:0] change_o,
     output logic [EsN0W-1:0] esn0_o[NumChannels]
 );
 
@@ -62,6 +68,7 @@ module cbm_refsel_quality
   logic [NumChannels-1:0] ref_id_valid_q;
   logic [RefIdW-1:0] ref_id_q[NumChannels];
   logic [NumChannels-1:0] eligible_q;
+  logic [NumChannels-1:0] eq_on_q;
 
   logic [NumChannels-1:0] eligible;
   logic [NumChannels-1:0] own_carrier;
@@ -71,6 +78,8 @@ module cbm_refsel_quality
   logic [NumChannels-1:0] agrees;
   logic [NumChannels-1:0] renew;
   logic [NumChannels-1:0] lost_now;
+  logic [NumChannels-1:0] settled;
+  logic [NumChannels-1:0] change;
   logic signed [PhaseErrW:0] spread_limit;
 
   assign crc_mask = HistoryW'((1 << cfg_i.crc_window) - 1);
@@ -91,10 +100,15 @@ module cbm_refsel_quality
       own_carrier[c] = tx_enable_i && ref_id_valid_q[c] && (ref_id_q[c] == tx_ref_id_i);
       takeable[c] = cfg_i.ref_enable[c] && !own_carrier[c];
 
+      settled[c] = !eq_state_i[c].on || eq_state_i[c].settled;
+
+      // a change to an equalizer that stays off leaves the ToA as it was, so it is ignored
+      change[c] = eq_change_i[c] && (eq_state_i[c].on || eq_on_q[c]);
+
       eligible[c] = chan_cfg_i[c].enable && lock_q[c] && (esn0_q[c] >= cfg_i.min_esn0)
                  && crc_clean[c] && (chan_cfg_i[c].epoch_period == local_period_i)
                  && average_valid_i[c] && (since_q[c] < cfg_i.lost_epochs) && agrees[c]
-                 && takeable[c];
+                 && takeable[c] && settled[c];
       lost_now[c] = chan_events_i[c].lock_loss || chan_events_i[c].frame_lock_loss
                  || !chan_cfg_i[c].enable || renew[c]
                  || (since_q[c] >= cfg_i.lost_epochs) || !takeable[c];
@@ -125,6 +139,7 @@ module cbm_refsel_quality
     if (!rst_ni) begin
       lock_q <= '0;
       eligible_q <= '0;
+      eq_on_q <= '0;
       for (int c = 0; c < NumChannels; c++) begin
         esn0_q[c] <= '0;
         crc_fail_q[c] <= '0;
@@ -133,6 +148,10 @@ module cbm_refsel_quality
       end
     end else begin
       eligible_q <= eligible;
+
+      for (int c = 0; c < NumChannels; c++) begin
+        eq_on_q[c] <= eq_state_i[c].on;
+      end
 
       for (int c = 0; c < NumChannels; c++) begin
         gen_seen_q[c] <= gen_i[c];
@@ -172,6 +191,8 @@ module cbm_refsel_quality
   assign lost_o = lost_now;
   assign takeable_o = takeable;
   assign eligible_o = eligible_q;
+  assign settled_o = settled;
+  assign change_o = change;
   assign esn0_o = esn0_q;
 
   `CBM_ASSERT_KNOWN(eligible_known, eligible_q, clk_i, rst_ni)

@@ -16,6 +16,7 @@ module cbm_refsel_rank
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [PeriodW-1:0] local_period_i,
     input logic jammed_i,
+    input logic jam_i,
     input logic time_load_i,
     input logic [SelCycleW-1:0] now_i,
 
@@ -40,6 +41,8 @@ module cbm_refsel_rank
     input logic [NumChannels-1:0] lost_i,
     input logic [NumChannels-1:0] takeable_i,
     input logic [NumChannels-1:0] eligible_i,
+    input logic [NumChannels-1:0] settled_i,
+    input logic [NumChannels-1:0] change_i,
     input logic [EsN0W-1:0] esn0_i[NumChannels],
     input logic [NumChannels-1:0] average_valid_i,
 
@@ -65,6 +68,7 @@ module cbm_refsel_rank
   logic signed [PhaseErrW-1:0] buildout_q;
   logic signed [PhaseErrW-1:0] last_error_q;
   logic signed [PhaseErrW:0] ramped_q;
+  logic resume_q;
 
   // scan
   logic [ScanW-1:0] scan_q;
@@ -80,11 +84,13 @@ module cbm_refsel_rank
   logic ref_lost_q;
 
   logic ref_lost;
+  logic resumable;
   logic signed [PhaseErrW:0] step_limit;
   logic signed [PhaseErrW:0] ramped;
 
   assign step_limit = (PhaseErrW + 1)'(cfg_i.buildout_step);
-  assign ref_lost   = ref_live_q && lost_i[ref_q];
+  assign ref_lost   = ref_live_q && (lost_i[ref_q] || change_i[ref_q]);
+  assign resumable  = jammed_i && !lost_i[ref_q];
 
   // build-out ramps toward zero by a bounded step per reference epoch
   always_comb begin
@@ -111,6 +117,7 @@ module cbm_refsel_rank
       buildout_q <= '0;
       last_error_q <= '0;
       ramped_q <= '0;
+      resume_q <= 1'b0;
       ref_switch_q <= 1'b0;
       ref_lost_q <= 1'b0;
     end else begin
@@ -129,6 +136,12 @@ module cbm_refsel_rank
       if (ref_lost) begin
         ref_live_q <= 1'b0;
         ref_lost_q <= 1'b1;
+        resume_q   <= resumable;
+      end
+
+      // the wait after an equalizer change ends at any loss of its channel
+      if (resume_q && lost_i[ref_q]) begin
+        resume_q <= 1'b0;
       end
 
       case (state_i)
@@ -136,6 +149,9 @@ module cbm_refsel_rank
           if (ref_live_q && chan_i == ref_q && !work_lock_i) begin
             ref_live_q <= 1'b0;
             ref_lost_q <= 1'b1;
+          end
+          if (chan_i == ref_q && !work_lock_i) begin
+            resume_q <= 1'b0;
           end
           if (!work_marker_i) begin
             scan_q <= '0;
@@ -147,7 +163,7 @@ module cbm_refsel_rank
         SelReference: begin
           if (!jammed_i) begin
             if (pair_i && known_i && !mismatch_i && work_lock_i && takeable_i[chan_i]
-                && (work_esn0_i >= cfg_i.min_esn0)
+                && settled_i[chan_i] && !ref_lost && (work_esn0_i >= cfg_i.min_esn0)
                 && (period_i == local_period_i) && !held_q.valid) begin
               held_q.valid <= 1'b1;
               held_q.channel <= channel_t'(chan_i);
@@ -161,6 +177,7 @@ module cbm_refsel_rank
               buildout_q <= '0;
               buildout_pending_q <= 1'b0;
               last_error_q <= '0;
+              resume_q <= 1'b0;
             end
           end else if (ref_live_q && chan_i == ref_q && used_i && !ref_lost) begin
             held_q.valid <= 1'b1;
@@ -201,12 +218,15 @@ module cbm_refsel_rank
 
         // switch with hysteresis, or leave holdover
         SelDecide: begin
-          if (jammed_i && best_valid_q && !ref_lost) begin
+          if (jammed_i && best_valid_q && eligible_i[best_q] && !lost_i[best_q] && !ref_lost) begin
             if (!ref_live_q) begin
               ref_q <= best_q;
               ref_live_q <= 1'b1;
               ref_switch_q <= 1'b1;
-              buildout_pending_q <= 1'b1;
+              resume_q <= 1'b0;
+              if (!resume_q || best_q != ref_q) begin
+                buildout_pending_q <= 1'b1;
+              end
             end else if (best_q != ref_q
                          && ((!eligible_i[ref_q] && average_valid_i[ref_q])
                              || (chan_cfg_i[best_q].priority_level
@@ -226,8 +246,13 @@ module cbm_refsel_rank
         default: ;
       endcase
 
+      if (jam_i) begin
+        resume_q <= 1'b0;
+      end
+
       if (soft_rst_i || time_load_i) begin
         ref_live_q <= 1'b0;
+        resume_q <= 1'b0;
         held_q.valid <= 1'b0;
         buildout_q <= '0;
         buildout_pending_q <= 1'b0;
@@ -252,6 +277,9 @@ module cbm_refsel_rank
   `CBM_ASSERT(untakeable_reference_dropped,
               ref_live_q && !takeable_i[ref_q] && !soft_rst_i |=> !ref_live_q || $past
               (state_i == SelReference), clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(resume_while_live, resume_q && ref_live_q, clk_i, rst_ni)
+  `CBM_ASSERT(change_drops_reference, ref_live_q && change_i[ref_q] |=> !ref_live_q, clk_i, rst_ni)
+  `CBM_COVER(resume_ended_live, $fell(resume_q) && ref_live_q, clk_i, rst_ni)
   `CBM_COVER(switch_seen, ref_switch_q, clk_i, rst_ni)
   `CBM_COVER(lost_seen, ref_lost_q, clk_i, rst_ni)
 
