@@ -52,7 +52,7 @@ In every cycle the testbench checks:
   cycles, which covers the reach of the interpolator's nine taps;
 - ``state_o`` bit 1 equal to ``tx_on_o`` and bit 2 only with ``enable`` clear and bits 0
   and 1 clear;
-- the DAC code equal to the unrounded level of ``cbm_tx_mix`` (its ``level_o``, read by a
+- the DAC code equal to the unrounded level of ``cbm_tx_mix`` (its register ``level_q``, read by a
   bound probe) of the previous cycle, rounded half up and saturated, while ``tx_on_o`` is
   high;
 - each saturated sample paired in order with one ``saturation_o`` pulse at a fixed lag.

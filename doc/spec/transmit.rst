@@ -32,10 +32,6 @@ Unit ports
      - in
      - ``local_time_t``
      - local time of the current cycle
-   * - ``increment_i``
-     - in
-     - ``IncW``
-     - the time NCO's increment in force
    * - ``epoch_i``
      - in
      - ``epoch_tick_t``
@@ -409,6 +405,6 @@ same configuration and the same ``time_i``.
        its mirror
      - at least 60 dB below the power of V_m in the carrier's bin
 
-The unrounded output value is the output stage's value before its final rounding, which
-``cbm_tx_mix`` shows on its ``level_o`` port as a signed number with ``TxLevelFracW`` (8)
-fraction bits of a DAC code, one cycle before its DAC sample reaches the pins.
+The unrounded output value is the output stage's value before its final rounding, held in
+``cbm_tx_mix`` (``level_q``) as a signed number with ``TxLevelFracW`` (8) fraction bits of a
+DAC code, one cycle before its DAC sample reaches the pins.

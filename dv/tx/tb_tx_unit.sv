@@ -75,7 +75,6 @@ module tb_tx_unit;
       .soft_rst_i    (soft_rst),
       .cfg_i         (cfg),
       .time_i        (time_now),
-      .increment_i   (increment),
       .epoch_i       (epoch),
       .epoch_period_i(epoch_period),
       .stepped_i     (stepped),
@@ -159,7 +158,7 @@ module tb_tx_unit;
   longint saturated_cycles[$];
   bit dumping = 1'b0;
 
-  bind cbm_tx_mix tb_tx_probe u_level_probe (.level_i(64'(signed'(level_o))));
+  bind cbm_tx_mix tb_tx_probe u_level_probe (.level_i(64'(signed'(level_q))));
 
   // time NCO, epoch ticks and frame phase as the time side presents them
   always @(posedge clk) begin
@@ -317,7 +316,7 @@ module tb_tx_unit;
       gain = gain_history[int'((cycle - GainDelay) % History)];
       ideal = model.sample(tau, gain, PhaseW'(theta));
 
-      // level_o leads the pins by a fixed lag
+      // the unrounded level leads the pins by a fixed lag
       level_used = level_history[int'((cycle - LevelLag) % History)];
       if (tx_on) begin
         u_check.check(rounded_code(level_used) == int'(dac_data), $sformatf(

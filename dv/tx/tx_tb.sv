@@ -61,7 +61,6 @@ module tb_tx
       .soft_rst_i    (soft_rst),
       .cfg_i         (cfg),
       .time_i        (now),
-      .increment_i   (IncW'(3) << NsFracW),
       .epoch_i       (epoch),
       .epoch_period_i(PeriodW'(period_ns)),
       .stepped_i     (stepped),
@@ -255,7 +254,7 @@ module tb_tx
   real signal_sum = 0.0;
   logic signed [TxLevelW-1:0] level_before;
 
-  always @(posedge clk) level_before <= u_dut.level;
+  always @(posedge clk) level_before <= u_dut.u_mix.level_q;
 
   function automatic real baseband(input real tau);
     real sum;

@@ -9,7 +9,6 @@ module cbm_tx
     input  logic                 soft_rst_i,
     input  tx_cfg_t              cfg_i,
     input  local_time_t          time_i,
-    input  logic [     IncW-1:0] increment_i,
     input  epoch_tick_t          epoch_i,
     input  logic [  PeriodW-1:0] epoch_period_i,
     input  logic                 stepped_i,
@@ -35,7 +34,6 @@ module cbm_tx
   tx_symbol_t symbol;
   tx_base_t base;
   tx_interp_t interp;
-  logic signed [TxLevelW-1:0] level;
 
   assign clear = soft_rst_i || stepped_i;
 
@@ -87,17 +85,12 @@ module cbm_tx
       .interp_i    (interp),
       .dac_data_o  (dac_data_o),
       .tx_on_o     (tx_on_o),
-      .saturation_o(saturation_o),
-      .level_o     (level)
+      .saturation_o(saturation_o)
   );
 
   assign framing = frame_busy || window_busy;
   assign idle = !cfg_i.enable && !framing && !tx_on_o;
   assign state_o = {idle, tx_on_o, framing};
-
-  // the increment only names the pin delay's unit; the datapath needs no copy
-  logic unused_increment;
-  assign unused_increment = ^{increment_i, level};
 
   `CBM_ASSERT(a_idle_quiet, idle |-> !record_valid_o, clk_i, rst_ni)
   `CBM_ASSERT(a_clear_quiet, $past(clear) |-> !tx_on_o, clk_i, rst_ni)

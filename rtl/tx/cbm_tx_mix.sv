@@ -14,8 +14,7 @@ module cbm_tx_mix
     input  tx_interp_t                  interp_i,
     output logic        [     DacW-1:0] dac_data_o,
     output logic                        tx_on_o,
-    output logic                        saturation_o,
-    output logic signed [TxLevelW-1:0]  level_o
+    output logic                        saturation_o
 );
 
   localparam int unsigned GainFracW = TxGainW - 2;
@@ -174,7 +173,6 @@ module cbm_tx_mix
   assign dac_data_o = dac_q;
   assign tx_on_o = on_q[OnDelay-1];
   assign saturation_o = saturation_q;
-  assign level_o = level_q;
 
   `CBM_ASSERT(a_products_valid, (gain_valid && carrier_valid) || !$past(rst_ni, 2), clk_i,
               rst_ni)
