@@ -1,6 +1,7 @@
 package cbm_refmodel_pkg;
 
   import cbm_tx_format_pkg::*;
+  import cbm_eq_model_pkg::*;
 
   localparam real Pi = 3.14159265358979323846;
   localparam int unsigned Bins = 32;
@@ -210,6 +211,10 @@ package cbm_refmodel_pkg;
     int unsigned fly_window = 4;
     int unsigned miss_limit = 3;
     real group_delay_ns = NominalDelayNs;
+    bit eq_enable = 0;
+    bit eq_adapt = 0;
+    int unsigned eq_step = 10;
+    logic [15:0] eq_pulse[cbm_pkg::EqPulseTerms] = PulseReset;
 
     // the specification's recommended settings and matched filter for a symbol rate
     function void recommended(real symbol_rate, real roll_off);
@@ -270,6 +275,9 @@ package cbm_refmodel_pkg;
     complex_t line[MfTaps];
     complex_t history[4];
 
+    // equalizer, between the interpolator and the timing path
+    cbm_eq_model eq;
+
     // timing schedule and loop
     int count;
     real mu;
@@ -288,7 +296,9 @@ package cbm_refmodel_pkg;
     real sym_level;
     bit sym_lock;
 
-    // carrier loop
+    // carrier loop, on the undelayed interpolants
+    complex_t carrier_last_on;
+    int carrier_warm;
     real freq;
     real phase;
     real drift;
@@ -329,6 +339,7 @@ package cbm_refmodel_pkg;
     function new(int unsigned channel_index);
       index = channel_index;
       cfg   = new();
+      eq    = new();
       reset();
     endfunction
 
@@ -353,6 +364,8 @@ package cbm_refmodel_pkg;
       warm = 0;
       sym_level = 0.0;
       sym_lock = 0;
+      carrier_last_on = '{0.0, 0.0};
+      carrier_warm = 0;
       freq = 0.0;
       phase = 0.0;
       drift = 0.0;
@@ -387,7 +400,18 @@ package cbm_refmodel_pkg;
 
     function void channel_reset();
       reset();
+      present_eq();
+      eq.channel_reset();
       gen = (gen + 1) % 16;
+    endfunction
+
+    function void present_eq();
+      eq.cfg_on = cfg.eq_enable;
+      eq.cfg_adapt = cfg.eq_adapt;
+      eq.cfg_step = cfg.eq_step;
+      eq.cfg_pulse = cfg.eq_pulse;
+      eq.car_lock = car_lock;
+      eq.sym_lock = sym_lock;
     endfunction
 
     // one data token: bin sample of frame f
@@ -396,6 +420,7 @@ package cbm_refmodel_pkg;
       complex_t filtered;
       correction_t used;
       real step;
+      eq_point_t interpolant;
 
       // mixer, with the carrier corrections of three tokens ago
       used = corr_delay[0];
@@ -412,18 +437,25 @@ package cbm_refmodel_pkg;
 
       // interpolation schedule, with the timing correction of two tokens ago
       step = clamp(real'(cfg.interval) / 1048576.0 + timing_delay[0], 1.0, 17.0);
+      interpolant = no_point();
       if (count == 0) begin
-        real position;
-        bit  on_time;
-        position = real'(frame - 2) + mu;
-        on_time = next_on_time;
+        complex_t y;
+        interpolant.position = real'(frame - 2) + mu;
+        interpolant.on_time = next_on_time;
+        interpolant.valid = 1;
+        y = interpolate(interpolant.position - $floor(interpolant.position));
+        interpolant.re = y.re;
+        interpolant.im = y.im;
         count = int'($floor(mu + step)) - 1;
         mu = mu + step - $floor(mu + step);
         next_on_time = !next_on_time;
-        strobe(interpolate(position - $floor(position)), on_time, position, frame);
       end else begin
         count--;
       end
+
+      // every data token is one of the equalizer's tokens, with or without an interpolant
+      present_eq();
+      strobe(interpolant, eq.token(interpolant), frame);
 
       for (int i = 0; i < TimingDelay - 1; i++) timing_delay[i] = timing_delay[i+1];
       timing_delay[TimingDelay-1] = timing_corr;
@@ -445,45 +477,60 @@ package cbm_refmodel_pkg;
       return y;
     endfunction
 
-    function void strobe(complex_t y, bit on_time, real position, longint frame);
+    // the carrier path takes the undelayed interpolant, the timing path the equalizer's output,
+    // which is the same point in the same token while the channel is on the undelayed path
+    function void strobe(eq_point_t undelayed, eq_point_t equalized, longint frame);
+      complex_t x;
+      complex_t y;
+      bit  carrier_on;
+      bit  timing_on;
       real scale;
       real soft_gain;
-      bit  ready;
       bit  car_lock_in;
       bit  sym_lock_in;
       real average;
 
-      if (!on_time) begin
-        last_mid = y;
-        return;
-      end
+      x = '{undelayed.re, undelayed.im};
+      y = '{equalized.re, equalized.im};
+      if (equalized.valid && !equalized.on_time) last_mid = y;
+      carrier_on = undelayed.valid && undelayed.on_time;
+      timing_on  = equalized.valid && equalized.on_time;
+      if (!carrier_on && !timing_on) return;
 
       average = power_avg / 16.0;
       scale = norm_scale(average);
-      ready = warm == 16;
       car_lock_in = car_lock;
       sym_lock_in = sym_lock;
 
       // timing takes the previous strobe's scale, whose average does not yet hold last_on
-      if (ready) begin
-        timing_update(y, timing_scale);
-        carrier_update(y, scale, car_lock_in);
+      if (timing_on) begin
+        if (warm == 16) timing_update(y, timing_scale);
+        timing_scale = norm_scale(timing_power / 256.0);
       end
-      timing_scale = norm_scale(timing_power / 256.0);
+      if (carrier_on && carrier_warm == 16) carrier_update(x, scale, car_lock_in);
 
       // the first strobe after a reset gives a zero soft symbol
-      soft_gain = (warm == 0) ? 0.0 : soft_scale(soft_avg / 64.0);
-      soft_avg = (warm == 0) ? 64.0 * cnorm(y) : soft_avg + cnorm(y) - soft_avg / 64.0;
+      if (timing_on) begin
+        soft_gain = (warm == 0) ? 0.0 : soft_scale(soft_avg / 64.0);
+        soft_avg = (warm == 0) ? 64.0 * cnorm(y) : soft_avg + cnorm(y) - soft_avg / 64.0;
+      end
 
-      power_avg = (warm == 0) ? 16.0 * cnorm(y) : power_avg + cnorm(y) - power_avg / 16.0;
+      if (carrier_on) begin
+        power_avg = (carrier_warm == 0) ? 16.0 * cnorm(x) :
+            power_avg + cnorm(x) - power_avg / 16.0;
+        if (carrier_warm < 16) carrier_warm++;
+        carrier_last_on = x;
+      end
 
       // timing's own average spans 256 strobes under symbol lock
-      if (warm == 0) timing_power = 256.0 * cnorm(y);
-      else if (sym_lock_in) timing_power = timing_power + cnorm(y) - timing_power / 256.0;
-      else timing_power = timing_power + 16.0 * cnorm(y) - timing_power / 16.0;
-      if (warm < 16) warm++;
-      last_on = y;
-      symbol_step(y, soft_gain, position, frame, car_lock_in, sym_lock_in);
+      if (timing_on) begin
+        if (warm == 0) timing_power = 256.0 * cnorm(y);
+        else if (sym_lock_in) timing_power = timing_power + cnorm(y) - timing_power / 256.0;
+        else timing_power = timing_power + 16.0 * cnorm(y) - timing_power / 16.0;
+        if (warm < 16) warm++;
+        last_on = y;
+        symbol_step(y, soft_gain, equalized.position, frame, car_lock_in, sym_lock_in);
+      end
     endfunction
 
     // gardner detector, proportional-integral loop and the eye-opening lock detector
@@ -525,9 +572,9 @@ package cbm_refmodel_pkg;
       bit  hold;
       bit  unknown;
       phase_error = normalize(y.re * y.im, scale);
-      cross_product = last_on.re * y.im - last_on.im * y.re;
-      freq_error =
-          normalize((cmul(last_on, cconj(y)).re < 0.0) ? -cross_product : cross_product, scale);
+      cross_product = carrier_last_on.re * y.im - carrier_last_on.im * y.re;
+      freq_error = normalize((cmul(carrier_last_on, cconj(y)).re < 0.0) ? -cross_product :
+                             cross_product, scale);
 
       // signal presence: the short power average against the floor, both before this strobe,
       // and its drop when carrier lock has not followed

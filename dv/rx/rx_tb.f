@@ -7,6 +7,7 @@ dv/common/cbm_axis_sink.sv
 dv/common/cbm_tx_format.sv
 dv/common/cbm_tx_model.sv
 dv/common/cbm_adc_model.sv
+dv/common/cbm_eq_model.sv
 dv/common/cbm_refmodel.sv
 dv/rx/cbm_rx_pkg.sv
 dv/rx/tb_rx.sv

@@ -5,6 +5,7 @@ dv/common/cbm_tx_format.sv
 dv/common/cbm_tx_model.sv
 dv/common/cbm_tx_ref.sv
 dv/common/cbm_adc_model.sv
+dv/common/cbm_eq_model.sv
 dv/common/cbm_refmodel.sv
 dv/common/cbm_apb_master.sv
 dv/common/cbm_axis_sink.sv
