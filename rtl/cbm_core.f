@@ -36,6 +36,12 @@ demod/cbm_timing_detector.sv
 demod/cbm_timing_lock.sv
 demod/cbm_timing_filter.sv
 demod/cbm_timing.sv
+demod/cbm_eq_pkg.sv
+demod/cbm_eq_control.sv
+demod/cbm_eq_history.sv
+demod/cbm_eq_filter.sv
+demod/cbm_eq_taps.sv
+demod/cbm_eq.sv
 demod/cbm_carrier_detect.sv
 demod/cbm_carrier_lock.sv
 demod/cbm_carrier_loop.sv
