@@ -283,10 +283,147 @@ registers).
      - ``regs_unit_small`` from a random start of ``cbm_regs`` and of ``cbm_record``
    * - ``regs_top``
      - the same map at the small build's top: reset and access, errors, commit, stream, a
-       reset in traffic, an access before the reset release
+       reset in traffic, an access before the reset release, and the equalizer's registers
+       below
    * - ``regs_header_doc``
      - the header against the register tables of the specification (87 registers, no
        difference)
+
+Equalizer control
+^^^^^^^^^^^^^^^^^
+
+``regs_top`` checks the equalizer's registers without a signal. The reset values of the
+six channel registers and ``SEL_EQ_SETTLE`` must equal both the specification's and the
+header's, and every tap word must read zero after the reset. Tap words 48 to 63 of both
+channels and of an absent channel must give PSLVERR, with PRDATA zero on a read, and a tap
+write with a partial strobe must give PSLVERR too. A tap write must succeed and read back with the equalizer off,
+with ``ON`` and ``ADAPT`` set in the shadow only, with ``ADAPT`` clear and with ``ON``
+clear. It must end with PSLVERR and leave the tap as it was while both are applied, and the
+other channel's taps stay writable meanwhile. With the channelizer and both channels
+running on a zero input, the settle count must rise, set the settled bit at a threshold of
+16, keep rising across a commit that changes nothing of the equalizer, and restart on a
+clear, a tap write, a step commit, a pulse constant commit, a channel reset and a retune.
+A channel reset must leave the equalized path when ``ON`` is clear and keep it when ``ON``
+is set, without touching the other channel.
+
+The remaining tests run on ``tb_rx`` with the echo 0.1 at 1 us on every carrier. Except in
+``eq_saturation``, the equalizer is on and adapting from before the channels are enabled.
+The tests are registered in ``dv/eq/ctrl_tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_acq_5m``, ``eq_large_acq_1m25``,
+       ``eq_large_acq_2m5``, ``eq_large_acq_5m``
+     - At 6 dB with the seeds of ``rx_acq_*`` and ``rx_large_acq_*``, every channel must have
+       all three locks within four epochs of onset, and frames, CRC results and lock flags
+       must agree with the transmitter and the model as in ``rx_acq_*``. Every record shows the equalizer on, every locked
+       record shows it adapting, and none is settled before 5,000 symbols. After one commit
+       that stops adaptation, the taps must lie within 0.4 of the model's tap vector length
+       plus 1 LSB, and no tap read may wait more than 33 cycles.
+   * - ``eq_acq_step1``
+     - ``eq_acq_2m5`` with ``STEP`` = 1, which must act as 4, as in the model
+   * - ``eq_isolation``, ``eq_large_isolation``
+     - Two blocks run on the same samples and differ only in the other channels, which carry
+       other carriers and echoes, adapt with other steps, and are cleared, reset and written
+       in the second block. Channel 0's records must agree bit for bit in all three beats,
+       and its taps and equalizer state must agree when read in the same cycles.
+   * - ``eq_reset_channel``, ``eq_reset_retune``
+     - Adapting channel 0 is reset or retuned, and a commit and a tap read follow at once. The tap read must complete within 33 wait cycles. The taps must read zero
+       and the settle count must have restarted, while channel 1's count goes on. Channel 0
+       must lock again within four epochs and adapt.
+   * - ``eq_reset_lockloss``
+     - Channel 0's carrier is removed until the locks fall. The taps must read zero and the
+       settle count must have restarted. The channel must lock within four epochs of the
+       carrier's return and adapt again.
+   * - ``eq_reset_block``
+     - The block is reset while channel 0 adapts, and a commit and a tap read start in the
+       first cycle after the synchronized release. Every equalizer register must read its reset value,
+       every tap zero, and every channel must lock within four epochs of the new
+       configuration.
+   * - ``eq_saturation``
+     - A tap write with ``ADAPT`` clear must read back and restart the settle count. A write
+       while adapting ends with PSLVERR and its value never reaches the tap. Taps written
+       near the top of their range with the equalizer off, then switched on with step 4 on a
+       locked channel, must set ``EQ_SAT``, the channel's error interrupt bit and
+       ``irq_o``. The flag must stay set until it is written with 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Checks passed
+     - Wall time (s)
+   * - ``eq_acq_1m25``
+     - 669,105
+     - 69
+     - 9
+   * - ``eq_acq_2m5``
+     - 329,969
+     - 76
+     - 7
+   * - ``eq_acq_5m``
+     - 166,657
+     - 78
+     - 5
+   * - ``eq_large_acq_1m25``
+     - 706,093
+     - 280
+     - 19
+   * - ``eq_large_acq_2m5``
+     - 339,261
+     - 301
+     - 13
+   * - ``eq_large_acq_5m``
+     - 188,477
+     - 283
+     - 9
+   * - ``eq_acq_step1``
+     - 329,969
+     - 66
+     - 5
+   * - ``eq_isolation`` (two blocks)
+     - 436,929
+     - 103
+     - 13
+   * - ``eq_large_isolation`` (two blocks)
+     - 441,201
+     - 110
+     - 28
+   * - ``eq_reset_channel``
+     - 452,061
+     - 122
+     - 9
+   * - ``eq_reset_retune``
+     - 445,157
+     - 128
+     - 9
+   * - ``eq_reset_lockloss``
+     - 485,374
+     - 132
+     - 9
+   * - ``eq_reset_block``
+     - 452,063
+     - 82 (1 failed)
+     - 8
+   * - ``eq_saturation``
+     - 236,489
+     - 115
+     - 5
+   * - ``regs_top``
+     - not printed
+     - 4,225
+     - 2
+
+The wall times were measured on the simulator one or two runs at a time, and the fourteen
+``tb_rx`` runs take 148 s together. ``eq_reset_block`` fails. Its tap read, started in the
+first cycle after the block reset's synchronized release and after the commit, waited 37
+cycles, where the specification allows two of the channel's tokens (32 cycles) and the
+cycle after the acknowledge. Every other tap read in these runs waited 33 cycles at most,
+and the case's other 82 checks passed.
 
 Directed tests for mutants
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -679,6 +679,265 @@ so they include contention. The model-only runs print no cycle count.
 The receive tests simulate 66,159,461 cycles in all, which took 2,284 s of wall time summed
 over the runs.
 
+Equalizer
+^^^^^^^^^
+
+The equalizer's receive targets are measured on ``tb_rx_large`` with the cases of
+``dv/rx/rx_cases_eq.svh``, registered in ``dv/eq/rx_tests.mk`` and judged by
+``dv/eq/eq_target.py``. Every equalized channel has ``EQ_CTRL`` written as 0x00000A03 (on,
+adapting, step 10) before the first commit, and the model takes the same word, so the taps
+start from zero at the channel's first lock. The carrier of channel c has one echo of 0.1
+whose carrier phase against the direct wave, -2 pi f tau, is (c mod 4) x 90 degrees. The
+delay is the one nearest the wanted delay that gives this phase, so it differs from it by at
+most half a carrier period (16 ns in bin 3). Frames, CRC results and lock flags are compared
+with the model as in the other receive tests, and ``EQ_SAT`` must stay clear on every
+channel.
+
+``EQ_STATUS`` is read once per epoch. A channel is measured from the first epoch whose sync
+word follows a read with settled set, and a read that finds the channel no longer settled
+fails the run. The truth of every ToA is the direct wave's on-time point, as in the ToA runs,
+with the nominal group delay, and no mean or calibration constant is taken out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Requirement
+   * - echo removal (``make test-rx_eq_echo``)
+     - ``rx_eq_toa_near_*`` (1.5 symbols on channels 0 to 3, 2.5 on 4 to 7, 2.5 MBd),
+       ``rx_eq_toa_far_*`` (4 symbols on 0 to 3, no echo on 4 to 7, 2.5 MBd) and
+       ``rx_eq_toa_fast_*`` (1 us, that is 5 symbols, on 0 to 3, no echo on 4 to 7, 5 MBd),
+       at 10 and 20 dB on seeds 1 to 4, noise RMS 0.0611, 25 settled epochs per channel
+     - for every delay, phase and Es/N0, a mean error within three standard errors or 50 ps,
+       whichever is larger, and an RMS error at most 1.25 times the model's
+   * - no harm (``make test-rx_eq_harm``)
+     - ``rx_eq_harm_10db``, ``rx_eq_harm_20db``: four carriers without an echo, in bins 3 and 7
+       of both inputs, each on one channel with the equalizer off (0 to 3) and on one adapting
+       (4 to 7), 40 settled epochs, so 40,000 adapted symbols per point
+     - RMS error adapting at most 1.1 times the RMS error off, and the mean moved by less than
+       three standard errors
+   * - convergence (``make test-rx_eq_converge``)
+     - ``rx_eq_converge_{6,10,20}db_{0,m20}``: delays of 1.5 and 2.5 symbols at four phases,
+       2.5 MBd, noise RMS 0.05 (nominal level) and 0.005 of full scale
+     - echo residual of the taps averaged over the last 250 symbols before 5,000 adapted
+       symbols at least 20 dB below the echo, and their distance from the mean taps within
+       the limit below
+   * - two-way (``make test-twoway_500ns_eq_10db``, ``test-twoway_500ns_eq_20db``)
+     - the 500 ns points of the two-way exchange with both receivers equalizing, on the same
+       seeds as the points without the equalizer
+     - the requirements of the two-way exchange
+
+The standard errors come from means of five consecutive epochs, taken within one run and
+channel, because the loops correlate neighbouring epochs. For the no-harm target they are
+taken from the paired differences of the two channels of one carrier.
+
+In the convergence runs ``EQ_STATUS`` is read every 25 symbols. The adapted count runs from
+the read before the first one that found the channel adapting, so it never falls short of
+the true count. From 250 symbols before 5,000 adapted symbols the 48 tap words are read as
+often as the bus allows (5 to 9 times), together with the model's taps and its amplitude A,
+and averaged. A tap word is converted to the direct wave's scale as word / 2^12 / A. The truth
+is computed in double precision from the transmitter's truncated root-raised-cosine pulse
+through the 33-tap matched filter, the echo, and the regressors and reference of the
+specification with the pulse constants at reset.
+
+The minimum-error taps of the specified structure also cancel the direct wave's post-cursor
+tails beyond the look-ahead, with a norm of 0.43 at 2.5 MBd and 0.33 at 5 MBd against 0.076
+to 0.108 for the echo. They lie mostly along directions of the regressors whose eigenvalues go
+down to 4 x 10^-4, which at step 10 have time constants of millions of outputs. The echo
+residual is therefore taken as the echo power that remains when the taps less the mean
+trajectory from zero of the same channel's taps without the echo are subtracted, relative to
+the echo power. The distance is the power of the taps less the mean trajectory of the
+minimum-error taps, on the regressors and relative to the echo power. Its limit is the tap
+noise of the 500-output average, the variance mu sigma^2 / (2 - mu lambda) of each mode
+summed with the mode's eigenvalue and averaged over the window, plus 6 dB. For epoch-averaged
+taps at step 10 that noise alone is -6.6, -10.6 and -20.6 dB relative to the echo at 6, 10
+and 20 dB, so the residual of -20 dB cannot be reached at 6 or 10 dB with this step and
+window. ``dv/eq/eq_target.py theory`` prints these figures for every case.
+
+Equalizer results
+^^^^^^^^^^^^^^^^^
+
+The simulation runs pass all of their own checks: every frame, CRC result and lock flag
+equals the model's, every channel stays settled once settled, and no tap saturates. Every
+equalizer target fails, in the block and the model alike.
+
+.. list-table:: Echo removal, mean ToA error against the truth over four seeds (``make test-rx_eq_echo``)
+   :header-rows: 1
+
+   * - Rate, delay
+     - Es/N0
+     - Block mean, phases 0, 90, 180, 270
+     - Largest limit
+     - Block RMS / model RMS
+   * - 2.5 MBd, no echo
+     - 10 dB
+     - 0.09, 1.74, 2.12, 2.28 ns
+     - 3.28 ns
+     - 0.987 to 1.031
+   * - 2.5 MBd, no echo
+     - 20 dB
+     - 1.15, 2.15, 2.14, 1.57 ns
+     - 0.93 ns
+     - 0.957 to 1.010
+   * - 2.5 MBd, 1.5 symbols
+     - 10 dB
+     - -3.60, 2.72, 7.12, 4.07 ns
+     - 3.15 ns
+     - 0.966 to 1.055
+   * - 2.5 MBd, 1.5 symbols
+     - 20 dB
+     - -3.98, 2.52, 8.35, 2.58 ns
+     - 1.20 ns
+     - 0.940 to 1.053
+   * - 2.5 MBd, 2.5 symbols
+     - 10 dB
+     - 4.53, 1.23, -2.07, 1.55 ns
+     - 3.11 ns
+     - 0.989 to 1.029
+   * - 2.5 MBd, 2.5 symbols
+     - 20 dB
+     - 5.73, 2.05, -2.06, 1.41 ns
+     - 1.02 ns
+     - 1.029 to 1.149
+   * - 2.5 MBd, 4 symbols
+     - 10 dB
+     - 5.87, 2.28, -2.01, 3.49 ns
+     - 3.12 ns
+     - 0.986 to 1.014
+   * - 2.5 MBd, 4 symbols
+     - 20 dB
+     - 5.76, 2.40, -1.19, 2.28 ns
+     - 1.10 ns
+     - 0.968 to 1.044
+   * - 5 MBd, no echo
+     - 10 dB
+     - -3.86, -3.79, -3.55, -3.70 ns
+     - 1.48 ns
+     - 0.967 to 1.037
+   * - 5 MBd, no echo
+     - 20 dB
+     - -3.47, -3.82, -3.48, -3.77 ns
+     - 0.59 ns
+     - 0.954 to 1.030
+   * - 5 MBd, 1 us
+     - 10 dB
+     - -4.42, -3.96, -3.30, -3.89 ns
+     - 1.78 ns
+     - 0.990 to 1.085
+   * - 5 MBd, 1 us
+     - 20 dB
+     - -4.11, -3.53, -2.50, -3.53 ns
+     - 0.74 ns
+     - 0.958 to 1.015
+
+Seven of the 48 cases pass, all at 10 dB, and every RMS ratio lies within 1.25. The model's
+means follow the block's within 0.64 ns. Without an echo the equalizer alone moves the mean by
+about +2 ns at 2.5 MBd and -3.7 ns at 5 MBd, and an echo at 0 or 180 degrees still leaves up
+to 8.4 ns. The analysis of ``dv/eq/eq_target.py`` predicts a bias of this kind: with the
+minimum-error taps the mean Gardner output crosses zero 3.5 ns late at 2.5 MBd and 1.7 ns
+early at 5 MBd without an echo, because the taps remove the post-cursor tails of the direct
+wave but not its precursors. The bias is not at rest when the channel is settled. A line fitted
+to each channel's errors over its 25 measured epochs rises by 0.061 ns per epoch at 2.5 MBd
+and falls by 0.075 ns per epoch at 5 MBd at 20 dB (means of 32 channels, with standard
+errors of 0.012 and 0.005 ns per epoch), away from the truth in both cases.
+
+``make test-rx_eq_harm`` gives an RMS error of 5.84 ns off and 5.71 ns adapting at 10 dB
+(ratio 0.978), and 2.03 ns off and 3.53 ns adapting at 20 dB (ratio 1.741, the model's
+1.602). The mean moves by 2.53 ns at 10 dB and 3.28 ns at 20 dB, against three standard
+errors of 0.70 and 0.63 ns.
+
+.. list-table:: Convergence at 5,000 adapted symbols, eight channels per run, dB relative to the echo (``make test-rx_eq_converge``)
+   :header-rows: 1
+
+   * - Es/N0
+     - Level
+     - Block residual
+     - Model residual
+     - Expected residual
+     - Distance
+     - Distance limit
+   * - 6 dB
+     - nominal
+     - -4.8 to 0.5
+     - -4.8 to 0.5
+     - -6.6 to -6.4
+     - -4.8 to 0.5
+     - -0.6
+   * - 6 dB
+     - -20 dB
+     - -4.3 to -1.2
+     - -4.5 to -1.3
+     - -6.6 to -6.4
+     - -4.3 to -1.3
+     - -0.6
+   * - 10 dB
+     - nominal
+     - -7.8 to -3.7
+     - -7.6 to -3.7
+     - -10.5 to -10.2
+     - -7.9 to -3.8
+     - -4.6
+   * - 10 dB
+     - -20 dB
+     - -7.4 to -3.7
+     - -7.4 to -3.7
+     - -10.5 to -10.2
+     - -7.5 to -3.8
+     - -4.6
+   * - 20 dB
+     - nominal
+     - -15.5 to -10.6
+     - -15.5 to -10.7
+     - -20.1 to -17.7
+     - -16.0 to -11.2
+     - -14.6
+   * - 20 dB
+     - -20 dB
+     - -15.8 to -10.3
+     - -15.9 to -10.4
+     - -20.1 to -17.7
+     - -16.3 to -11.1
+     - -14.6
+
+No channel reaches -20 dB. The block's residual equals the model's within 1.0 dB on every
+channel and does not depend on the input level, as the specification states. Both lie 1.7
+to 7.4 dB above the expected residual, which leaves out the timing loop.
+
+The two-way points with the equalizer fail further than without it. ``make
+test-twoway_500ns_eq_10db`` gives a delay error of 21.26 ns (standard error 1.09 ns) and an
+offset error of -0.70 ns (0.25 ns), and ``make test-twoway_500ns_eq_20db`` 22.25 ns (1.14
+ns) and -1.11 ns (0.11 ns). Both one-way ToAs come out late by an amount that grows by about
+0.3 ns per epoch over the 100 measured epochs, in the block and the model alike, for example
+from 6 to 37 ns on seed 401 at 20 dB. At 20 dB the block's mean also lies 0.39 ns from the
+model's in offset and -0.34 ns in delay, beyond three standard errors (0.29 and 0.30 ns), so
+``twoway_500ns_eq_20db_ratio`` fails. ``twoway_500ns_eq_10db_ratio`` passes.
+
+.. list-table:: Run times of the equalizer runs, two at a time on a shared machine
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time (s)
+   * - ``rx_eq_toa_near_*``, ``rx_eq_toa_far_*``, each of 16
+     - 1,760,596 (near, 10 dB, seed 1)
+     - 37 to 54
+   * - ``rx_eq_toa_fast_*``, each of 8
+     - 880,376 (10 dB, seed 1)
+     - 14 to 30
+   * - ``rx_eq_harm_10db``, ``rx_eq_harm_20db``
+     - 2,242,559 (10 dB)
+     - 20 to 22
+   * - ``rx_eq_converge_*``, each of 6
+     - 780,312 (6 dB, nominal level)
+     - 15 to 17
+   * - ``twoway_500ns_eq_*``, each of 12
+     - 4,713,523 (20 dB, seed 401)
+     - 67 to 101
+
+The 32 receive runs took 1,065 s and the 12 two-way runs 1,064 s of wall time summed over the
+runs.
+
 Open results
 ^^^^^^^^^^^^
 

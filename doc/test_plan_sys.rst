@@ -959,3 +959,76 @@ behind one 11 times, with no record lost.
 
 The wall times were measured with ``make test-NAME``, two tests at a time, not in the full
 suite.
+
+Equalizer on the reference
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Carrier 0 has an echo of 0.1 at 992 ns on its cable. The delay is a whole number of periods
+of the bin 3 carrier, so the echo lies in phase with the direct wave and biases the ToA the
+most. Carrier 1 carries the same master without an echo. ``SEL_REF_ENABLE`` is 1, so only
+channel 0 can be the reference. The ToA of channel 0 less that of channel 1 in the same
+epoch moves by the bias that the equalizer removes, so channel 1 measures it. The tests run at 2.5 MBd with 250-symbol epochs. The loop's natural
+frequency is 2π x 20 rad/s, close to the largest that the gain words hold, so that the
+loop settles within the run. ``SEL_EQ_SETTLE`` is 2,500 symbols (10 epochs, five time
+constants of the taps at the reset step) instead of 5,000, so that every wait for the
+settle fits the cycle budget.
+
+After the jam on channel 0 and a time constant of tracking, the equalizer is switched on
+with ``ADAPT`` and the reset step. Each later change is made on the tracking reference: a
+clear with adaptation on, a commit with ``ADAPT`` clear, and the 48 tap words written back
+with the values read after it. For every change the tests check the following.
+
+* Holdover is flagged within 42 cycles of the end of the change's write (the channel's next
+  boundary, the selector's next cycle and the polling read), with the reference loss.
+* The loop stays in holdover while ``CHAN_EQ_STATUS`` shows the channel not settled.
+* Channel 0 is the reference again within four epochs of its settle, the switch bit is
+  set, the build-out differs from its value before the change by at most one
+  ``SEL_BUILDOUT_STEP``, and local time is within 1 ns of the last read in holdover.
+* Every local time read is later than the one before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``sys_eq_reference``
+     - the switch-on, then five loop time constants, then the clear, the stop and the restore
+     - A bias of at least 2 ns is removed. Local time stays within 0.25 of the bias and
+       0.5 ns of the critically damped loop's step response at every half time constant and
+       moves by the bias to within 1 ns and 5 %. It stays within 1.5 ns of that after the
+       clear and after the restore, and the restored taps read back.
+   * - ``sys_eq_restore``
+     - the same changes, each as soon as the previous one has resumed
+     - The checks of every change and the restored taps. Local time is not compared across
+       the changes, because the loop is still settling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Checks passed
+     - Checks failed
+     - Wall time (s)
+   * - ``sys_eq_reference``
+     - 19,007,731
+     - 13,877
+     - 4
+     - 94
+   * - ``sys_eq_restore``
+     - 5,530,659
+     - 13,780
+     - 0
+     - 23
+
+``sys_eq_reference`` fails. The bias removed at the switch-on is 6.7 ns and channel 0 is
+resumed without build-out, but its equalized ToA then drifts late against channel 1's by
+about 120 ns over the next 100 epochs while its Es/N0 falls, and local time follows it.
+The double-precision model shows the same drift on ``tb_rx`` at 20 dB with the echo at
+992 ns. After 120 epochs its ToA error has moved by 14 to 17 ns on both channels, and its
+taps and the block's agree (265 and 304 LSB long, within 9.5 LSB) with the largest at
+c_2 instead of c_5. The drift therefore comes from the adaptation rule, not from the block.
+It depends on the step. With ``STEP`` = 13 the same run kept the model's ToA error within
+3 ns over the 120 epochs, with the largest tap at c_5 and the block's taps within 0.9 LSB
+of the model's.

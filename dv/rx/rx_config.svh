@@ -28,6 +28,9 @@
   localparam logic [15:0] ChanSyncMisses = 16'h4C;
   localparam logic [15:0] ChanFrameLockLosses = 16'h50;
   localparam logic [15:0] NcoTimeNs = 16'h0A20;
+  localparam logic [15:0] ChanEqCtrl = 16'h60;
+  localparam logic [15:0] ChanEqStatus = 16'h70;
+  localparam logic [31:0] EqCtrlReset = 32'h0000_0A00;
 
   localparam int unsigned MfUnique = 17;
   localparam int unsigned FlyWindow = 4;
@@ -57,6 +60,10 @@
   localparam int unsigned SampleZeroDelay = 2;
 
   int twin_bin[NumChannels];
+
+  // equalizer control of each channel, written only where it differs from the reset value
+  logic [31:0] eq_ctrl_word[NumChannels] = '{default: EqCtrlReset};
+
   logic [CoefW-1:0] prototype_words[WindowTaps];
   bit prototype_loaded = 1'b0;
 
@@ -135,6 +142,9 @@
       cfg.sym_lock_off = ResetSymLock[31:16];
     end
     cfg.group_delay_ns = real'(group_delay_word()) / 65536.0;
+    cfg.eq_enable = eq_ctrl_word[channel][0];
+    cfg.eq_adapt = eq_ctrl_word[channel][1];
+    cfg.eq_step = eq_ctrl_word[channel][11:8];
   endtask
 
   function automatic logic [31:0] group_delay_word();
@@ -173,6 +183,7 @@
     if (keep_reset_sync) expect_word(dut, base + ChanSync, ResetSync);
     else reg_write(dut, base + ChanSync, {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(dut, base + ChanGroupDelay, group_delay_word());
+    if (eq_ctrl_word[channel] != EqCtrlReset) reg_write(dut, base + ChanEqCtrl, eq_ctrl_word[channel]);
   endtask
 
   task automatic expect_word(input int unsigned dut, input logic [15:0] addr,

@@ -290,6 +290,8 @@ module tb_rx #(
   `include "rx_cases.svh"
   `include "rx_cases_acq.svh"
   `include "rx_cases_lock.svh"
+  `include "rx_cases_eq.svh"
+  `include "rx_cases_eq_ctrl.svh"
 
 `ifdef ACQ_PROBE
   `include "rx_acq_probe.svh"
@@ -314,7 +316,12 @@ module tb_rx #(
     adc_valid = '0;
     adc_overrange = '0;
 
-    run_case(test_case);
+    begin
+      bit known;
+      run_eq_case(test_case, known);
+      if (!known) run_eq_ctrl_case(test_case, known);
+      if (!known) run_case(test_case);
+    end
     $display("%0d cycles simulated", sample_count);
 
     $display("%0d passed, %0d failed", passed, failed);

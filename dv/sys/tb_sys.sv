@@ -316,6 +316,7 @@ module tb_sys;
   `include "sys_select_cases.svh"
   `include "sys_select_order_cases.svh"
   `include "sys_tx_cases.svh"
+  `include "sys_eq_cases.svh"
 
   initial begin
     // reset asserted before the first edge, so no state is ever unknown at an edge
@@ -330,7 +331,11 @@ module tb_sys;
       carrier[c].amplitude = 0.0;
     end
 
-    run_case(test_case);
+    begin
+      bit known;
+      run_sys_eq_case(test_case, known);
+      if (!known) run_case(test_case);
+    end
 
     check(u_apb.timeout_count == 0, "no APB time-out");
     check(u_sink.error_count == 0, "no stream protocol fault");

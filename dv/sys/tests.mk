@@ -91,3 +91,10 @@ sys_tx_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,29,+CASE=tx_resets +WATCHDOG
 
 TESTS += sys_tx_stream
 sys_tx_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,30,+CASE=tx_stream +WATCHDOG=2500000)
+
+# the equalizer switched on, cleared, stopped and restored on the reference after the jam, the
+# echo 0.1 at 992 ns on its cable and the settle threshold 2,500 symbols; the first follows the
+# loop for five time constants after the switch-on, the second goes on at once
+TESTS += sys_eq_reference sys_eq_restore
+sys_eq_reference_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,31,+CASE=eq_reference +WATCHDOG=22000000)
+sys_eq_restore_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,32,+CASE=eq_restore +WATCHDOG=9000000)

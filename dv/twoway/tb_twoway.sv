@@ -39,6 +39,9 @@ module tb_twoway;
   localparam logic [15:0] RegTxGain = 16'h0C20;
   localparam logic [15:0] RegTxTcStatus = 16'h0C28;
   localparam logic [31:0] TxGainOne = 32'h0000_4000;
+  localparam int unsigned ChanEqCtrl = 'h60;
+  localparam int unsigned ChanEqStatus = 'h70;
+  localparam logic [31:0] EqRun = 32'h0000_0A03;
   localparam int unsigned IntJam = 3;
 
   // carrier bins and reference IDs
@@ -199,6 +202,7 @@ module tb_twoway;
   string out_name;
   bit check_freq;
   bit two_way;
+  bit equalize;
 
   // signal path
   cbm_cable cable_rtl[Blocks];
@@ -334,6 +338,7 @@ module tb_twoway;
   real t4_model[longint];
   real theta_truth[longint];
   logic [TimecodeW-1:0] sent_timecode[Blocks][longint];
+  bit rx_settled[Blocks][longint];
   int unsigned bad_records = 0;
   int unsigned crc_failures[Blocks] = '{0, 0};
   int unsigned model_crc_failures[Blocks] = '{0, 0};
@@ -416,6 +421,7 @@ module tb_twoway;
       end
       if (two_way && b == BlockB) t2[key] = t;
       else t4[key] = t;
+      rx_settled[b][key] = beat2[18];
       // decoded timecode against the far end's transmit record
       if (sent_timecode[two_way ? 1 - b : b].exists(key) &&
           sent_timecode[two_way ? 1 - b : b][key] != timecode) begin
@@ -498,6 +504,31 @@ module tb_twoway;
     reg_write(b, chan_reg(0, ChanSymLock), {cfg.sym_lock_off, cfg.sym_lock_on});
     reg_write(b, chan_reg(0, ChanSync), {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(b, chan_reg(0, ChanGroupDelay), 32'h0);
+    if (equalize && b == BlockA) begin
+      reg_write(b, chan_reg(0, ChanEqCtrl), EqRun);
+      rx_model[b].channels[0].cfg.eq_enable = 1;
+      rx_model[b].channels[0].cfg.eq_adapt = 1;
+    end
+  endtask
+
+  // B's channel is eligible as reference only once settled, so its equalizer is switched on
+  // after B has jammed, and the loop holds over until the channel is settled again
+  task automatic equalize_b();
+    reg_write(BlockB, chan_reg(0, ChanEqCtrl), EqRun);
+    commit_now(BlockB);
+    rx_model[BlockB].channels[0].cfg.eq_enable = 1;
+    rx_model[BlockB].channels[0].cfg.eq_adapt = 1;
+  endtask
+
+  // both receivers must be settled through the measured epochs
+  task automatic check_settled(input string when);
+    for (int b = 0; b < Blocks; b++) begin
+      logic [31:0] status;
+      reg_read(b, chan_reg(0, ChanEqStatus), status);
+      $display("block %0d: equalizer status 0x%08h %s", b, status, when);
+      check(status[2:0] == 3'b111, $sformatf("block %0d: equalizer settled %s (status 0x%08h)", b,
+                                            when, status));
+    end
   endtask
 
   task automatic configure_transmitter(input int unsigned b);
@@ -704,6 +735,7 @@ module tb_twoway;
     int missing;
     int block_lost;
     int model_lost;
+    int unsettled;
     real worst;
     fd = $fopen(out_name, "w");
     check(fd != 0, $sformatf("output file %s opens", out_name));
@@ -715,6 +747,7 @@ module tb_twoway;
     missing = 0;
     block_lost = 0;
     model_lost = 0;
+    unsettled = 0;
     worst = 0.0;
     for (longint key = first; key <= last; key++) begin
       bit have_rtl;
@@ -725,6 +758,7 @@ module tb_twoway;
       if (!t1.exists(key) || !t3.exists(key) || !theta_truth.exists(key)) missing++;
       if (!t2.exists(key) || !t4.exists(key)) block_lost++;
       if (!have_model) model_lost++;
+      if (equalize && have_rtl && !(rx_settled[BlockA][key] && rx_settled[BlockB][key])) unsettled++;
       if (!have_rtl || !have_model) begin
         $display("epoch %0d: stamps t1 %0d t2 %0d t3 %0d t4 %0d model %0d %0d truth %0d", key,
                  t1.exists(key), t2.exists(key), t3.exists(key), t4.exists(key),
@@ -754,6 +788,9 @@ module tb_twoway;
     // a frame can fail its CRC at 10 dB in the block and the model alike
     check(missing == 0, $sformatf("transmit records and truth of every measured epoch (%0d missing)",
                                   missing));
+    if (equalize)
+      check(unsettled == 0, $sformatf("records of every measured epoch show both equalizers settled (%0d do not)",
+                                      unsettled));
     check(block_lost <= model_lost + 2, $sformatf(
           "the block loses at most two ToAs more than the model (%0d, model %0d)", block_lost,
           model_lost));
@@ -794,11 +831,13 @@ module tb_twoway;
     take_truth(theta);
     reg_write(BlockB, RegTxCtrl, 32'h1);
     commit_now(BlockB);
+    if (equalize) equalize_b();
 
     // One truth read per epoch near the middle of the exchange, and one after B's loop update
     // of the epoch, so that B's offset is linear between reads and its model clock follows it.
     first_measured = key + 2 + longint'(settle_epochs);
     for (; key < first_measured + longint'(measure_epochs) + 1; key++) begin
+      if (equalize && key == first_measured) check_settled("at the first measured epoch");
       wait_local_a(real'(key) * PeriodNs + 1500.0);
       take_truth(theta);
       theta_truth[key] = theta;
@@ -806,6 +845,7 @@ module tb_twoway;
       take_truth(theta);
     end
     wait_local_a(real'(key) * PeriodNs + 20_000.0);
+    if (equalize) check_settled("after the last measured epoch");
 
     // The frequency word carries the proportional term of the latest epoch's noisy error, about
     // 0.3 ppm per ns, so the steered value is judged on the integrator's top 40 bits.
@@ -894,6 +934,7 @@ module tb_twoway;
     if (!$value$plusargs("measure=%d", measure_epochs)) measure_epochs = 10;
     if (!$value$plusargs("out=%s", out_name)) out_name = "twoway.txt";
     check_freq = $test$plusargs("check_freq");
+    equalize = $test$plusargs("eq");
     two_way = test_case != "loopback";
 
     // far carrier amplitude for the Es/N0, in ADC full scales per unit baseband

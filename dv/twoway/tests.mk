@@ -2,28 +2,44 @@ TWOWAY_TB := dv/twoway/twoway_tb.f
 TWOWAY_SEEDS := 1 2 3 4 5 6
 TWOWAY_EPOCHS := 100
 TWOWAY_STEER_EPOCHS := 350
-TWOWAY_WATCHDOG := 5000000
+TWOWAY_WATCHDOG := 5800000
 
 # cable in ns, echo gain and Es/N0 in dB of each measured point
-TWOWAY_POINTS := 5ns_10db 5ns_20db 500ns_10db 500ns_20db
+TWOWAY_POINTS := 5ns_10db 5ns_20db 500ns_10db 500ns_20db 500ns_eq_10db 500ns_eq_20db
 twoway_cable_5ns_10db := 5
 twoway_cable_5ns_20db := 5
 twoway_cable_500ns_10db := 500
 twoway_cable_500ns_20db := 500
+twoway_cable_500ns_eq_10db := 500
+twoway_cable_500ns_eq_20db := 500
 twoway_echo_5ns_10db := 0
 twoway_echo_5ns_20db := 0
 twoway_echo_500ns_10db := 0.1
 twoway_echo_500ns_20db := 0.1
+twoway_echo_500ns_eq_10db := 0.1
+twoway_echo_500ns_eq_20db := 0.1
 twoway_esn0_5ns_10db := 10
 twoway_esn0_5ns_20db := 20
 twoway_esn0_500ns_10db := 10
 twoway_esn0_500ns_20db := 20
+twoway_esn0_500ns_eq_10db := 10
+twoway_esn0_500ns_eq_20db := 20
 twoway_seed_base_5ns_10db := 100
 twoway_seed_base_5ns_20db := 200
 twoway_seed_base_500ns_10db := 300
 twoway_seed_base_500ns_20db := 400
+twoway_seed_base_500ns_eq_10db := 300
+twoway_seed_base_500ns_eq_20db := 400
 
-twoway_args = +CASE=exchange +esn0=$(twoway_esn0_$(1)) +cable=$(twoway_cable_$(1)) +echo=$(twoway_echo_$(1)) +settle=6
+# the equalized points' settle covers the equalizer's settle count of 20 epochs
+twoway_eq_5ns_10db := +settle=6
+twoway_eq_5ns_20db := +settle=6
+twoway_eq_500ns_10db := +settle=6
+twoway_eq_500ns_20db := +settle=6
+twoway_eq_500ns_eq_10db := +eq +settle=26
+twoway_eq_500ns_eq_20db := +eq +settle=26
+
+twoway_args = +CASE=exchange +esn0=$(twoway_esn0_$(1)) +cable=$(twoway_cable_$(1)) +echo=$(twoway_echo_$(1)) $(twoway_eq_$(1))
 
 # each run acquires on its own and measures TWOWAY_EPOCHS epochs of both directions
 define twoway_run
@@ -32,7 +48,7 @@ twoway_$(1)_s$(2)_CMD = mkdir -p $$(BUILD)/twoway && $$(call sim_cmd,$$(TWOWAY_T
 endef
 $(foreach p,$(TWOWAY_POINTS),$(foreach s,$(TWOWAY_SEEDS),$(eval $(call twoway_run,$(p),$(s)))))
 
-# B's frequency word steered to the nominal increment's offset, in a longer run of the last point
+# B's frequency word steered to the nominal increment's offset, in a longer run of the 500 ns point
 TESTS += twoway_steer
 twoway_steer_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,7,$(call twoway_args,500ns_20db) +seed=407 +measure=$(TWOWAY_STEER_EPOCHS) +check_freq +out=$(BUILD)/twoway/500ns_20db_steer.txt +WATCHDOG=14000000)
 
