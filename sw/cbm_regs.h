@@ -25,13 +25,13 @@
 #define CBM_MF_TAPS 17u
 #define CBM_WIN_TAPS 512u
 
-/* equalizer taps of channel c, word 2 (i - 2) the real and the next word the imaginary part
-   of tap i (2 to 25), sign-extended */
+/* equalizer taps of channel c, word 2 (i - 3) the real and the next word the imaginary part
+   of tap i (3 to 26), sign-extended */
 #define CBM_EQ_TAP_BASE 0x2800u
 #define CBM_EQ_TAP_STRIDE 0x100u
 #define CBM_EQ_TAP(c, word) (CBM_EQ_TAP_BASE + (c) * CBM_EQ_TAP_STRIDE + (word) * 4u)
-#define CBM_EQ_TAP_RE(c, i) CBM_EQ_TAP((c), 2u * ((i) - 2u))
-#define CBM_EQ_TAP_IM(c, i) CBM_EQ_TAP((c), 2u * ((i) - 2u) + 1u)
+#define CBM_EQ_TAP_RE(c, i) CBM_EQ_TAP((c), 2u * ((i) - 3u))
+#define CBM_EQ_TAP_IM(c, i) CBM_EQ_TAP((c), 2u * ((i) - 3u) + 1u)
 #define CBM_EQ_TAPS 24u
 #define CBM_EQ_TAP_WORDS 48u
 
@@ -384,6 +384,21 @@
 #define CBM_CHAN_EQ_CLEAR_RESET 0x00000000u
 #define CBM_CHAN_EQ_CLEAR_GO_SHIFT 0u
 #define CBM_CHAN_EQ_CLEAR_GO_MASK 0x00000001u
+
+/* intersymbol interference p_1 to p_3, signed Q2.14, p_1 and p_3 in LO */
+#define CBM_CHAN_EQ_ISI0 0x78u
+#define CBM_CHAN_EQ_ISI0_ACCESS CBM_ACCESS_SH
+#define CBM_CHAN_EQ_ISI0_RESET 0x00000000u
+#define CBM_CHAN_EQ_ISI0_LO_SHIFT 0u
+#define CBM_CHAN_EQ_ISI0_LO_MASK 0x0000FFFFu
+#define CBM_CHAN_EQ_ISI0_HI_SHIFT 16u
+#define CBM_CHAN_EQ_ISI0_HI_MASK 0xFFFF0000u
+
+#define CBM_CHAN_EQ_ISI1 0x7Cu
+#define CBM_CHAN_EQ_ISI1_ACCESS CBM_ACCESS_SH
+#define CBM_CHAN_EQ_ISI1_RESET 0x00000000u
+#define CBM_CHAN_EQ_ISI1_LO_SHIFT 0u
+#define CBM_CHAN_EQ_ISI1_LO_MASK 0x0000FFFFu
 
 /* reference selector */
 #define CBM_SEL_OUTLIER_THRESH 0x00u

@@ -60,7 +60,7 @@ Address map
    * - equalizer taps of channel c
      - 0x2800 + c x 0x100
      - 0x100
-     - words 0 to 47, the real and imaginary parts of taps 2 to 25
+     - words 0 to 47, the real and imaginary parts of taps 3 to 26
    * - window coefficients of channelizer n
      - 0x4000 + n x 0x800
      - 0x800
@@ -525,10 +525,21 @@ half-symbol interval at 2.5 MBd.
      - W1P
      - 0x00000000
      - 0 GO, clears the taps at the channel's next boundary
+   * - ``CHAN_EQ_ISI0``
+     - 0x78
+     - SH
+     - 0x00000000
+     - 15:0 p_1, 31:16 p_2 (``eq_isi[0]`` and ``eq_isi[1]``)
+   * - ``CHAN_EQ_ISI1``
+     - 0x7C
+     - SH
+     - 0x00000000
+     - 15:0 p_3 (``eq_isi[2]``)
 
-The equalizer registers are described in Equalizer, Registers. The pulse constants are
-signed with 14 fraction bits and reset to the raised cosine of roll-off 0.25. ``STEP``
-values below 4 act as 4, and the register reads back the value written.
+The equalizer registers are described in Equalizer, Registers. The pulse constants q_m and
+p_m are signed with 14 fraction bits and reset to the raised cosine of roll-off 0.25, whose
+p_m are zero. Bits 31:16 of ``CHAN_EQ_ISI1`` read as zero. ``STEP`` values below 4 act as 4,
+and the register reads back the value written.
 
 The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
 in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
@@ -948,7 +959,7 @@ keep and refuse an access while their channelizer or channel runs. The register 
 keeps no copy.
 
 The equalizer tap window of channel c (0x2800 + c x 0x100) holds the real part of tap i in
-word 2 (i - 2) and its imaginary part in the next word, sign-extended, for i = 2 to 25.
+word 2 (i - 3) and its imaginary part in the next word, sign-extended, for i = 3 to 26.
 An access completes at the channel's next token boundary, within two of its tokens
 (32 cycles). Reads are accepted at any time. The equalizer refuses a write while the
 channel's applied ``CHAN_EQ_CTRL`` has both ``ON`` and ``ADAPT`` set, as Equalizer, Tap

@@ -3,6 +3,8 @@
   localparam logic [15:0] EqCtrl = 16'h60;
   localparam logic [15:0] EqStatus = 16'h70;
   localparam logic [15:0] EqClear = 16'h74;
+  localparam logic [15:0] EqIsi0 = 16'h78;
+  localparam logic [15:0] EqIsi1 = 16'h7C;
   localparam int unsigned EqTapWords = 48;
   localparam int unsigned EqWindowWords = 64;
   localparam logic [31:0] EqOnAdapt = 32'h0000_0A03;
@@ -33,6 +35,8 @@
       '{16'h6C, 2, AccessSh, 32'h058B_F41F},
       '{16'h70, 2, AccessRo, 32'h0000_0000},
       '{16'h74, 2, AccessW1p, 32'h0000_0000},
+      '{16'h78, 2, AccessSh, 32'h0000_0000},
+      '{16'h7C, 2, AccessSh, 32'h0000_0000},
       '{16'h2C, 3, AccessSh, 32'h0000_1388}
   };
 
@@ -258,10 +262,29 @@
     wr(chan_addr(1, EqCtrl), EqOff);
   endtask
 
+  // the interference constants go through the shadow like the pulse constants
+  task automatic eq_isi_commit();
+    wr(chan_addr(1, EqIsi0), 32'hFCF3_00D5);
+    wr(chan_addr(1, EqIsi1), 32'hFFFF_005A);
+    expect_read(chan_addr(1, EqIsi1), 32'h0000_005A, "EQ_ISI1 upper half");
+    wr(AddrCfgView, 32'h1);
+    expect_read(chan_addr(1, EqIsi0), 32'h0, "EQ_ISI0 active before the commit");
+    expect_read(chan_addr(1, EqIsi1), 32'h0, "EQ_ISI1 active before the commit");
+    wr(AddrCommit, 32'h2);
+    expect_read(chan_addr(1, EqIsi0), 32'hFCF3_00D5, "EQ_ISI0 active after the commit");
+    expect_read(chan_addr(1, EqIsi1), 32'h0000_005A, "EQ_ISI1 active after the commit");
+    expect_read(chan_addr(0, EqIsi0), 32'h0, "EQ_ISI0 of the other channel");
+    wr(AddrCfgView, 32'h0);
+    wr(chan_addr(1, EqIsi0), 32'h0);
+    wr(chan_addr(1, EqIsi1), 32'h0);
+    wr(AddrCommit, 32'h2);
+  endtask
+
   task automatic test_equalizer();
     eq_reset_values();
     eq_unmapped_words();
     eq_control_fields();
+    eq_isi_commit();
     eq_tap_writes();
     eq_settle();
   endtask

@@ -542,8 +542,7 @@ module tb_regs
         16'h00FC,
         16'h0110,
         16'h043C,
-        16'h0478,
-        16'h047C,
+        16'h04BC,
         16'h0814,
         16'h091C,
         16'h094C,
@@ -661,17 +660,27 @@ module tb_regs
   // equalizer control, status, clear and saturation flag
   task automatic test_equalizer();
     logic [31:0] pulse[3];
+    logic [31:0] isi[2];
     int unsigned requests;
     int unsigned retunes;
 
     // shadowed with the channel, committed together with the settle threshold
     for (int k = 0; k < 3; k++) pulse[k] = $urandom();
+    for (int k = 0; k < 2; k++) isi[k] = $urandom();
     wr(chan_addr(NumChannels - 1, 8'h60), 32'h0000_0703);
     for (int k = 0; k < 3; k++) wr(chan_addr(NumChannels - 1, 8'h64 + 8'(4 * k)), pulse[k]);
+    for (int k = 0; k < 2; k++) wr(chan_addr(NumChannels - 1, 8'h78 + 8'(4 * k)), isi[k]);
     wr(16'h082C, 32'h0000_1234);
     retunes = chan_retune_pulses[NumChannels-1];
-    u_check.check(!chan_cfg[NumChannels-1].eq_enable && sel_cfg.eq_settle == 16'd5000,
+    u_check.check(!chan_cfg[NumChannels-1].eq_enable && sel_cfg.eq_settle == 16'd5000 &&
+                  chan_cfg[NumChannels-1].eq_isi == '0,
                   "equalizer configuration changed before the commit");
+    expect_read(chan_addr(NumChannels - 1, 8'h78), isi[0], "EQ_ISI0 shadow");
+    expect_read(chan_addr(NumChannels - 1, 8'h7C), {16'h0, isi[1][15:0]}, "EQ_ISI1 shadow");
+    wr(AddrCfgView, 32'h1);
+    expect_read(chan_addr(NumChannels - 1, 8'h78), 32'h0, "EQ_ISI0 active before the commit");
+    expect_read(chan_addr(NumChannels - 1, 8'h7C), 32'h0, "EQ_ISI1 active before the commit");
+    wr(AddrCfgView, 32'h0);
     wr(AddrCommit, 32'h2);
     idle(1);
     u_check.check(chan_cfg[NumChannels-1].eq_enable && chan_cfg[NumChannels-1].eq_adapt &&
@@ -681,6 +690,15 @@ module tb_regs
                      chan_cfg[NumChannels-1].eq_pulse[2*k]} == pulse[k],
                     $sformatf("pulse word %0d not committed", k));
     end
+    u_check.check(chan_cfg[NumChannels-1].eq_isi[0] == isi[0][15:0] &&
+                  chan_cfg[NumChannels-1].eq_isi[1] == isi[0][31:16] &&
+                  chan_cfg[NumChannels-1].eq_isi[2] == isi[1][15:0],
+                  "intersymbol interference constants not committed");
+    wr(AddrCfgView, 32'h1);
+    expect_read(chan_addr(NumChannels - 1, 8'h78), isi[0], "EQ_ISI0 active after the commit");
+    expect_read(chan_addr(NumChannels - 1, 8'h7C), {16'h0, isi[1][15:0]},
+                "EQ_ISI1 active after the commit");
+    wr(AddrCfgView, 32'h0);
     u_check.check(sel_cfg.eq_settle == 16'h1234, "settle threshold not committed");
     u_check.check(!chan_cfg[0].eq_enable, "equalizer of channel 0 turned on");
     u_check.check(chan_retune_pulses[NumChannels-1] == retunes, "an equalizer commit retuned");
@@ -688,6 +706,8 @@ module tb_regs
     wr(chan_addr(NumChannels - 1, 8'h64), 32'hF41F_058B);
     wr(chan_addr(NumChannels - 1, 8'h68), 32'h2827_2827);
     wr(chan_addr(NumChannels - 1, 8'h6C), 32'h058B_F41F);
+    wr(chan_addr(NumChannels - 1, 8'h78), 32'h0);
+    wr(chan_addr(NumChannels - 1, 8'h7C), 32'h0);
     wr(16'h082C, 32'h0000_1388);
     wr(AddrCommit, 32'h2);
     idle(1);

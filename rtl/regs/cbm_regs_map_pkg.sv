@@ -76,6 +76,8 @@ package cbm_regs_map_pkg;
   localparam logic [6:0] ChanEqPulse2 = 7'h6C;
   localparam logic [6:0] ChanEqStatus = 7'h70;
   localparam logic [6:0] ChanEqClear = 7'h74;
+  localparam logic [6:0] ChanEqIsi0 = 7'h78;
+  localparam logic [6:0] ChanEqIsi1 = 7'h7C;
 
   // channel flag bits
   localparam int unsigned FlagMixerSat = 0;
@@ -250,7 +252,8 @@ package cbm_regs_map_pkg;
       eq_enable: 1'b0,
       eq_adapt: 1'b0,
       eq_step: EqStepReset,
-      eq_pulse: EqPulseReset
+      eq_pulse: EqPulseReset,
+      eq_isi: '0
   };
 
   localparam sel_cfg_t SelCfgReset = '{
@@ -320,7 +323,7 @@ package cbm_regs_map_pkg;
       ChanCtrl: access = AccRw;
       ChanRoute, ChanTune, ChanInterval, ChanEpochLen, ChanEpochPeriod, ChanTrGain, ChanCrGain,
       ChanCrAid, ChanCarLock, ChanSymLock, ChanSync, ChanGroupDelay, ChanEqCtrl, ChanEqPulse0,
-      ChanEqPulse1, ChanEqPulse2:
+      ChanEqPulse1, ChanEqPulse2, ChanEqIsi0, ChanEqIsi1:
       access = AccSh;
       ChanStatus, ChanEqStatus: access = AccRo;
       ChanEqClear: access = AccW1p;
@@ -371,6 +374,8 @@ package cbm_regs_map_pkg;
       ChanEqPulse0: value = {cfg.eq_pulse[1], cfg.eq_pulse[0]};
       ChanEqPulse1: value = {cfg.eq_pulse[3], cfg.eq_pulse[2]};
       ChanEqPulse2: value = {cfg.eq_pulse[5], cfg.eq_pulse[4]};
+      ChanEqIsi0: value = {cfg.eq_isi[1], cfg.eq_isi[0]};
+      ChanEqIsi1: value[EqPulseW-1:0] = cfg.eq_isi[2];
       default: value = '0;
     endcase
     return value;
@@ -410,6 +415,8 @@ package cbm_regs_map_pkg;
       ChanEqPulse0: {next.eq_pulse[1], next.eq_pulse[0]} = value;
       ChanEqPulse1: {next.eq_pulse[3], next.eq_pulse[2]} = value;
       ChanEqPulse2: {next.eq_pulse[5], next.eq_pulse[4]} = value;
+      ChanEqIsi0: {next.eq_isi[1], next.eq_isi[0]} = value;
+      ChanEqIsi1: next.eq_isi[2] = value[EqPulseW-1:0];
       default: next = cfg;
     endcase
     return next;
