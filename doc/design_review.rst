@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 concrete cases through the plan and recomputed its budgets. Rows 11 to 15 are five further
 cases raised against the plan after design work had started. Rows 16 to 23 come from the
 review of the transmit path, frame lock by confirmation and the lock detectors on noise,
-which was held before that work was designed. Every row below is a fault that was shown
+which was held before that work was designed. Rows 24 to 28 come from the review of the
+equalizer's first plan, a linear canceller on the interpolants with its cursor fixed. Every row below is a fault that was shown
 with a failing case, together with the fix now in the design and the test or run that
 covers it.
 
@@ -216,3 +217,62 @@ covers it.
        ``tx_on_o`` low), else PSLVERR.
      - ``regs_unit_small``, ``regs_top``, ``sys_tx_table`` (writes in every phase of a
        disable)
+   * - 24
+     - On a clean channel with correct timing and zero taps, the interpolant half a symbol
+       before the cursor holds 0.63 of the current symbol and noise correlated with the
+       cursor's, so a linear canceller on the interpolants whitens noise and trades gain for
+       delay. In double precision at 20 dB its first tap reached -0.10 after 40,000 symbols
+       and moved the Gardner null by -17 ns. A canceller on past decisions alone leaves the
+       echo of the current and next symbols, about 4.5 ns of bias for an echo of 0.1 three
+       symbols late at 2.5 MBd.
+     - high
+     - The equalizer regresses on the direct signal rebuilt from decisions at every
+       half-symbol point with a look-ahead of three symbols, adapts against a reference
+       rebuilt from the same decisions, and the carrier loop stays on the undelayed path.
+       The study of this structure found that taps at one symbol take up the pulse's slope
+       and its intersymbol interference, so the first tap is at 1.5 symbols and the
+       on-time reference carries the matched filter's interference terms.
+     - ``rx_eq_harm`` (40,000 adapted symbols at 10 and 20 dB), ``rx_eq_echo`` (1.5, 2.5
+       and 4 symbols at four phases, 1 us at 2.5 and 5 MBd, against the truth), the
+       double-precision study ``make eq-study``
+   * - 25
+     - The update was written with the sign that climbs the error, so with an echo the tap
+       error grew by (1 + mu) a symbol and saturated within about 1,200 symbols. A model
+       that followed the same equations would have matched the block while both diverged.
+     - medium
+     - The update is stated with the descent sign for the canceller, c += 2^-S e s for
+       y = x - sum c s.
+     - ``rx_eq_converge`` (from zero taps at 6, 10 and 20 dB and two input levels, the
+       residual and the taps against the minimum-error taps computed by NumPy for the
+       test's channel, not against the model)
+   * - 26
+     - The equalizer is switched on for the current reference after the jam. Kept, its
+       unsettled ToA slides by the echo's bias into the loop. Dropped and retaken through
+       build-out, the bias stays in local time for good. With restored taps and adapt off,
+       a lock-loss clear made the channel eligible at once with the full bias.
+     - medium
+     - A settle count of symbols since the channel's last equalizer change gates
+       eligibility while the equalizer is on. A change on the reference puts the loop into
+       holdover, and the same channel is resumed without build-out once settled.
+     - ``sys_eq_reference``, ``sys_eq_restore``, the selector bench's ``refsel_eq_*``
+       cases, ``eq_reset_lockloss``
+   * - 27
+     - At 5 MBd on-time outputs are four tokens apart. An output on two tokens left only two
+       for its update, which needed 48 multipliers, and squeezing it into fewer pushed the
+       update across the next output, which then used half-updated taps.
+     - medium
+     - On-time regressors are +1 or -1, so an output and its update need 24 real products
+       each. Each takes one of the channel's tokens on twelve shared multipliers, and the
+       update lands before the next output is formed (update delay zero), as the
+       specification and the model state.
+     - ``eq_unit_adapt`` and ``eq_unit_adapt_8`` (5 MBd, on-time spacings of four and five
+       tokens, against the model), the equalizer's mutant rows
+   * - 28
+     - A tap write, a clear or a commit landing between the two tokens of one output
+       computed that output with half the old taps and half the new, which neither tap set
+       gives and a transaction-level model cannot place.
+     - low
+     - Every control change, clear and tap write takes effect at a boundary, the start of a
+       channel token that is not an update token, in the block and the model alike.
+     - ``eq_unit_boundary`` (every action at every token kind against the model),
+       ``regs_top`` (tap window, clear and commit)

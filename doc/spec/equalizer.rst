@@ -30,33 +30,70 @@ each with its position. Index k counts interpolants, so i interpolants are i/2 s
      - d_n
    * - regressor s_k, mid point between n and n+1
      - sum of q_m d_(n+m) over m = -(L-1) to L
+   * - reference r_k, on-time point n
+     - d_n + p_1 (d_(n-1) + d_(n+1)) + p_2 (d_(n-2) + d_(n+2)) + p_3 d_(n+3)
+   * - reference r_k, mid point
+     - s_k
    * - output y_k
-     - x_k - sum of c_i s_(k-i) over i = 2 to 25
+     - x_k - sum of c_i s_(k-i) over i = 3 to 26
    * - amplitude A
      - A + (Re(y_k) d_n - A) 2^-6 at every on-time output while the equalizer is on
    * - error e_k
-     - y_k - A s_k
+     - y_k - A r_k
    * - update
-     - c_i + 2^-S e_k s_(k-i) for i = 2 to 25, at every output while adapting
+     - c_i + 2^-S e_k s_(k-i) for i = 3 to 26, at every output while adapting
 
-L is the look-ahead, ``EqLookahead`` = 3 symbols, and the pulse constants q_m are the
-channel's composite pulse (transmit pulse and matched filter) at the mid point's offsets,
-(0.5 - m) symbols from decision n+m. The 2L = 6 constants are registers, so software can
-load the pulse of any matched filter. Their reset values are the raised cosine of roll-off
-0.25. Output y_k is formed once the decisions of the next L symbols are known, so every
-decision that y_k and its update need is known when y_k is formed. The regressors and the
-reference A s_k are built from decisions and carry no noise, so the error holds only noise
-and the echo's residual, and the taps converge to the reflection path itself with no trade
-against the timing or carrier loops.
+L is the look-ahead, ``EqLookahead`` = 3 symbols. The pulse constants q_m are the channel's
+composite pulse (transmit pulse and matched filter) at the mid point's offsets, (0.5 - m)
+symbols from decision n+m, and p_1 to p_3 are the same pulse at whole symbols, where the
+matched filter's finite length leaves intersymbol interference. The reference carries the
+pulse at three symbols only ahead of the decision, and tap c_6 takes up the term three
+symbols behind it (p_3, below 0.006 with the recommended filters). The nine constants are
+registers, so software can load the pulse of any matched filter (the recommended settings
+below give them). Their reset values are the raised cosine of roll-off 0.25, whose p are
+zero. Output y_k is formed once the decisions of the next L symbols are known, so every
+decision that y_k and its update need is known when y_k is formed. A decision that is not
+yet known after a reset or a move to the equalized path counts as zero.
+
+The regressors and the reference are built from decisions and carry no noise, so the error
+holds only noise, the echo's residual and what the constants leave of the direct wave. The
+24 complex taps cover echo delays of 1.5 to 13 symbols. The first tap is at 1.5 symbols,
+not one, because a tap at one symbol takes up part of any timing offset through the slope
+of the direct pulse and walks the timing loop's null on a clean channel.
 
 The step is 2^-S with S from the channel's step register. The regressors are unit-scale
 decisions, so the convergence time in outputs does not depend on the input level, and the
-step needs no normalization by the signal power.
+step needs no normalization by the signal power. The error uses A as it stands before the
+output's own update of A.
 
 Each tap is a complex number in units of the interpolant's LSB with ``EqTapFracW``
 fraction bits, held to ``EqTapW`` bits. A tap that the update takes past its range is
 saturated, the channel's sticky saturation flag is set and its error interrupt bit is
 raised.
+
+Recommended constants
+"""""""""""""""""""""
+
+Software computes the constants by passing the transmit pulse (a root-raised cosine of the
+roll-off) through the channel's own 33 matched-filter taps, scaling the result to 1 at its
+centre and sampling it at m symbols (p_m) and at 0.5 - m symbols (q_m), rounded to 14
+fraction bits. With the recommended matched filters of roll-off 0.25 they are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - p_1, p_2, p_3
+     - q_-2 to q_3
+   * - 1.25 MBd
+     - 0x078F, 0xFFBD, 0xFFA2
+     - 0x028F, 0xFA0B, 0x2B47, 0x2B47, 0xFA0B, 0x028F
+   * - 2.5 MBd
+     - 0x00D5, 0xFCF3, 0x005A
+     - 0x0341, 0xF320, 0x28BE, 0x28BE, 0xF320, 0x0341
+   * - 5 MBd
+     - 0x0009, 0xFFF9, 0x0004
+     - 0x05A6, 0xF411, 0x2831, 0x2831, 0xF411, 0x05A6
 
 Paths
 ^^^^^
@@ -103,25 +140,37 @@ kinds.
      - nothing but the control changes below
 
 The update of output k lands before output k+1 is formed, so the update delay is zero
-outputs. An interpolant never arrives in an update token while the half-symbol interval is
-within its specified range of 2.0 to 8.5 samples. If the loop correction takes it below
-2.0, an interpolant that arrives in an update token is held and its compute token is the
-channel's next token.
+outputs. Every compute token is followed by an update token, also while the delay fills and
+no output leaves. An interpolant never arrives in an update token while the half-symbol
+interval is within its specified range of 2.0 to 8.5 samples. If the loop correction takes
+it below 2.0, an interpolant that arrives in an update token waits in a one-entry hold and
+its compute token is the channel's next token. A second interpolant that arrives in an
+update token while the hold is full is dropped, and an interpolant that arrives in the
+compute token of the held one takes the hold. Drops need two half-symbol intervals in a row
+below 2.0 samples.
 
 On the equalized path, the tokens of the equalized stream have the same slot timing as the
-interpolator's. A strobe on the equalized stream always falls in an update token, so it
-follows the compute token of its output by one token (16 cycles).
+interpolator's and carry the slot, channel, channel reset, generation and symbol lock of the
+interpolator token in the same slot. A strobe on the equalized stream always falls in an
+update token, so it follows the compute token of its output by one token (16 cycles). A
+token without a strobe carries a zero sample. On the undelayed path no token is an update
+token, and the equalized stream is the interpolator's stream.
 
-Control changes, clears and tap writes take effect at the start of the channel's next token
-that is not an update token, before that token's compute step. An output is therefore
-always formed, emitted and updated with one set of taps and one configuration.
+Control changes, clears and tap writes take effect at a boundary, the start of the
+channel's next token that is not an update token, before that token's compute step. An
+output is therefore always formed, emitted and updated with one set of taps and one
+configuration. At a boundary the equalizer takes, in this order, the configuration, a
+lock-loss clear, the clear command and a tap access, so a read in the same boundary as a
+clear returns zero. The carrier and symbol lock are sampled at the boundary, and the locks
+of the previous boundary are kept across a channel reset. A channel reset or retune token is
+always a boundary and drops an update that was due.
 
 Adaptation and clearing
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The channel adapts while the equalizer is on, adapt is set and the channel holds both carrier
-lock and symbol lock. When the equalizer is on and either lock falls, the taps are cleared at
-the next boundary, so re-acquisition starts from the identity as after a reset. The clear
+lock and symbol lock at the boundary. When the equalizer is on and a lock that was held at
+the channel's previous boundary is not held at this one, the taps are cleared, so re-acquisition starts from the identity as after a reset. The clear
 command does the same on demand. A reset or retune of the channel clears the taps, A, the
 delay, the decisions and the regressor history in order with the data. A clear leaves A
 as it stands.
@@ -132,7 +181,11 @@ Settle count and reference selection
 Each channel counts the on-time outputs of its equalized path since its last equalizer
 change, saturating at 65,535. A change is any of: a commit that changes on, adapt, the step
 or a pulse constant, the clear command, a tap write, a lock-loss clear, and a reset or
-retune of the channel. The channel is settled when its equalizer is on and the count has
+retune of the channel. Each change restarts the count and is reported to the selector,
+also while the equalizer is off. Several changes at one boundary restart the count once. The
+configuration presented when the block reset ends is taken without a change. The selector
+acts only on changes of a channel whose equalizer is on, or was on until the change, so an
+equalizer that stays off never disturbs the reference. The channel is settled when its equalizer is on and the count has
 reached the selector's settle threshold (``SEL_EQ_SETTLE``, 5,000 symbols at reset).
 
 A channel whose equalizer is on is eligible as reference only while it is settled, so local
@@ -160,37 +213,47 @@ shadow registers committed at the epoch tick with the rest of the channel config
      - Reset
      - Fields
    * - 0x60
-     - ``EQ_CTRL``
+     - ``CHAN_EQ_CTRL``
      - SH
      - 0x00000A00
      - bit 0 ``ON``, bit 1 ``ADAPT``, bits 11:8 ``STEP`` (S, 4 to 15, a smaller value acts
        as 4)
    * - 0x64
-     - ``EQ_PULSE0``
+     - ``CHAN_EQ_PULSE0``
      - SH
      - 0xF41F058B
      - bits 15:0 q_-2, bits 31:16 q_-1, signed with 14 fraction bits
    * - 0x68
-     - ``EQ_PULSE1``
+     - ``CHAN_EQ_PULSE1``
      - SH
      - 0x28272827
      - bits 15:0 q_0, bits 31:16 q_1
    * - 0x6C
-     - ``EQ_PULSE2``
+     - ``CHAN_EQ_PULSE2``
      - SH
      - 0x058BF41F
      - bits 15:0 q_2, bits 31:16 q_3
    * - 0x70
-     - ``EQ_STATUS``
+     - ``CHAN_EQ_STATUS``
      - RO
      - 0x00000000
      - bit 0 on, bit 1 adapting, bit 2 settled, bit 3 equalized path, bits 31:16 settle
        count
    * - 0x74
-     - ``EQ_CLEAR``
+     - ``CHAN_EQ_CLEAR``
      - W1P
      - 0x00000000
-     - bit 0 clears the taps at the channel's next boundary
+     - bit 0 ``GO`` clears the taps at the channel's next boundary
+   * - 0x78
+     - ``CHAN_EQ_ISI0``
+     - SH
+     - 0x00000000
+     - bits 15:0 p_1, bits 31:16 p_2, signed with 14 fraction bits
+   * - 0x7C
+     - ``CHAN_EQ_ISI1``
+     - SH
+     - 0x00000000
+     - bits 15:0 p_3
 
 The selector window holds the settle threshold.
 
@@ -208,15 +271,16 @@ The selector window holds the settle threshold.
      - 0x00001388
      - bits 15:0 settle threshold in symbols
 
-The sticky saturation flag is bit ``EQ_SAT`` of the channel's flags register, and it raises
+The sticky saturation flag is bit 2 (``EQ_SAT``) of the channel's flags register
+(``CHAN_FLAGS``), and it raises
 the channel's error interrupt bit as the mixer and matched-filter flags do.
 
 Tap window
 ^^^^^^^^^^
 
 The taps of channel c are read and written through the window at 0x2800 + c x 0x100. Word
-w = 2 (i - 2) holds the real part of tap c_i and word w + 1 its imaginary part, for i = 2
-to 25. A word holds the tap sign-extended to 32 bits. Words 48 to 63 are unmapped.
+w = 2 (i - 3) holds the real part of tap c_i and word w + 1 its imaginary part, for i = 3
+to 26. A word holds the tap sign-extended to 32 bits. Words 48 to 63 are unmapped.
 
 A tap access is forwarded to the equalizer as a ``ram_req_t`` (word address c x 64 + w)
 and completes at the channel's next boundary, so it waits at most two of the channel's

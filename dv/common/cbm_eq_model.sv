@@ -6,6 +6,7 @@ package cbm_eq_model_pkg;
   import cbm_pkg::EqDelay;
   import cbm_pkg::EqPulseTerms;
   import cbm_pkg::EqPulseFracW;
+  import cbm_pkg::EqIsiTerms;
   import cbm_pkg::EqTapW;
   import cbm_pkg::EqTapFracW;
   import cbm_pkg::EqSettleW;
@@ -58,6 +59,7 @@ package cbm_eq_model_pkg;
     bit cfg_adapt = 0;
     int unsigned cfg_step = 10;
     logic [15:0] cfg_pulse[EqPulseTerms] = PulseReset;
+    logic [15:0] cfg_isi[EqIsiTerms] = '{default: '0};
     int unsigned settle_thresh = EqSettleDefault;
 
     // lock inputs, sampled at the boundary
@@ -70,6 +72,8 @@ package cbm_eq_model_pkg;
     int unsigned step;
     logic [15:0] pulse_word[EqPulseTerms];
     real pulse[EqPulseTerms];
+    logic [15:0] isi_word[EqIsiTerms];
+    real isi[EqIsiTerms];
     bit adapting;
     bit car_prev;
     bit sym_prev;
@@ -91,14 +95,20 @@ package cbm_eq_model_pkg;
     real amplitude;
     eq_entry_t line[$];
     eq_point_t held[$];
+    int unsigned holds;
+    int unsigned dropped;
     int decisions[DecisionDepth];
     longint ontime_count;
     real regressor[Regressors];
     bit update_next;
+    bit reset_due;
     bit formed;
     eq_entry_t output_entry;
     real output_re;
     real output_im;
+    real reference;
+    real error_re;
+    real error_im;
 
     // status
     int unsigned settle_count;
@@ -127,6 +137,11 @@ package cbm_eq_model_pkg;
       changes = 0;
       saturations = 0;
       moves = 0;
+      holds = 0;
+      dropped = 0;
+      reset_due = 0;
+      error_re = 0.0;
+      error_im = 0.0;
     endfunction
 
     function void clear_taps();
@@ -152,18 +167,11 @@ package cbm_eq_model_pkg;
       amplitude = 0.0;
     endfunction
 
-    // reset or retune of the channel, taken in the reset token before its compute step
+    // reset or retune of the channel; its token is a boundary that counts the change
     function void channel_reset();
       clear_state();
-      settle_count = 0;
       equalized = cfg_on;
-      void'(apply_config());
-      changes++;
-    endfunction
-
-    function void change();
-      settle_count = 0;
-      changes++;
+      reset_due = 1;
     endfunction
 
     function int unsigned step_shift();
@@ -178,6 +186,7 @@ package cbm_eq_model_pkg;
       bit changed;
       changed = on != cfg_on || adapt != cfg_adapt || step != cfg_step;
       foreach (pulse_word[m]) if (pulse_word[m] != cfg_pulse[m]) changed = 1;
+      foreach (isi_word[m]) if (isi_word[m] != cfg_isi[m]) changed = 1;
       on = cfg_on;
       adapt = cfg_adapt;
       step = cfg_step;
@@ -185,10 +194,14 @@ package cbm_eq_model_pkg;
         pulse_word[m] = cfg_pulse[m];
         pulse[m] = real'($signed(pulse_word[m])) / real'(1 << EqPulseFracW);
       end
+      foreach (isi_word[m]) begin
+        isi_word[m] = cfg_isi[m];
+        isi[m] = real'($signed(isi_word[m])) / real'(1 << EqPulseFracW);
+      end
       return changed;
     endfunction
 
-    // tap word w: real part of c_(w/2+2) when w is even, else its imaginary part
+    // tap word w: real part of c_(w/2+3) when w is even, else its imaginary part
     function real tap_value(int unsigned word);
       return (word % 2 == 0) ? tap_re[word/2] : tap_im[word/2];
     endfunction
@@ -197,8 +210,12 @@ package cbm_eq_model_pkg;
       return 32'($rtoi($floor(tap_value(word) * TapScale + 0.5)));
     endfunction
 
+    // several changes at one boundary restart the settle count once
     function void boundary();
-      if (apply_config()) change();
+      bit changed;
+      changed = reset_due;
+      reset_due = 0;
+      if (apply_config()) changed = 1;
       if (on && !equalized) begin
         equalized = 1;
         moves++;
@@ -208,13 +225,13 @@ package cbm_eq_model_pkg;
       // lock loss, then the clear command
       if (on && ((car_prev && !car_lock) || (sym_prev && !sym_lock))) begin
         clear_taps();
-        change();
+        changed = 1;
       end
       car_prev = car_lock;
       sym_prev = sym_lock;
       if (clear_pending) begin
         clear_taps();
-        change();
+        changed = 1;
         clear_pending = 0;
       end
 
@@ -228,13 +245,17 @@ package cbm_eq_model_pkg;
           value = real'($signed(access_data[EqTapW-1:0])) / TapScale;
           if (access_word % 2 == 0) tap_re[access_word/2] = value;
           else tap_im[access_word/2] = value;
-          change();
+          changed = 1;
         end else if (!access_err) begin
           access_rdata = tap_word(access_word);
         end
       end
 
       adapting = on && adapt && car_lock && sym_lock;
+      if (changed) begin
+        settle_count = 0;
+        changes++;
+      end
     endfunction
 
     function int decision_of(longint index);
@@ -260,12 +281,21 @@ package cbm_eq_model_pkg;
       if (line.size() <= EqDelay) return;
       output_entry = line.pop_front();
 
-      // regressor of the output: its decision, or the pulse between on-time n and n+1
-      if (output_entry.point.on_time) s = real'(output_entry.decision);
-      else begin
+      // regressor and reference of the output
+      if (output_entry.point.on_time) begin
+        longint n;
+        n = output_entry.ontime_index;
+        s = real'(output_entry.decision);
+        reference = s;
+        for (int m = 1; m <= int'(EqIsiTerms); m++) begin
+          reference += isi[m-1] * real'(decision_of(n + m));
+          if (m < EqIsiTerms) reference += isi[m-1] * real'(decision_of(n - m));
+        end
+      end else begin
         s = 0.0;
         for (int m = -(int'(EqLookahead) - 1); m <= int'(EqLookahead); m++)
         s += pulse[m+EqLookahead-1] * real'(decision_of(output_entry.ontime_index + m));
+        reference = s;
       end
       for (int i = Regressors - 1; i > 0; i--) regressor[i] = regressor[i-1];
       regressor[0] = s;
@@ -286,8 +316,6 @@ package cbm_eq_model_pkg;
     // the formed output leaves, A and the taps take its error
     function eq_point_t finish();
       eq_point_t y;
-      real error_re;
-      real error_im;
       real gain;
       update_next = 0;
       if (!formed) return no_point();
@@ -296,7 +324,7 @@ package cbm_eq_model_pkg;
       y.re = output_re;
       y.im = output_im;
       if (on) begin
-        error_re = output_re - amplitude * regressor[0];
+        error_re = output_re - amplitude * reference;
         error_im = output_im;
         if (y.on_time) amplitude += (output_re * regressor[0] - amplitude) / 64.0;
         if (adapting) begin
@@ -329,13 +357,20 @@ package cbm_eq_model_pkg;
 
     // one token of the channel; returns the point on the equalizer's output stream. An
     // interpolant on the undelayed path enters no delay, so every token there is a boundary.
+    // An interpolant in an update token waits in the one-entry hold, or is dropped when the
+    // hold is full.
     function eq_point_t token(eq_point_t x, bit reset_token = 0);
       eq_point_t y;
       y = no_point();
       if (reset_token) channel_reset();
-      else if (update_next) begin
+      if (!reset_due && update_next) begin
         y = finish();
-        if (x.valid) held.push_back(x);
+        if (x.valid && held.size() == 0) begin
+          held.push_back(x);
+          holds++;
+        end else if (x.valid) begin
+          dropped++;
+        end
         return y;
       end
       boundary();

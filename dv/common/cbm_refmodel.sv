@@ -215,6 +215,7 @@ package cbm_refmodel_pkg;
     bit eq_adapt = 0;
     int unsigned eq_step = 10;
     logic [15:0] eq_pulse[cbm_pkg::EqPulseTerms] = PulseReset;
+    logic [15:0] eq_isi[cbm_pkg::EqIsiTerms] = '{default: '0};
 
     // the specification's recommended settings and matched filter for a symbol rate
     function void recommended(real symbol_rate, real roll_off);
@@ -233,6 +234,36 @@ package cbm_refmodel_pkg;
 
     function real tap(int unsigned k);
       return real'($signed(mf_words[(k<=MfCenter)?k : MfTaps-1-k])) / 65536.0;
+    endfunction
+
+    // equalizer pulse constants for a symbol rate: the transmit pulse through the
+    // recommended matched-filter words, 1 at its centre, at m and 0.5 - m symbols
+    function void recommended_eq(real symbol_rate, real roll_off);
+      real samples_per_symbol;
+      real centre;
+      samples_per_symbol = BinRate / symbol_rate;
+      centre = composite(0.0, samples_per_symbol, roll_off);
+      for (int m = 1; m <= cbm_pkg::EqIsiTerms; m++)
+      eq_isi[m-1] = pulse_word(composite(real'(m), samples_per_symbol, roll_off) / centre);
+      for (int m = -(int'(cbm_pkg::EqLookahead) - 1); m <= int'(cbm_pkg::EqLookahead); m++)
+      eq_pulse[m+cbm_pkg::EqLookahead-1] = pulse_word(
+          composite(0.5 - real'(m), samples_per_symbol, roll_off) / centre);
+    endfunction
+
+    static function real composite(real t, real samples_per_symbol, real roll_off);
+      real value;
+      value = 0.0;
+      for (int k = 0; k < MfTaps; k++) begin
+        real u;
+        u = t - (real'(k) - MfCenter) / samples_per_symbol;
+        if (absolute(u) <= 8.0)
+          value += real'($signed(mf_word(k, samples_per_symbol, roll_off))) * rrc(u, roll_off);
+      end
+      return value;
+    endfunction
+
+    static function logic [15:0] pulse_word(real value);
+      return 16'($rtoi($floor(value * 16384.0 + 0.5)));
     endfunction
   endclass
 
@@ -410,6 +441,7 @@ package cbm_refmodel_pkg;
       eq.cfg_adapt = cfg.eq_adapt;
       eq.cfg_step = cfg.eq_step;
       eq.cfg_pulse = cfg.eq_pulse;
+      eq.cfg_isi = cfg.eq_isi;
       eq.car_lock = car_lock;
       eq.sym_lock = sym_lock;
     endfunction

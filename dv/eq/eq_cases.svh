@@ -39,9 +39,18 @@
                   "%0d tokens checked on the undelayed path", undelayed_tokens));
   endtask
 
-  // adaptation on an echo of 0.2 five symbols late, against the model's taps
+  // adaptation on an echo of 0.2 five symbols late through the composite pulse, with its
+  // constants loaded, against the model's taps
   task automatic case_adapt();
     real worst;
+    int kbd;
+    if (!$value$plusargs("kbd=%d", kbd)) kbd = 5000;
+    set_rate(real'(kbd) * 1.0e3, 1);
+    $display("%0d kBd, p %h %h %h, q %h %h %h %h %h %h", kbd, composite_isi[0], composite_isi[1],
+             composite_isi[2], composite_pulse[0], composite_pulse[1], composite_pulse[2],
+             composite_pulse[3], composite_pulse[4], composite_pulse[5]);
+    foreach (composite_isi[m])
+    u_check.check(composite_isi[m] != '0, $sformatf("p_%0d of the composite pulse is zero", m + 1));
     settle_thresh = 16'd2000;
     start(1, 1, 8);
     wait_symbols(600);
@@ -55,14 +64,14 @@
       end
     end
 
-    // the model's own output against the echo: on-time points near +-A, where the echo alone
-    // would leave 89 times the noise power
+    // the model's error at on-time outputs, where the echo alone would leave 89 times the
+    // noise power and a reference without the p constants would leave the direct wave's ISI
     for (int c = 0; c < NumChannels; c++) begin
       real residual;
       real power;
       residual = residual_sum[c] / real'(residual_count[c]);
       power = 2.0 * noise_sigma * noise_sigma;
-      $display("channel %0d: model residual %.0f LSB^2 over %0d on-time outputs, noise %.0f, A %.1f",
+      $display("channel %0d: model error %.0f LSB^2 over %0d on-time outputs, noise %.0f, A %.1f",
                c, residual, residual_count[c], power, model[c].amplitude);
       u_check.check(residual_count[c] > 1000 && residual < 4.0 * power, $sformatf(
                     "channel %0d: model leaves %.0f LSB^2 of echo and noise", c, residual));
@@ -73,23 +82,23 @@
 
   // tap writes, clears and commits landing on every kind of token
   task automatic case_boundary();
-    int unsigned hits[5][3];
+    int unsigned hits[7][3];
     string kinds[3] = '{"idle", "compute", "update"};
-    string actions[5] = '{"write", "clear", "on", "adapt", "step"};
+    string actions[7] = '{"write", "clear", "on", "adapt", "step", "isi", "several"};
     foreach (hits[a, k]) hits[a][k] = 0;
     start(1, 0, 6);
     car_lock = '1;
     sym_lock = '1;
     wait_symbols(300);
     for (int c = 0; c < NumChannels; c++) write_tap(c, 16, 1500.0);
-    for (int round = 0; round < 250; round++) begin
+    for (int round = 0; round < 400; round++) begin
       int c;
       int action;
       int kind;
       logic [31:0] rdata;
       bit err;
       c = $urandom % NumChannels;
-      action = $urandom % 5;
+      action = $urandom % 7;
       wait_mid(c);
       kind = model[c].update_next ? 2 : (count[c] == 0) ? 1 : 0;
       hits[action][kind]++;
@@ -114,9 +123,34 @@
           cfg[c].eq_adapt = !cfg[c].eq_adapt;
           present(c);
         end
-        default: begin
+        4: begin
           cfg[c].eq_step = EqStepW'(4 + $urandom % 4);
           present(c);
+        end
+        5: begin
+          cfg[c].eq_isi[$urandom%EqIsiTerms] = EqPulseW'($urandom % 4096) - EqPulseW'(2048);
+          present(c);
+        end
+
+        // a commit, a clear and a read at one boundary: one change, and the read sees zero
+        default: begin
+          int unsigned word;
+          cfg[c].eq_step = EqStepW'(4 + $urandom % 4);
+          cfg[c].eq_isi[0] = cfg[c].eq_isi[0] + EqPulseW'(1);
+          present(c);
+          clear[c] = 1'b1;
+          model[c].clear_pending = 1;
+          fork
+            begin
+              @(negedge clk);
+              clear[c] = 1'b0;
+            end
+          join_none
+          word = $urandom % (2 * EqTaps);
+          access(c, word, 0, '0, rdata, err, 0);
+          u_check.check(!err && rdata == '0, $sformatf(
+                        "channel %0d word %0d read with a clear at its boundary: %h", c, word,
+                        rdata));
         end
       endcase
       repeat (1 + $urandom % 5) @(negedge clk);
@@ -174,6 +208,7 @@
   task automatic case_saturation();
     logic [31:0] rdata;
     bit err;
+    int unsigned word;
     amplitude = 30000.0;
     echo_gain = 1.25;
     echo_phase = 90.0;
@@ -181,7 +216,9 @@
     car_lock = '1;
     sym_lock = '1;
     wait_symbols(300);
-    for (int c = 0; c < NumChannels; c++) write_tap(c, 17, 32000.0);
+    // imaginary part of the tap at the echo's delay of ten interpolants
+    word = 2 * (10 - EqFirstTap) + 1;
+    for (int c = 0; c < NumChannels; c++) write_tap(c, word, 32000.0);
     for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1, 6);
 
     // later updates take the tap back inside as its neighbours grow, so it is read while the
@@ -192,7 +229,7 @@
       for (int attempt = 0; attempt < 200; attempt++) begin
         for (int c = 0; c < NumChannels; c++) begin
           if (caught[c]) continue;
-          access(c, 17, 0, '0, rdata, err, 1, TapTolerance);
+          access(c, word, 0, '0, rdata, err, 1, TapTolerance);
           if (model[c].access_rdata == 32'(WordMask >> 1)) begin
             caught[c] = 1;
             u_check.check(rdata == 32'(WordMask >> 1), $sformatf(
@@ -258,6 +295,33 @@
     read_taps(0, TapTolerance, worst);
   endtask
 
+  // half-symbol intervals below two samples: interpolants wait in the hold, and with two
+  // short intervals in a row one is dropped
+  task automatic case_hold();
+    set_rate(BinRate / 3.8, 0);
+    settle_thresh = 16'd1000;
+    start(1, 1, 8);
+    wait_symbols(300);
+    car_lock = '1;
+    sym_lock = '1;
+    wait_symbols(1500);
+    for (int c = 0; c < NumChannels; c++) begin
+      u_check.check(model[c].holds > 100 && model[c].dropped == 0, $sformatf(
+                    "channel %0d at 1.9 samples: %0d held, %0d dropped", c, model[c].holds,
+                    model[c].dropped));
+    end
+    interval = IntervalW'($rtoi(1.3 * 1048576.0));
+    symbol_rate = BinRate / 2.6;
+    wait_symbols(1500);
+    for (int c = 0; c < NumChannels; c++) begin
+      $display("channel %0d: %0d held, %0d dropped", c, model[c].holds, model[c].dropped);
+      u_check.check(model[c].dropped > 100, $sformatf(
+                    "channel %0d at 1.3 samples: %0d dropped", c, model[c].dropped));
+      u_check.check(outputs_checked[c] > 3000, $sformatf(
+                    "channel %0d: only %0d outputs", c, outputs_checked[c]));
+    end
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "zero_taps": case_zero_taps();
@@ -268,6 +332,7 @@
       "saturation": case_saturation();
       "reset": case_reset();
       "lock_loss": case_lock_loss();
+      "hold": case_hold();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -11,8 +11,11 @@ module tb_eq
   localparam int unsigned PulseSpan = 8;
   localparam int unsigned WordMask = (1 << EqTapW) - 1;
 
-  // 5 MBd, 4.17 samples a symbol, so interpolants come 2 or 3 tokens apart
-  localparam logic [IntervalW-1:0] Interval = IntervalW'(24'h2155_55);
+  localparam real BinRate = 1.0e9 / 3.0 / real'(FrameCycles);
+  localparam int unsigned MfTaps = 33;
+  localparam int unsigned MfCenter = 16;
+  localparam int unsigned PulseSteps = 512;
+  localparam real Pi = 3.14159265358979;
 
   // tolerances against the double-precision model, in interpolant LSBs
   localparam real TapTolerance = 1.0;
@@ -122,6 +125,14 @@ module tb_eq
   real echo_phase = 60.0;
   real echo_symbols = 5.0;
   real noise_sigma = 300.0;
+
+  // 5 MBd unless a case sets another rate, 4.17 samples a symbol at 5 MBd
+  real symbol_rate = 5.0e6;
+  logic [IntervalW-1:0] interval = IntervalW'(24'h2155_55);
+  bit composite = 0;
+  real composite_table[];
+  logic [EqPulseW-1:0] composite_pulse[EqPulseTerms];
+  logic [EqPulseW-1:0] composite_isi[EqIsiTerms];
   int unsigned noise_state = 32'h1234_5678;
   int data[NumChannels][DataSymbols];
 
@@ -150,6 +161,77 @@ module tb_eq
         (1.0 - x * x);
   endfunction
 
+  function automatic real rrc(real u, real roll_off);
+    real a;
+    a = roll_off;
+    if (absolute(u) < 1.0e-9) return 1.0 - a + 4.0 * a / Pi;
+    if (absolute(absolute(u) - 1.0 / (4.0 * a)) < 1.0e-9)
+      return a / $sqrt(2.0) * ((1.0 + 2.0 / Pi) * $sin(Pi / (4.0 * a)) +
+                               (1.0 - 2.0 / Pi) * $cos(Pi / (4.0 * a)));
+    return ($sin(Pi * u * (1.0 - a)) + 4.0 * a * u * $cos(Pi * u * (1.0 + a))) /
+        (Pi * u * (1.0 - (4.0 * a * u) * (4.0 * a * u)));
+  endfunction
+
+  // recommended matched-filter word, the pulse scaled so its absolute sum is 2 in Q1.16
+  function automatic int mf_word(int index, real samples_per_symbol);
+    real scale;
+    real value;
+    scale = 0.0;
+    for (int k = 0; k < MfTaps; k++)
+    scale += absolute(rrc((real'(k) - real'(MfCenter)) / samples_per_symbol, 0.25));
+    value = rrc((real'(index) - real'(MfCenter)) / samples_per_symbol, 0.25);
+    return $rtoi(value / scale * 131071.0 + ((value >= 0.0) ? 0.5 : -0.5));
+  endfunction
+
+  // transmit RRC through the matched filter, unscaled
+  function automatic real composite_at(real t, real samples_per_symbol, int words[MfTaps]);
+    real value;
+    value = 0.0;
+    for (int k = 0; k < MfTaps; k++) begin
+      real u;
+      u = t - (real'(k) - real'(MfCenter)) / samples_per_symbol;
+      if (absolute(u) <= 8.0) value += real'(words[k]) * rrc(u, 0.25);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [EqPulseW-1:0] pulse_word(real value);
+    return EqPulseW'($rtoi($floor(value * 16384.0 + 0.5)));
+  endfunction
+
+  // symbol rate of every channel, with the composite pulse and its constants
+  function automatic void set_rate(real rate, bit use_composite);
+    real samples_per_symbol;
+    real centre;
+    int words[MfTaps];
+    symbol_rate = rate;
+    samples_per_symbol = BinRate / rate;
+    interval = IntervalW'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
+    composite = use_composite;
+    for (int k = 0; k < MfTaps; k++) words[k] = mf_word(k, samples_per_symbol);
+    centre = composite_at(0.0, samples_per_symbol, words);
+    for (int m = 1; m <= EqIsiTerms; m++)
+    composite_isi[m-1] = pulse_word(composite_at(real'(m), samples_per_symbol, words) / centre);
+    for (int m = -(int'(EqLookahead) - 1); m <= int'(EqLookahead); m++)
+    composite_pulse[m+EqLookahead-1] = pulse_word(
+        composite_at(0.5 - real'(m), samples_per_symbol, words) / centre);
+    composite_table = new[2 * (PulseSpan + 1) * PulseSteps + 2];
+    foreach (composite_table[i])
+    composite_table[i] = composite_at(real'(i) / PulseSteps - real'(PulseSpan + 1),
+                                      samples_per_symbol, words) / centre;
+  endfunction
+
+  function automatic real signal_pulse(real u);
+    real position;
+    int index;
+    if (!composite) return raised_cosine(u);
+    position = (u + real'(PulseSpan + 1)) * PulseSteps;
+    index = $rtoi($floor(position));
+    if (index < 0 || index + 1 >= composite_table.size()) return 0.0;
+    return composite_table[index] + (position - real'(index)) *
+        (composite_table[index+1] - composite_table[index]);
+  endfunction
+
   function automatic int symbol(int channel, longint n);
     if (n < 0) return 0;
     return data[channel][n%DataSymbols];
@@ -164,7 +246,7 @@ module tb_eq
     real echo_re;
     real echo_im;
     demod_sample_t value;
-    symbol_samples = 2.0 * real'(Interval) / 1048576.0;
+    symbol_samples = 2.0 * real'(interval) / 1048576.0;
     t = (position - origin[channel]) / symbol_samples;
     echo_re = echo_gain * $cos(echo_phase * 3.14159265358979 / 180.0);
     echo_im = echo_gain * $sin(echo_phase * 3.14159265358979 / 180.0);
@@ -173,8 +255,8 @@ module tb_eq
     for (longint n = longint'($floor(t)) - PulseSpan; n <= longint'($floor(t)) + PulseSpan; n++) begin
       real direct;
       real late;
-      direct = real'(symbol(channel, n)) * raised_cosine(t - real'(n));
-      late = real'(symbol(channel, n)) * raised_cosine(t - real'(n) - echo_symbols);
+      direct = real'(symbol(channel, n)) * signal_pulse(t - real'(n));
+      late = real'(symbol(channel, n)) * signal_pulse(t - real'(n) - echo_symbols);
       re += amplitude * (direct + echo_re * late);
       im += amplitude * echo_im * late;
     end
@@ -222,7 +304,7 @@ module tb_eq
     last_strobe[channel] = 0;
     if (count[channel] == 0) begin
       logic [IntervalW:0] sum;
-      sum = IntervalW'(mu[channel]) + Interval;
+      sum = IntervalW'(mu[channel]) + interval;
       token.strobe = 1'b1;
       token.on_time = next_on_time[channel];
       token.position.frac = mu[channel];
@@ -343,9 +425,8 @@ module tb_eq
         expected = model[channel].token(point_of(interp), interp.channel_reset);
         check_output(channel, expected);
         if (residual_from >= 0 && tick >= residual_from && expected.valid && expected.on_time) begin
-          real magnitude;
-          magnitude = absolute(expected.re) - model[channel].amplitude;
-          residual_sum[channel] += magnitude * magnitude + expected.im * expected.im;
+          residual_sum[channel] += model[channel].error_re * model[channel].error_re +
+              model[channel].error_im * model[channel].error_im;
           residual_count[channel]++;
         end
       end
@@ -404,14 +485,14 @@ module tb_eq
   endtask
 
   task automatic wait_symbols(int symbols);
-    repeat (symbols * 67) @(negedge clk);
+    repeat ($rtoi(real'(symbols) * BinRate / symbol_rate * real'(FrameCycles))) @(negedge clk);
   endtask
 
   function automatic chan_cfg_t base_cfg();
     chan_cfg_t value;
     value = '0;
     value.enable = 1'b1;
-    value.interval = Interval;
+    value.interval = interval;
     value.eq_step = 4'd10;
     for (int m = 0; m < EqPulseTerms; m++) value.eq_pulse[m] = PulseReset[m];
     return value;
@@ -422,7 +503,17 @@ module tb_eq
     model[c].cfg_adapt = cfg[c].eq_adapt;
     model[c].cfg_step = cfg[c].eq_step;
     for (int m = 0; m < EqPulseTerms; m++) model[c].cfg_pulse[m] = cfg[c].eq_pulse[m];
+    for (int m = 0; m < EqIsiTerms; m++) model[c].cfg_isi[m] = cfg[c].eq_isi[m];
   endfunction
+
+  // pulse constants of every channel, from the composite pulse or at their reset values
+  task automatic set_constants(int c, bit use_composite);
+    wait_mid(c);
+    for (int m = 0; m < EqPulseTerms; m++)
+    cfg[c].eq_pulse[m] = use_composite ? composite_pulse[m] : PulseReset[m];
+    for (int m = 0; m < EqIsiTerms; m++) cfg[c].eq_isi[m] = use_composite ? composite_isi[m] : '0;
+    present(c);
+  endtask
 
   task automatic set_cfg(int c, bit on, bit adapt, int step);
     wait_mid(c);
@@ -520,6 +611,10 @@ module tb_eq
       cfg[c].eq_enable = on;
       cfg[c].eq_adapt = adapt;
       cfg[c].eq_step = EqStepW'(step);
+      if (composite) begin
+        for (int m = 0; m < EqPulseTerms; m++) cfg[c].eq_pulse[m] = composite_pulse[m];
+        for (int m = 0; m < EqIsiTerms; m++) cfg[c].eq_isi[m] = composite_isi[m];
+      end
     end
     repeat (20) @(negedge clk);
     while (tick % FrameCycles != FrameCycles - 3) @(negedge clk);

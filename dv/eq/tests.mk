@@ -6,13 +6,13 @@ eq_unit_zero_taps_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,1,+CASE=zero_tap
 TESTS += eq_unit_off
 eq_unit_off_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,2,+CASE=off +seed=2)
 
-# adaptation at 5 MBd on an echo of 0.2, outputs and taps against the model
+# adaptation at 1.25 MBd on an echo of 0.2 through the composite pulse, against the model
 TESTS += eq_unit_adapt
-eq_unit_adapt_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,3,+CASE=adapt +seed=3)
+eq_unit_adapt_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,3,+CASE=adapt +seed=3 +kbd=1250)
 
-# the same with eight channels
+# the same at 5 MBd with eight channels
 TESTS += eq_unit_adapt_8
-eq_unit_adapt_8_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq_8,4,+CASE=adapt +seed=4)
+eq_unit_adapt_8_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq_8,4,+CASE=adapt +seed=4 +kbd=5000)
 
 # tap writes, clears and commits on idle, compute and update tokens
 TESTS += eq_unit_boundary
@@ -33,3 +33,11 @@ eq_unit_reset_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,8,+CASE=reset +seed=
 # lock loss clears the taps and restarts the settle count
 TESTS += eq_unit_lock_loss
 eq_unit_lock_loss_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,9,+CASE=lock_loss +seed=9)
+
+# half-symbol intervals of 1.9 and 1.3 samples: the hold and dropped interpolants
+TESTS += eq_unit_hold
+eq_unit_hold_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,10,+CASE=hold +seed=10)
+
+# adaptation at 2.5 MBd with its composite pulse and constants
+TESTS += eq_unit_adapt_2m5
+eq_unit_adapt_2m5_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,11,+CASE=adapt +seed=11 +kbd=2500)

@@ -106,12 +106,13 @@ package cbm_pkg;
 
   // equalizer
   localparam int unsigned EqTaps = 24;
-  localparam int unsigned EqFirstTap = 2;
+  localparam int unsigned EqFirstTap = 3;
   localparam int unsigned EqLookahead = 3;
   localparam int unsigned EqDelay = 2 * EqLookahead;
   localparam int unsigned EqPulseTerms = 2 * EqLookahead;
   localparam int unsigned EqPulseW = 16;
   localparam int unsigned EqPulseFracW = 14;
+  localparam int unsigned EqIsiTerms = 3;
   localparam int unsigned EqTapW = 28;
   localparam int unsigned EqTapFracW = 12;
   localparam int unsigned EqStepW = 4;
@@ -430,6 +431,7 @@ package cbm_pkg;
     logic eq_adapt;
     logic [EqStepW-1:0] eq_step;
     logic [EqPulseTerms-1:0][EqPulseW-1:0] eq_pulse;
+    logic [EqIsiTerms-1:0][EqPulseW-1:0] eq_isi;
   } chan_cfg_t;
 
   typedef struct packed {
