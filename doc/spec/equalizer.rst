@@ -180,7 +180,7 @@ Settle count and reference selection
 
 Each channel counts the on-time outputs of its equalized path since its last equalizer
 change, saturating at 65,535. A change is any of: a commit that changes on, adapt, the step
-or a pulse constant, the clear command, a tap write, a lock-loss clear, and a reset or
+or one of the constants q_m and p_m, the clear command, a tap write, a lock-loss clear, and a reset or
 retune of the channel. Each change restarts the count and is reported to the selector,
 also while the equalizer is off. Several changes at one boundary restart the count once. The
 configuration presented when the block reset ends is taken without a change. The selector

@@ -47,6 +47,7 @@ module cbm_eq
   eq_tap_t tap_read_data;
   eq_tap_write_t tap_write;
   logic [EqPulseTerms-1:0][EqPulseW-1:0] pulse[NumChannels];
+  logic [EqIsiTerms-1:0][EqPulseW-1:0] isi[NumChannels];
   eq_coef_t [EqTaps-1:0] taps[NumChannels];
   demod_sample_t sample[NumChannels];
 
@@ -72,6 +73,7 @@ module cbm_eq
       .tap_write_o(tap_write),
       .ctl_o(ctl),
       .pulse_o(pulse),
+      .isi_o(isi),
       .state_o(state_o),
       .settle_count_o(settle_count_o),
       .path_o(path_o),
@@ -129,6 +131,7 @@ module cbm_eq
       .regressor_i(regressor),
       .taps_i(taps),
       .pulse_i(pulse),
+      .isi_i(isi),
       .mid_write_o(mid_write),
       .mid_write_channel_o(mid_write_channel),
       .mid_write_value_o(mid_write_value),
@@ -187,24 +190,26 @@ module cbm_eq
   assign eq_next_o = token;
   assign eq_o = eq_q;
 
-  // strobe spacing per channel
+  // strobe spacing per channel on the equalized path
+  // the undelayed path passes the interpolator's strobes, which keep their own spacing rules
+  logic equalized_strobe;
   logic [NumChannels-1:0] strobe_last_q;
+
+  assign equalized_strobe = ctl.active && ctl.path && token.strobe && !ctl.channel_reset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strobe_last_q <= '0;
     end else if (ctl.active) begin
-      strobe_last_q[index_t'(ctl.channel)] <= token.strobe && !ctl.channel_reset;
+      strobe_last_q[index_t'(ctl.channel)] <= equalized_strobe;
     end
   end
 
   // assertions
   `CBM_ASSERT_NEVER(a_strobe_without_slot, eq_o.strobe && !eq_o.slot, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_on_time_without_strobe, eq_o.on_time && !eq_o.strobe, clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(
-      a_strobe_spacing,
-      ctl.active && token.strobe && !ctl.channel_reset && strobe_last_q[index_t'(ctl.channel)],
-      clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_strobe_spacing, equalized_strobe && strobe_last_q[index_t'(ctl.channel)],
+                    clk_i, rst_ni)
   `CBM_ASSERT(a_undelayed_exact, !(ctl.active && !ctl.path) || eq_next_o == interp_next_i, clk_i,
               rst_ni)
   `CBM_ASSERT_KNOWN(a_eq_known, eq_o, clk_i, rst_ni)

@@ -29,6 +29,7 @@ module cbm_eq_control
 
     output eq_ctl_t ctl_o,
     output logic [EqPulseTerms-1:0][EqPulseW-1:0] pulse_o[NumChannels],
+    output logic [EqIsiTerms-1:0][EqPulseW-1:0] isi_o[NumChannels],
 
     output eq_state_t state_o[NumChannels],
     output logic [EqSettleW-1:0] settle_count_o[NumChannels],
@@ -63,6 +64,7 @@ module cbm_eq_control
   logic [NumChannels-1:0] adapting_q;
   logic [EqStepW-1:0] step_q[NumChannels];
   logic [EqPulseTerms-1:0][EqPulseW-1:0] pulse_q[NumChannels];
+  logic [EqIsiTerms-1:0][EqPulseW-1:0] isi_q[NumChannels];
   logic [NumChannels-1:0] clear_pending_q;
   logic [NumChannels-1:0] car_lock_q;
   logic [NumChannels-1:0] sym_lock_q;
@@ -96,7 +98,8 @@ module cbm_eq_control
 
   assign config_changed = started_q && (
       cfg.eq_enable != on_q[index] || cfg.eq_adapt != adapt_q[index]
-      || cfg.eq_step != step_q[index] || cfg.eq_pulse != pulse_q[index]);
+      || cfg.eq_step != step_q[index] || cfg.eq_pulse != pulse_q[index]
+      || cfg.eq_isi != isi_q[index]);
   assign lock_clear = cfg.eq_enable && ((car_lock_q[index] && !car_lock_i[index])
       || (sym_lock_q[index] && !sym_lock_i[index]));
   assign clear_now = boundary && (token_reset || clear_pending_q[index] || lock_clear);
@@ -224,6 +227,7 @@ module cbm_eq_control
         fill_q[c]  <= '0;
         step_q[c]  <= EqStepW'(EqStepMin);
         pulse_q[c] <= '0;
+        isi_q[c]   <= '0;
       end
     end else begin
       if (!started_q) begin
@@ -232,6 +236,7 @@ module cbm_eq_control
           adapt_q[c] <= cfg_i[c].eq_adapt;
           step_q[c] <= cfg_i[c].eq_step;
           pulse_q[c] <= cfg_i[c].eq_pulse;
+          isi_q[c] <= cfg_i[c].eq_isi;
         end
       end
       if (token_active) begin
@@ -248,13 +253,17 @@ module cbm_eq_control
           adapting_q[index] <= ctl.adapting;
           step_q[index] <= cfg.eq_step;
           pulse_q[index] <= cfg.eq_pulse;
+          isi_q[index] <= cfg.eq_isi;
         end
       end
     end
   end
 
   always_comb begin
-    for (int unsigned c = 0; c < NumChannels; c++) pulse_o[c] = pulse_q[c];
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      pulse_o[c] = pulse_q[c];
+      isi_o[c]   = isi_q[c];
+    end
   end
 
   // the configuration presented at the block reset is taken in the first cycle without a change

@@ -21,6 +21,7 @@ module cbm_eq_filter
 
     input eq_coef_t [EqTaps-1:0] taps_i[NumChannels],
     input logic [EqPulseTerms-1:0][EqPulseW-1:0] pulse_i[NumChannels],
+    input logic [EqIsiTerms-1:0][EqPulseW-1:0] isi_i[NumChannels],
 
     output logic mid_write_o,
     output channel_t mid_write_channel_o,
@@ -105,8 +106,8 @@ module cbm_eq_filter
     for (int unsigned t = 0; t < EqPairs; t++) begin
       eq_coef_t on_coef;
       eq_coef_t mid_coef;
-      on_coef = tag1.on_time ? taps[2*t] : taps[2*t+1];
-      mid_coef = tag1.on_time ? taps[2*t+1] : taps[2*t];
+      on_coef = tag1.on_time ? taps[2*t+1] : taps[2*t];
+      mid_coef = tag1.on_time ? taps[2*t] : taps[2*t+1];
       on_tap[t] = tag1.im ? on_coef.im : on_coef.re;
       mid_tap[t] = tag1.im ? mid_coef.im : mid_coef.re;
     end
@@ -256,19 +257,36 @@ module cbm_eq_filter
     for (int unsigned c = 0; c < NumChannels; c++) sample_o[c] = y_q[c];
   end
 
-  // mid regressor of the output from its decisions
+  // mid regressor or on-time reference of the output from its decisions
+  // decisions_i[p] is d(n+L-p) for both kinds of output
+  localparam logic [EqPulseW-1:0] UnitPulse = EqPulseW'(2 ** EqPulseFracW);
+
   logic signed [EqMidW-1:0] mid_q[1:MidLevels][MidLeaves];
   logic signed [EqMidW-1:0] mid_leaf[MidLeaves];
   logic signed [EqMidW-1:0] mid_leaf_q[MidLeaves];
   logic [EqPulseTerms-1:0][EqPulseW-1:0] pulse;
+  logic [EqIsiTerms-1:0][EqPulseW-1:0] isi;
+  logic [EqPulseTerms-1:0][EqPulseW-1:0] weight;
 
   assign pulse = pulse_i[index_t'(tag1.channel)];
+  assign isi   = isi_i[index_t'(tag1.channel)];
+
+  always_comb begin
+    for (int unsigned p = 0; p < EqPulseTerms; p++) begin
+      int distance;
+      distance = int'(p) - int'(EqLookahead);
+      if (!tag1.on_time) weight[p] = pulse[EqPulseTerms-1-p];
+      else if (distance == 0) weight[p] = UnitPulse;
+      else if (distance < 0) weight[p] = isi[-distance-1];
+      else weight[p] = isi[distance-1];
+    end
+  end
 
   always_comb begin
     for (int unsigned n = 0; n < MidLeaves; n++) mid_leaf[n] = '0;
     for (int unsigned p = 0; p < EqPulseTerms; p++) begin
       logic signed [EqMidW-1:0] constant;
-      constant = EqMidW'($signed(pulse[EqPulseTerms-1-p]));
+      constant = EqMidW'($signed(weight[p]));
       if (decisions_i[p].valid) mid_leaf[p] = decisions_i[p].negative ? -constant : constant;
     end
   end
@@ -301,18 +319,16 @@ module cbm_eq_filter
   assign mid_write_channel_o = mid_tag.channel;
   assign mid_write_value_o = mid_q[MidLevels][0];
 
-  // reference A s_k
+  // reference A r_k
   localparam int unsigned AmpStage = 2 + MidLevels;
   localparam int unsigned RefStage = AmpStage + 1 + EqMulStages + 1;
 
   amp_op_t amp_rounded;
   amp_op_t amp_op_q;
-  amp_op_t amp_hold_q[AmpStage+2:RefStage-1];
   eq_mid_t mid_op_q;
   logic amp_valid;
   logic signed [AmpProductW-1:0] amp_product;
   eq_err_t reference_q[RefStage:SumStage+1];
-  eq_decision_t regressor_q[2:RefStage];
   eq_amp_t amp;
 
   assign amp = amp_q[index_t'(mid_tag.channel)];
@@ -323,12 +339,9 @@ module cbm_eq_filter
     if (!rst_ni) begin
       amp_op_q <= '0;
       mid_op_q <= '0;
-      for (int s = AmpStage + 2; s <= RefStage - 1; s++) amp_hold_q[s] <= '0;
     end else begin
       amp_op_q <= amp_rounded;
       mid_op_q <= mid_q[MidLevels][0];
-      amp_hold_q[AmpStage+2] <= amp_op_q;
-      for (int s = AmpStage + 3; s <= RefStage - 1; s++) amp_hold_q[s] <= amp_hold_q[s-1];
     end
   end
 
@@ -350,25 +363,15 @@ module cbm_eq_filter
   // the real part's reference waits in its stage slot beside the output sum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 2; s <= RefStage; s++) regressor_q[s] <= '0;
       for (int s = RefStage; s <= SumStage + 1; s++) reference_q[s] <= '0;
     end else begin
-      regressor_q[2] <= regressor_i;
-      for (int s = 3; s <= RefStage; s++) regressor_q[s] <= regressor_q[s-1];
-      if (tag_q[RefStage-1].on_time) begin
-        if (!regressor_q[RefStage-1].valid) reference_q[RefStage] <= '0;
-        else if (regressor_q[RefStage-1].negative)
-          reference_q[RefStage] <= -EqErrW'(amp_hold_q[RefStage-1]);
-        else reference_q[RefStage] <= EqErrW'(amp_hold_q[RefStage-1]);
-      end else begin
-        reference_q[RefStage] <= EqErrW'((amp_product + (AmpProductW'(1) <<< (AmpProductShift - 1)))
-            >>> AmpProductShift);
-      end
+      reference_q[RefStage] <= EqErrW'((amp_product + (AmpProductW'(1) <<< (AmpProductShift - 1)))
+          >>> AmpProductShift);
       for (int s = RefStage + 1; s <= SumStage + 1; s++) reference_q[s] <= reference_q[s-1];
     end
   end
 
-  // error, e_k = y_k - A s_k
+  // error, e_k = y_k - A r_k
   /* verilator lint_off UNUSEDSIGNAL */
   eq_tag_t error_tag;
   /* verilator lint_on UNUSEDSIGNAL */

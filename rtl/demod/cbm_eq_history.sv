@@ -141,8 +141,8 @@ module cbm_eq_history
 
   always_comb begin
     for (int unsigned t = 0; t < EqPairs; t++) begin
-      on_list[t]  = out_on_time ? on_hist[t] : on_hist[t+1];
-      mid_list[t] = out_on_time ? mid_hist[t+1] : mid_hist[t];
+      on_list[t]  = on_hist[EqHistBase+t];
+      mid_list[t] = mid_hist[EqHistBase+t];
     end
     tag = '0;
     tag.valid = (compute || update) && ctl_i.output_valid;
@@ -181,8 +181,10 @@ module cbm_eq_history
   `CBM_COVER(c_output_mid, compute && ctl_i.output_valid && !oldest.on_time, clk_i, rst_ni)
   `CBM_COVER(c_reset_with_data, compute && ctl_i.channel_reset, clk_i, rst_ni)
 
-  if (EqFirstTap != 2 || EqTaps % 2 != 0) begin : g_lanes_check
-    $error("cbm_eq_history pairs taps 2t and 2t+1 from the first tap 2");
+  // lane t takes s(k-f-2t) and s(k-f-2t-1) for the first tap f, which are one on-time and one mid
+  // regressor at the same history depth only for an odd f
+  if (EqFirstTap % 2 != 1 || EqTaps % 2 != 0) begin : g_lanes_check
+    $error("cbm_eq_history needs an odd first tap and an even tap count");
   end
 
 endmodule

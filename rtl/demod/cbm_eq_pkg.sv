@@ -3,7 +3,8 @@ package cbm_eq_pkg;
 
   // regressor lanes, one on-time and one mid regressor per tap pair
   localparam int unsigned EqPairs = EqTaps / 2;
-  localparam int unsigned EqHistDepth = EqPairs + 1;
+  localparam int unsigned EqHistBase = EqFirstTap / 2;
+  localparam int unsigned EqHistDepth = EqHistBase + EqPairs;
   localparam int unsigned EqMidW = EqPulseW + $clog2(EqPulseTerms);
 
   // step exponent range

@@ -99,8 +99,8 @@ module cbm_eq_taps
       delta_tag_q <= tag;
       delta_tag_q.valid <= adapt;
       for (int unsigned t = 0; t < EqPairs; t++) begin
-        delta_q[2*t]   <= tag.on_time ? delta_on[t] : delta_mid[t];
-        delta_q[2*t+1] <= tag.on_time ? delta_mid[t] : delta_on[t];
+        delta_q[2*t]   <= tag.on_time ? delta_mid[t] : delta_on[t];
+        delta_q[2*t+1] <= tag.on_time ? delta_on[t] : delta_mid[t];
       end
       for (int unsigned n = 0; n < EqTaps; n++) begin
         current_q[n] <= tag.im ? read_update[n].im : read_update[n].re;
