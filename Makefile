@@ -94,7 +94,7 @@ synth-%:
 
 # pnr: each build unit by unit, every unit from flow/config.mk and flow/unit.sdc
 # largest and most critical units first; the reset synchronizer and the top's glue are not taken
-PNR_UNITS := chz timing carrier mf mixer framesync toa nco dpll refsel epoch regs seq record chz_frame tx
+PNR_UNITS := chz timing eq carrier mf mixer framesync toa nco dpll refsel epoch regs seq record chz_frame tx
 PNR_PARAMETERS_small := NumInputs=1 NumChannels=2
 PNR_PARAMETERS_large := NumInputs=2 NumChannels=8
 PNR_UNSIZED_UNITS := chz chz_frame record dpll nco tx

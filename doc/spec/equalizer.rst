@@ -168,25 +168,26 @@ always a boundary and drops an update that was due.
 Adaptation and clearing
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The channel adapts while the equalizer is on, adapt is set and the channel holds both carrier
-lock and symbol lock at the boundary. When the equalizer is on and a lock that was held at
-the channel's previous boundary is not held at this one, the taps are cleared, so re-acquisition starts from the identity as after a reset. The clear
-command does the same on demand. A reset or retune of the channel clears the taps, A, the
-delay, the decisions and the regressor history in order with the data. A clear leaves A
-as it stands.
+The channel adapts while the equalizer is on, adapt is set and the channel holds both
+carrier lock and symbol lock at the boundary. When the equalizer is on and a lock that was
+held at the channel's previous boundary is not held at this one, the taps are cleared, so
+re-acquisition starts from the identity as after a reset. The clear command does the same on
+demand. A reset or retune of the channel clears the taps, A, the delay, the decisions and
+the regressor history in order with the data. A clear leaves A as it stands.
 
 Settle count and reference selection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each channel counts the on-time outputs of its equalized path since its last equalizer
 change, saturating at 65,535. A change is any of: a commit that changes on, adapt, the step
-or one of the constants q_m and p_m, the clear command, a tap write, a lock-loss clear, and a reset or
-retune of the channel. Each change restarts the count and is reported to the selector,
-also while the equalizer is off. Several changes at one boundary restart the count once. The
-configuration presented when the block reset ends is taken without a change. The selector
-acts only on changes of a channel whose equalizer is on, or was on until the change, so an
-equalizer that stays off never disturbs the reference. The channel is settled when its equalizer is on and the count has
-reached the selector's settle threshold (``SEL_EQ_SETTLE``, 5,000 symbols at reset).
+or one of the constants q_m and p_m, the clear command, a tap write, a lock-loss clear, and
+a reset or retune of the channel. Each change restarts the count and is reported to the
+selector, also while the equalizer is off. Several changes at one boundary restart the count
+once. The configuration presented when the block reset ends is taken without a change. The
+selector acts only on changes of a channel whose equalizer is on, or was on until the
+change, so an equalizer that stays off never disturbs the reference. The channel is settled
+when its equalizer is on and the count has reached the selector's settle threshold
+(``SEL_EQ_SETTLE``, 5,000 symbols at reset).
 
 A channel whose equalizer is on is eligible as reference only while it is settled, so local
 time is never jammed to, or steered by, a ToA whose bias is still changing. An equalizer
@@ -197,6 +198,120 @@ the loop removes the change of bias at its own bandwidth.
 
 The receive record carries the channel's equalizer state at the sync detection: on,
 adapting and settled (the stream section gives the bits).
+
+Equalizer unit
+^^^^^^^^^^^^^^
+
+The equalizer is one time-shared unit for all channels. Its state is held per channel in
+flops and is indexed by the channel of the token, so a channel's token changes nothing of
+another channel. Tokens of channels at or above the build's channel count pass unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cbm_eq_control``
+     - token kind, boundary, applied configuration, clears, path mode, settle count and the
+       tap access port
+   * - ``cbm_eq_history``
+     - delay of 2L interpolants with their positions, the hold, decisions, on-time and mid
+       regressor histories
+   * - ``cbm_eq_filter``
+     - the shared multipliers, the output sum, y_k, the reference A r_k, e_k and A
+   * - ``cbm_eq_taps``
+     - tap store, update terms, saturation and the tap window read
+
+Cycle schedule
+""""""""""""""
+
+Cycle numbers count from the first cycle of a token on ``interp_next_i``. A channel's next
+token starts 16 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Compute token
+     - Update token
+   * - 0
+     - boundary, interpolant into the delay, decision, x_k leaves the delay
+     - y_k, its position and on-time flag leave on ``eq_next_o``, s_k enters its history
+   * - 1 to 3
+     - real parts of the taps, then imaginary parts, into the multipliers
+     - real part of e_k, then imaginary part, into the multipliers
+   * - 4 to 6
+     - mid regressor s_k or on-time reference r_k formed (cycle 5)
+     - A written (cycle 4), taps written (real part 5, imaginary part 6)
+   * - 9 to 11
+     - y_k stored (real part 9, imaginary part 10), e_k stored (10 and 11)
+     -
+
+``eq_o`` is ``eq_next_o`` registered once. 
+Multipliers
+"""""""""""
+
+Twelve multipliers of 28 by 19 bits take the 12 mid regressors of the output, with a tap
+part for a compute token and an error part for an update token, real parts in the second
+cycle of the token and imaginary parts in the third. On-time regressors are +1 or -1 and
+need only additions. A thirteenth multiplier of 24 by 19 bits forms A r_k at every output.
+It is needed because the 48 multiplier cycles of a channel's compute and update tokens are
+all taken by the 24 output products and the 24 update products when the half-symbol
+interval is 2.0 samples.
+
+Lane t of the twelve pairs taps c_(3+2t) and c_(4+2t) with the on-time and mid regressors
+of the same history depth. At an on-time output the mid regressor goes with c_(3+2t) and
+the on-time regressor with c_(4+2t), and at a mid output the pairing is reversed. The
+histories hold 13 regressors of each kind, which reach s_(k-26).
+
+The mid regressor and the on-time reference come from one adder tree of six leaves. Leaf p
+holds the constant of decision d_(n+3-p) with that decision's sign, or zero while the
+decision is not known. At a mid output the constants are q_3 to q_-2, and at an on-time
+output they are p_3, p_2, p_1, 1.0, p_1 and p_2.
+
+Number formats
+""""""""""""""
+
+Values are in units of the interpolant's LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bits
+     - Fraction bits
+     - Rule
+   * - mid regressor s_k, on-time reference r_k
+     - 19
+     - 14
+     - exact sum of the constants, a decision not yet known counts as zero
+   * - output term c_i s
+     - 37
+     - 12
+     - product truncated toward minus infinity
+   * - y_k
+     - 18
+     - 0
+     - rounded to nearest, ties up, and saturated
+   * - A
+     - 30
+     - 12
+     - A + (Re(y_k) d_n - A) 2^-6, rounded to nearest, ties up
+   * - A r_k
+     - 27
+     - 4
+     - A rounded to 4 fraction bits, the product rounded to nearest, ties up
+   * - e_k
+     - 27
+     - 4
+     - exact
+   * - tap update
+     - 28
+     - 12
+     - 2^-S e_k s rounded to nearest, ties up, the new tap saturated at its range
+
+A tap that saturates in an update raises one ``saturation_o`` pulse for the update, whichever
+part or tap saturated.
 
 Registers
 ^^^^^^^^^
