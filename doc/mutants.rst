@@ -77,6 +77,10 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - ``cimbalom-psk-tx-2``
      - transmitter
      - one control row in place of M69, drawn from the transmitter's files of that time
+   * - M74 to M77
+     - ``cimbalom-psk-eq``
+     - equalizer
+     - the equalizer's share at the same density, drawn from its committed files
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
@@ -119,6 +123,8 @@ recovery) held 416 at the third, so their share at the same density is 30 x 416 
 6.5, rounded to seven rows. The transmitter (``rtl/tx``) held 326, so its share is
 30 x 326 / 1909 = 5.1, rounded to five rows, three of control and two of datapath.
 M73 replaces M69, whose line was lost to a later change of the framer.
+The equalizer (``rtl/demod/cbm_eq``) held 245, so its share is 30 x 245 / 1909 = 3.85,
+rounded to four rows, two of control and two of datapath.
 
 Running
 -------
@@ -344,6 +350,41 @@ loop removed the lines of six rows of the first draw.
      - ``rtl/tx/cbm_tx_frame.sv``
      - the drawn line's text now stands on three lines of the framer, so it is no longer
        found
+
+Equalizer rows
+--------------
+
+The equalizer's rows were drawn with
+``python3 dv/mutants/draw.py --count 4 --seed cimbalom-psk-eq --units equalizer --revision HEAD``
+and name eight of its unit tests, fastest first. They were run alone
+with ``python3 dv/mutants/run.py --rows M74 M75 M76 M77``, and all four were killed by a
+mismatch against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Kind
+     - Fault
+     - Outcome
+   * - M74
+     - control
+     - a tap clear in ``cbm_eq_taps`` applied to every channel but the one that asked for it
+     - killed by ``eq_unit_access``
+   * - M75
+     - control
+     - the on-time regressor history in ``cbm_eq_history`` shifted on update tokens without
+       an on-time output
+     - killed by ``eq_unit_saturation``
+   * - M76
+     - datapath
+     - the fill count in ``cbm_eq_control`` read as all ones on a reset token
+     - killed by ``eq_unit_reset``, on the output strobe and the settle count
+   * - M77
+     - datapath
+     - the scaling of the echo products in ``cbm_eq_filter`` made a logical shift, so that a
+       negative product loses its sign
+     - killed by ``eq_unit_saturation``
 
 Results
 -------
