@@ -55,6 +55,13 @@ zero. Output y_k is formed once the decisions of the next L symbols are known, s
 decision that y_k and its update need is known when y_k is formed. A decision that is not
 yet known after a reset or a move to the equalized path counts as zero.
 
+The on-time and mid regressors are kept in two histories, so s_(k-i) is the regressor of the
+ceil(i/2)-th previous output of the kind that point k-i has in the regular alternation of
+on-time and mid points. Decision n of an output is found from its own place among the
+on-time points. The two readings differ only in the 13 symbols after a dropped interpolant
+(below), and a decision of the window that is not known when the output is formed, as after
+a dropped on-time interpolant, counts as zero.
+
 The regressors and the reference are built from decisions and carry no noise, so the error
 holds only noise, the echo's residual and what the constants leave of the direct wave. The
 24 complex taps cover echo delays of 1.5 to 13 symbols. The first tap is at 1.5 symbols,
@@ -147,7 +154,8 @@ it below 2.0, an interpolant that arrives in an update token waits in a one-entr
 its compute token is the channel's next token. A second interpolant that arrives in an
 update token while the hold is full is dropped, and an interpolant that arrives in the
 compute token of the held one takes the hold. Drops need two half-symbol intervals in a row
-below 2.0 samples.
+below 2.0 samples. Every interpolant takes two tokens, so a half-symbol interval T below 2.0
+held for long drops a fraction 1 - T/2 of the interpolants.
 
 On the equalized path, the tokens of the equalized stream have the same slot timing as the
 interpolator's and carry the slot, channel, channel reset, generation and symbol lock of the

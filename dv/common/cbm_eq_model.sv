@@ -99,7 +99,10 @@ package cbm_eq_model_pkg;
     int unsigned dropped;
     int decisions[DecisionDepth];
     longint ontime_count;
-    real regressor[Regressors];
+    real on_history[Regressors];
+    real mid_history[Regressors];
+    real regressor[EqTaps];
+    real own_regressor;
     bit update_next;
     bit reset_due;
     bit formed;
@@ -156,7 +159,10 @@ package cbm_eq_model_pkg;
       held.delete();
       foreach (decisions[i]) decisions[i] = 0;
       ontime_count = 0;
+      foreach (on_history[i]) on_history[i] = 0.0;
+      foreach (mid_history[i]) mid_history[i] = 0.0;
       foreach (regressor[i]) regressor[i] = 0.0;
+      own_regressor = 0.0;
       update_next = 0;
       formed = 0;
     endfunction
@@ -297,8 +303,24 @@ package cbm_eq_model_pkg;
         s += pulse[m+EqLookahead-1] * real'(decision_of(output_entry.ontime_index + m));
         reference = s;
       end
-      for (int i = Regressors - 1; i > 0; i--) regressor[i] = regressor[i-1];
-      regressor[0] = s;
+      // on-time and mid regressors keep separate histories, so after a dropped interpolant
+      // c_i takes the output of the kind that point k-i has in the regular alternation
+      for (int i = 0; i < EqTaps; i++) begin
+        int unsigned delay;
+        bit same_kind;
+        delay = (i + EqFirstTap + 1) / 2;
+        same_kind = (i + EqFirstTap) % 2 == 0;
+        if (same_kind == output_entry.point.on_time) regressor[i] = on_history[delay-1];
+        else regressor[i] = mid_history[delay-1];
+      end
+      if (output_entry.point.on_time) begin
+        for (int i = Regressors - 1; i > 0; i--) on_history[i] = on_history[i-1];
+        on_history[0] = s;
+      end else begin
+        for (int i = Regressors - 1; i > 0; i--) mid_history[i] = mid_history[i-1];
+        mid_history[0] = s;
+      end
+      own_regressor = s;
 
       output_re = output_entry.point.re;
       output_im = output_entry.point.im;
@@ -306,8 +328,8 @@ package cbm_eq_model_pkg;
       if (on) foreach (tap_re[i]) if (tap_re[i] != 0.0 || tap_im[i] != 0.0) output_entry.point.exact = 0;
       if (on) begin
         for (int i = 0; i < EqTaps; i++) begin
-          output_re -= tap_re[i] * regressor[i+EqFirstTap];
-          output_im -= tap_im[i] * regressor[i+EqFirstTap];
+          output_re -= tap_re[i] * regressor[i];
+          output_im -= tap_im[i] * regressor[i];
         end
       end
       formed = 1;
@@ -326,7 +348,7 @@ package cbm_eq_model_pkg;
       if (on) begin
         error_re = output_re - amplitude * reference;
         error_im = output_im;
-        if (y.on_time) amplitude += (output_re * regressor[0] - amplitude) / 64.0;
+        if (y.on_time) amplitude += (output_re * own_regressor - amplitude) / 64.0;
         if (adapting) begin
           bit hit;
           hit = 0;
@@ -334,8 +356,8 @@ package cbm_eq_model_pkg;
           for (int i = 0; i < EqTaps; i++) begin
             real next_re;
             real next_im;
-            next_re = tap_re[i] + gain * error_re * regressor[i+EqFirstTap];
-            next_im = tap_im[i] + gain * error_im * regressor[i+EqFirstTap];
+            next_re = tap_re[i] + gain * error_re * regressor[i];
+            next_im = tap_im[i] + gain * error_im * regressor[i];
             hit |= out_of_range(next_re) || out_of_range(next_im);
             tap_re[i] = limit(next_re);
             tap_im[i] = limit(next_im);

@@ -296,8 +296,9 @@
   endtask
 
   // half-symbol intervals below two samples: interpolants wait in the hold, and with two
-  // short intervals in a row one is dropped
+  // short intervals in a row one is dropped, so a steady interval T drops 1 - T/2 of them
   task automatic case_hold();
+    real expected_drops;
     set_rate(BinRate / 3.8, 0);
     settle_thresh = 16'd1000;
     start(1, 1, 8);
@@ -305,10 +306,13 @@
     car_lock = '1;
     sym_lock = '1;
     wait_symbols(1500);
+    expected_drops = (1.0 - 1.9 / 2.0) * 2.0 * 1800.0;
     for (int c = 0; c < NumChannels; c++) begin
-      u_check.check(model[c].holds > 100 && model[c].dropped == 0, $sformatf(
-                    "channel %0d at 1.9 samples: %0d held, %0d dropped", c, model[c].holds,
-                    model[c].dropped));
+      u_check.check(model[c].holds > 100
+                    && real'(model[c].dropped) > 0.8 * expected_drops
+                    && real'(model[c].dropped) < 1.2 * expected_drops, $sformatf(
+                    "channel %0d at 1.9 samples: %0d held, %0d dropped, about %0.0f expected", c,
+                    model[c].holds, model[c].dropped, expected_drops));
     end
     interval = IntervalW'($rtoi(1.3 * 1048576.0));
     symbol_rate = BinRate / 2.6;

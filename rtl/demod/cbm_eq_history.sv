@@ -29,13 +29,15 @@ module cbm_eq_history
   `include "cbm_assert.svh"
 
   localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned DecisionDepth = 3 * EqLookahead;
+  localparam int unsigned AheadW = $clog2(EqDelay + 1);
 
   typedef logic [IndexW-1:0] index_t;
 
   // per-channel state
   eq_point_t [EqDelay-1:0] delay_q[NumChannels];
   eq_point_t hold_q[NumChannels];
-  eq_decision_t [EqPulseTerms-1:0] decisions_q[NumChannels];
+  eq_decision_t [DecisionDepth-1:0] decisions_q[NumChannels];
   eq_decision_t [EqHistDepth-1:0] on_hist_q[NumChannels];
   eq_mid_t [EqHistDepth-1:0] mid_hist_q[NumChannels];
   eq_point_t out_q[NumChannels];
@@ -50,8 +52,11 @@ module cbm_eq_history
   eq_point_t oldest;
   eq_decision_t decision_in;
   eq_point_t [EqDelay-1:0] delay;
-  eq_decision_t [EqPulseTerms-1:0] decisions;
-  eq_decision_t [EqPulseTerms-1:0] decisions_next;
+  eq_decision_t [DecisionDepth-1:0] decisions;
+  eq_decision_t [DecisionDepth-1:0] decisions_next;
+  logic [AheadW-1:0] ahead;
+  eq_decision_t [EqPulseTerms-1:0] window;
+  eq_decision_t own_decision;
   eq_decision_t [EqHistDepth-1:0] on_hist;
   eq_mid_t [EqHistDepth-1:0] mid_hist;
   logic out_on_time;
@@ -79,7 +84,29 @@ module cbm_eq_history
   always_comb begin
     decisions_next = decisions;
     if (compute && point_in.on_time) begin
-      decisions_next = {decisions[EqPulseTerms-2:0], decision_in};
+      decisions_next = {decisions[DecisionDepth-2:0], decision_in};
+    end
+  end
+
+  // decision window of the output, d(n+L) first
+  // a dropped interpolant breaks the on-time and mid alternation in the delay, so the output's
+  // own decision is found by counting the on-time points that entered after it. Decisions
+  // newer than the last one taken count as zero.
+  always_comb begin
+    ahead = AheadW'(point_in.on_time);
+    for (int unsigned e = 0; e < EqDelay - 1; e++) ahead += AheadW'(delay[e].on_time);
+  end
+
+  always_comb begin
+    own_decision = '0;
+    for (int unsigned q = 0; q < DecisionDepth; q++) begin
+      if (q == 32'(ahead)) own_decision = decisions_next[q];
+    end
+    for (int unsigned p = 0; p < EqPulseTerms; p++) begin
+      window[p] = '0;
+      for (int unsigned q = 0; q < DecisionDepth; q++) begin
+        if (q + EqLookahead == 32'(ahead) + p) window[p] = decisions_next[q];
+      end
     end
   end
 
@@ -112,7 +139,7 @@ module cbm_eq_history
       end
       if (compute && ctl_i.output_valid) begin
         out_q[index] <= oldest;
-        out_regressor_q[index] <= decisions_next[EqLookahead];
+        out_regressor_q[index] <= own_decision;
       end
       if (update && ctl_i.output_valid && out_q[index].on_time) begin
         on_hist_q[index] <= {on_hist[EqHistDepth-2:0], out_regressor_q[index]};
@@ -167,8 +194,8 @@ module cbm_eq_history
       x_o <= oldest.sample;
       on_list_o <= on_list;
       mid_list_o <= mid_list;
-      decisions_o <= decisions_next;
-      regressor_o <= compute ? decisions_next[EqLookahead] : out_regressor_q[index];
+      decisions_o <= window;
+      regressor_o <= compute ? own_decision : out_regressor_q[index];
     end
   end
 
