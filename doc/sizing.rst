@@ -160,10 +160,22 @@ that reruns it.
      - 24-bit scaled sample x 18-bit cosine, 42 bits, rounded to 8 fraction bits of a code
      - Output products
      - ``make test-tx_sweep``
+   * - equalizer
+     - ``cbm_eq_filter``, ``g_mul[*].u_mul`` (12)
+     - 28-bit tap or 27-bit error part x 19-bit mid regressor, 47 bits, output terms kept to
+       12 fraction bits and tap updates rounded to 12 fraction bits
+     - Word lengths
+     - ``make eq-sweep``
+   * - equalizer
+     - ``cbm_eq_filter``, ``u_amp_mul``
+     - 24-bit amplitude x 19-bit reference, rounded to 4 fraction bits
+     - Word lengths
+     - ``make eq-sweep``
 
 .. include:: sizing/channelizer.rst
 .. include:: sizing/front_end.rst
 .. include:: sizing/loops.rst
 .. include:: sizing/frame.rst
 .. include:: sizing/time.rst
+.. include:: sizing/equalizer.rst
 .. include:: sizing/transmit.rst

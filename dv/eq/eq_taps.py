@@ -1,15 +1,22 @@
-"""Minimum-error taps of the per-channel equalizer for one echo, in double precision."""
+"""Minimum-error taps of the per-channel equalizer for a channel with one echo.
+
+Every quantity at half-symbol point k (k = 2n on time, 2n + 1 mid) is a row of coefficients
+over the decisions d_j, j = -WINDOW .. WINDOW, relative to symbol n of the output. The
+expectations over independent equiprobable decisions are then inner products of rows, and
+the taps that the update settles to solve the normal equations of those rows.
+"""
 
 import numpy as np
-from scipy.optimize import brentq
 
 BIN_RATE = 1.0e9 / 3.0 / 16.0
 MF_TAPS = 33
 MF_CENTER = 16
-TX_SPAN = 8
 FIRST_TAP = 2
 TAPS = 24
-WINDOW = 48
+LOOK_AHEAD = 3
+LOOKBACK = 16
+WINDOW = 64
+STEP = 1.0e-4
 
 
 def rrc(u, roll_off):
@@ -43,15 +50,16 @@ def matched_filter(samples_per_symbol, roll_off):
 
 
 class Pulse:
-    """Composite pulse at the interpolator, unit at its centre, in symbol units.
+    """Composite pulse at the interpolator in symbol units, 1.0 at its centre.
 
-    kind "receiver" is the transmit RRC (span of eight symbols) through the 33-tap matched
-    filter of the symbol rate; kind "ideal" is the raised cosine of the roll-off.
+    Kind "receiver" is the untruncated transmit RRC through the 33-tap matched filter of
+    the symbol rate, as the recommended settings build it. Kind "ideal" is the raised cosine.
     """
 
     def __init__(self, symbol_rate, roll_off, kind="receiver"):
         self.roll_off = roll_off
         self.kind = kind
+        self.symbol_rate = symbol_rate
         self.samples_per_symbol = BIN_RATE / symbol_rate
         self.taps = matched_filter(self.samples_per_symbol, roll_off)
         self.offsets = (np.arange(MF_TAPS) - MF_CENTER) / self.samples_per_symbol
@@ -64,38 +72,49 @@ class Pulse:
             return raised_cosine(t, self.roll_off)
         u = t[:, None] - self.offsets[None, :]
         values = rrc(u.ravel(), self.roll_off).reshape(u.shape)
-        values[np.abs(u) > TX_SPAN] = 0.0
         return values @ self.taps * self.scale
 
+    def slope(self, t):
+        return (self(np.asarray(t) + STEP) - self(np.asarray(t) - STEP)) / (2.0 * STEP)
 
-def pulse_constants(pulse, look_ahead):
-    """q_m for m = -(L-1) .. L: the pulse at the mid point's offset 0.5 - m."""
+
+def pulse_constants(pulse, look_ahead=LOOK_AHEAD):
+    """Mid-point constants q_m, m = -(L-1) .. L, the pulse at offset 0.5 - m."""
     m = np.arange(-(look_ahead - 1), look_ahead + 1)
     return m, pulse(0.5 - m)
 
 
-def on_time_constants(pulse, look_ahead):
-    """p_m for m = -(L-1) .. L-1 without m = 0: the pulse at integer offsets."""
-    m = np.arange(-(look_ahead - 1), look_ahead)
-    m = m[m != 0]
-    return m, pulse(-m.astype(float))
+def reference_constants(pulse, look_ahead=LOOK_AHEAD, lookback=LOOKBACK):
+    """Reference and slope constants over m = -P .. L at the on-time and mid offsets."""
+    m = np.arange(-lookback, look_ahead + 1)
+    return {"m": m,
+            "on": pulse(-m.astype(float)), "mid": pulse(0.5 - m),
+            "on_slope": pulse.slope(-m.astype(float)), "mid_slope": pulse.slope(0.5 - m)}
 
 
 class Structure:
-    """Decision-directed canceller: regressors and reference as linear maps of decisions.
+    """The canceller's regressors, reference and timing term as rows over the decisions.
 
-    Every quantity at half-symbol point k (k = 2n on time, 2n + 1 mid) is a coefficient row
-    over decisions d_j, j = -WINDOW .. WINDOW, relative to symbol n of the output.
+    lookback None gives the reference A s_k (d_n on time, the 2L mid constants) with no
+    timing term, and interference adds p_1 .. p_3 on time as the specification's reference. Otherwise the reference spans m = -lookback .. L at both phases,
+    and a tracked timing term b u_k (u_k the slope of the pulse rebuilt from the decisions)
+    enters the error when timing_term is set.
     """
 
-    def __init__(self, look_ahead, mid_constants, on_time_constants=None, first_tap=FIRST_TAP,
-                 taps=TAPS):
+    def __init__(self, pulse, look_ahead=LOOK_AHEAD, lookback=LOOKBACK, timing_term=True,
+                 first_tap=FIRST_TAP, taps=TAPS, interference=False):
         self.look_ahead = look_ahead
-        self.mid = mid_constants
-        self.on_time = on_time_constants
+        self.lookback = lookback
+        self.interference = None
+        if interference:
+            self.interference = pulse(np.array([1.0, 2.0, 3.0]))
         self.first_tap = first_tap
         self.taps = taps
         self.delays = np.arange(first_tap, first_tap + taps)
+        self.mid_m, self.mid_q = pulse_constants(pulse, look_ahead)
+        self.timing_term = timing_term and lookback is not None
+        if lookback is not None:
+            self.constants = reference_constants(pulse, look_ahead, lookback)
 
     def regressor(self, k):
         row = np.zeros(2 * WINDOW + 1)
@@ -103,88 +122,169 @@ class Structure:
         if phase == 0:
             row[WINDOW + n] = 1.0
         else:
-            m, q = self.mid
-            row[WINDOW + n + m] += q
+            row[WINDOW + n + self.mid_m] += self.mid_q
+        return row
+
+    def _rebuilt(self, k, name):
+        row = np.zeros(2 * WINDOW + 1)
+        n, phase = divmod(k, 2)
+        row[WINDOW + n + self.constants["m"]] = self.constants[
+            ("on" if phase == 0 else "mid") + name]
         return row
 
     def reference(self, k):
-        row = self.regressor(k)
-        n, phase = divmod(k, 2)
-        if phase == 0 and self.on_time is not None:
-            m, p = self.on_time
-            row[WINDOW + n + m] += p
-        return row
+        if self.lookback is None:
+            row = self.regressor(k)
+            n, phase = divmod(k, 2)
+            if self.interference is not None and phase == 0:
+                p1, p2, p3 = self.interference
+                for m, value in ((-1, p1), (1, p1), (-2, p2), (2, p2), (3, p3)):
+                    row[WINDOW + n + m] += value
+            return row
+        return self._rebuilt(k, "")
 
-    def regressors(self, phase):
-        return np.array([self.regressor(phase - i) for i in self.delays])
+    def slope(self, k):
+        return self._rebuilt(k, "_slope")
+
+    def regressors(self, k):
+        return np.array([self.regressor(k - i) for i in self.delays])
 
 
-def received(pulse, phase, timing=0.0, echo=0.0, delay=0.0, echo_phase=0.0):
-    """Interpolant at the output's point (phase 0 on time, 1 mid), sampled timing symbols late."""
+def received(pulse, k, timing=0.0, echo=0.0, delay=0.0, echo_phase=0.0):
+    """Interpolant k sampled timing symbols late, the echo delay symbols after the direct."""
+    n, phase = divmod(k, 2)
     j = np.arange(-WINDOW, WINDOW + 1)
-    t = 0.5 * phase + timing - j
+    t = n + 0.5 * phase + timing - j
     row = pulse(t).astype(complex)
     if echo != 0.0:
         row += echo * np.exp(1j * echo_phase) * pulse(t - delay)
     return row
 
 
-def solve(structure, pulse, timing=0.0, echo=0.0, delay=0.0, echo_phase=0.0, iterations=6):
-    """Minimum mean-square-error taps and tracked amplitude, both phases weighted equally."""
-    rows = [structure.regressors(phase) for phase in (0, 1)]
-    signals = [received(pulse, phase, timing, echo, delay, echo_phase) for phase in (0, 1)]
-    references = [structure.reference(phase) for phase in (0, 1)]
+def solve(structure, pulse, timing=0.0, iterations=40, **channel):
+    """Taps, amplitude and timing term at which the update's mean is zero.
+
+    The amplitude follows the mean of Re(y) d at on-time outputs, as the block tracks it.
+    """
+    phases = (0, 1)
+    rows = [structure.regressors(k) for k in phases]
+    if structure.timing_term:
+        rows = [np.vstack([r, structure.slope(k)]) for r, k in zip(rows, phases)]
+    signals = [received(pulse, k, timing, **channel) for k in phases]
+    references = [structure.reference(k) for k in phases]
     correlation = sum(r @ r.T for r in rows) / 2.0
     amplitude = 1.0
-    taps = np.zeros(structure.taps, dtype=complex)
+    solution = np.zeros(len(rows[0]), dtype=complex)
     for _ in range(iterations):
-        cross = sum(r @ (x - amplitude * ref) for r, x, ref in zip(rows, signals, references)) / 2.0
-        taps = np.linalg.solve(correlation, cross)
-        on_time = signals[0] - taps @ rows[0]
-        amplitude = on_time[WINDOW].real
-    return taps, amplitude
+        cross = sum(r @ (x - amplitude * ref) for r, x, ref in zip(rows, signals, references))
+        solution = np.linalg.solve(correlation, cross / 2.0)
+        taps = solution[:structure.taps]
+        on_time = signals[0] - taps @ rows[0][:structure.taps]
+        updated = on_time[WINDOW].real
+        if abs(updated - amplitude) < 1.0e-13:
+            break
+        amplitude = updated
+    timing_term = solution[structure.taps] if structure.timing_term else 0.0
+    return solution[:structure.taps], amplitude, timing_term
 
 
-def output_rows(structure, pulse, taps, timing, echo=0.0, delay=0.0, echo_phase=0.0):
-    """Equalized output rows at the on-time point, the mid point after it and the next on time."""
+def output_rows(structure, pulse, taps, timing, **channel):
+    """Equalized outputs at an on-time point, the mid point after it and the next on time."""
     result = []
     for k in (0, 1, 2):
-        n, phase = divmod(k, 2)
-        x = np.roll(received(pulse, phase, timing, echo, delay, echo_phase), n)
-        regs = np.array([structure.regressor(k - i) for i in structure.delays])
-        result.append(x - (taps @ regs if taps is not None else 0.0))
+        x = received(pulse, k, timing, **channel)
+        if taps is not None:
+            x = x - taps @ structure.regressors(k)
+        result.append(x)
     return result
 
 
 def gardner_mean(structure, pulse, taps, timing, **channel):
     first, mid, second = output_rows(structure, pulse, taps, timing, **channel)
-    return np.real(np.sum((first - second) * np.conj(mid)))
+    return float(np.real(np.sum((first - second) * np.conj(mid))))
 
 
-def gardner_null(structure, pulse, taps, span=0.2, **channel):
-    """Timing (symbols, positive late) where the mean Gardner output crosses zero."""
-    f = lambda t: gardner_mean(structure, pulse, taps, t, **channel)
-    return brentq(f, -span, span, xtol=1.0e-9)
+def bisect(f, low, high, tolerance=1.0e-10):
+    f_low = f(low)
+    if f_low * f(high) > 0.0:
+        raise ValueError("no sign change in the search span")
+    while high - low > tolerance:
+        middle = 0.5 * (low + high)
+        f_middle = f(middle)
+        if f_middle * f_low > 0.0:
+            low, f_low = middle, f_middle
+        else:
+            high = middle
+    return 0.5 * (low + high)
 
 
-def equilibrium(structure, pulse, adapt=True, rounds=8, **channel):
-    """Joint rest point of the timing loop and the adapted taps."""
-    timing = 0.0
-    taps = None
-    amplitude = 1.0
-    for _ in range(rounds):
-        if adapt:
-            taps, amplitude = solve(structure, pulse, timing, **channel)
-        timing = gardner_null(structure, pulse, taps, **channel)
-    return timing, taps, amplitude
+def gardner_null(structure, pulse, taps, span=0.3, **channel):
+    """Timing (symbols, late positive) where the mean Gardner output is zero, taps held."""
+    return bisect(lambda t: gardner_mean(structure, pulse, taps, t, **channel), -span, span)
 
 
-def minimum_error_taps(symbol_rate, roll_off, echo, delay_symbols, echo_phase, look_ahead=3,
-                       kind="receiver", full_reference=True):
-    """Taps c_2 .. c_25 that the equalizer settles to for one echo, at the loop's rest point."""
-    pulse = Pulse(symbol_rate, roll_off, kind)
-    structure = Structure(look_ahead, pulse_constants(pulse, look_ahead),
-                          on_time_constants(pulse, look_ahead) if full_reference else None)
-    timing, taps, amplitude = equilibrium(structure, pulse, echo=echo, delay=delay_symbols,
-                                          echo_phase=echo_phase)
+def loop_through(structure, pulse, timing=0.0, change=0.002, **channel):
+    """Slope of the null against the timing at which the taps adapted; above 1 drifts."""
+    low = gardner_null(structure, pulse, solve(structure, pulse, timing, **channel)[0], **channel)
+    high = gardner_null(structure, pulse,
+                        solve(structure, pulse, timing + change, **channel)[0], **channel)
+    return (high - low) / change
+
+
+def rest_point(structure, pulse, span=0.1, **channel):
+    """Timing where the loop's null and the adapted taps agree, with the taps there."""
+    f = lambda t: gardner_null(structure, pulse, solve(structure, pulse, t, **channel)[0],
+                               **channel) - t
+    timing = bisect(f, -span, span, 1.0e-8)
+    taps, amplitude, timing_term = solve(structure, pulse, timing, **channel)
+    return timing, taps, amplitude, timing_term
+
+
+def residual_echo(structure, pulse, taps, timing=0.0, **channel):
+    """Power of the echo left on the equalized path over the echo's own, both phases."""
+    left = 0.0
+    echo = 0.0
+    for k in (0, 1):
+        direct = received(pulse, k, timing)
+        total = received(pulse, k, timing, **channel)
+        regs = structure.regressors(k)
+        left += np.sum(np.abs(total - direct - taps @ regs) ** 2)
+        echo += np.sum(np.abs(total - direct) ** 2)
+    return left / echo
+
+
+def minimum_error_taps(symbol_rate, roll_off, echo, delay_symbols, echo_phase,
+                       look_ahead=LOOK_AHEAD, lookback=LOOKBACK):
+    """Taps c_2 .. c_25 (unit direct wave) that the equalizer settles to for one echo."""
+    pulse = Pulse(symbol_rate, roll_off)
+    structure = Structure(pulse, look_ahead, lookback)
+    timing, taps, _, _ = rest_point(structure, pulse, echo=echo, delay=delay_symbols,
+                                    echo_phase=echo_phase)
     return taps
+
+
+def main():
+    import argparse
+    parser = argparse.ArgumentParser(description="minimum-error taps or reference constants")
+    parser.add_argument("--rate", type=float, default=2.5e6)
+    parser.add_argument("--roll-off", type=float, default=0.25)
+    parser.add_argument("--echo", type=float, default=0.1)
+    parser.add_argument("--delay", type=float, default=2.5, help="echo delay in symbols")
+    parser.add_argument("--phase", type=float, default=0.0, help="echo phase in degrees")
+    parser.add_argument("--constants", action="store_true",
+                        help="print the reference and slope constants instead")
+    args = parser.parse_args()
+    if args.constants:
+        table = reference_constants(Pulse(args.rate, args.roll_off))
+        for m, on, mid, on_slope, mid_slope in zip(table["m"], table["on"], table["mid"],
+                                                   table["on_slope"], table["mid_slope"]):
+            print(f"{m:+3d} {on:+.6f} {mid:+.6f} {on_slope:+.6f} {mid_slope:+.6f}")
+        return
+    taps = minimum_error_taps(args.rate, args.roll_off, args.echo, args.delay,
+                              np.radians(args.phase))
+    for i, tap in zip(range(FIRST_TAP, FIRST_TAP + TAPS), taps):
+        print(f"{i:2d} {tap.real:+.6f} {tap.imag:+.6f}")
+
+
+if __name__ == "__main__":
+    main()

@@ -41,3 +41,19 @@ eq_unit_hold_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,10,+CASE=hold +seed=1
 # adaptation at 2.5 MBd with its composite pulse and constants
 TESTS += eq_unit_adapt_2m5
 eq_unit_adapt_2m5_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,11,+CASE=adapt +seed=11 +kbd=2500)
+
+# double-precision study and word-length sweep, outside CI; the study exits 1 while the
+# targets that it checks are missed
+.PHONY: eq-study eq-sweep
+eq-study:
+	mkdir -p $(BUILD)/eq
+	$(PYTHON) dv/eq/eq_study.py --out $(BUILD)/eq/eq_study.json
+
+eq-sweep:
+	mkdir -p $(BUILD)/eq
+	$(PYTHON) dv/eq/eq_sweep.py --out $(BUILD)/eq/eq_sweep.json
+
+# their short forms: the no-echo behaviour and the chosen word lengths
+TESTS += eq_study_quick eq_sweep_quick
+eq_study_quick_CMD = mkdir -p $(BUILD)/eq && $(PYTHON) dv/eq/eq_study.py --quick --out $(BUILD)/eq/study_quick.json
+eq_sweep_quick_CMD = mkdir -p $(BUILD)/eq && $(PYTHON) dv/eq/eq_sweep.py --quick --out $(BUILD)/eq/sweep_quick.json
