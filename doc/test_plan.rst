@@ -306,9 +306,11 @@ clear, a tap write, a step commit, a pulse constant commit, a channel reset and 
 A channel reset must leave the equalized path when ``ON`` is clear and keep it when ``ON``
 is set, without touching the other channel.
 
-The remaining tests run on ``tb_rx`` with the echo 0.1 at 1 us on every carrier. Except in
-``eq_saturation``, the equalizer is on and adapting from before the channels are enabled.
-The tests are registered in ``dv/eq/ctrl_tests.mk``.
+The remaining tests run on ``tb_rx`` with the echo 0.1 at 1 us on every carrier. Every
+channel has the recommended pulse and interference constants of its symbol rate written
+before the first commit, and the model takes the same words. Except in ``eq_saturation``,
+the equalizer is on and adapting from before the channels are enabled. The tests are
+registered in ``dv/eq/ctrl_tests.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -356,74 +358,101 @@ The tests are registered in ``dv/eq/ctrl_tests.mk``.
    * - Test
      - Cycles
      - Checks passed
+     - Checks failed
      - Wall time (s)
    * - ``eq_acq_1m25``
-     - 669,105
-     - 69
-     - 9
+     - 669,121
+     - 89
+     - 0
+     - 13
    * - ``eq_acq_2m5``
      - 329,969
-     - 76
-     - 7
+     - 94
+     - 0
+     - 8
    * - ``eq_acq_5m``
      - 166,657
-     - 78
+     - 95
+     - 0
      - 5
    * - ``eq_large_acq_1m25``
      - 706,093
-     - 280
-     - 19
+     - 348
+     - 0
+     - 37
    * - ``eq_large_acq_2m5``
-     - 339,261
-     - 301
-     - 13
+     - 339,277
+     - 366
+     - 0
+     - 25
    * - ``eq_large_acq_5m``
      - 188,477
-     - 283
-     - 9
+     - 359
+     - 0
+     - 14
    * - ``eq_acq_step1``
-     - 329,969
-     - 66
-     - 5
+     - 329,953
+     - 78
+     - 1
+     - 14
    * - ``eq_isolation`` (two blocks)
      - 436,929
-     - 103
-     - 13
+     - 121
+     - 0
+     - 31
    * - ``eq_large_isolation`` (two blocks)
-     - 441,201
-     - 110
-     - 28
+     - 441,297
+     - 179
+     - 0
+     - 53
    * - ``eq_reset_channel``
      - 452,061
-     - 122
-     - 9
+     - 140
+     - 0
+     - 12
    * - ``eq_reset_retune``
      - 445,157
-     - 128
-     - 9
+     - 146
+     - 0
+     - 12
    * - ``eq_reset_lockloss``
      - 485,374
-     - 132
-     - 9
+     - 150
+     - 0
+     - 14
    * - ``eq_reset_block``
      - 452,063
-     - 82 (1 failed)
-     - 8
+     - 100
+     - 1
+     - 12
    * - ``eq_saturation``
      - 236,489
-     - 115
-     - 5
+     - 133
+     - 0
+     - 11
    * - ``regs_top``
      - not printed
-     - 4,225
-     - 2
+     - 4,280
+     - 0
+     - 3
 
-The wall times were measured on the simulator one or two runs at a time, and the fourteen
-``tb_rx`` runs take 148 s together. ``eq_reset_block`` fails. Its tap read, started in the
-first cycle after the block reset's synchronized release and after the commit, waited 37
-cycles, where the specification allows two of the channel's tokens (32 cycles) and the
-cycle after the acknowledge. Every other tap read in these runs waited 33 cycles at most,
-and the case's other 82 checks passed.
+The wall times were measured two runs at a time, and the fourteen ``tb_rx`` runs take 261 s
+together (``make test-NAME`` for each). Two of them fail.
+
+``eq_reset_block`` fails by 4 cycles. Its tap read, started in the first cycle after the
+block reset's synchronized release and after the commit, waited 37 cycles, where the
+specification's tap window allows two of the channel's tokens (32 cycles) and the cycle
+after the acknowledge, 33 in all. The specification gives no longer bound for the first
+tokens after a block reset, so the check stays at 33. Every other tap read in these runs
+waited 33 cycles at most, and the case's other 100 checks passed.
+
+``eq_acq_step1`` fails on the tap comparison of channel 1. With ``STEP`` = 1, acting as 4,
+the block's taps lie 388.42 LSB from the model's, whose length is 390.99 LSB, against a
+limit of 157.40 LSB, while channel 0 agrees within 39.80 of 365.64 LSB. A run with ``STEP`` =
+4 gives the same figures to the last digit, so the step is taken as 4 in both. The settle
+counts agree (2,421 in both), so no lock-loss clear differs, and every frame agrees with the
+model, though all five frames of the channel fail their CRC at 6 dB. At step 10
+(``eq_acq_2m5``) the same channel agrees within 0.84 of 33.38 LSB.
 
 Directed tests for mutants
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -684,14 +684,17 @@ Equalizer
 
 The equalizer's receive targets are measured on ``tb_rx_large`` with the cases of
 ``dv/rx/rx_cases_eq.svh``, registered in ``dv/eq/rx_tests.mk`` and judged by
-``dv/eq/eq_target.py``. Every equalized channel has ``EQ_CTRL`` written as 0x00000A03 (on,
-adapting, step 10) before the first commit, and the model takes the same word, so the taps
-start from zero at the channel's first lock. The carrier of channel c has one echo of 0.1
-whose carrier phase against the direct wave, -2 pi f tau, is (c mod 4) x 90 degrees. The
-delay is the one nearest the wanted delay that gives this phase, so it differs from it by at
-most half a carrier period (16 ns in bin 3). Frames, CRC results and lock flags are compared
-with the model as in the other receive tests, and ``EQ_SAT`` must stay clear on every
-channel.
+``dv/eq/eq_target.py``. Every channel of these runs has ``CHAN_EQ_PULSE0`` to
+``CHAN_EQ_PULSE2``, ``CHAN_EQ_ISI0`` and ``CHAN_EQ_ISI1`` written with the recommended
+constants of its symbol rate, and every equalized channel has ``EQ_CTRL`` written as
+0x00000A03 (on, adapting, step 10), all before the first commit. The model takes the same
+words through ``recommended_eq``, and the testbench checks them against the specification's
+table, so the taps start from zero at the channel's first lock. The carrier of channel c has
+one echo of 0.1 whose carrier phase against the direct wave, -2 pi f tau, is (c mod 4) x 90
+degrees. The delay is the one nearest the wanted delay that gives this phase, so it differs
+from it by at most half a carrier period (16 ns in bin 3). Frames, CRC results and lock flags
+are compared with the model as in the other receive tests, and ``EQ_SAT`` must stay clear on
+every channel.
 
 ``EQ_STATUS`` is read once per epoch. A channel is measured from the first epoch whose sync
 word follows a read with settled set, and a read that finds the channel no longer settled
@@ -735,32 +738,40 @@ taken from the paired differences of the two channels of one carrier.
 In the convergence runs ``EQ_STATUS`` is read every 25 symbols. The adapted count runs from
 the read before the first one that found the channel adapting, so it never falls short of
 the true count. From 250 symbols before 5,000 adapted symbols the 48 tap words are read as
-often as the bus allows (5 to 9 times), together with the model's taps and its amplitude A,
+often as the bus allows (6 to 10 times), together with the model's taps and its amplitude A,
 and averaged. A tap word is converted to the direct wave's scale as word / 2^12 / A. The truth
 is computed in double precision from the transmitter's truncated root-raised-cosine pulse
-through the 33-tap matched filter, the echo, and the regressors and reference of the
-specification with the pulse constants at reset.
+through the 33-tap matched filter, the echo, and the regressors of taps c_3 to c_26 and the
+reference of the specification, with the recommended constants of the rate.
 
-The minimum-error taps of the specified structure also cancel the direct wave's post-cursor
-tails beyond the look-ahead, with a norm of 0.43 at 2.5 MBd and 0.33 at 5 MBd against 0.076
-to 0.108 for the echo. They lie mostly along directions of the regressors whose eigenvalues go
-down to 4 x 10^-4, which at step 10 have time constants of millions of outputs. The echo
-residual is therefore taken as the echo power that remains when the taps less the mean
-trajectory from zero of the same channel's taps without the echo are subtracted, relative to
-the echo power. The distance is the power of the taps less the mean trajectory of the
-minimum-error taps, on the regressors and relative to the echo power. Its limit is the tap
-noise of the 500-output average, the variance mu sigma^2 / (2 - mu lambda) of each mode
-summed with the mode's eigenvalue and averaged over the window, plus 6 dB. For epoch-averaged
-taps at step 10 that noise alone is -6.6, -10.6 and -20.6 dB relative to the echo at 6, 10
-and 20 dB, so the residual of -20 dB cannot be reached at 6 or 10 dB with this step and
-window. ``dv/eq/eq_target.py theory`` prints these figures for every case.
+The minimum-error taps of this structure also take the parts of the direct wave that the
+reference leaves out (the term three symbols behind the decision and the tails beyond the
+look-ahead), with a norm of 0.358 at 2.5 MBd and 0.324 at 5 MBd against 0.075 to 0.135 for
+the echo. They lie mostly along directions of the regressors whose eigenvalues go down to
+2.7 x 10^-4, which at step 10 have time constants of millions of outputs. The echo residual
+is therefore taken as the echo power that remains when the taps less the mean trajectory
+from zero of the same channel's taps without the echo are subtracted, relative to the echo
+power. The distance is the power of the taps less the mean trajectory of the minimum-error
+taps, on the regressors and relative to the echo power. Its limit is the tap noise of the
+500-output average, the variance mu sigma^2 / (2 - mu lambda) of each mode summed with the
+mode's eigenvalue and averaged over the window, plus 6 dB. For epoch-averaged taps at step
+10 that noise alone is -6.5, -10.5 and -20.5 dB relative to the echo at 6, 10 and 20 dB, so
+the residual of -20 dB cannot be reached at 6 or 10 dB with this step and window. ``python3
+dv/eq/eq_target.py theory`` prints these figures for every case.
 
 Equalizer results
 ^^^^^^^^^^^^^^^^^
 
-The simulation runs pass all of their own checks: every frame, CRC result and lock flag
-equals the model's, every channel stays settled once settled, and no tap saturates. Every
-equalizer target fails, in the block and the model alike.
+Every frame, CRC result and lock flag of the echo, no-harm and convergence runs equals the
+model's, except in three runs. In ``rx_eq_toa_near_20db_s4`` and ``rx_eq_toa_far_20db_s4``
+the block gives no record on channel 3 (bin 7, +200 kHz, echo at 1.513 and 4.009 symbols and
+270 degrees) before epoch 4, while the model has records with all three locks and a passing
+CRC from epoch 0. From epoch 4 on the channel's records equal the model's. A run of
+``rx_eq_toa_near_20db_s4`` with ``EQ_CTRL`` = 0x00000A01, so with the taps held at zero,
+shows the same, and both runs pass at 10 dB on the same seed. In ``rx_eq_toa_fast_10db_s1``
+the record of channel 1 at epoch 1, its first locked epoch, fails its CRC in the block and
+passes in the model with margin. Every other channel stays settled once settled and no tap
+saturates. The echo, no-harm and convergence targets fail, in the block and the model alike.
 
 .. list-table:: Echo removal, mean ToA error against the truth over four seeds (``make test-rx_eq_echo``)
    :header-rows: 1
@@ -770,82 +781,93 @@ equalizer target fails, in the block and the model alike.
      - Block mean, phases 0, 90, 180, 270
      - Largest limit
      - Block RMS / model RMS
+     - Cases passed
    * - 2.5 MBd, no echo
      - 10 dB
-     - 0.09, 1.74, 2.12, 2.28 ns
-     - 3.28 ns
-     - 0.987 to 1.031
+     - -1.76, -0.58, -0.72, -1.04 ns
+     - 2.61 ns
+     - 0.999 to 1.001
+     - 4 of 4
    * - 2.5 MBd, no echo
      - 20 dB
-     - 1.15, 2.15, 2.14, 1.57 ns
-     - 0.93 ns
-     - 0.957 to 1.010
+     - -1.19, -0.81, -0.79, -1.08 ns
+     - 0.88 ns
+     - 0.999 to 1.002
+     - 0 of 4
    * - 2.5 MBd, 1.5 symbols
      - 10 dB
-     - -3.60, 2.72, 7.12, 4.07 ns
-     - 3.15 ns
-     - 0.966 to 1.055
+     - 2.38, -0.65, -4.52, 0.17 ns
+     - 3.10 ns
+     - 0.999 to 1.001
+     - 2 of 4
    * - 2.5 MBd, 1.5 symbols
      - 20 dB
-     - -3.98, 2.52, 8.35, 2.58 ns
-     - 1.20 ns
-     - 0.940 to 1.053
+     - 2.28, -0.60, -3.96, -0.46 ns
+     - 1.13 ns
+     - 1.000 to 1.001
+     - 2 of 4
    * - 2.5 MBd, 2.5 symbols
      - 10 dB
-     - 4.53, 1.23, -2.07, 1.55 ns
-     - 3.11 ns
-     - 0.989 to 1.029
+     - -1.62, -0.58, -0.90, -1.01 ns
+     - 2.62 ns
+     - 1.000 to 1.002
+     - 4 of 4
    * - 2.5 MBd, 2.5 symbols
      - 20 dB
-     - 5.73, 2.05, -2.06, 1.41 ns
-     - 1.02 ns
-     - 1.029 to 1.149
+     - -1.07, -0.79, -0.89, -1.07 ns
+     - 0.88 ns
+     - 0.998 to 1.001
+     - 0 of 4
    * - 2.5 MBd, 4 symbols
      - 10 dB
-     - 5.87, 2.28, -2.01, 3.49 ns
-     - 3.12 ns
-     - 0.986 to 1.014
+     - -0.47, -0.74, -1.78, 0.16 ns
+     - 3.04 ns
+     - 0.998 to 1.001
+     - 4 of 4
    * - 2.5 MBd, 4 symbols
      - 20 dB
-     - 5.76, 2.40, -1.19, 2.28 ns
-     - 1.10 ns
-     - 0.968 to 1.044
+     - -0.59, -0.63, -1.13, -0.51 ns
+     - 1.12 ns
+     - 0.999 to 1.002
+     - 3 of 4
    * - 5 MBd, no echo
      - 10 dB
-     - -3.86, -3.79, -3.55, -3.70 ns
-     - 1.48 ns
-     - 0.967 to 1.037
+     - -1.13, -1.32, -1.21, -1.23 ns
+     - 1.51 ns
+     - 0.995 to 1.010
+     - 3 of 4
    * - 5 MBd, no echo
      - 20 dB
-     - -3.47, -3.82, -3.48, -3.77 ns
-     - 0.59 ns
-     - 0.954 to 1.030
+     - -1.10, -1.09, -1.01, -1.23 ns
+     - 0.64 ns
+     - 0.908 to 1.059
+     - 0 of 4
    * - 5 MBd, 1 us
      - 10 dB
-     - -4.42, -3.96, -3.30, -3.89 ns
-     - 1.78 ns
-     - 0.990 to 1.085
+     - -1.04, -1.29, -1.07, -1.31 ns
+     - 1.41 ns
+     - 0.927 to 0.983
+     - 3 of 4
    * - 5 MBd, 1 us
      - 20 dB
-     - -4.11, -3.53, -2.50, -3.53 ns
-     - 0.74 ns
-     - 0.958 to 1.015
+     - -1.09, -1.04, -1.02, -1.15 ns
+     - 0.55 ns
+     - 0.992 to 1.031
+     - 0 of 4
 
-Seven of the 48 cases pass, all at 10 dB, and every RMS ratio lies within 1.25. The model's
-means follow the block's within 0.64 ns. Without an echo the equalizer alone moves the mean by
-about +2 ns at 2.5 MBd and -3.7 ns at 5 MBd, and an echo at 0 or 180 degrees still leaves up
-to 8.4 ns. The analysis of ``dv/eq/eq_target.py`` predicts a bias of this kind: with the
-minimum-error taps the mean Gardner output crosses zero 3.5 ns late at 2.5 MBd and 1.7 ns
-early at 5 MBd without an echo, because the taps remove the post-cursor tails of the direct
-wave but not its precursors. The bias is not at rest when the channel is settled. A line fitted
-to each channel's errors over its 25 measured epochs rises by 0.061 ns per epoch at 2.5 MBd
-and falls by 0.075 ns per epoch at 5 MBd at 20 dB (means of 32 channels, with standard
-errors of 0.012 and 0.005 ns per epoch), away from the truth in both cases.
+``make test-rx_eq_echo`` fails, with 25 of the 48 cases passing, 20 of them at 10 dB. Every
+RMS ratio lies within 1.25, and the model's means follow the block's within 0.10 ns. The
+worst case is the echo at 1.5 symbols and 180 degrees, whose mean of -3.96 ns at 20 dB lies
+3.15 ns beyond its limit of 0.81 ns. The echo at 1.5 symbols still moves the mean by +2.3 ns
+at 0 degrees and -4.0 to -4.5 ns at 180 degrees. Every other failing case lies within 1.0 ns
+of -1 ns, the same with and without an echo, which is the equalizer's own bias on a clean
+channel (below).
 
-``make test-rx_eq_harm`` gives an RMS error of 5.84 ns off and 5.71 ns adapting at 10 dB
-(ratio 0.978), and 2.03 ns off and 3.53 ns adapting at 20 dB (ratio 1.741, the model's
-1.602). The mean moves by 2.53 ns at 10 dB and 3.28 ns at 20 dB, against three standard
-errors of 0.70 and 0.63 ns.
+``make test-rx_eq_harm`` fails at 20 dB and passes at 10 dB. The RMS error is 5.840 ns off
+and 5.779 ns adapting at 10 dB (ratio 0.990), and 2.031 ns off and 2.195 ns adapting at 20 dB
+(ratio 1.081, the model's 1.081), so both ratios meet the 1.1 limit. The mean moves by
+-0.516 ns at 10 dB against three standard errors of 0.790 ns, and by -0.566 ns at 20 dB
+against 0.359 ns, which fails.
 
 .. list-table:: Convergence at 5,000 adapted symbols, eight channels per run, dB relative to the echo (``make test-rx_eq_converge``)
    :header-rows: 1
@@ -857,61 +879,69 @@ errors of 0.70 and 0.63 ns.
      - Expected residual
      - Distance
      - Distance limit
+     - Distance within limit
    * - 6 dB
      - nominal
-     - -4.8 to 0.5
-     - -4.8 to 0.5
-     - -6.6 to -6.4
-     - -4.8 to 0.5
-     - -0.6
+     - -6.8 to -0.6
+     - -6.8 to -0.6
+     - -6.5 to -6.4
+     - -6.8 to -0.6
+     - -0.5
+     - 8 of 8
    * - 6 dB
      - -20 dB
-     - -4.3 to -1.2
-     - -4.5 to -1.3
-     - -6.6 to -6.4
-     - -4.3 to -1.3
-     - -0.6
+     - -7.1 to -0.3
+     - -7.2 to -0.4
+     - -6.5 to -6.4
+     - -7.1 to -0.3
+     - -0.5
+     - 7 of 8
    * - 10 dB
      - nominal
-     - -7.8 to -3.7
-     - -7.6 to -3.7
+     - -8.9 to -4.4
+     - -9.0 to -4.3
      - -10.5 to -10.2
-     - -7.9 to -3.8
-     - -4.6
+     - -8.9 to -4.5
+     - -4.5
+     - 8 of 8
    * - 10 dB
      - -20 dB
-     - -7.4 to -3.7
-     - -7.4 to -3.7
+     - -8.6 to -4.1
+     - -8.4 to -4.1
      - -10.5 to -10.2
-     - -7.5 to -3.8
-     - -4.6
+     - -8.6 to -4.2
+     - -4.5
+     - 7 of 8
    * - 20 dB
      - nominal
-     - -15.5 to -10.6
-     - -15.5 to -10.7
-     - -20.1 to -17.7
-     - -16.0 to -11.2
-     - -14.6
+     - -18.4 to -11.8
+     - -18.4 to -11.8
+     - -20.3 to -18.2
+     - -18.6 to -12.4
+     - -14.5
+     - 6 of 8
    * - 20 dB
      - -20 dB
-     - -15.8 to -10.3
-     - -15.9 to -10.4
-     - -20.1 to -17.7
-     - -16.3 to -11.1
-     - -14.6
+     - -18.4 to -11.9
+     - -18.4 to -11.9
+     - -20.3 to -18.1
+     - -18.6 to -12.5
+     - -14.5
+     - 7 of 8
 
-No channel reaches -20 dB. The block's residual equals the model's within 1.0 dB on every
-channel and does not depend on the input level, as the specification states. Both lie 1.7
-to 7.4 dB above the expected residual, which leaves out the timing loop.
+``make test-rx_eq_converge`` fails on all 48 channels, because no channel reaches the
+residual of -20 dB (the best is -18.4 dB at 20 dB). The distance lies within its limit on
+43 of the 48. The block's residual equals the model's within 0.2 dB on every channel and
+does not depend on the input level, as the specification states. At 10 and 20 dB both lie
+1.6 to 6.8 dB above the expected residual, which leaves out the timing loop.
 
-The two-way points with the equalizer fail further than without it. ``make
-test-twoway_500ns_eq_10db`` gives a delay error of 21.26 ns (standard error 1.09 ns) and an
-offset error of -0.70 ns (0.25 ns), and ``make test-twoway_500ns_eq_20db`` 22.25 ns (1.14
-ns) and -1.11 ns (0.11 ns). Both one-way ToAs come out late by an amount that grows by about
-0.3 ns per epoch over the 100 measured epochs, in the block and the model alike, for example
-from 6 to 37 ns on seed 401 at 20 dB. At 20 dB the block's mean also lies 0.39 ns from the
-model's in offset and -0.34 ns in delay, beyond three standard errors (0.29 and 0.30 ns), so
-``twoway_500ns_eq_20db_ratio`` fails. ``twoway_500ns_eq_10db_ratio`` passes.
+The two-way points with the equalizer fail on the mean delay. ``make
+test-twoway_500ns_eq_10db`` gives a delay error of 6.35 ns (standard error 0.18 ns) and an
+offset error of 0.22 ns (0.18 ns), and ``make test-twoway_500ns_eq_20db`` 5.90 ns (0.068 ns)
+and 0.25 ns (0.067 ns), so the offset fails too at 20 dB. Both one-way ToAs come out late, by
+6.1 to 6.6 ns from A to B and 5.6 to 6.1 ns from B to A in the block, and the model's lie
+within 0.7 ns of these. ``twoway_500ns_eq_10db_ratio`` and ``twoway_500ns_eq_20db_ratio``
+pass, with the block's means within 0.33 ns of the model's and within three standard errors.
 
 .. list-table:: Run times of the equalizer runs, two at a time on a shared machine
    :header-rows: 1
@@ -921,22 +951,23 @@ model's in offset and -0.34 ns in delay, beyond three standard errors (0.29 and 
      - Wall time (s)
    * - ``rx_eq_toa_near_*``, ``rx_eq_toa_far_*``, each of 16
      - 1,760,596 (near, 10 dB, seed 1)
-     - 37 to 54
+     - 32 to 48
    * - ``rx_eq_toa_fast_*``, each of 8
      - 880,376 (10 dB, seed 1)
-     - 14 to 30
+     - 20 to 35
    * - ``rx_eq_harm_10db``, ``rx_eq_harm_20db``
      - 2,242,559 (10 dB)
-     - 20 to 22
+     - 29 to 31
    * - ``rx_eq_converge_*``, each of 6
-     - 780,312 (6 dB, nominal level)
-     - 15 to 17
+     - 782,632 (6 dB, nominal level)
+     - 21 to 25
    * - ``twoway_500ns_eq_*``, each of 12
-     - 4,713,523 (20 dB, seed 401)
-     - 67 to 101
+     - 4,713,533 (20 dB, seed 401)
+     - 76 to 139
 
-The 32 receive runs took 1,065 s and the 12 two-way runs 1,064 s of wall time summed over the
-runs.
+The 32 receive runs took 1,060 s and the 12 two-way runs 1,205 s of wall time summed over the
+runs. Each run keeps about one core busy, so in CI the equalizer's receive and two-way runs
+cost about 38 core-minutes, and 19 minutes of wall time two at a time.
 
 Open results
 ^^^^^^^^^^^^

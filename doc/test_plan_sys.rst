@@ -971,7 +971,9 @@ epoch moves by the bias that the equalizer removes, so channel 1 measures it. Th
 frequency is 2π x 20 rad/s, close to the largest that the gain words hold, so that the
 loop settles within the run. ``SEL_EQ_SETTLE`` is 2,500 symbols (10 epochs, five time
 constants of the taps at the reset step) instead of 5,000, so that every wait for the
-settle fits the cycle budget.
+settle fits the cycle budget. The recommended constants of 2.5 MBd are written to
+``CHAN_EQ_PULSE0`` to ``CHAN_EQ_PULSE2``, ``CHAN_EQ_ISI0`` and ``CHAN_EQ_ISI1`` of channel 0
+with the threshold, while the equalizer is still off.
 
 After the jam on channel 0 and a time constant of tracking, the equalizer is switched on
 with ``ADAPT`` and the reset step. Each later change is made on the tracking reference: a
@@ -1013,22 +1015,16 @@ with the values read after it. For every change the tests check the following.
      - Wall time (s)
    * - ``sys_eq_reference``
      - 19,007,731
-     - 13,877
-     - 4
-     - 94
+     - 13,902
+     - 0
+     - 143
    * - ``sys_eq_restore``
      - 5,530,659
-     - 13,780
+     - 13,785
      - 0
-     - 23
+     - 43
 
-``sys_eq_reference`` fails. The bias removed at the switch-on is 6.7 ns and channel 0 is
-resumed without build-out, but its equalized ToA then drifts late against channel 1's by
-about 120 ns over the next 100 epochs while its Es/N0 falls, and local time follows it.
-The double-precision model shows the same drift on ``tb_rx`` at 20 dB with the echo at
-992 ns. After 120 epochs its ToA error has moved by 14 to 17 ns on both channels, and its
-taps and the block's agree (265 and 304 LSB long, within 9.5 LSB) with the largest at
-c_2 instead of c_5. The drift therefore comes from the adaptation rule, not from the block.
-It depends on the step. With ``STEP`` = 13 the same run kept the model's ToA error within
-3 ns over the 120 epochs, with the largest tap at c_5 and the block's taps within 0.9 LSB
-of the model's.
+Both tests pass. In ``make test-sys_eq_reference`` the switch-on removes a bias of 10.67 ns
+from channel 0's ToA less channel 1's, and local time moves from -1,701.20 ns to -1,689.53
+ns against master time by the resumption after the clear. Across the clear, the stop and
+the restore local time changes by at most 0.21 ns.

@@ -14,15 +14,20 @@ ROLL_OFF = 0.25
 TX_SPAN = 8
 MF_TAPS = 33
 MF_CENTER = 16
-FIRST_TAP = 2
+FIRST_TAP = 3
 TAPS = 24
 LOOK_AHEAD = 3
 TAP_FRACTION = 2.0 ** 12
 PULSE_FRACTION = 2.0 ** 14
 WINDOW = 64
 
-# q_-2 .. q_3 at reset, as the pulse registers hold them
-RESET_PULSE_WORDS = (0x058B, 0xF41F, 0x2827, 0x2827, 0xF41F, 0x058B)
+# recommended constants of roll-off 0.25 by symbol rate, p_1 .. p_3 and q_-2 .. q_3 as the
+# registers hold them
+RECOMMENDED = {
+    1.25e6: ((0x078F, 0xFFBD, 0xFFA2), (0x028F, 0xFA0B, 0x2B47, 0x2B47, 0xFA0B, 0x028F)),
+    2.5e6: ((0x00D5, 0xFCF3, 0x005A), (0x0341, 0xF320, 0x28BE, 0x28BE, 0xF320, 0x0341)),
+    5.0e6: ((0x0009, 0xFFF9, 0x0004), (0x05A6, 0xF411, 0x2831, 0x2831, 0xF411, 0x05A6)),
+}
 
 
 def rrc(u, roll_off):
@@ -49,8 +54,7 @@ class Channel:
     """One echo on the composite pulse of the transmitter's truncated RRC and the 33-tap
     matched filter, with every half-symbol quantity a row over decisions d_j."""
 
-    def __init__(self, symbol_rate, echo, delay_symbols, echo_phase, timing=0.0,
-                 pulse_words=RESET_PULSE_WORDS):
+    def __init__(self, symbol_rate, echo, delay_symbols, echo_phase, timing=0.0):
         self.samples_per_symbol = BIN_RATE / symbol_rate
         offsets = (np.arange(MF_TAPS) - MF_CENTER) / self.samples_per_symbol
         self.filter = rrc(offsets, ROLL_OFF)
@@ -60,6 +64,8 @@ class Channel:
         self.echo = echo * np.exp(1j * echo_phase)
         self.delay = delay_symbols
         self.timing = timing
+        isi_words, pulse_words = RECOMMENDED[symbol_rate]
+        self.p = np.array([signed16(w) for w in isi_words]) / PULSE_FRACTION
         self.q = np.array([signed16(w) for w in pulse_words]) / PULSE_FRACTION
         self.q_index = np.arange(-(LOOK_AHEAD - 1), LOOK_AHEAD + 1)
         self.j = np.arange(-WINDOW, WINDOW + 1)
@@ -86,6 +92,18 @@ class Channel:
             row[WINDOW + n + self.q_index] += self.q
         return row
 
+    def reference(self, k):
+        n, phase = divmod(k, 2)
+        if phase == 1:
+            return self.regressor(k)
+        row = np.zeros(self.j.size, dtype=complex)
+        row[WINDOW + n] = 1.0
+        for m, value in enumerate(self.p, 1):
+            row[WINDOW + n + m] += value
+            if m < len(self.p):
+                row[WINDOW + n - m] += value
+        return row
+
     def regressors(self, k):
         return np.array([self.regressor(k - i) for i in range(FIRST_TAP, FIRST_TAP + TAPS)])
 
@@ -94,23 +112,23 @@ class Channel:
         return sum(np.conj(r) @ r.T for r in rows).real / 2.0
 
     def minimum_error_taps(self, rounds=8):
-        """Taps that minimise E|y - A s|^2 over both phases, with A the on-time mean of Re(y d)."""
+        """Taps that minimise E|y - A r|^2 over both phases, with A the on-time mean of Re(y d)."""
         rows = [self.regressors(k) for k in (0, 1)]
         signals = [self.direct(k) + self.reflected(k) for k in (0, 1)]
         correlation = self.correlation()
         amplitude = 1.0
         taps = np.zeros(TAPS, dtype=complex)
         for _ in range(rounds):
-            cross = sum(np.conj(r) @ (x - amplitude * self.regressor(k))
+            cross = sum(np.conj(r) @ (x - amplitude * self.reference(k))
                         for k, r, x in zip((0, 1), rows, signals)) / 2.0
             taps = np.linalg.solve(correlation, cross)
             amplitude = (signals[0] - taps @ rows[0])[WINDOW].real
         return taps, amplitude
 
     def baseline_taps(self):
-        """Taps of the same channel without the echo. The reference holds only A d_n on time
-        and the mid regressor stops at the look-ahead, so the taps also take the direct
-        wave's post-cursor tails, and these are not part of the echo."""
+        """Taps of the same channel without the echo. The reference leaves out the direct
+        wave's term three symbols behind and everything beyond the look-ahead, so the taps
+        also take these tails, and they are not part of the echo."""
         echo, self.echo = self.echo, 0.0
         taps, _ = self.minimum_error_taps()
         self.echo = echo

@@ -36,6 +36,7 @@
     real level_db;
     if (!$value$plusargs("delay_a=%f", delay_a)) delay_a = 2.5;
     if (!$value$plusargs("delay_b=%f", delay_b)) delay_b = delay_a;
+    eq_recommended = 1'b1;
     if ($value$plusargs("level_db=%f", level_db))
       scenario.noise_sigma = scenario.noise_sigma * 10.0 ** (level_db / 20.0);
     plan_channels(0.0);
@@ -138,6 +139,12 @@
     longint rtl_locked;
     longint model_locked;
     check_acquired(channel, rtl_locked, model_locked);
+
+    // a late lock has already failed, and the frames after it are still compared
+    if (rtl_locked == NoEpoch) begin
+      rtl_locked = first_locked(0, channel, first_epoch(channel) - 1, stop);
+      $display("channel %0d: block first locked at epoch %s", channel, epoch_text(rtl_locked));
+    end
     compare_channel(channel, rtl_locked, model_locked, stop);
   endtask
 
@@ -181,6 +188,7 @@
     bit watched[NumChannels];
     half = NumChannels / 2;
     if (half == 0) $fatal(1, "the no-harm case needs two channels or more");
+    eq_recommended = 1'b1;
     open_eq_output();
     for (int c = 0; c < half; c++) begin
       int unsigned input_index;

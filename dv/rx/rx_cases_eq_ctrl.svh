@@ -201,6 +201,7 @@
 
   // start-up with the equalizer word committed with the rest, before the channels are enabled
   task automatic start_eq_case();
+    eq_recommended = 1'b1;
     for (int i = 0; i < NumInputs; i++) tx[i].noise_sigma = scenario.noise_sigma;
     load_prototype();
     for (int c = 0; c < NumChannels; c++) begin

@@ -29,7 +29,9 @@
   localparam logic [15:0] ChanFrameLockLosses = 16'h50;
   localparam logic [15:0] NcoTimeNs = 16'h0A20;
   localparam logic [15:0] ChanEqCtrl = 16'h60;
+  localparam logic [15:0] ChanEqPulse0 = 16'h64;
   localparam logic [15:0] ChanEqStatus = 16'h70;
+  localparam logic [15:0] ChanEqIsi0 = 16'h78;
   localparam logic [31:0] EqCtrlReset = 32'h0000_0A00;
 
   localparam int unsigned MfUnique = 17;
@@ -63,6 +65,9 @@
 
   // equalizer control of each channel, written only where it differs from the reset value
   logic [31:0] eq_ctrl_word[NumChannels] = '{default: EqCtrlReset};
+
+  // equalizer cases load the recommended pulse constants of their rate on every channel
+  bit eq_recommended = 1'b0;
 
   logic [CoefW-1:0] prototype_words[WindowTaps];
   bit prototype_loaded = 1'b0;
@@ -145,6 +150,38 @@
     cfg.eq_enable = eq_ctrl_word[channel][0];
     cfg.eq_adapt = eq_ctrl_word[channel][1];
     cfg.eq_step = eq_ctrl_word[channel][11:8];
+    if (eq_recommended) begin
+      cfg.recommended_eq(scenario.symbol_rate, scenario.alpha);
+      check_eq_table(cfg);
+    end
+  endtask
+
+  // the constants of the specification's table for roll-off 0.25
+  task automatic check_eq_table(input cbm_refmodel_pkg::cbm_refmodel_cfg cfg);
+    logic [15:0] isi[3];
+    logic [15:0] pulse[6];
+    if (scenario.alpha != 0.25) return;
+    case ($rtoi(scenario.symbol_rate))
+      1250000: begin
+        isi = '{16'h078F, 16'hFFBD, 16'hFFA2};
+        pulse = '{16'h028F, 16'hFA0B, 16'h2B47, 16'h2B47, 16'hFA0B, 16'h028F};
+      end
+      2500000: begin
+        isi = '{16'h00D5, 16'hFCF3, 16'h005A};
+        pulse = '{16'h0341, 16'hF320, 16'h28BE, 16'h28BE, 16'hF320, 16'h0341};
+      end
+      5000000: begin
+        isi = '{16'h0009, 16'hFFF9, 16'h0004};
+        pulse = '{16'h05A6, 16'hF411, 16'h2831, 16'h2831, 16'hF411, 16'h05A6};
+      end
+      default: return;
+    endcase
+    foreach (isi[m])
+      check(cfg.eq_isi[m] == isi[m], $sformatf("model p_%0d 0x%04h, table 0x%04h", m + 1,
+                                               cfg.eq_isi[m], isi[m]));
+    foreach (pulse[m])
+      check(cfg.eq_pulse[m] == pulse[m], $sformatf("model q_%0d 0x%04h, table 0x%04h", m - 2,
+                                                   cfg.eq_pulse[m], pulse[m]));
   endtask
 
   function automatic logic [31:0] group_delay_word();
@@ -183,7 +220,19 @@
     if (keep_reset_sync) expect_word(dut, base + ChanSync, ResetSync);
     else reg_write(dut, base + ChanSync, {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(dut, base + ChanGroupDelay, group_delay_word());
+    if (eq_recommended) write_eq_constants(dut, channel);
     if (eq_ctrl_word[channel] != EqCtrlReset) reg_write(dut, base + ChanEqCtrl, eq_ctrl_word[channel]);
+  endtask
+
+  // q_-2 to q_3 in three words, then p_1 to p_3 in two, from the model's configuration
+  task automatic write_eq_constants(input int unsigned dut, input int unsigned channel);
+    cbm_refmodel_pkg::cbm_refmodel_cfg cfg;
+    cfg = model.channels[channel].cfg;
+    for (int w = 0; w < cbm_pkg::EqPulseTerms / 2; w++)
+      reg_write(dut, chan_base(channel) + ChanEqPulse0 + 16'(4 * w),
+                {cfg.eq_pulse[2*w+1], cfg.eq_pulse[2*w]});
+    reg_write(dut, chan_base(channel) + ChanEqIsi0, {cfg.eq_isi[1], cfg.eq_isi[0]});
+    reg_write(dut, chan_base(channel) + ChanEqIsi0 + 16'h4, {16'h0, cfg.eq_isi[2]});
   endtask
 
   task automatic expect_word(input int unsigned dut, input logic [15:0] addr,

@@ -3,6 +3,8 @@
 localparam int unsigned ChanEqCtrl = 'h60;
 localparam int unsigned ChanEqStatus = 'h70;
 localparam int unsigned ChanEqClear = 'h74;
+localparam int unsigned ChanEqPulse0 = 'h64;
+localparam int unsigned ChanEqIsi0 = 'h78;
 localparam logic [15:0] RegSelEqSettle = 16'h082C;
 localparam int unsigned EqTapWords = 48;
 
@@ -22,6 +24,16 @@ localparam real EqLoopRad = 2.0 * 3.14159265 * 20.0;
 // a change reaches the selector at the channel's next boundary, and holdover follows in
 // the next cycle; the rest is the polling read
 localparam int unsigned HoldoverCycles = 32 + 2 + 8;
+
+// recommended pulse constants at 2.5 MBd: q_-2 to q_3 in three words, p_1 to p_3 in two
+localparam logic [31:0] EqPulseWords[3] = '{32'hF320_0341, 32'h28BE_28BE, 32'h0341_F320};
+localparam logic [31:0] EqIsiWords[2] = '{32'hFCF3_00D5, 32'h0000_005A};
+
+task automatic load_eq_constants(input int unsigned c);
+  if (symbol_rate != 2.5e6) $fatal(1, "no recommended equalizer constants at %.0f Bd", symbol_rate);
+  foreach (EqPulseWords[w]) reg_write(chan_reg(c, ChanEqPulse0 + 4 * w), EqPulseWords[w]);
+  foreach (EqIsiWords[w]) reg_write(chan_reg(c, ChanEqIsi0 + 4 * w), EqIsiWords[w]);
+endtask
 
 function automatic longint epoch_cycles();
   return longint'(real'(period_ns_value()) / NominalNs);
@@ -205,6 +217,7 @@ task automatic case_eq_reference(input bit follow);
   setup_time_run(2.5e6, 250, 9_994, 1.0, 1'b0, EqLoopRad, 1'b1);
   reg_write(RegSelRefEnable, 32'h1);
   reg_write(RegSelEqSettle, 32'(EqSettleSymbols));
+  load_eq_constants(0);
   commit_now();
   monitor_records = 1'b1;
   check_record_age = 1'b0;

@@ -41,6 +41,8 @@ module tb_twoway;
   localparam logic [31:0] TxGainOne = 32'h0000_4000;
   localparam int unsigned ChanEqCtrl = 'h60;
   localparam int unsigned ChanEqStatus = 'h70;
+  localparam int unsigned ChanEqPulse0 = 'h64;
+  localparam int unsigned ChanEqIsi0 = 'h78;
   localparam logic [31:0] EqRun = 32'h0000_0A03;
   localparam int unsigned IntJam = 3;
 
@@ -504,11 +506,21 @@ module tb_twoway;
     reg_write(b, chan_reg(0, ChanSymLock), {cfg.sym_lock_off, cfg.sym_lock_on});
     reg_write(b, chan_reg(0, ChanSync), {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(b, chan_reg(0, ChanGroupDelay), 32'h0);
+    if (equalize) load_eq_constants(b, cfg);
     if (equalize && b == BlockA) begin
       reg_write(b, chan_reg(0, ChanEqCtrl), EqRun);
       rx_model[b].channels[0].cfg.eq_enable = 1;
       rx_model[b].channels[0].cfg.eq_adapt = 1;
     end
+  endtask
+
+  // recommended pulse constants, in the model and the registers alike
+  task automatic load_eq_constants(input int unsigned b, input cbm_refmodel_cfg cfg);
+    cfg.recommended_eq(SymbolRate, RollOff);
+    for (int w = 0; w < cbm_pkg::EqPulseTerms / 2; w++)
+      reg_write(b, chan_reg(0, ChanEqPulse0 + 4 * w), {cfg.eq_pulse[2*w+1], cfg.eq_pulse[2*w]});
+    reg_write(b, chan_reg(0, ChanEqIsi0), {cfg.eq_isi[1], cfg.eq_isi[0]});
+    reg_write(b, chan_reg(0, ChanEqIsi0 + 4), {16'h0, cfg.eq_isi[2]});
   endtask
 
   // B's channel is eligible as reference only once settled, so its equalizer is switched on
