@@ -17,12 +17,42 @@ Failing tests
    * - ``twoway_500ns_10db``, ``twoway_500ns_20db``
      - The two-way exchange meets its RMS target at all four points (the block within 0.95
        to 1.06 of the double-precision models' stamps, ``twoway_*_ratio``) and its means
-       against the truth on the 5 ns cable, but not on the 500 ns cable, in block and
-       models alike. The echo 1 us late at 0.1 lies in quadrature with the bin 3 carrier and
-       30 degrees from the bin 5 carrier, so the ToA of B's frames at A comes out 5.4 to
-       5.8 ns late while that of A's frames at B stays within 0.3 ns. The offset moves by
-       about -2.9 ns and the delay by +2.6 to +2.9 ns, which no receiver without an
-       equalizer removes.
+       against the truth on the 5 ns cable, but not on the 500 ns cable with the equalizer
+       off, in block and models alike. The echo 1 us late at 0.1 lies in quadrature with the
+       bin 3 carrier and 30 degrees from the bin 5 carrier, so the ToA of B's frames at A
+       comes out 5.4 to 5.8 ns late while that of A's frames at B stays within 0.3 ns. The
+       offset moves by about -2.9 ns and the delay by +2.6 to +2.9 ns.
+   * - ``twoway_500ns_eq_10db``, ``twoway_500ns_eq_20db``
+     - The same exchange with the equalizer on in both blocks. Both one-way ToAs come out
+       about 6 ns late, so the delay is 6.35 ns (10 dB) and 5.90 ns (20 dB) off the truth,
+       in the block and the models alike (``twoway_500ns_eq_*_ratio`` pass within 0.33 ns).
+       The equalizer misses its echo target (below).
+   * - ``rx_eq_echo``
+     - 25 of the 48 echo cases meet the mean limit, 20 of them at 10 dB. The worst is -3.96
+       ns at 1.5 symbols, 180 degrees and 20 dB, against a limit of 0.81 ns. The block's
+       RMS is 0.91 to 1.06 times the model's and its mean within 0.10 ns of the model's, so
+       the structure, not the block, misses (below).
+   * - ``rx_eq_harm``
+     - Without an echo the equalizer moves the mean ToA by -0.57 ns at 20 dB, against three
+       standard errors of 0.36 ns, with an RMS ratio of 1.081 (within 1.1). At 10 dB it
+       passes (0.990, -0.52 ns against 0.79 ns). The model moves alike.
+   * - ``rx_eq_converge``
+     - No channel reaches 20 dB below the echo within 5,000 adapted symbols (best -18.4 dB
+       at 20 dB). The block's residual equals the model's within 0.2 dB, and its taps lie
+       within the stated distance of the minimum-error taps on 43 of 48 channels.
+   * - ``eq_reset_block``
+     - A tap read started in the first cycle after the block reset completes after 37
+       cycles, against the specification's two tokens (33 cycles with PREADY), because the
+       channel's first token reaches the equalizer only after the front end's latency.
+   * - ``rx_eq_toa_near_20db_s4``, ``rx_eq_toa_far_20db_s4``
+     - With the equalizer on from reset (taps held at zero as well), channel 3 of seed 4
+       at 20 dB locks four epochs after the model. From then on every frame matches.
+   * - ``rx_eq_toa_fast_10db_s1``
+     - With the equalizer on at 5 MBd, channel 1's first locked frame fails its CRC where
+       the model's passes.
+   * - ``eq_acq_step1``
+     - At step 4 and 6 dB, channel 1's taps end 388 LSB from the model's 391 LSB, beyond
+       the 157 LSB limit. At step 10 the taps agree within 1 LSB.
 
 Targets and checks not met
 --------------------------
@@ -45,6 +75,26 @@ Targets and checks not met
      - Met on the 5 ns cable and missed on the 500 ns cable with its echo (above). At 5 ns
        and 20 dB the delay's mean is -0.127 ns against a limit of 0.171 ns
        (``make test-twoway_5ns_20db``), a small margin.
+   * - Equalizer: echo removal, no harm and convergence
+     - Missed (failing tests above). The double-precision study (``make eq-study``, outside
+       CI, exits 1 on its misses) finds the built structure, the on-time reference with the
+       matched filter's interference constants and taps from 1.5 symbols, short of the
+       no-harm target as well: its taps still take up part of any timing offset, and the
+       ToA moves -0.6 to -2.7 ns per 10,000 symbols at 1.25, 2.5 and 5 MBd. A reference
+       rebuilt over 20 decisions at both phases with a tracked timing term is stable in the
+       study (no-harm met) but needs 80 constants per channel and three more products per
+       output, and it still misses 13 of the 32 echo cases (worst -2.99 ns at 1.5 symbols)
+       and every convergence case. The half-symbol regressors are badly conditioned in the
+       roll-off band from which the Gardner detector takes its timing, so the bias settles
+       over 10^5 to 10^6 outputs. At 6 and 10 dB no canceller with 24 free complex taps can
+       reach 20 dB below the echo in 5,000 symbols (the best estimate leaves -12 and
+       -16 dB). The study names a parametric canceller of one echo's gain and delay as the
+       closest structure. It was neither built nor simulated. These were two attempts at
+       the structure (the plan's reference and the reference with interference constants).
+   * - Equalizer settle threshold
+     - The reset value of ``SEL_EQ_SETTLE`` is 5,000 symbols. The study finds the ToA bias
+       still moving after it (a 2.5-symbol echo +1.86 ns at 5,000 symbols and -0.08 ns at
+       40,000) and recommends 40,000, so a settled channel can still drift.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
        (small +0.8 ps, large +31.5 ps). Timed with an ideal clock, unbuffered wires and the

@@ -321,6 +321,44 @@ Values are in units of the interpolant's LSB.
 A tap that saturates in an update raises one ``saturation_o`` pulse for the update, whichever
 part or tap saturated.
 
+Targets
+^^^^^^^
+
+The equalizer's targets are measured at the top as a user would see them, against the
+truth and against the reference model, whose double-precision equalizer follows the same
+equations, gating, look-ahead and update delay. Frames, CRC results and lock events match
+the model exactly, as elsewhere. The known issues give the state of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+     - Measured by
+   * - echo removal: mean ToA error against the truth within three standard errors or
+       50 ps, whichever is larger, and ToA RMS error within 1.25 times the model's
+     - one echo of 0.1 at four phases and delays of 1.5, 2.5 and 4 symbols at 2.5 MBd, and
+       1 us at 2.5 and 5 MBd, 10 and 20 dB Es/N0, 250-symbol epochs, after the settle count
+     - ``make test-rx_eq_echo``
+   * - two-way exchange on the 500 ns cable: means within three standard errors of the
+       truth
+     - the equalizer on in both blocks, 10 and 20 dB
+     - ``make test-twoway_500ns_eq_10db``, ``make test-twoway_500ns_eq_20db``
+   * - no harm: ToA RMS error with the equalizer adapting at most 1.1 times that with it
+       off, mean moved by less than three standard errors
+     - no echo, 10 and 20 dB, at least 40,000 adapted symbols from zero taps
+     - ``make test-rx_eq_harm``
+   * - convergence: the echo's residual on the equalized path at least 20 dB below the
+       echo within 5,000 adapted symbols, and the taps averaged over an epoch within the
+       sizing document's distance of the minimum-error taps
+     - default step, zero taps at the start, 6, 10 and 20 dB, nominal input level and 20 dB
+       below it
+     - ``make test-rx_eq_converge``
+   * - acquisition within four epochs
+     - 6 dB, the echo present and the equalizer on, every channel of both builds at 1.25,
+       2.5 and 5 MBd
+     - ``make test-eq_acq_1m25`` and the five other ``eq_acq_*`` and ``eq_large_acq_*``
+
 Registers
 ^^^^^^^^^
 

@@ -11,19 +11,22 @@ by local time, so that two blocks joined by a cable can exchange time stamps and
 the cable between them.
 
 ```
- adc 0 ──► channelizer 0 ──┐                                          ┌──► epoch and transmit
- adc 1 ──► channelizer 1 ──┤                                          │    records (AXI4-Stream)
-          (DC removal,     ▼                                          │
-           512-tap window, channel ──► mixer ──► matched ──► timing ──► carrier ──► frame sync
-           32-point FFT)   sequencer    + NCO     filter    recovery   recovery     │
-                           (8 slots /                                  ▲   │        ▼
-                            16 cycles)            carrier corrections ─┘   │   time of arrival
-                                                                           │        │
-                                                                           ▼        ▼
+ adc 0 ──► channelizer 0 ──┐
+ adc 1 ──► channelizer 1 ──┤
+          (DC removal,     ▼
+           512-tap window, channel ──► mixer ──► matched ──► timing ──► equalizer ──► soft symbols
+           32-point FFT)   sequencer    + NCO     filter    recovery   (L symbols     │
+                           (8 slots /    ▲                   │   ▲      later) │     ▼
+                            16 cycles)   │                   ▼   └── Gardner ◄─┘  frame sync and
+                                         └──────────────── carrier   detector     time of arrival
+                                          corrections      recovery                  │
+                                                                                     ▼
  APB4 ◄──► registers,     time NCO ◄── discipline loop ◄── reference ◄── epoch queue and
            counters, irq  (48 s, 30 ns,                    selector      shared arithmetic
-                           48-bit fraction)
-                              │
+                           48-bit fraction)                                  │
+                              │                                              ▼
+                              │                                  epoch and transmit records
+                              │                                  (AXI4-Stream)
                               ├──► PPS, 10 MHz, programmable strobes and sub-cycle codes
                               ▼
                           framer ──► pulse shaper ──► x16 interpolator ──► carrier NCO ──► dac
@@ -64,7 +67,16 @@ the cable between them.
   APB, a x16 polyphase interpolator with a generated constant prototype, a 32-bit carrier
   NCO with gain, rounding and saturation, offset-binary output on `dac_data_o` with
   `tx_on_o`, and a transmit record of every frame's timecode and scheduled on-time point.
-- Record stream of three-beat records with a record type, carrying the whole timecode.
+- Equalizer per channel for coax reflections, off at reset: a decision-aided canceller that
+  rebuilds the direct signal at every half-symbol point from tentative decisions with a
+  look-ahead of three symbols, 24 complex taps for echoes 1.5 to 13 symbols late adapted by
+  LMS against a reference that carries the matched filter's interference, thirteen shared
+  multipliers for all channels, and its own path to the timing loop, soft symbols and ToA
+  while the carrier loop stays on the interpolants. A settle count gates the channel's use as
+  reference, an equalizer change on the reference puts the loop into holdover, and the taps
+  are read and restored through an APB window.
+- Record stream of three-beat records with a record type, carrying the whole timecode and
+  the channel's equalizer state.
 - APB4 registers with shadow configuration committed at the epoch tick, per-channel
   counters, W1C interrupts and a C header (`sw/cbm_regs.h`).
 
@@ -77,19 +89,26 @@ build. The RAM wrapper maps arrays above 4,096 bits to the ASAP7 fakeram macros,
 
 ## State
 
-Release 1.0 of the receiver and discipline subsystem is extended by the transmit path and
-by the work on acquisition that followed the release. Both builds hold every feature above,
-with the specification, register map and C header, and the checks and flows below. Every
-multiplier is exact or sized by a word-length sweep (`doc/sizing.rst`, with the transmitter
-in `doc/sizing/transmit.rst`). Each figure in the table names the make target that measured
+Release 1.0 of the receiver and discipline subsystem is extended by the transmit path, by
+the work on acquisition that followed the release and by the per-channel equalizer. Both
+builds hold every feature above, with the specification, register map and C header, and the
+checks and flows below. Every multiplier is exact or sized by a word-length sweep
+(`doc/sizing.rst`, with the transmitter in `doc/sizing/transmit.rst` and the equalizer in
+`doc/sizing/equalizer.rst`). Each figure in the table names the make target that measured
 it, on the current RTL unless the row says otherwise.
 
-The two-way exchange between two blocks meets its RMS target at every point and its mean
-target on the 5 ns cable, but not on the 500 ns cable, whose echo makes one direction's time
-of arrival about 5.5 ns late in the block and the double-precision models alike. Timed with
-an ideal clock and the sign-off uncertainty, 53 endpoints of the small build and 8 of the
-large one fail, although every unit meets timing after layout. The block is laid out unit by
-unit and never assembled. These and the other open items are listed with their causes in
+The equalizer is built, wired into both builds, off at reset and matched by the reference
+model, but it misses its own targets: echo removal, no harm at 20 dB and convergence to
+20 dB below the echo, in the block and the double-precision model alike. Its
+double-precision study finds the half-symbol regressors too poorly conditioned in the
+roll-off band that timing recovery reads, and the stable reference that it describes too
+costly for this structure. With the equalizer off every channel runs exactly as before. The
+two-way exchange between two blocks meets its RMS target at every point and its mean target
+on the 5 ns cable, but not on the 500 ns cable, whose echo makes one direction's time of
+arrival about 5.5 ns late without the equalizer and both about 6 ns late with it. Timed
+with an ideal clock and the sign-off uncertainty, some endpoints of both builds fail,
+although every unit laid out meets timing after layout. The block is laid out unit by unit
+and never assembled. These and the other open items are listed with their causes in
 `doc/known_issues.rst`.
 
 ## Checks
@@ -131,6 +150,12 @@ Each figure names the make target that measured it.
 | Two-way exchange, RMS error of the clock offset and the cable delay over the double-precision models' | 0.95 to 1.06 at 5 ns and 500 ns, 10 and 20 dB | at most 1.25 | `make test-twoway_5ns_10db_ratio` and the three other `twoway_*_ratio` |
 | Two-way exchange, means against the truth | 5 ns cable: offset 0.229 and -0.011 ns, delay -0.192 and -0.127 ns at 10 and 20 dB, within three standard errors; 500 ns cable with its echo: offset about -2.9 ns and delay +2.6 to +2.9 ns, in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db`, `test-twoway_5ns_20db` and the two 500 ns points |
 | Discipline loop's frequency word steered in the two-way exchange | integrator at -3.88 ppm against -4.00 ppm of offset | at a steered value | `make test-twoway_steer` |
+| Equalizer, echo removal: mean ToA error against the truth, and ToA RMS over the model's | 25 of 48 cases within the mean limit, worst -3.96 ns (1.5 symbols, 180 degrees, 20 dB); RMS 0.91 to 1.06 of the model's (known issue) | within three standard errors or 50 ps; at most 1.25 | `make test-rx_eq_echo` |
+| Equalizer, no harm: ToA RMS adapting over off, and the mean's move, over 40,000 adapted symbols | 0.990 and -0.52 ns (limit 0.79 ns) at 10 dB; 1.081 and -0.57 ns (limit 0.36 ns) at 20 dB (known issue) | at most 1.1; within three standard errors | `make test-rx_eq_harm` |
+| Equalizer, convergence from zero taps: echo residual after 5,000 adapted symbols | best -18.4 dB at 20 dB, none at 20 dB below the echo at 6, 10 or 20 dB (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
+| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs on every channel of both builds at 1.25, 2.5 and 5 MBd | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
+| Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 10.67 ns of echo bias removed from local time | | `make test-sys_eq_reference` |
+| Two-way exchange on the 500 ns cable with the equalizer on, delay against the truth | 6.35 ns at 10 dB, 5.90 ns at 20 dB, block and models alike (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
 | Line and branch coverage, worst RTL file | 99.5% of lines and 97.9% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file; 62 of 63 cover points hit and one excluded with its reason | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
