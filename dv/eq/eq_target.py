@@ -9,6 +9,8 @@ import sys
 
 import numpy as np
 
+from eq_taps import rrc
+
 BIN_RATE = 1.0e9 / 3.0 / 16.0
 ROLL_OFF = 0.25
 TX_SPAN = 8
@@ -28,22 +30,6 @@ RECOMMENDED = {
     2.5e6: ((0x00D5, 0xFCF3, 0x005A), (0x0341, 0xF320, 0x28BE, 0x28BE, 0xF320, 0x0341)),
     5.0e6: ((0x0009, 0xFFF9, 0x0004), (0x05A6, 0xF411, 0x2831, 0x2831, 0xF411, 0x05A6)),
 }
-
-
-def rrc(u, roll_off):
-    u = np.atleast_1d(np.asarray(u, dtype=float))
-    a = roll_off
-    out = np.empty_like(u)
-    zero = np.abs(u) < 1.0e-9
-    edge = np.abs(np.abs(u) - 1.0 / (4.0 * a)) < 1.0e-9
-    rest = ~(zero | edge)
-    out[zero] = 1.0 - a + 4.0 * a / np.pi
-    out[edge] = a / np.sqrt(2.0) * ((1.0 + 2.0 / np.pi) * np.sin(np.pi / (4.0 * a)) +
-                                    (1.0 - 2.0 / np.pi) * np.cos(np.pi / (4.0 * a)))
-    v = u[rest]
-    out[rest] = (np.sin(np.pi * v * (1.0 - a)) + 4.0 * a * v * np.cos(np.pi * v * (1.0 + a))) / (
-        np.pi * v * (1.0 - (4.0 * a * v) ** 2))
-    return out
 
 
 def signed16(word):
