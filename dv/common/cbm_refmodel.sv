@@ -20,11 +20,12 @@ package cbm_refmodel_pkg;
   localparam int unsigned MfUnique = 17;
 
   // register units of the loops: timing in 2^-40 sample, frequency in 2^-48 and phase in
-  // 2^-40 cycle, and the integrator held to 2^-12 sample per step
+  // 2^-40 cycle, the integrator held to 2^-12 sample per step and the correction to one sample
   localparam real TimingUnit = 1099511627776.0;
   localparam real FreqUnit = 281474976710656.0;
   localparam real PhaseUnit = 1099511627776.0;
   localparam real IntegLimit = 1.0 / 4096.0;
+  localparam real CorrLimit = 1.0;
   localparam int unsigned DropStrobes = 1024;
   localparam int unsigned SettleStrobes = 1024;
   localparam real FloorLength = 256.0;
@@ -576,7 +577,8 @@ package cbm_refmodel_pkg;
       settling = sym_lock && settle < SettleStrobes;
       timing_integ = clamp(timing_integ + gain(error, cfg.tr_ki, 5 * boost + settling) / 2.0 /
                            TimingUnit, -IntegLimit, IntegLimit);
-      timing_corr = gain(error, cfg.tr_kp, 4 * boost + settling) / 2.0 / TimingUnit + timing_integ;
+      timing_corr = clamp(gain(error, cfg.tr_kp, 4 * boost + settling) / 2.0 / TimingUnit +
+                          timing_integ, -CorrLimit, CorrLimit - 1.0 / TimingUnit);
       settle = !sym_lock ? 0 : settling ? settle + 1 : settle;
       if (cmul(last_on, cconj(y)).re < 0.0) begin
         real level;
