@@ -46,13 +46,20 @@ Failing tests
        channel's first token reaches the equalizer only after the front end's latency.
    * - ``rx_eq_toa_near_20db_s4``, ``rx_eq_toa_far_20db_s4``
      - With the equalizer on from reset (taps held at zero as well), channel 3 of seed 4
-       at 20 dB locks four epochs after the model. From then on every frame matches.
+       at 20 dB locks four epochs after the model. From then on every frame matches. A probe
+       with the model's channel started on the block's frame found every equalized-path
+       quantity in agreement until a borderline frequency-aid decision on noise before the
+       carrier starts, where fixed point and double precision round apart, after which the
+       aid walks the wrong way until its drop. The bench starts the model's channel four
+       frames after the block's channel reset, so acquisition is compared only by its
+       outcome.
    * - ``rx_eq_toa_fast_10db_s1``
      - With the equalizer on at 5 MBd, channel 1's first locked frame fails its CRC where
        the model's passes.
    * - ``eq_acq_step1``
-     - At step 4 and 6 dB, channel 1's taps end 388 LSB from the model's 391 LSB, beyond
-       the 157 LSB limit. At step 10 the taps agree within 1 LSB.
+     - At step 4 and 6 dB, channel 1's taps end 178 LSB from the model's 400 LSB, beyond
+       the 157 LSB limit, and two marginal frames fail their CRC in the block only. At step
+       10 the taps agree within 1 LSB.
 
 Targets and checks not met
 --------------------------
