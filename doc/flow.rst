@@ -265,8 +265,8 @@ The checker writes ``pnr_result.txt`` into the unit's folder
 printing the table of that build's units from these files. A unit alone is run by
 ``make pnr-<build>-<unit>`` (for example ``make pnr-small-timing``), which synthesizes,
 lays out and checks it, and runs the checker after a failed step too. Units without size
-parameters (``chz``, ``chz_frame``, ``record``, ``dpll`` and ``nco``) are identical in both
-builds and are laid out with the small build only. Each layout run takes 4 cores
+parameters (``chz``, ``chz_frame``, ``record``, ``dpll``, ``nco`` and ``tx``) are identical
+in both builds and are laid out with the small build only. Each layout run takes 4 cores
 (``PNR_CORES``).
 
 Two parts of the block are not laid out as units. The reset synchronizer
@@ -635,7 +635,7 @@ Each run took the unit's RTL from the commit at its start (the RTL column), and 
 ``rtl/`` tree is the same in every one of those commits.
 
 Units laid out again after the transmit path
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The transmitter (``tx``, the same in both builds) is a new unit, and the register block,
 the record stream, the time NCO, the selector, the sequencer and the frame sync changed with
@@ -825,6 +825,342 @@ as zero. Its proof was still undecided with that change alone, and its diagnosis
 selected bits beyond the record. That value now reads a zero beat, and
 ``make equivalence-small-record`` passed in 4 s.
 
+Units laid out again after the equalizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equalizer (``eq``) is a new unit. It takes ``NumChannels`` and is laid out in both
+builds. Its canceller runs on twelve shared multipliers of 28 by 19 bits and a thirteenth
+of 24 by 19 bits for the reference, each a two-stage ``cbm_mul_pipe``. The timing,
+carrier, frame sync, epoch, selector, register, record and transmit units changed with the
+equalizer. The matched filter, mixer, sequencer and time-of-arrival units kept their own
+files, but their ports carry the channel configuration or the symbol and frame events,
+which gained the equalizer's fields. The equalizer and all of these units were laid out
+again with ``make pnr-<build>-<unit>`` and proved with ``make equivalence-<build>-<unit>``,
+in the small build and, for each one with size parameters, in the large build, where the
+mixer and the sequencer failed as described below. The runs took the commits in the RTL
+column, and the ``rtl/`` tree is the same in all of them. The channelizer, its frame unit,
+the NCO and the DPLL were not laid out again, because neither their files nor the types at
+their ports changed with the equalizer. Their rows above keep the figures of the commits
+given there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Cells
+     - Hold buffers
+     - Area (um²)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - RTL
+     - Make target
+   * - small
+     - eq
+     - 70,595
+     - 7,081
+     - 10,395
+     - +380.2
+     - +7.9
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-eq``
+   * - large
+     - eq
+     - 174,810
+     - 30,096
+     - 25,279
+     - +306.5
+     - +7.1
+     - 0
+     - 0
+     - equivalent
+     - 5c70e9b
+     - ``pnr-large-eq``
+   * - small
+     - timing
+     - 21,441
+     - 2,474
+     - 3,192
+     - +293.0
+     - +8.1
+     - 0
+     - 0
+     - equivalent
+     - 5c70e9b
+     - ``pnr-small-timing``
+   * - small
+     - carrier
+     - 23,356
+     - 2,367
+     - 3,493
+     - +317.2
+     - +9.1
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-carrier``
+   * - small
+     - framesync
+     - 18,281
+     - 731
+     - 2,719
+     - +342.6
+     - +8.9
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-framesync``
+   * - small
+     - epoch
+     - 20,978
+     - 3,593
+     - 3,011
+     - +299.5
+     - +15.6
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-epoch``
+   * - small
+     - refsel
+     - 13,680
+     - 1,346
+     - 1,943
+     - +296.8
+     - +10.8
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-small-refsel``
+   * - small
+     - regs
+     - 26,209
+     - 2,211
+     - 3,592
+     - +1293.3
+     - +14.9
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-regs``
+   * - small
+     - record
+     - 11,919
+     - 1,758
+     - 1,531
+     - +1631.9
+     - +14.8
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-record``
+   * - small
+     - tx
+     - 33,801
+     - 4,032
+     - 8,013
+     - +372.5
+     - +7.5
+     - 0
+     - 0
+     - equivalent
+     - e987f9b
+     - ``pnr-small-tx``
+   * - small
+     - toa
+     - 14,324
+     - 3,286
+     - 2,593
+     - +261.7
+     - +9.4
+     - 0
+     - 0
+     - equivalent
+     - 73ca848
+     - ``pnr-small-toa``
+   * - small
+     - mf
+     - 31,924
+     - 1,547
+     - 4,812
+     - +464.5
+     - +8.5
+     - 0
+     - 0
+     - equivalent
+     - 73ca848
+     - ``pnr-small-mf``
+   * - small
+     - mixer
+     - 8,928
+     - 998
+     - 1,231
+     - +538.6
+     - +9.3
+     - 0
+     - 0
+     - equivalent
+     - 73ca848
+     - ``pnr-small-mixer``
+   * - small
+     - seq
+     - 2,454
+     - 484
+     - 356
+     - +1624.5
+     - +10.1
+     - 0
+     - 0
+     - equivalent
+     - 73ca848
+     - ``pnr-small-seq``
+   * - large
+     - timing
+     - 32,820
+     - 2,561
+     - 5,002
+     - +221.0
+     - +9.1
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-large-timing``
+   * - large
+     - carrier
+     - 32,770
+     - 2,148
+     - 5,028
+     - +353.9
+     - +7.7
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-large-carrier``
+   * - large
+     - framesync
+     - 45,764
+     - 1,031
+     - 6,726
+     - +293.2
+     - +8.1
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-large-framesync``
+   * - large
+     - epoch
+     - 46,181
+     - 8,512
+     - 6,490
+     - +344.9
+     - +14.8
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-large-epoch``
+   * - large
+     - refsel
+     - 28,498
+     - 2,108
+     - 4,140
+     - +316.2
+     - +12.8
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-large-refsel``
+   * - large
+     - regs
+     - 64,126
+     - 5,780
+     - 8,815
+     - +1119.0
+     - +16.2
+     - 0
+     - 0
+     - equivalent
+     - 4ef3f1f
+     - ``pnr-large-regs``
+   * - large
+     - toa
+     - 32,368
+     - 4,964
+     - 7,951
+     - +397.8
+     - +9.2
+     - 0
+     - 0
+     - equivalent
+     - 73ca848
+     - ``pnr-large-toa``
+   * - large
+     - mf
+     - 72,114
+     - 4,858
+     - 10,886
+     - +588.2
+     - +7.6
+     - 0
+     - 0
+     - equivalent
+     - 73ca848
+     - ``pnr-large-mf``
+
+Every unit in this table passes the checker, with all nets routed and no DRC error. The
+worst slacks are +221.0 ps for setup at WC, in the large build's timing interpolator
+(``u_interp.s8_m1_q`` to ``u_interp.s9_scaled_q``), and +7.1 ps for hold at BC, in the
+large build's equalizer. The large equalizer is the largest unit laid out so far, with
+174,810 cells in 25,279 um², and 30,096 of those cells are hold buffers. In both builds the
+equalizer's worst setup path at WC runs from an operand register of the canceller
+(``u_filter.b_q``) into the first product stage of its multiplier
+(``u_filter.g_mul[*].u_mul.product_q[0]``), with +380.2 ps in the small build and
++306.5 ps in the large one. Its worst hold path at BC runs between the two product stages
+of one multiplier. The small build's timing unit has its worst setup path from the
+equalized input ``eq_i`` into the Gardner detector (``u_detector.s13_cross_q``).
+
+The large build's ``mixer`` and ``seq`` fail. Their layout stops at pin placement, before
+any report is written, so they are not in the table and have no routed netlist to prove.
+Each takes the configuration of all eight channels, and with the equalizer's fields the
+large mixer has 4,490 pins for 4,416 positions on its die and the large sequencer 4,264
+pins for 3,652. Their large rows in the layout results above are those of the RTL before
+the equalizer. The mixer reads only ``tune`` of each channel's configuration and the
+sequencer only ``enable``, ``input_sel`` and ``bin``, so passing each unit just these fields
+takes the equalizer's fields off its pins. A lower core utilization for these two units
+would also make room for the pins, at the cost of area.
+
+Synthesis moved registers in the small build's ``eq`` (971 removed and 291 made),
+``framesync``, ``tx``, ``mf`` and ``mixer`` and in the large build's ``mf``, so their proofs
+took four steps. It moved none in the large build's ``eq`` or in any other unit of the
+table.
+
+Both equalizer builds were also laid out and proved from commit d6de62a, before the
+history unit came to take each output's own decision from its place among the on-time
+points. Both passed the checker (+450.4 ps and +294.5 ps setup at WC, +8.0 ps and +7.5 ps
+hold at BC) and both were proved equivalent in four steps. That large build had been
+retimed, and its first proof step took more than 900 s of the 1,200 s that the check
+allows a step, so a retimed large equalizer is close to that limit.
+
+On the shared machine a small unit took 1 to 8 minutes to lay out, a large one 2 to
+4 minutes apart from the equalizer, and the equalizer 6 to 8 minutes in the small build
+and 11 to 19 minutes in the large one.
+
 Equivalence
 -----------
 
@@ -862,6 +1198,11 @@ Results of ``make equivalence``:
      - no
      - equivalent (one step, exit 0)
      - ``equivalence-small-timing``
+   * - small
+     - eq
+     - yes
+     - equivalent (four steps, exit 0)
+     - ``equivalence-small-eq``
    * - small
      - carrier
      - no
@@ -927,11 +1268,21 @@ Results of ``make equivalence``:
      - no
      - equivalent (one step, exit 0)
      - ``equivalence-small-chz_frame``
+   * - small
+     - tx
+     - yes
+     - equivalent (four steps, exit 0)
+     - ``equivalence-small-tx``
    * - large
      - timing
      - no
      - equivalent (one step, exit 0)
      - ``equivalence-large-timing``
+   * - large
+     - eq
+     - no
+     - equivalent (one step, exit 0)
+     - ``equivalence-large-eq``
    * - large
      - carrier
      - no
@@ -945,7 +1296,7 @@ Results of ``make equivalence``:
    * - large
      - mixer
      - yes
-     - equivalent (four steps, exit 0)
+     - not run, the layout of the current RTL stops at pin placement
      - ``equivalence-large-mixer``
    * - large
      - framesync
@@ -975,12 +1326,13 @@ Results of ``make equivalence``:
    * - large
      - seq
      - no
-     - equivalent (one step, exit 0)
+     - not run, the layout of the current RTL stops at pin placement
      - ``equivalence-large-seq``
 
-Every routed unit of both builds is proved equivalent to its RTL. A unit whose RTL changes
-between its synthesis and the check can end not equivalent or undecided, which is why each
-check reads the copy kept by ``make pnr``.
+Every routed unit of both builds is proved equivalent to its RTL. The large build's mixer
+and sequencer have no routed netlist of the current RTL and were not checked. A unit whose
+RTL changes between its synthesis and the check can end not equivalent or undecided, which
+is why each check reads the copy kept by ``make pnr``.
 
 Gate-level simulation
 ---------------------
