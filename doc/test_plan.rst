@@ -529,16 +529,18 @@ because the simulator counts none. ``make coverage`` builds every testbench name
 ``dv/coverage/runs.txt``, runs its cases with their seeds and plusargs, merges the data and
 writes ``coverage.txt`` with one row per RTL file (a unit) below ``$(BUILD)/coverage``. The
 runs are the receive and system cases of ``tb_rx`` and ``tb_sys`` and the unit testbenches
-of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco`` and
-``dv/regs``, ``dv/refsel`` and ``dv/tx``.
+of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco``,
+``dv/regs``, ``dv/refsel``, ``dv/tx`` and ``dv/eq``.
 
 Runs that add nothing to the others are listed apart in ``dv/coverage/runs_extra.txt``.
 These are the level, sync threshold and false hit cases of ``tb_rx`` and the cases of the
 large and twin receive benches, whose two builds cost more than the rest of the step, and
 the runs of a minute or more whose lines, branches and cover points were all reached by the
 remaining runs: ``sys_jam``, ``sys_tx_stream``, ``sys_reset_stream``, ``rx_acq_1m25`` and
-``rx_retune``. ``make coverage`` leaves them out. ``make coverage-extra``, which is not part
-of ``make ci``, runs them together with the runs of ``runs.txt`` below
+``rx_retune``. The equalizer's acquisition and reset cases of ``tb_rx`` and six cases of its
+unit testbench are listed there as well, because the other runs reach all of their lines,
+branches and cover points. ``make coverage`` leaves them out. ``make coverage-extra``, which
+is not part of ``make ci``, runs them together with the runs of ``runs.txt`` below
 ``$(BUILD)/coverage_extra`` and judges the merged data by the same targets.
 
 Verilator converts every testbench to C++, and make compiles the models side by side.
@@ -643,6 +645,15 @@ RTL.
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
 
+Five runs of the equalizer are in the list for a cover point that no other run reaches.
+``eq_unit_hold`` drops an interpolant at a full hold (``c_hold_dropped``),
+``eq_unit_access`` addresses an unmapped tap word (``c_unmapped``), and ``eq_saturation``
+clips the equalized output (``c_output_clipped``). ``eq_unit_settle`` runs two channels
+until their settle counts reach the limit of 65,535 (``c_settle_saturated``), which among
+the top-level runs only ``sys_eq_reference`` does, at about a hundred times the cost, so
+that run is in the extra list. ``sys_eq_restore`` is the only run in which a resumption
+ends with the reference live (``resume_ended_live`` of ``cbm_refsel_rank.sv``).
+
 Cases without a unit test
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -661,10 +672,12 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over the 52 runs of ``runs.txt``, in a clean-clone run of
-``.ci/run`` with ``JOBS`` = 8 on the current tree. Every file reaches 90% of its lines and
-branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_frame.sv`` at
-90.5% of branches.
+Results of the 65 runs of ``runs.txt`` on the current tree. ``make coverage`` ran 64 of them
+with ``JOBS`` = 3 on a machine shared with other work. ``sys_eq_reference`` was added after
+that run, so it was run by itself on the same ``tb_sys`` model, and its data were merged
+with the others by the same script (``--report-only``). Every file reaches 90% of its lines
+and branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_frame.sv``
+at 90.5% of branches.
 
 .. list-table::
    :header-rows: 1
@@ -766,16 +779,16 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 100.0
      - 0 of 0
    * - ``cbm_carrier.sv``
-     - 8 of 8
+     - 14 of 14
      - 100.0
-     - 2 of 2
+     - 4 of 4
      - 100.0
      - 0 of 0
    * - ``cbm_carrier_detect.sv``
-     - 175 of 176
-     - 99.4
-     - 64 of 66
-     - 97.0
+     - 192 of 193
+     - 99.5
+     - 70 of 72
+     - 97.2
      - 2 of 2
    * - ``cbm_carrier_lock.sv``
      - 119 of 119
@@ -789,8 +802,38 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 42 of 46
      - 91.3
      - 0 of 0
+   * - ``cbm_eq.sv``
+     - 21 of 21
+     - 100.0
+     - 8 of 8
+     - 100.0
+     - 2 of 2
+   * - ``cbm_eq_control.sv``
+     - 140 of 141
+     - 99.3
+     - 46 of 46
+     - 100.0
+     - 10 of 11
+   * - ``cbm_eq_filter.sv``
+     - 168 of 168
+     - 100.0
+     - 50 of 50
+     - 100.0
+     - 4 of 4
+   * - ``cbm_eq_history.sv``
+     - 85 of 85
+     - 100.0
+     - 40 of 40
+     - 100.0
+     - 3 of 3
+   * - ``cbm_eq_taps.sv``
+     - 62 of 62
+     - 100.0
+     - 26 of 26
+     - 100.0
+     - 3 of 3
    * - ``cbm_framesync.sv``
-     - 221 of 221
+     - 225 of 225
      - 100.0
      - 56 of 58
      - 96.6
@@ -850,15 +893,15 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 100.0
      - 2 of 2
    * - ``cbm_record.sv``
-     - 51 of 51
+     - 54 of 54
      - 100.0
      - 14 of 14
      - 100.0
      - 6 of 6
    * - ``cbm_regs.sv``
-     - 225 of 225
+     - 245 of 245
      - 100.0
-     - 32 of 32
+     - 36 of 36
      - 100.0
      - 0 of 0
    * - ``cbm_regs_counter.sv``
@@ -874,7 +917,7 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 97.9
      - 2 of 2
    * - ``cbm_regs_status.sv``
-     - 120 of 120
+     - 125 of 125
      - 100.0
      - 12 of 12
      - 100.0
@@ -892,7 +935,7 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 100.0
      - 3 of 3
    * - ``cbm_epoch.sv``
-     - 86 of 86
+     - 88 of 88
      - 100.0
      - 18 of 18
      - 100.0
@@ -922,17 +965,17 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 100.0
      - 2 of 2
    * - ``cbm_refsel_quality.sv``
-     - 56 of 56
+     - 61 of 61
      - 100.0
      - 18 of 18
      - 100.0
      - 1 of 1
    * - ``cbm_refsel_rank.sv``
-     - 99 of 102
-     - 97.1
-     - 25 of 26
-     - 96.2
-     - 2 of 2
+     - 111 of 115
+     - 96.5
+     - 32 of 34
+     - 94.1
+     - 3 of 3
    * - ``cbm_toa.sv``
      - 121 of 121
      - 100.0
@@ -940,7 +983,7 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 100.0
      - 2 of 2
    * - ``cbm_top.sv``
-     - 16 of 16
+     - 17 of 17
      - 100.0
      - 2 of 2
      - 100.0
@@ -970,26 +1013,33 @@ branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_fram
      - 100.0
      - 2 of 2
    * - total
-     - 4361 of 4382
+     - 4,912 of 4,935
      - 99.5
-     - 1087 of 1110
-     - 97.9
-     - 62 of 63
+     - 1,276 of 1,300
+     - 98.2
+     - 85 of 87
 
-Of the 63 cover points 62 are hit. ``c_off_grid`` of ``cbm_seq.sv`` is listed in
-``dv/coverage/exclusions.txt`` as unreachable in the block, because every channelizer labels
-its pairs from the shared frame counter and the sequencer's grid is set from the same
-channelizer delay. Every run passes all of its checks. In a run of the same list on the
-tree before the carrier presence and timing lock-point changes, the arm of
-``cbm_chz_round.sv`` for a value that does not fit before rounding and one arm of the FFT
-stage's clip in ``cbm_chz_sdf.sv`` were reached only by ``sys_random_init``.
+Of the 87 cover points 85 are hit. Two are listed in ``dv/coverage/exclusions.txt`` as
+unreachable in the block. ``c_off_grid`` of ``cbm_seq.sv`` cannot occur because every
+channelizer labels its pairs from the shared frame counter and the sequencer's grid is set
+from the same channelizer delay. ``c_absent`` of ``cbm_eq_control.sv`` cannot occur because
+the register block passes a tap access to the equalizer only for a channel below
+``NumChannels`` and answers an absent channel itself. Every run passes all of its checks.
 
-The builds and runs of ``make coverage`` took 1,033 s of the run, with the machine's
-8 cores shared only by the step itself. The step ends with ``sys_tx_jam`` (740 s), after
-the build of ``tb_sys`` (293 s). The runs in ``runs_extra.txt`` (``make coverage-extra``,
-outside CI) added no line, branch or cover point over the list's own runs on the tree
-before the carrier presence and timing lock-point changes, and were not run on the current
-tree.
+Four points are reached only by ``sys_random_init``, from its random initial state: the arm
+of ``cbm_chz_round.sv`` for a value that does not fit before rounding, one arm of the FFT
+stage's clip in ``cbm_chz_sdf.sv``, the saturated integrator shift of
+``cbm_timing_filter.sv`` and the upper output clip of ``cbm_eq_filter.sv``. The equalizer's
+lower output clip is reached by ``eq_saturation``.
+
+The builds and runs of ``make coverage`` took 1,478 s. ``sys_tx_jam`` (825 s) started after
+the build of ``tb_sys`` (466 s) and ended about 1,300 s into the step. With three slots the
+small unit testbenches were built last, and the step ended with the build of ``tb_eq``
+(1,471 s) and its runs. ``sys_eq_reference`` took 969 s in its own run on the same machine,
+and it is served with ``sys_tx_jam`` as soon as ``tb_sys`` is built. The runs in
+``runs_extra.txt`` (``make coverage-extra``, outside CI) were not run as a whole on the
+current tree. The equalizer runs listed there were measured against the runs of ``runs.txt``
+and add nothing to them.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst

@@ -326,6 +326,17 @@
     end
   endtask
 
+  // the settle count holds at its top and the channel stays settled
+  task automatic case_settle();
+    start(1, 0, 10);
+    wait_symbols(66000);
+    for (int c = 0; c < NumChannels; c++) begin
+      u_check.check(settle_count[c] == '1 && state[c].settled, $sformatf(
+                    "channel %0d: settle count %0d, settled %0d", c, settle_count[c],
+                    state[c].settled));
+    end
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "zero_taps": case_zero_taps();
@@ -337,6 +348,7 @@
       "reset": case_reset();
       "lock_loss": case_lock_loss();
       "hold": case_hold();
+      "settle": case_settle();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -38,6 +38,9 @@ eq_unit_lock_loss_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,9,+CASE=lock_los
 TESTS += eq_unit_hold
 eq_unit_hold_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,10,+CASE=hold +seed=10)
 
+TESTS += eq_unit_settle
+eq_unit_settle_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,12,+CASE=settle +seed=12 +WATCHDOG=6000000)
+
 # adaptation at 2.5 MBd with its composite pulse and constants
 TESTS += eq_unit_adapt_2m5
 eq_unit_adapt_2m5_CMD = $(call sim_cmd,dv/eq/eq_unit_tb.f,tb_eq,11,+CASE=adapt +seed=11 +kbd=2500)
