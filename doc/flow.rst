@@ -836,8 +836,7 @@ equalizer. The matched filter, mixer, sequencer and time-of-arrival units kept t
 files, but their ports carry the channel configuration or the symbol and frame events,
 which gained the equalizer's fields. The equalizer and all of these units were laid out
 again with ``make pnr-<build>-<unit>`` and proved with ``make equivalence-<build>-<unit>``,
-in the small build and, for each one with size parameters, in the large build, where the
-mixer and the sequencer failed as described below. The runs took the commits in the RTL
+in the small build and, for each one with size parameters, in the large build. The runs took the commits in the RTL
 column, and the ``rtl/`` tree is the same in all of them. The channelizer, its frame unit,
 the NCO and the DPLL were not laid out again, because neither their files nor the types at
 their ports changed with the equalizer. Their rows above keep the figures of the commits
@@ -1135,15 +1134,18 @@ equalizer's worst setup path at WC runs from an operand register of the cancelle
 of one multiplier. The small build's timing unit has its worst setup path from the
 equalized input ``eq_i`` into the Gardner detector (``u_detector.s13_cross_q``).
 
-The large build's ``mixer`` and ``seq`` fail. Their layout stops at pin placement, before
-any report is written, so they are not in the table and have no routed netlist to prove.
-Each takes the configuration of all eight channels, and with the equalizer's fields the
-large mixer has 4,490 pins for 4,416 positions on its die and the large sequencer 4,264
-pins for 3,652. Their large rows in the layout results above are those of the RTL before
-the equalizer. The mixer reads only ``tune`` of each channel's configuration and the
-sequencer only ``enable``, ``input_sel`` and ``bin``, so passing each unit just these fields
-takes the equalizer's fields off its pins. A lower core utilization for these two units
-would also make room for the pins, at the cost of area.
+The large build's ``mixer`` and ``seq`` first stopped at pin placement, before any report
+was written. Each takes the configuration of all eight channels, and with the equalizer's
+fields the large mixer had 4,490 pins for 4,416 positions on its die and the large
+sequencer 4,264 pins for 3,652. ``flow/config.mk`` now gives these two units a core
+utilization of 30% instead of 45%, so that the perimeter holds their pins. Laid out again
+at 5c448c3, the large mixer has 10,699 cells in 1,451 um2 at 35.3% utilization, +421.8 ps
+setup at WC and +9.5 ps hold at BC, and the large sequencer 7,814 cells in 1,072 um2 at
+38.5%, +1934.8 ps and +11.6 ps, both with every net routed and no DRC error, and both are
+proved equivalent (``make pnr-large-mixer``, ``make pnr-large-seq`` and their
+``equivalence`` targets). The mixer reads only ``tune`` of each channel's configuration and
+the sequencer only ``enable``, ``input_sel`` and ``bin``, so passing each unit just these
+fields would take the equalizer's fields off their pins without the larger core.
 
 Synthesis moved registers in the small build's ``eq`` (971 removed and 291 made),
 ``framesync``, ``tx``, ``mf`` and ``mixer`` and in the large build's ``mf``, so their proofs
