@@ -160,7 +160,7 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | 99.5% of lines and 97.9% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file; 62 of 63 cover points hit and one excluded with its reason | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five among them: 57 killed, 7 proved equivalent (four by eqy, three by sequential proofs), 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +224.5 ps and +7.7 ps over the units laid out from the release RTL and not changed since (chz, chz_frame, nco, dpll); +221.0 ps and +7.1 ps over the equalizer and every unit laid out again for it (timing, carrier, framesync, epoch, refsel, regs, record, tx, toa, mf, mixer, seq, in both builds where sized); all nets routed, no DRC error | no negative slack | `make pnr` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +249.5 ps and +8.2 ps over the units laid out earlier and not changed since (chz, chz_frame, nco, dpll); +221.0 ps and +7.1 ps over the equalizer and every unit laid out again for it (timing, carrier, framesync, epoch, refsel, regs, record, tx, toa, mf, mixer, seq, in both builds where sized); all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | every one of the 24 unit layouts made again for the equalizer, and the release RTL's for the units not changed since | all | `make equivalence` |
 | Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
 
