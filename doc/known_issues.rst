@@ -104,16 +104,17 @@ Targets and checks not met
        40,000) and recommends 40,000, so a settled channel can still drift.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +0.8 ps, large +31.5 ps). Timed with an ideal clock, unbuffered wires and the
-       60 ps sign-off uncertainty, 53 endpoints of the small build and 8 of the large build
-       fail, worst -124.7 ps on a product of the FFT's complex multipliers (small) and
-       -41.6 ps in the DC estimate's loop through a variable shift (``cbm_chz_input``,
-       large). Most are products of the shared pipelined multiplier, and a few end in the
-       carrier and timing detectors, the timing interpolator and the DPLL. The whole
-       builds' ideal-clock figures move by 100 to 200 ps between runs after small RTL
-       changes (the previous run counted 37 in each build). Retiming moved no register in
-       the whole builds. These were two attempts. Every unit meets timing after layout
-       (``make pnr``).
+       (small +7.9 ps, large +49.7 ps). Timed with an ideal clock, unbuffered wires and the
+       60 ps sign-off uncertainty, 119 endpoints of the small build and 74 of the large
+       build fail (53 and 8 before the equalizer), worst -286.9 ps on a product of the
+       equalizer's lane multipliers (small) and -476.1 ps on a product of the FFT's complex
+       multipliers (large). Most are products of the shared pipelined multiplier, among
+       them the equalizer's 28 x 19 products, and a few end in the carrier and timing
+       detectors, the timing interpolator, the DC estimate and the DPLL. The whole builds'
+       ideal-clock figures move by 100 to 200 ps between runs after small RTL changes.
+       These were two attempts before the equalizer, and none was made on the equalizer's
+       products, whose operands the word-length sweep shows can be narrowed to 18 x 12 bits.
+       Every unit meets timing after layout (``make pnr``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's residual offset on the frame, -0.30 ns with
        the transmitter's tapered pulse and -0.29 ns with the plain root-raised cosine at

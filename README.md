@@ -165,8 +165,8 @@ Each figure names the make target that measured it.
 | Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds (small 265,381 cells and 54,560 um2 at +0.8 ps, large 470,385 cells and
-99,227 um2 at +31.5 ps). `make pnr` takes both builds unit by unit, because each is far past 40,000
+both builds (small 325,450 cells and 64,761 um2 at +7.9 ps, large 612,176 cells and
+122,476 um2 at +49.7 ps). `make pnr` takes both builds unit by unit, because each is far past 40,000
 cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
 own clock uncertainty. The channelizer, its frame unit, the NCO and the discipline loop were
 laid out from RTL that is unchanged since, and the equalizer and every unit whose files or
