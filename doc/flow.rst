@@ -68,7 +68,7 @@ in a second run, so ``make synth`` keeps these stages where the RTL writes them.
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
 channelizer, the matched filter and the mixer moved (see Place and route).
 
-Results of ``make synth`` at 3000 ps, from the RTL of commit 2a3faff with these constraints
+Results of ``make synth`` at 3000 ps, from the RTL of commit b8959dc, which holds the equalizer, with these constraints
 and retiming. The slacks are measured with the 200 ps synthesis uncertainty, so against the
 sign-off clock every path has 140 ps more. ``summary.txt`` counts the endpoints that would
 still fail against the sign-off uncertainty, those below -140 ps.
@@ -86,27 +86,27 @@ still fail against the sign-off uncertainty, those below -140 ps.
      - Failing endpoints, ideal clock at sign-off uncertainty
      - Make target
    * - small
-     - 265,381
-     - 62,427
-     - 54,560
-     - +0.8
-     - -264.7
-     - 302
-     - 53
+     - 325,450
+     - 74,885
+     - 64,761
+     - +7.9
+     - -286.9
+     - 492
+     - 119
      - ``synth-small``
    * - large
-     - 470,385
-     - 116,905
-     - 99,227
-     - +31.5
-     - -181.6
-     - 184
-     - 8
+     - 612,176
+     - 147,049
+     - 122,476
+     - +49.7
+     - -476.1
+     - 372
+     - 74
      - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 0.8 ps to
-spare, on ``base_q`` of the selector's marker unit, and the large build with 31.5 ps on the
-DPLL's ``avg_drift_next_q``. The paths that fail with an ideal clock end in these modules:
+Both builds meet the clock by the layout estimate. The small build does so with 7.9 ps to
+spare, on ``estimate_q`` of the channelizer's DC estimate, and the large build with 49.7 ps on
+``c7_base_q`` of the carrier lock detector. The paths that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -176,14 +176,11 @@ DPLL's ``avg_drift_next_q``. The paths that fail with an ideal clock end in thes
      - 0 / 0
      - -25.8 / none
 
-Against the sign-off uncertainty, 53 endpoints of the small build and 8 of the large one
-would still fail, down to -124.7 ps on a product of the FFT's complex multipliers in the
-small build and to -41.6 ps on ``estimate_q`` of ``cbm_chz_input``, the loop through a
-variable shift, in the large one. No register moved in either build. The previous run, from
-the RTL of commit 55da942 before the carrier presence hold, the record FIFO's fields, the
-selector's start-of-second rule and the timing lock-point change, counted 37 endpoints in
-each build, down to -94.0 ps and -160.1 ps, with the worst paths starting at the carrier's
-token slot flag, which synthesis had merged with the timing detector's copy. The whole
+Against the sign-off uncertainty, 119 endpoints of the small build and 74 of the large one
+would still fail, down to -286.9 ps on a product of the equalizer's lane multipliers in the
+small build and to -476.1 ps on a product of the FFT's complex multipliers in the large one.
+The run before the equalizer, from the RTL of commit 2a3faff, counted 53 and 8, down to
+-124.7 ps and -41.6 ps. The whole
 builds' ideal-clock figures move by 100 to 200 ps between runs after small RTL changes,
 so one run's endpoint list says little about a single path.
 
@@ -1354,7 +1351,7 @@ cycles after the synchronized release that every control output (``pready_o``,
 without reset may hold unknown data until they are first written.
 
 Results of ``make gate`` on the netlist of ``make synth-small`` from the RTL of commit
-2a3faff:
+b8959dc:
 
 .. list-table::
    :header-rows: 1
