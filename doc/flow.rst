@@ -116,65 +116,69 @@ spare, on ``estimate_q`` of the channelizer's DC estimate, and the large build w
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
    * - ``cbm_mul_pipe``
-     - 159 / 105
-     - 44 / 3
-     - -264.7 / -162.9
+     - 265 / 277
+     - 85 / 66
+     - -286.9 / -476.1
    * - ``cbm_chz_input``
-     - 5 / 8
-     - 3 / 2
-     - -222.5 / -181.6
-   * - ``cbm_timing_interp``
-     - 17 / 5
-     - 2 / 0
-     - -177.9 / -83.9
+     - 6 / 8
+     - 3 / 4
+     - -272.0 / -189.6
    * - ``cbm_timing_detector``
-     - 9 / 15
-     - 2 / 0
-     - -166.6 / -87.6
-   * - ``cbm_dpll``
-     - 19 / 16
-     - 0 / 1
-     - -120.4 / -166.6
+     - 19 / 7
+     - 7 / 0
+     - -232.2 / -49.8
    * - ``cbm_carrier_detect``
-     - 18 / 19
-     - 2 / 2
-     - -160.2 / -153.4
-   * - ``cbm_refsel_marker``
-     - 11 / 5
-     - 0 / 0
-     - -120.2 / -119.5
+     - 19 / 14
+     - 7 / 1
+     - -230.9 / -181.4
+   * - ``cbm_dpll``
+     - 74 / 15
+     - 11 / 0
+     - -193.0 / -124.4
+   * - ``cbm_timing_interp``
+     - 18 / 14
+     - 6 / 3
+     - -168.3 / -185.5
    * - ``cbm_carrier_loop``
-     - 6 / 7
+     - 9 / 4
      - 0 / 0
-     - -119.5 / -65.6
-   * - ``cbm_tx_frame``
-     - 25 / 0
+     - -131.1 / -17.1
+   * - ``cbm_chz_cmul``
+     - 26 / 0
      - 0 / 0
-     - -108.8 / none
-   * - ``cbm_tx_shape``
-     - 4 / 2
+     - -129.4 / none
+   * - ``cbm_refsel_marker``
+     - 14 / 11
      - 0 / 0
-     - -104.6 / -67.6
+     - -85.8 / -103.2
    * - ``cbm_refsel_quality``
+     - 0 / 7
+     - 0 / 0
+     - none / -100.7
+   * - ``cbm_tx_shape``
+     - 4 / 1
+     - 0 / 0
+     - -78.5 / -19.9
+   * - ``cbm_tx_frame``
+     - 20 / 3
+     - 0 / 0
+     - -74.9 / -63.8
+   * - ``cbm_epoch_arith``
+     - 12 / 5
+     - 0 / 0
+     - -72.6 / -46.3
+   * - ``cbm_add_pipe``
      - 1 / 1
      - 0 / 0
-     - -83.2 / -23.9
-   * - ``cbm_epoch_arith``
-     - 17 / 0
-     - 0 / 0
-     - -80.6 / none
+     - -59.1 / -19.2
    * - ``cbm_carrier_lock``
-     - 6 / 1
+     - 5 / 3
      - 0 / 0
-     - -70.0 / -13.9
+     - -30.6 / -50.7
    * - ``cbm_nco``
-     - 4 / 0
+     - 0 / 2
      - 0 / 0
-     - -37.0 / none
-   * - ``cbm_add_pipe``
-     - 1 / 0
-     - 0 / 0
-     - -25.8 / none
+     - none / -27.3
 
 Against the sign-off uncertainty, 119 endpoints of the small build and 74 of the large one
 would still fail, down to -286.9 ps on a product of the equalizer's lane multipliers in the
