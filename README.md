@@ -139,8 +139,8 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise), on the release 1.0 channelizer, which has not changed since | at least 12 dB | `make chz-report` |
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
-| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.001 at 10 dB, 1.004 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
-| The same, large build, eight channels | 1.000 at 10 dB, 1.000 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
+| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.000 at 10 dB, 1.000 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
+| The same, large build, eight channels | 1.000 at 10 dB, 0.997 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
 | Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, and after 20 epochs of noise with onset at +200 and -200 kHz at two input levels | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db` |
 | Lock detectors on noise alone, false-assert probability per decision | carrier lock 1.1e-12, symbol lock 1.4e-10 or less | at most 1e-9 | `make loops-lock-noise` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz, on the release 1.0 loop, which has not changed since | within 5% | `make dpll-report` |
