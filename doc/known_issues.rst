@@ -98,6 +98,12 @@ Targets and checks not met
        -16 dB). The study names a parametric canceller of one echo's gain and delay as the
        closest structure. It was neither built nor simulated. These were two attempts at
        the structure (the plan's reference and the reference with interference constants).
+   * - CI time
+     - A clean-clone ``.ci/run`` of the tree with the equalizer took 3,105 s on 8 cores
+       (the release took 2,556 s), over the 50 minutes that CI aims at, with a synthesis
+       run sharing the machine for its first 20 minutes. The equalizer's target runs are all
+       in ``make test``. The two-way points with the equalizer (twelve runs of 67 to 101 s)
+       and the 24 echo runs are the largest additions.
    * - Equalizer settle threshold
      - The reset value of ``SEL_EQ_SETTLE`` is 5,000 symbols. The study finds the ToA bias
        still moving after it (a 2.5-symbol echo +1.86 ns at 5,000 symbols and -0.08 ns at

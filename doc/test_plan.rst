@@ -672,12 +672,14 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of the 65 runs of ``runs.txt`` on the current tree. ``make coverage`` ran 64 of them
-with ``JOBS`` = 3 on a machine shared with other work. ``sys_eq_reference`` was added after
-that run, so it was run by itself on the same ``tb_sys`` model, and its data were merged
-with the others by the same script (``--report-only``). Every file reaches 90% of its lines
-and branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_frame.sv``
-at 90.5% of branches.
+Results of ``make coverage`` over the runs of ``runs.txt`` in the clean-clone ``.ci/run`` of
+the current tree, with ``eq_unit_settle`` in place of ``sys_eq_reference``. The block holds
+4,912 of 4,935 lines (99.5%) and 1,276 of 1,300 branches (98.2%), and 85 of 87 cover points
+are hit, the two others excluded with their reasons. Every file reaches 90% of its lines and
+branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_frame.sv`` at
+90.5% of branches. The per-file figures below were measured before ``eq_unit_settle`` took
+the place of ``sys_eq_reference``, in a run of 64 of the runs with the other's data merged
+by the same script (``--report-only``), and the totals of the two runs agree.
 
 .. list-table::
    :header-rows: 1

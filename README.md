@@ -118,7 +118,8 @@ and never assembled. These and the other open items are listed with their causes
 nets), `test` (every registered test, in parallel, ending with a `N passed, N failed`
 line), `formal` (the proofs and their simulation twins), `coverage` (lines, branches and
 cover points per RTL file) and `mutants` (the deliberate one-line faults). A clean-clone run
-of `.ci/run` on the current tree took 2,556 s on 8 cores. `.ci/run` installs NumPy and SciPy and runs `make ci`. `make test-NAME` runs one
+of `.ci/run` on the current tree took 3,105 s on 8 cores, with a synthesis run sharing the
+machine for its first 20 minutes (316 tests passed and the 12 listed failed). `.ci/run` installs NumPy and SciPy and runs `make ci`. `make test-NAME` runs one
 test, and `make list-tests` names them all. Tests listed in `dv/known_failing.txt` are
 reported but do not fail the run. Each is described in `doc/known_issues.rst`.
 
@@ -157,9 +158,9 @@ Each figure names the make target that measured it.
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 10.67 ns of echo bias removed from local time | | `make test-sys_eq_reference` |
 | Two-way exchange on the 500 ns cable with the equalizer on, delay against the truth | 6.35 ns at 10 dB, 5.90 ns at 20 dB, block and models alike (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
-| Line and branch coverage, worst RTL file | 99.5% of lines and 97.9% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file; 62 of 63 cover points hit and one excluded with its reason | 90% per file | `make coverage` |
+| Line and branch coverage, worst RTL file | 99.5% of lines and 98.2% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file, every equalizer file at 99.3% or more; 85 of 87 cover points hit and two excluded with their reasons | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
-| Deliberate one-line faults killed or proved equivalent | 66 rows, the transmitter's five among them: 57 killed, 7 proved equivalent (four by eqy, three by sequential proofs), 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
+| Deliberate one-line faults killed or proved equivalent | 70 rows, the transmitter's five and the equalizer's four among them: 61 killed, 7 proved equivalent (four by eqy, three by sequential proofs), 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +249.5 ps and +8.2 ps over the units laid out earlier and not changed since (chz, chz_frame, nco, dpll); +221.0 ps and +7.1 ps over the equalizer and every unit laid out again for it (timing, carrier, framesync, epoch, refsel, regs, record, tx, toa, mf, mixer, seq, in both builds where sized); all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | every one of the 24 unit layouts made again for the equalizer, and the release RTL's for the units not changed since | all | `make equivalence` |
 | Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
