@@ -408,6 +408,10 @@ of the three draws, in about 70 s.
    * - known survivor
      - 0
 
+``make mutants`` in the clean-clone ``.ci/run`` of the tree with the equalizer ran all 70
+rows of the table: 61 killed by a test, 7 proved equivalent, the same 2 waived and no
+survivor.
+
 The transmitter's rows were run alone with
 ``python3 dv/mutants/run.py --rows M68 M70 M71 M72 M73``. All five were killed, M68, M70
 and M71 by ``tx_unit_disable`` and M72 and M73 by ``tx_unit_soft_reset``.
