@@ -128,8 +128,9 @@ Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-re
 (place and route unit by unit), `make equivalence` (routed units against their RTL) and
 `make gate` (the synthesized small build in simulation), `make rx-acq-study` (the
 acquisition runs with a probe of the loops and frames), `make coverage-extra` (the long
-receive runs that add no coverage, under Verilator), `make loops-acq-seeds` and
-`make loops-lock-noise`. These run outside CI. The tools
+receive runs that add no coverage, under Verilator), `make loops-acq-seeds`,
+`make loops-lock-noise`, and `make eq-study` and `make eq-sweep` (the equalizer's
+double-precision study and word-length sweep). These run outside CI. The tools
 behind each step are named in `tools/README.rst`.
 
 ## Measured results
