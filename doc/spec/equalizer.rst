@@ -91,7 +91,7 @@ fraction bits. With the recommended matched filters of roll-off 0.25 they are:
 
    * - Rate
      - p_1, p_2, p_3
-     - q_-2 to q_3
+     - q\_-2 to q_3
    * - 1.25 MBd
      - 0x078F, 0xFFBD, 0xFFA2
      - 0x028F, 0xFA0B, 0x2B47, 0x2B47, 0xFA0B, 0x028F
@@ -274,7 +274,7 @@ histories hold 13 regressors of each kind, which reach s_(k-26).
 
 The mid regressor and the on-time reference come from one adder tree of six leaves. Leaf p
 holds the constant of decision d_(n+3-p) with that decision's sign, or zero while the
-decision is not known. At a mid output the constants are q_3 to q_-2, and at an on-time
+decision is not known. At a mid output the constants are q_3 to q\_-2, and at an on-time
 output they are p_3, p_2, p_1, 1.0, p_1 and p_2.
 
 Number formats
@@ -383,7 +383,7 @@ shadow registers committed at the epoch tick with the rest of the channel config
      - ``CHAN_EQ_PULSE0``
      - SH
      - 0xF41F058B
-     - bits 15:0 q_-2, bits 31:16 q_-1, signed with 14 fraction bits
+     - bits 15:0 q\_-2, bits 31:16 q\_-1, signed with 14 fraction bits
    * - 0x68
      - ``CHAN_EQ_PULSE1``
      - SH

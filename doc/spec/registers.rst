@@ -504,7 +504,7 @@ half-symbol interval at 2.5 MBd.
      - 0x64
      - SH
      - 0xF41F058B
-     - 15:0 q_-2, 31:16 q_-1 (``eq_pulse[0]`` and ``eq_pulse[1]``)
+     - 15:0 q\_-2, 31:16 q\_-1 (``eq_pulse[0]`` and ``eq_pulse[1]``)
    * - ``CHAN_EQ_PULSE1``
      - 0x68
      - SH
