@@ -208,6 +208,32 @@ Weaknesses
   step of the input level 16 times more slowly than before, and after its first 1,024
   strobes the loop tracks at half its gain words. No test steps the level or the delay
   while a channel is locked.
+- The equalizer uses thirteen multipliers where the plan counted twelve, because the
+  reference A r_k needs a product at every output and the twelve lane multipliers are full
+  at a half-symbol interval of 2.0 samples. Its lane multipliers take the whole 28-bit tap
+  and the 19-bit mid regressor, where the word-length sweep needs 18 x 12 bits, so they
+  cost area and hold the worst ideal-clock paths of the small build.
+- The equalized stream of a channel on the undelayed path is the interpolator's stream
+  passed through the equalizer's per-slot select in the same cycle, so the path from the
+  interpolator into the Gardner detector runs through that select. The units meet timing
+  after layout.
+- The mixer and the sequencer take every channel's whole configuration, which now holds
+  the equalizer's fields, so their large layouts need a core at 30% utilization for the
+  pins. Passing each only the fields it reads would remove that.
+- At a steady half-symbol interval below 2.0 samples, outside the specified range, the
+  equalizer drops a fraction 1 - T/2 of the interpolants (``eq_unit_hold``). A single short
+  interval is held without a drop, but no test drives isolated short intervals.
+- The selector ignores the equalizer state carried in the record, so a marker detected
+  just before a channel settled can be used after the channel is resumed. Raising
+  ``SEL_EQ_SETTLE`` above a channel's count clears its settled state without a change, which
+  only affects eligibility.
+- The refusal of a tap write while the channel adapts is checked by the unit bench and
+  the top-level register case, but the register benches model the equalizer's answer
+  and do not check the rule themselves. A write whose value exceeds the 28-bit tap is
+  not tested.
+- The system equalizer cases use a settle threshold of 2,500 symbols and an echo delay of
+  992 ns so that each wait fits the test budget, and check the block's taps against the
+  model only within 0.4 of the model's tap-vector length.
 - The routed units are proved equal to their RTL with the registers matched freely from
   power-up rather than from reset, and the equivalence step does not check the control of
   clock gates or crossings (``doc/flow.rst``).
