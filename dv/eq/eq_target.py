@@ -191,6 +191,16 @@ def mean(values):
     return sum(values) / len(values)
 
 
+def batch_error(by_run, batch):
+    """Standard error of the mean from batch means, batches never spanning two runs."""
+    batch_means = []
+    for values in by_run.values():
+        batch_means += [mean(values[i:i + batch]) for i in range(0, len(values) - batch + 1, batch)]
+    centre = mean(batch_means)
+    return math.sqrt(sum((m - centre) ** 2 for m in batch_means) /
+                     (len(batch_means) - 1) / len(batch_means))
+
+
 def read_lines(names, kind, width, lines):
     rows = []
     ok = True
@@ -257,13 +267,7 @@ def echo_removal(args):
         by_run = collections.defaultdict(list)
         for seed, channel, _, value, _ in rows:
             by_run[(seed, channel)].append(value)
-        batch_means = []
-        for values in by_run.values():
-            batch_means += [mean(values[i:i + args.batch])
-                            for i in range(0, len(values) - args.batch + 1, args.batch)]
-        centre = mean(batch_means)
-        error = math.sqrt(sum((m - centre) ** 2 for m in batch_means) /
-                          (len(batch_means) - 1) / len(batch_means))
+        error = batch_error(by_run, args.batch)
         limit = max(3.0 * error, 0.05)
         block_rms = math.sqrt(mean([v * v for v in block]))
         model_rms = math.sqrt(mean([v * v for v in model]))
@@ -301,13 +305,7 @@ def no_harm(args):
         by_run = collections.defaultdict(list)
         for seed, pair, _, a, b, _, _ in rows:
             by_run[(seed, pair)].append(b - a)
-        batch_means = []
-        for values in by_run.values():
-            batch_means += [mean(values[i:i + args.batch])
-                            for i in range(0, len(values) - args.batch + 1, args.batch)]
-        centre = mean(batch_means)
-        error = math.sqrt(sum((m - centre) ** 2 for m in batch_means) /
-                          (len(batch_means) - 1) / len(batch_means))
+        error = batch_error(by_run, args.batch)
         moved = mean(on) - mean(off)
         passed = on_rms <= args.ratio * off_rms and abs(moved) < 3.0 * error
         ok &= passed
