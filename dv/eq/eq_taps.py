@@ -6,6 +6,10 @@ expectations over independent equiprobable decisions are then inner products of 
 the taps that the update settles to solve the normal equations of those rows.
 """
 
+import functools
+import math
+from pathlib import Path
+
 import numpy as np
 
 BIN_RATE = 1.0e9 / 3.0 / 16.0
@@ -42,6 +46,142 @@ def raised_cosine(u, roll_off):
         out = np.sinc(u) * np.cos(np.pi * roll_off * u) / (1.0 - (2.0 * roll_off * u) ** 2)
     out[edge] = np.pi / 4.0 * np.sinc(1.0 / (2.0 * roll_off))
     return out
+
+
+SAMPLE_RATE = 1.0e9 / 3.0
+DECIMATION = 16
+TRANSMIT_SPAN = 8.0
+TABLE_POINTS = 256
+TABLE_STEPS = 16
+VALUE_FRACTION = 18
+VALUE_BITS = 20
+SLOPE_FRACTION = 16
+SLOPE_BITS = 19
+PROTOTYPE = Path(__file__).resolve().parents[1] / "chz" / "cases" / "prototype.hex"
+
+
+def transmit_pulse(u, roll_off, span=TRANSMIT_SPAN):
+    u = np.atleast_1d(np.asarray(u, dtype=float))
+    return np.where(np.abs(u) <= span, rrc(u, roll_off), 0.0)
+
+
+def transmit_slope(u, roll_off, span=TRANSMIT_SPAN):
+    u = np.atleast_1d(np.asarray(u, dtype=float))
+    step = 1.0e-5
+    return np.where(np.abs(u) <= span,
+                    (rrc(u + step, roll_off) - rrc(u - step, roll_off)) / (2.0 * step), 0.0)
+
+
+def mf_words(symbol_rate, roll_off):
+    """Words w(0) .. w(16) of the recommended matched filter, 65536 a gain of one."""
+    samples_per_symbol = BIN_RATE / symbol_rate
+    taps = rrc((np.arange(MF_TAPS) - MF_CENTER) / samples_per_symbol, roll_off)
+    scaled = taps[:MF_CENTER + 1] / np.sum(np.abs(taps)) * 131071.0
+    return [int(math.trunc(v + (0.5 if v >= 0.0 else -0.5))) for v in scaled]
+
+
+def mf_taps(symbol_rate, roll_off):
+    words = mf_words(symbol_rate, roll_off)
+    return np.array(words + words[-2::-1], dtype=float) / 65536.0
+
+
+@functools.lru_cache(maxsize=None)
+def prototype():
+    values = []
+    for line in PROTOTYPE.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line:
+            raw = int(line, 16)
+            values.append(raw - (1 << 18) if raw & (1 << 17) else raw)
+    values = np.array(values, dtype=float)
+    return values / values.sum()
+
+
+class CompositePulse:
+    """Transmit pulse, bin response and recommended matched filter, 1.0 at the centre."""
+
+    def __init__(self, symbol_rate, roll_off, bin_response=True, span=TRANSMIT_SPAN):
+        self.symbol_rate = symbol_rate
+        self.roll_off = roll_off
+        self.span = span
+        samples_per_symbol = BIN_RATE / symbol_rate
+        taps = mf_taps(symbol_rate, roll_off)
+        if bin_response:
+            bank = prototype()
+            chain = np.zeros(DECIMATION * (MF_TAPS - 1) + len(bank))
+            for k, tap in enumerate(taps):
+                chain[DECIMATION * k:DECIMATION * k + len(bank)] += tap * bank
+            self.weights = chain
+            self.offsets = (np.arange(len(chain)) - (len(chain) - 1) / 2.0) / (
+                DECIMATION * samples_per_symbol)
+        else:
+            self.weights = taps
+            self.offsets = (np.arange(MF_TAPS) - MF_CENTER) / samples_per_symbol
+        self.scale = 1.0
+        self.scale = 1.0 / self(0.0)[0]
+
+    def _sum(self, t, shape):
+        t = np.atleast_1d(np.asarray(t, dtype=float))
+        flat = t.ravel()
+        result = np.empty(flat.shape)
+        for first in range(0, len(flat), 256):
+            u = flat[first:first + 256, None] - self.offsets[None, :]
+            result[first:first + 256] = shape(u.ravel(), self.roll_off, self.span).reshape(
+                u.shape) @ self.weights
+        return result.reshape(t.shape) * self.scale
+
+    def __call__(self, t):
+        return self._sum(t, transmit_pulse)
+
+    def slope(self, t):
+        """Slope per symbol, without the steps where the transmit pulse is cut off."""
+        return self._sum(t, transmit_slope)
+
+
+def to_word(values, fraction, bits):
+    codes = np.floor(np.asarray(values) * 2.0 ** fraction + 0.5).astype(np.int64)
+    return np.clip(codes, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+
+@functools.lru_cache(maxsize=None)
+def _table(symbol_rate, roll_off, bin_response):
+    pulse = CompositePulse(symbol_rate, roll_off, bin_response)
+    points = np.arange(TABLE_POINTS) / TABLE_STEPS
+    values = pulse(points)
+    slopes = pulse.slope(points)
+    return values, slopes
+
+
+def pulse_table(symbol_rate, roll_off, bin_response=True):
+    """Recommended pulse table: g_i and s_i at t_i = i/16 symbols, as floats and words.
+
+    The words are g_i as signed 20 bits with 18 fraction bits and s_i as signed 19 bits
+    with 16 fraction bits per symbol, the formats of the pulse table window.
+    """
+    values, slopes = _table(float(symbol_rate), float(roll_off), bool(bin_response))
+    return (values.copy(), slopes.copy(), to_word(values, VALUE_FRACTION, VALUE_BITS),
+            to_word(slopes, SLOPE_FRACTION, SLOPE_BITS))
+
+
+def table_read(values, slopes, t):
+    """g(t) and g'(t) by the table rule: nearest point, ties away from zero, slope term."""
+    t = np.asarray(t, dtype=float)
+    magnitude = np.abs(t)
+    index = np.floor(magnitude * TABLE_STEPS + 0.5).astype(np.int64)
+    inside = index < len(values)
+    safe = np.where(inside, index, 0)
+    value = np.where(inside, values[safe] + (magnitude - safe / TABLE_STEPS) * slopes[safe], 0.0)
+    slope = np.where(inside, np.where(t < 0.0, -slopes[safe], slopes[safe]), 0.0)
+    return value, slope
+
+
+def print_table(symbol_rate, roll_off, bin_response=True):
+    values, slopes, value_words, slope_words = pulse_table(symbol_rate, roll_off, bin_response)
+    print(f"# pulse table, {symbol_rate / 1e6:g} MBd, roll-off {roll_off:g}")
+    print("#   i   t_i       g_i          s_i          word 2i  word 2i+1")
+    for i in range(TABLE_POINTS):
+        print(f"{i:5d} {i / TABLE_STEPS:7.4f}  {values[i]:+.8f}  {slopes[i]:+.8f}  "
+              f"0x{int(value_words[i]) & 0xFFFFF:05X}  0x{int(slope_words[i]) & 0x7FFFF:05X}")
 
 
 def matched_filter(samples_per_symbol, roll_off):
@@ -273,7 +413,13 @@ def main():
     parser.add_argument("--phase", type=float, default=0.0, help="echo phase in degrees")
     parser.add_argument("--constants", action="store_true",
                         help="print the reference and slope constants instead")
+    parser.add_argument("--table", action="store_true", help="print the pulse table instead")
+    parser.add_argument("--no-bin-response", action="store_true",
+                        help="leave the channelizer's bin response out of the pulse")
     args = parser.parse_args()
+    if args.table:
+        print_table(args.rate, args.roll_off, not args.no_bin_response)
+        return
     if args.constants:
         table = reference_constants(Pulse(args.rate, args.roll_off))
         for m, on, mid, on_slope, mid_slope in zip(table["m"], table["on"], table["mid"],
