@@ -3,21 +3,57 @@ Equalizer
 
 Coax reflections put a late copy of the carrier on the input. An echo of 0.1 that arrives
 1 us after the direct wave biases timing recovery, and so the ToA, by several nanoseconds
-with a sign set by the echo's carrier phase. Each channel has a decision-aided canceller
-(``cbm_eq``) between the interpolator and the units that use the symbol timing. It rebuilds
-the direct signal at every half-symbol point from tentative decisions, estimates the
-reflection path at half-symbol spacing with 24 complex taps, and subtracts the echo. Echoes
-well under one symbol cannot be told from the direct wave at these bandwidths, and the
-channel's calibrated group delay keeps covering them.
+with a sign set by the echo's carrier phase. Each channel has a decision-aided echo
+canceller (``cbm_eq``) between the interpolator and the units that use the symbol timing.
+A coax reflection is a scaled and delayed copy of the direct wave, so the canceller models
+exactly one echo by its complex gain a and its delay tau. At every half-symbol point it
+subtracts the echo rebuilt from tentative decisions and the channel's composite pulse, and
+it adapts a and tau by block LMS after a search has found the echo. Echoes under one symbol
+cannot be told from a timing offset at these bandwidths, and the channel's calibrated group
+delay keeps covering them.
 
 The equalizer is off at reset. A channel whose equalizer has never been switched on runs
 exactly as a block without it.
+
+Composite pulse
+^^^^^^^^^^^^^^^
+
+The composite pulse g of a channel is the transmit pulse of the signal format passed
+through the channelizer's bin response and the channel's own matched filter, scaled to 1 at
+its centre. It is real and even, and its argument is in symbols. Software computes it from
+the matched-filter words and the symbol rate and writes it to the channel's pulse table
+while the channel's equalizer is off. The table holds ``EqTablePoints`` = 256 points at a
+spacing of 1/16 symbol, point i at t_i = i/16 symbols, each with the value g_i = g(t_i)
+and the slope s_i = g'(t_i) in units per symbol.
+
+The equalizer reads the table at an argument t in symbols as follows. With i = round(16
+abs(t)), ties away from zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value for i <= 255
+     - Value for i > 255
+   * - g(t)
+     - g_i + (abs(t) - t_i) s_i
+     - 0
+   * - g'(t)
+     - s_i, negated when t < 0
+     - 0
+
+The recommended tables for both roll-offs at 1.25, 2.5 and 5 MBd, with the recommended
+matched filters and the transmit root-raised cosine that they assume, are computed by
+``dv/eq/eq_taps.py``, whose table the sizing document lists in part. The table has no
+reset value. It must be written before the equalizer is switched on.
 
 Structure
 ^^^^^^^^^
 
 The equalizer takes the channel's interpolants x_k, on-time and mid, at two per symbol,
-each with its position. Index k counts interpolants, so i interpolants are i/2 symbols.
+each with its position. Output k at half-symbol phase p (0 on time, 1 mid) of symbol n is
+formed L symbols after x_k arrives (``EqLookahead`` = 3), so that the decisions up to
+d_(n+L) are known. The mid point of symbol n lies between on-time points n and n+1.
 
 .. list-table::
    :header-rows: 1
@@ -25,82 +61,120 @@ each with its position. Index k counts interpolants, so i interpolants are i/2 s
    * - Quantity
      - Definition
    * - decision d_n
-     - +1 when Re(x) of on-time interpolant n is zero or positive, else -1
-   * - regressor s_k, on-time point n
-     - d_n
-   * - regressor s_k, mid point between n and n+1
-     - sum of q_m d_(n+m) over m = -(L-1) to L
-   * - reference r_k, on-time point n
-     - d_n + p_1 (d_(n-1) + d_(n+1)) + p_2 (d_(n-2) + d_(n+2)) + p_3 d_(n+3)
-   * - reference r_k, mid point
-     - s_k
+     - +1 when Re(x) of on-time interpolant n is zero or positive, else -1; a decision
+       that is not known counts as zero
+   * - lag j
+     - -3 to 15 (``EqLagMin`` to ``EqLagMax``, 19 lags per phase), decision d_(n-j)
+   * - echo tap h(p, j)
+     - a g(j + p/2 - tau) where j + p/2 - tau <= W, else 0 (W = ``EqWindow`` = 3 symbols)
+   * - reference row f(p, j)
+     - A g(j + p/2) + b g'(j + p/2), real
    * - output y_k
-     - x_k - sum of c_i s_(k-i) over i = 3 to 26
-   * - amplitude A
-     - A + (Re(y_k) d_n - A) 2^-6 at every on-time output while the equalizer is on
+     - x_k - sum over j of h(p, j) d_(n-j)
    * - error e_k
-     - y_k - A r_k
-   * - update
-     - c_i + 2^-S e_k s_(k-i) for i = 3 to 26, at every output while adapting
+     - y_k - sum over j of f(p, j) d_(n-j)
+   * - accumulator G(p, j)
+     - sum of e_k d_(n-j) over the block's outputs of phase p
 
-L is the look-ahead, ``EqLookahead`` = 3 symbols. The pulse constants q_m are the channel's
-composite pulse (transmit pulse and matched filter) at the mid point's offsets, (0.5 - m)
-symbols from decision n+m, and p_1 to p_3 are the same pulse at whole symbols, where the
-matched filter's finite length leaves intersymbol interference. The reference carries the
-pulse at three symbols only ahead of the decision, and tap c_6 takes up the term three
-symbols behind it (p_3, below 0.006 with the recommended filters). The nine constants are
-registers, so software can load the pulse of any matched filter (the recommended settings
-below give them). Their reset values are the raised cosine of roll-off 0.25, whose p are
-zero. Output y_k is formed once the decisions of the next L symbols are known, so every
-decision that y_k and its update need is known when y_k is formed. A decision that is not
-yet known after a reset or a move to the equalized path counts as zero.
+The decisions are +1 or -1, so an output and its error are signed sums of taps and need no
+product. The reference rows rebuild the direct wave over every lag that the accumulators
+use, so the error holds only noise and the echo's residual. A is the channel's amplitude
+and b a timing term that takes up a small offset of the timing loop's null, both tracked
+from their own rows. The taps run from the newest decision to W symbols past tau, so the
+part of the echo ahead of tau, which falls next to the direct pulse where the Gardner
+detector reads, is cancelled too.
 
-The on-time and mid regressors are kept in two histories, so s_(k-i) is the regressor of the
-ceil(i/2)-th previous output of the kind that point k-i has in the regular alternation of
-on-time and mid points. Decision n of an output is found from its own place among the
-on-time points. The two readings differ only in the 13 symbols after a dropped interpolant
-(below), and a decision of the window that is not known when the output is formed, as after
-a dropped on-time interpolant, counts as zero.
+A decision is taken from the interpolant as it arrives, after the carrier loop's correction,
+and a decision that is not yet known after a reset or a move to the equalized path counts as
+zero. An unknown decision adds nothing to y, e or G.
 
-The regressors and the reference are built from decisions and carry no noise, so the error
-holds only noise, the echo's residual and what the constants leave of the direct wave. The
-24 complex taps cover echo delays of 1.5 to 13 symbols. The first tap is at 1.5 symbols,
-not one, because a tap at one symbol takes up part of any timing offset through the slope
-of the direct pulse and walks the timing loop's null on a clean channel.
+Adaptation
+^^^^^^^^^^
 
-The step is 2^-S with S from the channel's step register. The regressors are unit-scale
-decisions, so the convergence time in outputs does not depend on the input level, and the
-step needs no normalization by the signal power. The error uses A as it stands before the
-output's own update of A.
+Adaptation works in blocks. A block ends at the first boundary at which ``EqBlockSymbols``
+= 32 on-time outputs have been emitted since the block began and at least 128 of the
+channel's tokens have passed. The token rule holds the block to at least 2,048 cycles
+whatever the half-symbol interval, which the shared engine below needs. At the end of a
+block the accumulators are handed to the engine and start again from zero, and the engine
+forms the channel's next estimate and taps from the block's sums. The channel takes them at
+the end of its next block, never when the engine finishes, so a channel's outputs do not
+depend on what the other channels queued. The update delay is therefore exactly one block.
 
-Each tap is a complex number in units of the interpolant's LSB with ``EqTapFracW``
-fraction bits, held to ``EqTapW`` bits. A tap that the update takes past its range is
-saturated, the channel's sticky saturation flag is set and its error interrupt bit is
-raised.
-
-Recommended constants
-"""""""""""""""""""""
-
-Software computes the constants by passing the transmit pulse (a root-raised cosine of the
-roll-off) through the channel's own 33 matched-filter taps, scaling the result to 1 at its
-centre and sampling it at m symbols (p_m) and at 0.5 - m symbols (q_m), rounded to 14
-fraction bits. With the recommended matched filters of roll-off 0.25 they are:
+With the block's sums G and the estimate (a, tau, A, b) as it stood when the block ended,
+the engine computes, over the lags of both phases:
 
 .. list-table::
    :header-rows: 1
 
-   * - Rate
-     - p_1, p_2, p_3
-     - q\_-2 to q_3
-   * - 1.25 MBd
-     - 0x078F, 0xFFBD, 0xFFA2
-     - 0x028F, 0xFA0B, 0x2B47, 0x2B47, 0xFA0B, 0x028F
-   * - 2.5 MBd
-     - 0x00D5, 0xFCF3, 0x005A
-     - 0x0341, 0xF320, 0x28BE, 0x28BE, 0xF320, 0x0341
-   * - 5 MBd
-     - 0x0009, 0xFFF9, 0x0004
-     - 0x05A6, 0xF411, 0x2831, 0x2831, 0xF411, 0x05A6
+   * - Quantity
+     - Definition
+   * - gain gradient
+     - Ga = sum of g(j + p/2 - tau) G(p, j) over the lags where h(p, j) is used
+   * - delay gradient
+     - Gt = sum of g'(j + p/2 - tau) G(p, j) over the same lags
+   * - amplitude gradient
+     - GA = sum of g(j + p/2) Re(G(p, j)) over every lag
+   * - timing gradient
+     - Gb = sum of g'(j + p/2) Re(G(p, j)) over every lag
+   * - gain
+     - a + 2^-Sa Ga, each part held to its range
+   * - delay
+     - tau - 2^-St 2^-E Re(conj(a) Gt), held to 1.0 to 12.5 symbols, where 2^E is the
+       largest power of two not above abs(a)^2 (in LSB^2, E >= 0)
+   * - amplitude, timing term
+     - A + 2^-Sr GA, b + 2^-Sr Gb
+
+Sa, St and Sr are the step exponents of ``CHAN_EQ_CTRL``. For the first ``EqFastBlocks`` =
+16 blocks of a track, Sa and St are taken ``EqFastShift`` = 2 smaller. The delay keeps its
+value while abs(a)^2 2^F < A^2, with F the floor exponent of ``CHAN_EQ_SEARCH``, because
+the delay's gradient means nothing while the gain is that small. The normalization by 2^E
+needs no divider and keeps the delay's convergence in blocks independent of the echo's
+level. Every product uses the estimate as it stood at the end of the block, and the new
+taps and reference rows are formed from the new estimate by the table rule above.
+
+Search
+^^^^^^
+
+After a clear the echo is unknown, and the delay's gradient points the right way only within
+about half a symbol of the truth. The channel therefore searches first, with a = 0, so its
+output equals its input exactly (y_k = x_k). The search lags l = 2 to 25 are half-symbol
+lags l/2 = 1.0 to 12.5 symbols, lag l being (p, j) = (l mod 2, floor(l/2)). For
+``EqSearchBlocks`` = 32 blocks the engine adds each block's G of the 24 search lags into the
+search sums S(l). A and b adapt at every block of the search as in tracking.
+
+At the end of the window the engine computes Q(l) = abs(S(l))^2. The peak l* is the lag
+of the largest Q, the smaller lag on a tie. The noise N is the sum of Q over the search
+lags less Q(l*) and the Q of its neighbours l* - 1 and l* + 1 where they are search lags.
+The window detects an echo when Q(l*) 2^12 >= T N, with T the threshold of
+``CHAN_EQ_SEARCH``. Tracking starts when two consecutive windows detect at peaks that
+differ by at most one lag. The track starts from tau = l*/2 + 1/8 symbol when Q(l* + 1) >
+Q(l* - 1) and l*/2 - 1/8 otherwise (a missing neighbour counts as zero), held to 1.0 to
+12.5, and a = 2^-10 S(l*). A window without a detection forgets the previous one. Every
+window that does not start a track leaves the channel with no echo and a = 0, and the next
+window begins at once.
+
+A track ends when abs(a)^2 2^F < A^2 at the end of ``LOST`` consecutive blocks (the field of
+``CHAN_EQ_SEARCH``). The gain then returns to zero, the channel reports no echo and the
+search begins again, so a false start is undone.
+
+.. list-table:: Echo state
+   :header-rows: 1
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - searching
+     - the first window since the last clear is running, a = 0
+   * - 1
+     - no echo
+     - a window ended without starting a track, or a track ended, a = 0, searching again
+   * - 2
+     - tracking
+     - a and tau adapt from the block sums
+   * - 3
+     - at a limit
+     - tracking with tau held at 1.0 or 12.5 symbols
 
 Paths
 ^^^^^
@@ -111,22 +185,22 @@ The equalized path carries y_k with the position of its own interpolant x_k, L s
 (``EqDelay`` = 2L interpolants) after x_k arrives. It feeds the Gardner detector, timing's
 own power average and symbol lock, the soft symbols with their scale, the M2M4 moments,
 frame sync and the ToA. Strobe positions, the ToA fit and the calibrated group delay keep
-their meaning, because every output carries its own interpolant's position.
+their meaning, because every output carries its own interpolant's position. While a = 0 the
+equalized path equals the interpolants delayed by L symbols, bit for bit.
 
 A channel is on the undelayed path after a reset or retune with the equalizer off, and in
 that mode it runs exactly as a block without the equalizer. The channel moves to the
 equalized path when the equalizer is switched on (at reset or retune with the equalizer on,
 or when a commit turns it on). The first 2L interpolants after the move fill the delay and
 give no output, so the equalized path neither repeats nor drops a symbol. When a commit turns
-the equalizer off, the channel stays on the equalized path with its taps out of use (y_k =
-x_k, L symbols late) until its next reset or retune, because returning to the undelayed
-path would drop L symbols from frame sync.
+the equalizer off, the channel stays on the equalized path with a = 0 until its next reset
+or retune, because returning to the undelayed path would drop L symbols from frame sync.
 
 On the equalized path the timing loop sees L symbols more delay and keeps its gain words.
 The loops specification gives the loop's margin with this delay.
 
-Schedule
-^^^^^^^^
+Schedule and boundaries
+^^^^^^^^^^^^^^^^^^^^^^^
 
 The equalizer works in the channel's own tokens. Every token of a channel is one of three
 kinds.
@@ -137,227 +211,121 @@ kinds.
    * - Token
      - What happens
    * - compute
-     - an interpolant x_j arrives and enters the delay, the decision d of x_j is taken when
-       x_j is on-time, and output y_k for k = j - 2L is formed with the taps as they stand
+     - an interpolant x_j arrives and enters the delay, the decision of x_j is taken when
+       x_j is on-time, and output y_k for k = j - 2L and its error are formed with the taps
+       as they stand
    * - update
      - the token after a compute token: y_k leaves on the equalized path in this token's
-       slot, A is updated when y_k is on-time, and the taps are updated with e_k while the
-       channel adapts
+       slot and its error enters the accumulators while the channel adapts
    * - idle
      - nothing but the control changes below
 
-The update of output k lands before output k+1 is formed, so the update delay is zero
-outputs. Every compute token is followed by an update token, also while the delay fills and
-no output leaves. An interpolant never arrives in an update token while the half-symbol
+Every compute token is followed by an update token, also while the delay fills and no
+output leaves. An interpolant never arrives in an update token while the half-symbol
 interval is within its specified range of 2.0 to 8.5 samples. If the loop correction takes
 it below 2.0, an interpolant that arrives in an update token waits in a one-entry hold and
 its compute token is the channel's next token. A second interpolant that arrives in an
 update token while the hold is full is dropped, and an interpolant that arrives in the
-compute token of the held one takes the hold. Drops need two half-symbol intervals in a row
-below 2.0 samples. Every interpolant takes two tokens, so a half-symbol interval T below 2.0
-held for long drops a fraction 1 - T/2 of the interpolants.
+compute token of the held one takes the hold.
 
 On the equalized path, the tokens of the equalized stream have the same slot timing as the
 interpolator's and carry the slot, channel, channel reset, generation and symbol lock of the
 interpolator token in the same slot. A strobe on the equalized stream always falls in an
-update token, so it follows the compute token of its output by one token (16 cycles). A
-token without a strobe carries a zero sample. On the undelayed path no token is an update
-token, and the equalized stream is the interpolator's stream.
+update token. A token without a strobe carries a zero sample. On the undelayed path no token
+is an update token, and the equalized stream is the interpolator's stream.
 
-Control changes, clears and tap writes take effect at a boundary, the start of the
-channel's next token that is not an update token, before that token's compute step. An
-output is therefore always formed, emitted and updated with one set of taps and one
-configuration. At a boundary the equalizer takes, in this order, the configuration, a
-lock-loss clear, the clear command and a tap access, so a read in the same boundary as a
-clear returns zero. The carrier and symbol lock are sampled at the boundary, and the locks
-of the previous boundary are kept across a channel reset. A channel reset or retune token is
-always a boundary and drops an update that was due.
+A token boundary is the start of the channel's next token that is not an update token,
+before that token's compute step. A block boundary is the token boundary at which a block
+ends. An output is therefore always formed, emitted and accumulated with one set of taps
+and one configuration.
 
-Adaptation and clearing
-^^^^^^^^^^^^^^^^^^^^^^^
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Takes effect at
+   * - commit of ``ON``, the steps or ``CHAN_EQ_SEARCH``
+     - the next token boundary
+   * - commit of ``ADAPT`` from 1 to 0
+     - the next block boundary, after that boundary takes the result then due, so no
+       update of the channel is pending afterwards
+   * - commit of ``ADAPT`` from 0 to 1
+     - the next token boundary
+   * - clear command, lock-loss clear
+     - the next token boundary
+   * - estimate write
+     - the next token boundary; its taps are requested at the next block boundary and
+       taken at the one after
+   * - engine result
+     - the block boundary that ends the block after the one whose sums it used
+
+At a token boundary the equalizer takes, in this order, the configuration, a lock-loss
+clear, the clear command and an estimate access, so a read in the same boundary as a clear
+returns the cleared estimate. The carrier and symbol lock are sampled at the boundary, and
+the locks of the previous boundary are kept across a channel reset. At a block boundary the
+result due is taken first, then the accumulators are handed over and the next request is
+queued.
+
+Clearing
+^^^^^^^^
 
 The channel adapts while the equalizer is on, adapt is set and the channel holds both
-carrier lock and symbol lock at the boundary. When the equalizer is on and a lock that was
-held at the channel's previous boundary is not held at this one, the taps are cleared, so
-re-acquisition starts from the identity as after a reset. The clear command does the same on
-demand. A reset or retune of the channel clears the taps, A, the delay, the decisions and
-the regressor history in order with the data. A clear leaves A as it stands.
+carrier lock and symbol lock at the boundary. While it does not adapt its estimate and taps
+stay as they are and its accumulators do not move.
+
+A clear sets a, tau, A and b to zero, the taps and reference rows to zero, the
+accumulators, the search sums and the search's memory to zero, and the echo state to
+searching, and it starts a new block. It also advances the channel's clear generation. Every
+request to the engine carries the generation of its channel, and a result whose generation
+is no longer the channel's is dropped, so a late result never lands on a cleared, reset or
+restored channel. A clear happens:
+
+- when the equalizer is on and a lock that was held at the channel's previous boundary is
+  not held at this one (a lock-loss clear),
+- at the clear command,
+- when a commit turns the equalizer off,
+- at a reset or retune of the channel, in order with its data.
+
+An estimate write advances the generation too. The gain saturates at its range and the
+delay stops at its limits. Each sets its sticky per-channel flag, ``EQ_SAT`` or
+``EQ_LIMIT`` of ``CHAN_FLAGS``, which raises the channel's error interrupt bit as the mixer
+and matched-filter flags do.
 
 Settle count and reference selection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each channel counts the on-time outputs of its equalized path since its last equalizer
-change, saturating at 65,535. A change is any of: a commit that changes on, adapt, the step
-or one of the constants q_m and p_m, the clear command, a tap write, a lock-loss clear, and
-a reset or retune of the channel. Each change restarts the count and is reported to the
-selector, also while the equalizer is off. Several changes at one boundary restart the count
-once. The configuration presented when the block reset ends is taken without a change. The
-selector acts only on changes of a channel whose equalizer is on, or was on until the
-change, so an equalizer that stays off never disturbs the reference. The channel is settled
-when its equalizer is on and the count has reached the selector's settle threshold
-(``SEL_EQ_SETTLE``, 5,000 symbols at reset).
+change, saturating at 65,535. A change is any of: a commit that changes ``ON``, ``ADAPT``,
+a step or ``CHAN_EQ_SEARCH``, the clear command, a table write, an estimate write, a
+lock-loss clear, a reset or retune of the channel, and the start of a track after a search.
+Each change restarts the count and is reported to the selector, also while the equalizer is
+off. Several changes at one boundary restart the count once. The configuration presented
+when the block reset ends is taken without a change. The selector acts only on changes of a
+channel whose equalizer is on, or was on until the change, so an equalizer that stays off
+never disturbs the reference. The channel is settled when its equalizer is on and the count
+has reached the selector's settle threshold (``SEL_EQ_SETTLE``).
 
-A channel whose equalizer is on is eligible as reference only while it is settled, so local
-time is never jammed to, or steered by, a ToA whose bias is still changing. An equalizer
+A channel whose equalizer is on is eligible as reference only while it is settled, and the
+selector uses an epoch marker of such a channel only when its record says settled, so a
+marker detected before the channel settled is never used after it is resumed. An equalizer
 change on the current reference puts the discipline loop into holdover at once, as a lost
 reference does. When that channel is settled again, and the selector has not taken another
 channel by the usual rules meanwhile, the selector resumes it without phase build-out, so
 the loop removes the change of bias at its own bandwidth.
 
 The receive record carries the channel's equalizer state at the sync detection: on,
-adapting and settled (the stream section gives the bits).
+adapting, settled and the echo state (the stream section gives the bits).
 
-Equalizer unit
-^^^^^^^^^^^^^^
+Shared engine
+^^^^^^^^^^^^^
 
-The equalizer is one time-shared unit for all channels. Its state is held per channel in
-flops and is indexed by the channel of the token, so a channel's token changes nothing of
-another channel. Tokens of channels at or above the build's channel count pass unchanged.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Contents
-   * - ``cbm_eq_control``
-     - token kind, boundary, applied configuration, clears, path mode, settle count and the
-       tap access port
-   * - ``cbm_eq_history``
-     - delay of 2L interpolants with their positions, the hold, decisions, on-time and mid
-       regressor histories
-   * - ``cbm_eq_filter``
-     - the shared multipliers, the output sum, y_k, the reference A r_k, e_k and A
-   * - ``cbm_eq_taps``
-     - tap store, update terms, saturation and the tap window read
-
-Cycle schedule
-""""""""""""""
-
-Cycle numbers count from the first cycle of a token on ``interp_next_i``. A channel's next
-token starts 16 cycles later.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Compute token
-     - Update token
-   * - 0
-     - boundary, interpolant into the delay, decision, x_k leaves the delay
-     - y_k, its position and on-time flag leave on ``eq_next_o``, s_k enters its history
-   * - 1 to 3
-     - real parts of the taps, then imaginary parts, into the multipliers
-     - real part of e_k, then imaginary part, into the multipliers
-   * - 4 to 6
-     - mid regressor s_k or on-time reference r_k formed (cycle 5)
-     - A written (cycle 4), taps written (real part 5, imaginary part 6)
-   * - 9 to 11
-     - y_k stored (real part 9, imaginary part 10), e_k stored (10 and 11)
-     -
-
-``eq_o`` is ``eq_next_o`` registered once. 
-Multipliers
-"""""""""""
-
-Twelve multipliers of 28 by 19 bits take the 12 mid regressors of the output, with a tap
-part for a compute token and an error part for an update token, real parts in the second
-cycle of the token and imaginary parts in the third. On-time regressors are +1 or -1 and
-need only additions. A thirteenth multiplier of 24 by 19 bits forms A r_k at every output.
-It is needed because the 48 multiplier cycles of a channel's compute and update tokens are
-all taken by the 24 output products and the 24 update products when the half-symbol
-interval is 2.0 samples.
-
-Lane t of the twelve pairs taps c_(3+2t) and c_(4+2t) with the on-time and mid regressors
-of the same history depth. At an on-time output the mid regressor goes with c_(3+2t) and
-the on-time regressor with c_(4+2t), and at a mid output the pairing is reversed. The
-histories hold 13 regressors of each kind, which reach s_(k-26).
-
-The mid regressor and the on-time reference come from one adder tree of six leaves. Leaf p
-holds the constant of decision d_(n+3-p) with that decision's sign, or zero while the
-decision is not known. At a mid output the constants are q_3 to q\_-2, and at an on-time
-output they are p_3, p_2, p_1, 1.0, p_1 and p_2.
-
-Number formats
-""""""""""""""
-
-Values are in units of the interpolant's LSB.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Bits
-     - Fraction bits
-     - Rule
-   * - mid regressor s_k, on-time reference r_k
-     - 19
-     - 14
-     - exact sum of the constants, a decision not yet known counts as zero
-   * - output term c_i s
-     - 37
-     - 12
-     - product truncated toward minus infinity
-   * - y_k
-     - 18
-     - 0
-     - rounded to nearest, ties up, and saturated
-   * - A
-     - 30
-     - 12
-     - A + (Re(y_k) d_n - A) 2^-6, rounded to nearest, ties up
-   * - A r_k
-     - 27
-     - 4
-     - A rounded to 4 fraction bits, the product rounded to nearest, ties up
-   * - e_k
-     - 27
-     - 4
-     - exact
-   * - tap update
-     - 28
-     - 12
-     - 2^-S e_k s rounded to nearest, ties up, the new tap saturated at its range
-
-A tap that saturates in an update raises one ``saturation_o`` pulse for the update, whichever
-part or tap saturated.
-
-Targets
-^^^^^^^
-
-The equalizer's targets are measured at the top as a user would see them, against the
-truth and against the reference model, whose double-precision equalizer follows the same
-equations, gating, look-ahead and update delay. Frames, CRC results and lock events match
-the model exactly, as elsewhere. The known issues give the state of each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Condition
-     - Measured by
-   * - echo removal: mean ToA error against the truth within three standard errors or
-       50 ps, whichever is larger, and ToA RMS error within 1.25 times the model's
-     - one echo of 0.1 at four phases and delays of 1.5, 2.5 and 4 symbols at 2.5 MBd, and
-       1 us at 2.5 and 5 MBd, 10 and 20 dB Es/N0, 250-symbol epochs, after the settle count
-     - ``make test-rx_eq_echo``
-   * - two-way exchange on the 500 ns cable: means within three standard errors of the
-       truth
-     - the equalizer on in both blocks, 10 and 20 dB
-     - ``make test-twoway_500ns_eq_10db``, ``make test-twoway_500ns_eq_20db``
-   * - no harm: ToA RMS error with the equalizer adapting at most 1.1 times that with it
-       off, mean moved by less than three standard errors
-     - no echo, 10 and 20 dB, at least 40,000 adapted symbols from zero taps
-     - ``make test-rx_eq_harm``
-   * - convergence: the echo's residual on the equalized path at least 20 dB below the
-       echo within 5,000 adapted symbols, and the taps averaged over an epoch within the
-       sizing document's distance of the minimum-error taps
-     - default step, zero taps at the start, 6, 10 and 20 dB, nominal input level and 20 dB
-       below it
-     - ``make test-rx_eq_converge``
-   * - acquisition within four epochs
-     - 6 dB, the echo present and the equalizer on, every channel of both builds at 1.25,
-       2.5 and 5 MBd
-     - ``make test-eq_acq_1m25`` and the five other ``eq_acq_*`` and ``eq_large_acq_*``
+One engine serves the block updates of every channel. Requests wait in a queue with one
+entry per channel and are served in the order of their block boundaries, channels that end
+a block in the same cycle in channel order. A channel has at most one request in the queue
+or in service, because its blocks last at least 2,048 cycles. The engine serves a request in
+at most 240 cycles, so eight requests finish within one block of the fastest channel and
+every result is ready at the requesting channel's next block boundary whatever the other
+channels carry. The pulse table is read only by the engine and by APB.
 
 Registers
 ^^^^^^^^^
@@ -376,45 +344,26 @@ shadow registers committed at the epoch tick with the rest of the channel config
    * - 0x60
      - ``CHAN_EQ_CTRL``
      - SH
-     - 0x00000A00
-     - bit 0 ``ON``, bit 1 ``ADAPT``, bits 11:8 ``STEP`` (S, 4 to 15, a smaller value acts
-       as 4)
+     - 0x00079B00
+     - bit 0 ``ON``, bit 1 ``ADAPT``, bits 11:8 ``STEP_GAIN`` (Sa), bits 15:12
+       ``STEP_DELAY`` (St), bits 19:16 ``STEP_REF`` (Sr); a step below 4 acts as 4
    * - 0x64
-     - ``CHAN_EQ_PULSE0``
+     - ``CHAN_EQ_SEARCH``
      - SH
-     - 0xF41F058B
-     - bits 15:0 q\_-2, bits 31:16 q\_-1, signed with 14 fraction bits
-   * - 0x68
-     - ``CHAN_EQ_PULSE1``
-     - SH
-     - 0x28272827
-     - bits 15:0 q_0, bits 31:16 q_1
-   * - 0x6C
-     - ``CHAN_EQ_PULSE2``
-     - SH
-     - 0x058BF41F
-     - bits 15:0 q_2, bits 31:16 q_3
+     - 0x100A0C30
+     - bits 15:0 ``THRESHOLD`` (T), bits 23:16 ``FLOOR`` (F, 0 to 31), bits 31:24
+       ``LOST`` (blocks, 0 acts as 1)
    * - 0x70
      - ``CHAN_EQ_STATUS``
      - RO
      - 0x00000000
-     - bit 0 on, bit 1 adapting, bit 2 settled, bit 3 equalized path, bits 31:16 settle
-       count
+     - bit 0 on, bit 1 adapting, bit 2 settled, bit 3 equalized path, bits 5:4 echo
+       state, bits 31:16 settle count
    * - 0x74
      - ``CHAN_EQ_CLEAR``
      - W1P
      - 0x00000000
-     - bit 0 ``GO`` clears the taps at the channel's next boundary
-   * - 0x78
-     - ``CHAN_EQ_ISI0``
-     - SH
-     - 0x00000000
-     - bits 15:0 p_1, bits 31:16 p_2, signed with 14 fraction bits
-   * - 0x7C
-     - ``CHAN_EQ_ISI1``
-     - SH
-     - 0x00000000
-     - bits 15:0 p_3
+     - bit 0 ``GO`` clears the channel's estimate at its next token boundary
 
 The selector window holds the settle threshold.
 
@@ -432,29 +381,111 @@ The selector window holds the settle threshold.
      - 0x00001388
      - bits 15:0 settle threshold in symbols
 
-The sticky saturation flag is bit 2 (``EQ_SAT``) of the channel's flags register
-(``CHAN_FLAGS``), and it raises
-the channel's error interrupt bit as the mixer and matched-filter flags do.
+Estimate window
+^^^^^^^^^^^^^^^
 
-Tap window
-^^^^^^^^^^
+The estimate of channel c is read and written through the window at 0x2800 + c x 0x100.
+Values are in units of the interpolant's LSB.
 
-The taps of channel c are read and written through the window at 0x2800 + c x 0x100. Word
-w = 2 (i - 3) holds the real part of tap c_i and word w + 1 its imaginary part, for i = 3
-to 26. A word holds the tap sign-extended to 32 bits. Words 48 to 63 are unmapped.
+.. list-table::
+   :header-rows: 1
 
-A tap access is forwarded to the equalizer as a ``ram_req_t`` (word address c x 64 + w)
-and completes at the channel's next boundary, so it waits at most two of the channel's
-tokens (32 cycles). A read is accepted at any time. A read while the channel adapts may
-return taps of consecutive updates mixed. A write is accepted only while the channel does
-not have both on and adapt set in its applied configuration. Otherwise it ends with PSLVERR
-and changes nothing. A write counts as an equalizer change.
+   * - Word
+     - Name
+     - Format
+   * - 0
+     - ``EST_GAIN_RE``
+     - Re(a), signed 28 bits with 10 fraction bits, sign-extended
+   * - 1
+     - ``EST_GAIN_IM``
+     - Im(a), as word 0
+   * - 2
+     - ``EST_DELAY``
+     - tau in symbols, unsigned 20 bits with 16 fraction bits
+   * - 3
+     - ``EST_AMP``
+     - A, signed 28 bits with 10 fraction bits, sign-extended
+   * - 4
+     - ``EST_TIMING``
+     - b in LSB symbols, signed 28 bits with 10 fraction bits, sign-extended
+   * - 5
+     - ``EST_STATE``
+     - bits 1:0 echo state
+
+Words 6 to 63 are unmapped. An access is forwarded to the equalizer as a ``ram_req_t``
+(word address c x 64 + w) and completes at the channel's next token boundary, so it waits
+at most two of the channel's tokens (32 cycles). A read is accepted at any time and returns
+the estimate in use. A write is accepted only while the channel does not adapt by its
+applied configuration (``ON`` and ``ADAPT`` not both set). Otherwise it ends with PSLVERR
+and changes nothing. A written word replaces that part of the estimate at the boundary.
+While the echo state is searching or no echo the taps are zero whatever the gain holds. A
+gain word out of its range or a delay outside 1.0 to 12.5 symbols is held to it when the
+taps are formed. A write counts as an equalizer change.
+
+Pulse table window
+^^^^^^^^^^^^^^^^^^
+
+The pulse table of channel c is read and written through the window at 0x8000 + c x 0x800.
+Word 2i holds g_i (signed 20 bits with 18 fraction bits) and word 2i + 1 holds s_i (signed
+19 bits with 16 fraction bits per symbol), sign-extended, for i = 0 to 255. The table is one
+RAM for all channels behind the RAM wrapper, with one word of both fields per point and no
+write mask. A write of word 2i is held in the equalizer's table staging register, and a write
+of word 2i + 1 writes point i with the staged value and the written slope, so each point is
+written as its even word followed by its odd word. An access is forwarded as a ``ram_req_t``
+(word address c x 512 + w) and completes within 256 cycles. An access while channel c's
+applied ``ON`` is set ends with PSLVERR and changes nothing. A write counts as an equalizer
+change of channel c.
+
+Equalizer unit
+^^^^^^^^^^^^^^
+
+The equalizer is one time-shared unit for all channels. Its state is held per channel in
+flops and is indexed by the channel of the token, so a channel's token changes nothing of
+another channel. Tokens of channels at or above the build's channel count pass unchanged.
 
 Reset
 ^^^^^
 
-The block reset clears every channel's taps, histories, A, settle count, path mode and
-flags. A channel reset or retune clears that channel's taps, histories, A and settle count,
-and sets its path mode from its equalizer's on bit, in order with its data and without
-touching another channel. A tap access never waits on a channel in reset, because every slot
-issues a token.
+The block reset clears every channel's estimate, taps, reference rows, accumulators,
+histories, search state, settle count, path mode and flags, and empties the engine and its
+queue. The pulse table keeps its contents. A channel reset or retune clears that channel's
+state in the same way and sets its path mode from its equalizer's ``ON`` bit, in order with
+its data and without touching another channel. An estimate access never waits on a channel
+in reset, because every slot issues a token.
+
+Targets
+^^^^^^^
+
+The equalizer's targets are measured at the top as a user would see them, against the
+truth and against the reference model, whose double-precision equalizer follows the same
+equations, gating, look-ahead, block and search. Frames, CRC results and lock events match
+the model exactly, as elsewhere. The known issues give the state of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+     - Measured by
+   * - echo removal: mean ToA error against the truth within three standard errors or
+       50 ps, whichever is larger, and ToA RMS error within 1.25 times the model's
+     - one echo of 0.1 at four phases and delays of 1.5, 2.5 and 4 symbols at 2.5 MBd, and
+       1 us at 2.5 and 5 MBd, 10 and 20 dB Es/N0, 250-symbol epochs, after the settle count
+     - ``make test-rx_eq_echo``
+   * - two-way exchange on the 500 ns cable: means within three standard errors of the
+       truth
+     - the equalizer on in both blocks, 10 and 20 dB
+     - ``make test-twoway_500ns_eq_10db``, ``make test-twoway_500ns_eq_20db``
+   * - no harm: ToA RMS error with the equalizer adapting at most 1.1 times that with it
+       off, mean moved by less than three standard errors, no track started
+     - no echo, 10 and 20 dB, at least 40,000 adapted symbols from a clear
+     - ``make test-rx_eq_harm``
+   * - convergence: the search finds the echo and its residual on the equalized path is at
+       least 20 dB below the echo within 5,000 adapted symbols, with the estimated gain and
+       delay within the sizing document's distances of the true echo
+     - default steps, from a clear, 6, 10 and 20 dB, nominal input level and 20 dB below it
+     - ``make test-rx_eq_converge``
+   * - acquisition within four epochs
+     - 6 dB, the echo present and the equalizer on, every channel of both builds at 1.25,
+       2.5 and 5 MBd
+     - ``make test-eq_acq_1m25`` and the five other ``eq_acq_*`` and ``eq_large_acq_*``

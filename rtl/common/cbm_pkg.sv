@@ -105,17 +105,41 @@ package cbm_pkg;
   localparam int unsigned EpochNumW = 15;
 
   // equalizer
-  localparam int unsigned EqTaps = 24;
-  localparam int unsigned EqFirstTap = 3;
   localparam int unsigned EqLookahead = 3;
   localparam int unsigned EqDelay = 2 * EqLookahead;
-  localparam int unsigned EqPulseTerms = 2 * EqLookahead;
-  localparam int unsigned EqPulseW = 16;
-  localparam int unsigned EqPulseFracW = 14;
-  localparam int unsigned EqIsiTerms = 3;
-  localparam int unsigned EqTapW = 28;
-  localparam int unsigned EqTapFracW = 12;
+  localparam int EqLagMin = -3;
+  localparam int EqLagMax = 15;
+  localparam int unsigned EqLags = EqLagMax - EqLagMin + 1;
+  localparam int unsigned EqWindow = 3;
+  localparam int unsigned EqTablePoints = 256;
+  localparam int unsigned EqTableStepShift = 4;
+  localparam int unsigned EqTableValueW = 20;
+  localparam int unsigned EqTableValueFracW = 18;
+  localparam int unsigned EqTableSlopeW = 19;
+  localparam int unsigned EqTableSlopeFracW = 16;
+  localparam int unsigned EqBlockSymbols = 32;
+  localparam int unsigned EqBlockTokens = 128;
+  localparam int unsigned EqSearchBlocks = 32;
+  localparam int unsigned EqSearchLagFirst = 2;
+  localparam int unsigned EqSearchLagLast = 25;
+  localparam int unsigned EqSearchLags = EqSearchLagLast - EqSearchLagFirst + 1;
+  localparam int unsigned EqStartGainShift = 10;
+  localparam int unsigned EqFastBlocks = 16;
+  localparam int unsigned EqFastShift = 2;
+  localparam int unsigned EqEngineCycles = 240;
   localparam int unsigned EqStepW = 4;
+  localparam int unsigned EqStepMin = 4;
+  localparam int unsigned EqThreshW = 16;
+  localparam int unsigned EqThreshFracW = 12;
+  localparam int unsigned EqFloorW = 5;
+  localparam int unsigned EqLostW = 8;
+  localparam int unsigned EqGainW = 28;
+  localparam int unsigned EqGainFracW = 10;
+  localparam int unsigned EqDelayW = 20;
+  localparam int unsigned EqDelayFracW = 16;
+  localparam int unsigned EqAmpW = 28;
+  localparam int unsigned EqAmpFracW = 10;
+  localparam int unsigned EqEstWords = 6;
   localparam int unsigned EqSettleW = 16;
   localparam int unsigned EqSettleDefault = 5000;
 
@@ -194,10 +218,18 @@ package cbm_pkg;
   } interp_token_t;
 
   // equalizer state carried to the record
+  typedef enum logic [1:0] {
+    EchoSearching = 2'd0,
+    EchoNone = 2'd1,
+    EchoTracking = 2'd2,
+    EchoLimit = 2'd3
+  } echo_state_e;
+
   typedef struct packed {
     logic on;
     logic adapt;
     logic settled;
+    echo_state_e echo;
   } eq_state_t;
 
   typedef struct packed {
@@ -363,6 +395,7 @@ package cbm_pkg;
     logic mixer_saturation;
     logic mf_saturation;
     logic eq_saturation;
+    logic eq_limit;
   } demod_events_t;
 
   typedef struct packed {
@@ -429,9 +462,12 @@ package cbm_pkg;
     logic [PeriodW-1:0] epoch_period;
     logic eq_enable;
     logic eq_adapt;
-    logic [EqStepW-1:0] eq_step;
-    logic [EqPulseTerms-1:0][EqPulseW-1:0] eq_pulse;
-    logic [EqIsiTerms-1:0][EqPulseW-1:0] eq_isi;
+    logic [EqStepW-1:0] eq_step_gain;
+    logic [EqStepW-1:0] eq_step_delay;
+    logic [EqStepW-1:0] eq_step_ref;
+    logic [EqThreshW-1:0] eq_threshold;
+    logic [EqFloorW-1:0] eq_floor;
+    logic [EqLostW-1:0] eq_lost;
   } chan_cfg_t;
 
   typedef struct packed {

@@ -1,36 +1,36 @@
 package cbm_eq_pkg;
   import cbm_pkg::*;
 
-  // regressor lanes, one on-time and one mid regressor per tap pair
-  localparam int unsigned EqPairs = EqTaps / 2;
-  localparam int unsigned EqHistBase = EqFirstTap / 2;
-  localparam int unsigned EqHistDepth = EqHistBase + EqPairs;
-  localparam int unsigned EqMidW = EqPulseW + $clog2(EqPulseTerms);
+  // lags of one phase and of both
+  localparam int unsigned EqLagIndexW = $clog2(EqLags);
+  localparam int unsigned EqRows = 2 * EqLags;
+  localparam int unsigned EqRowIndexW = $clog2(EqRows);
+  localparam int unsigned EqSearchIndexW = $clog2(EqSearchLags);
 
-  // step exponent range
-  localparam int unsigned EqStepMin = 4;
+  // echo taps and reference rows, in interpolant LSBs with fraction bits
+  localparam int unsigned EqTapW = 24;
+  localparam int unsigned EqTapFracW = 6;
+  localparam int unsigned EqRefW = 24;
+  localparam int unsigned EqRefFracW = 6;
 
-  // error and amplitude, in interpolant LSBs with fraction bits
-  localparam int unsigned EqErrFracW = 4;
-  localparam int unsigned EqErrW = DemodW + $clog2(EqPulseTerms) + 2 + EqErrFracW;
-  localparam int unsigned EqAmpFracW = 12;
-  localparam int unsigned EqAmpW = DemodW + EqAmpFracW;
-  localparam int unsigned EqAmpShift = 6;
+  // error, block accumulators and search sums
+  localparam int unsigned EqErrFracW = 2;
+  localparam int unsigned EqErrW = DemodW + 2 + EqErrFracW;
+  localparam int unsigned EqAccW = EqErrW + 7;
+  localparam int unsigned EqSearchW = EqAccW + $clog2(EqSearchBlocks) + 1;
 
-  // shared multipliers
-  localparam int unsigned EqMulAW = (EqTapW > EqErrW) ? EqTapW : EqErrW;
-  localparam int unsigned EqMulBW = EqMidW;
-  localparam int unsigned EqMulPW = EqMulAW + EqMulBW;
-  localparam int unsigned EqMulStages = 2;
-
-  // output sum, with the taps' fraction
-  localparam int unsigned EqSumFracW = EqTapFracW;
-  localparam int unsigned EqSumW = EqTapW + $clog2(EqPulseTerms) + $clog2(EqTaps) + 1;
+  // block and search counters
+  localparam int unsigned EqBlockCountW = 7;
+  localparam int unsigned EqTokenCountW = $clog2(EqBlockTokens) + 1;
+  localparam int unsigned EqWindowCountW = $clog2(EqSearchBlocks) + 1;
+  localparam int unsigned EqFastCountW = $clog2(EqFastBlocks) + 1;
+  localparam int unsigned EqSearchLagW = 5;
 
   typedef logic signed [EqTapW-1:0] eq_tap_t;
-  typedef logic signed [EqMidW-1:0] eq_mid_t;
+  typedef logic signed [EqRefW-1:0] eq_ref_t;
   typedef logic signed [EqErrW-1:0] eq_err_t;
-  typedef logic signed [EqAmpW-1:0] eq_amp_t;
+  typedef logic signed [EqAccW-1:0] eq_acc_t;
+  typedef logic signed [EqSearchW-1:0] eq_search_t;
 
   typedef struct packed {
     eq_tap_t re;
@@ -42,7 +42,17 @@ package cbm_eq_pkg;
     eq_err_t im;
   } eq_error_t;
 
-  // decision or on-time regressor: zero until known, else +1 or -1
+  typedef struct packed {
+    eq_acc_t re;
+    eq_acc_t im;
+  } eq_sum_t;
+
+  typedef struct packed {
+    eq_search_t re;
+    eq_search_t im;
+  } eq_search_sum_t;
+
+  // decision: zero until known, else +1 or -1
   typedef struct packed {
     logic valid;
     logic negative;
@@ -54,47 +64,71 @@ package cbm_eq_pkg;
     logic on_time;
   } eq_point_t;
 
-  // tap window access applied at a boundary
-  typedef struct packed {
-    logic valid;
-    channel_t channel;
-    logic [$clog2(EqTaps)-1:0] tap;
-    logic im;
-    eq_tap_t data;
-  } eq_tap_write_t;
-
   typedef enum logic [1:0] {
     EqIdle = 2'd0,
     EqCompute = 2'd1,
     EqUpdate = 2'd2
   } eq_kind_e;
 
-  // per-token control at the token's first cycle
+  // the estimate of one channel, in the formats of the estimate window
   typedef struct packed {
-    logic active;
-    channel_t channel;
-    logic channel_reset;
-    logic path;
-    eq_kind_e kind;
-    logic use_hold;
-    logic store_hold;
-    logic output_valid;
-    logic clear_taps;
-    logic on;
-    logic adapting;
-    logic [EqStepW-1:0] step;
-  } eq_ctl_t;
+    logic signed [EqGainW-1:0] gain_re;
+    logic signed [EqGainW-1:0] gain_im;
+    logic [EqDelayW-1:0] delay;
+    logic signed [EqAmpW-1:0] amp;
+    logic signed [EqAmpW-1:0] timing;
+    echo_state_e echo;
+  } eq_estimate_t;
 
-  // work carried down the output and update pipeline
+  // search and track counters carried with the estimate
+  typedef struct packed {
+    logic [EqWindowCountW-1:0] window_blocks;
+    logic memory_valid;
+    logic [EqSearchLagW-1:0] memory_lag;
+    logic [EqFastCountW-1:0] fast_blocks;
+    logic [EqLostW-1:0] low_blocks;
+  } eq_track_t;
+
+  typedef enum logic [1:0] {
+    EqRequestUpdate = 2'd0,
+    EqRequestSearch = 2'd1,
+    EqRequestForm = 2'd2
+  } eq_request_e;
+
+  // block request, queued at a channel's block boundary
   typedef struct packed {
     logic valid;
-    logic update;
     channel_t channel;
-    logic on_time;
-    logic on;
-    logic adapting;
-    logic [EqStepW-1:0] step;
-    logic im;
-  } eq_tag_t;
+    gen_t gen;
+    eq_request_e kind;
+    logic bank;
+    eq_estimate_t estimate;
+    eq_track_t track;
+    logic [EqStepW-1:0] step_gain;
+    logic [EqStepW-1:0] step_delay;
+    logic [EqStepW-1:0] step_ref;
+    logic [EqThreshW-1:0] threshold;
+    logic [EqFloorW-1:0] floor;
+    logic [EqLostW-1:0] lost;
+  } eq_request_t;
+
+  // what happens to the search sums when the result is taken
+  typedef enum logic [1:0] {
+    EqSearchKeep = 2'd0,
+    EqSearchAdd = 2'd1,
+    EqSearchClear = 2'd2
+  } eq_search_action_e;
+
+  // result held per channel until its next block boundary; the taps are in the tap store
+  typedef struct packed {
+    logic valid;
+    gen_t gen;
+    eq_estimate_t estimate;
+    eq_track_t track;
+    eq_search_action_e search;
+    logic track_start;
+    logic gain_saturation;
+    logic delay_limit;
+  } eq_result_t;
 
 endpackage
