@@ -167,7 +167,8 @@ module tb_rx #(
       value = new[NumInputs];
       for (int i = 0; i < NumInputs; i++) begin
         adc_word_t word;
-        word = adc[i].convert(sample_count, tx[i].sample(sample_count) + edited(i, sample_count));
+        word = adc[i].convert(sample_count, tx[i].sample(sample_count) + edited(i, sample_count) +
+                                           echoed(i, sample_count));
         adc_data[i] <= word.data;
         adc_valid[i] <= word.valid;
         adc_overrange[i] <= word.overrange;
@@ -231,6 +232,25 @@ module tb_rx #(
     value = 0.0;
     foreach (symbol_edits[k])
       if (symbol_edits[k].input_index == input_index) value += symbol_edits[k].sample(n);
+    return value;
+  endfunction
+
+  // further echoes of a carrier beyond the one it carries itself
+  typedef struct {
+    cbm_tx_carrier carrier;
+    int unsigned input_index;
+    real gain;
+    real delay_ns;
+  } rx_extra_echo_t;
+  rx_extra_echo_t extra_echoes[$];
+
+  function automatic real echoed(int unsigned input_index, longint n);
+    real value;
+    value = 0.0;
+    foreach (extra_echoes[k])
+      if (extra_echoes[k].input_index == input_index && extra_echoes[k].gain != 0.0)
+        value += extra_echoes[k].gain * extra_echoes[k].carrier.amplitude *
+            extra_echoes[k].carrier.path(real'(n) * ClockNs - extra_echoes[k].delay_ns);
     return value;
   endfunction
 
