@@ -57,20 +57,24 @@ Address map
      - 0x2000 + c x 0x80
      - 0x80
      - taps 0 to 16, one word each
-   * - equalizer taps of channel c
+   * - equalizer estimate of channel c
      - 0x2800 + c x 0x100
      - 0x100
-     - words 0 to 47, the real and imaginary parts of taps 3 to 26
+     - words 0 to 5, the gain, delay, amplitude, timing term and echo state
    * - window coefficients of channelizer n
      - 0x4000 + n x 0x800
      - 0x800
      - taps 0 to 511, one word each
+   * - equalizer pulse table of channel c
+     - 0x8000 + c x 0x800
+     - 0x800
+     - words 0 to 511, the value and slope of points 0 to 255
 
 Address bits 1:0 are ignored, so every access is a word access. An address outside these
 windows, or an offset that no table below lists, is unmapped.
 
 The windows of channels c >= ``NumChannels`` and channelizers n >= ``NumInputs`` (and their
-coefficient and tap windows) are absent in a build. Their listed registers read as zero, and writes
+coefficient, estimate and pulse table windows) are absent in a build. Their listed registers read as zero, and writes
 to them complete without error and change nothing. Their unlisted offsets are unmapped as
 anywhere else.
 
@@ -91,9 +95,10 @@ the cycle after the setup edge and held, with its address and data, until the un
 ``ack`` for one cycle. PREADY is asserted in the cycle after the ``ack``, with the unit's
 ``rdata`` on PRDATA and its ``err`` on PSLVERR. The window RAM of channelizer n takes word
 address = tap. The matched-filter RAM, one port for all channels, takes word address
-c x 32 + tap. The equalizer, also one port for all channels, takes word address c x 64 + w
-for word w of channel c's tap window. A coefficient RAM has no write mask, so a coefficient
-or tap write must have ``pstrb_i`` = 0xF.
+c x 32 + tap. The equalizer has two ports, each one for all channels. Its estimate port takes
+word address c x 64 + w for word w of channel c's estimate window, and its pulse table port
+takes word address c x 512 + w for word w of channel c's pulse table window. A coefficient
+RAM has no write mask, so a write to any of these windows must have ``pstrb_i`` = 0xF.
 
 .. list-table:: PSLVERR
    :header-rows: 1
@@ -106,14 +111,16 @@ or tap write must have ``pstrb_i`` = 0xF.
      - PSLVERR, no change
    * - matched-filter tap 17 to 31
      - PSLVERR, not forwarded
-   * - equalizer tap window word 48 to 63
+   * - equalizer estimate window word 6 to 63
      - PSLVERR, not forwarded
-   * - coefficient or tap write with ``pstrb_i`` other than 0xF
+   * - coefficient, estimate or pulse table write with ``pstrb_i`` other than 0xF
      - PSLVERR, not forwarded
    * - coefficient access that the unit refuses (its channelizer or channel runs)
      - PSLVERR from the unit's ``err``, no change
-   * - tap write while the channel's applied configuration has both ``ON`` and ``ADAPT`` of
-       ``CHAN_EQ_CTRL`` set
+   * - estimate write while the channel's applied configuration has both ``ON`` and
+       ``ADAPT`` of ``CHAN_EQ_CTRL`` set
+     - PSLVERR from the equalizer's ``err``, no change
+   * - pulse table access while the channel's applied ``ON`` is set
      - PSLVERR from the equalizer's ``err``, no change
 
 While the block is in reset, PREADY is low. The first access may start in the first cycle
@@ -253,7 +260,7 @@ bits are sticky in the same way.
      - channel c, lock loss or frame lock loss (bit 16 + c)
    * - 31:24
      - channel c, CRC error, cycle slip, request overrun, index mismatch, outlier, or a
-       saturation that sets a ``CHAN_FLAGS`` bit (bit 24 + c)
+       flag that sets a ``CHAN_FLAGS`` bit (bit 24 + c)
 
 Coherent reads
 ^^^^^^^^^^^^^^
@@ -454,7 +461,7 @@ half-symbol interval at 2.5 MBd.
      - W1C
      - 0x00000000
      - 0 mixer product saturation, 1 matched filter output saturation, 2 ``EQ_SAT``
-       equalizer tap saturation
+       equalizer gain at its range, 3 ``EQ_LIMIT`` equalizer delay at a limit
    * - ``CHAN_CRC_ERRORS``
      - 0x40
      - WC
@@ -498,48 +505,31 @@ half-symbol interval at 2.5 MBd.
    * - ``CHAN_EQ_CTRL``
      - 0x60
      - SH
-     - 0x00000A00
-     - 0 ``ON`` (``eq_enable``), 1 ``ADAPT`` (``eq_adapt``), 11:8 ``STEP`` (``eq_step``)
-   * - ``CHAN_EQ_PULSE0``
+     - 0x00079B00
+     - 0 ``ON`` (``eq_enable``), 1 ``ADAPT`` (``eq_adapt``), 11:8 ``STEP_GAIN``
+       (``eq_step_gain``), 15:12 ``STEP_DELAY`` (``eq_step_delay``), 19:16 ``STEP_REF``
+       (``eq_step_ref``)
+   * - ``CHAN_EQ_SEARCH``
      - 0x64
      - SH
-     - 0xF41F058B
-     - 15:0 q\_-2, 31:16 q\_-1 (``eq_pulse[0]`` and ``eq_pulse[1]``)
-   * - ``CHAN_EQ_PULSE1``
-     - 0x68
-     - SH
-     - 0x28272827
-     - 15:0 q_0, 31:16 q_1 (``eq_pulse[2]`` and ``eq_pulse[3]``)
-   * - ``CHAN_EQ_PULSE2``
-     - 0x6C
-     - SH
-     - 0x058BF41F
-     - 15:0 q_2, 31:16 q_3 (``eq_pulse[4]`` and ``eq_pulse[5]``)
+     - 0x100A0C30
+     - 15:0 ``THRESHOLD`` (``eq_threshold``), 23:16 ``FLOOR`` (``eq_floor``, 0 to 31),
+       31:24 ``LOST`` (``eq_lost``)
    * - ``CHAN_EQ_STATUS``
      - 0x70
      - RO
      - 0x00000000
-     - 0 on, 1 adapting, 2 settled, 3 equalized path, 31:16 settle count
+     - 0 on, 1 adapting, 2 settled, 3 equalized path, 5:4 echo state, 31:16 settle count
    * - ``CHAN_EQ_CLEAR``
      - 0x74
      - W1P
      - 0x00000000
-     - 0 GO, clears the taps at the channel's next boundary
-   * - ``CHAN_EQ_ISI0``
-     - 0x78
-     - SH
-     - 0x00000000
-     - 15:0 p_1, 31:16 p_2 (``eq_isi[0]`` and ``eq_isi[1]``)
-   * - ``CHAN_EQ_ISI1``
-     - 0x7C
-     - SH
-     - 0x00000000
-     - 15:0 p_3 (``eq_isi[2]``)
+     - 0 GO, clears the estimate at the channel's next token boundary
 
-The equalizer registers are described in Equalizer, Registers. The pulse constants q_m and
-p_m are signed with 14 fraction bits and reset to the raised cosine of roll-off 0.25, whose
-p_m are zero. Bits 31:16 of ``CHAN_EQ_ISI1`` read as zero. ``STEP`` values below 4 act as 4,
-and the register reads back the value written.
+The equalizer registers are described in Equalizer, Registers. A step below 4 acts as 4 and
+a ``LOST`` of 0 acts as 1, and the registers read back the value written. ``FLOOR`` holds
+values 0 to 31 in bits 20:16, and bits 23:21 read as zero. Offsets 0x68, 0x6C, 0x78 and 0x7C
+are unmapped.
 
 The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
 in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
@@ -958,12 +948,18 @@ Each coefficient is one word, read and written whole. The units define which bit
 keep and refuse an access while their channelizer or channel runs. The register block
 keeps no copy.
 
-The equalizer tap window of channel c (0x2800 + c x 0x100) holds the real part of tap i in
-word 2 (i - 3) and its imaginary part in the next word, sign-extended, for i = 3 to 26.
-An access completes at the channel's next token boundary, within two of its tokens
-(32 cycles). Reads are accepted at any time. The equalizer refuses a write while the
-channel's applied ``CHAN_EQ_CTRL`` has both ``ON`` and ``ADAPT`` set, as Equalizer, Tap
-window describes.
+The equalizer estimate window of channel c (0x2800 + c x 0x100) holds the channel's
+estimate in words 0 to 5, in the formats of Equalizer, Estimate window. An access completes
+at the channel's next token boundary, within two of its tokens (32 cycles). Reads are
+accepted at any time. The equalizer refuses a write while the channel's applied
+``CHAN_EQ_CTRL`` has both ``ON`` and ``ADAPT`` set.
+
+The equalizer pulse table window of channel c (0x8000 + c x 0x800) holds the value of
+point i in word 2i and its slope in word 2i + 1, in the formats of Equalizer, Pulse table
+window. A write of an even word is staged in the equalizer and the write of the following
+odd word writes the point, so each point is written as its even word followed by its odd
+word. An access completes within 256 cycles. The equalizer refuses any access while the
+channel's applied ``ON`` is set.
 
 The transmit pulse table window (0x3000 to 0x37FF, word w at 0x3000 + 4 w) is forwarded to
 the transmitter in the same way. The transmitter refuses an access unless it is idle

@@ -38,14 +38,16 @@ module cbm_regs
     output logic integ_preload_o,
     output logic [LoopIntegW-1:0] integ_preload_value_o,
 
-    output ram_req_t chz_ram_req_o[NumInputs],
-    input  ram_rsp_t chz_ram_rsp_i[NumInputs],
+    output ram_req_t chz_ram_req_o [NumInputs],
+    input  ram_rsp_t chz_ram_rsp_i [NumInputs],
     output ram_req_t mf_ram_req_o,
     input  ram_rsp_t mf_ram_rsp_i,
     output ram_req_t tx_ram_req_o,
     input  ram_rsp_t tx_ram_rsp_i,
-    output ram_req_t eq_ram_req_o,
-    input  ram_rsp_t eq_ram_rsp_i,
+    output ram_req_t eq_est_req_o,
+    input  ram_rsp_t eq_est_rsp_i,
+    output ram_req_t eq_table_req_o,
+    input  ram_rsp_t eq_table_rsp_i,
 
     output logic [NumChannels-1:0] eq_clear_o,
     input eq_state_t eq_state_i[NumChannels],
@@ -88,8 +90,9 @@ module cbm_regs
 
   localparam int unsigned MfTarget = NumInputs;
   localparam int unsigned TxTarget = NumInputs + 1;
-  localparam int unsigned EqTarget = NumInputs + 2;
-  localparam int unsigned TargetW = $clog2(NumInputs + 3);
+  localparam int unsigned EstTarget = NumInputs + 2;
+  localparam int unsigned TableTarget = NumInputs + 3;
+  localparam int unsigned TargetW = $clog2(NumInputs + 4);
   localparam int unsigned ChzCountW = 32;
 
   // address fields
@@ -101,8 +104,10 @@ module cbm_regs
   logic [InputW-1:0] coef_input;
   logic [ProtoTapW-1:0] coef_tap;
   logic [$clog2(TxPulseWords)-1:0] pulse_word;
-  channel_t eq_channel;
-  logic [$clog2(EqWindowWords)-1:0] eq_word;
+  channel_t est_channel;
+  logic [$clog2(EqEstWindowWords)-1:0] est_word;
+  channel_t table_channel;
+  logic [$clog2(EqTableWords)-1:0] table_word;
 
   assign offset = {paddr_i[7:2], 2'b00};
   assign window_offset = {paddr_i[6:2], 2'b00};
@@ -112,8 +117,10 @@ module cbm_regs
   assign coef_input = paddr_i[11];
   assign coef_tap = paddr_i[10:2];
   assign pulse_word = paddr_i[10:2];
-  assign eq_channel = paddr_i[10:8];
-  assign eq_word = paddr_i[7:2];
+  assign est_channel = paddr_i[10:8];
+  assign est_word = paddr_i[7:2];
+  assign table_channel = paddr_i[13:11];
+  assign table_word = paddr_i[10:2];
 
   logic win_global;
   logic win_chz;
@@ -126,7 +133,8 @@ module cbm_regs
   logic win_pulse;
   logic win_mf;
   logic win_coef;
-  logic win_eq;
+  logic win_est;
+  logic win_table;
   logic win_ram;
 
   assign win_global = (paddr_i[15:8] == 8'h00);
@@ -140,8 +148,9 @@ module cbm_regs
   assign win_pulse = (paddr_i[15:11] == 5'b0011_0);
   assign win_mf = (paddr_i[15:10] == 6'b0010_00);
   assign win_coef = (paddr_i[15:12] == 4'b0100);
-  assign win_eq = (paddr_i[15:11] == 5'b0010_1);
-  assign win_ram = win_mf || win_coef || win_pulse || win_eq;
+  assign win_est = (paddr_i[15:11] == 5'b0010_1);
+  assign win_table = (paddr_i[15:14] == 2'b10);
+  assign win_ram = win_mf || win_coef || win_pulse || win_est || win_table;
 
   // register groups
   reg_access_t decoded;
@@ -299,12 +308,14 @@ module cbm_regs
             read_value[FlagMixerSat] = chan_flags[c].mixer_saturation;
             read_value[FlagMfSat] = chan_flags[c].mf_saturation;
             read_value[FlagEqSat] = chan_flags[c].eq_saturation;
+            read_value[FlagEqLimit] = chan_flags[c].eq_limit;
           end else if (window_offset == ChanEqStatus) begin
-            read_value[0] = eq_state_i[c].on;
-            read_value[1] = eq_state_i[c].adapt;
-            read_value[2] = eq_state_i[c].settled;
-            read_value[3] = eq_path_i[c];
-            read_value[16+:EqSettleW] = eq_settle_count_i[c];
+            read_value[EqStatusOn] = eq_state_i[c].on;
+            read_value[EqStatusAdapt] = eq_state_i[c].adapt;
+            read_value[EqStatusSettled] = eq_state_i[c].settled;
+            read_value[EqStatusPath] = eq_path_i[c];
+            read_value[EqStatusEcho+:$bits(echo_state_e)] = eq_state_i[c].echo;
+            read_value[EqStatusSettleCount+:EqSettleW] = eq_settle_count_i[c];
           end else if (window_offset == ChanEqClear) begin
             read_value = '0;
           end else if (access == AccWc) begin
@@ -382,11 +393,16 @@ module cbm_regs
       present = (32'(coef_input) < NumInputs);
       ram_target = TargetW'(coef_input);
       ram_addr = RamAddrW'(coef_tap);
-    end else if (win_eq) begin
-      access = (32'(eq_word) < EqTapWords) ? AccRw : AccNone;
-      present = (32'(eq_channel) < NumChannels);
-      ram_target = TargetW'(EqTarget);
-      ram_addr = RamAddrW'({eq_channel, eq_word});
+    end else if (win_est) begin
+      access = (32'(est_word) < EqEstWords) ? AccRw : AccNone;
+      present = (32'(est_channel) < NumChannels);
+      ram_target = TargetW'(EstTarget);
+      ram_addr = RamAddrW'({est_channel, est_word});
+    end else if (win_table) begin
+      access = AccRw;
+      present = (32'(table_channel) < NumChannels);
+      ram_target = TargetW'(TableTarget);
+      ram_addr = RamAddrW'({table_channel, table_word});
     end
   end
 
@@ -504,8 +520,11 @@ module cbm_regs
     if (32'(ram_target_q) == TxTarget) begin
       ram_rsp = tx_ram_rsp_i;
     end
-    if (32'(ram_target_q) == EqTarget) begin
-      ram_rsp = eq_ram_rsp_i;
+    if (32'(ram_target_q) == EstTarget) begin
+      ram_rsp = eq_est_rsp_i;
+    end
+    if (32'(ram_target_q) == TableTarget) begin
+      ram_rsp = eq_table_rsp_i;
     end
   end
 
@@ -584,10 +603,14 @@ module cbm_regs
     tx_ram_req_o.we = ram_we_q;
     tx_ram_req_o.addr = ram_addr_q;
     tx_ram_req_o.wdata = ram_wdata_q;
-    eq_ram_req_o.req = ram_busy_q && (32'(ram_target_q) == EqTarget);
-    eq_ram_req_o.we = ram_we_q;
-    eq_ram_req_o.addr = ram_addr_q;
-    eq_ram_req_o.wdata = ram_wdata_q;
+    eq_est_req_o.req = ram_busy_q && (32'(ram_target_q) == EstTarget);
+    eq_est_req_o.we = ram_we_q;
+    eq_est_req_o.addr = ram_addr_q;
+    eq_est_req_o.wdata = ram_wdata_q;
+    eq_table_req_o.req = ram_busy_q && (32'(ram_target_q) == TableTarget);
+    eq_table_req_o.we = ram_we_q;
+    eq_table_req_o.addr = ram_addr_q;
+    eq_table_req_o.wdata = ram_wdata_q;
   end
 
   assign chz_cfg_o = chz_cfg;
@@ -602,15 +625,32 @@ module cbm_regs
   assign unused_bus = ^{pprot_i, paddr_i[1:0]};
 
   // assertions
+  localparam int unsigned EstWordW = $clog2(EqEstWindowWords);
+  localparam int unsigned TableWordW = $clog2(EqTableWords);
+
+  logic [EstWordW-1:0] est_req_word;
+  logic [RamAddrW-EstWordW-1:0] est_req_channel;
+  logic [RamAddrW-TableWordW-1:0] table_req_channel;
+
+  assign est_req_word = eq_est_req_o.addr[EstWordW-1:0];
+  assign est_req_channel = eq_est_req_o.addr[RamAddrW-1:EstWordW];
+  assign table_req_channel = eq_table_req_o.addr[RamAddrW-1:TableWordW];
+
   `CBM_ASSERT_NEVER(a_ready_outside_access, pready_o && !(psel_i && penable_i), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_setup_while_busy, setup && (ready_q || ram_busy_q), clk_i, rst_ni)
   `CBM_ASSERT(a_ram_hold, ram_busy_q && !ram_rsp.ack |=> ram_busy_q && $stable(ram_addr_q), clk_i,
               rst_ni)
   `CBM_ASSERT_NEVER(a_mf_ack_unrequested, mf_ram_rsp_i.ack && !mf_ram_req_o.req, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_tx_ack_unrequested, tx_ram_rsp_i.ack && !tx_ram_req_o.req, clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(a_eq_ack_unrequested, eq_ram_rsp_i.ack && !eq_ram_req_o.req, clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(a_eq_word_range,
-                    eq_ram_req_o.req && (eq_ram_req_o.addr[5:0] >= 6'(EqTapWords)), clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_est_ack_unrequested, eq_est_rsp_i.ack && !eq_est_req_o.req, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_table_ack_unrequested, eq_table_rsp_i.ack && !eq_table_req_o.req, clk_i,
+                    rst_ni)
+  `CBM_ASSERT_NEVER(a_est_word_range, eq_est_req_o.req && (32'(est_req_word) >= EqEstWords), clk_i,
+                    rst_ni)
+  `CBM_ASSERT_NEVER(a_est_channel_range, eq_est_req_o.req && (32'(est_req_channel) >= NumChannels),
+                    clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_table_channel_range,
+                    eq_table_req_o.req && (32'(table_req_channel) >= NumChannels), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_write_and_read, reg_write && reg_read, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_ready_known, pready_o, clk_i, rst_ni)
 

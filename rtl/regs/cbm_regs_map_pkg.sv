@@ -71,22 +71,37 @@ package cbm_regs_map_pkg;
   localparam logic [6:0] ChanCountBase = 7'h40;
   localparam int unsigned ChanCounters = 8;
   localparam logic [6:0] ChanEqCtrl = 7'h60;
-  localparam logic [6:0] ChanEqPulse0 = 7'h64;
-  localparam logic [6:0] ChanEqPulse1 = 7'h68;
-  localparam logic [6:0] ChanEqPulse2 = 7'h6C;
+  localparam logic [6:0] ChanEqSearch = 7'h64;
   localparam logic [6:0] ChanEqStatus = 7'h70;
   localparam logic [6:0] ChanEqClear = 7'h74;
-  localparam logic [6:0] ChanEqIsi0 = 7'h78;
-  localparam logic [6:0] ChanEqIsi1 = 7'h7C;
+
+  // equalizer control and status fields
+  localparam int unsigned EqCtrlOn = 0;
+  localparam int unsigned EqCtrlAdapt = 1;
+  localparam int unsigned EqCtrlStepGain = 8;
+  localparam int unsigned EqCtrlStepDelay = 12;
+  localparam int unsigned EqCtrlStepRef = 16;
+  localparam int unsigned EqSearchThreshold = 0;
+  localparam int unsigned EqSearchFloor = 16;
+  localparam int unsigned EqSearchLost = 24;
+  localparam int unsigned EqStatusOn = 0;
+  localparam int unsigned EqStatusAdapt = 1;
+  localparam int unsigned EqStatusSettled = 2;
+  localparam int unsigned EqStatusPath = 3;
+  localparam int unsigned EqStatusEcho = 4;
+  localparam int unsigned EqStatusSettleCount = 16;
 
   // channel flag bits
   localparam int unsigned FlagMixerSat = 0;
   localparam int unsigned FlagMfSat = 1;
   localparam int unsigned FlagEqSat = 2;
+  localparam int unsigned FlagEqLimit = 3;
 
-  // equalizer tap window, 64 words a channel of which the first 48 hold taps
-  localparam int unsigned EqWindowWords = 64;
-  localparam int unsigned EqTapWords = 2 * EqTaps;
+  // equalizer estimate window, 64 words a channel of which the first EqEstWords are mapped
+  localparam int unsigned EqEstWindowWords = 64;
+
+  // equalizer pulse table window, value g_i in word 2i and slope s_i in word 2i + 1
+  localparam int unsigned EqTableWords = 2 * EqTablePoints;
 
   // channel counter order
   localparam int unsigned CntCrcError = 0;
@@ -218,11 +233,13 @@ package cbm_regs_map_pkg;
 
   localparam chz_cfg_t ChzCfgReset = '{enable: 1'b0, dc_enable: 1'b1, dc_shift: DcShiftReset};
 
-  // raised cosine of roll-off 0.25 at the mid point's offsets, element m + 2 holds q_m, in Q2.14
-  localparam logic [EqStepW-1:0] EqStepReset = 4'd10;
-  localparam logic [EqPulseTerms-1:0][EqPulseW-1:0] EqPulseReset = {
-    16'h058B, 16'hF41F, 16'h2827, 16'h2827, 16'hF41F, 16'h058B
-  };
+  // equalizer steps and search, CHAN_EQ_CTRL 0x00079B00 and CHAN_EQ_SEARCH 0x100A0C30
+  localparam logic [EqStepW-1:0] EqStepGainReset = 4'd11;
+  localparam logic [EqStepW-1:0] EqStepDelayReset = 4'd9;
+  localparam logic [EqStepW-1:0] EqStepRefReset = 4'd7;
+  localparam logic [EqThreshW-1:0] EqThresholdReset = 16'h0C30;
+  localparam logic [EqFloorW-1:0] EqFloorReset = 5'd10;
+  localparam logic [EqLostW-1:0] EqLostReset = 8'd16;
 
   localparam chan_cfg_t ChanCfgReset = '{
       enable: 1'b0,
@@ -251,9 +268,12 @@ package cbm_regs_map_pkg;
       epoch_period: EpochPeriodReset,
       eq_enable: 1'b0,
       eq_adapt: 1'b0,
-      eq_step: EqStepReset,
-      eq_pulse: EqPulseReset,
-      eq_isi: '0
+      eq_step_gain: EqStepGainReset,
+      eq_step_delay: EqStepDelayReset,
+      eq_step_ref: EqStepRefReset,
+      eq_threshold: EqThresholdReset,
+      eq_floor: EqFloorReset,
+      eq_lost: EqLostReset
   };
 
   localparam sel_cfg_t SelCfgReset = '{
@@ -322,8 +342,7 @@ package cbm_regs_map_pkg;
     unique case (offset)
       ChanCtrl: access = AccRw;
       ChanRoute, ChanTune, ChanInterval, ChanEpochLen, ChanEpochPeriod, ChanTrGain, ChanCrGain,
-      ChanCrAid, ChanCarLock, ChanSymLock, ChanSync, ChanGroupDelay, ChanEqCtrl, ChanEqPulse0,
-      ChanEqPulse1, ChanEqPulse2, ChanEqIsi0, ChanEqIsi1:
+      ChanCrAid, ChanCarLock, ChanSymLock, ChanSync, ChanGroupDelay, ChanEqCtrl, ChanEqSearch:
       access = AccSh;
       ChanStatus, ChanEqStatus: access = AccRo;
       ChanEqClear: access = AccW1p;
@@ -367,15 +386,17 @@ package cbm_regs_map_pkg;
       end
       ChanGroupDelay: value = cfg.group_delay;
       ChanEqCtrl: begin
-        value[0] = cfg.eq_enable;
-        value[1] = cfg.eq_adapt;
-        value[8+:EqStepW] = cfg.eq_step;
+        value[EqCtrlOn] = cfg.eq_enable;
+        value[EqCtrlAdapt] = cfg.eq_adapt;
+        value[EqCtrlStepGain+:EqStepW] = cfg.eq_step_gain;
+        value[EqCtrlStepDelay+:EqStepW] = cfg.eq_step_delay;
+        value[EqCtrlStepRef+:EqStepW] = cfg.eq_step_ref;
       end
-      ChanEqPulse0: value = {cfg.eq_pulse[1], cfg.eq_pulse[0]};
-      ChanEqPulse1: value = {cfg.eq_pulse[3], cfg.eq_pulse[2]};
-      ChanEqPulse2: value = {cfg.eq_pulse[5], cfg.eq_pulse[4]};
-      ChanEqIsi0: value = {cfg.eq_isi[1], cfg.eq_isi[0]};
-      ChanEqIsi1: value[EqPulseW-1:0] = cfg.eq_isi[2];
+      ChanEqSearch: begin
+        value[EqSearchThreshold+:EqThreshW] = cfg.eq_threshold;
+        value[EqSearchFloor+:EqFloorW] = cfg.eq_floor;
+        value[EqSearchLost+:EqLostW] = cfg.eq_lost;
+      end
       default: value = '0;
     endcase
     return value;
@@ -408,15 +429,17 @@ package cbm_regs_map_pkg;
       end
       ChanGroupDelay: next.group_delay = value;
       ChanEqCtrl: begin
-        next.eq_enable = value[0];
-        next.eq_adapt  = value[1];
-        next.eq_step   = value[8+:EqStepW];
+        next.eq_enable = value[EqCtrlOn];
+        next.eq_adapt = value[EqCtrlAdapt];
+        next.eq_step_gain = value[EqCtrlStepGain+:EqStepW];
+        next.eq_step_delay = value[EqCtrlStepDelay+:EqStepW];
+        next.eq_step_ref = value[EqCtrlStepRef+:EqStepW];
       end
-      ChanEqPulse0: {next.eq_pulse[1], next.eq_pulse[0]} = value;
-      ChanEqPulse1: {next.eq_pulse[3], next.eq_pulse[2]} = value;
-      ChanEqPulse2: {next.eq_pulse[5], next.eq_pulse[4]} = value;
-      ChanEqIsi0: {next.eq_isi[1], next.eq_isi[0]} = value;
-      ChanEqIsi1: next.eq_isi[2] = value[EqPulseW-1:0];
+      ChanEqSearch: begin
+        next.eq_threshold = value[EqSearchThreshold+:EqThreshW];
+        next.eq_floor = value[EqSearchFloor+:EqFloorW];
+        next.eq_lost = value[EqSearchLost+:EqLostW];
+      end
       default: next = cfg;
     endcase
     return next;

@@ -132,7 +132,8 @@ module cbm_regs_status
       int_event[IntErrorBase+c] = chan_events_i[c].crc_error || chan_events_i[c].cycle_slip ||
           chan_events_i[c].request_overrun || chan_events_i[c].index_mismatch ||
           chan_events_i[c].outlier || demod_events_i[c].mixer_saturation ||
-          demod_events_i[c].mf_saturation || demod_events_i[c].eq_saturation;
+          demod_events_i[c].mf_saturation || demod_events_i[c].eq_saturation ||
+          demod_events_i[c].eq_limit;
     end
   end
 
@@ -214,6 +215,7 @@ module cbm_regs_status
             !set_bits[FlagMixerSat];
         chan_flags_d[c].mf_saturation = chan_flags_q[c].mf_saturation && !set_bits[FlagMfSat];
         chan_flags_d[c].eq_saturation = chan_flags_q[c].eq_saturation && !set_bits[FlagEqSat];
+        chan_flags_d[c].eq_limit = chan_flags_q[c].eq_limit && !set_bits[FlagEqLimit];
       end
       chan_flags_d[c].mixer_saturation = chan_flags_d[c].mixer_saturation ||
           demod_events_i[c].mixer_saturation;
@@ -221,6 +223,7 @@ module cbm_regs_status
           demod_events_i[c].mf_saturation;
       chan_flags_d[c].eq_saturation = chan_flags_d[c].eq_saturation ||
           demod_events_i[c].eq_saturation;
+      chan_flags_d[c].eq_limit = chan_flags_d[c].eq_limit || demod_events_i[c].eq_limit;
 
       eq_clear_d[c] = selected && (window_offset == ChanEqClear) && set_bits[0];
 
