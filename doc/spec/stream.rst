@@ -4,7 +4,7 @@ Record stream
 The record stream (``cbm_record``) sends every epoch record and every transmit record to
 software over the 128-bit AXI4-Stream master port. Each record is three beats, and
 ``rec_tlast_o`` is high on the third. Records enter a FIFO of eight whole records and leave in
-the order in which they entered it. The FIFO holds each record's fields and its type (272 bits
+the order in which they entered it. The FIFO holds each record's fields and its type (274 bits
 a record, in flops), and the three beats are formed from the oldest record as it leaves.
 
 Flow
@@ -37,8 +37,9 @@ type: 0 for a receive record and 1 for a transmit record. Bits not listed are ze
 
 Receive records carry the fields of ``epoch_record_t``, with the meaning that the frame and
 epoch units give them. The equalizer state is the one at the sync detection, as Equalizer,
-Settle count and reference selection describes. A channel whose equalizer is off has the
-three bits zero.
+Settle count and reference selection describes. A channel whose equalizer is off has its
+on, adapting and settled bits zero, and its echo state is that of its estimate, which is
+searching after a reset or a clear.
 
 .. list-table:: Receive record, beat 0, header and timecode
    :header-rows: 1
@@ -105,6 +106,8 @@ three bits zero.
      - ``eq.adapt``, the channel's equalizer is adapting
    * - 18
      - ``eq.settled``, the channel's equalizer is settled
+   * - 20:19
+     - ``eq.echo``, the echo state (0 searching, 1 no echo, 2 tracking, 3 at a limit)
    * - 127:126
      - record type, 0
 

@@ -143,6 +143,7 @@ module cbm_record
     packed_record[272] = head.fields.eq.on;
     packed_record[273] = head.fields.eq.adapt;
     packed_record[274] = head.fields.eq.settled;
+    packed_record[276:275] = head.fields.eq.echo;
     packed_record[383:382] = head.transmit ? RecordTransmit : RecordReceive;
   end
 
