@@ -1,28 +1,36 @@
 package cbm_eq_model_pkg;
 
-  import cbm_pkg::EqTaps;
-  import cbm_pkg::EqFirstTap;
-  import cbm_pkg::EqLookahead;
-  import cbm_pkg::EqDelay;
-  import cbm_pkg::EqPulseTerms;
-  import cbm_pkg::EqPulseFracW;
-  import cbm_pkg::EqIsiTerms;
-  import cbm_pkg::EqTapW;
-  import cbm_pkg::EqTapFracW;
-  import cbm_pkg::EqSettleW;
-  import cbm_pkg::EqSettleDefault;
+  import cbm_pkg::*;
 
-  localparam int unsigned EqWords = 2 * EqTaps;
-  localparam int unsigned Regressors = EqFirstTap + EqTaps;
+  localparam int unsigned Rows = 2 * EqLags;
+  localparam int unsigned TableWords = 2 * EqTablePoints;
+  localparam int unsigned TableSteps = 1 << EqTableStepShift;
   localparam int unsigned DecisionDepth = 64;
-  localparam real TapScale = real'(1 << EqTapFracW);
-  localparam real TapMax = real'((longint'(1) << (EqTapW - 1)) - 1) / TapScale;
-  localparam real TapMin = -real'(longint'(1) << (EqTapW - 1)) / TapScale;
   localparam int unsigned SettleMax = (1 << EqSettleW) - 1;
+  localparam real GainScale = real'(1 << EqGainFracW);
+  localparam real GainMax = real'((longint'(1) << (EqGainW - 1)) - 1) / GainScale;
+  localparam real GainMin = -real'(longint'(1) << (EqGainW - 1)) / GainScale;
+  localparam real DelayScale = real'(1 << EqDelayFracW);
+  localparam real DelayLow = 1.0;
+  localparam real DelayHigh = 12.5;
+  localparam real AmpScale = real'(1 << EqAmpFracW);
+  localparam real SampleMax = real'((1 << (DemodW - 1)) - 1);
+  localparam real SampleMin = -real'(1 << (DemodW - 1));
+  localparam real ValueScale = real'(1 << EqTableValueFracW);
+  localparam real SlopeScale = real'(1 << EqTableSlopeFracW);
 
-  // reset values of EQ_PULSE0 to EQ_PULSE2, q_-2 first
-  localparam logic [15:0] PulseReset[EqPulseTerms] = '{
-      16'h058B, 16'hF41F, 16'h2827, 16'h2827, 16'hF41F, 16'h058B};
+  localparam int EchoSearch = 0;
+  localparam int EchoNoEcho = 1;
+  localparam int EchoTrack = 2;
+  localparam int EchoAtLimit = 3;
+
+  localparam int RequestUpdate = 0;
+  localparam int RequestSearch = 1;
+  localparam int RequestForm = 2;
+
+  localparam int SearchKeep = 0;
+  localparam int SearchAdd = 1;
+  localparam int SearchClear = 2;
 
   // one interpolant or output; tag carries the caller's own position word
   typedef struct {
@@ -37,9 +45,25 @@ package cbm_eq_model_pkg;
 
   typedef struct {
     eq_point_t point;
-    longint ontime_index;
-    int decision;
+    longint symbol;
   } eq_entry_t;
+
+  typedef struct {
+    real gain_re;
+    real gain_im;
+    real delay;
+    real amp;
+    real timing;
+    int echo;
+  } eq_model_estimate_t;
+
+  typedef struct {
+    int window_blocks;
+    bit memory_valid;
+    int memory_lag;
+    int fast_blocks;
+    int low_blocks;
+  } eq_model_track_t;
 
   function automatic eq_point_t no_point();
     eq_point_t point;
@@ -53,33 +77,218 @@ package cbm_eq_model_pkg;
     return point;
   endfunction
 
+  function automatic real limit_to(real value, real low, real high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // nearest with ties away from zero, as the window words are read
+  function automatic longint round_away(real value);
+    return (value >= 0.0) ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+  endfunction
+
+  function automatic logic [31:0] signed_word(real value, real scale, int unsigned width);
+    longint code;
+    longint high;
+    code = round_away(value * scale);
+    high = (longint'(1) << (width - 1)) - 1;
+    if (code > high) code = high;
+    if (code < -high - 1) code = -high - 1;
+    return 32'(code);
+  endfunction
+
+  function automatic real row_offset(int row);
+    int phase;
+    int lag;
+    phase = row / EqLags;
+    lag = row % EqLags + EqLagMin;
+    return real'(lag) + 0.5 * real'(phase);
+  endfunction
+
+  function automatic int search_row(int lag);
+    return (lag % 2) * EqLags + lag / 2 - EqLagMin;
+  endfunction
+
+  // recommended pulse table: transmit root-raised cosine, bin response and the recommended
+  // matched filter, 1 at the centre, as the sizing script computes it
+  function automatic real pulse_rrc(real u, real roll_off);
+    real a;
+    real pi;
+    pi = 3.14159265358979323846;
+    a = roll_off;
+    if (magnitude(u) < 1.0e-9) return 1.0 - a + 4.0 * a / pi;
+    if (magnitude(magnitude(u) - 1.0 / (4.0 * a)) < 1.0e-9)
+      return a / $sqrt(2.0) * ((1.0 + 2.0 / pi) * $sin(pi / (4.0 * a)) +
+                               (1.0 - 2.0 / pi) * $cos(pi / (4.0 * a)));
+    return ($sin(pi * u * (1.0 - a)) + 4.0 * a * u * $cos(pi * u * (1.0 + a))) /
+        (pi * u * (1.0 - (4.0 * a * u) * (4.0 * a * u)));
+  endfunction
+
+  class cbm_eq_pulse;
+    localparam int unsigned Decimation = 16;
+    localparam int unsigned MfCenter = MfTaps / 2;
+    localparam int unsigned BankTaps = 512;
+    localparam int unsigned ChainTaps = Decimation * (MfTaps - 1) + BankTaps;
+    localparam real BinRate = 1.0e9 / 3.0 / 16.0;
+    localparam real TransmitSpan = 8.0;
+    localparam real SlopeStep = 1.0e-5;
+
+    static real bank[BankTaps];
+    static logic [17:0] bank_words[BankTaps];
+    static bit bank_loaded = 0;
+    real roll_off;
+    real weight[ChainTaps];
+    real offset[ChainTaps];
+    real scale;
+
+    // prototype words of the channelizer, read once
+    static function void load_bank(string path);
+      real sum;
+      if (bank_loaded) return;
+      foreach (bank_words[i]) bank_words[i] = 'x;
+      $readmemh(path, bank_words);
+      sum = 0.0;
+      foreach (bank_words[i]) begin
+        if ($isunknown(bank_words[i])) $fatal(1, "prototype word %0d missing from %s", i, path);
+        bank[i] = real'($signed(bank_words[i]));
+        sum += bank[i];
+      end
+      foreach (bank[i]) bank[i] /= sum;
+      bank_loaded = 1;
+    endfunction
+
+    function new(real symbol_rate, real rolloff, string path = "dv/chz/cases/prototype.hex");
+      real samples_per_symbol;
+      real taps[MfTaps];
+      real absolute_sum;
+      roll_off = rolloff;
+      load_bank(path);
+      samples_per_symbol = BinRate / symbol_rate;
+
+      // matched-filter words, mirrored about the centre
+      absolute_sum = 0.0;
+      for (int k = 0; k < MfTaps; k++)
+      absolute_sum += magnitude(pulse_rrc((real'(k) - MfCenter) / samples_per_symbol, roll_off));
+      for (int k = 0; k <= MfCenter; k++) begin
+        real value;
+        int word;
+        value = pulse_rrc((real'(k) - MfCenter) / samples_per_symbol, roll_off) / absolute_sum *
+            131071.0;
+        word = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+        taps[k] = real'(word) / 65536.0;
+        taps[MfTaps-1-k] = taps[k];
+      end
+
+      // bank under every matched-filter tap
+      foreach (weight[i]) weight[i] = 0.0;
+      for (int k = 0; k < MfTaps; k++)
+      for (int m = 0; m < BankTaps; m++) weight[Decimation*k+m] += taps[k] * bank[m];
+      foreach (offset[i])
+      offset[i] = (real'(i) - real'(ChainTaps - 1) / 2.0) / (real'(Decimation) * samples_per_symbol);
+      scale = 1.0;
+      scale = 1.0 / value(0.0);
+    endfunction
+
+    function real value(real t);
+      real sum;
+      sum = 0.0;
+      foreach (weight[i]) begin
+        real u;
+        u = t - offset[i];
+        if (magnitude(u) <= TransmitSpan) sum += weight[i] * pulse_rrc(u, roll_off);
+      end
+      return sum * scale;
+    endfunction
+
+    // slope per symbol by a central difference, the cut-off steps of the transmit pulse left out
+    function real slope(real t);
+      real sum;
+      sum = 0.0;
+      foreach (weight[i]) begin
+        real u;
+        u = t - offset[i];
+        if (magnitude(u) <= TransmitSpan)
+          sum += weight[i] * (pulse_rrc(u + SlopeStep, roll_off) -
+                              pulse_rrc(u - SlopeStep, roll_off)) / (2.0 * SlopeStep);
+      end
+      return sum * scale;
+    endfunction
+  endclass
+
+  function automatic logic [31:0] table_code(real value, int unsigned fraction, int unsigned width);
+    longint code;
+    longint high;
+    code = longint'($floor(value * real'(longint'(1) << fraction) + 0.5));
+    high = (longint'(1) << (width - 1)) - 1;
+    if (code > high) code = high;
+    if (code < -high - 1) code = -high - 1;
+    return 32'(code);
+  endfunction
+
+  // words 2i and 2i + 1 of the pulse table window, sign-extended
+  function automatic void recommended_table(real symbol_rate, real roll_off,
+                                            output logic [31:0] words[TableWords]);
+    cbm_eq_pulse pulse;
+    pulse = new(symbol_rate, roll_off);
+    for (int i = 0; i < EqTablePoints; i++) begin
+      real t;
+      t = real'(i) / real'(TableSteps);
+      words[2*i] = table_code(pulse.value(t), EqTableValueFracW, EqTableValueW);
+      words[2*i+1] = table_code(pulse.slope(t), EqTableSlopeFracW, EqTableSlopeW);
+    end
+  endfunction
+
+  // an engine result as the channel takes it at a block boundary
+  class cbm_eq_result;
+    int gen;
+    int kind;
+    eq_model_estimate_t estimate;
+    eq_model_track_t track;
+    int search_action;
+    real add_re[EqSearchLags];
+    real add_im[EqSearchLags];
+    real tap_re[Rows];
+    real tap_im[Rows];
+    real ref_row[Rows];
+    bit track_start;
+    bit gain_saturation;
+    bit delay_limit;
+  endclass
+
   class cbm_eq_model;
-    // configuration as presented, taken at the next boundary
+    // presented configuration and inputs, taken at the next boundary
     bit cfg_on = 0;
     bit cfg_adapt = 0;
-    int unsigned cfg_step = 10;
-    logic [15:0] cfg_pulse[EqPulseTerms] = PulseReset;
-    logic [15:0] cfg_isi[EqIsiTerms] = '{default: '0};
+    int unsigned cfg_step_gain = 11;
+    int unsigned cfg_step_delay = 9;
+    int unsigned cfg_step_ref = 7;
+    int unsigned cfg_threshold = 16'h0C30;
+    int unsigned cfg_floor = 8'h0A;
+    int unsigned cfg_lost = 8'h10;
     int unsigned settle_thresh = EqSettleDefault;
-
-    // lock inputs, sampled at the boundary
     bit car_lock = 0;
     bit sym_lock = 0;
 
     // applied configuration
     bit on;
     bit adapt;
-    int unsigned step;
-    logic [15:0] pulse_word[EqPulseTerms];
-    real pulse[EqPulseTerms];
-    logic [15:0] isi_word[EqIsiTerms];
-    real isi[EqIsiTerms];
+    bit adapt_off_due;
+    int unsigned step_gain;
+    int unsigned step_delay;
+    int unsigned step_ref;
+    int unsigned threshold;
+    int unsigned floor_shift;
+    int unsigned lost;
     bit adapting;
     bit car_prev;
     bit sym_prev;
 
     // requests waiting for the boundary
     bit clear_pending;
+    bit table_change_pending;
     bit access_pending;
     bit access_write;
     int unsigned access_word;
@@ -88,70 +297,142 @@ package cbm_eq_model_pkg;
     bit access_err;
     logic [31:0] access_rdata;
 
-    // datapath state
+    // pulse table; the block has one staging register for all channels
+    logic [31:0] value_word[EqTablePoints];
+    logic [31:0] slope_word[EqTablePoints];
+    real table_value[EqTablePoints];
+    real table_slope[EqTablePoints];
+    static logic [31:0] staged_value = '0;
+
+    // estimate, search and engine
+    eq_model_estimate_t est;
+    eq_model_track_t track;
+    real search_re[EqSearchLags];
+    real search_im[EqSearchLags];
+    real tap_re[Rows];
+    real tap_im[Rows];
+    real ref_row[Rows];
+    bit taps_zero;
+    real acc_re[Rows];
+    real acc_im[Rows];
+    cbm_eq_result pending;
+    int gen;
+    bit form_due;
+    int block_tokens;
+    int block_outputs;
+    bit block_boundary;
+
+    // delay, hold and decisions
     bit equalized;
-    real tap_re[EqTaps];
-    real tap_im[EqTaps];
-    real amplitude;
     eq_entry_t line[$];
     eq_point_t held[$];
-    int unsigned holds;
-    int unsigned dropped;
     int decisions[DecisionDepth];
     longint ontime_count;
-    real on_history[Regressors];
-    real mid_history[Regressors];
-    real regressor[EqTaps];
-    real own_regressor;
     bit update_next;
     bit reset_due;
     bit formed;
     eq_entry_t output_entry;
     real output_re;
     real output_im;
-    real reference;
     real error_re;
     real error_im;
+    int output_decision[EqLags];
 
-    // status
+    // status and event counts
     int unsigned settle_count;
     int unsigned changes;
     int unsigned saturations;
+    int unsigned limits;
+    int unsigned track_starts;
+    int unsigned track_ends;
+    int unsigned windows;
+    int unsigned blocks;
+    int unsigned requests;
+    int unsigned takes;
+    int unsigned stale;
+    int unsigned clears;
     int unsigned moves;
+    int unsigned holds;
+    int unsigned dropped;
+    int unsigned tokens;
+    bit changed_last;
 
     function new();
+      foreach (value_word[i]) begin
+        value_word[i] = '0;
+        slope_word[i] = '0;
+        table_value[i] = 0.0;
+        table_slope[i] = 0.0;
+      end
       block_reset();
     endfunction
 
-    // the configuration presented at the reset is taken without counting a change
+    // block reset: the table keeps its words and the presented configuration is taken whole
     function void block_reset();
-      void'(apply_config());
+      on = cfg_on;
+      adapt = cfg_adapt;
+      adapt_off_due = 0;
+      step_gain = cfg_step_gain;
+      step_delay = cfg_step_delay;
+      step_ref = cfg_step_ref;
+      threshold = cfg_threshold;
+      floor_shift = cfg_floor;
+      lost = cfg_lost;
       adapting = 0;
       car_prev = 0;
       sym_prev = 0;
       clear_pending = 0;
+      table_change_pending = 0;
       access_pending = 0;
       access_done = 0;
       access_err = 0;
       access_rdata = '0;
+      gen = 0;
       equalized = 0;
-      clear_state();
+      clear_estimate();
+      clear_history();
       settle_count = 0;
       changes = 0;
       saturations = 0;
+      limits = 0;
+      track_starts = 0;
+      track_ends = 0;
+      windows = 0;
+      blocks = 0;
+      requests = 0;
+      takes = 0;
+      stale = 0;
+      clears = 0;
       moves = 0;
       holds = 0;
       dropped = 0;
+      tokens = 0;
       reset_due = 0;
+      changed_last = 0;
+      block_boundary = 0;
       error_re = 0.0;
       error_im = 0.0;
     endfunction
 
-    function void clear_taps();
-      foreach (tap_re[i]) begin
-        tap_re[i] = 0.0;
-        tap_im[i] = 0.0;
+    function void clear_estimate();
+      est = '{0.0, 0.0, 0.0, 0.0, 0.0, EchoSearch};
+      track = '{0, 0, 0, 0, 0};
+      foreach (search_re[l]) begin
+        search_re[l] = 0.0;
+        search_im[l] = 0.0;
       end
+      foreach (tap_re[r]) begin
+        tap_re[r] = 0.0;
+        tap_im[r] = 0.0;
+        ref_row[r] = 0.0;
+        acc_re[r] = 0.0;
+        acc_im[r] = 0.0;
+      end
+      taps_zero = 1;
+      pending = null;
+      form_due = 0;
+      block_tokens = 0;
+      block_outputs = 0;
     endfunction
 
     function void clear_history();
@@ -159,231 +440,565 @@ package cbm_eq_model_pkg;
       held.delete();
       foreach (decisions[i]) decisions[i] = 0;
       ontime_count = 0;
-      foreach (on_history[i]) on_history[i] = 0.0;
-      foreach (mid_history[i]) mid_history[i] = 0.0;
-      foreach (regressor[i]) regressor[i] = 0.0;
-      own_regressor = 0.0;
       update_next = 0;
       formed = 0;
     endfunction
 
-    function void clear_state();
-      clear_taps();
-      clear_history();
-      amplitude = 0.0;
+    // a clear of any kind, which also starts a new block and makes a queued result stale
+    function void clear();
+      clear_estimate();
+      gen++;
+      clears++;
     endfunction
 
     // reset or retune of the channel; its token is a boundary that counts the change
     function void channel_reset();
-      clear_state();
-      equalized = cfg_on;
+      clear_estimate();
+      clear_history();
+      gen++;
+      settle_count = 0;
+      equalized = 0;
+      adapt_off_due = 0;
+      adapt = cfg_adapt;
       reset_due = 1;
-    endfunction
-
-    function int unsigned step_shift();
-      return (step < 4) ? 4 : step;
     endfunction
 
     function bit settled();
       return on && settle_count >= settle_thresh;
     endfunction
 
-    function bit apply_config();
+    function int echo_state();
+      return est.echo;
+    endfunction
+
+    static function int unsigned step_of(int unsigned step);
+      return (step < EqStepMin) ? EqStepMin : step;
+    endfunction
+
+    // table rule: nearest point, ties away from zero, and its slope
+    function void table_read(real t, output real value, output real slope);
+      real position;
+      int index;
+      position = magnitude(t);
+      index = int'($floor(position * real'(TableSteps) + 0.5));
+      if (index >= EqTablePoints) begin
+        value = 0.0;
+        slope = 0.0;
+        return;
+      end
+      value = table_value[index] + (position - real'(index) / real'(TableSteps)) *
+          table_slope[index];
+      slope = (t < 0.0) ? -table_slope[index] : table_slope[index];
+    endfunction
+
+    function real table_g(real t);
+      real value;
+      real slope;
+      table_read(t, value, slope);
+      return value;
+    endfunction
+
+    function void set_point(int unsigned point, logic [31:0] value, logic [31:0] slope);
+      value_word[point] = 32'($signed(value[EqTableValueW-1:0]));
+      slope_word[point] = 32'($signed(slope[EqTableSlopeW-1:0]));
+      table_value[point] = real'($signed(value[EqTableValueW-1:0])) / ValueScale;
+      table_slope[point] = real'($signed(slope[EqTableSlopeW-1:0])) / SlopeScale;
+    endfunction
+
+    // the whole table as written before the run, without a change
+    function void load_table(logic [31:0] words[TableWords]);
+      for (int i = 0; i < EqTablePoints; i++) set_point(i, words[2*i], words[2*i+1]);
+    endfunction
+
+    // pulse table access, refused while the applied ON is set
+    function void table_access(int unsigned word, bit write, logic [31:0] data, output bit err,
+                               output logic [31:0] rdata);
+      rdata = '0;
+      err = on || word >= TableWords;
+      if (err) return;
+      if (write) begin
+        if (word % 2 == 0) staged_value = data;
+        else set_point(word / 2, staged_value, data);
+        table_change_pending = 1;
+      end else begin
+        rdata = (word % 2 == 0) ? value_word[word/2] : slope_word[word/2];
+      end
+    endfunction
+
+    // estimate access, completed at the next token boundary
+    function void request_access(int unsigned word, bit write, logic [31:0] data);
+      access_pending = 1;
+      access_done = 0;
+      access_write = write;
+      access_word = word;
+      access_data = data;
+    endfunction
+
+    function logic [31:0] estimate_word(int unsigned word);
+      case (word)
+        0: return signed_word(est.gain_re, GainScale, EqGainW);
+        1: return signed_word(est.gain_im, GainScale, EqGainW);
+        2: begin
+          longint code;
+          code = round_away(est.delay * DelayScale);
+          if (code < 0) code = 0;
+          if (code > (longint'(1) << EqDelayW) - 1) code = (longint'(1) << EqDelayW) - 1;
+          return 32'(code);
+        end
+        3: return signed_word(est.amp, AmpScale, EqAmpW);
+        4: return signed_word(est.timing, AmpScale, EqAmpW);
+        5: return 32'(est.echo);
+        default: return '0;
+      endcase
+    endfunction
+
+    function void write_estimate_word(int unsigned word, logic [31:0] data);
+      case (word)
+        0: est.gain_re = real'($signed(data)) / GainScale;
+        1: est.gain_im = real'($signed(data)) / GainScale;
+        2: est.delay = real'(data[EqDelayW-1:0]) / DelayScale;
+        3: est.amp = real'($signed(data)) / AmpScale;
+        4: est.timing = real'($signed(data)) / AmpScale;
+        5: est.echo = int'(data[1:0]);
+        default: ;
+      endcase
+    endfunction
+
+    function real held_gain(real value);
+      return limit_to(value, GainMin, GainMax);
+    endfunction
+
+    // taps and reference rows of an estimate, by the table rule
+    function void form(cbm_eq_result result);
+      real delay;
+      real gain_re;
+      real gain_im;
+      bit tracking;
+      delay = limit_to(result.estimate.delay, DelayLow, DelayHigh);
+      gain_re = held_gain(result.estimate.gain_re);
+      gain_im = held_gain(result.estimate.gain_im);
+      tracking = result.estimate.echo == EchoTrack || result.estimate.echo == EchoAtLimit;
+      for (int r = 0; r < Rows; r++) begin
+        real value;
+        real slope;
+        real t;
+        t = row_offset(r);
+        result.tap_re[r] = 0.0;
+        result.tap_im[r] = 0.0;
+        if (tracking && t - delay <= real'(EqWindow)) begin
+          table_read(t - delay, value, slope);
+          result.tap_re[r] = gain_re * value;
+          result.tap_im[r] = gain_im * value;
+        end
+        table_read(t, value, slope);
+        result.ref_row[r] = result.estimate.amp * value + result.estimate.timing * slope;
+      end
+    endfunction
+
+    // the engine's answer to the block that just ended, from its sums and the estimate now
+    function cbm_eq_result engine(int kind);
+      cbm_eq_result result;
+      real sum_amp;
+      real sum_timing;
+      result = new();
+      result.gen = gen;
+      result.kind = kind;
+      result.estimate = est;
+      result.track = track;
+      result.search_action = SearchKeep;
+      result.track_start = 0;
+      result.gain_saturation = 0;
+      result.delay_limit = 0;
+      foreach (result.add_re[l]) begin
+        result.add_re[l] = 0.0;
+        result.add_im[l] = 0.0;
+      end
+      if (kind == RequestForm) begin
+        form(result);
+        return result;
+      end
+
+      // amplitude and timing term at every block
+      sum_amp = 0.0;
+      sum_timing = 0.0;
+      for (int r = 0; r < Rows; r++) begin
+        real value;
+        real slope;
+        table_read(row_offset(r), value, slope);
+        sum_amp += value * acc_re[r];
+        sum_timing += slope * acc_re[r];
+      end
+      result.estimate.amp = est.amp + sum_amp / (2.0 ** step_of(step_ref));
+      result.estimate.timing = est.timing + sum_timing / (2.0 ** step_of(step_ref));
+
+      if (kind == RequestSearch) search_step(result);
+      else track_step(result);
+      form(result);
+      return result;
+    endfunction
+
+    function void search_step(cbm_eq_result result);
+      real total_re[EqSearchLags];
+      real total_im[EqSearchLags];
+      real power[EqSearchLags];
+      real noise;
+      int peak;
+      bit detect;
+      for (int l = 0; l < EqSearchLags; l++) begin
+        result.add_re[l] = acc_re[search_row(l+EqSearchLagFirst)];
+        result.add_im[l] = acc_im[search_row(l+EqSearchLagFirst)];
+      end
+      result.track.window_blocks = track.window_blocks + 1;
+      if (result.track.window_blocks < EqSearchBlocks) begin
+        result.search_action = SearchAdd;
+        return;
+      end
+
+      // window end: peak, noise and the two-window rule
+      for (int l = 0; l < EqSearchLags; l++) begin
+        total_re[l] = search_re[l] + result.add_re[l];
+        total_im[l] = search_im[l] + result.add_im[l];
+        power[l] = total_re[l] * total_re[l] + total_im[l] * total_im[l];
+      end
+      peak = 0;
+      for (int l = 1; l < EqSearchLags; l++) if (power[l] > power[peak]) peak = l;
+      noise = 0.0;
+      for (int l = 0; l < EqSearchLags; l++) if (l < peak - 1 || l > peak + 1) noise += power[l];
+      detect = power[peak] * 4096.0 >= real'(threshold) * noise;
+      result.search_action = SearchClear;
+      result.track.window_blocks = 0;
+      result.estimate.gain_re = 0.0;
+      result.estimate.gain_im = 0.0;
+      result.estimate.echo = EchoNoEcho;
+      if (detect && track.memory_valid &&
+          (peak + int'(EqSearchLagFirst) - track.memory_lag <= 1) &&
+          (track.memory_lag - peak - int'(EqSearchLagFirst) <= 1)) begin
+        real above;
+        real below;
+        real lag;
+        above = (peak + 1 < EqSearchLags) ? power[peak+1] : 0.0;
+        below = (peak > 0) ? power[peak-1] : 0.0;
+        lag = real'(peak + int'(EqSearchLagFirst)) / 2.0;
+        result.estimate.delay = limit_to((above > below) ? lag + 0.125 : lag - 0.125, DelayLow,
+                                         DelayHigh);
+        result.estimate.gain_re = held_gain(total_re[peak] / (2.0 ** EqStartGainShift));
+        result.estimate.gain_im = held_gain(total_im[peak] / (2.0 ** EqStartGainShift));
+        result.estimate.echo = EchoTrack;
+        result.track.memory_valid = 0;
+        result.track.memory_lag = 0;
+        result.track.fast_blocks = 0;
+        result.track.low_blocks = 0;
+        result.track_start = 1;
+      end else begin
+        result.track.memory_valid = detect;
+        result.track.memory_lag = detect ? peak + int'(EqSearchLagFirst) : 0;
+      end
+    endfunction
+
+    function void track_step(cbm_eq_result result);
+      real delay;
+      real gain_re;
+      real gain_im;
+      real power;
+      real sum_re;
+      real sum_im;
+      real slope_re;
+      real slope_im;
+      real next_re;
+      real next_im;
+      int unsigned shift_gain;
+      int unsigned shift_delay;
+      int exponent;
+      bit low;
+      delay = limit_to(est.delay, DelayLow, DelayHigh);
+      gain_re = held_gain(est.gain_re);
+      gain_im = held_gain(est.gain_im);
+      power = gain_re * gain_re + gain_im * gain_im;
+      low = power * (2.0 ** floor_shift) < est.amp * est.amp;
+      shift_gain = step_of(step_gain);
+      shift_delay = step_of(step_delay);
+      if (track.fast_blocks < EqFastBlocks) begin
+        shift_gain -= EqFastShift;
+        shift_delay -= EqFastShift;
+      end
+
+      // gradients over the lags that the taps use
+      sum_re = 0.0;
+      sum_im = 0.0;
+      slope_re = 0.0;
+      slope_im = 0.0;
+      for (int r = 0; r < Rows; r++) begin
+        real t;
+        real value;
+        real slope;
+        t = row_offset(r) - delay;
+        if (t <= real'(EqWindow)) begin
+          table_read(t, value, slope);
+          sum_re += value * acc_re[r];
+          sum_im += value * acc_im[r];
+          slope_re += slope * acc_re[r];
+          slope_im += slope * acc_im[r];
+        end
+      end
+
+      // gain, held part by part
+      next_re = gain_re + sum_re / (2.0 ** shift_gain);
+      next_im = gain_im + sum_im / (2.0 ** shift_gain);
+      result.gain_saturation = next_re > GainMax || next_re < GainMin || next_im > GainMax ||
+          next_im < GainMin;
+      result.estimate.gain_re = held_gain(next_re);
+      result.estimate.gain_im = held_gain(next_im);
+
+      // delay, normalized by the power of two at or below |a|^2, frozen below the floor
+      if (!low) begin
+        real next_delay;
+        exponent = 0;
+        while (2.0 ** (exponent + 1) <= power) exponent++;
+        next_delay = delay - (gain_re * slope_re + gain_im * slope_im) /
+            (2.0 ** shift_delay) / (2.0 ** exponent);
+        result.delay_limit = next_delay < DelayLow || next_delay > DelayHigh;
+        result.estimate.delay = limit_to(next_delay, DelayLow, DelayHigh);
+        result.estimate.echo = result.delay_limit ? EchoAtLimit : EchoTrack;
+      end
+
+      if (result.track.fast_blocks < EqFastBlocks) result.track.fast_blocks++;
+      result.track.low_blocks = low ? track.low_blocks + 1 : 0;
+      if (result.track.low_blocks >= ((lost == 0) ? 1 : int'(lost))) begin
+        result.estimate.gain_re = 0.0;
+        result.estimate.gain_im = 0.0;
+        result.estimate.echo = EchoNoEcho;
+        result.track = '{0, 0, 0, 0, 0};
+        result.search_action = SearchClear;
+      end
+    endfunction
+
+    function void take(cbm_eq_result result);
+      est = result.estimate;
+      track = result.track;
+      case (result.search_action)
+        SearchAdd:
+        for (int l = 0; l < EqSearchLags; l++) begin
+          search_re[l] += result.add_re[l];
+          search_im[l] += result.add_im[l];
+        end
+        SearchClear:
+        for (int l = 0; l < EqSearchLags; l++) begin
+          search_re[l] = 0.0;
+          search_im[l] = 0.0;
+        end
+        default: ;
+      endcase
+      taps_zero = 1;
+      for (int r = 0; r < Rows; r++) begin
+        tap_re[r] = result.tap_re[r];
+        tap_im[r] = result.tap_im[r];
+        ref_row[r] = result.ref_row[r];
+        if (tap_re[r] != 0.0 || tap_im[r] != 0.0) taps_zero = 0;
+      end
+      if (result.gain_saturation) saturations++;
+      if (result.delay_limit) limits++;
+      if (result.kind == RequestSearch && result.search_action == SearchClear) windows++;
+      if (result.kind == RequestUpdate && result.search_action == SearchClear) track_ends++;
+      if (result.track_start) track_starts++;
+      takes++;
+    endfunction
+
+    // result due first, then a deferred adapt-off, then the block's request and new sums
+    function bit block_end();
       bit changed;
-      changed = on != cfg_on || adapt != cfg_adapt || step != cfg_step;
-      foreach (pulse_word[m]) if (pulse_word[m] != cfg_pulse[m]) changed = 1;
-      foreach (isi_word[m]) if (isi_word[m] != cfg_isi[m]) changed = 1;
-      on = cfg_on;
-      adapt = cfg_adapt;
-      step = cfg_step;
-      foreach (pulse_word[m]) begin
-        pulse_word[m] = cfg_pulse[m];
-        pulse[m] = real'($signed(pulse_word[m])) / real'(1 << EqPulseFracW);
+      changed = 0;
+      blocks++;
+      if (pending != null) begin
+        if (pending.gen == gen) begin
+          take(pending);
+          if (pending.track_start) changed = 1;
+        end else begin
+          stale++;
+        end
+        pending = null;
       end
-      foreach (isi_word[m]) begin
-        isi_word[m] = cfg_isi[m];
-        isi[m] = real'($signed(isi_word[m])) / real'(1 << EqPulseFracW);
+      if (adapt_off_due) begin
+        adapt = 0;
+        adapt_off_due = 0;
+        adapting = 0;
+        changed = 1;
       end
+      if (adapting) begin
+        pending = engine((est.echo == EchoTrack || est.echo == EchoAtLimit) ? RequestUpdate :
+                             RequestSearch);
+        requests++;
+        form_due = 0;
+      end else if (form_due) begin
+        pending = engine(RequestForm);
+        requests++;
+        form_due = 0;
+      end
+      foreach (acc_re[r]) begin
+        acc_re[r] = 0.0;
+        acc_im[r] = 0.0;
+      end
+      block_tokens = 0;
+      block_outputs = 0;
       return changed;
     endfunction
 
-    // tap word w: real part of c_(w/2+3) when w is even, else its imaginary part
-    function real tap_value(int unsigned word);
-      return (word % 2 == 0) ? tap_re[word/2] : tap_im[word/2];
-    endfunction
-
-    function logic [31:0] tap_word(int unsigned word);
-      return 32'($rtoi($floor(tap_value(word) * TapScale + 0.5)));
-    endfunction
-
-    // several changes at one boundary restart the settle count once
+    // configuration, lock-loss clear, clear command and estimate access, then the block rule
     function void boundary();
       bit changed;
+      bit cleared;
       changed = reset_due;
       reset_due = 0;
-      if (apply_config()) changed = 1;
+      cleared = 0;
+      block_boundary = 0;
+
+      if (cfg_on != on) begin
+        changed = 1;
+        if (!cfg_on) cleared = 1;
+      end
+      on = cfg_on;
+      if (step_gain != cfg_step_gain || step_delay != cfg_step_delay ||
+          step_ref != cfg_step_ref || threshold != cfg_threshold || floor_shift != cfg_floor ||
+          lost != cfg_lost)
+        changed = 1;
+      step_gain = cfg_step_gain;
+      step_delay = cfg_step_delay;
+      step_ref = cfg_step_ref;
+      threshold = cfg_threshold;
+      floor_shift = cfg_floor;
+      lost = cfg_lost;
+      if (cfg_adapt && !adapt) begin
+        adapt = 1;
+        changed = 1;
+      end
+      adapt_off_due = adapt && !cfg_adapt;
       if (on && !equalized) begin
         equalized = 1;
         moves++;
         clear_history();
       end
 
-      // lock loss, then the clear command
       if (on && ((car_prev && !car_lock) || (sym_prev && !sym_lock))) begin
-        clear_taps();
+        cleared = 1;
         changed = 1;
       end
       car_prev = car_lock;
       sym_prev = sym_lock;
       if (clear_pending) begin
-        clear_taps();
+        cleared = 1;
         changed = 1;
         clear_pending = 0;
+      end
+      if (cleared) clear();
+      if (table_change_pending) begin
+        changed = 1;
+        table_change_pending = 0;
       end
 
       if (access_pending) begin
         access_pending = 0;
         access_done = 1;
         access_rdata = '0;
-        access_err = access_word >= EqWords || (access_write && on && adapt);
+        access_err = access_word >= EqEstWords || (access_write && on && adapt);
         if (!access_err && access_write) begin
-          real value;
-          value = real'($signed(access_data[EqTapW-1:0])) / TapScale;
-          if (access_word % 2 == 0) tap_re[access_word/2] = value;
-          else tap_im[access_word/2] = value;
+          write_estimate_word(access_word, access_data);
+          gen++;
+          pending = null;
+          form_due = 1;
           changed = 1;
         end else if (!access_err) begin
-          access_rdata = tap_word(access_word);
+          access_rdata = estimate_word(access_word);
         end
       end
 
       adapting = on && adapt && car_lock && sym_lock;
+      if (!cleared && block_tokens >= EqBlockTokens && block_outputs >= EqBlockSymbols) begin
+        block_boundary = 1;
+        if (block_end()) changed = 1;
+      end
+
+      changed_last = changed;
       if (changed) begin
         settle_count = 0;
         changes++;
       end
     endfunction
 
-    function int decision_of(longint index);
-      if (index < 0 || index >= ontime_count || ontime_count - index > DecisionDepth) return 0;
-      return decisions[index%DecisionDepth];
+    function int decision_of(longint symbol);
+      if (symbol < 0 || symbol >= ontime_count || ontime_count - symbol > DecisionDepth) return 0;
+      return decisions[symbol%DecisionDepth];
     endfunction
 
     // an interpolant enters the delay, and the output 2L interpolants older is formed
     function void compute(eq_point_t x);
       eq_entry_t entry;
-      real s;
+      int phase;
       update_next = 1;
       formed = 0;
       entry.point = x;
-      entry.decision = 0;
       if (x.on_time) begin
-        entry.decision = (x.re >= 0.0) ? 1 : -1;
-        decisions[ontime_count%DecisionDepth] = entry.decision;
+        decisions[ontime_count%DecisionDepth] = (x.re >= 0.0) ? 1 : -1;
         ontime_count++;
       end
-      entry.ontime_index = ontime_count - 1;
+      entry.symbol = ontime_count - 1;
       line.push_back(entry);
       if (line.size() <= EqDelay) return;
       output_entry = line.pop_front();
 
-      // regressor and reference of the output
-      if (output_entry.point.on_time) begin
-        longint n;
-        n = output_entry.ontime_index;
-        s = real'(output_entry.decision);
-        reference = s;
-        for (int m = 1; m <= int'(EqIsiTerms); m++) begin
-          reference += isi[m-1] * real'(decision_of(n + m));
-          if (m < EqIsiTerms) reference += isi[m-1] * real'(decision_of(n - m));
-        end
-      end else begin
-        s = 0.0;
-        for (int m = -(int'(EqLookahead) - 1); m <= int'(EqLookahead); m++)
-        s += pulse[m+EqLookahead-1] * real'(decision_of(output_entry.ontime_index + m));
-        reference = s;
-      end
-      // on-time and mid regressors keep separate histories, so after a dropped interpolant
-      // c_i takes the output of the kind that point k-i has in the regular alternation
-      for (int i = 0; i < EqTaps; i++) begin
-        int unsigned delay;
-        bit same_kind;
-        delay = (i + EqFirstTap + 1) / 2;
-        same_kind = (i + EqFirstTap) % 2 == 0;
-        if (same_kind == output_entry.point.on_time) regressor[i] = on_history[delay-1];
-        else regressor[i] = mid_history[delay-1];
-      end
-      if (output_entry.point.on_time) begin
-        for (int i = Regressors - 1; i > 0; i--) on_history[i] = on_history[i-1];
-        on_history[0] = s;
-      end else begin
-        for (int i = Regressors - 1; i > 0; i--) mid_history[i] = mid_history[i-1];
-        mid_history[0] = s;
-      end
-      own_regressor = s;
-
+      phase = output_entry.point.on_time ? 0 : 1;
       output_re = output_entry.point.re;
       output_im = output_entry.point.im;
-      output_entry.point.exact = 1;
-      if (on) foreach (tap_re[i]) if (tap_re[i] != 0.0 || tap_im[i] != 0.0) output_entry.point.exact = 0;
-      if (on) begin
-        for (int i = 0; i < EqTaps; i++) begin
-          output_re -= tap_re[i] * regressor[i];
-          output_im -= tap_im[i] * regressor[i];
-        end
+      error_re = 0.0;
+      error_im = 0.0;
+      for (int j = 0; j < EqLags; j++) begin
+        int d;
+        int r;
+        r = phase * EqLags + j;
+        d = decision_of(output_entry.symbol - (j + EqLagMin));
+        output_decision[j] = d;
+        output_re -= tap_re[r] * real'(d);
+        output_im -= tap_im[r] * real'(d);
+        error_re -= ref_row[r] * real'(d);
       end
+      output_re = limit_to(output_re, SampleMin, SampleMax);
+      output_im = limit_to(output_im, SampleMin, SampleMax);
+      error_re += output_re;
+      error_im = output_im;
+      output_entry.point.exact = taps_zero;
       formed = 1;
     endfunction
 
-    // the formed output leaves, A and the taps take its error
+    // the formed output leaves, and its error enters the sums while the channel adapts
     function eq_point_t finish();
       eq_point_t y;
-      real gain;
+      int phase;
       update_next = 0;
       if (!formed) return no_point();
       formed = 0;
       y = output_entry.point;
       y.re = output_re;
       y.im = output_im;
-      if (on) begin
-        error_re = output_re - amplitude * reference;
-        error_im = output_im;
-        if (y.on_time) amplitude += (output_re * own_regressor - amplitude) / 64.0;
-        if (adapting) begin
-          bit hit;
-          hit = 0;
-          gain = 1.0 / real'(1 << step_shift());
-          for (int i = 0; i < EqTaps; i++) begin
-            real next_re;
-            real next_im;
-            next_re = tap_re[i] + gain * error_re * regressor[i];
-            next_im = tap_im[i] + gain * error_im * regressor[i];
-            hit |= out_of_range(next_re) || out_of_range(next_im);
-            tap_re[i] = limit(next_re);
-            tap_im[i] = limit(next_im);
-          end
-          if (hit) saturations++;
+      phase = y.on_time ? 0 : 1;
+      if (adapting) begin
+        for (int j = 0; j < EqLags; j++) begin
+          acc_re[phase*EqLags+j] += error_re * real'(output_decision[j]);
+          acc_im[phase*EqLags+j] += error_im * real'(output_decision[j]);
         end
       end
-      if (y.on_time && settle_count < SettleMax) settle_count++;
+      if (y.on_time) begin
+        block_outputs++;
+        if (settle_count < SettleMax) settle_count++;
+      end
       return y;
     endfunction
 
-    function bit out_of_range(real value);
-      return value > TapMax || value < TapMin;
-    endfunction
-
-    function real limit(real value);
-      return (value > TapMax) ? TapMax : (value < TapMin) ? TapMin : value;
-    endfunction
-
-    // one token of the channel; returns the point on the equalizer's output stream. An
-    // interpolant on the undelayed path enters no delay, so every token there is a boundary.
-    // An interpolant in an update token waits in the one-entry hold, or is dropped when the
-    // hold is full.
+    // one token of the channel; returns the point on the equalizer's output stream. On the
+    // undelayed path every token is a boundary and the interpolant passes.
     function eq_point_t token(eq_point_t x, bit reset_token = 0);
       eq_point_t y;
       y = no_point();
+      tokens++;
+      block_boundary = 0;
+      changed_last = 0;
       if (reset_token) channel_reset();
       if (!reset_due && update_next) begin
         y = finish();
@@ -393,14 +1008,52 @@ package cbm_eq_model_pkg;
         end else if (x.valid) begin
           dropped++;
         end
+        block_tokens++;
         return y;
       end
       boundary();
-      if (x.valid) held.push_back(x);
-      if (held.size() == 0) return y;
-      if (!equalized) return held.pop_front();
-      compute(held.pop_front());
+      block_tokens++;
+      if (!equalized) return x;
+      if (held.size() != 0) begin
+        compute(held.pop_front());
+        if (x.valid) begin
+          held.push_back(x);
+          holds++;
+        end
+      end else if (x.valid) begin
+        compute(x);
+      end
       return y;
+    endfunction
+
+    // power of the echo left on the equalized path over the echo's own, both phases, for a
+    // true echo of the given gain (in LSB) and delay (in symbols) through the table's pulse
+    function real residual_echo(real gain_re, real gain_im, real delay);
+      real left;
+      real echo;
+      left = 0.0;
+      echo = 0.0;
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int lag = -24; lag <= 40; lag++) begin
+          real value;
+          real true_re;
+          real true_im;
+          real rest_re;
+          real rest_im;
+          value = table_g(real'(lag) + 0.5 * real'(phase) - delay);
+          true_re = gain_re * value;
+          true_im = gain_im * value;
+          rest_re = true_re;
+          rest_im = true_im;
+          if (lag >= EqLagMin && lag <= EqLagMax) begin
+            rest_re -= tap_re[phase*EqLags+lag-EqLagMin];
+            rest_im -= tap_im[phase*EqLags+lag-EqLagMin];
+          end
+          left += rest_re * rest_re + rest_im * rest_im;
+          echo += true_re * true_re + true_im * true_im;
+        end
+      end
+      return (echo > 0.0) ? left / echo : 0.0;
     endfunction
   endclass
 

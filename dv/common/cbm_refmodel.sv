@@ -214,9 +214,13 @@ package cbm_refmodel_pkg;
     real group_delay_ns = NominalDelayNs;
     bit eq_enable = 0;
     bit eq_adapt = 0;
-    int unsigned eq_step = 10;
-    logic [15:0] eq_pulse[cbm_pkg::EqPulseTerms] = PulseReset;
-    logic [15:0] eq_isi[cbm_pkg::EqIsiTerms] = '{default: '0};
+    int unsigned eq_step_gain = 11;
+    int unsigned eq_step_delay = 9;
+    int unsigned eq_step_ref = 7;
+    int unsigned eq_threshold = 16'h0C30;
+    int unsigned eq_floor = 8'h0A;
+    int unsigned eq_lost = 8'h10;
+    logic [31:0] eq_table[TableWords] = '{default: '0};
 
     // the specification's recommended settings and matched filter for a symbol rate
     function void recommended(real symbol_rate, real roll_off);
@@ -237,34 +241,10 @@ package cbm_refmodel_pkg;
       return real'($signed(mf_words[(k<=MfCenter)?k : MfTaps-1-k])) / 65536.0;
     endfunction
 
-    // equalizer pulse constants for a symbol rate: the transmit pulse through the
-    // recommended matched-filter words, 1 at its centre, at m and 0.5 - m symbols
+    // pulse table words for a symbol rate: the transmit pulse through the bin response and
+    // the recommended matched filter, 1 at its centre
     function void recommended_eq(real symbol_rate, real roll_off);
-      real samples_per_symbol;
-      real centre;
-      samples_per_symbol = BinRate / symbol_rate;
-      centre = composite(0.0, samples_per_symbol, roll_off);
-      for (int m = 1; m <= cbm_pkg::EqIsiTerms; m++)
-      eq_isi[m-1] = pulse_word(composite(real'(m), samples_per_symbol, roll_off) / centre);
-      for (int m = -(int'(cbm_pkg::EqLookahead) - 1); m <= int'(cbm_pkg::EqLookahead); m++)
-      eq_pulse[m+cbm_pkg::EqLookahead-1] = pulse_word(
-          composite(0.5 - real'(m), samples_per_symbol, roll_off) / centre);
-    endfunction
-
-    static function real composite(real t, real samples_per_symbol, real roll_off);
-      real value;
-      value = 0.0;
-      for (int k = 0; k < MfTaps; k++) begin
-        real u;
-        u = t - (real'(k) - MfCenter) / samples_per_symbol;
-        if (absolute(u) <= 8.0)
-          value += real'($signed(mf_word(k, samples_per_symbol, roll_off))) * rrc(u, roll_off);
-      end
-      return value;
-    endfunction
-
-    static function logic [15:0] pulse_word(real value);
-      return 16'($rtoi($floor(value * 16384.0 + 0.5)));
+      recommended_table(symbol_rate, roll_off, eq_table);
     endfunction
   endclass
 
@@ -440,11 +420,19 @@ package cbm_refmodel_pkg;
     function void present_eq();
       eq.cfg_on = cfg.eq_enable;
       eq.cfg_adapt = cfg.eq_adapt;
-      eq.cfg_step = cfg.eq_step;
-      eq.cfg_pulse = cfg.eq_pulse;
-      eq.cfg_isi = cfg.eq_isi;
+      eq.cfg_step_gain = cfg.eq_step_gain;
+      eq.cfg_step_delay = cfg.eq_step_delay;
+      eq.cfg_step_ref = cfg.eq_step_ref;
+      eq.cfg_threshold = cfg.eq_threshold;
+      eq.cfg_floor = cfg.eq_floor;
+      eq.cfg_lost = cfg.eq_lost;
       eq.car_lock = car_lock;
       eq.sym_lock = sym_lock;
+    endfunction
+
+    // the pulse table as written over the bus before the run
+    function void load_eq_table();
+      eq.load_table(cfg.eq_table);
     endfunction
 
     // one data token: bin sample of frame f
