@@ -76,8 +76,10 @@ module cbm_top
   ram_rsp_t chz_ram_rsp[NumInputs];
   ram_req_t mf_ram_req;
   ram_rsp_t mf_ram_rsp;
-  ram_req_t eq_ram_req;
-  ram_rsp_t eq_ram_rsp;
+  ram_req_t eq_est_req;
+  ram_rsp_t eq_est_rsp;
+  ram_req_t eq_table_req;
+  ram_rsp_t eq_table_rsp;
   logic [NumChannels-1:0] eq_clear;
 
   // frame grid
@@ -177,6 +179,7 @@ module cbm_top
   logic [NumChannels-1:0] eq_path;
   logic [NumChannels-1:0] eq_change;
   logic [NumChannels-1:0] eq_saturation;
+  logic [NumChannels-1:0] eq_limit;
 
   cbm_timing #(
       .NumChannels(NumChannels)
@@ -205,15 +208,18 @@ module cbm_top
       .sym_lock_i     (sym_lock),
       .interp_next_i  (interp_next),
       .interp_i       (interp_token),
-      .tap_req_i      (eq_ram_req),
-      .tap_rsp_o      (eq_ram_rsp),
+      .est_req_i      (eq_est_req),
+      .est_rsp_o      (eq_est_rsp),
+      .table_req_i    (eq_table_req),
+      .table_rsp_o    (eq_table_rsp),
       .eq_next_o      (eq_next),
       .eq_o           (eq_token),
       .state_o        (eq_state),
       .settle_count_o (eq_settle_count),
       .path_o         (eq_path),
       .change_o       (eq_change),
-      .saturation_o   (eq_saturation)
+      .saturation_o   (eq_saturation),
+      .limit_o        (eq_limit)
   );
 
   cbm_carrier #(
@@ -473,6 +479,7 @@ module cbm_top
       demod_events[channel].mixer_saturation = mixer_saturation[channel];
       demod_events[channel].mf_saturation = mf_saturation[channel];
       demod_events[channel].eq_saturation = eq_saturation[channel];
+      demod_events[channel].eq_limit = eq_limit[channel];
     end
 
     // lock flags follow the channel's latest symbol token
@@ -526,8 +533,10 @@ module cbm_top
       .mf_ram_rsp_i         (mf_ram_rsp),
       .tx_ram_req_o         (tx_ram_req),
       .tx_ram_rsp_i         (tx_ram_rsp),
-      .eq_ram_req_o         (eq_ram_req),
-      .eq_ram_rsp_i         (eq_ram_rsp),
+      .eq_est_req_o         (eq_est_req),
+      .eq_est_rsp_i         (eq_est_rsp),
+      .eq_table_req_o       (eq_table_req),
+      .eq_table_rsp_i       (eq_table_rsp),
       .eq_clear_o           (eq_clear),
       .eq_state_i           (eq_state),
       .eq_settle_count_i    (eq_settle_count),
