@@ -63,6 +63,7 @@ module cbm_refsel
   logic [PeriodW-1:0] period_work;
   logic work_lock;
   logic work_marker;
+  logic work_settled;
 
   // between the quality tracker, the marker checks and the ranking
   logic [NumChannels-1:0] renew;
@@ -90,6 +91,10 @@ module cbm_refsel
   assign period_work = chan_cfg_i[chan_q].epoch_period;
   assign work_lock   = work_q.car_lock && work_q.sym_lock && work_q.frame_lock;
   assign work_marker = work_q.crc_ok && work_q.toa_valid;
+
+  // a marker detected before its channel's equalizer settled never steers the loop, even when
+  // the channel has settled and been taken again by the time the record is served
+  assign work_settled = !work_q.eq.on || work_q.eq.settled;
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
@@ -288,6 +293,7 @@ module cbm_refsel
       .work_esn0_i(work_q.esn0),
       .work_lock_i(work_lock),
       .work_marker_i(work_marker),
+      .work_settled_i(work_settled),
       .period_i(period_work),
       .known_i(known),
       .mismatch_i(mismatch),

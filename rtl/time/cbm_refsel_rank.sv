@@ -27,6 +27,7 @@ module cbm_refsel_rank
     input logic [EsN0W-1:0] work_esn0_i,
     input logic work_lock_i,
     input logic work_marker_i,
+    input logic work_settled_i,
     input logic [PeriodW-1:0] period_i,
 
     // the marker's offset and checks
@@ -163,7 +164,8 @@ module cbm_refsel_rank
         SelReference: begin
           if (!jammed_i) begin
             if (pair_i && known_i && !mismatch_i && work_lock_i && takeable_i[chan_i]
-                && settled_i[chan_i] && !ref_lost && (work_esn0_i >= cfg_i.min_esn0)
+                && settled_i[chan_i] && work_settled_i && !ref_lost
+                && (work_esn0_i >= cfg_i.min_esn0)
                 && (period_i == local_period_i) && !held_q.valid) begin
               held_q.valid <= 1'b1;
               held_q.channel <= channel_t'(chan_i);
@@ -179,7 +181,7 @@ module cbm_refsel_rank
               last_error_q <= '0;
               resume_q <= 1'b0;
             end
-          end else if (ref_live_q && chan_i == ref_q && used_i && !ref_lost) begin
+          end else if (ref_live_q && chan_i == ref_q && used_i && work_settled_i && !ref_lost) begin
             held_q.valid <= 1'b1;
             held_q.channel <= channel_t'(chan_i);
             held_q.jam_ok <= 1'b0;
@@ -278,6 +280,7 @@ module cbm_refsel_rank
               ref_live_q && !takeable_i[ref_q] && !soft_rst_i |=> !ref_live_q || $past
               (state_i == SelReference), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(resume_while_live, resume_q && ref_live_q, clk_i, rst_ni)
+  `CBM_ASSERT(unsettled_marker_unused, $rose(held_q.valid) |-> $past(work_settled_i), clk_i, rst_ni)
   `CBM_ASSERT(change_drops_reference, ref_live_q && change_i[ref_q] |=> !ref_live_q, clk_i, rst_ni)
   `CBM_COVER(resume_ended_live, $fell(resume_q) && ref_live_q, clk_i, rst_ni)
   `CBM_COVER(switch_seen, ref_switch_q, clk_i, rst_ni)
