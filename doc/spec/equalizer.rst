@@ -351,7 +351,7 @@ shadow registers committed at the epoch tick with the rest of the channel config
      - ``CHAN_EQ_SEARCH``
      - SH
      - 0x100A0C30
-     - bits 15:0 ``THRESHOLD`` (T), bits 23:16 ``FLOOR`` (F, 0 to 31), bits 31:24
+     - bits 15:0 ``THRESHOLD`` (T), bits 20:16 ``FLOOR`` (F, 0 to 31), bits 31:24
        ``LOST`` (blocks, 0 acts as 1)
    * - 0x70
      - ``CHAN_EQ_STATUS``
