@@ -69,6 +69,7 @@ package cbm_tb_regs_pkg;
     bits[272] = r.eq.on;
     bits[273] = r.eq.adapt;
     bits[274] = r.eq.settled;
+    bits[276:275] = r.eq.echo;
     bits[383:382] = 2'd0;
     return bits;
   endfunction
