@@ -72,8 +72,10 @@ module tb_regs
   ram_rsp_t chz_ram_rsp[NumInputs];
   ram_req_t mf_ram_req;
   ram_rsp_t mf_ram_rsp;
-  ram_req_t eq_ram_req;
-  ram_rsp_t eq_ram_rsp;
+  ram_req_t eq_est_req;
+  ram_rsp_t eq_est_rsp;
+  ram_req_t eq_table_req;
+  ram_rsp_t eq_table_rsp;
 
   // equalizer control and state
   logic [NumChannels-1:0] eq_clear;
@@ -165,8 +167,10 @@ module tb_regs
       .mf_ram_rsp_i(mf_ram_rsp),
       .tx_ram_req_o(tx_ram_req),
       .tx_ram_rsp_i(tx_ram_rsp),
-      .eq_ram_req_o(eq_ram_req),
-      .eq_ram_rsp_i(eq_ram_rsp),
+      .eq_est_req_o(eq_est_req),
+      .eq_est_rsp_i(eq_est_rsp),
+      .eq_table_req_o(eq_table_req),
+      .eq_table_rsp_i(eq_table_rsp),
       .eq_clear_o(eq_clear),
       .eq_state_i(eq_state),
       .eq_settle_count_i(eq_settle_count),
@@ -281,29 +285,54 @@ module tb_regs
     end
   end
 
-  // equalizer tap model
-  logic [31:0] eq_mem[512];
-  int unsigned eq_wait = 0;
-  int unsigned eq_ram_requests = 0;
+  // equalizer estimate and pulse table ports
+  logic [31:0] est_mem[MaxChannels*64];
+  logic [31:0] table_mem[MaxChannels*512];
+  int unsigned est_wait = 0;
+  int unsigned table_wait = 0;
+  int unsigned est_requests = 0;
+  int unsigned table_requests = 0;
 
-  initial eq_ram_rsp = '0;
+  initial begin
+    eq_est_rsp = '0;
+    eq_table_rsp = '0;
+  end
 
   always @(posedge clk) begin
-    eq_ram_rsp <= '0;
-    if (eq_ram_req.req && !eq_ram_rsp.ack) begin
-      if (eq_wait == ram_delay) begin
-        eq_wait <= 0;
-        eq_ram_requests <= eq_ram_requests + 1;
-        last_ram_addr <= eq_ram_req.addr;
-        eq_ram_rsp.ack <= 1'b1;
-        eq_ram_rsp.err <= ram_forbid;
-        if (!ram_forbid && eq_ram_req.we) eq_mem[eq_ram_req.addr[8:0]] <= eq_ram_req.wdata;
-        eq_ram_rsp.rdata <= ram_forbid ? 32'hDEAD_BEEF : eq_mem[eq_ram_req.addr[8:0]];
+    eq_est_rsp <= '0;
+    if (eq_est_req.req && !eq_est_rsp.ack) begin
+      if (est_wait == ram_delay) begin
+        est_wait <= 0;
+        est_requests <= est_requests + 1;
+        last_ram_addr <= eq_est_req.addr;
+        eq_est_rsp.ack <= 1'b1;
+        eq_est_rsp.err <= ram_forbid;
+        if (!ram_forbid && eq_est_req.we) est_mem[eq_est_req.addr[8:0]] <= eq_est_req.wdata;
+        eq_est_rsp.rdata <= ram_forbid ? 32'hDEAD_BEEF : est_mem[eq_est_req.addr[8:0]];
       end else begin
-        eq_wait <= eq_wait + 1;
+        est_wait <= est_wait + 1;
       end
     end else begin
-      eq_wait <= 0;
+      est_wait <= 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    eq_table_rsp <= '0;
+    if (eq_table_req.req && !eq_table_rsp.ack) begin
+      if (table_wait == ram_delay) begin
+        table_wait <= 0;
+        table_requests <= table_requests + 1;
+        last_ram_addr <= eq_table_req.addr;
+        eq_table_rsp.ack <= 1'b1;
+        eq_table_rsp.err <= ram_forbid;
+        if (!ram_forbid && eq_table_req.we) table_mem[eq_table_req.addr] <= eq_table_req.wdata;
+        eq_table_rsp.rdata <= ram_forbid ? 32'hDEAD_BEEF : table_mem[eq_table_req.addr];
+      end else begin
+        table_wait <= table_wait + 1;
+      end
+    end else begin
+      table_wait <= 0;
     end
   end
 
@@ -555,12 +584,17 @@ module tb_regs
         16'h1000,
         16'h2044,
         16'h207C,
+        16'h0468,
+        16'h046C,
+        16'h0478,
+        16'h047C,
+        16'h2818,
         16'h28C0,
         16'h28FC,
         16'h2400,
         16'h3800,
         16'h6000,
-        16'h8000,
+        16'hC000,
         16'hFFFC
     };
     foreach (unmapped[i]) begin
@@ -572,9 +606,13 @@ module tb_regs
     requests = ram_requests;
     expect_error(1'b1, 16'h2000, 4'b0011, "partial RAM write");
     expect_error(1'b1, 16'h4000, 4'b1110, "partial RAM write");
-    expect_error(1'b1, 16'h2804, 4'b0111, "partial tap write");
+    expect_error(1'b1, 16'h2804, 4'b0111, "partial estimate write");
+    expect_error(1'b1, 16'h8004, 4'b1011, "partial pulse table write");
+    expect_error(1'b1, 16'h8000 + 16'(NumChannels - 1) * 16'h800 + 16'h7FC, 4'b0000,
+                 "empty pulse table write");
     idle(10);
-    u_check.check(ram_requests == requests, "a partial RAM write reached the RAM");
+    u_check.check(ram_requests == requests && est_requests == 0 && table_requests == 0,
+                  "a partial RAM write reached the RAM");
 
     // absent channels and channelizers read zero and ignore writes
     if (NumChannels < MaxChannels) begin
@@ -584,12 +622,23 @@ module tb_regs
       apb(1'b1, 16'h2000 + 16'(NumChannels) * 16'h80, 32'h1, 4'hF, data, err);
       u_check.check(!err, "write to an absent channel's coefficients gave PSLVERR");
       apb(1'b1, 16'h2800 + 16'(NumChannels) * 16'h100, 32'h1, 4'hF, data, err);
-      u_check.check(!err, "write to an absent channel's taps gave PSLVERR");
-      expect_read(16'h2800 + 16'(NumChannels) * 16'h100 + 16'h4, 32'h0, "absent channel's taps");
-      expect_error(1'b0, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'hC0, 4'h0,
-                   "absent channel's tap word 48");
+      u_check.check(!err, "write to an absent channel's estimate gave PSLVERR");
+      expect_read(16'h2800 + 16'(NumChannels) * 16'h100 + 16'h4, 32'h0,
+                  "absent channel's estimate");
+      expect_read(16'h2800 + 16'(MaxChannels - 1) * 16'h100 + 16'h14, 32'h0,
+                  "last absent channel's estimate state");
+      expect_error(1'b0, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'h18, 4'h0,
+                   "absent channel's estimate word 6");
+      expect_error(1'b1, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'hFC, 4'hF,
+                   "absent channel's estimate word 63");
+      apb(1'b1, 16'h8000 + 16'(NumChannels) * 16'h800 + 16'h10, 32'h1, 4'hF, data, err);
+      u_check.check(!err, "write to an absent channel's pulse table gave PSLVERR");
+      expect_read(16'h8000 + 16'(NumChannels) * 16'h800 + 16'h10, 32'h0,
+                  "absent channel's pulse table");
+      expect_read(16'h8000 + 16'(MaxChannels - 1) * 16'h800 + 16'h7FC, 32'h0,
+                  "last absent channel's pulse table");
       idle(10);
-      u_check.check(ram_requests == requests && eq_ram_requests == 0,
+      u_check.check(ram_requests == requests && est_requests == 0 && table_requests == 0,
                     "an absent channel's window reached a RAM");
     end
     if (NumInputs < MaxInputs) begin
@@ -605,6 +654,7 @@ module tb_regs
     logic [31:0] data;
     logic [31:0] expected[$];
     logic [15:0] addresses[$];
+    int last_estimate;
     bit err;
 
     for (int n = 0; n < NumInputs; n++) begin
@@ -632,13 +682,26 @@ module tb_regs
     for (int c = 0; c < NumChannels; c++) begin
       for (int t = 0; t < 3; t++) begin
         int unsigned word;
-        word = (t == 2) ? 47 : $urandom_range(23 * t, 23 * t + 22);
+        word = (t == 0) ? 0 : ((t == 2) ? 5 : $urandom_range(1, 4));
         ram_delay = $urandom_range(0, 6);
         addresses.push_back(16'h2800 + 16'(c) * 16'h100 + 16'(word) * 4);
         expected.push_back($urandom());
         wr(addresses[$], expected[$]);
         u_check.check(last_ram_addr == RamAddrW'(c * 64 + word), $sformatf(
-              "equalizer %0d word %0d went to 0x%0h", c, word, last_ram_addr));
+              "estimate %0d word %0d went to 0x%0h", c, word, last_ram_addr));
+      end
+    end
+    last_estimate = addresses.size() - 1;
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int t = 0; t < 3; t++) begin
+        int unsigned word;
+        word = (t == 0) ? 0 : ((t == 2) ? 511 : $urandom_range(1, 510));
+        ram_delay = $urandom_range(0, 6);
+        addresses.push_back(16'h8000 + 16'(c) * 16'h800 + 16'(word) * 4);
+        expected.push_back($urandom());
+        wr(addresses[$], expected[$]);
+        u_check.check(last_ram_addr == RamAddrW'(c * 512 + word), $sformatf(
+              "pulse table %0d word %0d went to 0x%0h", c, word, last_ram_addr));
       end
     end
     foreach (addresses[i]) expect_read(addresses[i], expected[i], "coefficient read back");
@@ -650,81 +713,112 @@ module tb_regs
     apb(1'b0, addresses[0], '0, 4'h0, data, err);
     u_check.check(err, "forbidden RAM read gave no PSLVERR");
     apb(1'b1, addresses[$], 32'h0BAD_0BAD, 4'hF, data, err);
-    u_check.check(err, "forbidden tap write gave no PSLVERR");
+    u_check.check(err, "forbidden pulse table write gave no PSLVERR");
+    apb(1'b0, addresses[$], '0, 4'h0, data, err);
+    u_check.check(err, "forbidden pulse table read gave no PSLVERR");
+    apb(1'b1, addresses[last_estimate], 32'h0BAD_0BAD, 4'hF, data, err);
+    u_check.check(err, "forbidden estimate write gave no PSLVERR");
     ram_forbid = 1'b0;
     expect_read(addresses[0], expected[0], "RAM after a forbidden write");
-    expect_read(addresses[$], expected[$], "taps after a forbidden write");
+    expect_read(addresses[$], expected[$], "pulse table after a forbidden write");
+    expect_read(addresses[last_estimate], expected[last_estimate], "estimate after a forbidden write");
     ram_delay = 3;
   endtask
 
-  // equalizer control, status, clear and saturation flag
+  // equalizer control, search, status, clear and flags
   task automatic test_equalizer();
-    logic [31:0] pulse[3];
-    logic [31:0] isi[2];
+    logic [31:0] control;
+    logic [31:0] search;
+    logic [31:0] expected_status;
     int unsigned requests;
     int unsigned retunes;
+    int unsigned last;
+    chan_cfg_t cfg_before;
+    last = NumChannels - 1;
+    cfg_before = chan_cfg[last];
+
+    // the reset configuration reaches every channel
+    for (int c = 0; c < NumChannels; c++) begin
+      u_check.check(!chan_cfg[c].eq_enable && !chan_cfg[c].eq_adapt &&
+                    chan_cfg[c].eq_step_gain == 4'd11 && chan_cfg[c].eq_step_delay == 4'd9 &&
+                    chan_cfg[c].eq_step_ref == 4'd7 && chan_cfg[c].eq_threshold == 16'd3120 &&
+                    chan_cfg[c].eq_floor == 5'd10 && chan_cfg[c].eq_lost == 8'd16,
+                    $sformatf("equalizer configuration of channel %0d at reset", c));
+    end
 
     // shadowed with the channel, committed together with the settle threshold
-    for (int k = 0; k < 3; k++) pulse[k] = $urandom();
-    for (int k = 0; k < 2; k++) isi[k] = $urandom();
-    wr(chan_addr(NumChannels - 1, 8'h60), 32'h0000_0703);
-    for (int k = 0; k < 3; k++) wr(chan_addr(NumChannels - 1, 8'h64 + 8'(4 * k)), pulse[k]);
-    for (int k = 0; k < 2; k++) wr(chan_addr(NumChannels - 1, 8'h78 + 8'(4 * k)), isi[k]);
-    wr(16'h082C, 32'h0000_1234);
-    retunes = chan_retune_pulses[NumChannels-1];
-    u_check.check(!chan_cfg[NumChannels-1].eq_enable && sel_cfg.eq_settle == 16'd5000 &&
-                  chan_cfg[NumChannels-1].eq_isi == '0,
+    control = 32'h000A_5C03;
+    search = 32'h3717_1234;
+    wr(chan_addr(last, 8'h60), 32'hFFFF_FFFF);
+    expect_read(chan_addr(last, 8'h60), 32'h000F_FF03, "CHAN_EQ_CTRL fields");
+    wr(chan_addr(last, 8'h64), 32'hFFFF_FFFF);
+    expect_read(chan_addr(last, 8'h64), 32'hFF1F_FFFF, "CHAN_EQ_SEARCH fields");
+    wr(chan_addr(last, 8'h60), control);
+    wr(chan_addr(last, 8'h64), search);
+    wr(16'h082C, 32'hFFFF_1234);
+    expect_read(16'h082C, 32'h0000_1234, "SEL_EQ_SETTLE holds 16 bits");
+    retunes = chan_retune_pulses[last];
+    u_check.check(chan_cfg[last] == cfg_before && sel_cfg.eq_settle == 16'd5000,
                   "equalizer configuration changed before the commit");
-    expect_read(chan_addr(NumChannels - 1, 8'h78), isi[0], "EQ_ISI0 shadow");
-    expect_read(chan_addr(NumChannels - 1, 8'h7C), {16'h0, isi[1][15:0]}, "EQ_ISI1 shadow");
     wr(AddrCfgView, 32'h1);
-    expect_read(chan_addr(NumChannels - 1, 8'h78), 32'h0, "EQ_ISI0 active before the commit");
-    expect_read(chan_addr(NumChannels - 1, 8'h7C), 32'h0, "EQ_ISI1 active before the commit");
+    expect_read(chan_addr(last, 8'h60), 32'h0007_9B00, "CHAN_EQ_CTRL active before the commit");
+    expect_read(chan_addr(last, 8'h64), 32'h100A_0C30,
+                "CHAN_EQ_SEARCH active before the commit");
     wr(AddrCfgView, 32'h0);
     wr(AddrCommit, 32'h2);
     idle(1);
-    u_check.check(chan_cfg[NumChannels-1].eq_enable && chan_cfg[NumChannels-1].eq_adapt &&
-                  chan_cfg[NumChannels-1].eq_step == 4'd7, "equalizer control not committed");
-    for (int k = 0; k < 3; k++) begin
-      u_check.check({chan_cfg[NumChannels-1].eq_pulse[2*k+1],
-                     chan_cfg[NumChannels-1].eq_pulse[2*k]} == pulse[k],
-                    $sformatf("pulse word %0d not committed", k));
-    end
-    u_check.check(chan_cfg[NumChannels-1].eq_isi[0] == isi[0][15:0] &&
-                  chan_cfg[NumChannels-1].eq_isi[1] == isi[0][31:16] &&
-                  chan_cfg[NumChannels-1].eq_isi[2] == isi[1][15:0],
-                  "intersymbol interference constants not committed");
-    wr(AddrCfgView, 32'h1);
-    expect_read(chan_addr(NumChannels - 1, 8'h78), isi[0], "EQ_ISI0 active after the commit");
-    expect_read(chan_addr(NumChannels - 1, 8'h7C), {16'h0, isi[1][15:0]},
-                "EQ_ISI1 active after the commit");
-    wr(AddrCfgView, 32'h0);
+    u_check.check(chan_cfg[last].eq_enable && chan_cfg[last].eq_adapt &&
+                  chan_cfg[last].eq_step_gain == 4'hC && chan_cfg[last].eq_step_delay == 4'h5 &&
+                  chan_cfg[last].eq_step_ref == 4'hA, $sformatf(
+                  "control committed as on %0d adapt %0d steps %0d %0d %0d",
+                  chan_cfg[last].eq_enable, chan_cfg[last].eq_adapt,
+                  chan_cfg[last].eq_step_gain, chan_cfg[last].eq_step_delay,
+                  chan_cfg[last].eq_step_ref));
+    u_check.check(chan_cfg[last].eq_threshold == 16'h1234 && chan_cfg[last].eq_floor == 5'd23 &&
+                  chan_cfg[last].eq_lost == 8'h37, $sformatf(
+                  "search committed as threshold 0x%04h floor %0d lost %0d",
+                  chan_cfg[last].eq_threshold, chan_cfg[last].eq_floor, chan_cfg[last].eq_lost));
     u_check.check(sel_cfg.eq_settle == 16'h1234, "settle threshold not committed");
-    u_check.check(!chan_cfg[0].eq_enable, "equalizer of channel 0 turned on");
-    u_check.check(chan_retune_pulses[NumChannels-1] == retunes, "an equalizer commit retuned");
-    wr(chan_addr(NumChannels - 1, 8'h60), 32'h0000_0A00);
-    wr(chan_addr(NumChannels - 1, 8'h64), 32'hF41F_058B);
-    wr(chan_addr(NumChannels - 1, 8'h68), 32'h2827_2827);
-    wr(chan_addr(NumChannels - 1, 8'h6C), 32'h058B_F41F);
-    wr(chan_addr(NumChannels - 1, 8'h78), 32'h0);
-    wr(chan_addr(NumChannels - 1, 8'h7C), 32'h0);
+    wr(AddrCfgView, 32'h1);
+    expect_read(chan_addr(last, 8'h60), control, "CHAN_EQ_CTRL active after the commit");
+    expect_read(chan_addr(last, 8'h64), search, "CHAN_EQ_SEARCH active after the commit");
+    wr(AddrCfgView, 32'h0);
+    if (NumChannels > 1) begin
+      u_check.check(!chan_cfg[0].eq_enable && chan_cfg[0].eq_threshold == 16'h0C30,
+                    "equalizer configuration of channel 0 moved");
+    end
+    u_check.check(chan_retune_pulses[last] == retunes, "an equalizer commit retuned");
+
+    // steps below 4 and a lost count of 0 are kept as written
+    wr(chan_addr(last, 8'h60), 32'h0001_2300);
+    wr(chan_addr(last, 8'h64), 32'h0000_0000);
+    expect_read(chan_addr(last, 8'h60), 32'h0001_2300, "steps below 4 read back");
+    expect_read(chan_addr(last, 8'h64), 32'h0000_0000, "zero search word reads back");
+    wr(chan_addr(last, 8'h60), 32'h0007_9B00);
+    wr(chan_addr(last, 8'h64), 32'h100A_0C30);
     wr(16'h082C, 32'h0000_1388);
     wr(AddrCommit, 32'h2);
     idle(1);
-    u_check.check(chan_cfg[NumChannels-1] == cbm_regs_map_pkg::ChanCfgReset,
+    u_check.check(chan_cfg[last] == cfg_before && sel_cfg.eq_settle == 16'd5000,
                   "equalizer configuration not restored");
 
-    // live status
-    for (int c = 0; c < NumChannels; c++) begin
-      eq_state[c] = 3'(c + 5);
-      eq_path[c] = c[0];
-      eq_settle_count[c] = 16'(16'hA001 + c * 16'h111);
-    end
-    for (int c = 0; c < NumChannels; c++) begin
-      expect_read(chan_addr(c, 8'h70),
-                  {16'(16'hA001 + c * 16'h111), 12'h0, c[0], eq_state[c].settled,
-                   eq_state[c].adapt, eq_state[c].on},
-                  $sformatf("equalizer status of channel %0d", c));
+    // live status, echo state included
+    for (int pass = 0; pass < 4; pass++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        eq_state[c].on = (c + pass) % 2 == 0;
+        eq_state[c].adapt = (c + pass) % 3 == 0;
+        eq_state[c].settled = pass[0];
+        eq_state[c].echo = echo_state_e'(2'(c + pass));
+        eq_path[c] = (c + pass) % 4 < 2;
+        eq_settle_count[c] = 16'(16'hA001 + c * 16'h111 + pass * 16'h1F1F);
+      end
+      idle(1);
+      for (int c = 0; c < NumChannels; c++) begin
+        expected_status = {eq_settle_count[c], 10'h0, 2'(eq_state[c].echo), eq_path[c],
+                           eq_state[c].settled, eq_state[c].adapt, eq_state[c].on};
+        expect_read(chan_addr(c, 8'h70), expected_status,
+                    $sformatf("equalizer status of channel %0d, pass %0d", c, pass));
+      end
     end
     for (int c = 0; c < NumChannels; c++) begin
       eq_state[c] = '0;
@@ -733,7 +827,7 @@ module tb_regs
     eq_path = '0;
 
     // a clear is one pulse on its own channel, and reads zero
-    requests = eq_ram_requests;
+    requests = est_requests;
     for (int c = 0; c < NumChannels; c++) begin
       int unsigned pulses_before[NumChannels];
       for (int k = 0; k < NumChannels; k++) pulses_before[k] = eq_clear_pulses[k];
@@ -752,29 +846,62 @@ module tb_regs
       end
       expect_read(chan_addr(c, 8'h74), 32'h0, "equalizer clear reads zero");
     end
-    u_check.check(eq_ram_requests == requests, "a clear reached the tap port");
+    u_check.check(est_requests == requests, "a clear reached the estimate port");
 
-    // tap saturation is sticky, W1C, and raises the channel's error bit
+    // gain and delay flags are sticky, W1C each on its own, and raise the channel's error bit
     wr(AddrIntStatus, 32'hFFFF_FFFF);
     for (int c = 0; c < NumChannels; c++) begin
       @(negedge clk);
-      demod_events[c].eq_saturation = 1'b1;
+      demod_events[c].eq_saturation = c % 2 == 0;
+      demod_events[c].eq_limit = c % 3 != 1;
       @(negedge clk);
       demod_events[c] = '0;
     end
     idle(2);
+    expected_status = '0;
     for (int c = 0; c < NumChannels; c++) begin
-      expect_read(chan_addr(c, 8'h38), 32'h0000_0004,
-                  $sformatf("equalizer saturation flag of channel %0d", c));
+      expect_read(chan_addr(c, 8'h38), {28'h0, c % 3 != 1, c % 2 == 0, 2'b00},
+                  $sformatf("equalizer flags of channel %0d", c));
+      if (c % 2 == 0 || c % 3 != 1) expected_status[24+c] = 1'b1;
     end
-    expect_read(AddrIntStatus, ((32'h1 << NumChannels) - 1) << 24, "equalizer saturation interrupts");
+    expect_read(AddrIntStatus, expected_status, "equalizer flag interrupts");
+    wr(chan_addr(0, 8'h38), 32'h0000_0004);
+    expect_read(chan_addr(0, 8'h38), 32'h0000_0008, "EQ_LIMIT kept by the clear of EQ_SAT");
     wr(chan_addr(0, 8'h38), 32'h0000_0003);
-    expect_read(chan_addr(0, 8'h38), 32'h0000_0004, "equalizer flag kept by other clears");
+    expect_read(chan_addr(0, 8'h38), 32'h0000_0008, "EQ_LIMIT kept by other clears");
+    fork
+      wr(chan_addr(0, 8'h38), 32'h0000_0008);
+      begin
+        demod_events[0].eq_limit = 1'b1;
+        @(negedge clk);
+        demod_events[0] = '0;
+      end
+    join
+    expect_read(chan_addr(0, 8'h38), 32'h0000_0008, "EQ_LIMIT set again in its clear cycle");
     for (int c = 0; c < NumChannels; c++) begin
-      wr(chan_addr(c, 8'h38), 32'h0000_0004);
-      expect_read(chan_addr(c, 8'h38), 32'h0, $sformatf("equalizer flag of channel %0d cleared", c));
+      wr(chan_addr(c, 8'h38), 32'h0000_000C);
+      expect_read(chan_addr(c, 8'h38), 32'h0, $sformatf("equalizer flags of channel %0d cleared", c));
     end
+
+    // each flag raises irq through the enable of its channel's error bit
     wr(AddrIntStatus, 32'hFFFF_FFFF);
+    wr(AddrIntEnable, 32'h1 << (24 + last));
+    idle(2);
+    u_check.check(irq === 1'b0, "irq with no equalizer flag");
+    for (int which = 0; which < 2; which++) begin
+      @(negedge clk);
+      if (which == 0) demod_events[last].eq_saturation = 1'b1;
+      else demod_events[last].eq_limit = 1'b1;
+      @(negedge clk);
+      demod_events[last] = '0;
+      idle(2);
+      u_check.check(irq === 1'b1, $sformatf("irq not raised by %s", which ? "EQ_LIMIT" : "EQ_SAT"));
+      wr(chan_addr(last, 8'h38), 32'h0000_000C);
+      wr(AddrIntStatus, 32'hFFFF_FFFF);
+      idle(2);
+      u_check.check(irq === 1'b0, "irq after the flag and its interrupt bit are cleared");
+    end
+    wr(AddrIntEnable, 32'h0);
   endtask
 
   // shadow registers, commit, retune
@@ -1714,7 +1841,8 @@ module tb_regs
       for (int t = 0; t < 512; t++) chz_mem[n][t] = '0;
     end
     foreach (mf_mem[t]) mf_mem[t] = '0;
-    foreach (eq_mem[t]) eq_mem[t] = '0;
+    foreach (est_mem[t]) est_mem[t] = '0;
+    foreach (table_mem[t]) table_mem[t] = '0;
 
     repeat (3) @(negedge clk);
     u_check.check(pready === 1'b0 && tvalid === 1'b0, "PREADY or TVALID high in reset");
