@@ -38,9 +38,14 @@ demod/cbm_timing_filter.sv
 demod/cbm_timing.sv
 demod/cbm_eq_pkg.sv
 demod/cbm_eq_control.sv
+demod/cbm_eq_estimate.sv
 demod/cbm_eq_history.sv
-demod/cbm_eq_filter.sv
+demod/cbm_eq_sum.sv
 demod/cbm_eq_taps.sv
+demod/cbm_eq_table.sv
+demod/cbm_eq_engine_search.sv
+demod/cbm_eq_engine_update.sv
+demod/cbm_eq_engine.sv
 demod/cbm_eq.sv
 demod/cbm_carrier_detect.sv
 demod/cbm_carrier_lock.sv

@@ -19,8 +19,10 @@ module cbm_eq
     input interp_token_t interp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  ram_req_t tap_req_i,
-    output ram_rsp_t tap_rsp_o,
+    input  ram_req_t est_req_i,
+    output ram_rsp_t est_rsp_o,
+    input  ram_req_t table_req_i,
+    output ram_rsp_t table_rsp_o,
 
     output interp_token_t eq_next_o,
     output interp_token_t eq_o,
@@ -28,7 +30,8 @@ module cbm_eq
     output logic [EqSettleW-1:0] settle_count_o[NumChannels],
     output logic [NumChannels-1:0] path_o,
     output logic [NumChannels-1:0] change_o,
-    output logic [NumChannels-1:0] saturation_o
+    output logic [NumChannels-1:0] saturation_o,
+    output logic [NumChannels-1:0] limit_o
 );
 
   `include "cbm_assert.svh"
@@ -37,21 +40,22 @@ module cbm_eq
 
   typedef logic [IndexW-1:0] index_t;
 
+  // boundaries, configuration, path mode and settle count
   eq_ctl_t ctl;
+  logic boundary;
+  logic block_due;
+  logic block_boundary;
+  logic clear_now;
+  eq_config_t config_now;
+  logic [NumChannels-1:0] applied_on;
   /* verilator lint_off UNUSEDSIGNAL */
   eq_point_t emit;
   /* verilator lint_on UNUSEDSIGNAL */
-  channel_t tap_read_channel;
-  logic [$clog2(EqTaps)-1:0] tap_read_tap;
-  logic tap_read_im;
-  eq_tap_t tap_read_data;
-  eq_tap_write_t tap_write;
-  logic [EqPulseTerms-1:0][EqPulseW-1:0] pulse[NumChannels];
-  logic [EqIsiTerms-1:0][EqPulseW-1:0] isi[NumChannels];
-  eq_coef_t [EqTaps-1:0] taps[NumChannels];
-  demod_sample_t sample[NumChannels];
+  logic write_change;
+  logic track_start;
+  logic [NumChannels-1:0] table_change;
+  echo_state_e echo[NumChannels];
 
-  // boundaries, path mode and tap access
   cbm_eq_control #(
       .NumChannels(NumChannels)
   ) u_control (
@@ -64,32 +68,63 @@ module cbm_eq
       .sym_lock_i(sym_lock_i),
       .interp_next_i(interp_next_i),
       .emit_on_time_i(emit.on_time),
-      .tap_req_i(tap_req_i),
-      .tap_rsp_o(tap_rsp_o),
-      .tap_read_channel_o(tap_read_channel),
-      .tap_read_tap_o(tap_read_tap),
-      .tap_read_im_o(tap_read_im),
-      .tap_read_data_i(tap_read_data),
-      .tap_write_o(tap_write),
+      .write_change_i(write_change),
+      .track_start_i(track_start),
+      .table_change_i(table_change),
+      .echo_i(echo),
       .ctl_o(ctl),
-      .pulse_o(pulse),
-      .isi_o(isi),
+      .boundary_o(boundary),
+      .block_due_o(block_due),
+      .block_boundary_o(block_boundary),
+      .clear_o(clear_now),
+      .config_o(config_now),
+      .applied_on_o(applied_on),
       .state_o(state_o),
       .settle_count_o(settle_count_o),
       .path_o(path_o),
       .change_o(change_o)
   );
 
-  // delay, decisions and regressors
+  // estimate, generations, takes and requests
+  logic [NumChannels-1:0] acc_active;
+  eq_result_t result[NumChannels];
+  logic [NumChannels-1:0] take;
+  eq_request_t request;
+  gen_t gen[NumChannels];
+  eq_block_t block;
+  logic [NumChannels-1:0] tap_clear;
+
+  cbm_eq_estimate #(
+      .NumChannels(NumChannels)
+  ) u_estimate (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i(ctl),
+      .boundary_i(boundary),
+      .block_due_i(block_due),
+      .block_boundary_i(block_boundary),
+      .clear_i(clear_now),
+      .config_i(config_now),
+      .acc_active_i(acc_active),
+      .est_req_i(est_req_i),
+      .est_rsp_o(est_rsp_o),
+      .result_i(result),
+      .take_o(take),
+      .request_o(request),
+      .gen_o(gen),
+      .block_o(block),
+      .clear_o(tap_clear),
+      .write_change_o(write_change),
+      .track_start_o(track_start),
+      .echo_o(echo),
+      .saturation_o(saturation_o),
+      .limit_o(limit_o)
+  );
+
+  // delay, hold and decisions
   eq_tag_t tag;
   demod_sample_t x;
-  eq_decision_t [EqPairs-1:0] on_list;
-  eq_mid_t [EqPairs-1:0] mid_list;
-  eq_decision_t [EqPulseTerms-1:0] decisions;
-  eq_decision_t regressor;
-  logic mid_write;
-  channel_t mid_write_channel;
-  eq_mid_t mid_write_value;
+  eq_window_t window;
 
   cbm_eq_history #(
       .NumChannels(NumChannels)
@@ -98,68 +133,106 @@ module cbm_eq
       .rst_ni(rst_ni),
       .ctl_i(ctl),
       .interp_next_i(interp_next_i),
-      .mid_write_i(mid_write),
-      .mid_write_channel_i(mid_write_channel),
-      .mid_write_value_i(mid_write_value),
       .emit_o(emit),
       .tag_o(tag),
       .x_o(x),
-      .on_list_o(on_list),
-      .mid_list_o(mid_list),
-      .decisions_o(decisions),
-      .regressor_o(regressor)
+      .window_o(window)
   );
 
-  // output products, sum, error and amplitude
-  eq_tag_t product_tag;
-  logic signed [EqMulPW-1:0] product[EqPairs];
-  eq_err_t error;
-  eq_decision_t [EqPairs-1:0] product_on_list;
+  // tap store
+  channel_t tap_read_channel;
+  logic tap_read_phase;
+  logic tap_read_im;
+  eq_tap_t tap_h[EqLags];
+  eq_ref_t tap_f[EqLags];
+  logic tap_write;
+  channel_t tap_write_channel;
+  logic [EqRowIndexW-1:0] tap_write_row;
+  eq_coef_t tap_write_h;
+  eq_ref_t tap_write_f;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumChannels-1:0] tap_active;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  cbm_eq_filter #(
-      .NumChannels(NumChannels)
-  ) u_filter (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .slot_i(interp_next_i.slot),
-      .ctl_i(ctl),
-      .tag_i(tag),
-      .x_i(x),
-      .on_list_i(on_list),
-      .mid_list_i(mid_list),
-      .decisions_i(decisions),
-      .regressor_i(regressor),
-      .taps_i(taps),
-      .pulse_i(pulse),
-      .isi_i(isi),
-      .mid_write_o(mid_write),
-      .mid_write_channel_o(mid_write_channel),
-      .mid_write_value_o(mid_write_value),
-      .sample_o(sample),
-      .product_tag_o(product_tag),
-      .product_o(product),
-      .error_o(error),
-      .on_list_o(product_on_list)
-  );
-
-  // tap store and update
   cbm_eq_taps #(
       .NumChannels(NumChannels)
   ) u_taps (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .ctl_i(ctl),
-      .tap_write_i(tap_write),
-      .tap_read_channel_i(tap_read_channel),
-      .tap_read_tap_i(tap_read_tap),
-      .tap_read_im_i(tap_read_im),
-      .tap_read_data_o(tap_read_data),
-      .product_tag_i(product_tag),
-      .product_i(product),
-      .error_i(error),
-      .on_list_i(product_on_list),
-      .taps_o(taps),
-      .saturation_o(saturation_o)
+      .take_i(take),
+      .clear_i(tap_clear),
+      .write_i(tap_write),
+      .write_channel_i(tap_write_channel),
+      .write_row_i(tap_write_row),
+      .write_h_i(tap_write_h),
+      .write_f_i(tap_write_f),
+      .read_channel_i(tap_read_channel),
+      .read_phase_i(tap_read_phase),
+      .read_im_i(tap_read_im),
+      .read_h_o(tap_h),
+      .read_f_o(tap_f),
+      .active_o(tap_active)
+  );
+
+  // output and error sums, accumulators and search sums
+  channel_t acc_channel;
+  logic acc_bank;
+  logic [EqRowIndexW-1:0] acc_row;
+  eq_sum_t acc;
+  logic [EqSearchIndexW-1:0] search_row;
+  eq_search_sum_t search;
+  demod_sample_t sample[NumChannels];
+
+  cbm_eq_sum #(
+      .NumChannels(NumChannels)
+  ) u_sum (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slot_i(interp_next_i.slot),
+      .tag_i(tag),
+      .x_i(x),
+      .window_i(window),
+      .block_i(block),
+      .tap_channel_o(tap_read_channel),
+      .tap_phase_o(tap_read_phase),
+      .tap_im_o(tap_read_im),
+      .tap_h_i(tap_h),
+      .tap_f_i(tap_f),
+      .acc_channel_i(acc_channel),
+      .acc_bank_i(acc_bank),
+      .acc_row_i(acc_row),
+      .acc_o(acc),
+      .search_row_i(search_row),
+      .search_o(search),
+      .acc_active_o(acc_active),
+      .sample_o(sample)
+  );
+
+  // shared block-update engine and pulse table
+  cbm_eq_engine #(
+      .NumChannels(NumChannels)
+  ) u_engine (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(request),
+      .gen_i(gen),
+      .acc_channel_o(acc_channel),
+      .acc_bank_o(acc_bank),
+      .acc_row_o(acc_row),
+      .acc_i(acc),
+      .search_row_o(search_row),
+      .search_i(search),
+      .tap_write_o(tap_write),
+      .tap_channel_o(tap_write_channel),
+      .tap_row_o(tap_write_row),
+      .tap_h_o(tap_write_h),
+      .tap_f_o(tap_write_f),
+      .result_o(result),
+      .take_i(take),
+      .applied_on_i(applied_on),
+      .table_req_i(table_req_i),
+      .table_rsp_o(table_rsp_o),
+      .table_change_o(table_change)
   );
 
   // output stream, a per-slot select by the channel's path
@@ -205,16 +278,33 @@ module cbm_eq
     end
   end
 
+  // engine contract seen from the datapath
+  logic [NumChannels-1:0] result_pending;
+  logic tap_write_stale;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) result_pending[c] = result[c].valid;
+  end
+
+  assign tap_write_stale = tap_write && result_pending[index_t'(tap_write_channel)];
+
   // assertions
   `CBM_ASSERT_NEVER(a_strobe_without_slot, eq_o.strobe && !eq_o.slot, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_on_time_without_strobe, eq_o.on_time && !eq_o.strobe, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_strobe_spacing, equalized_strobe && strobe_last_q[index_t'(ctl.channel)],
                     clk_i, rst_ni)
+  `CBM_ASSERT(a_strobe_in_update, !equalized_strobe || ctl.kind == EqUpdate, clk_i, rst_ni)
   `CBM_ASSERT(a_undelayed_exact, !(ctl.active && !ctl.path) || eq_next_o == interp_next_i, clk_i,
               rst_ni)
+  `CBM_ASSERT(a_slot_spacing, interp_next_i.slot |=> !interp_next_i.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_take_on_slot, !(|take) || interp_next_i.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_request_range, !request.valid || 32'(request.channel) < NumChannels, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_write_after_result, tap_write_stale, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_eq_known, eq_o, clk_i, rst_ni)
-  `CBM_ASSERT_KNOWN(a_state_known, path_o, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_path_known, path_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_change_known, change_o, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_flags_known, {saturation_o, limit_o}, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_rsp_known, {est_rsp_o, table_rsp_o}, clk_i, rst_ni)
   `CBM_COVER(c_equalized_strobe, ctl.active && ctl.path && token.strobe, clk_i, rst_ni)
   `CBM_COVER(c_path_move, ctl.active && ctl.path && !path_o[index_t'(ctl.channel)], clk_i, rst_ni)
 

@@ -1,8 +1,7 @@
 package cbm_eq_pkg;
   import cbm_pkg::*;
 
-  // lags of one phase and of both
-  localparam int unsigned EqLagIndexW = $clog2(EqLags);
+  // rows of both phases and search lags
   localparam int unsigned EqRows = 2 * EqLags;
   localparam int unsigned EqRowIndexW = $clog2(EqRows);
   localparam int unsigned EqSearchIndexW = $clog2(EqSearchLags);
@@ -70,6 +69,41 @@ package cbm_eq_pkg;
     EqUpdate = 2'd2
   } eq_kind_e;
 
+  typedef eq_decision_t [EqLags-1:0] eq_window_t;
+
+  // control of one token, decoded in its slot
+  typedef struct packed {
+    logic active;
+    channel_t channel;
+    logic channel_reset;
+    logic path;
+    eq_kind_e kind;
+    logic output_valid;
+    logic use_hold;
+    logic store_hold;
+    logic adapting;
+  } eq_ctl_t;
+
+  // token entering the sums, phase 1 for a mid output
+  typedef struct packed {
+    logic compute;
+    logic accumulate;
+    channel_t channel;
+    logic phase;
+  } eq_tag_t;
+
+  // applied configuration of one channel
+  typedef struct packed {
+    logic on;
+    logic adapt;
+    logic [EqStepW-1:0] step_gain;
+    logic [EqStepW-1:0] step_delay;
+    logic [EqStepW-1:0] step_ref;
+    logic [EqThreshW-1:0] threshold;
+    logic [EqFloorW-1:0] floor;
+    logic [EqLostW-1:0] lost;
+  } eq_config_t;
+
   // the estimate of one channel, in the formats of the estimate window
   typedef struct packed {
     logic signed [EqGainW-1:0] gain_re;
@@ -92,7 +126,7 @@ package cbm_eq_pkg;
   typedef enum logic [1:0] {
     EqRequestUpdate = 2'd0,
     EqRequestSearch = 2'd1,
-    EqRequestForm = 2'd2
+    EqRequestForm   = 2'd2
   } eq_request_e;
 
   // block request, queued at a channel's block boundary
@@ -114,10 +148,19 @@ package cbm_eq_pkg;
 
   // what happens to the search sums when the result is taken
   typedef enum logic [1:0] {
-    EqSearchKeep = 2'd0,
-    EqSearchAdd = 2'd1,
+    EqSearchKeep  = 2'd0,
+    EqSearchAdd   = 2'd1,
     EqSearchClear = 2'd2
   } eq_search_action_e;
+
+  // block boundary or clear of one channel, acted on by the sums
+  typedef struct packed {
+    logic valid;
+    channel_t channel;
+    logic handover;
+    logic clear;
+    eq_search_action_e search;
+  } eq_block_t;
 
   // result held per channel until its next block boundary; the taps are in the tap store
   typedef struct packed {

@@ -1,0 +1,324 @@
+module cbm_eq_estimate
+  import cbm_pkg::*;
+  import cbm_eq_pkg::*;
+#(
+    parameter int unsigned NumChannels = MaxChannels
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input eq_ctl_t ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic boundary_i,
+    input logic block_due_i,
+    input logic block_boundary_i,
+    input logic clear_i,
+    input eq_config_t config_i,
+    input logic [NumChannels-1:0] acc_active_i,
+
+    input  ram_req_t est_req_i,
+    output ram_rsp_t est_rsp_o,
+
+    input eq_result_t result_i[NumChannels],
+    output logic [NumChannels-1:0] take_o,
+    output eq_request_t request_o,
+    output gen_t gen_o[NumChannels],
+    output eq_block_t block_o,
+    output logic [NumChannels-1:0] clear_o,
+
+    output logic write_change_o,
+    output logic track_start_o,
+    output echo_state_e echo_o[NumChannels],
+    output logic [NumChannels-1:0] saturation_o,
+    output logic [NumChannels-1:0] limit_o
+);
+
+  `include "cbm_assert.svh"
+
+  localparam int unsigned IndexW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned WordW = 6;
+  localparam int unsigned ReqChannelW = RamAddrW - WordW;
+  localparam int unsigned EchoW = $bits(echo_state_e);
+
+  typedef logic [IndexW-1:0] index_t;
+
+  // word offsets of the estimate window
+  typedef enum logic [WordW-1:0] {
+    WordGainRe = 6'd0,
+    WordGainIm = 6'd1,
+    WordDelay = 6'd2,
+    WordAmp = 6'd3,
+    WordTiming = 6'd4,
+    WordState = 6'd5
+  } est_word_e;
+
+  function automatic logic [EqStepW-1:0] step_floor(input logic [EqStepW-1:0] step);
+    return (step < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step;
+  endfunction
+
+  // per-channel state
+  eq_estimate_t estimate_q[NumChannels];
+  eq_track_t track_q[NumChannels];
+  gen_t gen_q[NumChannels];
+  logic [NumChannels-1:0] form_q;
+  logic [NumChannels-1:0] requested_q;
+  gen_t requested_gen_q[NumChannels];
+
+  index_t index;
+  eq_result_t result;
+  logic take;
+  logic apply;
+
+  assign index  = index_t'(ctl_i.channel);
+  assign result = result_i[index];
+
+  // the result due is taken at the block boundary, and a stale one is only consumed
+  assign take   = block_boundary_i && result.valid;
+  assign apply  = take && result.gen == gen_q[index];
+
+  always_comb begin
+    take_o = '0;
+    clear_o = '0;
+    take_o[index] = ctl_i.active && take;
+    clear_o[index] = ctl_i.active && clear_i;
+  end
+
+  // estimate after the clear and the take
+  eq_estimate_t estimate_taken;
+  eq_track_t track_taken;
+
+  always_comb begin
+    estimate_taken = estimate_q[index];
+    track_taken = track_q[index];
+    if (clear_i) begin
+      estimate_taken = '0;
+      estimate_taken.echo = EchoSearching;
+      track_taken = '0;
+    end else if (apply) begin
+      estimate_taken = result.estimate;
+      track_taken = result.track;
+    end
+  end
+
+  // estimate window, completing at the channel's next boundary
+  logic [ReqChannelW-1:0] req_channel;
+  logic [WordW-1:0] req_word;
+  logic req_open;
+  logic req_absent;
+  logic req_unmapped;
+  logic req_here;
+  logic write_refused;
+  logic write_accepted;
+  logic rsp_ack_q;
+  logic rsp_err_q;
+  logic [ApbDataW-1:0] rsp_rdata_q;
+  logic [ApbDataW-1:0] read_data;
+
+  assign req_channel = est_req_i.addr[RamAddrW-1:WordW];
+  assign req_word = est_req_i.addr[WordW-1:0];
+  assign req_open = est_req_i.req && !rsp_ack_q;
+  assign req_absent = 32'(req_channel) >= NumChannels;
+  assign req_unmapped = 32'(req_word) >= EqEstWords;
+  assign req_here = req_open && !req_absent && boundary_i && ctl_i.active
+      && (32'(req_channel) == 32'(ctl_i.channel));
+  assign write_refused = config_i.on && config_i.adapt;
+  assign write_accepted = req_here && !req_unmapped && est_req_i.we && !write_refused;
+
+  always_comb begin
+    read_data = '0;
+    case (req_word)
+      WordGainRe: read_data = ApbDataW'(estimate_taken.gain_re);
+      WordGainIm: read_data = ApbDataW'(estimate_taken.gain_im);
+      WordDelay: read_data = ApbDataW'(estimate_taken.delay);
+      WordAmp: read_data = ApbDataW'(estimate_taken.amp);
+      WordTiming: read_data = ApbDataW'(estimate_taken.timing);
+      WordState: read_data = ApbDataW'(estimate_taken.echo);
+      default: read_data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ack_q   <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      rsp_ack_q <= req_open && (req_absent || req_here);
+      rsp_err_q <= req_open && (req_absent || (req_here && (req_unmapped
+          || (est_req_i.we && write_refused))));
+      if (req_here && !req_unmapped && !est_req_i.we) rsp_rdata_q <= read_data;
+      else rsp_rdata_q <= '0;
+    end
+  end
+
+  assign est_rsp_o = '{ack: rsp_ack_q, err: rsp_err_q, rdata: rsp_rdata_q};
+
+  // estimate after the write
+  eq_estimate_t estimate_next;
+
+  always_comb begin
+    estimate_next = estimate_taken;
+    if (write_accepted) begin
+      case (req_word)
+        WordGainRe: estimate_next.gain_re = est_req_i.wdata[EqGainW-1:0];
+        WordGainIm: estimate_next.gain_im = est_req_i.wdata[EqGainW-1:0];
+        WordDelay: estimate_next.delay = est_req_i.wdata[EqDelayW-1:0];
+        WordAmp: estimate_next.amp = est_req_i.wdata[EqAmpW-1:0];
+        WordTiming: estimate_next.timing = est_req_i.wdata[EqAmpW-1:0];
+        WordState: estimate_next.echo = echo_state_e'(est_req_i.wdata[EchoW-1:0]);
+        default: estimate_next = estimate_taken;
+      endcase
+    end
+  end
+
+  // generation, advanced by a clear or a write
+  gen_t gen_next;
+  logic form_next;
+
+  assign gen_next  = (clear_i || write_accepted) ? gen_q[index] + 1'b1 : gen_q[index];
+  assign form_next = write_accepted || (form_q[index] && !clear_i);
+
+  // request at the block boundary
+  eq_request_t request;
+  logic request_search;
+
+  assign request_search = estimate_next.echo == EchoSearching || estimate_next.echo == EchoNone;
+
+  always_comb begin
+    request = '0;
+    request.channel = ctl_i.channel;
+    request.gen = gen_next;
+    request.bank = acc_active_i[index];
+    request.estimate = estimate_next;
+    request.track = track_taken;
+    request.step_gain = step_floor(config_i.step_gain);
+    request.step_delay = step_floor(config_i.step_delay);
+    request.step_ref = step_floor(config_i.step_ref);
+    request.threshold = config_i.threshold;
+    request.floor = config_i.floor;
+    request.lost = (config_i.lost == '0) ? EqLostW'(1) : config_i.lost;
+    if (form_next) request.kind = EqRequestForm;
+    else if (request_search) request.kind = EqRequestSearch;
+    else request.kind = EqRequestUpdate;
+    request.valid = ctl_i.active && block_boundary_i && (form_next || ctl_i.adapting);
+  end
+
+  // the request waits two cycles so that the search sums hold the take before the engine reads
+  eq_request_t request_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q[0] <= '0;
+      request_q[1] <= '0;
+    end else begin
+      request_q[0] <= request;
+      request_q[1] <= request_q[0];
+    end
+  end
+
+  assign request_o = request_q[1];
+
+  // block event for the sums
+  always_comb begin
+    block_o = '0;
+    block_o.valid = ctl_i.active && (block_boundary_i || clear_i);
+    block_o.channel = ctl_i.channel;
+    block_o.handover = block_boundary_i;
+    block_o.clear = clear_i;
+    block_o.search = apply ? result.search : EqSearchKeep;
+  end
+
+  // per-channel estimate state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_q <= '0;
+      requested_q <= '0;
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        estimate_q[c] <= '0;
+        track_q[c] <= '0;
+        gen_q[c] <= '0;
+        requested_gen_q[c] <= '0;
+      end
+    end else if (ctl_i.active && boundary_i) begin
+      estimate_q[index] <= estimate_next;
+      track_q[index] <= track_taken;
+      gen_q[index] <= gen_next;
+      if (block_boundary_i) begin
+        form_q[index] <= 1'b0;
+        requested_q[index] <= request.valid;
+        requested_gen_q[index] <= request.gen;
+      end else begin
+        form_q[index] <= form_next;
+        if (clear_i) requested_q[index] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      gen_o[c]  = gen_q[c];
+      echo_o[c] = estimate_q[c].echo;
+    end
+  end
+
+  assign write_change_o = write_accepted;
+  assign track_start_o  = apply && result.track_start;
+
+  // flags of the taken result
+  logic [NumChannels-1:0] saturation_q;
+  logic [NumChannels-1:0] limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturation_q <= '0;
+      limit_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        saturation_q[c] <= ctl_i.active && apply && result.gain_saturation && index_t'(c) == index;
+        limit_q[c] <= ctl_i.active && apply && result.delay_limit && index_t'(c) == index;
+      end
+    end
+  end
+
+  assign saturation_o = saturation_q;
+  assign limit_o = limit_q;
+
+  // assertions
+  logic deadline_due;
+  logic result_ready;
+
+  assign deadline_due = ctl_i.active && block_boundary_i && requested_q[index]
+      && requested_gen_q[index] == gen_q[index];
+  assign result_ready = result.valid && result.gen == gen_q[index];
+
+  `CBM_ASSERT(a_deadline, !deadline_due || result_ready, clk_i, rst_ni)
+  `CBM_ASSERT(a_take_at_block_boundary, !(|take_o) || (block_boundary_i && ctl_i.active), clk_i,
+              rst_ni)
+  `CBM_ASSERT(a_apply_with_gen, !apply || result.gen == gen_q[index], clk_i, rst_ni)
+  `CBM_ASSERT(a_request_at_block_boundary, !request.valid || block_boundary_i, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(
+      a_request_outstanding,
+      request.valid && requested_q[index] && requested_gen_q[index] == gen_q[index] && !result_ready,
+      clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_clear_and_take, clear_i && take, clk_i, rst_ni)
+  `CBM_ASSERT(a_ack_with_req, !rsp_ack_q || est_req_i.req, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_rsp_known, est_rsp_o, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_request_known, request_o.valid, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_flags_known, {saturation_o, limit_o}, clk_i, rst_ni)
+  `CBM_COVER(c_take, ctl_i.active && apply, clk_i, rst_ni)
+  `CBM_COVER(c_stale_dropped, ctl_i.active && take && !apply, clk_i, rst_ni)
+  `CBM_COVER(c_stale_at_boundary,
+             ctl_i.active && block_due_i && result.valid && result.gen != gen_q[index], clk_i,
+             rst_ni)
+  `CBM_COVER(c_track_start, ctl_i.active && apply && result.track_start, clk_i, rst_ni)
+  `CBM_COVER(c_window_end, ctl_i.active && apply && result.search == EqSearchClear, clk_i, rst_ni)
+  `CBM_COVER(c_form_request, request.valid && request.kind == EqRequestForm, clk_i, rst_ni)
+  `CBM_COVER(c_clear_at_block_boundary, ctl_i.active && block_due_i && clear_i, clk_i, rst_ni)
+  `CBM_COVER(c_write_refused, req_here && est_req_i.we && write_refused, clk_i, rst_ni)
+  `CBM_COVER(c_write_accepted, write_accepted, clk_i, rst_ni)
+  `CBM_COVER(c_write_at_block_boundary, write_accepted && block_boundary_i, clk_i, rst_ni)
+  `CBM_COVER(c_unmapped, req_here && req_unmapped, clk_i, rst_ni)
+  `CBM_COVER(c_absent, req_open && req_absent, clk_i, rst_ni)
+
+endmodule
