@@ -443,6 +443,108 @@ The equalizer is one time-shared unit for all channels. Its state is held per ch
 flops and is indexed by the channel of the token, so a channel's token changes nothing of
 another channel. Tokens of channels at or above the build's channel count pass unchanged.
 
+Cycle schedule and number formats
+"""""""""""""""""""""""""""""""""
+
+A channel's token is decoded in the first cycle of its slot (cycle 0 below). The token's
+kind, its boundaries, a clear and a take are decided in that cycle, and the estimate, the
+generation, the tap bank and the control state change at its end, so the compute step of
+the same token already uses the taps just taken. Every later step is a pipeline stage that
+is shared by all channels and holds one token for the two cycles of a slot, the real part in
+the first and the imaginary part in the second.
+
+.. list-table:: Compute token
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - the delay, the hold and the decisions move, and x_k with its 19 decisions is registered
+   * - 1, 2
+     - the taps h and rows f of the output's phase are read from the active bank
+   * - 2, 3
+     - the signed terms, +h or -h and +f or -f by the decision, 0 for an unknown one
+   * - 3, 4
+     - two levels of the adder trees (20 terms for y, 19 for the reference)
+   * - 4, 5
+     - two more levels
+   * - 5, 6
+     - the last level, giving the exact sums
+   * - 6, 7
+     - y_k rounded into the channel's output register, and the exact error
+   * - 7, 8
+     - e_k rounded into the channel's error register
+
+.. list-table:: Update token
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - y_k leaves on the equalized stream
+   * - 1, 2
+     - the terms +e_k or -e_k for the 19 lags of the output's phase
+   * - 2, 3
+     - the accumulators of the active bank are read, added to and written back
+
+.. list-table:: Block boundary or clear
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - the clear, the take of the result due (estimate, counters and tap bank), the estimate
+       access, and the request formed
+   * - 1, 2
+     - the search sums by the taken result's action, added to from the bank that its
+       request used or set to zero
+   * - 2
+     - the accumulator banks change over and the new active bank is set to zero (after a
+       clear the active bank is), and the request is presented to the engine
+
+Within cycle 0 of a block boundary the clear comes first, then the take, then the estimate
+access and then the request. A read at a block boundary therefore returns the taken
+estimate, and a word written there goes into the request queued at the same boundary. The
+request waits until cycle 2 so that the engine never reads search sums that lack the take's
+addition. Every step of a channel ends by cycle 8, within its token period of 16 cycles, so
+no read-modify-write of a channel overlaps its next token. The engine reads an accumulator
+or a search sum through a registered port, giving the address in one cycle and receiving
+the value in the next.
+
+.. list-table:: Number formats
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Rule
+   * - x_k
+     - signed 18 bits, in interpolant LSBs
+     - as received
+   * - h, f
+     - signed 24 bits with 6 fraction bits
+     - as the engine writes them
+   * - sums for y and e
+     - signed 30 bits with 6 fraction bits
+     - exact
+   * - y_k
+     - signed 18 bits
+     - the exact x_k minus the tap sum, rounded to the nearest LSB with ties upwards and
+       saturated to the 18-bit range
+   * - e_k
+     - signed 22 bits with 2 fraction bits
+     - the exact x_k minus both sums, not the rounded y_k, rounded to the nearest quarter
+       LSB with ties upwards and saturated, the imaginary part with no reference
+   * - G
+     - signed 29 bits with 2 fraction bits
+     - sum of +e_k or -e_k, saturated at its range
+   * - S
+     - signed 35 bits with 2 fraction bits
+     - sum of the G taken, saturated at its range
+
+The widths are the package's ``EqTapW``, ``EqTapFracW``, ``EqRefW``, ``EqRefFracW``,
+``EqErrW``, ``EqErrFracW``, ``EqAccW`` and ``EqSearchW``. While every tap is zero, y_k
+equals x_k bit for bit.
+
 Reset
 ^^^^^
 
