@@ -74,9 +74,9 @@ Address bits 1:0 are ignored, so every access is a word access. An address outsi
 windows, or an offset that no table below lists, is unmapped.
 
 The windows of channels c >= ``NumChannels`` and channelizers n >= ``NumInputs`` (and their
-coefficient, estimate and pulse table windows) are absent in a build. Their listed registers read as zero, and writes
-to them complete without error and change nothing. Their unlisted offsets are unmapped as
-anywhere else.
+coefficient, estimate and pulse table windows) are absent in a build. Their listed registers
+read as zero, and writes to them complete without error and change nothing. Their unlisted
+offsets are unmapped as anywhere else.
 
 Bus protocol
 ^^^^^^^^^^^^
@@ -527,9 +527,8 @@ half-symbol interval at 2.5 MBd.
      - 0 GO, clears the estimate at the channel's next token boundary
 
 The equalizer registers are described in Equalizer, Registers. A step below 4 acts as 4 and
-a ``LOST`` of 0 acts as 1, and the registers read back the value written. ``FLOOR`` holds
-values 0 to 31 in bits 20:16, and bits 23:21 read as zero. Offsets 0x68, 0x6C, 0x78 and 0x7C
-are unmapped.
+a ``LOST`` of 0 acts as 1, and the fields read back the value written. ``FLOOR`` is the
+exception, because only its bits 20:16 are kept and bits 23:21 read as zero.
 
 The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
 in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
