@@ -47,6 +47,7 @@ module cbm_eq
   logic block_boundary;
   logic clear_now;
   eq_config_t config_now;
+  logic write_refused;
   logic [NumChannels-1:0] applied_on;
   /* verilator lint_off UNUSEDSIGNAL */
   eq_point_t emit;
@@ -78,6 +79,7 @@ module cbm_eq
       .block_boundary_o(block_boundary),
       .clear_o(clear_now),
       .config_o(config_now),
+      .write_refused_o(write_refused),
       .applied_on_o(applied_on),
       .state_o(state_o),
       .settle_count_o(settle_count_o),
@@ -105,6 +107,7 @@ module cbm_eq
       .block_boundary_i(block_boundary),
       .clear_i(clear_now),
       .config_i(config_now),
+      .write_refused_i(write_refused),
       .acc_active_i(acc_active),
       .est_req_i(est_req_i),
       .est_rsp_o(est_rsp_o),

@@ -30,6 +30,7 @@ module cbm_eq_control
     output logic block_boundary_o,
     output logic clear_o,
     output eq_config_t config_o,
+    output logic write_refused_o,
     output logic [NumChannels-1:0] applied_on_o,
 
     output eq_state_t state_o[NumChannels],
@@ -124,9 +125,9 @@ module cbm_eq_control
   assign clear_now = boundary && (token_reset || clear_pending_q[index] || lock_clear || off_clear);
   assign block_boundary = block_due && !clear_now;
 
-  // adapt turned off waits for a block boundary or a clear, after which no update is pending
-  assign adapt_held = started_q && current.on && current.adapt && !presented.adapt
-      && !block_due && !clear_now;
+  // adapt turned off waits for a block boundary, after whose take no update is pending
+  assign adapt_held = started_q && current.adapt && !presented.adapt && !token_reset
+      && !block_boundary;
 
   always_comb begin
     applied = presented;
@@ -184,6 +185,7 @@ module cbm_eq_control
   assign block_boundary_o = block_boundary;
   assign clear_o = clear_now;
   assign config_o = boundary ? applied : current;
+  assign write_refused_o = applied.on && applied.adapt;
 
   // block counts, tokens passed and on-time outputs emitted since the block began
   logic emit_on_time;
@@ -334,6 +336,7 @@ module cbm_eq_control
   `CBM_COVER(c_lock_clear, boundary && lock_clear, clk_i, rst_ni)
   `CBM_COVER(c_off_clear, boundary && off_clear, clk_i, rst_ni)
   `CBM_COVER(c_adapt_held, boundary && adapt_held, clk_i, rst_ni)
+  `CBM_COVER(c_adapt_off_at_block, block_boundary && current.adapt && !applied.adapt, clk_i, rst_ni)
   `CBM_COVER(c_config_change, boundary && config_changed, clk_i, rst_ni)
   `CBM_COVER(c_table_change, boundary && table_pending_q[index], clk_i, rst_ni)
   `CBM_COVER(c_empty_update, ctl.kind == EqUpdate && !ctl.output_valid, clk_i, rst_ni)

@@ -14,7 +14,11 @@ module cbm_eq_estimate
     input logic block_due_i,
     input logic block_boundary_i,
     input logic clear_i,
+    // requests carry the steps and search fields, and the control decides the refusal
+    /* verilator lint_off UNUSEDSIGNAL */
     input eq_config_t config_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic write_refused_i,
     input logic [NumChannels-1:0] acc_active_i,
 
     input  ram_req_t est_req_i,
@@ -73,7 +77,8 @@ module cbm_eq_estimate
   assign index  = index_t'(ctl_i.channel);
   assign result = result_i[index];
 
-  // the result due is taken at the block boundary, and a stale one is only consumed
+  // the result due is taken at the block boundary after the clear, and a stale one is only
+  // consumed
   assign take   = block_boundary_i && result.valid;
   assign apply  = take && result.gen == gen_q[index];
 
@@ -84,20 +89,19 @@ module cbm_eq_estimate
     clear_o[index] = ctl_i.active && clear_i;
   end
 
-  // estimate after the clear and the take
   eq_estimate_t estimate_taken;
-  eq_track_t track_taken;
+  eq_track_t track_next;
 
   always_comb begin
     estimate_taken = estimate_q[index];
-    track_taken = track_q[index];
+    track_next = track_q[index];
     if (clear_i) begin
       estimate_taken = '0;
       estimate_taken.echo = EchoSearching;
-      track_taken = '0;
+      track_next = '0;
     end else if (apply) begin
       estimate_taken = result.estimate;
-      track_taken = result.track;
+      track_next = result.track;
     end
   end
 
@@ -108,7 +112,6 @@ module cbm_eq_estimate
   logic req_absent;
   logic req_unmapped;
   logic req_here;
-  logic write_refused;
   logic write_accepted;
   logic rsp_ack_q;
   logic rsp_err_q;
@@ -122,8 +125,7 @@ module cbm_eq_estimate
   assign req_unmapped = 32'(req_word) >= EqEstWords;
   assign req_here = req_open && !req_absent && boundary_i && ctl_i.active
       && (32'(req_channel) == 32'(ctl_i.channel));
-  assign write_refused = config_i.on && config_i.adapt;
-  assign write_accepted = req_here && !req_unmapped && est_req_i.we && !write_refused;
+  assign write_accepted = req_here && !req_unmapped && est_req_i.we && !write_refused_i;
 
   always_comb begin
     read_data = '0;
@@ -146,7 +148,7 @@ module cbm_eq_estimate
     end else begin
       rsp_ack_q <= req_open && (req_absent || req_here);
       rsp_err_q <= req_open && (req_absent || (req_here && (req_unmapped
-          || (est_req_i.we && write_refused))));
+          || (est_req_i.we && write_refused_i))));
       if (req_here && !req_unmapped && !est_req_i.we) rsp_rdata_q <= read_data;
       else rsp_rdata_q <= '0;
     end
@@ -179,7 +181,7 @@ module cbm_eq_estimate
   assign gen_next  = (clear_i || write_accepted) ? gen_q[index] + 1'b1 : gen_q[index];
   assign form_next = write_accepted || (form_q[index] && !clear_i);
 
-  // request at the block boundary
+  // request at the block boundary, a Form only while the channel does not adapt
   eq_request_t request;
   logic request_search;
 
@@ -191,17 +193,17 @@ module cbm_eq_estimate
     request.gen = gen_next;
     request.bank = acc_active_i[index];
     request.estimate = estimate_next;
-    request.track = track_taken;
+    request.track = track_next;
     request.step_gain = step_floor(config_i.step_gain);
     request.step_delay = step_floor(config_i.step_delay);
     request.step_ref = step_floor(config_i.step_ref);
     request.threshold = config_i.threshold;
     request.floor = config_i.floor;
     request.lost = (config_i.lost == '0) ? EqLostW'(1) : config_i.lost;
-    if (form_next) request.kind = EqRequestForm;
+    if (!ctl_i.adapting) request.kind = EqRequestForm;
     else if (request_search) request.kind = EqRequestSearch;
     else request.kind = EqRequestUpdate;
-    request.valid = ctl_i.active && block_boundary_i && (form_next || ctl_i.adapting);
+    request.valid = ctl_i.active && block_boundary_i && (ctl_i.adapting || form_next);
   end
 
   // the request waits two cycles so that the search sums hold the take before the engine reads
@@ -242,7 +244,7 @@ module cbm_eq_estimate
       end
     end else if (ctl_i.active && boundary_i) begin
       estimate_q[index] <= estimate_next;
-      track_q[index] <= track_taken;
+      track_q[index] <= track_next;
       gen_q[index] <= gen_next;
       if (block_boundary_i) begin
         form_q[index] <= 1'b0;
@@ -295,7 +297,7 @@ module cbm_eq_estimate
   `CBM_ASSERT(a_deadline, !deadline_due || result_ready, clk_i, rst_ni)
   `CBM_ASSERT(a_take_at_block_boundary, !(|take_o) || (block_boundary_i && ctl_i.active), clk_i,
               rst_ni)
-  `CBM_ASSERT(a_apply_with_gen, !apply || result.gen == gen_q[index], clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_apply_after_clear, apply && clear_i, clk_i, rst_ni)
   `CBM_ASSERT(a_request_at_block_boundary, !request.valid || block_boundary_i, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(
       a_request_outstanding,
@@ -315,7 +317,7 @@ module cbm_eq_estimate
   `CBM_COVER(c_window_end, ctl_i.active && apply && result.search == EqSearchClear, clk_i, rst_ni)
   `CBM_COVER(c_form_request, request.valid && request.kind == EqRequestForm, clk_i, rst_ni)
   `CBM_COVER(c_clear_at_block_boundary, ctl_i.active && block_due_i && clear_i, clk_i, rst_ni)
-  `CBM_COVER(c_write_refused, req_here && est_req_i.we && write_refused, clk_i, rst_ni)
+  `CBM_COVER(c_write_refused, req_here && est_req_i.we && write_refused_i, clk_i, rst_ni)
   `CBM_COVER(c_write_accepted, write_accepted, clk_i, rst_ni)
   `CBM_COVER(c_write_at_block_boundary, write_accepted && block_boundary_i, clk_i, rst_ni)
   `CBM_COVER(c_unmapped, req_here && req_unmapped, clk_i, rst_ni)

@@ -341,7 +341,7 @@ module cbm_eq_sum
     end
   end
 
-  // stage 6, the output rounded and the error before rounding
+  // stage 6, the output rounded and the exact error
   logic   s7_valid_q;
   logic   s7_im_q;
   index_t s7_channel_q;
@@ -509,13 +509,27 @@ module cbm_eq_sum
   assign read_in_range = 32'(acc_channel_i) < NumChannels && 32'(acc_row_i) < EqRows;
   assign search_in_range = 32'(acc_channel_i) < NumChannels && 32'(search_row_i) < EqSearchLags;
 
+  eq_sum_t acc_read;
+  eq_search_sum_t search_read;
+
+  always_comb begin
+    acc_read = '0;
+    search_read = '0;
+    for (int unsigned r = 0; r < EqRows; r++) begin
+      if (read_in_range && 32'(acc_row_i) == r) acc_read = acc_q[read_index][acc_bank_i][r];
+    end
+    for (int unsigned s = 0; s < EqSearchLags; s++) begin
+      if (search_in_range && 32'(search_row_i) == s) search_read = search_q[read_index][s];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_o <= '0;
       search_o <= '0;
     end else begin
-      acc_o <= read_in_range ? acc_q[read_index][acc_bank_i][acc_row_i] : '0;
-      search_o <= search_in_range ? search_q[read_index][search_row_i] : '0;
+      acc_o <= acc_read;
+      search_o <= search_read;
     end
   end
 
