@@ -502,14 +502,15 @@ the first and the imaginary part in the second.
      - the accumulator banks change over and the new active bank is set to zero (after a
        clear the active bank is), and the request is presented to the engine
 
-Within cycle 0 of a block boundary the clear comes first, then the take, then the estimate
-access and then the request. A read at a block boundary therefore returns the taken
-estimate, and a word written there goes into the request queued at the same boundary. The
-request waits until cycle 2 so that the engine never reads search sums that lack the take's
-addition. Every step of a channel ends by cycle 8, within its token period of 16 cycles, so
-no read-modify-write of a channel overlaps its next token. The engine reads an accumulator
-or a search sum through a registered port, giving the address in one cycle and receiving
-the value in the next.
+Within cycle 0 of a block boundary the configuration and the clears come first, then the
+take and a held ``ADAPT`` change, then the estimate access and then the request. A read at
+a block boundary therefore returns the taken estimate, a write there is refused by the
+``ADAPT`` in force after the take, and a word written there goes into the Form request
+queued at the same boundary. The request waits until cycle 2 so that the engine never
+reads search sums that lack the take's addition. Every step of a channel ends by cycle 8,
+within its token period of 16 cycles, so no read-modify-write of a channel overlaps its
+next token. The engine reads an accumulator or a search sum through a registered port,
+giving the address in one cycle and receiving the value in the next.
 
 .. list-table:: Number formats
    :header-rows: 1
@@ -533,7 +534,7 @@ the value in the next.
    * - e_k
      - signed 22 bits with 2 fraction bits
      - the exact x_k minus both sums, not the rounded y_k, rounded to the nearest quarter
-       LSB with ties upwards and saturated, the imaginary part with no reference
+       LSB with ties upwards and saturated (the imaginary part has no reference)
    * - G
      - signed 29 bits with 2 fraction bits
      - sum of +e_k or -e_k, saturated at its range
