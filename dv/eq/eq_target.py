@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
-"""Equalizer targets at the top level: echo removal and no harm from the ToA runs, and
-convergence from the taps read over the bus, each against the channel's truth."""
+"""Equalizer targets at the top level, from the result lines of the receive runs: echo
+removal and the bias of echoes outside the delay range from the ToA runs, no harm from the
+paired runs without an echo, and convergence from the estimate read over the bus, each
+against the truth of the stimulus and against the reference model."""
 import argparse
+import cmath
 import collections
 import math
 import pathlib
@@ -9,186 +12,35 @@ import sys
 
 import numpy as np
 
-from eq_taps import rrc
+from eq_taps import CompositePulse, pulse_table, table_read
 
-BIN_RATE = 1.0e9 / 3.0 / 16.0
-ROLL_OFF = 0.25
-TX_SPAN = 8
-MF_TAPS = 33
-MF_CENTER = 16
-FIRST_TAP = 3
-TAPS = 24
-LOOK_AHEAD = 3
-TAP_FRACTION = 2.0 ** 12
-PULSE_FRACTION = 2.0 ** 14
-WINDOW = 64
+LAG_MIN = -3
+LAG_MAX = 15
+WINDOW = 3.0
+TRUTH_LAGS = 64
+DELAY_LOW = 1.0
+DELAY_HIGH = 12.5
 
-# recommended constants of roll-off 0.25 by symbol rate, p_1 .. p_3 and q_-2 .. q_3 as the
-# registers hold them
-RECOMMENDED = {
-    1.25e6: ((0x078F, 0xFFBD, 0xFFA2), (0x028F, 0xFA0B, 0x2B47, 0x2B47, 0xFA0B, 0x028F)),
-    2.5e6: ((0x00D5, 0xFCF3, 0x005A), (0x0341, 0xF320, 0x28BE, 0x28BE, 0xF320, 0x0341)),
-    5.0e6: ((0x0009, 0xFFF9, 0x0004), (0x05A6, 0xF411, 0x2831, 0x2831, 0xF411, 0x05A6)),
+# the fields of every kind of result line, after the kind itself
+FIELDS = {
+    # seed channel rate alpha delay phase esn0 epoch state block_error model_error
+    "eqtoa": 11,
+    # seed pair rate alpha esn0 epoch off_error on_error off_model on_model
+    "eqharm": 10,
+    # seed channel rate alpha esn0 polls tracked adapted
+    "eqnotrack": 8,
+    # seed channel rate alpha delay phase esn0 level adapted state gain_re gain_im delay amp
+    # model_state model_gain_re model_gain_im model_delay model_amp
+    "eqconv": 19,
 }
-
-
-def signed16(word):
-    return word - 0x10000 if word & 0x8000 else word
-
-
-class Channel:
-    """One echo on the composite pulse of the transmitter's truncated RRC and the 33-tap
-    matched filter, with every half-symbol quantity a row over decisions d_j."""
-
-    def __init__(self, symbol_rate, echo, delay_symbols, echo_phase, timing=0.0):
-        self.samples_per_symbol = BIN_RATE / symbol_rate
-        offsets = (np.arange(MF_TAPS) - MF_CENTER) / self.samples_per_symbol
-        self.filter = rrc(offsets, ROLL_OFF)
-        self.offsets = offsets
-        self.scale = 1.0
-        self.scale = 1.0 / self.pulse(0.0)[0]
-        self.echo = echo * np.exp(1j * echo_phase)
-        self.delay = delay_symbols
-        self.timing = timing
-        isi_words, pulse_words = RECOMMENDED[symbol_rate]
-        self.p = np.array([signed16(w) for w in isi_words]) / PULSE_FRACTION
-        self.q = np.array([signed16(w) for w in pulse_words]) / PULSE_FRACTION
-        self.q_index = np.arange(-(LOOK_AHEAD - 1), LOOK_AHEAD + 1)
-        self.j = np.arange(-WINDOW, WINDOW + 1)
-
-    def pulse(self, t):
-        t = np.atleast_1d(np.asarray(t, dtype=float))
-        u = t[:, None] - self.offsets[None, :]
-        values = rrc(u.ravel(), ROLL_OFF).reshape(u.shape)
-        values[np.abs(u) > TX_SPAN] = 0.0
-        return values @ self.filter * self.scale
-
-    def direct(self, k):
-        return self.pulse(0.5 * k + self.timing - self.j).astype(complex)
-
-    def reflected(self, k):
-        return self.echo * self.pulse(0.5 * k + self.timing - self.j - self.delay)
-
-    def regressor(self, k):
-        row = np.zeros(self.j.size, dtype=complex)
-        n, phase = divmod(k, 2)
-        if phase == 0:
-            row[WINDOW + n] = 1.0
-        else:
-            row[WINDOW + n + self.q_index] += self.q
-        return row
-
-    def reference(self, k):
-        n, phase = divmod(k, 2)
-        if phase == 1:
-            return self.regressor(k)
-        row = np.zeros(self.j.size, dtype=complex)
-        row[WINDOW + n] = 1.0
-        for m, value in enumerate(self.p, 1):
-            row[WINDOW + n + m] += value
-            if m < len(self.p):
-                row[WINDOW + n - m] += value
-        return row
-
-    def regressors(self, k):
-        return np.array([self.regressor(k - i) for i in range(FIRST_TAP, FIRST_TAP + TAPS)])
-
-    def correlation(self):
-        rows = [self.regressors(k) for k in (0, 1)]
-        return sum(np.conj(r) @ r.T for r in rows).real / 2.0
-
-    def minimum_error_taps(self, rounds=8):
-        """Taps that minimise E|y - A r|^2 over both phases, with A the on-time mean of Re(y d)."""
-        rows = [self.regressors(k) for k in (0, 1)]
-        signals = [self.direct(k) + self.reflected(k) for k in (0, 1)]
-        correlation = self.correlation()
-        amplitude = 1.0
-        taps = np.zeros(TAPS, dtype=complex)
-        for _ in range(rounds):
-            cross = sum(np.conj(r) @ (x - amplitude * self.reference(k))
-                        for k, r, x in zip((0, 1), rows, signals)) / 2.0
-            taps = np.linalg.solve(correlation, cross)
-            amplitude = (signals[0] - taps @ rows[0])[WINDOW].real
-        return taps, amplitude
-
-    def baseline_taps(self):
-        """Taps of the same channel without the echo. The reference leaves out the direct
-        wave's term three symbols behind and everything beyond the look-ahead, so the taps
-        also take these tails, and they are not part of the echo."""
-        echo, self.echo = self.echo, 0.0
-        taps, _ = self.minimum_error_taps()
-        self.echo = echo
-        return taps
-
-    def residual_db(self, taps, baseline):
-        """Echo power left on the equalized path, relative to the echo."""
-        left = 0.0
-        echo = 0.0
-        for k in (0, 1):
-            reflected = self.reflected(k)
-            left += np.sum(np.abs(reflected - (taps - baseline) @ self.regressors(k)) ** 2)
-            echo += np.sum(np.abs(reflected) ** 2)
-        return 10.0 * math.log10(max(left / echo, 1.0e-30))
-
-    def distance_db(self, taps, reference):
-        """Power of the tap difference on the regressors, relative to the echo."""
-        difference = taps - reference
-        power = np.real(np.conj(difference) @ self.correlation() @ difference)
-        echo = sum(np.sum(np.abs(self.reflected(k)) ** 2) for k in (0, 1)) / 2.0
-        return 10.0 * math.log10(max(power / echo, 1.0e-30))
-
-
-def mean_taps(channel, target, step, outputs):
-    """Mean taps after this many outputs of adaptation from zero towards the target taps."""
-    values, vectors = np.linalg.eigh(channel.correlation())
-    decay = (1.0 - 2.0 ** -step * values) ** outputs
-    return vectors @ ((1.0 - decay) * (vectors.conj().T @ target))
-
-
-def tap_noise(channel, step, esn0_db, window):
-    """Power on the regressors of the LMS tap noise of taps averaged over a window of
-    outputs, relative to the echo."""
-    mu = 2.0 ** -step
-    values = np.linalg.eigvalsh(channel.correlation())
-    noise = 10.0 ** (-esn0_db / 10.0)
-    spread = 0.0
-    lags = np.arange(1, window)
-    for lam in values:
-        rho = 1.0 - mu * lam
-        variance = mu * noise / (2.0 - mu * lam)
-        shrink = (window + 2.0 * np.sum((window - lags) * rho ** lags)) / window ** 2
-        spread += lam * variance * shrink
-    echo = sum(np.sum(np.abs(channel.reflected(k)) ** 2) for k in (0, 1)) / 2.0
-    return spread / echo
-
-
-class Judgement:
-    """Taps of one channel after a number of adapted outputs, against the truth. The taps
-    also take the direct wave's post-cursor tails, along directions of the regressors that
-    converge far more slowly than the echo's, so the echo's part of the taps is taken as the
-    taps less the mean trajectory of the channel's taps without the echo."""
-
-    def __init__(self, channel, step, esn0_db, outputs, window):
-        self.channel = channel
-        self.reference, _ = channel.minimum_error_taps()
-        self.baseline = channel.baseline_taps()
-        middle = outputs - window / 2.0
-        self.mean = mean_taps(channel, self.reference, step, middle)
-        self.direct = mean_taps(channel, self.baseline, step, middle)
-        self.floor = channel.residual_db(self.reference, self.baseline)
-        self.noise = tap_noise(channel, step, esn0_db, window)
-        self.expected = 10.0 * math.log10(10.0 ** (channel.residual_db(self.mean, self.direct) / 10.0)
-                                          + self.noise)
-
-    def residual_db(self, taps):
-        return self.channel.residual_db(taps, self.direct)
-
-    def distance_db(self, taps):
-        return self.channel.distance_db(taps, self.mean)
 
 
 def mean(values):
     return sum(values) / len(values)
+
+
+def rms(values):
+    return math.sqrt(mean([v * v for v in values]))
 
 
 def batch_error(by_run, batch):
@@ -196,13 +48,16 @@ def batch_error(by_run, batch):
     batch_means = []
     for values in by_run.values():
         batch_means += [mean(values[i:i + batch]) for i in range(0, len(values) - batch + 1, batch)]
+    if len(batch_means) < 2:
+        return float("nan")
     centre = mean(batch_means)
     return math.sqrt(sum((m - centre) ** 2 for m in batch_means) /
                      (len(batch_means) - 1) / len(batch_means))
 
 
-def read_lines(names, kind, width, lines):
-    rows = []
+def read_lines(names, lines):
+    """Rows by kind; a missing file, a line of an unknown kind or a bad field fails."""
+    rows = collections.defaultdict(list)
     ok = True
     for name in names:
         path = pathlib.Path(name)
@@ -212,13 +67,10 @@ def read_lines(names, kind, width, lines):
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             fields = text.split()
-            if not fields or fields[0] != kind:
-                if fields and fields[0] not in ("eqtoa", "eqharm", "eqtaps", "eqmodel"):
-                    lines.append(f"{name}:{number}: unparsed line: {text}")
-                    ok = False
+            if not fields:
                 continue
             try:
-                if len(fields) != width:
+                if fields[0] not in FIELDS or len(fields) != FIELDS[fields[0]] + 1:
                     raise ValueError
                 values = [float(f) for f in fields[1:]]
                 if not all(math.isfinite(v) for v in values):
@@ -227,7 +79,7 @@ def read_lines(names, kind, width, lines):
                 lines.append(f"{name}:{number}: unparsed line: {text}")
                 ok = False
                 continue
-            rows.append(values)
+            rows[fields[0]].append(values)
     return rows, ok
 
 
@@ -241,152 +93,237 @@ def finish(lines, ok, report):
     return 0 if ok else 1
 
 
-# eqtoa seed channel rate delay_symbols phase_index esn0 epoch block_error model_error
+def toa_cases(rows):
+    cases = collections.defaultdict(list)
+    for seed, channel, rate, alpha, delay, phase, esn0, epoch, state, block, model in rows:
+        key = (rate, alpha, round(delay, 2), int(phase), esn0)
+        cases[key].append((seed, channel, epoch, state, block, model))
+    return cases
+
+
+def toa_summary(rows, batch):
+    rows = sorted(rows)
+    block = [r[4] for r in rows]
+    model = [r[5] for r in rows]
+    by_run = collections.defaultdict(list)
+    for seed, channel, _, _, value, _ in rows:
+        by_run[(seed, channel)].append(value)
+    error = batch_error(by_run, batch)
+    tracked = sum(1 for r in rows if int(r[3]) >= 2)
+    return block, model, error, tracked
+
+
+def wanted_cases(args):
+    return {(rate, alpha, round(delay, 2), phase, esn0)
+            for rate, alpha, delay in args.case for phase in range(4) for esn0 in args.points}
+
+
 def echo_removal(args):
     lines = []
-    rows, ok = read_lines(args.files, "eqtoa", 10, lines)
-    cases = collections.defaultdict(list)
-    for seed, channel, rate, delay, phase, esn0, epoch, block, model in rows:
-        cases[(rate, delay, int(phase), esn0)].append((seed, channel, epoch, block, model))
-    wanted = {(r, d, p, e) for r, d in args.case for p in range(4) for e in args.points}
-    for key in sorted(wanted - set(cases)):
-        lines.append(f"no ToA of rate {key[0]:.0f} delay {key[1]} phase {key[2]} at {key[3]} dB")
+    rows, ok = read_lines(args.files, lines)
+    cases = toa_cases(rows["eqtoa"])
+    for key in sorted(wanted_cases(args) - set(cases)):
+        lines.append(f"no ToA of rate {key[0]:.0f} roll-off {key[1]} delay {key[2]} "
+                     f"phase {90 * key[3]} at {key[4]} dB")
         ok = False
     lines.append("ToA error against the direct wave's on-time point, after the settle count")
-    lines.append(f"{'rate':>8} {'delay':>6} {'phase':>5} {'Es/N0':>5} {'epochs':>6} {'block mean':>10} "
-                 f"{'model mean':>10} {'limit':>6} {'block RMS':>9} {'model RMS':>9} {'ratio':>6} {'':>4}")
+    lines.append(f"{'rate':>8} {'alpha':>5} {'delay':>6} {'phase':>5} {'Es/N0':>5} {'epochs':>6} "
+                 f"{'tracked':>7} {'block mean':>10} {'model mean':>10} {'limit':>6} "
+                 f"{'block RMS':>9} {'model RMS':>9} {'ratio':>6}")
     for key in sorted(cases):
-        rows = sorted(cases[key])
-        block = [r[3] for r in rows]
-        model = [r[4] for r in rows]
-        if len(block) < args.epochs:
+        block, model, error, tracked = toa_summary(cases[key], args.batch)
+        if len(block) < args.epochs or not math.isfinite(error):
             lines.append(f"{key}: {len(block)} epochs, {args.epochs} wanted")
             ok = False
             continue
-        # batches never span two runs or channels
-        by_run = collections.defaultdict(list)
-        for seed, channel, _, value, _ in rows:
-            by_run[(seed, channel)].append(value)
-        error = batch_error(by_run, args.batch)
-        limit = max(3.0 * error, 0.05)
-        block_rms = math.sqrt(mean([v * v for v in block]))
-        model_rms = math.sqrt(mean([v * v for v in model]))
-        ratio = block_rms / model_rms
+        limit = max(3.0 * error, args.floor)
+        ratio = rms(block) / rms(model)
         passed = abs(mean(block)) <= limit and ratio <= args.ratio
         ok &= passed
-        lines.append(f"{key[0]:8.0f} {key[1]:6.2f} {90 * key[2]:5d} {key[3]:5.1f} {len(block):6d} "
-                     f"{mean(block):10.3f} {mean(model):10.3f} {limit:6.3f} {block_rms:9.3f} "
-                     f"{model_rms:9.3f} {ratio:6.3f} {'pass' if passed else 'FAIL'}")
+        lines.append(f"{key[0]:8.0f} {key[1]:5.2f} {key[2]:6.2f} {90 * key[3]:5d} {key[4]:5.1f} "
+                     f"{len(block):6d} {tracked:7d} {mean(block):10.3f} {mean(model):10.3f} "
+                     f"{limit:6.3f} {rms(block):9.3f} {rms(model):9.3f} {ratio:6.3f} "
+                     f"{'pass' if passed else 'FAIL'}")
     return finish(lines, ok, args.report)
 
 
-# eqharm seed pair epoch esn0 off_error on_error off_model on_model
-def no_harm(args):
+def outside_bias(args):
+    """Echoes outside the delay range: the mean error against the stated bias of the echo left
+    on the path, or, where the channel tracked, no worse than that bias."""
     lines = []
-    rows, ok = read_lines(args.files, "eqharm", 9, lines)
-    points = collections.defaultdict(list)
-    for seed, pair, epoch, esn0, off, on, off_model, on_model in rows:
-        points[esn0].append((seed, pair, epoch, off, on, off_model, on_model))
-    lines.append("ToA error against the on-time point, the same carrier with the equalizer off and adapting")
-    lines.append(f"{'Es/N0':>5} {'symbols':>7} {'off RMS':>8} {'on RMS':>8} {'ratio':>6} {'off mean':>8} "
-                 f"{'on mean':>8} {'moved':>7} {'3 SE':>6} {'model ratio':>11} {'':>4}")
-    for esn0 in args.points:
-        rows = sorted(points.get(esn0, []))
-        symbols = len(rows) * args.epoch_len
-        if symbols < args.symbols:
-            lines.append(f"{esn0} dB: {symbols} adapted symbols, {args.symbols} wanted")
+    rows, ok = read_lines(args.files, lines)
+    cases = toa_cases(rows["eqtoa"])
+    stated = {(r, a, round(d, 2), p): b for r, a, d, p, b in args.bias}
+    for key in sorted(wanted_cases(args) - set(cases)):
+        lines.append(f"no ToA of rate {key[0]:.0f} roll-off {key[1]} delay {key[2]} "
+                     f"phase {90 * key[3]} at {key[4]} dB")
+        ok = False
+    lines.append("ToA error of echoes outside the delay range against the stated bias")
+    lines.append(f"{'rate':>8} {'alpha':>5} {'delay':>6} {'phase':>5} {'Es/N0':>5} {'epochs':>6} "
+                 f"{'tracked':>7} {'stated':>7} {'block mean':>10} {'model mean':>10} "
+                 f"{'limit':>6} {'ratio':>6}")
+    for key in sorted(cases):
+        block, model, error, tracked = toa_summary(cases[key], args.batch)
+        bias = stated.get(key[:4])
+        if bias is None:
+            lines.append(f"{key}: no stated bias")
             ok = False
             continue
-        off = [r[3] for r in rows]
-        on = [r[4] for r in rows]
-        off_rms = math.sqrt(mean([v * v for v in off]))
-        on_rms = math.sqrt(mean([v * v for v in on]))
-        model_ratio = math.sqrt(mean([r[6] ** 2 for r in rows])) / math.sqrt(mean([r[5] ** 2 for r in rows]))
+        if len(block) < args.epochs or not math.isfinite(error):
+            lines.append(f"{key}: {len(block)} epochs, {args.epochs} wanted")
+            ok = False
+            continue
+        limit = max(3.0 * error, args.floor)
+        ratio = rms(block) / rms(model)
+        near = abs(mean(block) - bias) <= limit
+        no_worse = tracked > 0 and abs(mean(block)) <= abs(bias) + limit
+        passed = (near or no_worse) and ratio <= args.ratio
+        ok &= passed
+        lines.append(f"{key[0]:8.0f} {key[1]:5.2f} {key[2]:6.2f} {90 * key[3]:5d} {key[4]:5.1f} "
+                     f"{len(block):6d} {tracked:7d} {bias:7.3f} {mean(block):10.3f} "
+                     f"{mean(model):10.3f} {limit:6.3f} {ratio:6.3f} {'pass' if passed else 'FAIL'}")
+    return finish(lines, ok, args.report)
+
+
+def no_harm(args):
+    lines = []
+    rows, ok = read_lines(args.files, lines)
+    points = collections.defaultdict(list)
+    for seed, pair, rate, alpha, esn0, epoch, off, on, off_model, on_model in rows["eqharm"]:
+        points[(rate, alpha, esn0)].append((seed, pair, epoch, off, on, off_model, on_model))
+    searches = collections.defaultdict(list)
+    for seed, channel, rate, alpha, esn0, polls, tracked, adapted in rows["eqnotrack"]:
+        searches[(rate, alpha, esn0)].append((seed, channel, polls, tracked, adapted))
+    lines.append("ToA error against the on-time point, the same carrier with the equalizer off "
+                 "and adapting from a clear")
+    lines.append(f"{'rate':>8} {'alpha':>5} {'Es/N0':>5} {'symbols':>7} {'off RMS':>8} "
+                 f"{'on RMS':>8} {'ratio':>6} {'moved':>7} {'3 SE':>6} {'model ratio':>11} "
+                 f"{'polls':>6} {'tracked':>7}")
+    for key in sorted(set(points) | set(searches)):
+        rate, alpha, esn0 = key
+        rows_here = sorted(points.get(key, []))
+        states = searches.get(key, [])
+        symbols = len(rows_here) * args.epoch_len
+        polls = sum(s[2] for s in states)
+        tracked = sum(s[3] for s in states)
+        if symbols < args.symbols or not states or polls == 0:
+            lines.append(f"{rate:.0f} Bd, roll-off {alpha}, {esn0} dB: {symbols} adapted symbols "
+                         f"measured ({args.symbols} wanted), {polls} echo-state reads")
+            ok = False
+            continue
+        off = [r[3] for r in rows_here]
+        on = [r[4] for r in rows_here]
+        model_ratio = rms([r[6] for r in rows_here]) / rms([r[5] for r in rows_here])
         by_run = collections.defaultdict(list)
-        for seed, pair, _, a, b, _, _ in rows:
+        for seed, pair, _, a, b, _, _ in rows_here:
             by_run[(seed, pair)].append(b - a)
         error = batch_error(by_run, args.batch)
         moved = mean(on) - mean(off)
-        passed = on_rms <= args.ratio * off_rms and abs(moved) < 3.0 * error
+        passed = (rms(on) <= args.ratio * rms(off) and abs(moved) < 3.0 * error and tracked == 0)
         ok &= passed
-        lines.append(f"{esn0:5.1f} {symbols:7d} {off_rms:8.3f} {on_rms:8.3f} {on_rms / off_rms:6.3f} "
-                     f"{mean(off):8.3f} {mean(on):8.3f} {moved:7.3f} {3.0 * error:6.3f} "
-                     f"{model_ratio:11.3f} {'pass' if passed else 'FAIL'}")
+        lines.append(f"{rate:8.0f} {alpha:5.2f} {esn0:5.1f} {symbols:7d} {rms(off):8.3f} "
+                     f"{rms(on):8.3f} {rms(on) / rms(off):6.3f} {moved:7.3f} {3.0 * error:6.3f} "
+                     f"{model_ratio:11.3f} {polls:6d} {tracked:7d} {'pass' if passed else 'FAIL'}")
+    for rate, alpha, esn0 in args.require:
+        if (rate, alpha, esn0) not in points:
+            lines.append(f"no result at {rate:.0f} Bd, roll-off {alpha}, {esn0} dB")
+            ok = False
     return finish(lines, ok, args.report)
 
 
-# eqtaps seed channel rate delay_ns phase esn0 level_db step amplitude adapted reads w0 .. w47,
-# the taps averaged over the reads of one window
+class EchoPath:
+    """The echo on the equalized path of one channel: the true echo through the composite
+    pulse at every lag, and the taps that an estimate forms from the recommended table."""
+
+    def __init__(self, rate, alpha):
+        self.pulse = CompositePulse(rate, alpha)
+        self.values, self.slopes, _, _ = pulse_table(rate, alpha)
+        self.truth_lags = np.arange(-TRUTH_LAGS, TRUTH_LAGS + 1)
+
+    def truth(self, gain, delay):
+        return [gain * self.pulse(self.truth_lags + 0.5 * p - delay) for p in (0, 1)]
+
+    def taps(self, gain, delay):
+        delay = min(max(delay, DELAY_LOW), DELAY_HIGH)
+        rows = []
+        for p in (0, 1):
+            row = np.zeros(self.truth_lags.size, dtype=complex)
+            for j in range(LAG_MIN, LAG_MAX + 1):
+                t = j + 0.5 * p - delay
+                if t <= WINDOW:
+                    value, _ = table_read(self.values, self.slopes, t)
+                    row[j + TRUTH_LAGS] = gain * float(value)
+            rows.append(row)
+        return rows
+
+    def residual_db(self, true_gain, true_delay, gain, delay):
+        echo = self.truth(true_gain, true_delay)
+        left = 0.0
+        power = 0.0
+        for e, h in zip(echo, self.taps(gain, delay)):
+            left += np.sum(np.abs(e - h) ** 2)
+            power += np.sum(np.abs(e) ** 2)
+        return 10.0 * math.log10(max(left / power, 1.0e-30))
+
+
 def convergence(args):
     lines = []
-    rows, ok = read_lines(args.files, "eqtaps", 12 + 2 * TAPS, lines)
-    model_rows, model_ok = read_lines(args.files, "eqmodel", 12 + 2 * TAPS, lines)
-    ok &= model_ok
-    model_taps = {tuple(row[i] for i in (0, 1, 5, 6)): np.array(row[11:]) for row in model_rows}
-    if not rows:
-        lines.append("no taps read")
-        ok = False
-    lines.append("Epoch-averaged taps from zero at the default step, against the minimum-error taps")
-    lines.append(f"{'rate':>8} {'delay':>6} {'phase':>5} {'Es/N0':>5} {'level':>5} {'adapted':>7} "
-                 f"{'reads':>5} {'floor':>6} {'expected':>8} {'residual':>8} {'model':>6} {'distance':>8} "
-                 f"{'limit':>6} {'':>4}")
+    rows, ok = read_lines(args.files, lines)
+    limits = {esn0: (gain, delay) for esn0, gain, delay in args.distance}
+    paths = {}
     counted = collections.Counter()
-    for row in rows:
-        seed, channel, rate, delay_ns, phase, esn0, level, step, amplitude, adapted, reads = row[:11]
-        words = np.array(row[11:])
-        taps = (words[0::2] + 1j * words[1::2]) / TAP_FRACTION / amplitude
-        delay = delay_ns * 1.0e-9 * rate
-        truth = Channel(rate, args.echo, delay, phase)
-        judged = Judgement(truth, int(step), esn0, 2.0 * adapted, 2 * args.window)
-        residual = judged.residual_db(taps)
-        distance = judged.distance_db(taps)
-        key = (seed, channel, esn0, level)
-        if key in model_taps:
-            words = model_taps[key]
-            model = judged.residual_db((words[0::2] + 1j * words[1::2]) / TAP_FRACTION / amplitude)
-        else:
-            lines.append(f"seed {seed:.0f} channel {channel:.0f}: no model taps")
+    if not rows["eqconv"]:
+        lines.append("no estimate read")
+        ok = False
+    lines.append("Estimate from a clear at the adapted count, against the true echo (gain relative "
+                 "to the direct wave, residual in dB of the echo)")
+    lines.append(f"{'rate':>8} {'alpha':>5} {'delay':>6} {'phase':>5} {'Es/N0':>5} {'level':>5} "
+                 f"{'adapted':>7} {'state':>5} {'gain':>14} {'est delay':>9} {'gain off':>8} "
+                 f"{'delay off':>9} {'residual':>8} {'model':>6}")
+    for row in sorted(rows["eqconv"]):
+        (seed, channel, rate, alpha, delay, phase, esn0, level, adapted, state, gain_re, gain_im,
+         est_delay, amp, model_state, model_re, model_im, model_delay, model_amp) = row
+        if (rate, alpha) not in paths:
+            paths[(rate, alpha)] = EchoPath(rate, alpha)
+        path = paths[(rate, alpha)]
+        truth = args.echo * cmath.exp(1j * math.pi / 2.0 * phase)
+        if amp <= 0.0 or model_amp <= 0.0:
+            lines.append(f"seed {seed:.0f} channel {channel:.0f}: amplitude {amp} (model "
+                         f"{model_amp}) leaves no relative gain")
             ok = False
-            model = float("nan")
-        floor = judged.floor
-        expected = judged.expected
-        noise = 10.0 * math.log10(judged.noise)
-        limit = noise + args.margin
-        passed = distance <= limit and adapted <= args.symbols
-        if args.residual is not None:
-            passed &= residual <= args.residual
+            continue
+        gain = complex(gain_re, gain_im) / amp
+        model_gain = complex(model_re, model_im) / model_amp
+        residual = path.residual_db(truth, delay, gain, est_delay)
+        model_residual = path.residual_db(truth, delay, model_gain, model_delay)
+        gain_off = abs(gain - truth)
+        delay_off = abs(est_delay - delay)
+        if esn0 not in limits:
+            lines.append(f"no stated distance at {esn0} dB")
+            ok = False
+            continue
+        gain_limit, delay_limit = limits[esn0]
+        passed = (int(state) == 2 and adapted <= args.symbols and residual <= args.residual and
+                  gain_off <= gain_limit and delay_off <= delay_limit)
         ok &= passed
         counted[(esn0, level)] += 1
-        lines.append(f"{rate:8.0f} {delay:6.2f} {math.degrees(phase):5.0f} {esn0:5.1f} {level:5.0f} "
-                     f"{adapted:7.0f} {reads:5.0f} {floor:6.1f} {expected:8.1f} {residual:8.1f} {model:6.1f} "
-                     f"{distance:8.1f} {limit:6.1f} {'pass' if passed else 'FAIL'}")
+        lines.append(f"{rate:8.0f} {alpha:5.2f} {delay:6.3f} {90 * int(phase):5d} {esn0:5.1f} "
+                     f"{level:5.0f} {adapted:7.0f} {int(state):5d} "
+                     f"{gain.real:+7.4f}{gain.imag:+7.4f}j {est_delay:9.4f} {gain_off:8.4f} "
+                     f"{delay_off:9.4f} {residual:8.1f} {model_residual:6.1f} "
+                     f"{'pass' if passed else 'FAIL'}")
+        if int(model_state) != int(state):
+            lines.append(f"  model's echo state {int(model_state)}")
     for esn0 in args.points:
         for level in args.levels:
             if counted[(esn0, level)] < args.cases:
                 lines.append(f"{esn0} dB at level {level} dB: {counted[(esn0, level)]} channels, "
                              f"{args.cases} wanted")
                 ok = False
-    lines.append("In dB relative to the echo's power: floor, the echo residual of the minimum-error taps;")
-    lines.append("expected, that of the mean taps at this count with their tap noise; residual and model,")
-    lines.append("that of the block's and the model's taps; distance, the block's taps from the mean taps,")
-    lines.append("whose limit is the expected tap noise of the window average plus the margin.")
+    lines.append(f"Limits: echo state tracking, at most {args.symbols:.0f} adapted symbols, "
+                 f"residual at most {args.residual} dB, gain and delay within the distances "
+                 + ", ".join(f"{g} and {d} symbols at {e:g} dB" for e, g, d in args.distance) + ".")
     return finish(lines, ok, args.report)
-
-
-def theory(args):
-    lines = ["Minimum-error taps, and the expected echo residual and tap noise of taps averaged over",
-             "the last window before the adapted count, in dB relative to the echo"]
-    for rate, delay in args.case:
-        for phase in range(4):
-            truth = Channel(rate, args.echo, delay, phase * math.pi / 2.0)
-            parts = []
-            for esn0 in (6.0, 10.0, 20.0):
-                judged = Judgement(truth, args.step, esn0, 2 * args.symbols, 2 * args.window)
-                parts.append(f"{esn0:.0f} dB {judged.expected:6.1f} {10 * math.log10(judged.noise):6.1f}")
-            lines.append(f"{rate:8.0f} {delay:5.2f} {90 * phase:4d} |c-c0| "
-                         f"{np.linalg.norm(judged.reference - judged.baseline):.4f} floor "
-                         f"{judged.floor:6.1f}  " + "  ".join(parts))
-    return finish(lines, True, args.report)
 
 
 def main():
@@ -394,53 +331,65 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
 
     def case(text):
-        rate, delay = text.split(":")
-        return float(rate), float(delay)
+        rate, alpha, delay = text.split(":")
+        return float(rate), float(alpha), float(delay)
+
+    def bias(text):
+        rate, alpha, delay, phase, value = text.split(":")
+        return float(rate), float(alpha), float(delay), int(phase), float(value)
+
+    def point(text):
+        rate, alpha, esn0 = text.split(":")
+        return float(rate), float(alpha), float(esn0)
+
+    def distance(text):
+        esn0, gain, delay = text.split(":")
+        return float(esn0), float(gain), float(delay)
+
+    def toa_options(sub):
+        sub.add_argument("files", nargs="+")
+        sub.add_argument("--case", type=case, action="append", required=True,
+                         help="rate:roll-off:delay in symbols, four phases each")
+        sub.add_argument("--points", type=float, nargs="+", default=[10.0, 20.0])
+        sub.add_argument("--epochs", type=int, required=True, help="least epochs per case")
+        sub.add_argument("--ratio", type=float, default=1.25)
+        sub.add_argument("--floor", type=float, default=0.05, help="least mean limit in ns")
+        sub.add_argument("--batch", type=int, default=5)
+        sub.add_argument("--report")
 
     removal = commands.add_parser("echo", help="echo removal from the ToA runs")
-    removal.add_argument("files", nargs="+")
-    removal.add_argument("--case", type=case, action="append", required=True,
-                         help="rate:delay in symbols, four phases each")
-    removal.add_argument("--points", type=float, nargs="+", default=[10.0, 20.0])
-    removal.add_argument("--epochs", type=int, required=True, help="least epochs per case and point")
-    removal.add_argument("--ratio", type=float, default=1.25)
-    removal.add_argument("--batch", type=int, default=5)
-    removal.add_argument("--report")
+    toa_options(removal)
     removal.set_defaults(run=echo_removal)
+
+    outside = commands.add_parser("outside", help="echoes outside the delay range")
+    toa_options(outside)
+    outside.add_argument("--bias", type=bias, action="append", required=True,
+                         help="rate:roll-off:delay:phase index:stated bias in ns")
+    outside.set_defaults(run=outside_bias)
 
     harm = commands.add_parser("harm", help="no harm without an echo")
     harm.add_argument("files", nargs="+")
-    harm.add_argument("--points", type=float, nargs="+", default=[10.0, 20.0])
     harm.add_argument("--symbols", type=int, default=40000)
     harm.add_argument("--epoch-len", type=int, default=250)
     harm.add_argument("--ratio", type=float, default=1.1)
     harm.add_argument("--batch", type=int, default=5)
+    harm.add_argument("--require", type=point, action="append", default=[],
+                      help="rate:roll-off:Es/N0 that must be present")
     harm.add_argument("--report")
     harm.set_defaults(run=no_harm)
 
-    converge = commands.add_parser("converge", help="convergence of the taps from zero")
+    converge = commands.add_parser("converge", help="convergence of the estimate from a clear")
     converge.add_argument("files", nargs="+")
     converge.add_argument("--echo", type=float, default=0.1)
     converge.add_argument("--points", type=float, nargs="+", default=[6.0, 10.0, 20.0])
     converge.add_argument("--levels", type=float, nargs="+", default=[0.0, -20.0])
     converge.add_argument("--cases", type=int, default=8, help="channels wanted per point and level")
     converge.add_argument("--symbols", type=float, default=5000.0)
-    converge.add_argument("--window", type=int, default=250, help="symbols averaged")
-    converge.add_argument("--margin", type=float, default=6.0,
-                          help="dB allowed above the expected distance")
-    converge.add_argument("--residual", type=float, help="largest echo residual in dB")
+    converge.add_argument("--residual", type=float, default=-20.0)
+    converge.add_argument("--distance", type=distance, action="append", required=True,
+                          help="Es/N0:gain distance:delay distance in symbols")
     converge.add_argument("--report")
     converge.set_defaults(run=convergence)
-
-    model = commands.add_parser("theory", help="minimum-error taps and expected distances")
-    model.add_argument("--case", type=case, action="append",
-                       default=[(2.5e6, 1.5), (2.5e6, 2.5), (2.5e6, 4.0), (5.0e6, 5.0)])
-    model.add_argument("--echo", type=float, default=0.1)
-    model.add_argument("--step", type=int, default=10)
-    model.add_argument("--symbols", type=int, default=5000)
-    model.add_argument("--window", type=int, default=250)
-    model.add_argument("--report")
-    model.set_defaults(run=theory)
 
     args = parser.parse_args()
     return args.run(args)

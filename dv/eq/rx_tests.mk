@@ -1,58 +1,158 @@
 RX_EQ_TB := dv/rx/rx_tb.f
 RX_EQ_POINTS := 10 20
-RX_EQ_SEEDS := 1 2 3 4
 RX_EQ_EPOCHS := 25
-RX_EQ_GROUPS := near far fast
 
-# echo delays in symbols of channels 0 to 3 and 4 to 7, zero for no echo, and the symbol rate
-rx_eq_delays_near := +delay_a=1.5 +delay_b=2.5 +rate=2500000
-rx_eq_delays_far := +delay_a=4 +delay_b=0 +rate=2500000
-rx_eq_delays_fast := +delay_a=5 +delay_b=0 +rate=5000000
+# the recommended pulse table as dv/eq/eq_taps.py prints it, which the run checks against the
+# model's; $(1) the run's name, $(2) the rate, $(3) the roll-off
+rx_eq_table = mkdir -p $(BUILD)/eq && $(PYTHON) dv/eq/eq_taps.py --rate $(2) --roll-off $(3) --table > $(BUILD)/eq/table_$(1).txt
+rx_eq_table_arg = +eq_table=$(BUILD)/eq/table_$(1).txt
+
+# echo delays in symbols of channels 0 to 3 and 4 to 7, rate, roll-off and seeds of each group
+rx_eq_delays_near := +delay_a=1.5 +delay_b=2.5
+rx_eq_rate_near := 2500000
+rx_eq_alpha_near := 0.25
+rx_eq_seeds_near := 1 2 3 4
+rx_eq_delays_far := +delay_a=4 +delay_b=4
+rx_eq_rate_far := 2500000
+rx_eq_alpha_far := 0.25
+rx_eq_seeds_far := 1 2
+rx_eq_delays_fast := +delay_a=5 +delay_b=5
+rx_eq_rate_fast := 5000000
+rx_eq_alpha_fast := 0.25
+rx_eq_seeds_fast := 1 2
+rx_eq_delays_wide := +delay_a=1.5 +delay_b=4
+rx_eq_rate_wide := 2500000
+rx_eq_alpha_wide := 0.35
+rx_eq_seeds_wide := 1 2
+
+# the range ends, and beyond them half a symbol and 14 symbols, at 20 dB
+rx_eq_delays_edge := +delay_a=1 +delay_b=12.5
+rx_eq_rate_edge := 2500000
+rx_eq_alpha_edge := 0.25
+rx_eq_seeds_edge := 1 2
+rx_eq_delays_outside := +delay_a=0.5 +delay_b=14
+rx_eq_rate_outside := 2500000
+rx_eq_alpha_outside := 0.25
+rx_eq_seeds_outside := 1 2
 
 rx_eq_toa_file = $(BUILD)/eq/toa_$(1)_$(2)db_s$(3).txt
 
-# echo removal: one echo of 0.1 per channel at four phases, ToA after the settle count
+# one echo of 0.1 per channel at four phases, ToA after the settle count
 define rx_eq_toa_run
 TESTS += rx_eq_toa_$(1)_$(2)db_s$(3)
-rx_eq_toa_$(1)_$(2)db_s$(3)_CMD = mkdir -p $$(BUILD)/eq && $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,$(3),+CASE=eq_toa +seed=$(3) +esn0=$(2) +noise=0.0611 +echo=0.1 $$(rx_eq_delays_$(1)) +measure=$$(RX_EQ_EPOCHS) +out=$$(call rx_eq_toa_file,$(1),$(2),$(3)))
+rx_eq_toa_$(1)_$(2)db_s$(3)_CMD = $$(call rx_eq_table,toa_$(1)_$(2)db_s$(3),$$(rx_eq_rate_$(1)),$$(rx_eq_alpha_$(1))) && \
+  $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,$(3),+CASE=eq_toa +seed=$(3) +esn0=$(2) +noise=0.0611 +echo=0.1 \
+  $$(rx_eq_delays_$(1)) +rate=$$(rx_eq_rate_$(1)) +alpha=$$(rx_eq_alpha_$(1)) +measure=$$(RX_EQ_EPOCHS) \
+  +watchdog=6000000 $$(call rx_eq_table_arg,toa_$(1)_$(2)db_s$(3)) +out=$$(call rx_eq_toa_file,$(1),$(2),$(3)))
 endef
-$(foreach g,$(RX_EQ_GROUPS),$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(RX_EQ_SEEDS),$(eval $(call rx_eq_toa_run,$(g),$(p),$(s))))))
+rx_eq_toa_runs = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),rx_eq_toa_$(1)_$(p)db_s$(s)))
+rx_eq_toa_files = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),$(call rx_eq_toa_file,$(1),$(p),$(s))))
+$(foreach g,near far fast wide,$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),$(p),$(s))))))
+$(foreach g,edge outside,$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),20,$(s)))))
 
-RX_EQ_TOA_RUNS := $(foreach g,$(RX_EQ_GROUPS),$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(RX_EQ_SEEDS),rx_eq_toa_$(g)_$(p)db_s$(s))))
-
+# echo removal: 1.5, 2.5 and 4 symbols at 2.5 MBd and 1 us at 5 MBd, 100 epochs per case
+RX_EQ_ECHO_RUNS := $(foreach g,near far fast,$(call rx_eq_toa_runs,$(g),$(RX_EQ_POINTS)))
 TESTS += rx_eq_echo
-rx_eq_echo_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs $(shell expr $(words $(RX_EQ_SEEDS)) \* $(RX_EQ_EPOCHS)) \
-  --case 2500000:1.5 --case 2500000:2.5 --case 2500000:4 --case 5000000:5 --case 2500000:0 --case 5000000:0 \
-  --report $(BUILD)/eq/echo.txt \
-  $(foreach g,$(RX_EQ_GROUPS),$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(RX_EQ_SEEDS),$(call rx_eq_toa_file,$(g),$(p),$(s)))))
-$(BUILD)/logs/rx_eq_echo.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_EQ_TOA_RUNS)))
+rx_eq_echo_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 100 \
+  --case 2500000:0.25:1.5 --case 2500000:0.25:2.5 --case 2500000:0.25:4 --case 5000000:0.25:5 \
+  --report $(BUILD)/eq/echo.txt $(foreach g,near far fast,$(call rx_eq_toa_files,$(g),$(RX_EQ_POINTS)))
+$(BUILD)/logs/rx_eq_echo.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_EQ_ECHO_RUNS)))
 
-# no harm: four carriers without an echo, each on one channel with the equalizer off and one
-# with it adapting from zero taps, 4 x 40 x 250 = 40,000 adapted symbols per point
-RX_EQ_HARM_EPOCHS := 40
+# the same at roll-off 0.35, 50 epochs per case
+TESTS += rx_eq_echo_wide
+rx_eq_echo_wide_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 50 \
+  --case 2500000:0.35:1.5 --case 2500000:0.35:4 \
+  --report $(BUILD)/eq/echo_wide.txt $(call rx_eq_toa_files,wide,$(RX_EQ_POINTS))
+$(BUILD)/logs/rx_eq_echo_wide.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,wide,$(RX_EQ_POINTS))))
+
+# echoes at the range ends meet the echo-removal limits
+TESTS += rx_eq_edge
+rx_eq_edge_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 50 --points 20 \
+  --case 2500000:0.25:1 --case 2500000:0.25:12.5 \
+  --report $(BUILD)/eq/edge.txt $(call rx_eq_toa_files,edge,20)
+$(BUILD)/logs/rx_eq_edge.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,edge,20)))
+
+# Echoes outside the range leave the bias that the sizing document states for an uncancelled
+# echo (rate:roll-off:delay:phase index:bias in ns), or less where the channel tracks.
+RX_EQ_OUTSIDE_BIAS :=
+TESTS += rx_eq_outside
+rx_eq_outside_CMD = $(PYTHON) dv/eq/eq_target.py outside --epochs 50 --points 20 \
+  --case 2500000:0.25:0.5 --case 2500000:0.25:14 $(foreach b,$(RX_EQ_OUTSIDE_BIAS),--bias $(b)) \
+  --report $(BUILD)/eq/outside.txt $(call rx_eq_toa_files,outside,20)
+$(BUILD)/logs/rx_eq_outside.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,outside,20)))
+
+# No harm: four carriers without an echo, each on one channel with the equalizer off (0 to 3)
+# and one adapting from reset (4 to 7), 20 settled epochs on each of two seeds, so 40,000
+# adapted symbols per point
+RX_EQ_HARM_EPOCHS := 20
+RX_EQ_HARM_SEEDS := 3 5
 
 define rx_eq_harm_run
-TESTS += rx_eq_harm_$(1)db
-rx_eq_harm_$(1)db_CMD = mkdir -p $$(BUILD)/eq && $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,3,+CASE=eq_harm +seed=3 +esn0=$(1) +noise=0.0611 +measure=$$(RX_EQ_HARM_EPOCHS) +out=$$(BUILD)/eq/harm_$(1)db.txt)
+TESTS += rx_eq_harm_$(1)db_s$(2)
+rx_eq_harm_$(1)db_s$(2)_CMD = $$(call rx_eq_table,harm_$(1)db_s$(2),2500000,0.25) && \
+  $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,$(2),+CASE=eq_harm +seed=$(2) +esn0=$(1) +noise=0.0611 \
+  +measure=$$(RX_EQ_HARM_EPOCHS) +watchdog=5000000 $$(call rx_eq_table_arg,harm_$(1)db_s$(2)) \
+  +out=$$(BUILD)/eq/harm_$(1)db_s$(2).txt)
 endef
-$(foreach p,$(RX_EQ_POINTS),$(eval $(call rx_eq_harm_run,$(p))))
+$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(RX_EQ_HARM_SEEDS),$(eval $(call rx_eq_harm_run,$(p),$(s)))))
+RX_EQ_HARM_RUNS := $(foreach p,$(RX_EQ_POINTS),$(foreach s,$(RX_EQ_HARM_SEEDS),rx_eq_harm_$(p)db_s$(s)))
 
 TESTS += rx_eq_harm
-rx_eq_harm_CMD = $(PYTHON) dv/eq/eq_target.py harm --symbols 40000 --ratio 1.1 --report $(BUILD)/eq/harm.txt \
-  $(foreach p,$(RX_EQ_POINTS),$(BUILD)/eq/harm_$(p)db.txt)
-$(BUILD)/logs/rx_eq_harm.log: $(foreach p,$(RX_EQ_POINTS),$(BUILD)/logs/rx_eq_harm_$(p)db.log)
+rx_eq_harm_CMD = $(PYTHON) dv/eq/eq_target.py harm --symbols 40000 --ratio 1.1 \
+  --require 2500000:0.25:10 --require 2500000:0.25:20 --report $(BUILD)/eq/harm.txt \
+  $(foreach r,$(RX_EQ_HARM_RUNS),$(BUILD)/eq/$(patsubst rx_eq_%,%,$(r)).txt)
+$(BUILD)/logs/rx_eq_harm.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_EQ_HARM_RUNS)))
 
-# convergence from zero taps at the default step, at the nominal level and 20 dB below
+# the other rates and roll-off 0.35, 10 dB on carriers 0 and 1 and 20 dB on 2 and 3 of one
+# run, 10 settled epochs, with the echo state read out
+RX_EQ_HARM_MORE := 1m25_025 5m_025 1m25_035 2m5_035 5m_035
+rx_eq_harm_rate_1m25_025 := +rate=1250000 +alpha=0.25
+rx_eq_harm_rate_5m_025 := +rate=5000000 +alpha=0.25
+rx_eq_harm_rate_1m25_035 := +rate=1250000 +alpha=0.35
+rx_eq_harm_rate_2m5_035 := +rate=2500000 +alpha=0.35
+rx_eq_harm_rate_5m_035 := +rate=5000000 +alpha=0.35
+
+define rx_eq_harm_more_run
+TESTS += rx_eq_harm_$(1)
+rx_eq_harm_$(1)_CMD = $$(call rx_eq_table,harm_$(1),$$(patsubst +rate=%,%,$$(word 1,$$(rx_eq_harm_rate_$(1)))),$$(patsubst +alpha=%,%,$$(word 2,$$(rx_eq_harm_rate_$(1))))) && \
+  $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,7,+CASE=eq_harm +seed=7 +esn0=10 +esn0_upper=20 +noise=0.0611 \
+  $$(rx_eq_harm_rate_$(1)) +measure=10 +watchdog=6000000 $$(call rx_eq_table_arg,harm_$(1)) \
+  +out=$$(BUILD)/eq/harm_$(1).txt)
+endef
+$(foreach r,$(RX_EQ_HARM_MORE),$(eval $(call rx_eq_harm_more_run,$(r))))
+
+TESTS += rx_eq_harm_rates
+rx_eq_harm_rates_CMD = $(PYTHON) dv/eq/eq_target.py harm --symbols 5000 --ratio 1.1 \
+  $(foreach r,1250000:0.25 5000000:0.25 1250000:0.35 2500000:0.35 5000000:0.35,--require $(r):10 --require $(r):20) \
+  --report $(BUILD)/eq/harm_rates.txt $(foreach r,$(RX_EQ_HARM_MORE),$(BUILD)/eq/harm_$(r).txt)
+$(BUILD)/logs/rx_eq_harm_rates.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(addprefix rx_eq_harm_,$(RX_EQ_HARM_MORE))))
+
+# convergence from a clear at the default steps, at the nominal level and 20 dB below
 RX_EQ_CONVERGE_POINTS := 6 10 20
 RX_EQ_LEVELS := 0 m20
 
+# the sizing document's distances of gain and delay from the true echo (Es/N0:gain:symbols)
+RX_EQ_DISTANCES :=
+
 define rx_eq_converge_run
 TESTS += rx_eq_converge_$(1)db_$(2)
-rx_eq_converge_$(1)db_$(2)_CMD = mkdir -p $$(BUILD)/eq && $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,4,+CASE=eq_converge +seed=4 +esn0=$(1) +echo=0.1 +delay_a=1.5 +delay_b=2.5 +level_db=$(subst m,-,$(2)) +out=$$(BUILD)/eq/converge_$(1)db_$(2).txt)
+rx_eq_converge_$(1)db_$(2)_CMD = $$(call rx_eq_table,converge_$(1)db_$(2),2500000,0.25) && \
+  $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,4,+CASE=eq_converge +seed=4 +esn0=$(1) +echo=0.1 \
+  +delay_a=1.5 +delay_b=2.5 +level_db=$(subst m,-,$(2)) +watchdog=3000000 \
+  $$(call rx_eq_table_arg,converge_$(1)db_$(2)) +out=$$(BUILD)/eq/converge_$(1)db_$(2).txt)
 endef
 $(foreach p,$(RX_EQ_CONVERGE_POINTS),$(foreach l,$(RX_EQ_LEVELS),$(eval $(call rx_eq_converge_run,$(p),$(l)))))
 
 TESTS += rx_eq_converge
-rx_eq_converge_CMD = $(PYTHON) dv/eq/eq_target.py converge --residual -20 --report $(BUILD)/eq/converge.txt \
+rx_eq_converge_CMD = $(PYTHON) dv/eq/eq_target.py converge --residual -20 \
+  $(foreach d,$(RX_EQ_DISTANCES),--distance $(d)) --report $(BUILD)/eq/converge.txt \
   $(foreach p,$(RX_EQ_CONVERGE_POINTS),$(foreach l,$(RX_EQ_LEVELS),$(BUILD)/eq/converge_$(p)db_$(l).txt))
 $(BUILD)/logs/rx_eq_converge.log: $(foreach p,$(RX_EQ_CONVERGE_POINTS),$(foreach l,$(RX_EQ_LEVELS),$(BUILD)/logs/rx_eq_converge_$(p)db_$(l).log))
+
+# two echoes of 0.1 and 0.05 at 5 and 8 symbols, the stronger first on channel 0 and last on
+# channel 1; an echo that appears once channel 0 reports no echo
+TESTS += rx_eq_two_echoes rx_eq_late_echo
+rx_eq_two_echoes_CMD = $(call sim_cmd,$(RX_EQ_TB),tb_rx,12,+CASE=eq_two_echoes +seed=12 +esn0=20 \
+  +rate=5000000 +echo=0.1 +echo2=0.05 +delay_a=5 +delay_b=8 +measure=4 +watchdog=1500000)
+rx_eq_late_echo_CMD = $(call sim_cmd,$(RX_EQ_TB),tb_rx,13,+CASE=eq_late_echo +seed=13 +esn0=20 \
+  +rate=5000000 +echo=0.1 +delay_a=5 +watchdog=1500000)

@@ -29,10 +29,11 @@
   localparam logic [15:0] ChanFrameLockLosses = 16'h50;
   localparam logic [15:0] NcoTimeNs = 16'h0A20;
   localparam logic [15:0] ChanEqCtrl = 16'h60;
-  localparam logic [15:0] ChanEqPulse0 = 16'h64;
+  localparam logic [15:0] ChanEqSearch = 16'h64;
   localparam logic [15:0] ChanEqStatus = 16'h70;
-  localparam logic [15:0] ChanEqIsi0 = 16'h78;
-  localparam logic [31:0] EqCtrlReset = 32'h0000_0A00;
+  localparam logic [15:0] ChanEqClear = 16'h74;
+  localparam logic [31:0] EqCtrlReset = 32'h0007_9B00;
+  localparam logic [31:0] EqSearchReset = 32'h100A_0C30;
 
   localparam int unsigned MfUnique = 17;
   localparam int unsigned FlyWindow = 4;
@@ -63,11 +64,15 @@
 
   int twin_bin[NumChannels];
 
-  // equalizer control of each channel, written only where it differs from the reset value
+  // equalizer control and search words of each channel, written where they differ from reset
   logic [31:0] eq_ctrl_word[NumChannels] = '{default: EqCtrlReset};
+  logic [31:0] eq_search_word[NumChannels] = '{default: EqSearchReset};
 
-  // equalizer cases load the recommended pulse constants of their rate on every channel
+  // equalizer cases load the recommended pulse table of their rate on every channel
   bit eq_recommended = 1'b0;
+  localparam int unsigned EqTablePoints = 256;
+  logic [31:0] eq_table_words[2*EqTablePoints];
+  bit eq_table_ready = 1'b0;
 
   logic [CoefW-1:0] prototype_words[WindowTaps];
   bit prototype_loaded = 1'b0;
@@ -147,41 +152,11 @@
       cfg.sym_lock_off = ResetSymLock[31:16];
     end
     cfg.group_delay_ns = real'(group_delay_word()) / 65536.0;
-    cfg.eq_enable = eq_ctrl_word[channel][0];
-    cfg.eq_adapt = eq_ctrl_word[channel][1];
-    cfg.eq_step = eq_ctrl_word[channel][11:8];
     if (eq_recommended) begin
-      cfg.recommended_eq(scenario.symbol_rate, scenario.alpha);
-      check_eq_table(cfg);
+      prepare_eq_table();
+      model_eq_table(channel);
     end
-  endtask
-
-  // the constants of the specification's table for roll-off 0.25
-  task automatic check_eq_table(input cbm_refmodel_pkg::cbm_refmodel_cfg cfg);
-    logic [15:0] isi[3];
-    logic [15:0] pulse[6];
-    if (scenario.alpha != 0.25) return;
-    case ($rtoi(scenario.symbol_rate))
-      1250000: begin
-        isi = '{16'h078F, 16'hFFBD, 16'hFFA2};
-        pulse = '{16'h028F, 16'hFA0B, 16'h2B47, 16'h2B47, 16'hFA0B, 16'h028F};
-      end
-      2500000: begin
-        isi = '{16'h00D5, 16'hFCF3, 16'h005A};
-        pulse = '{16'h0341, 16'hF320, 16'h28BE, 16'h28BE, 16'hF320, 16'h0341};
-      end
-      5000000: begin
-        isi = '{16'h0009, 16'hFFF9, 16'h0004};
-        pulse = '{16'h05A6, 16'hF411, 16'h2831, 16'h2831, 16'hF411, 16'h05A6};
-      end
-      default: return;
-    endcase
-    foreach (isi[m])
-      check(cfg.eq_isi[m] == isi[m], $sformatf("model p_%0d 0x%04h, table 0x%04h", m + 1,
-                                               cfg.eq_isi[m], isi[m]));
-    foreach (pulse[m])
-      check(cfg.eq_pulse[m] == pulse[m], $sformatf("model q_%0d 0x%04h, table 0x%04h", m - 2,
-                                                   cfg.eq_pulse[m], pulse[m]));
+    model_eq_control(channel, eq_ctrl_word[channel], eq_search_word[channel]);
   endtask
 
   function automatic logic [31:0] group_delay_word();
@@ -220,19 +195,286 @@
     if (keep_reset_sync) expect_word(dut, base + ChanSync, ResetSync);
     else reg_write(dut, base + ChanSync, {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(dut, base + ChanGroupDelay, group_delay_word());
-    if (eq_recommended) write_eq_constants(dut, channel);
+    if (eq_recommended) write_eq_table(dut, channel);
+    if (eq_search_word[channel] != EqSearchReset)
+      reg_write(dut, base + ChanEqSearch, eq_search_word[channel]);
     if (eq_ctrl_word[channel] != EqCtrlReset) reg_write(dut, base + ChanEqCtrl, eq_ctrl_word[channel]);
   endtask
 
-  // q_-2 to q_3 in three words, then p_1 to p_3 in two, from the model's configuration
-  task automatic write_eq_constants(input int unsigned dut, input int unsigned channel);
+  // equalizer windows, fields and states
+  localparam logic [15:0] EqEstimateBase = 16'h2800;
+  localparam logic [15:0] EqTableBase = 16'h8000;
+  localparam int unsigned EqEstimateWords = 6;
+  localparam int unsigned EqSatFlag = 2;
+  localparam int unsigned EqLimitFlag = 3;
+  localparam int unsigned EchoSearching = 0;
+  localparam int unsigned EchoNone = 1;
+  localparam int unsigned EchoTracking = 2;
+  localparam int unsigned EchoLimit = 3;
+  localparam real EqGainScale = 1024.0;
+  localparam real EqDelayScale = 65536.0;
+  localparam logic [31:0] EqRunWord = EqCtrlReset | 32'h3;
+  localparam int unsigned EqSettleReset = 5000;
+
+  // an estimate access waits at most two of its channel's tokens, and PREADY follows the ack
+  localparam int unsigned EstimateAccessCycles = 33;
+
+  typedef struct {
+    logic [31:0] word[EqEstimateWords];
+    real gain_re;
+    real gain_im;
+    real delay;
+    real amp;
+    real timing;
+    int unsigned echo;
+  } rx_eq_estimate_t;
+
+  typedef struct {
+    longint sample;
+    logic [31:0] word[EqEstimateWords];
+  } rx_eq_snapshot_t;
+
+  function automatic logic [15:0] eq_estimate_addr(int unsigned channel, int unsigned word);
+    return EqEstimateBase + 16'(channel) * 16'h100 + 16'(word) * 16'h4;
+  endfunction
+
+  function automatic logic [15:0] eq_table_addr(int unsigned channel, int unsigned word);
+    return EqTableBase + 16'(channel) * 16'h800 + 16'(word) * 16'h4;
+  endfunction
+
+  // a step left out keeps the reset value's
+  function automatic logic [31:0] eq_ctrl(bit on, bit adapt, int gain_step = -1,
+                                          int delay_step = -1, int ref_step = -1);
+    logic [31:0] word;
+    word = EqCtrlReset & ~32'h3 | 32'(on) | 32'(adapt) << 1;
+    if (gain_step >= 0) word[11:8] = 4'(gain_step);
+    if (delay_step >= 0) word[15:12] = 4'(delay_step);
+    if (ref_step >= 0) word[19:16] = 4'(ref_step);
+    return word;
+  endfunction
+
+  function automatic rx_eq_estimate_t decode_estimate(logic [31:0] word[EqEstimateWords]);
+    rx_eq_estimate_t est;
+    est.word = word;
+    est.gain_re = real'($signed(word[0])) / EqGainScale;
+    est.gain_im = real'($signed(word[1])) / EqGainScale;
+    est.delay = real'(word[2]) / EqDelayScale;
+    est.amp = real'($signed(word[3])) / EqGainScale;
+    est.timing = real'($signed(word[4])) / EqGainScale;
+    est.echo = word[5][1:0];
+    return est;
+  endfunction
+
+  function automatic string estimate_text(rx_eq_estimate_t est);
+    return $sformatf("gain %+.3f%+.3fj delay %.4f amp %.2f timing %+.3f echo %0d", est.gain_re,
+                     est.gain_im, est.delay, est.amp, est.timing, est.echo);
+  endfunction
+
+  // the recommended table of the rate from the model's function, checked against the table
+  // that dv/eq/eq_taps.py prints where the run names it
+  task automatic prepare_eq_table();
+    string path;
+    if (eq_table_ready) return;
+    cbm_eq_model_pkg::recommended_table(scenario.symbol_rate, scenario.alpha, eq_table_words);
+    check(eq_table_words[0] == 32'h0004_0000, $sformatf(
+          "table point 0 is 0x%08h, the pulse's centre scaled to 1 is 0x00040000", eq_table_words[0]));
+    if ($value$plusargs("eq_table=%s", path)) compare_eq_table(path);
+    eq_table_ready = 1'b1;
+  endtask
+
+  task automatic compare_eq_table(input string path);
+    int handle;
+    int points;
+    int differ;
+    string text;
+    handle = $fopen(path, "r");
+    if (handle == 0) $fatal(1, "cannot read %s", path);
+    points = 0;
+    differ = 0;
+    while ($fgets(text, handle) > 0) begin
+      int index;
+      real t;
+      real g;
+      real s;
+      logic [31:0] value;
+      logic [31:0] slope;
+      if (text.len() == 0 || text.getc(0) == "#") continue;
+      if ($sscanf(text, "%d %f %f %f 0x%h 0x%h", index, t, g, s, value, slope) != 6 ||
+          index < 0 || index >= EqTablePoints) begin
+        check(1'b0, $sformatf("%s: unparsed line: %s", path, text));
+        continue;
+      end
+      points++;
+      if (eq_table_words[2*index] != 32'($signed(value[19:0])) ||
+          eq_table_words[2*index+1] != 32'($signed(slope[18:0])))
+        differ++;
+    end
+    $fclose(handle);
+    $display("pulse table: %0d points read from %s, %0d differ from the model's", points, path,
+             differ);
+    check(points == EqTablePoints && differ == 0, $sformatf(
+          "pulse table: %0d of %0d points read, %0d differ from the model's", points,
+          EqTablePoints, differ));
+  endtask
+
+  function automatic void model_eq_table(int unsigned channel);
+    model.channels[channel].cfg.eq_table = eq_table_words;
+    model.channels[channel].load_eq_table();
+  endfunction
+
+  // the model follows a committed control and search word
+  function automatic void model_eq_control(int unsigned channel, logic [31:0] ctrl,
+                                           logic [31:0] search);
     cbm_refmodel_pkg::cbm_refmodel_cfg cfg;
     cfg = model.channels[channel].cfg;
-    for (int w = 0; w < cbm_pkg::EqPulseTerms / 2; w++)
-      reg_write(dut, chan_base(channel) + ChanEqPulse0 + 16'(4 * w),
-                {cfg.eq_pulse[2*w+1], cfg.eq_pulse[2*w]});
-    reg_write(dut, chan_base(channel) + ChanEqIsi0, {cfg.eq_isi[1], cfg.eq_isi[0]});
-    reg_write(dut, chan_base(channel) + ChanEqIsi0 + 16'h4, {16'h0, cfg.eq_isi[2]});
+    cfg.eq_enable = ctrl[0];
+    cfg.eq_adapt = ctrl[1];
+    cfg.eq_step_gain = ctrl[11:8];
+    cfg.eq_step_delay = ctrl[15:12];
+    cfg.eq_step_ref = ctrl[19:16];
+    cfg.eq_threshold = search[15:0];
+    cfg.eq_floor = search[20:16];
+    cfg.eq_lost = search[31:24];
+  endfunction
+
+  function automatic void model_eq_clear(int unsigned channel);
+    model.channels[channel].eq.clear_pending = 1;
+  endfunction
+
+  function automatic void model_eq_write(int unsigned channel, int unsigned word,
+                                         logic [31:0] data);
+    model.channels[channel].eq.request_access(word, 1'b1, data);
+  endfunction
+
+  function automatic rx_eq_estimate_t model_estimate(int unsigned channel);
+    logic [31:0] word[EqEstimateWords];
+    for (int w = 0; w < EqEstimateWords; w++)
+      word[w] = model.channels[channel].eq.estimate_word(w);
+    return decode_estimate(word);
+  endfunction
+
+  task automatic write_eq_table(input int unsigned dut, input int unsigned channel);
+    for (int w = 0; w < 2 * EqTablePoints; w++)
+      reg_write(dut, eq_table_addr(channel, w), eq_table_words[w]);
+  endtask
+
+  int unsigned worst_estimate_wait = 0;
+
+  task automatic read_estimate(input int unsigned dut, input int unsigned channel,
+                               output rx_eq_estimate_t est);
+    logic [31:0] word[EqEstimateWords];
+    for (int w = 0; w < EqEstimateWords; w++) begin
+      reg_read(dut, eq_estimate_addr(channel, w), word[w]);
+      if (dut == 0 && g_agent[0].u_apb.last_wait_cycles > worst_estimate_wait)
+        worst_estimate_wait = g_agent[0].u_apb.last_wait_cycles;
+    end
+    est = decode_estimate(word);
+  endtask
+
+  // The model runs ahead of the block by the path from the pins to the equalizer, so its
+  // estimate is kept with the cycle at which it changed, and a read of the block is compared
+  // with the model's estimate eq_lag cycles before the read.
+  rx_eq_snapshot_t model_history[NumChannels][$];
+  longint model_boundaries[NumChannels][$];
+  int unsigned seen_takes[NumChannels];
+  int unsigned seen_gen[NumChannels];
+  int unsigned seen_blocks[NumChannels];
+  bit eq_watch = 1'b0;
+  longint eq_lag = 0;
+
+  always @(negedge clk) begin
+    if (eq_watch && model_start >= 0) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        cbm_eq_model_pkg::cbm_eq_model eq;
+        eq = model.channels[c].eq;
+        if (eq.blocks != seen_blocks[c]) begin
+          seen_blocks[c] = eq.blocks;
+          model_boundaries[c].push_back(sample_count);
+          if (model_boundaries[c].size() > 64) void'(model_boundaries[c].pop_front());
+        end
+        if (eq.takes != seen_takes[c] || eq.gen != seen_gen[c] || model_history[c].size() == 0)
+        begin
+          rx_eq_snapshot_t snapshot;
+          seen_takes[c] = eq.takes;
+          seen_gen[c] = eq.gen;
+          snapshot.sample = sample_count;
+          for (int w = 0; w < EqEstimateWords; w++) snapshot.word[w] = eq.estimate_word(w);
+          model_history[c].push_back(snapshot);
+          if (model_history[c].size() > 64) void'(model_history[c].pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic rx_eq_estimate_t model_estimate_at(int unsigned channel, longint sample);
+    logic [31:0] word[EqEstimateWords];
+    if (model_history[channel].size() == 0) return model_estimate(channel);
+    word = model_history[channel][0].word;
+    for (int i = 0; i < model_history[channel].size(); i++)
+      if (model_history[channel][i].sample <= sample) word = model_history[channel][i].word;
+    return decode_estimate(word);
+  endfunction
+
+  // the block's estimate is allowed the model's rounding of the same sums
+  localparam real GainTolerance = 0.02;
+  localparam real GainFloor = 2.0;
+  localparam real DelayTolerance = 0.02;
+  localparam real AmpTolerance = 0.01;
+
+  function automatic bit estimates_agree(rx_eq_estimate_t block, rx_eq_estimate_t ref_est);
+    real gain_off;
+    real gain_size;
+    gain_off = $sqrt((block.gain_re - ref_est.gain_re) ** 2 + (block.gain_im - ref_est.gain_im) ** 2);
+    gain_size = $sqrt(ref_est.gain_re ** 2 + ref_est.gain_im ** 2);
+    return block.echo == ref_est.echo && gain_off <= GainTolerance * gain_size + GainFloor &&
+        (block.echo < EchoTracking || (block.delay - ref_est.delay <= DelayTolerance &&
+                                       ref_est.delay - block.delay <= DelayTolerance)) &&
+        (block.amp - ref_est.amp <= AmpTolerance * ref_est.amp + GainFloor) &&
+        (ref_est.amp - block.amp <= AmpTolerance * ref_est.amp + GainFloor);
+  endfunction
+
+  // the block's estimate now against the model's in use at the same data
+  task automatic compare_estimate(input int unsigned channel, input string when);
+    rx_eq_estimate_t block;
+    rx_eq_estimate_t ref_est;
+    read_estimate(0, channel, block);
+    ref_est = model_estimate_at(channel, sample_count - eq_lag);
+    check(estimates_agree(block, ref_est), $sformatf(
+          "channel %0d %s: estimate %s, model %s", channel, when, estimate_text(block),
+          estimate_text(ref_est)));
+  endtask
+
+  // cycles by which the block's estimate changes after the model's, from the amplitude word
+  // read back to back while the channel adapts
+  task automatic measure_eq_lag(input int unsigned channel, input int unsigned blocks);
+    longint lags[$];
+    logic [31:0] previous;
+    logic [31:0] value;
+    int unsigned changes;
+    longint limit;
+    reg_read(0, eq_estimate_addr(channel, 3), previous);
+    changes = 0;
+    limit = sample_count + longint'(blocks + 2) * 64 * 16 * 8;
+    while (changes < blocks && sample_count < limit) begin
+      reg_read(0, eq_estimate_addr(channel, 3), value);
+      if (value != previous) begin
+        longint boundary;
+        boundary = -1;
+        for (int i = 0; i < model_history[channel].size(); i++)
+          if (model_history[channel][i].sample <= sample_count)
+            boundary = model_history[channel][i].sample;
+        if (boundary >= 0) lags.push_back(sample_count - boundary);
+        changes++;
+        previous = value;
+      end
+    end
+    check(lags.size() >= 3, $sformatf("channel %0d: %0d estimate changes seen to time the block against the model",
+                                      channel, lags.size()));
+    if (lags.size() == 0) return;
+    lags.sort();
+    eq_lag = lags[lags.size()/2];
+    $display("channel %0d: the block's estimate changes %0d cycles after the model's (%0d to %0d)",
+             channel, eq_lag, lags[0], lags[lags.size()-1]);
   endtask
 
   task automatic expect_word(input int unsigned dut, input logic [15:0] addr,
