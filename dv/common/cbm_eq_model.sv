@@ -16,6 +16,10 @@ package cbm_eq_model_pkg;
   localparam real AmpScale = real'(1 << EqAmpFracW);
   localparam real SampleMax = real'((1 << (DemodW - 1)) - 1);
   localparam real SampleMin = -real'(1 << (DemodW - 1));
+  // ranges of the error, the block sums and the search sums, in LSBs with quarter-LSB steps
+  localparam real ErrorMax = real'(1 << (DemodW + 1)) - 0.25;
+  localparam real SumMax = real'(1 << (DemodW + 8)) - 0.25;
+  localparam real SearchSumMax = 4294967296.0 - 0.25;
   localparam real ValueScale = real'(1 << EqTableValueFracW);
   localparam real SlopeScale = real'(1 << EqTableSlopeFracW);
 
@@ -256,6 +260,7 @@ package cbm_eq_model_pkg;
     bit track_start;
     bit gain_saturation;
     bit delay_limit;
+    bit delay_moved;
   endclass
 
   class cbm_eq_model;
@@ -307,6 +312,7 @@ package cbm_eq_model_pkg;
     // estimate, search and engine
     eq_model_estimate_t est;
     eq_model_track_t track;
+    bit exact_word[EqEstWords];
     real search_re[EqSearchLags];
     real search_im[EqSearchLags];
     real tap_re[Rows];
@@ -356,8 +362,10 @@ package cbm_eq_model_pkg;
     int unsigned dropped;
     int unsigned tokens;
     bit changed_last;
+    bit trace;
 
     function new();
+      trace = $test$plusargs("eq_model_trace");
       foreach (value_word[i]) begin
         value_word[i] = '0;
         slope_word[i] = '0;
@@ -416,6 +424,7 @@ package cbm_eq_model_pkg;
 
     function void clear_estimate();
       est = '{0.0, 0.0, 0.0, 0.0, 0.0, EchoSearch};
+      foreach (exact_word[w]) exact_word[w] = 1;
       track = '{0, 0, 0, 0, 0};
       foreach (search_re[l]) begin
         search_re[l] = 0.0;
@@ -553,6 +562,7 @@ package cbm_eq_model_pkg;
     endfunction
 
     function void write_estimate_word(int unsigned word, logic [31:0] data);
+      if (word < EqEstWords) exact_word[word] = 1;
       case (word)
         0: est.gain_re = real'($signed(data)) / GainScale;
         1: est.gain_im = real'($signed(data)) / GainScale;
@@ -609,6 +619,7 @@ package cbm_eq_model_pkg;
       result.track_start = 0;
       result.gain_saturation = 0;
       result.delay_limit = 0;
+      result.delay_moved = 0;
       foreach (result.add_re[l]) begin
         result.add_re[l] = 0.0;
         result.add_im[l] = 0.0;
@@ -656,8 +667,10 @@ package cbm_eq_model_pkg;
 
       // window end: peak, noise and the two-window rule
       for (int l = 0; l < EqSearchLags; l++) begin
-        total_re[l] = search_re[l] + result.add_re[l];
-        total_im[l] = search_im[l] + result.add_im[l];
+        total_re[l] = limit_to(search_re[l] + result.add_re[l], -SearchSumMax - 0.25,
+                               SearchSumMax);
+        total_im[l] = limit_to(search_im[l] + result.add_im[l], -SearchSumMax - 0.25,
+                               SearchSumMax);
         power[l] = total_re[l] * total_re[l] + total_im[l] * total_im[l];
       end
       peak = 0;
@@ -665,6 +678,10 @@ package cbm_eq_model_pkg;
       noise = 0.0;
       for (int l = 0; l < EqSearchLags; l++) if (l < peak - 1 || l > peak + 1) noise += power[l];
       detect = power[peak] * 4096.0 >= real'(threshold) * noise;
+      if (trace)
+        $display("eq model: window end, peak lag %0d, Q %.4g, noise %.4g, detect %0d, memory %0d %0d",
+                 peak + int'(EqSearchLagFirst), power[peak], noise, detect, track.memory_valid,
+                 track.memory_lag);
       result.search_action = SearchClear;
       result.track.window_blocks = 0;
       result.estimate.gain_re = 0.0;
@@ -756,6 +773,7 @@ package cbm_eq_model_pkg;
         while (2.0 ** (exponent + 1) <= power) exponent++;
         next_delay = delay - (gain_re * slope_re + gain_im * slope_im) /
             (2.0 ** shift_delay) / (2.0 ** exponent);
+        result.delay_moved = 1;
         result.delay_limit = next_delay < DelayLow || next_delay > DelayHigh;
         result.estimate.delay = limit_to(next_delay, DelayLow, DelayHigh);
         result.estimate.echo = result.delay_limit ? EchoAtLimit : EchoTrack;
@@ -772,14 +790,31 @@ package cbm_eq_model_pkg;
       end
     endfunction
 
+    // a word stays exact while it holds only written, cleared or start values
     function void take(cbm_eq_result result);
       est = result.estimate;
       track = result.track;
+      if (result.kind != RequestForm) begin
+        exact_word[3] = 0;
+        exact_word[4] = 0;
+      end
+      if (result.kind == RequestSearch && result.search_action == SearchClear) begin
+        exact_word[0] = !result.track_start;
+        exact_word[1] = !result.track_start;
+        if (result.track_start) exact_word[2] = 1;
+      end
+      if (result.kind == RequestUpdate) begin
+        exact_word[0] = result.search_action == SearchClear;
+        exact_word[1] = result.search_action == SearchClear;
+        if (result.delay_moved) exact_word[2] = 0;
+      end
       case (result.search_action)
         SearchAdd:
         for (int l = 0; l < EqSearchLags; l++) begin
-          search_re[l] += result.add_re[l];
-          search_im[l] += result.add_im[l];
+          search_re[l] = limit_to(search_re[l] + result.add_re[l], -SearchSumMax - 0.25,
+                                  SearchSumMax);
+          search_im[l] = limit_to(search_im[l] + result.add_im[l], -SearchSumMax - 0.25,
+                                  SearchSumMax);
         end
         SearchClear:
         for (int l = 0; l < EqSearchLags; l++) begin
@@ -803,8 +838,8 @@ package cbm_eq_model_pkg;
       takes++;
     endfunction
 
-    // result due first, then a deferred adapt-off, then the block's request and new sums
-    function bit block_end();
+    // at a block boundary the result due is taken first, and a deferred adapt-off lands after it
+    function bit block_take();
       bit changed;
       changed = 0;
       blocks++;
@@ -823,6 +858,11 @@ package cbm_eq_model_pkg;
         adapting = 0;
         changed = 1;
       end
+      return changed;
+    endfunction
+
+    // after the estimate access the block's request is queued and the sums start again
+    function void block_request();
       if (adapting) begin
         pending = engine((est.echo == EchoTrack || est.echo == EchoAtLimit) ? RequestUpdate :
                              RequestSearch);
@@ -839,10 +879,10 @@ package cbm_eq_model_pkg;
       end
       block_tokens = 0;
       block_outputs = 0;
-      return changed;
     endfunction
 
-    // configuration, lock-loss clear, clear command and estimate access, then the block rule
+    // configuration, lock-loss clear and clear command, then at a block boundary the take,
+    // then the estimate access, then the block's request
     function void boundary();
       bit changed;
       bit cleared;
@@ -894,6 +934,11 @@ package cbm_eq_model_pkg;
         table_change_pending = 0;
       end
 
+      adapting = on && adapt && car_lock && sym_lock;
+      block_boundary = !cleared && block_tokens >= EqBlockTokens &&
+          block_outputs >= EqBlockSymbols;
+      if (block_boundary && block_take()) changed = 1;
+
       if (access_pending) begin
         access_pending = 0;
         access_done = 1;
@@ -910,11 +955,7 @@ package cbm_eq_model_pkg;
         end
       end
 
-      adapting = on && adapt && car_lock && sym_lock;
-      if (!cleared && block_tokens >= EqBlockTokens && block_outputs >= EqBlockSymbols) begin
-        block_boundary = 1;
-        if (block_end()) changed = 1;
-      end
+      if (block_boundary) block_request();
 
       changed_last = changed;
       if (changed) begin
@@ -959,10 +1000,10 @@ package cbm_eq_model_pkg;
         output_im -= tap_im[r] * real'(d);
         error_re -= ref_row[r] * real'(d);
       end
+      error_re = limit_to(error_re + output_re, -ErrorMax - 0.25, ErrorMax);
+      error_im = limit_to(output_im, -ErrorMax - 0.25, ErrorMax);
       output_re = limit_to(output_re, SampleMin, SampleMax);
       output_im = limit_to(output_im, SampleMin, SampleMax);
-      error_re += output_re;
-      error_im = output_im;
       output_entry.point.exact = taps_zero;
       formed = 1;
     endfunction
@@ -980,8 +1021,12 @@ package cbm_eq_model_pkg;
       phase = y.on_time ? 0 : 1;
       if (adapting) begin
         for (int j = 0; j < EqLags; j++) begin
-          acc_re[phase*EqLags+j] += error_re * real'(output_decision[j]);
-          acc_im[phase*EqLags+j] += error_im * real'(output_decision[j]);
+          int r;
+          r = phase * EqLags + j;
+          acc_re[r] = limit_to(acc_re[r] + error_re * real'(output_decision[j]), -SumMax - 0.25,
+                               SumMax);
+          acc_im[r] = limit_to(acc_im[r] + error_im * real'(output_decision[j]), -SumMax - 0.25,
+                               SumMax);
         end
       end
       if (y.on_time) begin
