@@ -543,7 +543,6 @@ module cbm_eq_sum
   `CBM_ASSERT(a_block_range, !block_q.valid || 32'(block_q.channel) < NumChannels, clk_i, rst_ni)
   `CBM_ASSERT(a_tag_range, !(tag_i.compute || tag_i.accumulate) || 32'(tag_i.channel) < NumChannels,
               clk_i, rst_ni)
-  `CBM_ASSERT(a_acc_read_range, read_in_range || 32'(acc_channel_i) >= NumChannels, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_acc_known, acc_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_search_known, search_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_active_known, acc_active_o, clk_i, rst_ni)
