@@ -124,8 +124,11 @@ the engine computes, over the lags of both phases:
    * - amplitude, timing term
      - A + 2^-Sr GA, b + 2^-Sr Gb
 
-Sa, St and Sr are the step exponents of ``CHAN_EQ_CTRL``. For the first ``EqFastBlocks`` =
-16 blocks of a track, Sa and St are taken ``EqFastShift`` = 2 smaller. The delay keeps its
+Sa, St and Sr are the step exponents of ``CHAN_EQ_CTRL``. Every loop closes one block late,
+so each is stable only for a loop gain per block below 1, and the defaults keep the gains of
+the delay and of the timing term near 0.35 or below. A track takes the same steps from its
+first block, because the search starts it within 1/8 symbol of the delay and a larger first
+step would make the delay's loop unstable. The delay keeps its
 value while abs(a)^2 2^F < A^2, with F the floor exponent of ``CHAN_EQ_SEARCH``, because
 the delay's gradient means nothing while the gain is that small. The normalization by 2^E
 needs no divider and keeps the delay's convergence in blocks independent of the echo's
@@ -344,7 +347,7 @@ shadow registers committed at the epoch tick with the rest of the channel config
    * - 0x60
      - ``CHAN_EQ_CTRL``
      - SH
-     - 0x00079B00
+     - 0x0009AB00
      - bit 0 ``ON``, bit 1 ``ADAPT``, bits 11:8 ``STEP_GAIN`` (Sa), bits 15:12
        ``STEP_DELAY`` (St), bits 19:16 ``STEP_REF`` (Sr); a step below 4 acts as 4
    * - 0x64
