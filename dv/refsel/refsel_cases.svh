@@ -228,7 +228,15 @@ task automatic eq_start(input bit on, input bit settled);
   chan_cfg[0].priority_level = 4'd2;
   eq_state[0].on = on;
   eq_state[0].settled = settled;
+  record_eq[0] = eq_state[0];
   repeat (Spacing) @(posedge clk);
+endtask
+
+// the channel settles, and its next records are detected after that
+task automatic eq_settle(input int channel);
+  @(negedge clk);
+  eq_state[channel].settled = 1'b1;
+  record_eq[channel] = eq_state[channel];
 endtask
 
 // an agreeing pair of the channel before the jam, then the jam
@@ -247,7 +255,7 @@ endtask
 
 // one equalizer change, with the state it leaves, and the reference one cycle later
 task automatic eq_change_pulse(input int channel, input bit on, input bit settled,
-                               input bit drops);
+                               input bit drops, input bit follow_record = 1'b1);
   int lost;
   bit live_before;
   lost = lost_count;
@@ -255,6 +263,7 @@ task automatic eq_change_pulse(input int channel, input bit on, input bit settle
   @(negedge clk);
   eq_state[channel].on = on;
   eq_state[channel].settled = settled;
+  if (follow_record) record_eq[channel] = eq_state[channel];
   eq_change[channel] = 1'b1;
   @(negedge clk);
   eq_change[channel] = 1'b0;
@@ -321,8 +330,7 @@ task automatic case_eq_unsettled();
   expect_used("channel 1 after a change with its equalizer off", 1, 40, Residual1, Residual1, 0);
 
   // once settled, channel 0 wins on priority through the build-out
-  @(negedge clk);
-  eq_state[0].settled = 1'b1;
+  eq_settle(0);
   expect_unused("channel 0 settled", 0, 41, Residual0);
   u_check.check(eligible[0] && ref_channel == 0 && switch_count == 2,
                 "settled channel 0 is eligible and taken");
@@ -358,8 +366,7 @@ task automatic case_eq_resume();
   end
   u_check.check(buildout == PhaseErrW'(Residual0 - Residual1), "build-out kept in holdover");
 
-  @(negedge clk);
-  eq_state[0].settled = 1'b1;
+  eq_settle(0);
   expect_unused("channel 0 settled again", 0, 37, Residual0 + Bias);
   u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 1,
                 "channel 0 resumed once settled");
@@ -390,8 +397,7 @@ task automatic case_eq_other();
   expect_used("channel 1 through the build-out", 1, 35, Residual1, Residual1, 0);
 
   // settled again, channel 0 wins on priority and goes through the build-out
-  @(negedge clk);
-  eq_state[0].settled = 1'b1;
+  eq_settle(0);
   expect_unused("channel 0 settled again", 0, 36, Residual0 + Bias);
   u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 2,
                 "channel 0 taken back on priority");
@@ -413,9 +419,119 @@ task automatic case_eq_jam();
 
   eq_change_pulse(0, 1'b1, 1'b0, 1'b1);
   play_jam();
-  @(negedge clk);
-  eq_state[0].settled = 1'b1;
+  eq_settle(0);
   expect_unused("channel 0 settled after the jam", 0, 32, Residual0 + Bias);
   u_check.check(ref_live && ref_channel == 0, "channel 0 taken after the jam");
   expect_used("channel 0 through the build-out", 0, 33, Residual0, Residual0 + Bias, Bias);
+endtask
+
+// channel 0 resumed by the ranking after channel 1's record; its own record that follows was
+// detected before the settle and must not steer the loop, the next one must
+task automatic case_eq_record();
+  localparam longint Residual1 = 2 * TicksPerNs;
+  localparam longint Residual0 = 40 * TicksPerNs;
+  localparam longint Bias = 5 * TicksPerNs;
+  int switches;
+
+  eq_start(1'b1, 1'b1);
+  eq_jam(1, 20);
+  expect_used("channel 1 after the jam", 1, 30, Residual1, Residual1, 0);
+  expect_unused("channel 0 seeds its average and is taken", 0, 31, Residual0);
+  expect_used("first marker of channel 0", 0, 32, Residual1, Residual0, Residual0 - Residual1);
+  @(negedge clk);
+  cfg.ref_enable[1] = 1'b0;
+  repeat (Spacing) @(posedge clk);
+
+  eq_change_pulse(0, 1'b1, 1'b0, 1'b1);
+  switches = switch_count;
+  expect_unused("channel 0 unsettled in holdover", 0, 33, Residual0 + Bias);
+  u_check.check(!ref_live, "no reference while channel 0 settles");
+
+  // settled, while the record in flight still says unsettled
+  @(negedge clk);
+  eq_state[0].settled = 1'b1;
+  expect_unused("channel 1's record after the settle", 1, 33, Residual1);
+  u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 1, $sformatf(
+                "channel 0 resumed at the ranking after channel 1's record (live %0d on %0d)",
+                ref_live, ref_channel));
+  expect_unused("channel 0's marker detected before the settle", 0, 34, Residual0 + Bias);
+  u_check.check(buildout == PhaseErrW'(Residual0 - Residual1),
+                "build-out kept after the unsettled marker");
+
+  record_eq[0] = eq_state[0];
+  expect_used("channel 0's first settled marker", 0, 35, Residual1 + Bias, Residual0 + Bias,
+              Residual0 - Residual1);
+  expect_used("channel 0's next settled marker", 0, 36, Residual1 + Bias, Residual0 + Bias,
+              Residual0 - Residual1);
+  u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 1,
+                "channel 0 kept as the reference");
+endtask
+
+// a record detected before a switch-on that settles at once still carries the equalizer off;
+// the channel's equalizer is on, so the marker is not used
+task automatic case_eq_record_off();
+  localparam longint Residual1 = 2 * TicksPerNs;
+  localparam longint Residual0 = 40 * TicksPerNs;
+  localparam longint Bias = 5 * TicksPerNs;
+  int switches;
+
+  eq_start(1'b0, 1'b0);
+  eq_jam(1, 20);
+  expect_used("channel 1 after the jam", 1, 30, Residual1, Residual1, 0);
+  expect_unused("channel 0 seeds its average and is taken", 0, 31, Residual0);
+  expect_used("first marker of channel 0", 0, 32, Residual1, Residual0, Residual0 - Residual1);
+  @(negedge clk);
+  cfg.ref_enable[1] = 1'b0;
+  repeat (Spacing) @(posedge clk);
+
+  // switched on with a settle threshold of zero, so settled at once
+  eq_change_pulse(0, 1'b1, 1'b1, 1'b1, 1'b0);
+  switches = switch_count;
+  expect_unused("channel 1's record after the switch-on", 1, 33, Residual1);
+  u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 1, $sformatf(
+                "channel 0 resumed at the ranking after channel 1's record (live %0d on %0d)",
+                ref_live, ref_channel));
+  expect_unused("channel 0's marker detected with the equalizer off", 0, 34, Residual0 + Bias);
+  record_eq[0] = eq_state[0];
+  expect_used("channel 0's first settled marker", 0, 35, Residual1 + Bias, Residual0 + Bias,
+              Residual0 - Residual1);
+endtask
+
+// the start of a track restarts the count: holdover at once, the record in flight with its
+// settled bit is not used, and the same channel is resumed without build-out once settled
+task automatic case_eq_track_start();
+  localparam longint Residual1 = 2 * TicksPerNs;
+  localparam longint Residual0 = 40 * TicksPerNs;
+  localparam longint Bias = 5 * TicksPerNs;
+  int switches;
+
+  eq_start(1'b1, 1'b1);
+  eq_jam(1, 20);
+  expect_used("channel 1 after the jam", 1, 30, Residual1, Residual1, 0);
+  expect_unused("channel 0 seeds its average and is taken", 0, 31, Residual0);
+  expect_used("first marker of channel 0", 0, 32, Residual1, Residual0, Residual0 - Residual1);
+  @(negedge clk);
+  cfg.ref_enable[1] = 1'b0;
+  repeat (Spacing) @(posedge clk);
+
+  // the record detected before the track start still says settled
+  eq_change_pulse(0, 1'b1, 1'b0, 1'b1, 1'b0);
+  switches = switch_count;
+  expect_unused("channel 0's record detected before the track start", 0, 33, Residual0 + Bias);
+  u_check.check(!ref_live && !eligible[0], "no reference after the track start");
+  record_eq[0] = eq_state[0];
+  for (int k = 0; k < 2; k++) begin
+    expect_unused($sformatf("channel 0 unsettled after the track start, marker %0d", k), 0,
+                  34 + k, Residual0 + Bias);
+    expect_unused($sformatf("channel 1 beside it, marker %0d", k), 1, 34 + k, Residual1);
+    u_check.check(!ref_live && !eligible[0], "no reference while channel 0 settles");
+  end
+  u_check.check(buildout == PhaseErrW'(Residual0 - Residual1), "build-out kept in holdover");
+
+  eq_settle(0);
+  expect_unused("channel 0 settled again", 0, 36, Residual0 + Bias);
+  u_check.check(ref_live && ref_channel == 0 && switch_count == switches + 1,
+                "channel 0 resumed once settled");
+  expect_used("first marker after the resumption", 0, 37, Residual1 + Bias, Residual0 + Bias,
+              Residual0 - Residual1);
 endtask

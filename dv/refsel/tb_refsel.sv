@@ -40,6 +40,8 @@ module tb_refsel
   logic time_load = 1'b0;
   eq_state_t eq_state[NumChannels];
   logic [NumChannels-1:0] eq_change = '0;
+  // equalizer state that each channel's records carry, as at their sync detection
+  eq_state_t record_eq[NumChannels];
 
   ref_update_t update;
   logic ref_live;
@@ -158,6 +160,7 @@ module tb_refsel
     value.esn0 = 16'h0A00;
     value.toa = toa_of(toa_ticks);
     value.toa_valid = toa_valid;
+    value.eq = record_eq[channel];
     @(negedge clk);
     record = value;
     record_valid = 1'b1;
@@ -265,6 +268,7 @@ module tb_refsel
       gen[c] = '0;
       chan_events[c] = '0;
       eq_state[c] = '0;
+      record_eq[c] = '0;
       mismatch_count[c] = 0;
       outlier_count[c] = 0;
     end
@@ -292,6 +296,9 @@ module tb_refsel
       "eq_resume": case_eq_resume();
       "eq_other": case_eq_other();
       "eq_jam": case_eq_jam();
+      "eq_record": case_eq_record();
+      "eq_record_off": case_eq_record_off();
+      "eq_track_start": case_eq_track_start();
       default: u_check.fail($sformatf("unknown case %s", name));
     endcase
     u_check.report("refsel");
