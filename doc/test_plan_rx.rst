@@ -684,22 +684,25 @@ Equalizer
 
 The equalizer's receive targets are measured on ``tb_rx_large`` with the cases of
 ``dv/rx/rx_cases_eq.svh``, registered in ``dv/eq/rx_tests.mk`` and judged by
-``dv/eq/eq_target.py``. Every channel of these runs has ``CHAN_EQ_PULSE0`` to
-``CHAN_EQ_PULSE2``, ``CHAN_EQ_ISI0`` and ``CHAN_EQ_ISI1`` written with the recommended
-constants of its symbol rate, and every equalized channel has ``EQ_CTRL`` written as
-0x00000A03 (on, adapting, step 10), all before the first commit. The model takes the same
-words through ``recommended_eq``, and the testbench checks them against the specification's
-table, so the taps start from zero at the channel's first lock. The carrier of channel c has
-one echo of 0.1 whose carrier phase against the direct wave, -2 pi f tau, is (c mod 4) x 90
-degrees. The delay is the one nearest the wanted delay that gives this phase, so it differs
-from it by at most half a carrier period (16 ns in bin 3). Frames, CRC results and lock flags
-are compared with the model as in the other receive tests, and ``EQ_SAT`` must stay clear on
-every channel.
+``dv/eq/eq_target.py``. Every channel of these runs has its pulse table written with the
+recommended table of its rate and roll-off before the first commit, and the model loads the
+same words. The words come from the model's table function, and every run also prints the
+table with ``dv/eq/eq_taps.py`` and requires all 256 points to equal the model's. Every
+equalized channel has ``CHAN_EQ_CTRL`` written as on and adapting at the reset steps before
+the channels are enabled, so it starts from the clear of the reset. The carrier of channel c
+has one echo of 0.1 whose carrier phase against the direct wave, -2 pi f tau, is (c mod 4) x
+90 degrees, at the delay nearest the wanted one that gives this phase (at most half a carrier
+period off). Frames, CRC results and lock flags are compared with the model as in the other
+receive tests. ``EQ_SAT`` must stay clear on every channel, and ``EQ_LIMIT`` may be set only
+where the echo lies within a quarter symbol of a range end or beyond it.
 
-``EQ_STATUS`` is read once per epoch. A channel is measured from the first epoch whose sync
-word follows a read with settled set, and a read that finds the channel no longer settled
-fails the run. The truth of every ToA is the direct wave's on-time point, as in the ToA runs,
-with the nominal group delay, and no mean or calibration constant is taken out.
+``CHAN_EQ_STATUS`` is read once per epoch. A channel is measured from the first epoch whose
+sync word follows a read with settled set, and a read that finds it no longer settled fails
+the run. The truth of every ToA is the direct wave's on-time point with the nominal group
+delay, and no mean or calibration constant is taken out. Each ToA is written with the echo
+state of its record. At the end of every run the estimate of every channel is read over the
+bus and compared with the model's, and a channel whose echo lies in the delay range must be
+tracking.
 
 .. list-table::
    :header-rows: 1
@@ -708,266 +711,159 @@ with the nominal group delay, and no mean or calibration constant is taken out.
      - Runs
      - Requirement
    * - echo removal (``make test-rx_eq_echo``)
-     - ``rx_eq_toa_near_*`` (1.5 symbols on channels 0 to 3, 2.5 on 4 to 7, 2.5 MBd),
-       ``rx_eq_toa_far_*`` (4 symbols on 0 to 3, no echo on 4 to 7, 2.5 MBd) and
-       ``rx_eq_toa_fast_*`` (1 us, that is 5 symbols, on 0 to 3, no echo on 4 to 7, 5 MBd),
-       at 10 and 20 dB on seeds 1 to 4, noise RMS 0.0611, 25 settled epochs per channel
-     - for every delay, phase and Es/N0, a mean error within three standard errors or 50 ps,
-       whichever is larger, and an RMS error at most 1.25 times the model's
+     - ``rx_eq_toa_near_*`` (1.5 symbols on channels 0 to 3, 2.5 on 4 to 7, seeds 1 to 4),
+       ``rx_eq_toa_far_*`` (4 symbols on every channel, seeds 1 and 2), both at 2.5 MBd, and
+       ``rx_eq_toa_fast_*`` (1 us, that is 5 symbols, on every channel, 5 MBd, seeds 1 and 2),
+       at 10 and 20 dB, noise RMS 0.0611, 25 settled epochs per channel, so 100 epochs for
+       every delay, phase and Es/N0
+     - a mean error within three standard errors or 50 ps, whichever is larger, and an RMS
+       error at most 1.25 times the model's
+   * - echo removal at roll-off 0.35 (``make test-rx_eq_echo_wide``)
+     - ``rx_eq_toa_wide_*``: 1.5 symbols on channels 0 to 3 and 4 on 4 to 7, 2.5 MBd, 10 and
+       20 dB, seeds 1 and 2, 50 epochs for every case
+     - as echo removal
+   * - range ends (``make test-rx_eq_edge``)
+     - ``rx_eq_toa_edge_20db_s1``, ``_s2``: 1.0 symbol on channels 0 to 3 and 12.5 on 4 to 7,
+       2.5 MBd, 20 dB
+     - as echo removal
+   * - outside the range (``make test-rx_eq_outside``)
+     - ``rx_eq_toa_outside_20db_s1``, ``_s2``: half a symbol on channels 0 to 3 and 14 symbols
+       on 4 to 7, 2.5 MBd, 20 dB
+     - a mean error within three standard errors or 50 ps of the sizing document's bias of
+       the uncancelled echo, or, where the channel tracks, no further from zero than that
+       bias and the limit; RMS error at most 1.25 times the model's
    * - no harm (``make test-rx_eq_harm``)
-     - ``rx_eq_harm_10db``, ``rx_eq_harm_20db``: four carriers without an echo, in bins 3 and 7
-       of both inputs, each on one channel with the equalizer off (0 to 3) and on one adapting
-       (4 to 7), 40 settled epochs, so 40,000 adapted symbols per point
-     - RMS error adapting at most 1.1 times the RMS error off, and the mean moved by less than
-       three standard errors
+     - ``rx_eq_harm_{10,20}db_s{3,5}``: four carriers without an echo, in bins 3 and 7 of both
+       inputs, each on one channel with the equalizer off (0 to 3) and on one adapting (4 to
+       7), 2.5 MBd, 20 settled epochs per seed, so 40,000 adapted symbols per point
+     - RMS error adapting at most 1.1 times the RMS error off, the mean moved by less than
+       three standard errors, and no track started: the echo state of every status read and
+       every record of the adapting channels is searching or no echo, and the model starts
+       no track
+   * - no harm at the other rates and roll-off 0.35 (``make test-rx_eq_harm_rates``)
+     - ``rx_eq_harm_1m25_025``, ``_5m_025``, ``_1m25_035``, ``_2m5_035``, ``_5m_035``: the
+       same pairs with 10 dB on carriers 0 and 1 and 20 dB on 2 and 3, 10 settled epochs, so
+       5,000 adapted symbols per point
+     - as no harm, on the shorter count
    * - convergence (``make test-rx_eq_converge``)
-     - ``rx_eq_converge_{6,10,20}db_{0,m20}``: delays of 1.5 and 2.5 symbols at four phases,
-       2.5 MBd, noise RMS 0.05 (nominal level) and 0.005 of full scale
-     - echo residual of the taps averaged over the last 250 symbols before 5,000 adapted
-       symbols at least 20 dB below the echo, and their distance from the mean taps within
-       the limit below
-   * - two-way (``make test-twoway_500ns_eq_10db``, ``test-twoway_500ns_eq_20db``)
-     - the 500 ns points of the two-way exchange with both receivers equalizing, on the same
-       seeds as the points without the equalizer
-     - the requirements of the two-way exchange
+     - ``rx_eq_converge_{6,10,20}db_{0,m20}``: 1.5 symbols on channels 0 to 3 and 2.5 on 4 to
+       7 at four phases, 2.5 MBd, noise RMS 0.05 (nominal level) and 0.005
+     - at 5,000 adapted symbols from a clear, the echo state tracking, the echo's residual at
+       least 20 dB below the echo, and the gain and delay within the sizing document's
+       distances of the true echo
+   * - two echoes (``make test-rx_eq_two_echoes``)
+     - ``tb_rx``, 5 MBd, 20 dB: echoes of 0.1 at 5 symbols and 0.05 at 8 on channel 0, of
+       0.05 at 5 and 0.1 at 8 on channel 1
+     - tracking, the delay within half a symbol of the stronger echo and nearer it than the
+       weaker, the gain above 0.075 of the direct wave, no flag, the estimate with the model's
+   * - an echo that appears (``make test-rx_eq_late_echo``)
+     - ``tb_rx``, 5 MBd, 20 dB: channel 0's echo of 0.1 at 5 symbols appears once channel 0
+       reads no echo
+     - tracking within three search windows (3,072 symbols) of the echo's appearance and
+       within 48 symbols of the model, the delay within half a symbol, channel 1 never
+       tracking
 
 The standard errors come from means of five consecutive epochs, taken within one run and
 channel, because the loops correlate neighbouring epochs. For the no-harm target they are
 taken from the paired differences of the two channels of one carrier.
 
-In the convergence runs ``EQ_STATUS`` is read every 25 symbols. The adapted count runs from
-the read before the first one that found the channel adapting, so it never falls short of
-the true count. From 250 symbols before 5,000 adapted symbols the 48 tap words are read as
-often as the bus allows (6 to 10 times), together with the model's taps and its amplitude A,
-and averaged. A tap word is converted to the direct wave's scale as word / 2^12 / A. The truth
-is computed in double precision from the transmitter's truncated root-raised-cosine pulse
-through the 33-tap matched filter, the echo, and the regressors of taps c_3 to c_26 and the
-reference of the specification, with the recommended constants of the rate.
+In the convergence runs every channel is cleared with ``CHAN_EQ_CLEAR``, in the block and the
+model, at its first status read with both locks, and ``CHAN_EQ_STATUS`` is read every 25
+symbols from then on. The adapted count runs from the clear, and from the read that finds
+the channel adapting again after a lock-loss clear. At 5,000 adapted symbols the estimate is
+read once. Its gain is taken relative to the direct wave as a / A. The residual is the echo
+left on the equalized path by the taps that the estimate forms through the recommended table
+by the specification's rule, against the true echo through the composite pulse of
+``dv/eq/eq_taps.py``, summed over both phases and every lag and relative to the echo's power.
+The true echo's gain is 0.1 at the phase of the channel. An estimate equal to the truth
+leaves -35.7 dB at 2.5 symbols, the pulse beyond W past the delay and the table's
+interpolation.
 
-The minimum-error taps of this structure also take the parts of the direct wave that the
-reference leaves out (the term three symbols behind the decision and the tails beyond the
-look-ahead), with a norm of 0.358 at 2.5 MBd and 0.324 at 5 MBd against 0.075 to 0.135 for
-the echo. They lie mostly along directions of the regressors whose eigenvalues go down to
-2.7 x 10^-4, which at step 10 have time constants of millions of outputs. The echo residual
-is therefore taken as the echo power that remains when the taps less the mean trajectory
-from zero of the same channel's taps without the echo are subtracted, relative to the echo
-power. The distance is the power of the taps less the mean trajectory of the minimum-error
-taps, on the regressors and relative to the echo power. Its limit is the tap noise of the
-500-output average, the variance mu sigma^2 / (2 - mu lambda) of each mode summed with the
-mode's eigenvalue and averaged over the window, plus 6 dB. For epoch-averaged taps at step
-10 that noise alone is -6.5, -10.5 and -20.5 dB relative to the echo at 6, 10 and 20 dB, so
-the residual of -20 dB cannot be reached at 6 or 10 dB with this step and window. ``python3
-dv/eq/eq_target.py theory`` prints these figures for every case.
+Every comparison of an estimate with the model's allows for the path from the pins to the
+equalizer, by which the model runs ahead of the block. Each run measures it on one adapting
+channel, as the median over six blocks of the cycles between the model's change of A and the
+block's, with ``EST_AMP`` read back to back, and compares a read of the block with the
+model's estimate in use that many cycles before the read ends. The model's events (commits,
+clears and estimate writes) are given to the model that many cycles before the block, so
+both take them at the same data. The block's estimate agrees when its echo state is the
+model's, its gain lies within 2 % of the model's magnitude plus 2 LSB, its delay within 0.02
+symbols while tracking, and A within 1 % plus 2 LSB.
 
-Equalizer results
-^^^^^^^^^^^^^^^^^
+The control tests run on ``tb_rx`` and its twin and large builds with the cases of
+``dv/rx/rx_cases_eq_ctrl.svh``, registered in ``dv/eq/ctrl_tests.mk``, with the echo 0.1 at
+1 us on every carrier unless named.
 
-Every frame, CRC result and lock flag of the echo, no-harm and convergence runs equals the
-model's, except in three runs. In ``rx_eq_toa_near_20db_s4`` and ``rx_eq_toa_far_20db_s4``
-the block gives no record on channel 3 (bin 7, +200 kHz, echo at 1.513 and 4.009 symbols and
-270 degrees) before epoch 4, while the model has records with all three locks and a passing
-CRC from epoch 0. From epoch 4 on the channel's records equal the model's. A run of
-``rx_eq_toa_near_20db_s4`` with ``EQ_CTRL`` = 0x00000A01, so with the taps held at zero,
-shows the same, and both runs pass at 10 dB on the same seed. In ``rx_eq_toa_fast_10db_s1``
-the record of channel 1 at epoch 1, its first locked epoch, fails its CRC in the block and
-passes in the model with margin. Every other channel stays settled once settled and no tap
-saturates. The echo, no-harm and convergence targets fail, in the block and the model alike.
-
-.. list-table:: Echo removal, mean ToA error against the truth over four seeds (``make test-rx_eq_echo``)
-   :header-rows: 1
-
-   * - Rate, delay
-     - Es/N0
-     - Block mean, phases 0, 90, 180, 270
-     - Largest limit
-     - Block RMS / model RMS
-     - Cases passed
-   * - 2.5 MBd, no echo
-     - 10 dB
-     - -1.76, -0.58, -0.72, -1.04 ns
-     - 2.61 ns
-     - 0.999 to 1.001
-     - 4 of 4
-   * - 2.5 MBd, no echo
-     - 20 dB
-     - -1.19, -0.81, -0.79, -1.08 ns
-     - 0.88 ns
-     - 0.999 to 1.002
-     - 0 of 4
-   * - 2.5 MBd, 1.5 symbols
-     - 10 dB
-     - 2.38, -0.65, -4.52, 0.17 ns
-     - 3.10 ns
-     - 0.999 to 1.001
-     - 2 of 4
-   * - 2.5 MBd, 1.5 symbols
-     - 20 dB
-     - 2.28, -0.60, -3.96, -0.46 ns
-     - 1.13 ns
-     - 1.000 to 1.001
-     - 2 of 4
-   * - 2.5 MBd, 2.5 symbols
-     - 10 dB
-     - -1.62, -0.58, -0.90, -1.01 ns
-     - 2.62 ns
-     - 1.000 to 1.002
-     - 4 of 4
-   * - 2.5 MBd, 2.5 symbols
-     - 20 dB
-     - -1.07, -0.79, -0.89, -1.07 ns
-     - 0.88 ns
-     - 0.998 to 1.001
-     - 0 of 4
-   * - 2.5 MBd, 4 symbols
-     - 10 dB
-     - -0.47, -0.74, -1.78, 0.16 ns
-     - 3.04 ns
-     - 0.998 to 1.001
-     - 4 of 4
-   * - 2.5 MBd, 4 symbols
-     - 20 dB
-     - -0.59, -0.63, -1.13, -0.51 ns
-     - 1.12 ns
-     - 0.999 to 1.002
-     - 3 of 4
-   * - 5 MBd, no echo
-     - 10 dB
-     - -1.13, -1.32, -1.21, -1.23 ns
-     - 1.51 ns
-     - 0.995 to 1.010
-     - 3 of 4
-   * - 5 MBd, no echo
-     - 20 dB
-     - -1.10, -1.09, -1.01, -1.23 ns
-     - 0.64 ns
-     - 0.908 to 1.059
-     - 0 of 4
-   * - 5 MBd, 1 us
-     - 10 dB
-     - -1.04, -1.29, -1.07, -1.31 ns
-     - 1.41 ns
-     - 0.927 to 0.983
-     - 3 of 4
-   * - 5 MBd, 1 us
-     - 20 dB
-     - -1.09, -1.04, -1.02, -1.15 ns
-     - 0.55 ns
-     - 0.992 to 1.031
-     - 0 of 4
-
-``make test-rx_eq_echo`` fails, with 25 of the 48 cases passing, 20 of them at 10 dB. Every
-RMS ratio lies within 1.25, and the model's means follow the block's within 0.10 ns. The
-worst case is the echo at 1.5 symbols and 180 degrees, whose mean of -3.96 ns at 20 dB lies
-3.15 ns beyond its limit of 0.81 ns. The echo at 1.5 symbols still moves the mean by +2.3 ns
-at 0 degrees and -4.0 to -4.5 ns at 180 degrees. Every other failing case lies within 1.0 ns
-of -1 ns, the same with and without an echo, which is the equalizer's own bias on a clean
-channel (below).
-
-``make test-rx_eq_harm`` fails at 20 dB and passes at 10 dB. The RMS error is 5.840 ns off
-and 5.779 ns adapting at 10 dB (ratio 0.990), and 2.031 ns off and 2.195 ns adapting at 20 dB
-(ratio 1.081, the model's 1.081), so both ratios meet the 1.1 limit. The mean moves by
--0.516 ns at 10 dB against three standard errors of 0.790 ns, and by -0.566 ns at 20 dB
-against 0.359 ns, which fails.
-
-.. list-table:: Convergence at 5,000 adapted symbols, eight channels per run, dB relative to the echo (``make test-rx_eq_converge``)
-   :header-rows: 1
-
-   * - Es/N0
-     - Level
-     - Block residual
-     - Model residual
-     - Expected residual
-     - Distance
-     - Distance limit
-     - Distance within limit
-   * - 6 dB
-     - nominal
-     - -6.8 to -0.6
-     - -6.8 to -0.6
-     - -6.5 to -6.4
-     - -6.8 to -0.6
-     - -0.5
-     - 8 of 8
-   * - 6 dB
-     - -20 dB
-     - -7.1 to -0.3
-     - -7.2 to -0.4
-     - -6.5 to -6.4
-     - -7.1 to -0.3
-     - -0.5
-     - 7 of 8
-   * - 10 dB
-     - nominal
-     - -8.9 to -4.4
-     - -9.0 to -4.3
-     - -10.5 to -10.2
-     - -8.9 to -4.5
-     - -4.5
-     - 8 of 8
-   * - 10 dB
-     - -20 dB
-     - -8.6 to -4.1
-     - -8.4 to -4.1
-     - -10.5 to -10.2
-     - -8.6 to -4.2
-     - -4.5
-     - 7 of 8
-   * - 20 dB
-     - nominal
-     - -18.4 to -11.8
-     - -18.4 to -11.8
-     - -20.3 to -18.2
-     - -18.6 to -12.4
-     - -14.5
-     - 6 of 8
-   * - 20 dB
-     - -20 dB
-     - -18.4 to -11.9
-     - -18.4 to -11.9
-     - -20.3 to -18.1
-     - -18.6 to -12.5
-     - -14.5
-     - 7 of 8
-
-``make test-rx_eq_converge`` fails on all 48 channels, because no channel reaches the
-residual of -20 dB (the best is -18.4 dB at 20 dB). The distance lies within its limit on
-43 of the 48. The block's residual equals the model's within 0.2 dB on every channel and
-does not depend on the input level, as the specification states. At 10 and 20 dB both lie
-1.6 to 6.8 dB above the expected residual, which leaves out the timing loop.
-
-The two-way points with the equalizer fail on the mean delay. ``make
-test-twoway_500ns_eq_10db`` gives a delay error of 6.35 ns (standard error 0.18 ns) and an
-offset error of 0.22 ns (0.18 ns), and ``make test-twoway_500ns_eq_20db`` 5.90 ns (0.068 ns)
-and 0.25 ns (0.067 ns), so the offset fails too at 20 dB. Both one-way ToAs come out late, by
-6.1 to 6.6 ns from A to B and 5.6 to 6.1 ns from B to A in the block, and the model's lie
-within 0.7 ns of these. ``twoway_500ns_eq_10db_ratio`` and ``twoway_500ns_eq_20db_ratio``
-pass, with the block's means within 0.33 ns of the model's and within three standard errors.
-
-.. list-table:: Run times of the equalizer runs, two at a time on a shared machine
+.. list-table::
    :header-rows: 1
 
    * - Test
-     - Cycles
-     - Wall time (s)
-   * - ``rx_eq_toa_near_*``, ``rx_eq_toa_far_*``, each of 16
-     - 1,760,596 (near, 10 dB, seed 1)
-     - 32 to 48
-   * - ``rx_eq_toa_fast_*``, each of 8
-     - 880,376 (10 dB, seed 1)
-     - 20 to 35
-   * - ``rx_eq_harm_10db``, ``rx_eq_harm_20db``
-     - 2,242,559 (10 dB)
-     - 29 to 31
-   * - ``rx_eq_converge_*``, each of 6
-     - 782,632 (6 dB, nominal level)
-     - 21 to 25
-   * - ``twoway_500ns_eq_*``, each of 12
-     - 4,713,533 (20 dB, seed 401)
-     - 76 to 139
-
-The 32 receive runs took 1,060 s and the 12 two-way runs 1,205 s of wall time summed over the
-runs. Each run keeps about one core busy, so in CI the equalizer's receive and two-way runs
-cost about 38 core-minutes, and 19 minutes of wall time two at a time.
+     - What it checks
+   * - ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_acq_5m``, ``eq_large_acq_1m25``,
+       ``eq_large_acq_2m5``, ``eq_large_acq_5m``
+     - At 6 dB with the seeds of ``rx_acq_*`` and ``rx_large_acq_*``, the equalizer on and
+       adapting before the channels are enabled, every channel must have all three locks
+       within four epochs of onset, and frames, CRC results and lock flags must agree with
+       the transmitter and the model. Every record shows the equalizer on, every locked
+       record shows it adapting, and none is settled before 5,000 symbols. The estimate
+       agrees with the model's. After one commit that stops adaptation the estimate must not
+       move over three blocks and must agree with the model's, and no estimate read may wait
+       more than 33 cycles.
+   * - ``eq_acq_step1``
+     - Steps 1, 2 and 3 in the first block of ``tb_rx_twin`` and the model, steps 4 in the
+       second, 5 MBd and 12 epochs so that tracks start: every record of both blocks and the
+       estimates read in the same cycles must agree bit for bit.
+   * - ``eq_isolation``, ``eq_large_isolation``
+     - Two blocks on the same samples differ only in the other channels, which carry other
+       carriers and echoes, adapt with other steps, and are cleared, reset, written and
+       retuned in the second block, 16 epochs at 5 MBd. Channel 0's records must agree bit
+       for bit in all three beats, and its estimate and equalizer status must agree when read
+       in the same cycles.
+   * - ``eq_reset_channel``, ``eq_reset_retune``, ``eq_reset_block`` and the same with
+       ``_search``
+     - Channel 0 is reset or retuned, or the block is reset, while it tracks or while it
+       searches. An estimate read starts in the first cycle after the reset ends and must
+       complete within 33 wait cycles, and a commit follows it. The estimate must read
+       cleared (zero gain, searching), the settle count must have restarted and channel 1
+       must go on with the model's estimate. Channel 0 must lock again within four epochs,
+       adapt, and follow the model's estimate. After the block reset every equalizer register
+       and estimate word reads its reset value, the pulse table keeps its words, and every
+       channel is compared with a model started at the new release.
+   * - ``eq_reset_lockloss``, ``eq_reset_lockloss_search``
+     - Channel 0's carrier is removed until its locks fall. The estimate must read cleared
+       and the settle count must have restarted. The channel must lock within four epochs of
+       the carrier's return, adapt, and follow the model.
+   * - ``eq_race_reset``, ``eq_race_retune``, ``eq_race_lockloss``, ``eq_race_clear``,
+       ``eq_race_write``
+     - Every channel of the large build tracks its echo and then meets the event at c/8 of a
+       block after the model's block boundary, while its update is pending in the engine. A
+       reset, retune or clear must leave the estimate cleared a block and two blocks later,
+       and in every case the estimate must follow the model's over the next three blocks.
+       An estimate write (half the model's gain and its delay plus a quarter symbol, with
+       adaptation off) must be followed by the model over three blocks, and again for three
+       blocks with adaptation on. Frames and locks must agree with the model to the end.
+   * - ``eq_commit``
+     - Channels 0 to 6 of the large build are switched on by commits at symbols -3, 0, 2,
+       31, 63, 64 and 120 of one epoch, across the sync word, the ToA window and the frame,
+       and every channel is switched off later at one of symbols -3 to 200 of another.
+       Channel 7 runs on from reset, so the block is timed against the model. Frames, locks
+       and ToA validity must agree with the model, every ToA from the epoch before the first
+       commit must lie within 2 ns of the model's and within 30 ns of the truth, and each
+       channel must end on the equalized path with its estimate cleared.
+   * - ``eq_false_start``
+     - On a clean channel that reads no echo, adaptation is stopped, a track of gain 0.1 A
+       at 6 symbols is written, and adaptation restarts. The track must end in no echo
+       within 20 epochs and within two blocks of the model's, the estimate following the
+       model's at every block, and the other channel must never track.
+   * - ``eq_saturation``
+     - With the equalizer on, a pulse table read and writes must end with PSLVERR. With
+       ``ADAPT`` clear an estimate write must read back and restart the settle count, and
+       while adapting a write must end with PSLVERR and change nothing. With the equalizer
+       off the table must take a write and read back. A track written on channel 0's echo
+       and adapted at steps 4 must set ``EQ_SAT``, in the model too, and a track written at
+       12.5 symbols on channel 1, whose echo lies at 13 symbols, must set ``EQ_LIMIT`` and
+       the echo state at a limit with the delay held at 12.5. Each flag must raise the
+       channel's error interrupt bit and ``irq_o`` where no CRC error came meanwhile, and
+       ``EQ_SAT`` must stay set until it is written with 1.
 
 Open results
 ^^^^^^^^^^^^
