@@ -1,0 +1,378 @@
+module cbm_eq_engine_update
+  import cbm_pkg::*;
+  import cbm_eq_pkg::*;
+#(
+    parameter int unsigned MulW = 36,
+    parameter int unsigned GradW = 55,
+    parameter int unsigned CorrW = 49,
+    parameter int unsigned DelayProductW = 65,
+    parameter int unsigned GainPowerW = 56
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic start_i,
+    input logic signed [EqGainW-1:0] gain_re_i,
+    input logic signed [EqGainW-1:0] gain_im_i,
+    input logic [EqDelayW-1:0] delay_i,
+    input logic signed [EqAmpW-1:0] amp_i,
+    input logic signed [EqAmpW-1:0] timing_i,
+    input logic [EqStepW-1:0] step_gain_i,
+    input logic [EqStepW-1:0] step_delay_i,
+    input logic [EqStepW-1:0] step_ref_i,
+    input logic fast_i,
+    input logic [EqFloorW-1:0] floor_i,
+
+    input logic signed [GradW-1:0] value_sum_re_i,
+    input logic signed [GradW-1:0] value_sum_im_i,
+    input logic signed [GradW-1:0] slope_ahead_re_i,
+    input logic signed [GradW-1:0] slope_ahead_im_i,
+    input logic signed [GradW-1:0] slope_behind_re_i,
+    input logic signed [GradW-1:0] slope_behind_im_i,
+    input logic signed [GradW-1:0] amp_gradient_i,
+    input logic signed [GradW-1:0] timing_gradient_i,
+    input logic signed [CorrW-1:0] correction_re_i,
+    input logic signed [CorrW-1:0] correction_im_i,
+    input logic signed [DelayProductW-1:0] delay_product_i,
+    input logic [GainPowerW-1:0] gain_power_i,
+    input logic [GainPowerW-1:0] amp_power_i,
+
+    input logic round_i,
+    input logic power_valid_i,
+    input logic delay_valid_i,
+    input logic correction_valid_i,
+
+    output logic signed [MulW-1:0] ahead_op_re_o,
+    output logic signed [MulW-1:0] ahead_op_im_o,
+    output logic signed [MulW-1:0] behind_op_re_o,
+    output logic signed [MulW-1:0] behind_op_im_o,
+    output logic signed [MulW-1:0] delay_op_re_o,
+    output logic signed [MulW-1:0] delay_op_im_o,
+
+    output logic signed [EqAmpW-1:0] amp_o,
+    output logic signed [EqAmpW-1:0] timing_o,
+    output logic signed [EqGainW-1:0] gain_re_o,
+    output logic signed [EqGainW-1:0] gain_im_o,
+    output logic gain_saturation_o,
+    output logic [EqDelayW-1:0] delay_o,
+    output logic delay_limit_o,
+    output logic low_o,
+    output logic ready_o
+);
+
+  `include "cbm_assert.svh"
+
+  // fractions of the sums
+  localparam int unsigned ValueSumFracW = EqTableValueFracW + EqErrFracW;
+  localparam int unsigned SlopeSumFracW = EqTableSlopeFracW + EqErrFracW;
+  localparam int unsigned GradientFracW = 10;
+  localparam int unsigned GradientShift = SlopeSumFracW - GradientFracW;
+  localparam int unsigned CorrFracW = EqDelayFracW + GradientFracW;
+  localparam int unsigned CorrAlign = CorrFracW - ValueSumFracW;
+  localparam int unsigned DelayProductFracW = EqGainFracW + GradientFracW;
+  localparam int unsigned PowerFracW = 2 * EqGainFracW;
+
+  // shifts of the updates before the step
+  localparam int unsigned GainShift = CorrFracW - EqGainFracW;
+  localparam int unsigned AmpShift = ValueSumFracW - EqAmpFracW;
+  localparam int unsigned TimingShift = SlopeSumFracW - EqAmpFracW;
+  localparam int unsigned DelayShift = DelayProductFracW - EqDelayFracW;
+
+  localparam int unsigned GainSumW = ((GradW + CorrAlign > CorrW) ? GradW + CorrAlign : CorrW) + 1;
+  localparam int unsigned ShiftW = $clog2(DelayProductW + 1);
+  localparam int unsigned ExponentW = $clog2(GainPowerW + 1);
+  localparam int unsigned FloorShiftW = GainPowerW + (2 ** EqFloorW);
+  localparam int unsigned DelayStepW = EqDelayW + 2;
+  localparam logic [EqDelayW-1:0] DelayMin = EqDelayW'(EqSearchLagFirst << (EqDelayFracW - 1));
+  localparam logic [EqDelayW-1:0] DelayMax = EqDelayW'(EqSearchLagLast << (EqDelayFracW - 1));
+  localparam logic signed [DelayStepW:0] DelayNextMin = (DelayStepW + 1)'(DelayMin);
+  localparam logic signed [DelayStepW:0] DelayNextMax = (DelayStepW + 1)'(DelayMax);
+
+  typedef logic signed [GradW-1:0] grad_t;
+  typedef logic signed [GainSumW-1:0] gain_sum_t;
+  typedef logic signed [DelayProductW-1:0] delay_product_t;
+  typedef logic signed [MulW-1:0] operand_t;
+
+  // round to nearest, ties up, then hold to the operand range
+  function automatic operand_t gradient_operand(input grad_t value);
+    logic signed [GradW:0] rounded;
+    rounded = ((GradW + 1)'(value) + (GradW + 1)'(2 ** (GradientShift - 1))) >>> GradientShift;
+    if (rounded > (GradW + 1)'((2 ** (MulW - 1)) - 1)) begin
+      return operand_t'((2 ** (MulW - 1)) - 1);
+    end else if (rounded < -(GradW + 1)'(2 ** (MulW - 1))) begin
+      return operand_t'(-(2 ** (MulW - 1)));
+    end
+    return operand_t'(rounded);
+  endfunction
+
+  function automatic grad_t round_grad(input grad_t value, input logic [ShiftW-1:0] shift);
+    logic signed [GradW:0] half;
+    half = (GradW + 1)'(1) <<< shift;
+    half = half >>> 1;
+    return grad_t'(((GradW + 1)'(value) + half) >>> shift);
+  endfunction
+
+  function automatic gain_sum_t round_gain(input gain_sum_t value, input logic [ShiftW-1:0] shift);
+    logic signed [GainSumW:0] half;
+    half = (GainSumW + 1)'(1) <<< shift;
+    half = half >>> 1;
+    return gain_sum_t'(((GainSumW + 1)'(value) + half) >>> shift);
+  endfunction
+
+  function automatic delay_product_t round_delay(input delay_product_t value,
+                                                 input logic [ShiftW-1:0] shift);
+    logic signed [DelayProductW:0] half;
+    half = (DelayProductW + 1)'(1) <<< shift;
+    half = half >>> 1;
+    return delay_product_t'(((DelayProductW + 1)'(value) + half) >>> shift);
+  endfunction
+
+  function automatic logic signed [EqAmpW-1:0] hold_amp(input logic signed [GradW:0] value);
+    if (value > (GradW + 1)'((2 ** (EqAmpW - 1)) - 1)) begin
+      return EqAmpW'((2 ** (EqAmpW - 1)) - 1);
+    end else if (value < -(GradW + 1)'(2 ** (EqAmpW - 1))) begin
+      return EqAmpW'(-(2 ** (EqAmpW - 1)));
+    end
+    return EqAmpW'(value);
+  endfunction
+
+  // effective steps
+  logic [EqStepW-1:0] gain_step;
+  logic [EqStepW-1:0] delay_step;
+  logic [EqStepW-1:0] ref_step;
+
+  always_comb begin
+    gain_step  = (step_gain_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_gain_i;
+    delay_step = (step_delay_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_delay_i;
+    ref_step   = (step_ref_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_ref_i;
+    if (fast_i) begin
+      gain_step  = gain_step - EqStepW'(EqFastShift);
+      delay_step = delay_step - EqStepW'(EqFastShift);
+    end
+  end
+
+  // operands of the correction and delay products
+  operand_t ahead_re_q, ahead_im_q, behind_re_q, behind_im_q, delay_re_q, delay_im_q;
+  grad_t amp_step_q, timing_step_q;
+  logic amp_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_re_q <= '0;
+      ahead_im_q <= '0;
+      behind_re_q <= '0;
+      behind_im_q <= '0;
+      delay_re_q <= '0;
+      delay_im_q <= '0;
+      amp_step_q <= '0;
+      timing_step_q <= '0;
+      amp_pending_q <= 1'b0;
+    end else begin
+      amp_pending_q <= round_i;
+      if (round_i) begin
+        ahead_re_q <= gradient_operand(slope_ahead_re_i);
+        ahead_im_q <= gradient_operand(slope_ahead_im_i);
+        behind_re_q <= gradient_operand(slope_behind_re_i);
+        behind_im_q <= gradient_operand(slope_behind_im_i);
+        delay_re_q <= gradient_operand(slope_ahead_re_i - slope_behind_re_i);
+        delay_im_q <= gradient_operand(slope_ahead_im_i - slope_behind_im_i);
+        amp_step_q <= round_grad(amp_gradient_i, ShiftW'(AmpShift) + ShiftW'(ref_step));
+        timing_step_q <= round_grad(timing_gradient_i, ShiftW'(TimingShift) + ShiftW'(ref_step));
+      end
+    end
+  end
+
+  // amplitude and timing term
+  logic signed [EqAmpW-1:0] amp_q, timing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amp_q <= '0;
+      timing_q <= '0;
+    end else if (amp_pending_q) begin
+      amp_q <= hold_amp((GradW + 1)'(amp_i) + (GradW + 1)'(amp_step_q));
+      timing_q <= hold_amp((GradW + 1)'(timing_i) + (GradW + 1)'(timing_step_q));
+    end
+  end
+
+  // delay exponent and gain floor
+  logic [ExponentW-1:0] msb;
+  logic [ExponentW-1:0] exponent_q;
+  logic low_q;
+  logic power_ready_q;
+  logic [FloorShiftW-1:0] floor_power;
+
+  always_comb begin
+    msb = '0;
+    for (int unsigned bit_index = 0; bit_index < GainPowerW; bit_index++) begin
+      if (gain_power_i[bit_index]) begin
+        msb = ExponentW'(bit_index);
+      end
+    end
+  end
+
+  assign floor_power = FloorShiftW'(gain_power_i) << floor_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exponent_q <= '0;
+      low_q <= 1'b0;
+      power_ready_q <= 1'b0;
+    end else if (start_i) begin
+      power_ready_q <= 1'b0;
+    end else if (power_valid_i) begin
+      exponent_q <= (msb > ExponentW'(PowerFracW)) ? msb - ExponentW'(PowerFracW) : '0;
+      low_q <= floor_power < FloorShiftW'(amp_power_i);
+      power_ready_q <= 1'b1;
+    end
+  end
+
+  // delay step, normalized by the gain's power
+  delay_product_t delay_step_raw;
+  logic signed [DelayStepW-1:0] delay_change_q;
+  logic delay_pending_q;
+  logic signed [DelayStepW:0] delay_next;
+  logic [EqDelayW-1:0] delay_q;
+  logic delay_limit_q;
+  logic delay_ready_q;
+
+  assign delay_step_raw = round_delay(
+      delay_product_i, ShiftW'(DelayShift) + ShiftW'(delay_step) + ShiftW'(exponent_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_change_q  <= '0;
+      delay_pending_q <= 1'b0;
+    end else begin
+      delay_pending_q <= delay_valid_i;
+      if (delay_valid_i) begin
+        if (delay_step_raw > DelayProductW'((2 ** (DelayStepW - 1)) - 1)) begin
+          delay_change_q <= DelayStepW'((2 ** (DelayStepW - 1)) - 1);
+        end else if (delay_step_raw < -DelayProductW'(2 ** (DelayStepW - 1))) begin
+          delay_change_q <= DelayStepW'(-(2 ** (DelayStepW - 1)));
+        end else begin
+          delay_change_q <= DelayStepW'(delay_step_raw);
+        end
+      end
+    end
+  end
+
+  assign delay_next = $signed(
+      (DelayStepW + 1)'({1'b0, delay_i})
+  ) - (DelayStepW + 1)'(delay_change_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+      delay_limit_q <= 1'b0;
+      delay_ready_q <= 1'b0;
+    end else if (start_i) begin
+      delay_ready_q <= 1'b0;
+      delay_limit_q <= 1'b0;
+    end else if (delay_pending_q) begin
+      delay_ready_q <= 1'b1;
+      if (low_q) begin
+        delay_q <= delay_i;
+        delay_limit_q <= 1'b0;
+      end else if (delay_next < DelayNextMin) begin
+        delay_q <= DelayMin;
+        delay_limit_q <= 1'b1;
+      end else if (delay_next > DelayNextMax) begin
+        delay_q <= DelayMax;
+        delay_limit_q <= 1'b1;
+      end else begin
+        delay_q <= EqDelayW'(delay_next);
+        delay_limit_q <= 1'b0;
+      end
+    end
+  end
+
+  // gain step
+  gain_sum_t gain_total_re, gain_total_im;
+  gain_sum_t gain_change_re_q, gain_change_im_q;
+  logic gain_pending_q;
+  logic signed [EqGainW-1:0] gain_re_q, gain_im_q;
+  logic gain_saturation_q;
+  logic gain_ready_q;
+  logic [ShiftW-1:0] gain_shift;
+
+  assign gain_total_re = (gain_sum_t'(value_sum_re_i) <<< CorrAlign) + gain_sum_t'(correction_re_i);
+  assign gain_total_im = (gain_sum_t'(value_sum_im_i) <<< CorrAlign) + gain_sum_t'(correction_im_i);
+  assign gain_shift = ShiftW'(GainShift) + ShiftW'(gain_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_change_re_q <= '0;
+      gain_change_im_q <= '0;
+      gain_pending_q   <= 1'b0;
+    end else begin
+      gain_pending_q <= correction_valid_i;
+      if (correction_valid_i) begin
+        gain_change_re_q <= round_gain(gain_total_re, gain_shift);
+        gain_change_im_q <= round_gain(gain_total_im, gain_shift);
+      end
+    end
+  end
+
+  logic signed [GainSumW:0] gain_next_re, gain_next_im;
+  logic gain_high_re, gain_low_re, gain_high_im, gain_low_im;
+
+  assign gain_next_re = (GainSumW + 1)'(gain_re_i) + (GainSumW + 1)'(gain_change_re_q);
+  assign gain_next_im = (GainSumW + 1)'(gain_im_i) + (GainSumW + 1)'(gain_change_im_q);
+  assign gain_high_re = gain_next_re > (GainSumW + 1)'((2 ** (EqGainW - 1)) - 1);
+  assign gain_low_re  = gain_next_re < -(GainSumW + 1)'(2 ** (EqGainW - 1));
+  assign gain_high_im = gain_next_im > (GainSumW + 1)'((2 ** (EqGainW - 1)) - 1);
+  assign gain_low_im  = gain_next_im < -(GainSumW + 1)'(2 ** (EqGainW - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_re_q <= '0;
+      gain_im_q <= '0;
+      gain_saturation_q <= 1'b0;
+      gain_ready_q <= 1'b0;
+    end else if (start_i) begin
+      gain_ready_q <= 1'b0;
+      gain_saturation_q <= 1'b0;
+    end else if (gain_pending_q) begin
+      gain_ready_q <= 1'b1;
+      gain_saturation_q <= gain_high_re || gain_low_re || gain_high_im || gain_low_im;
+      if (gain_high_re) gain_re_q <= EqGainW'((2 ** (EqGainW - 1)) - 1);
+      else if (gain_low_re) gain_re_q <= EqGainW'(-(2 ** (EqGainW - 1)));
+      else gain_re_q <= EqGainW'(gain_next_re);
+      if (gain_high_im) gain_im_q <= EqGainW'((2 ** (EqGainW - 1)) - 1);
+      else if (gain_low_im) gain_im_q <= EqGainW'(-(2 ** (EqGainW - 1)));
+      else gain_im_q <= EqGainW'(gain_next_im);
+    end
+  end
+
+  assign ahead_op_re_o = ahead_re_q;
+  assign ahead_op_im_o = ahead_im_q;
+  assign behind_op_re_o = behind_re_q;
+  assign behind_op_im_o = behind_im_q;
+  assign delay_op_re_o = delay_re_q;
+  assign delay_op_im_o = delay_im_q;
+  assign amp_o = amp_q;
+  assign timing_o = timing_q;
+  assign gain_re_o = gain_re_q;
+  assign gain_im_o = gain_im_q;
+  assign gain_saturation_o = gain_saturation_q;
+  assign delay_o = delay_q;
+  assign delay_limit_o = delay_limit_q;
+  assign low_o = low_q;
+  assign ready_o = gain_ready_q && delay_ready_q;
+
+  // assertions
+  `CBM_ASSERT(a_power_before_delay, delay_valid_i |-> power_ready_q, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_fast_step_range, fast_i && (gain_step < EqStepW'(EqStepMin - EqFastShift)),
+                    clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_ready_known, ready_o, clk_i, rst_ni)
+  `CBM_COVER(c_delay_limit, delay_pending_q && !low_q && delay_limit_q, clk_i, rst_ni)
+  `CBM_COVER(c_gain_saturation, gain_ready_q && gain_saturation_q, clk_i, rst_ni)
+
+  if (GradientShift < 1 || CorrAlign < 0 || DelayShift < 0 || EqGainFracW != EqAmpFracW)
+  begin : g_format_check
+    $error("cbm_eq_engine_update: unexpected number formats");
+  end
+
+endmodule
