@@ -91,6 +91,7 @@ module cbm_eq
   logic [NumChannels-1:0] acc_active;
   eq_result_t result[NumChannels];
   logic [NumChannels-1:0] take;
+  logic [NumChannels-1:0] apply;
   eq_request_t request;
   gen_t gen[NumChannels];
   eq_block_t block;
@@ -113,6 +114,7 @@ module cbm_eq
       .est_rsp_o(est_rsp_o),
       .result_i(result),
       .take_o(take),
+      .apply_o(apply),
       .request_o(request),
       .gen_o(gen),
       .block_o(block),
@@ -162,7 +164,7 @@ module cbm_eq
   ) u_taps (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .take_i(take),
+      .take_i(apply),
       .clear_i(tap_clear),
       .write_i(tap_write),
       .write_channel_i(tap_write_channel),
@@ -284,9 +286,15 @@ module cbm_eq
   // engine contract seen from the datapath
   logic [NumChannels-1:0] result_pending;
   logic tap_write_stale;
+  eq_state_t [NumChannels-1:0] state_packed;
+  logic [NumChannels-1:0][EqSettleW-1:0] settle_packed;
 
   always_comb begin
-    for (int unsigned c = 0; c < NumChannels; c++) result_pending[c] = result[c].valid;
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      result_pending[c] = result[c].valid;
+      state_packed[c]   = state_o[c];
+      settle_packed[c]  = settle_count_o[c];
+    end
   end
 
   assign tap_write_stale = tap_write && result_pending[index_t'(tap_write_channel)];
@@ -308,6 +316,7 @@ module cbm_eq
   `CBM_ASSERT_KNOWN(a_change_known, change_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_flags_known, {saturation_o, limit_o}, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_rsp_known, {est_rsp_o, table_rsp_o}, clk_i, rst_ni)
+  `CBM_ASSERT_KNOWN(a_status_known, {state_packed, settle_packed}, clk_i, rst_ni)
   `CBM_COVER(c_equalized_strobe, ctl.active && ctl.path && token.strobe, clk_i, rst_ni)
   `CBM_COVER(c_path_move, ctl.active && ctl.path && !path_o[index_t'(ctl.channel)], clk_i, rst_ni)
 

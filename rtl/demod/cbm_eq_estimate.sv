@@ -26,6 +26,7 @@ module cbm_eq_estimate
 
     input eq_result_t result_i[NumChannels],
     output logic [NumChannels-1:0] take_o,
+    output logic [NumChannels-1:0] apply_o,
     output eq_request_t request_o,
     output gen_t gen_o[NumChannels],
     output eq_block_t block_o,
@@ -84,8 +85,10 @@ module cbm_eq_estimate
 
   always_comb begin
     take_o = '0;
+    apply_o = '0;
     clear_o = '0;
     take_o[index] = ctl_i.active && take;
+    apply_o[index] = ctl_i.active && apply;
     clear_o[index] = ctl_i.active && clear_i;
   end
 
@@ -298,6 +301,9 @@ module cbm_eq_estimate
   `CBM_ASSERT(a_take_at_block_boundary, !(|take_o) || (block_boundary_i && ctl_i.active), clk_i,
               rst_ni)
   `CBM_ASSERT_NEVER(a_apply_after_clear, apply && clear_i, clk_i, rst_ni)
+  `CBM_ASSERT(a_flip_with_gen, !(|apply_o) || (result.valid && result.gen == gen_q[index]), clk_i,
+              rst_ni)
+  `CBM_ASSERT(a_flip_with_take, (apply_o & ~take_o) == '0, clk_i, rst_ni)
   `CBM_ASSERT(a_request_at_block_boundary, !request.valid || block_boundary_i, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(
       a_request_outstanding,
