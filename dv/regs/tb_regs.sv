@@ -740,8 +740,8 @@ module tb_regs
     // the reset configuration reaches every channel
     for (int c = 0; c < NumChannels; c++) begin
       u_check.check(!chan_cfg[c].eq_enable && !chan_cfg[c].eq_adapt &&
-                    chan_cfg[c].eq_step_gain == 4'd11 && chan_cfg[c].eq_step_delay == 4'd9 &&
-                    chan_cfg[c].eq_step_ref == 4'd7 && chan_cfg[c].eq_threshold == 16'd3120 &&
+                    chan_cfg[c].eq_step_gain == 4'd11 && chan_cfg[c].eq_step_delay == 4'd10 &&
+                    chan_cfg[c].eq_step_ref == 4'd9 && chan_cfg[c].eq_threshold == 16'd3120 &&
                     chan_cfg[c].eq_floor == 5'd10 && chan_cfg[c].eq_lost == 8'd16,
                     $sformatf("equalizer configuration of channel %0d at reset", c));
     end
@@ -761,7 +761,7 @@ module tb_regs
     u_check.check(chan_cfg[last] == cfg_before && sel_cfg.eq_settle == 16'd5000,
                   "equalizer configuration changed before the commit");
     wr(AddrCfgView, 32'h1);
-    expect_read(chan_addr(last, 8'h60), 32'h0007_9B00, "CHAN_EQ_CTRL active before the commit");
+    expect_read(chan_addr(last, 8'h60), 32'h0009_AB00, "CHAN_EQ_CTRL active before the commit");
     expect_read(chan_addr(last, 8'h64), 32'h100A_0C30,
                 "CHAN_EQ_SEARCH active before the commit");
     wr(AddrCfgView, 32'h0);
@@ -794,7 +794,7 @@ module tb_regs
     wr(chan_addr(last, 8'h64), 32'h0000_0000);
     expect_read(chan_addr(last, 8'h60), 32'h0001_2300, "steps below 4 read back");
     expect_read(chan_addr(last, 8'h64), 32'h0000_0000, "zero search word reads back");
-    wr(chan_addr(last, 8'h60), 32'h0007_9B00);
+    wr(chan_addr(last, 8'h60), 32'h0009_AB00);
     wr(chan_addr(last, 8'h64), 32'h100A_0C30);
     wr(16'h082C, 32'h0000_1388);
     wr(AddrCommit, 32'h2);
