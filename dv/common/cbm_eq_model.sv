@@ -397,6 +397,7 @@ package cbm_eq_model_pkg;
       access_rdata = '0;
       gen = 0;
       equalized = 0;
+      pending = null;
       clear_estimate();
       clear_history();
       settle_count = 0;
@@ -438,7 +439,6 @@ package cbm_eq_model_pkg;
         acc_im[r] = 0.0;
       end
       taps_zero = 1;
-      pending = null;
       form_due = 0;
       block_tokens = 0;
       block_outputs = 0;
@@ -947,7 +947,6 @@ package cbm_eq_model_pkg;
         if (!access_err && access_write) begin
           write_estimate_word(access_word, access_data);
           gen++;
-          pending = null;
           form_due = 1;
           changed = 1;
         end else if (!access_err) begin

@@ -1,354 +1,478 @@
-  // zero taps without adaptation: the input 2L interpolants late, bit for bit
-  task automatic case_zero_taps();
-    exact_only = 1;
-    start(1, 0, 10);
-    for (int c = 1; c < NumChannels; c += 2) set_cfg(c, 0, 0, 10);
+  // the equalizer off: the output is the input, whatever the estimate, clears and locks
+  task automatic case_off();
+    logic [31:0] rdata;
+    bit err;
+    start(0, 1);
+    car_lock = '1;
+    sym_lock = '1;
+    wait_symbols(300);
+    for (int c = 0; c < NumChannels; c++) begin
+      restore(c, 1500.0, -700.0, 3.25, 20000.0, 40.0, EchoTrack);
+      read_estimate(c);
+    end
+    pulse_clear(0);
+    read_estimate(0);
+    set_locks(1, 0, 1);
+    table_access(1, 17, 0, '0, rdata, err);
+    u_check.check(!err, "a table read with the equalizer off ended with err");
+    wait_symbols(600);
+    for (int c = 0; c < NumChannels; c++) begin
+      u_check.check(!model[c].equalized, $sformatf("channel %0d left the undelayed path", c));
+      u_check.check(model[c].settle_count == 0, $sformatf(
+                    "channel %0d: model counts outputs on the undelayed path", c));
+    end
+    u_check.check(undelayed_tokens > 800 * NumChannels, $sformatf(
+                  "%0d tokens checked on the undelayed path", undelayed_tokens));
+  endtask
+
+  // a zero estimate: the output is the input 2L interpolants late, bit for bit, also after a
+  // move to the equalized path in mid-run
+  task automatic case_zero();
+    start(1, 0);
+    for (int c = 1; c < NumChannels; c += 2) set_cfg(c, 0, 0);
     car_lock = '1;
     sym_lock = '1;
     wait_symbols(400);
-    for (int c = 1; c < NumChannels; c += 2) set_cfg(c, 1, 0, 10);
+    for (int c = 1; c < NumChannels; c += 2) set_cfg(c, 1, 0);
     wait_symbols(1200);
     for (int c = 0; c < NumChannels; c++) begin
       u_check.check(model[c].equalized && model[c].moves == 1, $sformatf(
                     "channel %0d: %0d moves to the equalized path", c, model[c].moves));
-      u_check.check(outputs_checked[c] > 2000, $sformatf(
-                    "channel %0d: only %0d outputs", c, outputs_checked[c]));
+      u_check.check(outputs_checked[c] > 2000 && exact_checked[c] == outputs_checked[c],
+                    $sformatf("channel %0d: %0d outputs, %0d of them exact", c,
+                              outputs_checked[c], exact_checked[c]));
     end
   endtask
 
-  // the equalizer off: the output is the input in the same cycle, whatever the taps and locks
-  task automatic case_off();
-    logic [31:0] rdata;
-    bit err;
-    exact_only = 1;
-    start(0, 1, 8);
-    car_lock = '1;
-    sym_lock = '1;
-    wait_symbols(300);
-    for (int c = 0; c < NumChannels; c++) begin
-      write_tap(c, 16, 1500.0);
-      write_tap(c, 3, -700.0);
-      access(c, 16, 0, '0, rdata, err);
-    end
-    pulse_clear(0);
-    set_locks(1, 0, 1);
-    wait_symbols(600);
+  // echoes of every channel: gain, phase and delay differ from channel to channel
+  function automatic void spread_echoes(real gain);
+    real delays[8] = '{2.5, 4.0, 1.5, 6.25, 3.0, 9.5, 5.0, 2.0};
+    real phases[8] = '{30.0, 120.0, 200.0, 290.0, 75.0, 160.0, 250.0, 340.0};
     for (int c = 0; c < NumChannels; c++)
-    u_check.check(!model[c].equalized, $sformatf("channel %0d left the undelayed path", c));
-    u_check.check(undelayed_tokens > 1000 * NumChannels, $sformatf(
-                  "%0d tokens checked on the undelayed path", undelayed_tokens));
-  endtask
+    set_echo(c, gain * (1.0 + 0.25 * real'(c % 3)), phases[c%8], delays[c%8]);
+  endfunction
 
-  // adaptation on an echo of 0.2 five symbols late through the composite pulse, with its
-  // constants loaded, against the model's taps
-  task automatic case_adapt();
-    real worst;
+  // search and track at a rate, against the model and, for the model, against the truth
+  task automatic case_track();
     int kbd;
+    int symbols;
+    int unsigned first_token;
     if (!$value$plusargs("kbd=%d", kbd)) kbd = 5000;
-    set_rate(real'(kbd) * 1.0e3, 1);
-    $display("%0d kBd, p %h %h %h, q %h %h %h %h %h %h", kbd, composite_isi[0], composite_isi[1],
-             composite_isi[2], composite_pulse[0], composite_pulse[1], composite_pulse[2],
-             composite_pulse[3], composite_pulse[4], composite_pulse[5]);
-    foreach (composite_isi[m])
-    u_check.check(composite_isi[m] != '0, $sformatf("p_%0d of the composite pulse is zero", m + 1));
+    if (!$value$plusargs("symbols=%d", symbols)) symbols = 5200;
+    set_rate(real'(kbd) * 1.0e3);
+    spread_echoes(0.1);
+    foreach (noise_sigma[c]) noise_sigma[c] = 800.0;
     settle_thresh = 16'd2000;
-    start(1, 1, 8);
-    wait_symbols(600);
+    start(1, 1);
+    wait_symbols(50);
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
-    for (int round = 0; round < 3; round++) begin
-      wait_symbols(1000);
-      if (round == 1) residual_from = tick;
-      for (int c = 0; c < NumChannels; c++) begin
-        read_taps(c, TapTolerance, worst);
-        $display("round %0d channel %0d: taps within %.4f LSB of the model", round, c, worst);
+    first_token = model[0].tokens;
+
+    // estimate reads around the first blocks of each track, where every update is large
+    for (int c = 0; c < NumChannels; c++) begin
+      while (model[c].track_starts == 0 && model[0].tokens < 8 * 4096) wait_symbols(16);
+      for (int block = 0; block < 6; block++) begin
+        wait_block(c);
+        read_estimate(c);
       end
     end
-
-    // the model's error at on-time outputs, where the echo alone would leave 89 times the
-    // noise power and a reference without the p constants would leave the direct wave's ISI
+    while (model[0].tokens - first_token < $rtoi(real'(symbols) * BinRate / symbol_rate))
+      wait_symbols(100);
     for (int c = 0; c < NumChannels; c++) begin
+      real gain_error;
+      real delay_error;
       real residual;
-      real power;
-      residual = residual_sum[c] / real'(residual_count[c]);
-      power = 2.0 * noise_sigma * noise_sigma;
-      $display("channel %0d: model error %.0f LSB^2 over %0d on-time outputs, noise %.0f, A %.1f",
-               c, residual, residual_count[c], power, model[c].amplitude);
-      u_check.check(residual_count[c] > 1000 && residual < 4.0 * power, $sformatf(
-                    "channel %0d: model leaves %.0f LSB^2 of echo and noise", c, residual));
-      u_check.check(settled_seen[c][0] && settled_seen[c][1], $sformatf(
-                    "channel %0d: settled not seen both ways", c));
+      read_estimate(c);
+      residual = residual_db(c);
+      gain_error = $sqrt((model[c].est.gain_re - amplitude[c] * echo_re[c]) ** 2 +
+                         (model[c].est.gain_im - amplitude[c] * echo_im[c]) ** 2) /
+          (amplitude[c] * $sqrt(echo_re[c] ** 2 + echo_im[c] ** 2));
+      delay_error = model[c].est.delay - echo_delay[c];
+      $display("channel %0d: echo %.3f at %.2f symbols, model gain %.1f %.1f delay %.4f", c,
+               $sqrt(echo_re[c] ** 2 + echo_im[c] ** 2), echo_delay[c], model[c].est.gain_re,
+               model[c].est.gain_im, model[c].est.delay);
+      $display("channel %0d: relative gain error %.4f, delay error %.4f symbol, residual %.1f dB",
+               c, gain_error, delay_error, residual);
+      u_check.check(model[c].track_starts == 1 && model[c].est.echo == EchoTrack, $sformatf(
+                    "channel %0d: %0d track starts, echo state %0d", c, model[c].track_starts,
+                    model[c].est.echo));
+      u_check.check(gain_error < 0.1 && absolute(delay_error) < 0.05 && residual < -20.0,
+                    $sformatf("channel %0d: the model's track is off the true echo", c));
+      u_check.check(echo_seen[c][EchoTrack] && settled_seen[c][1], $sformatf(
+                    "channel %0d: tracking or settled never seen at the ports", c));
     end
   endtask
 
-  // tap writes, clears and commits landing on every kind of token
-  task automatic case_boundary();
-    int unsigned hits[7][3];
-    string kinds[3] = '{"idle", "compute", "update"};
-    string actions[7] = '{"write", "clear", "on", "adapt", "step", "isi", "several"};
-    foreach (hits[a, k]) hits[a][k] = 0;
-    start(1, 0, 6);
-    car_lock = '1;
-    sym_lock = '1;
-    wait_symbols(300);
-    for (int c = 0; c < NumChannels; c++) write_tap(c, 16, 1500.0);
-    for (int round = 0; round < 400; round++) begin
-      int c;
-      int action;
-      int kind;
-      logic [31:0] rdata;
-      bit err;
-      c = $urandom % NumChannels;
-      action = $urandom % 7;
-      wait_mid(c);
-      kind = model[c].update_next ? 2 : (count[c] == 0) ? 1 : 0;
-      hits[action][kind]++;
-      case (action)
-        0: begin
-          real value;
-          value = real'(int'($urandom % 4000) - 2000);
-          access(c, $urandom % (2 * EqTaps), 1, 32'($rtoi(value * real'(1 << EqTapFracW))), rdata,
-                 err, 0);
-        end
-        1: begin
-          clear[c] = 1'b1;
-          model[c].clear_pending = 1;
-          @(negedge clk);
-          clear[c] = 1'b0;
-        end
-        2: begin
-          cfg[c].eq_enable = !cfg[c].eq_enable;
-          present(c);
-        end
-        3: begin
-          cfg[c].eq_adapt = !cfg[c].eq_adapt;
-          present(c);
-        end
-        4: begin
-          cfg[c].eq_step = EqStepW'(4 + $urandom % 4);
-          present(c);
-        end
-        5: begin
-          cfg[c].eq_isi[$urandom%EqIsiTerms] = EqPulseW'($urandom % 4096) - EqPulseW'(2048);
-          present(c);
-        end
-
-        // a commit, a clear and a read at one boundary: one change, and the read sees zero
-        default: begin
-          int unsigned word;
-          cfg[c].eq_step = EqStepW'(4 + $urandom % 4);
-          cfg[c].eq_isi[0] = cfg[c].eq_isi[0] + EqPulseW'(1);
-          present(c);
-          clear[c] = 1'b1;
-          model[c].clear_pending = 1;
-          fork
-            begin
-              @(negedge clk);
-              clear[c] = 1'b0;
-            end
-          join_none
-          word = $urandom % (2 * EqTaps);
-          access(c, word, 0, '0, rdata, err, 0);
-          u_check.check(!err && rdata == '0, $sformatf(
-                        "channel %0d word %0d read with a clear at its boundary: %h", c, word,
-                        rdata));
-        end
-      endcase
-      repeat (1 + $urandom % 5) @(negedge clk);
-      wait_symbols(1 + $urandom % 4);
+  // a clean channel adapting from a clear never starts a track
+  task automatic case_clean();
+    int symbols;
+    if (!$value$plusargs("symbols=%d", symbols)) symbols = 12000;
+    foreach (noise_sigma[c]) noise_sigma[c] = 1000.0 + 1000.0 * real'(c);
+    start(1, 1);
+    wait_symbols(50);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(symbols);
+    for (int c = 0; c < NumChannels; c++) begin
+      read_estimate(c);
+      $display("channel %0d: %0d windows, %0d track starts, A %.1f", c, model[c].windows,
+               model[c].track_starts, model[c].est.amp);
+      u_check.check(model[c].windows >= 2 && model[c].track_starts == 0 &&
+                    !echo_seen[c][EchoTrack] && !echo_seen[c][EchoLimit], $sformatf(
+                    "channel %0d: %0d windows with %0d track starts on a clean channel", c,
+                    model[c].windows, model[c].track_starts));
     end
-    foreach (hits[a, k])
-    u_check.check(hits[a][k] > 0, $sformatf("no %s lands on an %s token", actions[a], kinds[k]));
-    foreach (hits[a])
-    $display("%s: %0d idle, %0d compute, %0d update", actions[a], hits[a][0], hits[a][1],
-             hits[a][2]);
   endtask
 
-  // writes are refused while on and adapt are set; words 48 to 63 are unmapped
+  // a track forced by an estimate write on a clean channel decays and ends in no echo
+  task automatic case_false_start();
+    start(1, 0);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(100);
+    for (int c = 0; c < NumChannels; c++) begin
+      restore(c, 1800.0, -900.0 * real'(c), 4.0 + 0.75 * real'(c), 20000.0, 0.0, EchoTrack);
+      read_estimate(c);
+    end
+    wait_symbols(200);
+    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
+    wait_symbols(3000);
+    for (int c = 0; c < NumChannels; c++) begin
+      read_estimate(c);
+      u_check.check(model[c].track_ends == 1 && echo_seen[c][EchoTrack] &&
+                    echo_seen[c][EchoNone], $sformatf(
+                    "channel %0d: %0d track ends, echo state %0d", c, model[c].track_ends,
+                    model[c].est.echo));
+    end
+  endtask
+
+  // estimate writes refused while adapting, table accesses refused while on, the staging
+  // register and an access in the first cycle after the block reset
   task automatic case_access();
     logic [31:0] rdata;
     bit err;
-    start(0, 0, 10);
-    access(1, 5, 1, 32'hFFF0_0123, rdata, err, 0);
+    start(0, 0);
+    start(0, 0);
+    est_access(1, 3, 1, 32'hFFF0_0123, rdata, err, 0);
     u_check.check(!err, "a write in the first cycle after the block reset ended with err");
-    access(1, 5, 0, '0, rdata, err);
+    est_access(1, 3, 0, '0, rdata, err);
     u_check.check(!err && rdata == 32'hFFF0_0123, $sformatf("read back %h", rdata));
-    for (int c = 0; c < NumChannels; c++) begin
-      for (int w = 2 * EqTaps; w < 64; w++) begin
-        access(c, w, 1, 32'h0000_1000, rdata, err);
-        u_check.check(err, $sformatf("channel %0d: a write of word %0d without err", c, w));
-        access(c, w, 0, '0, rdata, err);
-        u_check.check(err, $sformatf("channel %0d: a read of word %0d without err", c, w));
-      end
-    end
+
+    // staging: point i takes the last even word written and the odd word
+    table_access(1, 20, 1, 32'h0001_2345, rdata, err);
+    table_access(1, 30, 1, 32'hFFFF_8765, rdata, err);
+    table_access(1, 21, 1, 32'h0000_1111, rdata, err);
+    table_access(1, 20, 0, '0, rdata, err);
+    u_check.check(!err && rdata == 32'hFFFF_8765, $sformatf("point 10 value %h", rdata));
+    table_access(1, 21, 0, '0, rdata, err);
+    u_check.check(!err && rdata == 32'h0000_1111, $sformatf("point 10 slope %h", rdata));
+    table_access(1, 31, 1, 32'hFFFF_FFF0, rdata, err);
+    table_access(1, 30, 0, '0, rdata, err);
+    u_check.check(!err && rdata == 32'hFFFF_8765, $sformatf("point 15 value %h", rdata));
+    for (int w = 20; w < 32; w++) table_access(1, w, 1, table_words[w], rdata, err);
+    for (int w = 20; w < 32; w++) table_access(1, w, 0, '0, rdata, err);
+
+    // refusals follow the applied configuration
     car_lock = '1;
     sym_lock = '1;
-    set_cfg(0, 1, 0, 8);
-    wait_symbols(300);
-    write_tap(0, 16, 1200.0);
-    access(0, 16, 0, '0, rdata, err);
-    u_check.check(!err && $signed(rdata) == 1200 * 4096, $sformatf("read back %h", rdata));
-    set_cfg(0, 1, 1, 8);
+    set_cfg(0, 1, 0);
+    wait_symbols(20);
+    table_access(0, 40, 1, 32'h0000_0100, rdata, err);
+    u_check.check(err, "a table write while on ended without err");
+    table_access(0, 40, 0, '0, rdata, err);
+    u_check.check(err && rdata == '0, "a table read while on ended without err");
+    write_word(0, 0, 32'h0000_8000);
+    est_access(0, 0, 0, '0, rdata, err);
+    set_cfg(0, 1, 1);
     wait_symbols(400);
-    access(0, 20, 1, 32'h0001_0000, rdata, err);
-    u_check.check(err, "a write while adapting ended without err");
-    access(0, 20, 0, '0, rdata, err, 1, TapTolerance);
+    write_word(0, 0, 32'h0001_0000, 1);
+    est_access(0, 0, 0, '0, rdata, err);
     set_locks(0, 0, 0);
     wait_symbols(10);
-    access(0, 21, 1, 32'h0001_0000, rdata, err);
-    u_check.check(err, "a write with on and adapt set but no lock ended without err");
-    set_cfg(0, 0, 1, 8);
+    write_word(0, 1, 32'h0001_0000, 1);
+    set_cfg(0, 0, 1);
     wait_symbols(2);
-    access(0, 21, 1, 32'h0001_0000, rdata, err);
-    u_check.check(!err, "a write with the equalizer off ended with err");
-    access(0, 21, 0, '0, rdata, err);
+    write_word(0, 1, 32'h0001_0000);
+    est_access(0, 1, 0, '0, rdata, err);
     u_check.check(rdata == 32'h0001_0000, $sformatf("read back %h", rdata));
+    table_access(0, 40, 0, '0, rdata, err);
+    u_check.check(!err, "a table read with the equalizer off again ended with err");
+    for (int c = 0; c < NumChannels; c++) read_estimate(c);
   endtask
 
-  // a tap driven past its range by an echo larger than the range
-  task automatic case_saturation();
+  // one event on channel 0 while its update is pending in the engine, at a phase in tokens
+  // after the block boundary that queued it
+  task automatic race_event(string event_name, int phase);
     logic [31:0] rdata;
     bit err;
-    int unsigned word;
-    amplitude = 30000.0;
-    echo_gain = 1.25;
-    echo_phase = 90.0;
-    start(1, 0, 6);
-    car_lock = '1;
-    sym_lock = '1;
-    wait_symbols(300);
-    // imaginary part of the tap at the echo's delay of ten interpolants
-    word = 2 * (10 - EqFirstTap) + 1;
-    for (int c = 0; c < NumChannels; c++) write_tap(c, word, 32000.0);
-    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1, 6);
-
-    // later updates take the tap back inside as its neighbours grow, so it is read while the
-    // adaptation starts until the model has it at the range at the read's boundary
-    begin
-      bit caught[NumChannels];
-      foreach (caught[c]) caught[c] = 0;
-      for (int attempt = 0; attempt < 200; attempt++) begin
-        for (int c = 0; c < NumChannels; c++) begin
-          if (caught[c]) continue;
-          access(c, word, 0, '0, rdata, err, 1, TapTolerance);
-          if (model[c].access_rdata == 32'(WordMask >> 1)) begin
-            caught[c] = 1;
-            u_check.check(rdata == 32'(WordMask >> 1), $sformatf(
-                          "channel %0d: tap at the range in the model reads %h", c, rdata));
-          end
-        end
+    wait_block(0);
+    wait_tokens(0, phase);
+    case (event_name)
+      "retune": begin
+        wait_mid(0);
+        reset_request[0] = 1;
+        set_echo(0, 0.12, 45.0 * real'(phase), 2.0 + 0.25 * real'(phase % 8));
       end
-      foreach (caught[c])
-      u_check.check(caught[c], $sformatf("channel %0d: tap never read at its range", c));
-    end
-    wait_symbols(300);
-    for (int c = 0; c < NumChannels; c++)
-    u_check.check(saturation_count[c] > 0 && model[c].saturations > 0, $sformatf(
-                  "channel %0d: %0d saturation pulses", c, saturation_count[c]));
+      "reset": begin
+        wait_mid(0);
+        reset_request[0] = 1;
+      end
+      "lock_loss": begin
+        set_locks(0, (phase % 2) == 1, (phase % 2) == 0);
+        wait_symbols(3);
+        set_locks(0, 1, 1);
+      end
+      "clear": pulse_clear(0);
+      "refused": write_word(0, phase % 5, 32'h0000_4000, 1);
+      default: $fatal(1, "unknown race %s", event_name);
+    endcase
+    wait_block(0, 2);
+    read_estimate(0);
   endtask
 
-  // a channel reset mid-adaptation, against a block that never sees it
-  task automatic case_reset();
+  // retune, reset, lock loss, clear and estimate writes against a pending result
+  task automatic case_race();
+    string events[5] = '{"retune", "reset", "lock_loss", "clear", "refused"};
+    int phases[22] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 24, 64, 128,
+                       131};
+    spread_echoes(0.1);
+    start(1, 1);
+    compare_twin = 1;
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(200);
+    foreach (events[e]) begin
+      foreach (phases[p]) race_event(events[e], phases[p]);
+      $display("%s: %0d stale results dropped so far, gen %0d", events[e], model[0].stale,
+               model[0].gen);
+    end
+
+    // a written estimate whose taps are queued, written again at every phase before they land
+    set_cfg(0, 1, 0);
+    wait_block(0, 2);
+    restore(0, 1500.0, 600.0, 2.75, 20000.0, 0.0, EchoTrack);
+    foreach (phases[p]) begin
+      wait_block(0);
+      wait_tokens(0, phases[p]);
+      write_word(0, p % 2, 32'($rtoi((1000.0 + 50.0 * real'(p)) * 1024.0)));
+      wait_block(0, 2);
+      read_estimate(0);
+    end
+    compare_twin = 0;
+    u_check.check(model[0].stale > 20, $sformatf("only %0d stale results", model[0].stale));
+  endtask
+
+  // the delay stopped at both limits and the gain held at its range, with their pulses
+  task automatic case_limit();
     logic [31:0] rdata;
     bit err;
-    real worst;
-    start(1, 1, 8);
-    compare_twin = 1;
-    access(0, 0, 0, '0, rdata, err, 0);
-    u_check.check(!err && rdata == '0, $sformatf("first read after the reset: %h", rdata));
-    wait_symbols(400);
-    car_lock = '1;
-    sym_lock = '1;
-    wait_symbols(1000);
-    wait_mid(0);
-    reset_request[0] = 1;
+    set_echo(0, 0.15, 40.0, 13.2);
+    if (NumChannels > 1) set_echo(1, 0.15, 220.0, 0.7);
+    start(1, 0);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(100);
+    restore(0, 20000.0 * 0.15 * $cos(40.0 * Pi / 180.0), 20000.0 * 0.15 * $sin(40.0 * Pi / 180.0),
+            12.2, 20000.0, 0.0, EchoTrack);
+    if (NumChannels > 1)
+      restore(1, 20000.0 * 0.15 * $cos(220.0 * Pi / 180.0),
+              20000.0 * 0.15 * $sin(220.0 * Pi / 180.0), 1.3, 20000.0, 0.0, EchoTrack);
     wait_symbols(200);
-    u_check.check(gen[0] == gen_t'(1), "channel 0 was not reset");
-    read_taps(1, TapTolerance, worst);
-    wait_symbols(1000);
-    read_taps(0, TapTolerance, worst);
-    $display("channel 0 after its reset: taps within %.4f LSB of the model", worst);
-    compare_twin = 0;
+    for (int c = 0; c < NumChannels && c < 2; c++) set_cfg(c, 1, 1);
+    wait_symbols(2000);
+    for (int c = 0; c < NumChannels && c < 2; c++) begin
+      read_estimate(c);
+      u_check.check(model[c].limits > 0 && limit_count[c] > 0 && echo_seen[c][EchoLimit],
+                    $sformatf("channel %0d: %0d limit pulses, model %0d", c, limit_count[c],
+                              model[c].limits));
+    end
   endtask
 
-  // lock loss clears the taps and restarts the settle count
-  task automatic case_lock_loss();
-    real worst;
-    settle_thresh = 16'd1500;
-    start(1, 1, 8);
-    wait_symbols(400);
-    car_lock = '1;
-    sym_lock = '1;
-    wait_symbols(2500);
+  // the amplitude written with the wrong sign and held by the slowest reference step drives
+  // the first fast update of the gain past its range
+  task automatic case_saturation();
+    start(1, 0);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    for (int c = 0; c < NumChannels; c++) set_steps(c, 4, 9, 15);
+    wait_symbols(100);
     for (int c = 0; c < NumChannels; c++)
-    u_check.check(settled_seen[c][1], $sformatf("channel %0d never settled", c));
-    set_locks(0, 0, 1);
-    wait_symbols(20);
-    read_taps(0, 0.0, worst);
-    u_check.check(model[0].tap_re[10-EqFirstTap] == 0.0, "model taps of channel 0 not cleared");
-    set_locks(0, 1, 1);
-    wait_symbols(2500);
-    set_locks(1, 1, 0);
-    wait_symbols(20);
-    read_taps(1, 0.0, worst);
-    set_locks(1, 1, 1);
+    restore(c, 100.0, 0.0, 1.0 + real'(c), -20000.0, 0.0, EchoTrack);
+    wait_symbols(200);
+    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
+    for (int c = 0; c < NumChannels; c++) while (model[c].saturations < 3) wait_symbols(10);
+    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 0);
     wait_symbols(300);
-    read_taps(0, TapTolerance, worst);
+    for (int c = 0; c < NumChannels; c++) begin
+      read_estimate(c);
+      u_check.check(saturation_count[c] > 0 && saturation_count[c] == model[c].saturations,
+                    $sformatf("channel %0d: %0d saturation pulses, model %0d", c,
+                              saturation_count[c], model[c].saturations));
+    end
   endtask
 
-  // half-symbol intervals below two samples: interpolants wait in the hold, and with two
-  // short intervals in a row one is dropped, so a steady interval T drops 1 - T/2 of them
+  // an adapt-off at every phase of a pending update lands at the next block boundary, after
+  // that boundary takes the result due, and writes are refused until it lands
+  task automatic case_adapt_off();
+    logic [31:0] rdata;
+    bit err;
+    int phases[10] = '{0, 1, 3, 7, 12, 16, 30, 70, 120, 131};
+    spread_echoes(0.1);
+    start(1, 1);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(2600);
+    foreach (phases[p]) begin
+      wait_block(0);
+      wait_tokens(0, phases[p]);
+      set_cfg(0, 1, 0);
+      est_access(0, 0, 1, 32'h0000_1000, rdata, err, 0);
+      wait_block(0);
+      read_estimate(0);
+      write_word(0, 4, 32'($rtoi(model[0].est.timing * 1024.0)));
+      wait_block(0, 2);
+      read_estimate(0);
+      set_cfg(0, 1, 1);
+    end
+    u_check.check(model[0].requests > 10, "too few requests on channel 0");
+  endtask
+
+  // half-symbol intervals below two samples: interpolants wait in the hold, and two short
+  // intervals in a row drop one; first with a zero estimate, then with taps and adaptation
   task automatic case_hold();
     real expected_drops;
-    set_rate(BinRate / 3.8, 0);
+    set_rate(BinRate / 3.8);
     settle_thresh = 16'd1000;
-    start(1, 1, 8);
-    wait_symbols(300);
-    car_lock = '1;
-    sym_lock = '1;
+    start(1, 0);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
     wait_symbols(1500);
-    expected_drops = (1.0 - 1.9 / 2.0) * 2.0 * 1800.0;
+    expected_drops = (1.0 - 1.9 / 2.0) * 2.0 * 1500.0;
     for (int c = 0; c < NumChannels; c++) begin
-      u_check.check(model[c].holds > 100
-                    && real'(model[c].dropped) > 0.8 * expected_drops
-                    && real'(model[c].dropped) < 1.2 * expected_drops, $sformatf(
+      u_check.check(model[c].holds > 100 && real'(model[c].dropped) > 0.7 * expected_drops &&
+                    real'(model[c].dropped) < 1.3 * expected_drops, $sformatf(
                     "channel %0d at 1.9 samples: %0d held, %0d dropped, about %0.0f expected", c,
                     model[c].holds, model[c].dropped, expected_drops));
+      u_check.check(exact_checked[c] == outputs_checked[c], $sformatf(
+                    "channel %0d: outputs not exact with a zero estimate", c));
     end
-    interval = IntervalW'($rtoi(1.3 * 1048576.0));
+    for (int c = 0; c < NumChannels; c++)
+    restore(c, 1200.0, -500.0, 3.0 + real'(c), 20000.0, 0.0, EchoTrack);
+    wait_symbols(800);
+    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
+    wait_symbols(800);
+    foreach (interval[c]) interval[c] = IntervalW'($rtoi(1.3 * 1048576.0));
     symbol_rate = BinRate / 2.6;
     wait_symbols(1500);
     for (int c = 0; c < NumChannels; c++) begin
+      read_estimate(c);
       $display("channel %0d: %0d held, %0d dropped", c, model[c].holds, model[c].dropped);
-      u_check.check(model[c].dropped > 100, $sformatf(
+      u_check.check(model[c].dropped > 300, $sformatf(
                     "channel %0d at 1.3 samples: %0d dropped", c, model[c].dropped));
-      u_check.check(outputs_checked[c] > 3000, $sformatf(
-                    "channel %0d: only %0d outputs", c, outputs_checked[c]));
+    end
+  endtask
+
+  // block boundaries by both rules: 32 on-time outputs bind at 5 MBd, both bind at two
+  // samples a half symbol, and 128 tokens bind below it; the taps move only at the boundaries
+  task automatic case_block();
+    real samples[3] = '{2.0, 1.95, 2.0833333};
+    spread_echoes(0.1);
+    start(1, 0);
+    for (int c = 0; c < NumChannels; c++) begin
+      interval[c] = IntervalW'($rtoi(samples[c%3] * 1048576.0 + 0.5));
+      set_locks(c, 1, 1);
+    end
+    symbol_rate = BinRate / 4.0;
+    wait_symbols(100);
+    for (int c = 0; c < NumChannels; c++)
+    restore(c, 20000.0 * echo_re[c], 20000.0 * echo_im[c], echo_delay[c] + 0.2, 20000.0, 0.0,
+            EchoTrack);
+    wait_symbols(100);
+    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
+    for (int block = 0; block < 40; block++) begin
+      wait_block(0);
+      read_estimate(0);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      read_estimate(c);
+      $display("channel %0d: %0d blocks in %0d tokens", c, model[c].blocks, model[c].tokens);
+      u_check.check(model[c].blocks > 30, $sformatf("channel %0d: %0d blocks", c,
+                                                    model[c].blocks));
     end
   endtask
 
   // the settle count holds at its top and the channel stays settled
   task automatic case_settle();
-    start(1, 0, 10);
+    foreach (interval[c]) interval[c] = IntervalW'(2 * 1048576);
+    symbol_rate = BinRate / 4.0;
+    settle_thresh = 16'd1000;
+    start(1, 0);
     wait_symbols(66000);
     for (int c = 0; c < NumChannels; c++) begin
-      u_check.check(settle_count[c] == '1 && state[c].settled, $sformatf(
+      u_check.check(settle_count[c] == '1 && state[c].settled && settled_seen[c][0], $sformatf(
                     "channel %0d: settle count %0d, settled %0d", c, settle_count[c],
                     state[c].settled));
     end
   endtask
 
+  // the recommended table against the sizing script's words, both roll-offs and three rates
+  task automatic case_table();
+    string folder;
+    real rates[3] = '{1.25e6, 2.5e6, 5.0e6};
+    real rolloffs[2] = '{0.25, 0.35};
+    int compared;
+    compared = 0;
+    if (!$value$plusargs("table_dir=%s", folder)) $fatal(1, "no +table_dir");
+    foreach (rates[r]) begin
+      foreach (rolloffs[o]) begin
+        string path;
+        int file;
+        string line;
+        int rows;
+        logic [31:0] words[TableWords];
+        recommended_table(rates[r], rolloffs[o], words);
+        path = $sformatf("%s/table_%0d_%0d.txt", folder, $rtoi(rates[r] / 1.0e3),
+                         $rtoi(rolloffs[o] * 100.0 + 0.5));
+        file = $fopen(path, "r");
+        if (file == 0) $fatal(1, "cannot open %s", path);
+        rows = 0;
+        while ($fgets(line, file)) begin
+          int index;
+          real t;
+          real value;
+          real slope;
+          int unsigned value_word;
+          int unsigned slope_word;
+          if (line.len() == 0 || line[0] == "#") continue;
+          if ($sscanf(line, "%d %f %f %f 0x%h 0x%h", index, t, value, slope, value_word,
+                      slope_word) != 6)
+            $fatal(1, "unparsed line in %s: %s", path, line);
+          u_check.check((words[2*index] & 32'hFFFFF) == value_word &&
+                        (words[2*index+1] & 32'h7FFFF) == slope_word, $sformatf(
+                        "%s point %0d: %05h %05h, script %05h %05h", path, index,
+                        words[2*index] & 32'hFFFFF, words[2*index+1] & 32'h7FFFF, value_word,
+                        slope_word));
+          rows++;
+        end
+        $fclose(file);
+        u_check.check(rows == EqTablePoints, $sformatf("%s: %0d points", path, rows));
+        compared += rows;
+      end
+    end
+    $display("%0d points compared with the script", compared);
+    start(0, 0);
+    wait_symbols(20);
+  endtask
+
   task automatic run_case(string name);
     case (name)
-      "zero_taps": case_zero_taps();
       "off": case_off();
-      "adapt": case_adapt();
-      "boundary": case_boundary();
+      "zero": case_zero();
+      "track": case_track();
+      "clean": case_clean();
+      "false_start": case_false_start();
       "access": case_access();
+      "race": case_race();
+      "limit": case_limit();
       "saturation": case_saturation();
-      "reset": case_reset();
-      "lock_loss": case_lock_loss();
+      "adapt_off": case_adapt_off();
       "hold": case_hold();
+      "block": case_block();
       "settle": case_settle();
+      "table": case_table();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -3,6 +3,7 @@
 rtl/common/cbm_pkg.sv
 rtl/common/cbm_mul_pipe.sv
 rtl/common/cbm_add_pipe.sv
+rtl/common/cbm_fifo.sv
 rtl/common/cbm_ram_sp.sv
 rtl/common/cbm_ram_macro.sv
 rtl/models/cbm_fakeram_model.sv
@@ -16,8 +17,11 @@ rtl/demod/cbm_eq_history.sv
 rtl/demod/cbm_eq_sum.sv
 rtl/demod/cbm_eq_taps.sv
 rtl/demod/cbm_eq_table.sv
-rtl/demod/cbm_eq_engine_search.sv
+rtl/demod/cbm_eq_engine_sums.sv
 rtl/demod/cbm_eq_engine_update.sv
+rtl/demod/cbm_eq_engine_search.sv
+rtl/demod/cbm_eq_engine_form.sv
+rtl/demod/cbm_eq_engine_result.sv
 rtl/demod/cbm_eq_engine.sv
 rtl/demod/cbm_eq.sv
 dv/common/cbm_tb_pkg.sv
