@@ -18,8 +18,8 @@ module cbm_seq_isolation
     input bin_sample_t sample_even_b_i[NumInputs],
     input bin_sample_t sample_odd_b_i [NumInputs],
 
-    input chan_cfg_t cfg_a_i[NumChannels],
-    input chan_cfg_t cfg_b_i[NumChannels],
+    input seq_cfg_t cfg_a_i[NumChannels],
+    input seq_cfg_t cfg_b_i[NumChannels],
     input logic [NumChannels-1:0] reset_a_i,
     input logic [NumChannels-1:0] reset_b_i,
 
@@ -59,7 +59,7 @@ module cbm_seq_isolation
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bins_i      (bins_i),
-      .chan_cfg_i  (cfg_a_i),
+      .cfg_i       (cfg_a_i),
       .chan_reset_i(reset_a_i),
       .token_o     (token_a_o),
       .gen_o       (gen_a)
@@ -73,14 +73,14 @@ module cbm_seq_isolation
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bins_i      (bins_b),
-      .chan_cfg_i  (cfg_b_i),
+      .cfg_i       (cfg_b_i),
       .chan_reset_i(reset_b_i),
       .token_o     (token_b_o),
       .gen_o       (gen_b)
   );
 
   // the observed channel's own bin, as its capture stage selects it
-  chan_cfg_t observed_cfg;
+  seq_cfg_t observed_cfg;
   logic observed_input_ok;
   logic observed_pair;
   bin_sample_t observed_a;

@@ -6,8 +6,8 @@ module cbm_mutant_mf_mixer
     input logic clk_i,
     input logic rst_ni,
 
-    input token_t        token_i,
-    input chan_cfg_t     chan_cfg_i[NumChannels],
+    input token_t token_i,
+    input logic [PhaseW-1:0] tune_i[NumChannels],
     input carrier_corr_t corr_i[NumChannels]
 );
 
@@ -20,7 +20,7 @@ module cbm_mutant_mf_mixer
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .token_i     (token_i),
-      .chan_cfg_i  (chan_cfg_i),
+      .tune_i      (tune_i),
       .corr_i      (corr_i),
       .token_o     (token),
       .saturation_o(saturation)

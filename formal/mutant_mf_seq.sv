@@ -8,7 +8,7 @@ module cbm_mutant_mf_seq
     input logic rst_ni,
 
     input bin_pair_t bins_i[NumInputs],
-    input chan_cfg_t chan_cfg_i[NumChannels],
+    input seq_cfg_t cfg_i[NumChannels],
     input logic [NumChannels-1:0] chan_reset_i
 );
 
@@ -23,7 +23,7 @@ module cbm_mutant_mf_seq
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bins_i      (bins_i),
-      .chan_cfg_i  (chan_cfg_i),
+      .cfg_i       (cfg_i),
       .chan_reset_i(chan_reset_i),
       .token_o     (token),
       .gen_o       (gen)

@@ -26,8 +26,8 @@ module tb_seq_isolation
   bin_pair_t pairs[NumInputs];
   bin_sample_t sample_even_b[NumInputs];
   bin_sample_t sample_odd_b[NumInputs];
-  chan_cfg_t cfg_a[NumChannels];
-  chan_cfg_t cfg_b[NumChannels];
+  seq_cfg_t cfg_a[NumChannels];
+  seq_cfg_t cfg_b[NumChannels];
   logic [NumChannels-1:0] reset_a;
   logic [NumChannels-1:0] reset_b;
   token_t token_a;
@@ -68,8 +68,8 @@ module tb_seq_isolation
   endfunction
 
   // the observed channel stays off the input that may stop
-  function automatic chan_cfg_t observed_cfg();
-    chan_cfg_t cfg;
+  function automatic seq_cfg_t observed_cfg();
+    seq_cfg_t cfg;
     cfg = random_cfg();
     if (Stopped < NumInputs && int'(cfg.input_sel) == Stopped) begin
       cfg.input_sel = InputW'((Stopped + 1) % NumInputs);
@@ -77,8 +77,8 @@ module tb_seq_isolation
     return cfg;
   endfunction
 
-  function automatic chan_cfg_t random_cfg();
-    chan_cfg_t cfg;
+  function automatic seq_cfg_t random_cfg();
+    seq_cfg_t cfg;
     cfg = '0;
     cfg.enable = ($urandom_range(0, 7) != 0);
     cfg.input_sel = InputW'($urandom_range(0, NumInputs - 1));
@@ -94,7 +94,7 @@ module tb_seq_isolation
   logic [NumInputs-1:0] input_on;
 
   task automatic drive();
-    chan_cfg_t   observed;
+    seq_cfg_t observed;
     int unsigned sel;
     frame = grid_position[PositionW-1:$clog2(FrameCycles)];
     phase = grid_position[$clog2(FrameCycles)-1:0];
@@ -130,8 +130,8 @@ module tb_seq_isolation
     end
     for (int c = 0; c < NumChannels; c++) begin
       if (c != Observed) begin
-        chan_cfg_t old_a;
-        chan_cfg_t old_b;
+        seq_cfg_t old_a;
+        seq_cfg_t old_b;
         old_a = cfg_a[c];
         old_b = cfg_b[c];
         if ($urandom_range(0, 19) == 0) cfg_a[c] = random_cfg();

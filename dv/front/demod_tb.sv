@@ -63,6 +63,7 @@ module tb_demod
   // design under test
   token_t token;
   chan_cfg_t chan_cfg[NumChannels];
+  logic [PhaseW-1:0] tune[NumChannels];
   carrier_corr_t corr[NumChannels];
   mf_token_t mixed;
   mf_token_t filtered;
@@ -71,13 +72,17 @@ module tb_demod
   ram_req_t ram_req;
   ram_rsp_t ram_rsp;
 
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) tune[c] = chan_cfg[c].tune;
+  end
+
   cbm_mixer #(
       .NumChannels(NumChannels)
   ) u_mixer (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .token_i     (token),
-      .chan_cfg_i  (chan_cfg),
+      .tune_i      (tune),
       .corr_i      (corr),
       .token_o     (mixed),
       .saturation_o(mixer_saturation)

@@ -12,7 +12,7 @@ module seq_model
     input int cycle_i,
     input logic active_i,
     input bin_pair_t bins_i[NumInputs],
-    input chan_cfg_t chan_cfg_i[NumChannels],
+    input seq_cfg_t chan_cfg_i[NumChannels],
     input logic [NumChannels-1:0] chan_reset_i,
     input token_t token_i
 );

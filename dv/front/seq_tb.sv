@@ -20,9 +20,9 @@ module tb_seq
   // stimulus
   bin_pair_t pairs[2];
   bin_pair_t pairs_small[1];
-  chan_cfg_t cfg_a[8];
-  chan_cfg_t cfg_b[8];
-  chan_cfg_t cfg_s[2];
+  seq_cfg_t cfg_a[8];
+  seq_cfg_t cfg_b[8];
+  seq_cfg_t cfg_s[2];
   logic [7:0] reset_a;
   logic [7:0] reset_b;
   logic [1:0] reset_s;
@@ -38,7 +38,7 @@ module tb_seq
       .clk_i(clk),
       .rst_ni(rst_n),
       .bins_i(pairs),
-      .chan_cfg_i(cfg_a),
+      .cfg_i(cfg_a),
       .chan_reset_i(reset_a),
       .token_o(token_a)
   );
@@ -51,7 +51,7 @@ module tb_seq
       .clk_i(clk),
       .rst_ni(rst_n),
       .bins_i(pairs),
-      .chan_cfg_i(cfg_b),
+      .cfg_i(cfg_b),
       .chan_reset_i(reset_b),
       .token_o(token_b)
   );
@@ -64,7 +64,7 @@ module tb_seq
       .clk_i(clk),
       .rst_ni(rst_n),
       .bins_i(pairs_small),
-      .chan_cfg_i(cfg_s),
+      .cfg_i(cfg_s),
       .chan_reset_i(reset_s),
       .token_o(token_s)
   );
@@ -178,8 +178,8 @@ module tb_seq
     end
   endtask
 
-  function automatic chan_cfg_t route(logic enable, int input_index, int bin);
-    chan_cfg_t cfg;
+  function automatic seq_cfg_t route(logic enable, int input_index, int bin);
+    seq_cfg_t cfg;
     cfg = '0;
     cfg.enable = enable;
     cfg.input_sel = InputW'(input_index);

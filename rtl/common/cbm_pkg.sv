@@ -470,6 +470,13 @@ package cbm_pkg;
     logic [EqLostW-1:0] eq_lost;
   } chan_cfg_t;
 
+  // the channel fields that the sequencer reads
+  typedef struct packed {
+    logic enable;
+    logic [InputW-1:0] input_sel;
+    logic [BinW-1:0] bin;
+  } seq_cfg_t;
+
   typedef struct packed {
     logic [31:0] outlier_thresh;
     logic [31:0] switch_margin;

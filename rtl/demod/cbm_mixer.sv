@@ -9,7 +9,7 @@ module cbm_mixer
     input logic rst_ni,
 
     input token_t token_i,
-    input chan_cfg_t chan_cfg_i[NumChannels],
+    input logic [PhaseW-1:0] tune_i[NumChannels],
     input carrier_corr_t corr_i[NumChannels],
 
     output mf_token_t token_o,
@@ -62,7 +62,7 @@ module cbm_mixer
   assign in_range  = (int'(token_i.channel) < NumChannels);
   assign index     = token_i.channel[IndexW-1:0];
   assign acc_read  = in_range ? acc_q[index] : '0;
-  assign tune_read = in_range ? chan_cfg_i[index].tune : '0;
+  assign tune_read = in_range ? tune_i[index] : '0;
   assign corr_read = (in_range && !corr_hold) ? corr_i[index] : '0;
 
   // corrections are ignored for the first tokens after a reset, because the

@@ -12,7 +12,7 @@ module cbm_seq
 
     input bin_pair_t bins_i[NumInputs],
 
-    input chan_cfg_t chan_cfg_i[NumChannels],
+    input seq_cfg_t cfg_i[NumChannels],
     input logic [NumChannels-1:0] chan_reset_i,
 
     output token_t token_o,
@@ -150,9 +150,9 @@ module cbm_seq
           bin_q <= '0;
           reset_q <= 1'b0;
         end else begin
-          enable_q <= chan_cfg_i[c].enable;
-          input_sel_q <= chan_cfg_i[c].input_sel;
-          bin_q <= chan_cfg_i[c].bin;
+          enable_q <= cfg_i[c].enable;
+          input_sel_q <= cfg_i[c].input_sel;
+          bin_q <= cfg_i[c].bin;
           reset_q <= chan_reset_i[c];
         end
       end

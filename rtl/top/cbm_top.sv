@@ -117,7 +117,19 @@ module cbm_top
 
   // channel sequencer
   token_t token;
-  gen_t   chan_gen[NumChannels];
+  gen_t chan_gen[NumChannels];
+  seq_cfg_t seq_cfg[NumChannels];
+  logic [PhaseW-1:0] tune[NumChannels];
+
+  // the sequencer and the mixer take only the fields they read
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_unit_cfg
+    assign seq_cfg[channel] = '{
+            enable: chan_cfg[channel].enable,
+            input_sel: chan_cfg[channel].input_sel,
+            bin: chan_cfg[channel].bin
+        };
+    assign tune[channel] = chan_cfg[channel].tune;
+  end
 
   cbm_seq #(
       .NumInputs  (NumInputs),
@@ -127,7 +139,7 @@ module cbm_top
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .bins_i      (chz_bins),
-      .chan_cfg_i  (chan_cfg),
+      .cfg_i       (seq_cfg),
       .chan_reset_i(chan_reset | chan_retune),
       .token_o     (token),
       .gen_o       (chan_gen)
@@ -146,7 +158,7 @@ module cbm_top
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .token_i     (token),
-      .chan_cfg_i  (chan_cfg),
+      .tune_i      (tune),
       .corr_i      (carrier_corr),
       .token_o     (mixed_token),
       .saturation_o(mixer_saturation)

@@ -8,8 +8,8 @@ module seq_iso
     input logic clk_i,
     input logic rst_ni,
     input bin_pair_t bins_i[NumInputs],
-    input chan_cfg_t cfg_a_i[NumChannels],
-    input chan_cfg_t cfg_b_i[NumChannels],
+    input seq_cfg_t cfg_a_i[NumChannels],
+    input seq_cfg_t cfg_b_i[NumChannels],
     input logic [NumChannels-1:0] reset_a_i,
     input logic [NumChannels-1:0] reset_b_i
 );
@@ -28,7 +28,7 @@ module seq_iso
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bins_i      (bins_i),
-      .chan_cfg_i  (cfg_a_i),
+      .cfg_i       (cfg_a_i),
       .chan_reset_i(reset_a_i),
       .token_o     (token_a),
       .gen_o       (gen_a)
@@ -42,7 +42,7 @@ module seq_iso
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .bins_i      (bins_i),
-      .chan_cfg_i  (cfg_b_i),
+      .cfg_i       (cfg_b_i),
       .chan_reset_i(reset_b_i),
       .token_o     (token_b),
       .gen_o       (gen_b)
