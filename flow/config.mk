@@ -36,9 +36,3 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifneq ($(filter fakeram7_2048x39,$(UNIT_MACROS)),)
 export CORE_ASPECT_RATIO = 2
 endif
-
-# the mixer and the sequencer take every channel's configuration as ports, and in the large
-# build those need more pin positions than the perimeter of a core at 45% holds
-ifneq ($(filter mixer seq,$(UNIT)),)
-export CORE_UTILIZATION = 30
-endif
