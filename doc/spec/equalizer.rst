@@ -549,6 +549,215 @@ The widths are the package's ``EqTapW``, ``EqTapFracW``, ``EqRefW``, ``EqRefFrac
 ``EqErrW``, ``EqErrFracW``, ``EqAccW`` and ``EqSearchW``. While every tap is zero, y_k
 equals x_k bit for bit.
 
+Engine schedule and number formats
+""""""""""""""""""""""""""""""""""
+
+The engine serves one request at a time on two signed multipliers of 36 by 36 bits. Each
+multiplier takes its operands from a register and gives the product three stages later, so a
+product issued in cycle n is added to its sum in cycle n + 4. Every request runs a fixed
+sequence of steps for its kind, so its service time does not depend on the data or on the
+other channels. The service starts in the cycle in which the request leaves the queue (cycle 0)
+and ends in the cycle in which its result is valid. The longest service is 232 cycles, for an
+Update request, and an assertion checks every service against ``EqEngineCycles``.
+
+.. list-table:: Engine steps in cycles
+   :header-rows: 1
+
+   * - Step
+     - Update
+     - Search
+     - Search, window end
+     - Form
+     - Work
+   * - start
+     - 1
+     - 1
+     - 1
+     - 1
+     - the request leaves the queue, and tau is held to 1.0 to 12.5 symbols for every
+       table read and product of the request
+   * - gradient
+     - 115
+     - 39
+     - 39
+     - 0
+     - the table and G(p, j) of the frozen bank, row by row, three cycles a row for an
+       Update and one for a Search, and abs(a)^2 of an Update in the first cycle
+   * - drain
+     - 4
+     - 4
+     - 4
+     - 0
+     - the last products reach their sums, and A^2 of an Update in the first cycle
+   * - update
+     - 3
+     - 2
+     - 2
+     - 0
+     - the sums rounded into operands, the steps of A and b, and the delay and gain
+       products issued
+   * - scan
+     - 0
+     - 0
+     - 26
+     - 0
+     - S(l) and G of the 24 search lags read again, scaled and squared
+   * - evaluation
+     - 0
+     - 0
+     - 12
+     - 0
+     - the noise, S(l*) read again for the start gain, the threshold product and the
+       two-window rule
+   * - reference rows
+     - 39
+     - 39
+     - 39
+     - 39
+     - the grid point of every row, f(p, j) into a row buffer
+   * - taps
+     - 65
+     - 65
+     - 65
+     - 65
+     - the point at every tap's argument, its interpolation and h(p, j), two rows every
+       three cycles after a lead of two reads
+   * - finish
+     - 5
+     - 5
+     - 5
+     - 5
+     - the last products, and the last row written with h and f
+   * - total
+     - 232
+     - 155
+     - 193
+     - 110
+     - from cycle 0 to the cycle in which the result is valid
+
+The rows are served in row order r = p*19 + (j+3). In the gradient step of an Update the
+first cycle of a row reads the point i of the argument j + p/2 - tau together with G(p, j),
+the second reads the row's grid point at j + p/2, and the grid products of a row are issued
+in the first cycle of the next row. The delay steps in 2^-16 symbol and every argument
+j + p/2 lies on the half-symbol grid, so abs(t) - t_i takes one value d+ for every row with
+t >= 0 and one value d- for every row with t < 0. The engine therefore sums without
+interpolating and adds the interpolation once:
+
+- Ga = sum of g_i G(p, j) + d+ P + d- M and Gt = P - M,
+- P and M are the sums of s_i G(p, j) over the used rows with t >= 0 and with t < 0,
+
+which equals the sums of the Adaptation section. The rows that are not used enter
+neither sum. In the taps step the point of a row at the new delay is read, its g(t) is formed
+exactly and h = a g(t) is rounded once. The engine gives the table port to APB in every
+cycle in which it does not read, and it never reads on more than 38 cycles in a row.
+
+.. list-table:: Products
+   :header-rows: 1
+
+   * - Step
+     - Multiplier 0
+     - Multiplier 1
+   * - gradient, point
+     - g_i Re(G), then g_i Im(G)
+     - s_i Re(G), then s_i Im(G)
+   * - gradient, grid
+     - g(j + p/2) Re(G)
+     - g'(j + p/2) Re(G)
+   * - powers
+     - Re(a)^2, then A^2
+     - Im(a)^2
+   * - update
+     - Re(a) Re(Gt), d+ Re(P), d- Re(M)
+     - Im(a) Im(Gt), d+ Im(P), d- Im(M)
+   * - scan
+     - Re(V 2^-k)^2
+     - Im(V 2^-k)^2
+   * - evaluation
+     - T N
+     - none
+   * - reference rows
+     - A g(j + p/2)
+     - b g'(j + p/2)
+   * - taps, interpolation
+     - (abs(t) - t_i) s_i of the pair's first row
+     - (abs(t) - t_i) s_i of the pair's second row
+   * - taps
+     - Re(a) g(t)
+     - Im(a) g(t)
+
+Every product is exact, and every sum of products is exact in the width given below.
+Rounding is to the nearest value, with ties upwards, and happens only where the table says.
+Sa, St and Sr below are the steps as they act, after the floor of 4 and the fast start.
+
+.. list-table:: Engine number formats
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Rule
+   * - d+, d-
+     - signed 12 bits with 16 fraction bits of a symbol
+     - exact
+   * - sum of g_i G, GA
+     - signed 55 bits with 20 fraction bits
+     - exact
+   * - P, M, Gb
+     - signed 55 bits with 18 fraction bits
+     - exact
+   * - P, M and Gt as operands
+     - signed 36 bits with 10 fraction bits
+     - rounded, saturated
+   * - Ga
+     - signed 62 bits with 26 fraction bits
+     - exact, from the rounded P and M
+   * - a after the update
+     - the estimate's format
+     - a + 2^-Sa Ga rounded to 10 fraction bits, each part saturated with ``EQ_SAT``
+   * - abs(a)^2, A^2
+     - unsigned 56 bits with 20 fraction bits
+     - exact, E = max(0, position of the highest set bit - 20)
+   * - Re(conj(a) Gt)
+     - signed 65 bits with 20 fraction bits
+     - exact, from the rounded Gt
+   * - delay step
+     - signed 22 bits with 16 fraction bits
+     - Re(conj(a) Gt) 2^-St 2^-E rounded to 16 fraction bits, saturated
+   * - tau after the update
+     - the estimate's format
+     - tau minus the delay step, held to 1.0 to 12.5 with ``EQ_LIMIT``
+   * - A, b after the update
+     - the estimate's format
+     - A + 2^-Sr GA and b + 2^-Sr Gb rounded to 10 fraction bits, saturated without a flag
+   * - f
+     - the package's ``eq_ref_t``
+     - A g + b g' exact with 28 fraction bits, rounded to 6 fraction bits, saturated
+   * - g(t) at a tap's argument
+     - signed 35 bits with 32 fraction bits
+     - exact
+   * - h
+     - the package's ``eq_coef_t``
+     - a g(t) exact with 42 fraction bits, rounded to 6 fraction bits, each part saturated
+   * - V = S + G of a search lag
+     - signed 36 bits with 2 fraction bits
+     - exact
+   * - scaled V
+     - signed 16 bits
+     - V 2^-k rounded, for the squares only
+   * - Q, N
+     - unsigned 30 and 35 bits
+     - exact, from the scaled V
+   * - start gain
+     - the estimate's format
+     - V(l*) 2^-10 rounded to 10 fraction bits, saturated without a flag
+
+The scale k of a window is found in the gradient step from the highest set bit m of the OR
+of x over the non-negative parts of the 24 sums V and of -x - 1 over the negative ones, as
+k = max(0, m - 13), which brings every scaled part to at most 2^14 in magnitude. The peak,
+its neighbours, the noise and the detection use Q of the scaled sums, so a tie between two
+lags or a detection close to the threshold can fall otherwise than with the exact sums. The
+start delay and the start gain use the exact sums. The engine's widths follow from the
+package's by these rules.
+
 Reset
 ^^^^^
 
