@@ -16,11 +16,19 @@ include $(sort $(wildcard dv/*/tests.mk dv/*/*_tests.mk))
 
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
-.PHONY: all ci test lint elab clean list-tests
+.PHONY: all ci ci-steps test test-costs lint elab clean list-tests
+
+# a nested make takes its slots from the calling make's jobserver, where there is one
+sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 all: lint elab test
 
-ci: lint elab test formal coverage mutants
+# every step shares one pool of $(JOBS) slots, so that one step's last long jobs overlap
+# the others' work
+ci:
+	@$(MAKE) --no-print-directory $(sub_jobs) ci-steps
+
+ci-steps: lint elab test formal coverage mutants
 
 # lint: both linters on every build
 lint: $(addprefix lint-,$(BUILDS))
@@ -48,13 +56,23 @@ $(BUILD)/logs/%.log: | $(BUILD)/logs
 	@echo "run $*"
 	@start=$$(date +%s); \
 	( $($*_CMD) ) > $@ 2>&1; rc=$$?; \
+	times > $(BUILD)/logs/$*.cpu; \
 	echo $$rc > $(BUILD)/logs/$*.rc; \
 	echo "$$(( $$(date +%s) - start ))" > $(BUILD)/logs/$*.time
 
+# the longest tests start first, in the order of their recorded CPU times
+TEST_COSTS := dv/scripts/test_costs.txt
+
 test:
 	@rm -f $(LOGS) $(LOGS:.log=.rc)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS)
+	@order=$$($(PYTHON) dv/scripts/test_costs.py order --costs $(TEST_COSTS) \
+		--prefix $(BUILD)/logs/ --suffix .log $(TESTS)) && test -n "$$order" && \
+		$(MAKE) --no-print-directory $(sub_jobs) $$order
 	@$(PYTHON) dv/scripts/summarize.py --logs $(BUILD)/logs --known dv/known_failing.txt $(TESTS)
+
+# test-costs: the CPU times of the last full test run, for the order above
+test-costs:
+	$(PYTHON) dv/scripts/test_costs.py record --logs $(BUILD)/logs --out $(TEST_COSTS) $(TESTS)
 
 test-%:
 	@rm -f $(BUILD)/logs/$*.log $(BUILD)/logs/$*.rc
@@ -184,7 +202,7 @@ formal: proofs formal-sim
 
 # the proofs are independent, so they run side by side
 proofs:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+	@$(MAKE) --no-print-directory $(sub_jobs) $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-sim:
 	$(call sim_cmd,formal/seq_isolation_tb.f,tb_seq_isolation,1,+seed=1)

@@ -3,16 +3,18 @@ import argparse
 import collections
 import concurrent.futures
 import fnmatch
-import heapq
-import itertools
 import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
+from jobslots import Slots  # noqa: E402
 
 VERILATE_FLAGS = [
     "--cc",
@@ -99,45 +101,51 @@ def write_makefile(target, top):
     return makefile, len(large)
 
 
-class Slots:
-    """The step's CPU slots, one token each in a jobserver that make's compile jobs share.
+def global_objects(target, top):
+    """The simulator library's objects that the model links, as its class list names them."""
+    names = []
+    listing = False
+    for line in (target / f"V{top}_classes.mk").read_text().splitlines():
+        if line.startswith("VM_GLOBAL_"):
+            listing = True
+        elif listing and line.strip().endswith("\\"):
+            names.append(line.strip().rstrip("\\").strip() + ".o")
+        else:
+            listing = False
+    return names
 
-    Every verilation, model compile and run holds one slot, and make takes more for its
-    parallel jobs, so that no more than the given number of processes run at once. Waiting
-    work is served in the order of the run list, so that the builds and runs listed first,
-    the longest, start first."""
 
-    def __init__(self, path, count):
-        self.path = path
-        self.handle = os.open(path, os.O_RDWR)
-        os.write(self.handle, b"+" * count)
-        self.condition = threading.Condition()
-        self.waiting = []
-        self.sequence = itertools.count()
-        self.reading = False
+# Every model compiles the simulator's own library with the same flags (the -D of the top's
+# class name is read by the harness alone), so each object is compiled once and copied into
+# the later models' folders, newer than their makefiles so that make keeps it.
+runtime_lock = threading.Lock()
 
-    def acquire(self, priority):
-        entry = (priority, next(self.sequence))
-        with self.condition:
-            heapq.heappush(self.waiting, entry)
-            while self.waiting[0] != entry or self.reading:
-                self.condition.wait()
-            self.reading = True
-        try:
-            token = os.read(self.handle, 1)
-        finally:
-            with self.condition:
-                self.waiting.remove(entry)
-                heapq.heapify(self.waiting)
-                self.reading = False
-                self.condition.notify_all()
-        return token
 
-    def release(self, token):
-        os.write(self.handle, token)
-
-    def close(self):
-        os.close(self.handle)
+def share_runtime(target, top, makefile, environment, build_dir, slots, priority, handle):
+    shared = build_dir / "runtime"
+    shared.mkdir(exist_ok=True)
+    names = global_objects(target, top)
+    with runtime_lock:
+        missing = [name for name in names if not (shared / name).exists()]
+        if missing:
+            token = slots.acquire(priority)
+            try:
+                result = subprocess.run(
+                    ["make", "-C", str(target), "-f", makefile.name, *missing],
+                    stdout=handle,
+                    stderr=subprocess.STDOUT,
+                    env=environment,
+                )
+            finally:
+                slots.release(token)
+            if result.returncode != 0:
+                return
+            for name in missing:
+                shutil.copy2(target / name, shared / name)
+        for name in names:
+            if name not in missing:
+                shutil.copy(shared / name, target / name)
+            os.utime(target / name)
 
 
 def build(model, label, verilator, build_dir, slots, priority):
@@ -160,7 +168,8 @@ def build(model, label, verilator, build_dir, slots, priority):
             # make runs one job on this slot and takes the others from the shared tokens
             makefile, large = write_makefile(target, top)
             environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
-            environment["MAKEFLAGS"] = f"-j --jobserver-auth=fifo:{slots.path}"
+            environment["MAKEFLAGS"] = slots.makeflags
+            share_runtime(target, top, makefile, environment, build_dir, slots, priority, handle)
             token = slots.acquire(priority)
             try:
                 result = subprocess.run(
@@ -285,10 +294,8 @@ def build_and_run(args, runs, prepare, problems):
             label += "_" + str(len(labels))
         labels[model] = label
 
-    jobserver = (args.build / "jobserver").resolve()
-    jobserver.unlink(missing_ok=True)
-    os.mkfifo(jobserver)
-    slots = Slots(jobserver, max(args.jobs, 1))
+    # builds and runs take their slots from the calling make's jobserver where there is one
+    slots = Slots(args.jobs, (args.build / "jobserver").resolve())
 
     results = []
     build_lines = []
@@ -296,7 +303,6 @@ def build_and_run(args, runs, prepare, problems):
         finished = build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems)
     finally:
         slots.close()
-        jobserver.unlink(missing_ok=True)
     if not finished:
         return None, build_lines
 

@@ -11,6 +11,9 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
+from jobslots import Slots  # noqa: E402
+
 
 def read_list(path):
     entries = {}
@@ -209,13 +212,24 @@ def main():
         print("no mutant rows for the enabled units")
         return 1
 
-    def timed(row):
-        start = time.monotonic()
-        outcome = run_one(root, build, row)
-        return outcome + (time.monotonic() - start,)
+    # every row holds one slot, from the calling make's jobserver where there is one
+    build.mkdir(parents=True, exist_ok=True)
+    slots = Slots(args.jobs, build / "jobserver")
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(timed, rows))
+    def timed(index, row):
+        token = slots.acquire(index)
+        try:
+            start = time.monotonic()
+            outcome = run_one(root, build, row)
+            return outcome + (time.monotonic() - start,)
+        finally:
+            slots.release(token)
+
+    try:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            outcomes = list(pool.map(timed, range(len(rows)), rows))
+    finally:
+        slots.close()
 
     failed = 0
     known = 0
