@@ -68,7 +68,7 @@ d_(n+L) are known. The mid point of symbol n lies between on-time points n and n
    * - echo tap h(p, j)
      - a g(j + p/2 - tau) where j + p/2 - tau <= W, else 0 (W = ``EqWindow`` = 3 symbols)
    * - reference row f(p, j)
-     - A g(j + p/2) + b g'(j + p/2), real
+     - A g(j + p/2), real
    * - output y_k
      - x_k - sum over j of h(p, j) d_(n-j)
    * - error e_k
@@ -78,11 +78,12 @@ d_(n+L) are known. The mid point of symbol n lies between on-time points n and n
 
 The decisions are +1 or -1, so an output and its error are signed sums of taps and need no
 product. The reference rows rebuild the direct wave over every lag that the accumulators
-use, so the error holds only noise and the echo's residual. A is the channel's amplitude
-and b a timing term that takes up a small offset of the timing loop's null, both tracked
-from their own rows. The taps run from the newest decision to W symbols past tau, so the
-part of the echo ahead of tau, which falls next to the direct pulse where the Gardner
-detector reads, is cancelled too.
+use, so the error holds only noise and the echo's residual. A is the channel's amplitude,
+tracked from its own rows. No timing term is tracked beside it, because the double-precision
+study found none of the targets' cases helped by one, and a term slow enough to be stable
+slowed the amplitude's convergence after a clear. The taps run from the newest decision to
+W symbols past tau, so the part of the echo ahead of tau, which falls next to the direct
+pulse where the Gardner detector reads, is cancelled too.
 
 A decision is taken from the interpolant as it arrives, after the carrier loop's correction,
 and a decision that is not yet known after a reset or a move to the equalized path counts as
@@ -100,7 +101,7 @@ forms the channel's next estimate and taps from the block's sums. The channel ta
 the end of its next block, never when the engine finishes, so a channel's outputs do not
 depend on what the other channels queued. The update delay is therefore exactly one block.
 
-With the block's sums G and the estimate (a, tau, A, b) as it stood when the block ended,
+With the block's sums G and the estimate (a, tau, A) as it stood when the block ended,
 the engine computes, over the lags of both phases:
 
 .. list-table::
@@ -114,19 +115,18 @@ the engine computes, over the lags of both phases:
      - Gt = sum of g'(j + p/2 - tau) G(p, j) over the same lags
    * - amplitude gradient
      - GA = sum of g(j + p/2) Re(G(p, j)) over every lag
-   * - timing gradient
-     - Gb = sum of g'(j + p/2) Re(G(p, j)) over every lag
    * - gain
      - a + 2^-Sa Ga, each part held to its range
    * - delay
      - tau - 2^-St 2^-E Re(conj(a) Gt), held to 1.0 to 12.5 symbols, where 2^E is the
        largest power of two not above abs(a)^2 (in LSB^2, E >= 0)
-   * - amplitude, timing term
-     - A + 2^-Sr GA, b + 2^-Sr Gb
+   * - amplitude
+     - A + 2^-Sr GA
 
 Sa, St and Sr are the step exponents of ``CHAN_EQ_CTRL``. Every loop closes one block late,
-so each is stable only for a loop gain per block below 1, and the defaults keep the gains of
-the delay and of the timing term near 0.35 or below. A track takes the same steps from its
+so each is stable only for a loop gain per block below 1. The default steps keep every loop
+gain well below that and were chosen by the estimates' noise at 6 dB. A track takes the same
+steps from its
 first block, because the search starts it within 1/8 symbol of the delay and a larger first
 step would make the delay's loop unstable. The delay keeps its
 value while abs(a)^2 2^F < A^2, with F the floor exponent of ``CHAN_EQ_SEARCH``, because
@@ -143,7 +143,9 @@ about half a symbol of the truth. The channel therefore searches first, with a =
 output equals its input exactly (y_k = x_k). The search lags l = 2 to 25 are half-symbol
 lags l/2 = 1.0 to 12.5 symbols, lag l being (p, j) = (l mod 2, floor(l/2)). For
 ``EqSearchBlocks`` = 32 blocks the engine adds each block's G of the 24 search lags into the
-search sums S(l). A and b adapt at every block of the search as in tracking.
+search sums S(l). After a clear the first window begins only after ``EqWarmBlocks`` = 4
+blocks, because A starts from zero and its transient would otherwise enter it. A adapts at
+every block of the search as in tracking.
 
 At the end of the window the engine computes Q(l) = abs(S(l))^2. The peak l* is the lag
 of the largest Q, the smaller lag on a tie. The noise N is the sum of Q over the search
@@ -276,7 +278,7 @@ The channel adapts while the equalizer is on, adapt is set and the channel holds
 carrier lock and symbol lock at the boundary. While it does not adapt its estimate and taps
 stay as they are and its accumulators do not move.
 
-A clear sets a, tau, A and b to zero, the taps and reference rows to zero, the
+A clear sets a, tau and A to zero, the taps and reference rows to zero, the
 accumulators, the search sums and the search's memory to zero, and the echo state to
 searching, and it starts a new block. It also advances the channel's clear generation. Every
 request to the engine carries the generation of its channel, and a result whose generation
@@ -347,7 +349,7 @@ shadow registers committed at the epoch tick with the rest of the channel config
    * - 0x60
      - ``CHAN_EQ_CTRL``
      - SH
-     - 0x0009AB00
+     - 0x0007DC00
      - bit 0 ``ON``, bit 1 ``ADAPT``, bits 11:8 ``STEP_GAIN`` (Sa), bits 15:12
        ``STEP_DELAY`` (St), bits 19:16 ``STEP_REF`` (Sr); a step below 4 acts as 4
    * - 0x64
@@ -409,13 +411,10 @@ Values are in units of the interpolant's LSB.
      - ``EST_AMP``
      - A, signed 28 bits with 10 fraction bits, sign-extended
    * - 4
-     - ``EST_TIMING``
-     - b in LSB symbols, signed 28 bits with 10 fraction bits, sign-extended
-   * - 5
      - ``EST_STATE``
      - bits 1:0 echo state
 
-Words 6 to 63 are unmapped. An access is forwarded to the equalizer as a ``ram_req_t``
+Words 5 to 63 are unmapped. An access is forwarded to the equalizer as a ``ram_req_t``
 (word address c x 64 + w) and completes at the channel's next token boundary, so it waits
 at most two of the channel's tokens (32 cycles). A read is accepted at any time and returns
 the estimate in use. A write is accepted only while the channel does not adapt by its
@@ -462,9 +461,10 @@ the first and the imaginary part in the second.
    * - Cycle
      - Step
    * - 0
-     - the delay, the hold and the decisions move, and x_k with its 19 decisions is registered
+     - the delay and the hold move, and x_k is registered with the channel's decisions
    * - 1, 2
-     - the taps h and rows f of the output's phase are read from the active bank
+     - the 19 decisions of the output are selected (the channel's decisions move in cycle
+       1), and the taps h and rows f of the output's phase are read from the active bank
    * - 2, 3
      - the signed terms, +h or -h and +f or -f by the decision, 0 for an unknown one
    * - 3, 4

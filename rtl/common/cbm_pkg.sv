@@ -124,8 +124,7 @@ package cbm_pkg;
   localparam int unsigned EqSearchLagLast = 25;
   localparam int unsigned EqSearchLags = EqSearchLagLast - EqSearchLagFirst + 1;
   localparam int unsigned EqStartGainShift = 10;
-  localparam int unsigned EqFastBlocks = 16;
-  localparam int unsigned EqFastShift = 2;
+  localparam int unsigned EqWarmBlocks = 4;
   localparam int unsigned EqEngineCycles = 240;
   localparam int unsigned EqStepW = 4;
   localparam int unsigned EqStepMin = 4;
@@ -139,7 +138,7 @@ package cbm_pkg;
   localparam int unsigned EqDelayFracW = 16;
   localparam int unsigned EqAmpW = 28;
   localparam int unsigned EqAmpFracW = 10;
-  localparam int unsigned EqEstWords = 6;
+  localparam int unsigned EqEstWords = 5;
   localparam int unsigned EqSettleW = 16;
   localparam int unsigned EqSettleDefault = 5000;
 

@@ -22,7 +22,6 @@ package cbm_eq_pkg;
   localparam int unsigned EqBlockCountW = 7;
   localparam int unsigned EqTokenCountW = $clog2(EqBlockTokens) + 1;
   localparam int unsigned EqWindowCountW = $clog2(EqSearchBlocks) + 1;
-  localparam int unsigned EqFastCountW = $clog2(EqFastBlocks) + 1;
   localparam int unsigned EqSearchLagW = 5;
 
   typedef logic signed [EqTapW-1:0] eq_tap_t;
@@ -110,7 +109,6 @@ package cbm_eq_pkg;
     logic signed [EqGainW-1:0] gain_im;
     logic [EqDelayW-1:0] delay;
     logic signed [EqAmpW-1:0] amp;
-    logic signed [EqAmpW-1:0] timing;
     echo_state_e echo;
   } eq_estimate_t;
 
@@ -119,7 +117,6 @@ package cbm_eq_pkg;
     logic [EqWindowCountW-1:0] window_blocks;
     logic memory_valid;
     logic [EqSearchLagW-1:0] memory_lag;
-    logic [EqFastCountW-1:0] fast_blocks;
     logic [EqLostW-1:0] low_blocks;
   } eq_track_t;
 
