@@ -199,6 +199,9 @@ def no_harm(args):
     lines.append(f"{'rate':>8} {'alpha':>5} {'Es/N0':>5} {'symbols':>7} {'off RMS':>8} "
                  f"{'on RMS':>8} {'ratio':>6} {'moved':>7} {'3 SE':>6} {'model ratio':>11} "
                  f"{'polls':>6} {'tracked':>7}")
+    if not points:
+        lines.append("no no-harm result")
+        ok = False
     for key in sorted(set(points) | set(searches)):
         rate, alpha, esn0 = key
         rows_here = sorted(points.get(key, []))
@@ -363,7 +366,7 @@ def main():
 
     outside = commands.add_parser("outside", help="echoes outside the delay range")
     toa_options(outside)
-    outside.add_argument("--bias", type=bias, action="append", required=True,
+    outside.add_argument("--bias", type=bias, action="append", default=[],
                          help="rate:roll-off:delay:phase index:stated bias in ns")
     outside.set_defaults(run=outside_bias)
 
@@ -386,7 +389,7 @@ def main():
     converge.add_argument("--cases", type=int, default=8, help="channels wanted per point and level")
     converge.add_argument("--symbols", type=float, default=5000.0)
     converge.add_argument("--residual", type=float, default=-20.0)
-    converge.add_argument("--distance", type=distance, action="append", required=True,
+    converge.add_argument("--distance", type=distance, action="append", default=[],
                           help="Es/N0:gain distance:delay distance in symbols")
     converge.add_argument("--report")
     converge.set_defaults(run=convergence)

@@ -236,6 +236,7 @@
     for (int c = 0; c < NumChannels; c++) begin
       rx_eq_estimate_t est;
       if (!watched[c]) continue;
+      wait_block_phase(c, 0.33);
       read_estimate(0, c, est);
       $display("channel %0d: %s, true echo %.3f at %.4f symbols", c, estimate_text(est),
                eq_true_gain[c], eq_true_delay[c]);

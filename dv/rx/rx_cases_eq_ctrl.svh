@@ -175,6 +175,29 @@
     reached = status.echo == state;
   endtask
 
+  // every channel of a set tracking, within a limit for all together
+  task automatic wait_tracking(input bit watched[NumChannels], input real limit_symbols,
+                               input string when);
+    real limit_ns;
+    bit pending;
+    bit tracking[NumChannels];
+    limit_ns = real'(sample_count) * ClockNs + limit_symbols * scenario.symbol_ns();
+    foreach (tracking[c]) tracking[c] = !watched[c];
+    do begin
+      run_until_ns(real'(sample_count) * ClockNs + 32.0 * scenario.symbol_ns());
+      pending = 1'b0;
+      for (int c = 0; c < NumChannels; c++) begin
+        eq_status_t status;
+        if (tracking[c]) continue;
+        read_eq_status(0, c, status);
+        tracking[c] = status.echo == EchoTracking;
+        if (!tracking[c]) pending = 1'b1;
+      end
+    end while (pending && real'(sample_count) * ClockNs < limit_ns);
+    for (int c = 0; c < NumChannels; c++)
+      check(tracking[c], $sformatf("channel %0d not tracking %.0f symbols %s", c, limit_symbols, when));
+  endtask
+
   // the block's estimate against the model's at a third of each of the next blocks
   task automatic follow_model(input int unsigned channel, input int unsigned blocks,
                               input string when);
@@ -243,6 +266,7 @@
         check(!flags[EqSatFlag] && !flags[EqLimitFlag],
               $sformatf("channel %0d: equalizer flags 0x%08h", c, flags));
       check_record_eq(c, eq_on_sample);
+      wait_block_phase(c, 0.33);
       compare_estimate(c, "after acquisition");
     end
 
@@ -574,7 +598,8 @@
       run_until_ns(scenario.carrier_of[0].on_time_tb_ns(from + 6));
       found = first_locked(0, 0, from, from + 3);
       check(found != NoEpoch, "channel 0 did not lock again within four epochs of its carrier's return");
-      if (found != NoEpoch) check_block(0, found, last_done(0));
+      if (found != NoEpoch) compare_channel(0, found, first_model_locked(0, from, from + 6), last_done(0));
+      compare_channel(0, rtl_locked[0], model_locked[0], event_epoch - 1);
       read_eq_status(0, 0, later);
       check(later.adapting, $sformatf("channel 0 adapts again after relock: %s", eq_text(later)));
       follow_model(0, 2, "after relock");
@@ -625,7 +650,8 @@
             $sformatf("channel 0 issued a record from the epoch of its reset (%0d)", event_epoch));
     found = first_locked(0, 0, from, from + 3);
     check(found != NoEpoch, $sformatf("channel 0 did not lock within four epochs of its %s", kind));
-    if (found != NoEpoch) check_block(0, found, last_done(0));
+    if (found != NoEpoch) compare_channel(0, found, first_model_locked(0, from, from + 6), last_done(0));
+    compare_channel(0, rtl_locked[0], model_locked[0], event_epoch - 1);
     read_eq_status(0, 0, later);
     check(later.adapting, $sformatf("channel 0 adapts again after the %s: %s", kind, eq_text(later)));
     follow_model(0, 2, {"after the ", kind});
@@ -640,7 +666,7 @@
     longint rtl_locked[NumChannels];
     longint model_locked[NumChannels];
     real saved_amplitude[NumChannels];
-    bit reached;
+    longint event_epoch[NumChannels];
     if (!$value$plusargs("race=%s", kind)) kind = "clear";
     plan_echo();
     plan_channels(0.0);
@@ -653,9 +679,10 @@
     start_eq_case();
     run_until_ns(scenario.carrier_of[0].on_time_tb_ns(first_epoch(0) + 3));
     measure_eq_lag(0, 6);
-    for (int c = 0; c < NumChannels; c++) begin
-      wait_echo(c, EchoTracking, 4.0 * real'(WindowSymbols), reached);
-      check(reached, $sformatf("channel %0d not tracking before the %s", c, kind));
+    begin
+      bit watched[NumChannels];
+      foreach (watched[c]) watched[c] = 1'b1;
+      wait_tracking(watched, 4.0 * real'(WindowSymbols), {"after lock, before the ", kind});
     end
     for (int c = 0; c < NumChannels; c++) follow_model(c, 1, "before the events");
     if (kind == "write") begin
@@ -673,6 +700,7 @@
       share = real'(c) / real'(NumChannels);
       wait_block_phase(c, share);
       $display("channel %0d: %s at %.2f of a block after the model's boundary", c, kind, share);
+      event_epoch[c] = next_epoch(c);
       case (kind)
         "reset": begin
           reg_write(0, RegSoftReset, 32'h1 << (SoftResetChanShift + c));
@@ -732,9 +760,16 @@
     for (int c = 0; c < NumChannels; c++) begin
       longint found;
       longint model_found;
-      found = first_locked(0, c, first_epoch(c) - 1, last_done(c));
-      model_found = first_model_locked(c, first_epoch(c) - 1, last_done(c));
-      compare_channel(c, found, model_found, last_done(c));
+      bit relocks;
+      relocks = kind == "reset" || kind == "retune" || kind == "lockloss";
+      check_acquired(c, found, model_found);
+      compare_channel(c, found, model_found, relocks ? event_epoch[c] - 1 : last_done(c));
+      if (relocks) begin
+        found = first_locked(0, c, event_epoch[c], last_done(c));
+        model_found = first_model_locked(c, event_epoch[c], last_done(c));
+        check(found != NoEpoch, $sformatf("channel %0d did not lock again after the %s", c, kind));
+        compare_channel(c, found, model_found, last_done(c));
+      end
       follow_model(c, 1, "at the end");
     end
   endtask
@@ -749,7 +784,6 @@
     longint off_epoch;
     longint rtl_locked[NumChannels];
     longint model_locked[NumChannels];
-    bit reached;
     probe = NumChannels - 1;
     plan_echo();
     plan_channels(0.0);
@@ -769,9 +803,10 @@
       commit_eq(0, c, eq_ctrl(1, 1));
       $display("channel %0d: on at symbol %0d of epoch %0d", c, offsets[k % 8], on_epoch);
     end
-    for (int c = 0; c < probe; c++) begin
-      wait_echo(c, EchoTracking, 4.0 * real'(WindowSymbols), reached);
-      check(reached, $sformatf("channel %0d not tracking four windows after it was switched on", c));
+    begin
+      bit watched[NumChannels];
+      foreach (watched[c]) watched[c] = c < probe;
+      wait_tracking(watched, 4.0 * real'(WindowSymbols), "after the equalizer was switched on");
     end
     off_epoch = next_epoch(0) + 1;
     for (int k = 0; k < NumChannels; k++) begin
@@ -923,9 +958,11 @@
     rx_eq_estimate_t est;
     eq_status_t status;
     int unsigned waited;
+    real beyond_ns;
     plan_echo();
     plan_channels(0.0);
-    scenario.carrier_of[1].echo_delay_ns = phased_delay_ns(scenario.carrier_of[1], 13.0, 0);
+    beyond_ns = phased_delay_ns(scenario.carrier_of[1], 13.0, 0);
+    scenario.carrier_of[1].echo_gain = 0.0;
     note_echoes();
     for (int c = 0; c < NumChannels; c++) eq_control[0][c] = eq_ctrl(1, 0);
     eq_control[1] = eq_control[0];
@@ -957,6 +994,7 @@
 
     // adapting: the write is refused and its value never lands
     commit_eq(0, 0, eq_ctrl(1, 1));
+    commit_eq(0, 1, eq_ctrl(1, 1));
     run_until_ns(real'(sample_count) * ClockNs + 20.0 * scenario.symbol_ns());
     g_agent[0].u_apb.write_err(eq_estimate_addr(0, 2), 32'h000C_8000, 4'hF, err);
     check(err, "estimate write while adapting completed without PSLVERR");
@@ -964,29 +1002,14 @@
     check(value != 32'h000C_8000, "refused estimate write reached the estimate");
     measure_eq_lag(0, 6);
     follow_model(0, 2, "after the refused write");
+    follow_model(1, 2, "adapting without an echo");
 
-    // off: the table accepts and reads back, a point written again with its own words
-    commit_eq(0, 0, eq_ctrl(0, 0));
-    repeat (64) @(posedge clk);
-    g_agent[0].u_apb.write_err(eq_table_addr(0, 10), eq_table_words[10], 4'hF, err);
-    check(!err, "table write with the equalizer off ended with PSLVERR");
-    g_agent[0].u_apb.write_err(eq_table_addr(0, 11), eq_table_words[11], 4'hF, err);
-    check(!err, "table write with the equalizer off ended with PSLVERR");
-    for (int w = 0; w < 16; w++) begin
-      g_agent[0].u_apb.read(eq_table_addr(0, w), value, err);
-      check(!err && value == eq_table_words[w], $sformatf(
-            "table word %0d reads 0x%08h (PSLVERR %0d), written 0x%08h", w, value, err,
-            eq_table_words[w]));
-    end
-    read_eq_status(0, 0, status);
-    check(!status.on && !status.adapting && status.equalized,
-          $sformatf("off after on stays on the equalized path: %s", eq_text(status)));
-
-    // gain at its range: a track written on channel 0's echo, adapting at the shortest step
-    clear_interrupts();
+    // gain at its range: a track written on channel 0's echo, adapting at the shortest steps
     reg_write(0, IntEnableAddr, 32'h3 << ChannelErrorBit);
     commit_eq(0, 0, eq_ctrl(1, 0));
+    commit_eq(0, 1, eq_ctrl(1, 0));
     repeat ($rtoi(2.0 * block_cycles())) @(posedge clk);
+    reg_write(0, chan_base(0) + ChanFlags, 32'hFFFF_FFFF);
     est = model_estimate(0);
     write_estimate(0, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
     write_estimate(0, 2, 32'($rtoi(eq_true_delay[0] * EqDelayScale)));
@@ -1012,8 +1035,26 @@
     reg_read(0, chan_base(0) + ChanFlags, value);
     check(!value[EqSatFlag], $sformatf("saturation flag not cleared (0x%08h)", value));
 
-    // delay at its upper limit: channel 1's echo lies half a symbol beyond it
-    reg_write(0, IntStatusAddr, 32'hFFFF_FFFF);
+    // off: the table takes a write, a point written again with its own words, and reads back
+    g_agent[0].u_apb.write_err(eq_table_addr(0, 10), eq_table_words[10], 4'hF, err);
+    check(!err, "table write with the equalizer off ended with PSLVERR");
+    g_agent[0].u_apb.write_err(eq_table_addr(0, 11), eq_table_words[11], 4'hF, err);
+    check(!err, "table write with the equalizer off ended with PSLVERR");
+    for (int w = 0; w < 16; w++) begin
+      g_agent[0].u_apb.read(eq_table_addr(0, w), value, err);
+      check(!err && value == eq_table_words[w], $sformatf(
+            "table word %0d reads 0x%08h (PSLVERR %0d), written 0x%08h", w, value, err,
+            eq_table_words[w]));
+    end
+    read_eq_status(0, 0, status);
+    check(!status.on && !status.adapting && status.equalized,
+          $sformatf("off after on stays on the equalized path: %s", eq_text(status)));
+
+    // delay at its upper limit: channel 1's echo appears half a symbol beyond it, under a
+    // track written at 12.5 symbols
+    scenario.carrier_of[1].echo_gain = scenario.echo_gain;
+    scenario.carrier_of[1].echo_delay_ns = beyond_ns;
+    note_echoes();
     reg_write(0, chan_base(1) + ChanFlags, 32'hFFFF_FFFF);
     est = model_estimate(1);
     write_estimate(1, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
@@ -1026,6 +1067,8 @@
     wait_flag(1, EqLimitFlag, 64, "the delay limit", waited);
     $display("delay limit flagged about %0d blocks after the commit, model %0d limits", waited,
              model.channels[1].eq.limits);
+    check(model.channels[1].eq.limits > 0, "the model's delay never reached its limit");
+    wait_block_phase(1, 0.33);
     read_estimate(0, 1, est);
     read_eq_status(0, 1, status);
     check(est.echo == EchoLimit && status.echo == EchoLimit && est.word[2] == 32'h000C_8000,

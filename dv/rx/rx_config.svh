@@ -266,7 +266,7 @@
   endfunction
 
   function automatic string estimate_text(rx_eq_estimate_t est);
-    return $sformatf("gain %+.3f%+.3fj delay %.4f amp %.2f timing %+.3f echo %0d", est.gain_re,
+    return $sformatf("gain %.3f %.3fj delay %.4f amp %.2f timing %.3f echo %0d", est.gain_re,
                      est.gain_im, est.delay, est.amp, est.timing, est.echo);
   endfunction
 
