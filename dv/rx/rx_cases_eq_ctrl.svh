@@ -140,7 +140,7 @@
   task automatic timed_estimate_read(input int unsigned channel, input string when);
     logic [31:0] value;
     logic err;
-    g_agent[0].u_apb.read(eq_estimate_addr(channel, 5), value, err);
+    g_agent[0].u_apb.read(eq_estimate_addr(channel, EstStateWord), value, err);
     $display("estimate read %s: %0d wait cycles", when, g_agent[0].u_apb.last_wait_cycles);
     check(!err && g_agent[0].u_apb.last_wait_cycles <= EstimateAccessCycles,
           $sformatf("estimate read %s: PSLVERR %0d after %0d wait cycles, at most %0d", when, err,
@@ -373,7 +373,7 @@
           repeat ($rtoi(2.0 * block_cycles())) @(posedge clk);
           reg_write(1, eq_estimate_addr(other, 0), 32'h0000_8000);
           reg_write(1, eq_estimate_addr(other, 2), 32'h0006_0000);
-          reg_write(1, eq_estimate_addr(other, 5), 32'h2);
+          reg_write(1, eq_estimate_addr(other, EstStateWord), 32'h2);
           reg_write(1, chan_base(other) + ChanEqCtrl, eq_control[1][other]);
           commit_now(1);
         end
@@ -860,7 +860,7 @@
     write_estimate(0, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
     write_estimate(0, 1, 32'h0);
     write_estimate(0, 2, 32'h0006_0000);
-    write_estimate(0, 5, 32'(EchoTracking));
+    write_estimate(0, EstStateWord, 32'(EchoTracking));
     follow_model(0, 2, "after the written track");
     commit_eq(0, 0, eq_ctrl(1, 1));
     written_ns = real'(sample_count) * ClockNs;
@@ -983,11 +983,20 @@
     run_until_ns(real'(sample_count) * ClockNs + 200.0 * scenario.symbol_ns());
     read_eq_status(0, 0, status);
     check(status.count > 100, $sformatf("settle count before the estimate write: %s", eq_text(status)));
-    g_agent[0].u_apb.write_err(eq_estimate_addr(0, 4), 32'h0000_0010, 4'hF, err);
-    model_eq_write(0, 4, 32'h0000_0010);
+    reg_read(0, eq_estimate_addr(0, 3), value);
+    value = value + 32'h400;
+    g_agent[0].u_apb.write_err(eq_estimate_addr(0, 3), value, 4'hF, err);
+    model_eq_write(0, 3, value);
     check(!err, "estimate write with adapt clear ended with PSLVERR");
-    reg_read(0, eq_estimate_addr(0, 4), value);
-    check(value == 32'h0000_0010, $sformatf("estimate word 4 reads 0x%08h after the write", value));
+    begin
+      logic [31:0] read_back;
+      reg_read(0, eq_estimate_addr(0, 3), read_back);
+      check(read_back == value, $sformatf("estimate word 3 reads 0x%08h after writing 0x%08h",
+                                          read_back, value));
+    end
+    g_agent[0].u_apb.read(eq_estimate_addr(0, EqEstimateWords), value, err);
+    check(err && value == 0, $sformatf("unmapped estimate word %0d read 0x%08h with PSLVERR %0d",
+                                       EqEstimateWords, value, err));
     read_eq_status(0, 0, status);
     check(status.on && !status.adapting && status.equalized && status.count < 20,
           $sformatf("estimate write restarts the settle count: %s", eq_text(status)));
@@ -1013,7 +1022,7 @@
     est = model_estimate(0);
     write_estimate(0, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
     write_estimate(0, 2, 32'($rtoi(eq_true_delay[0] * EqDelayScale)));
-    write_estimate(0, 5, 32'(EchoTracking));
+    write_estimate(0, EstStateWord, 32'(EchoTracking));
     reg_read(0, chan_base(0) + ChanFlags, value);
     check(!value[EqSatFlag], $sformatf("saturation flagged before adaptation (0x%08h)", value));
     commit_eq(0, 0, eq_ctrl(1, 1, 4, 4, 4));
@@ -1060,7 +1069,7 @@
     write_estimate(1, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
     write_estimate(1, 1, 32'h0);
     write_estimate(1, 2, 32'h000C_8000);
-    write_estimate(1, 5, 32'(EchoTracking));
+    write_estimate(1, EstStateWord, 32'(EchoTracking));
     reg_read(0, chan_base(1) + ChanFlags, value);
     check(!value[EqLimitFlag], $sformatf("delay limit flagged before adaptation (0x%08h)", value));
     commit_eq(0, 1, eq_ctrl(1, 1));

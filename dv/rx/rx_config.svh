@@ -32,7 +32,7 @@
   localparam logic [15:0] ChanEqSearch = 16'h64;
   localparam logic [15:0] ChanEqStatus = 16'h70;
   localparam logic [15:0] ChanEqClear = 16'h74;
-  localparam logic [31:0] EqCtrlReset = 32'h0007_9B00;
+  localparam logic [31:0] EqCtrlReset = 32'h0007_DC00;
   localparam logic [31:0] EqSearchReset = 32'h100A_0C30;
 
   localparam int unsigned MfUnique = 17;
@@ -204,7 +204,8 @@
   // equalizer windows, fields and states
   localparam logic [15:0] EqEstimateBase = 16'h2800;
   localparam logic [15:0] EqTableBase = 16'h8000;
-  localparam int unsigned EqEstimateWords = 6;
+  localparam int unsigned EqEstimateWords = 5;
+  localparam int unsigned EstStateWord = 4;
   localparam int unsigned EqSatFlag = 2;
   localparam int unsigned EqLimitFlag = 3;
   localparam int unsigned EchoSearching = 0;
@@ -225,7 +226,6 @@
     real gain_im;
     real delay;
     real amp;
-    real timing;
     int unsigned echo;
   } rx_eq_estimate_t;
 
@@ -260,14 +260,13 @@
     est.gain_im = real'($signed(word[1])) / EqGainScale;
     est.delay = real'(word[2]) / EqDelayScale;
     est.amp = real'($signed(word[3])) / EqGainScale;
-    est.timing = real'($signed(word[4])) / EqGainScale;
-    est.echo = word[5][1:0];
+    est.echo = word[EstStateWord][1:0];
     return est;
   endfunction
 
   function automatic string estimate_text(rx_eq_estimate_t est);
-    return $sformatf("gain %.3f %.3fj delay %.4f amp %.2f timing %.3f echo %0d", est.gain_re,
-                     est.gain_im, est.delay, est.amp, est.timing, est.echo);
+    return $sformatf("gain %.3f %.3fj delay %.4f amp %.2f echo %0d", est.gain_re, est.gain_im,
+                     est.delay, est.amp, est.echo);
   endfunction
 
   // the recommended table of the rate from the model's function, checked against the table
