@@ -44,8 +44,8 @@ module cbm_eq_history
   eq_point_t [EqDelay-1:0] delay;
   eq_decision_t [DecisionDepth-1:0] decisions;
   eq_decision_t [DecisionDepth-1:0] decisions_next;
+  logic shift;
   logic [AheadW-1:0] ahead;
-  eq_window_t window;
 
   assign index = index_t'(ctl_i.channel);
   assign compute = ctl_i.active && ctl_i.kind == EqCompute;
@@ -64,30 +64,12 @@ module cbm_eq_history
   assign oldest = delay[EqDelay-1];
 
   assign decision_in = '{valid: 1'b1, negative: point_in.sample.re[DemodW-1]};
+  assign shift = compute && point_in.on_time;
 
-  always_comb begin
-    decisions_next = decisions;
-    if (compute && point_in.on_time) begin
-      decisions_next = {decisions[DecisionDepth-2:0], decision_in};
-    end
-  end
-
-  // decision window of the output, d(n+L) first
-  // a dropped interpolant breaks the on-time and mid alternation in the delay, so the output's
-  // own decision is found by counting the on-time points that entered after it. Lags past the
-  // newest decision count as zero.
+  // on-time points that entered after the output, its own decision sitting that deep
   always_comb begin
     ahead = AheadW'(point_in.on_time);
     for (int unsigned e = 0; e < EqDelay - 1; e++) ahead += AheadW'(delay[e].on_time);
-  end
-
-  always_comb begin
-    for (int unsigned lag = 0; lag < EqLags; lag++) begin
-      window[lag] = '0;
-      for (int unsigned q = 0; q < DecisionDepth; q++) begin
-        if (q + EqLookahead == 32'(ahead) + lag) window[lag] = decisions_next[q];
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,14 +83,10 @@ module cbm_eq_history
     end else if (ctl_i.active) begin
       if (ctl_i.channel_reset) begin
         delay_q[index] <= '0;
-        decisions_q[index] <= '0;
-        out_q[index] <= '0;
+        out_q[index]   <= '0;
       end
       if (ctl_i.store_hold) hold_q[index] <= arriving;
-      if (compute) begin
-        delay_q[index] <= {delay[EqDelay-2:0], point_in};
-        decisions_q[index] <= decisions_next;
-      end
+      if (compute) delay_q[index] <= {delay[EqDelay-2:0], point_in};
       if (compute && ctl_i.output_valid) out_q[index] <= oldest;
     end
   end
@@ -126,15 +104,65 @@ module cbm_eq_history
     tag.phase = compute ? !oldest.on_time : !out_q[index].on_time;
   end
 
+  // the decisions move in the cycle after the token, off the path from the token's header,
+  // which is safe because the channel's next token comes 16 cycles later
+  logic first_q;
+  logic snap_write_q;
+  index_t snap_index_q;
+  eq_decision_t [DecisionDepth-1:0] snap_decisions_q;
+  eq_decision_t snap_in_q;
+  logic snap_shift_q;
+  logic [AheadW-1:0] snap_ahead_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_q <= 1'b0;
       tag_o <= '0;
       x_o <= '0;
-      window_o <= '0;
-    end else if (interp_next_i.slot) begin
-      tag_o <= ctl_i.active ? tag : '0;
-      x_o <= oldest.sample;
-      window_o <= window;
+      snap_write_q <= 1'b0;
+      snap_index_q <= '0;
+      snap_decisions_q <= '0;
+      snap_in_q <= '0;
+      snap_shift_q <= 1'b0;
+      snap_ahead_q <= '0;
+    end else begin
+      first_q <= interp_next_i.slot;
+      if (interp_next_i.slot) begin
+        tag_o <= ctl_i.active ? tag : '0;
+        x_o <= oldest.sample;
+        snap_write_q <= ctl_i.active && (compute || ctl_i.channel_reset);
+        snap_index_q <= index;
+        snap_decisions_q <= decisions;
+        snap_in_q <= decision_in;
+        snap_shift_q <= shift;
+        snap_ahead_q <= ahead;
+      end
+    end
+  end
+
+  always_comb begin
+    decisions_next = snap_decisions_q;
+    if (snap_shift_q) decisions_next = {snap_decisions_q[DecisionDepth-2:0], snap_in_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) decisions_q[c] <= '0;
+    end else if (first_q && snap_write_q) begin
+      decisions_q[snap_index_q] <= decisions_next;
+    end
+  end
+
+  // decision window of the output, d(n+L) first
+  // a dropped interpolant breaks the on-time and mid alternation in the delay, so the window
+  // is placed by the count of on-time points after the output. Lags past the newest decision
+  // count as zero.
+  always_comb begin
+    for (int unsigned lag = 0; lag < EqLags; lag++) begin
+      window_o[lag] = '0;
+      for (int unsigned q = 0; q < DecisionDepth; q++) begin
+        if (q + EqLookahead == 32'(snap_ahead_q) + lag) window_o[lag] = decisions_next[q];
+      end
     end
   end
 
