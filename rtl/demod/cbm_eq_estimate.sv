@@ -54,8 +54,7 @@ module cbm_eq_estimate
     WordGainIm = 6'd1,
     WordDelay = 6'd2,
     WordAmp = 6'd3,
-    WordTiming = 6'd4,
-    WordState = 6'd5
+    WordState = 6'd4
   } est_word_e;
 
   function automatic logic [EqStepW-1:0] step_floor(input logic [EqStepW-1:0] step);
@@ -137,7 +136,6 @@ module cbm_eq_estimate
       WordGainIm: read_data = ApbDataW'(estimate_taken.gain_im);
       WordDelay: read_data = ApbDataW'(estimate_taken.delay);
       WordAmp: read_data = ApbDataW'(estimate_taken.amp);
-      WordTiming: read_data = ApbDataW'(estimate_taken.timing);
       WordState: read_data = ApbDataW'(estimate_taken.echo);
       default: read_data = '0;
     endcase
@@ -170,7 +168,6 @@ module cbm_eq_estimate
         WordGainIm: estimate_next.gain_im = est_req_i.wdata[EqGainW-1:0];
         WordDelay: estimate_next.delay = est_req_i.wdata[EqDelayW-1:0];
         WordAmp: estimate_next.amp = est_req_i.wdata[EqAmpW-1:0];
-        WordTiming: estimate_next.timing = est_req_i.wdata[EqAmpW-1:0];
         WordState: estimate_next.echo = echo_state_e'(est_req_i.wdata[EchoW-1:0]);
         default: estimate_next = estimate_taken;
       endcase
