@@ -22,6 +22,8 @@ rtl/demod/cbm_eq_engine_update.sv
 rtl/demod/cbm_eq_engine_search.sv
 rtl/demod/cbm_eq_engine_form.sv
 rtl/demod/cbm_eq_engine_result.sv
+rtl/demod/cbm_eq_engine_mul.sv
+rtl/demod/cbm_eq_engine_queue.sv
 rtl/demod/cbm_eq_engine.sv
 rtl/demod/cbm_eq.sv
 dv/common/cbm_tb_pkg.sv
