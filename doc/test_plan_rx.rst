@@ -719,8 +719,9 @@ tracking.
      - a mean error within three standard errors or 50 ps, whichever is larger, and an RMS
        error at most 1.25 times the model's
    * - echo removal at roll-off 0.35 (``make test-rx_eq_echo_wide``)
-     - ``rx_eq_toa_wide_*``: 1.5 symbols on channels 0 to 3 and 4 on 4 to 7, 2.5 MBd, 10 and
-       20 dB, seeds 1 and 2, 50 epochs for every case
+     - ``rx_eq_toa_wide_*`` (1.5 symbols on channels 0 to 3 and 4 on 4 to 7, 2.5 MBd) and
+       ``rx_eq_toa_fastwide_*`` (2.5 symbols on 0 to 3 and 5 on 4 to 7, 5 MBd), 10 and 20 dB,
+       seeds 1 and 2, 50 epochs for every case
      - as echo removal
    * - range ends (``make test-rx_eq_edge``)
      - ``rx_eq_toa_edge_20db_s1``, ``_s2``: 1.0 symbol on channels 0 to 3 and 12.5 on 4 to 7,

@@ -24,6 +24,10 @@ rx_eq_delays_wide := +delay_a=1.5 +delay_b=4
 rx_eq_rate_wide := 2500000
 rx_eq_alpha_wide := 0.35
 rx_eq_seeds_wide := 1 2
+rx_eq_delays_fastwide := +delay_a=2.5 +delay_b=5
+rx_eq_rate_fastwide := 5000000
+rx_eq_alpha_fastwide := 0.35
+rx_eq_seeds_fastwide := 1 2
 
 # the range ends, and beyond them half a symbol and 14 symbols, at 20 dB
 rx_eq_delays_edge := +delay_a=1 +delay_b=12.5
@@ -47,7 +51,7 @@ rx_eq_toa_$(1)_$(2)db_s$(3)_CMD = $$(call rx_eq_table,toa_$(1)_$(2)db_s$(3),$$(r
 endef
 rx_eq_toa_runs = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),rx_eq_toa_$(1)_$(p)db_s$(s)))
 rx_eq_toa_files = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),$(call rx_eq_toa_file,$(1),$(p),$(s))))
-$(foreach g,near far fast wide,$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),$(p),$(s))))))
+$(foreach g,near far fast wide fastwide,$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),$(p),$(s))))))
 $(foreach g,edge outside,$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),20,$(s)))))
 
 # echo removal: 1.5, 2.5 and 4 symbols at 2.5 MBd and 1 us at 5 MBd, 100 epochs per case
@@ -58,12 +62,12 @@ rx_eq_echo_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 100 \
   --report $(BUILD)/eq/echo.txt $(foreach g,near far fast,$(call rx_eq_toa_files,$(g),$(RX_EQ_POINTS)))
 $(BUILD)/logs/rx_eq_echo.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_EQ_ECHO_RUNS)))
 
-# the same at roll-off 0.35, 50 epochs per case
+# the same at roll-off 0.35, with 2.5 and 5 symbols at 5 MBd, 50 epochs per case
 TESTS += rx_eq_echo_wide
 rx_eq_echo_wide_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 50 \
-  --case 2500000:0.35:1.5 --case 2500000:0.35:4 \
-  --report $(BUILD)/eq/echo_wide.txt $(call rx_eq_toa_files,wide,$(RX_EQ_POINTS))
-$(BUILD)/logs/rx_eq_echo_wide.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,wide,$(RX_EQ_POINTS))))
+  --case 2500000:0.35:1.5 --case 2500000:0.35:4 --case 5000000:0.35:2.5 --case 5000000:0.35:5 \
+  --report $(BUILD)/eq/echo_wide.txt $(foreach g,wide fastwide,$(call rx_eq_toa_files,$(g),$(RX_EQ_POINTS)))
+$(BUILD)/logs/rx_eq_echo_wide.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(foreach g,wide fastwide,$(call rx_eq_toa_runs,$(g),$(RX_EQ_POINTS)))))
 
 # echoes at the range ends meet the echo-removal limits
 TESTS += rx_eq_edge
