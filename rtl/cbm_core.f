@@ -43,13 +43,13 @@ demod/cbm_eq_history.sv
 demod/cbm_eq_sum.sv
 demod/cbm_eq_taps.sv
 demod/cbm_eq_table.sv
+demod/cbm_eq_engine_queue.sv
+demod/cbm_eq_engine_mul.sv
 demod/cbm_eq_engine_sums.sv
 demod/cbm_eq_engine_update.sv
 demod/cbm_eq_engine_search.sv
 demod/cbm_eq_engine_form.sv
 demod/cbm_eq_engine_result.sv
-demod/cbm_eq_engine_mul.sv
-demod/cbm_eq_engine_queue.sv
 demod/cbm_eq_engine.sv
 demod/cbm_eq.sv
 demod/cbm_carrier_detect.sv

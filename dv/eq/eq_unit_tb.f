@@ -17,13 +17,13 @@ rtl/demod/cbm_eq_history.sv
 rtl/demod/cbm_eq_sum.sv
 rtl/demod/cbm_eq_taps.sv
 rtl/demod/cbm_eq_table.sv
+rtl/demod/cbm_eq_engine_queue.sv
+rtl/demod/cbm_eq_engine_mul.sv
 rtl/demod/cbm_eq_engine_sums.sv
 rtl/demod/cbm_eq_engine_update.sv
 rtl/demod/cbm_eq_engine_search.sv
 rtl/demod/cbm_eq_engine_form.sv
 rtl/demod/cbm_eq_engine_result.sv
-rtl/demod/cbm_eq_engine_mul.sv
-rtl/demod/cbm_eq_engine_queue.sv
 rtl/demod/cbm_eq_engine.sv
 rtl/demod/cbm_eq.sv
 dv/common/cbm_tb_pkg.sv
