@@ -77,7 +77,6 @@ module cbm_eq_history
       for (int unsigned c = 0; c < NumChannels; c++) begin
         delay_q[c] <= '0;
         hold_q[c] <= '0;
-        decisions_q[c] <= '0;
         out_q[c] <= '0;
       end
     end else if (ctl_i.active) begin
