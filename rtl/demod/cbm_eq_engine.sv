@@ -125,7 +125,6 @@ module cbm_eq_engine
     logic used;
     logic negative;
     logic [PointW-1:0] grid_point;
-    logic grid_negative;
     logic search;
     logic [EqSearchIndexW-1:0] search_index;
   } row_info_t;
@@ -150,7 +149,6 @@ module cbm_eq_engine
     info.negative = distance[DistanceW-1];
     info.used = (32'(point) < EqTablePoints) && (distance <= WindowDistance);
     info.grid_point = PointW'(half_size << (EqTableStepShift - 1));
-    info.grid_negative = half[RowW+1];
     info.search = (half >= HalfFirst) && (half <= HalfLast);
     info.search_index = info.search ? EqSearchIndexW'(half - HalfFirst) : '0;
     return info;
@@ -163,10 +161,6 @@ module cbm_eq_engine
       row = row + RowW'(EqLags);
     end
     return row;
-  endfunction
-
-  function automatic operand_t slope_operand(input slope_t slope, input logic negate);
-    return negate ? -operand_t'(slope) : operand_t'(slope);
   endfunction
 
   // request queue, one entry per channel
@@ -203,13 +197,11 @@ module cbm_eq_engine
   logic [ServiceW-1:0] service_q;
   logic stale_q;
   logic channel_stale;
-  logic update_kind, search_kind, form_kind, window_end;
+  logic update_kind, form_kind, window_end;
   logic [EqDelayW-1:0] head_delay;
 
   assign update_kind = request_q.kind == EqRequestUpdate;
-  assign search_kind = request_q.kind == EqRequestSearch;
   assign form_kind = request_q.kind == EqRequestForm;
-  assign window_end = search_kind && (32'(request_q.track.window_blocks) >= EqSearchBlocks - 1);
   assign channel_stale = request_q.gen != gen_i[IndexW'(request_q.channel)];
   assign head_delay = (head.estimate.delay < DelayMin) ? DelayMin :
       (head.estimate.delay > DelayMax) ? DelayMax : head.estimate.delay;
@@ -247,13 +239,13 @@ module cbm_eq_engine
   );
 
   // context of the previous cycle's reads
-  logic context_used_q, context_negative_q, context_grid_negative_q, context_search_q;
+  logic context_used_q, context_negative_q, context_search_q;
   logic last_tap;
 
   // latched words and sums for the later products of a row
   value_t word_value_q, grid_value_q;
-  slope_t word_slope_q, grid_slope_q;
-  logic word_used_q, word_negative_q, grid_negative_q;
+  slope_t word_slope_q;
+  logic word_used_q, word_negative_q;
   eq_sum_t acc_q;
 
   // pulse at the tap's argument
@@ -271,7 +263,7 @@ module cbm_eq_engine
   logic [EqDelayW-1:0] search_delay;
   logic signed [EqGainW-1:0] search_gain_re, search_gain_im;
   operand_t ahead_re, ahead_im, behind_re, behind_im, gradient_re, gradient_im;
-  logic signed [EqAmpW-1:0] update_amp, update_timing;
+  logic signed [EqAmpW-1:0] update_amp;
   logic signed [EqGainW-1:0] update_gain_re, update_gain_im;
   logic update_gain_saturation;
   logic [EqDelayW-1:0] update_delay;
@@ -282,7 +274,7 @@ module cbm_eq_engine
   // estimate state of the request
   logic request_tracking;
   logic update_end;
-  logic fast;
+  logic warm;
 
   assign request_tracking = (request_q.estimate.echo == EchoTracking) ||
       (request_q.estimate.echo == EchoLimit);
@@ -290,12 +282,11 @@ module cbm_eq_engine
   // issue of one product pair per cycle
   tag_t issue_tag;
   operand_t issue_a0, issue_b0, issue_a1, issue_b1;
-  logic signed [EqAmpW-1:0] form_amp, form_timing;
+  logic signed [EqAmpW-1:0] form_amp;
   logic [PairW-1:0] tap_pair;
   logic tap_slot_k1, tap_slot_k2;
 
   assign form_amp = form_kind ? request_q.estimate.amp : update_amp;
-  assign form_timing = form_kind ? request_q.estimate.timing : update_timing;
   assign tap_pair = period_q - PairW'(TapLead);
 
   always_comb begin
@@ -364,8 +355,6 @@ module cbm_eq_engine
                 issue_tag.op = OpGrid;
                 issue_a0 = operand_t'(grid_value_q);
                 issue_b0 = operand_t'(acc_q.re);
-                issue_a1 = slope_operand(grid_slope_q, grid_negative_q);
-                issue_b1 = operand_t'(acc_q.re);
               end
             end
             2'd1: begin
@@ -406,8 +395,6 @@ module cbm_eq_engine
             issue_tag.op = OpGrid;
             issue_a0 = operand_t'(table_value);
             issue_b0 = operand_t'(acc_i.re);
-            issue_a1 = slope_operand(table_slope, context_grid_negative_q);
-            issue_b1 = operand_t'(acc_i.re);
             search_sample = window_end && context_search_q;
           end
         end
@@ -511,8 +498,6 @@ module cbm_eq_engine
           issue_tag.row = RowW'(row_q - 1'b1);
           issue_a0 = operand_t'(form_amp);
           issue_b0 = operand_t'(table_value);
-          issue_a1 = operand_t'(form_timing);
-          issue_b1 = slope_operand(table_slope, context_grid_negative_q);
         end else if (update_kind) begin
           issue_tag.op = OpBehind;
           issue_a0 = operand_t'(delta_behind);
@@ -653,20 +638,16 @@ module cbm_eq_engine
     if (!rst_ni) begin
       context_used_q <= 1'b0;
       context_negative_q <= 1'b0;
-      context_grid_negative_q <= 1'b0;
       context_search_q <= 1'b0;
       word_value_q <= '0;
       word_slope_q <= '0;
       word_used_q <= 1'b0;
       word_negative_q <= 1'b0;
       grid_value_q <= '0;
-      grid_slope_q <= '0;
-      grid_negative_q <= 1'b0;
       acc_q <= '0;
     end else begin
       context_used_q <= read_info.used;
       context_negative_q <= read_info.negative;
-      context_grid_negative_q <= read_info.grid_negative;
       context_search_q <= read_info.search;
       if (state_q == StGrad && update_kind && sub_q == 2'd1) begin
         word_value_q <= table_value;
@@ -677,8 +658,6 @@ module cbm_eq_engine
       end
       if (state_q == StGrad && update_kind && sub_q == 2'd2) begin
         grid_value_q <= table_value;
-        grid_slope_q <= table_slope;
-        grid_negative_q <= context_grid_negative_q;
       end
       if (state_q == StTap && ((count_q == CountW'(1)) || (count_q >= CountW'(2) && sub_q == 2'd2)))
       begin
@@ -719,7 +698,7 @@ module cbm_eq_engine
   // gradient sums
   grad_t value_sum_re, value_sum_im;
   grad_t ahead_sum_re, ahead_sum_im, behind_sum_re, behind_sum_im;
-  grad_t amp_gradient, timing_gradient;
+  grad_t amp_gradient;
   logic signed [CorrW-1:0] correction_re, correction_im;
   logic signed [DelayProductW-1:0] delay_product;
   logic [GainPowerW-1:0] gain_power, amp_power;
@@ -754,7 +733,6 @@ module cbm_eq_engine
       .behind_sum_re_o(behind_sum_re),
       .behind_sum_im_o(behind_sum_im),
       .amp_gradient_o(amp_gradient),
-      .timing_gradient_o(timing_gradient),
       .correction_re_o(correction_re),
       .correction_im_o(correction_im),
       .delay_product_o(delay_product),
@@ -848,11 +826,9 @@ module cbm_eq_engine
       .gain_im_i(request_q.estimate.gain_im),
       .delay_i(delay_read_q),
       .amp_i(request_q.estimate.amp),
-      .timing_i(request_q.estimate.timing),
       .step_gain_i(request_q.step_gain),
       .step_delay_i(request_q.step_delay),
       .step_ref_i(request_q.step_ref),
-      .fast_i(fast),
       .floor_i(request_q.floor),
       .value_sum_re_i(value_sum_re),
       .value_sum_im_i(value_sum_im),
@@ -861,7 +837,6 @@ module cbm_eq_engine
       .slope_behind_re_i(behind_sum_re),
       .slope_behind_im_i(behind_sum_im),
       .amp_gradient_i(amp_gradient),
-      .timing_gradient_i(timing_gradient),
       .correction_re_i(correction_re),
       .correction_im_i(correction_im),
       .delay_product_i(delay_product),
@@ -878,7 +853,6 @@ module cbm_eq_engine
       .delay_op_re_o(gradient_re),
       .delay_op_im_o(gradient_im),
       .amp_o(update_amp),
-      .timing_o(update_timing),
       .gain_re_o(update_gain_re),
       .gain_im_o(update_gain_im),
       .gain_saturation_o(update_gain_saturation),
@@ -900,9 +874,7 @@ module cbm_eq_engine
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(request_q),
-      .window_end_i(window_end),
       .amp_i(update_amp),
-      .timing_i(update_timing),
       .gain_re_i(update_gain_re),
       .gain_im_i(update_gain_im),
       .gain_saturation_i(update_gain_saturation),
@@ -915,7 +887,8 @@ module cbm_eq_engine
       .start_delay_i(search_delay),
       .start_gain_re_i(search_gain_re),
       .start_gain_im_i(search_gain_im),
-      .fast_o(fast),
+      .warm_o(warm),
+      .window_end_o(window_end),
       .track_end_o(update_end),
       .complete_i(complete),
       .take_i(take_i),
@@ -925,10 +898,12 @@ module cbm_eq_engine
 
   // assertions
   `CBM_ASSERT_NEVER(a_service_time, finish && 32'(service_q) + 1 > EqEngineCycles, clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(
-      a_form_not_ready,
-      state_q == StRef && 32'(row_q) == EqRows && ((update_kind && !update_ready) || (window_end && !search_done)),
-      clk_i, rst_ni)
+  logic form_ready;
+
+  assign form_ready = (!update_kind || update_ready) && (!window_end || search_done);
+
+  `CBM_ASSERT_NEVER(a_form_not_ready, state_q == StRef && 32'(row_q) == EqRows && !form_ready,
+                    clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_tap_write_idle, tap_write && !(state_q == StTap || state_q == StFinish),
                     clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_request_invalid, state_q != StIdle && !request_q.valid, clk_i, rst_ni)
@@ -936,6 +911,7 @@ module cbm_eq_engine
   `CBM_ASSERT_KNOWN(a_tap_write_known, tap_write_o, clk_i, rst_ni)
   `CBM_COVER(c_update_done, finish && update_kind, clk_i, rst_ni)
   `CBM_COVER(c_window_end, finish && window_end, clk_i, rst_ni)
+  `CBM_COVER(c_warm_block, finish && warm, clk_i, rst_ni)
   `CBM_COVER(c_stale_drop, finish && (stale_q || channel_stale), clk_i, rst_ni)
 
 endmodule

@@ -39,21 +39,20 @@ module cbm_eq_engine_form
 
   localparam int unsigned FineFracW = EqDelayFracW + EqTableSlopeFracW;
   localparam int unsigned FineShift = FineFracW - EqTableValueFracW;
-  localparam int unsigned RefAlign = EqTableValueFracW - EqTableSlopeFracW;
   localparam int unsigned RefShift = EqAmpFracW + EqTableValueFracW - EqRefFracW;
-  localparam int unsigned RefSumW = EqAmpW + EqTableSlopeW + 1 + RefAlign + 1;
+  localparam int unsigned RefSumW = EqAmpW + EqTableValueW;
   localparam int unsigned TapShift = EqGainFracW + FineFracW - EqTapFracW;
   localparam int unsigned TapSumW = EqGainW + FineW;
 
   typedef logic signed [FineW-1:0] fine_t;
 
-  // reference rows, A g + b g' rounded to nearest, ties up
+  // reference rows, A g rounded to nearest, ties up
   logic signed [RefSumW-1:0] ref_sum;
   logic signed [RefSumW:0] ref_rounded;
   eq_ref_t ref_value;
   eq_ref_t ref_q[EqRows];
 
-  assign ref_sum = RefSumW'(product0_i) + (RefSumW'(product1_i) <<< RefAlign);
+  assign ref_sum = RefSumW'(product0_i);
   assign ref_rounded = ((RefSumW + 1)'(ref_sum) + (RefSumW + 1)'(2 ** (RefShift - 1))) >>> RefShift;
 
   always_comb begin

@@ -57,7 +57,7 @@ module cbm_eq_engine_queue
         if (request_i.valid && (IndexW'(request_i.channel) == IndexW'(c))) begin
           pending_q[c] <= 1'b1;
         end else if ((pop_i && head_stale_o && (IndexW'(head_o.channel) == IndexW'(c))) ||
-                     (done_i && (IndexW'(done_channel_i) == IndexW'(c)))) begin
+                     (done_i && (done_channel_i == channel_t'(c)))) begin
           pending_q[c] <= 1'b0;
         end
       end

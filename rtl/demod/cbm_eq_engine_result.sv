@@ -11,10 +11,8 @@ module cbm_eq_engine_result
     /* verilator lint_off UNUSEDSIGNAL */
     input eq_request_t request_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic window_end_i,
 
     input logic signed [EqAmpW-1:0] amp_i,
-    input logic signed [EqAmpW-1:0] timing_i,
     input logic signed [EqGainW-1:0] gain_re_i,
     input logic signed [EqGainW-1:0] gain_im_i,
     input logic gain_saturation_i,
@@ -29,7 +27,8 @@ module cbm_eq_engine_result
     input logic signed [EqGainW-1:0] start_gain_re_i,
     input logic signed [EqGainW-1:0] start_gain_im_i,
 
-    output logic fast_o,
+    output logic warm_o,
+    output logic window_end_o,
     output logic track_end_o,
 
     input logic complete_i,
@@ -41,16 +40,27 @@ module cbm_eq_engine_result
   `include "cbm_assert.svh"
 
   // track counters and the end of a track
-  logic fast;
   logic [EqLostW-1:0] low_next;
   logic [EqLostW-1:0] lost_limit;
   logic track_end;
 
-  assign fast = 32'(request_i.track.fast_blocks) < EqFastBlocks;
   assign low_next = (request_i.track.low_blocks == '1) ? request_i.track.low_blocks :
       request_i.track.low_blocks + 1'b1;
   assign lost_limit = (request_i.lost == '0) ? EqLostW'(1) : request_i.lost;
   assign track_end = low_i && (low_next >= lost_limit);
+
+  // the first window after a clear begins after the warm-up blocks
+  logic warm;
+  logic window_end;
+  logic [EqWindowCountW:0] window_last;
+
+  assign warm = (request_i.kind == EqRequestSearch) && (request_i.estimate.echo == EchoSearching) &&
+      (32'(request_i.track.window_blocks) < EqWarmBlocks);
+  assign window_last = (request_i.estimate.echo == EchoSearching) ?
+      (EqWindowCountW + 1)'(EqWarmBlocks + EqSearchBlocks - 1) :
+      (EqWindowCountW + 1)'(EqSearchBlocks - 1);
+  assign window_end = (request_i.kind == EqRequestSearch) &&
+      ((EqWindowCountW + 1)'(request_i.track.window_blocks) >= window_last);
 
   // result of the request
   eq_result_t result;
@@ -65,12 +75,9 @@ module cbm_eq_engine_result
     unique case (request_i.kind)
       EqRequestUpdate: begin
         result.estimate.amp = amp_i;
-        result.estimate.timing = timing_i;
         result.estimate.delay = delay_i;
         result.gain_saturation = gain_saturation_i;
         result.delay_limit = delay_limit_i;
-        result.track.fast_blocks = fast ? request_i.track.fast_blocks + 1'b1 :
-            request_i.track.fast_blocks;
         if (track_end) begin
           result.estimate.gain_re = '0;
           result.estimate.gain_im = '0;
@@ -88,10 +95,9 @@ module cbm_eq_engine_result
       end
       EqRequestSearch: begin
         result.estimate.amp = amp_i;
-        result.estimate.timing = timing_i;
-        if (!window_end_i) begin
+        if (!window_end) begin
           result.track.window_blocks = request_i.track.window_blocks + 1'b1;
-          result.search = EqSearchAdd;
+          result.search = warm ? EqSearchKeep : EqSearchAdd;
         end else begin
           result.track.window_blocks = '0;
           result.track.memory_valid = memory_valid_i;
@@ -105,7 +111,6 @@ module cbm_eq_engine_result
             result.estimate.gain_im = start_gain_im_i;
             result.estimate.delay = start_delay_i;
             result.estimate.echo = EchoTracking;
-            result.track.fast_blocks = '0;
             result.track.low_blocks = '0;
             result.track_start = 1'b1;
           end
@@ -139,7 +144,8 @@ module cbm_eq_engine_result
     `CBM_ASSERT_KNOWN(a_valid_known, result_q[c].valid, clk_i, rst_ni)
   end
 
-  assign fast_o = fast;
+  assign warm_o = warm;
+  assign window_end_o = window_end;
   assign track_end_o = track_end;
 
   `CBM_ASSERT_NEVER(a_complete_stale,

@@ -32,7 +32,6 @@ module cbm_eq_engine_sums #(
     output logic signed [GradW-1:0] behind_sum_re_o,
     output logic signed [GradW-1:0] behind_sum_im_o,
     output logic signed [GradW-1:0] amp_gradient_o,
-    output logic signed [GradW-1:0] timing_gradient_o,
     output logic signed [CorrW-1:0] correction_re_o,
     output logic signed [CorrW-1:0] correction_im_o,
     output logic signed [DelayProductW-1:0] delay_product_o,
@@ -49,7 +48,7 @@ module cbm_eq_engine_sums #(
 
   grad_t value_sum_re_q, value_sum_im_q;
   grad_t ahead_sum_re_q, ahead_sum_im_q, behind_sum_re_q, behind_sum_im_q;
-  grad_t amp_gradient_q, timing_gradient_q;
+  grad_t amp_gradient_q;
   logic signed [CorrW-1:0] correction_re_q, correction_im_q;
   logic signed [DelayProductW-1:0] delay_product_q;
   logic [GainPowerW-1:0] gain_power_q, amp_power_q;
@@ -68,7 +67,6 @@ module cbm_eq_engine_sums #(
       behind_sum_re_q <= '0;
       behind_sum_im_q <= '0;
       amp_gradient_q <= '0;
-      timing_gradient_q <= '0;
       correction_re_q <= '0;
       correction_im_q <= '0;
       delay_product_q <= '0;
@@ -82,14 +80,13 @@ module cbm_eq_engine_sums #(
       delay_valid_q <= delay_i;
       correction_valid_q <= correction_last_i;
       if (clear_i) begin
-        value_sum_re_q <= '0;
-        value_sum_im_q <= '0;
-        ahead_sum_re_q <= '0;
-        ahead_sum_im_q <= '0;
+        value_sum_re_q  <= '0;
+        value_sum_im_q  <= '0;
+        ahead_sum_re_q  <= '0;
+        ahead_sum_im_q  <= '0;
         behind_sum_re_q <= '0;
         behind_sum_im_q <= '0;
-        amp_gradient_q <= '0;
-        timing_gradient_q <= '0;
+        amp_gradient_q  <= '0;
         correction_re_q <= '0;
         correction_im_q <= '0;
       end else begin
@@ -115,7 +112,6 @@ module cbm_eq_engine_sums #(
         // grid rows
         if (grid_i) begin
           amp_gradient_q <= amp_gradient_q + product0;
-          timing_gradient_q <= timing_gradient_q + product1;
         end
 
         // delay product and the gain's correction
@@ -137,7 +133,6 @@ module cbm_eq_engine_sums #(
   assign behind_sum_re_o = behind_sum_re_q;
   assign behind_sum_im_o = behind_sum_im_q;
   assign amp_gradient_o = amp_gradient_q;
-  assign timing_gradient_o = timing_gradient_q;
   assign correction_re_o = correction_re_q;
   assign correction_im_o = correction_im_q;
   assign delay_product_o = delay_product_q;
@@ -156,9 +151,11 @@ module cbm_eq_engine_sums #(
 
   `CBM_ASSERT(a_one_kind, $onehot0(kinds), clk_i, rst_ni)
   `CBM_ASSERT(a_last_is_correction, correction_last_i |-> correction_i, clk_i, rst_ni)
-  `CBM_ASSERT(
-      a_gain_product_range,
-      point_re_i || point_im_i || grid_i |-> (ProductW'(grad_t'(product0_i)) == product0_i) && (ProductW'(grad_t'(product1_i)) == product1_i),
-      clk_i, rst_ni)
+  logic products_fit;
+
+  assign products_fit = (ProductW'(product0) == product0_i) && (ProductW'(product1) == product1_i);
+
+  `CBM_ASSERT_NEVER(a_point_product_range, (point_re_i || point_im_i) && !products_fit, clk_i,
+                    rst_ni)
 
 endmodule

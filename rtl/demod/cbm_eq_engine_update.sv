@@ -16,11 +16,9 @@ module cbm_eq_engine_update
     input logic signed [EqGainW-1:0] gain_im_i,
     input logic [EqDelayW-1:0] delay_i,
     input logic signed [EqAmpW-1:0] amp_i,
-    input logic signed [EqAmpW-1:0] timing_i,
     input logic [EqStepW-1:0] step_gain_i,
     input logic [EqStepW-1:0] step_delay_i,
     input logic [EqStepW-1:0] step_ref_i,
-    input logic fast_i,
     input logic [EqFloorW-1:0] floor_i,
 
     input logic signed [GradW-1:0] value_sum_re_i,
@@ -30,7 +28,6 @@ module cbm_eq_engine_update
     input logic signed [GradW-1:0] slope_behind_re_i,
     input logic signed [GradW-1:0] slope_behind_im_i,
     input logic signed [GradW-1:0] amp_gradient_i,
-    input logic signed [GradW-1:0] timing_gradient_i,
     input logic signed [CorrW-1:0] correction_re_i,
     input logic signed [CorrW-1:0] correction_im_i,
     input logic signed [DelayProductW-1:0] delay_product_i,
@@ -50,7 +47,6 @@ module cbm_eq_engine_update
     output logic signed [MulW-1:0] delay_op_im_o,
 
     output logic signed [EqAmpW-1:0] amp_o,
-    output logic signed [EqAmpW-1:0] timing_o,
     output logic signed [EqGainW-1:0] gain_re_o,
     output logic signed [EqGainW-1:0] gain_im_o,
     output logic gain_saturation_o,
@@ -75,7 +71,6 @@ module cbm_eq_engine_update
   // shifts of the updates before the step
   localparam int unsigned GainShift = CorrFracW - EqGainFracW;
   localparam int unsigned AmpShift = ValueSumFracW - EqAmpFracW;
-  localparam int unsigned TimingShift = SlopeSumFracW - EqAmpFracW;
   localparam int unsigned DelayShift = DelayProductFracW - EqDelayFracW;
 
   localparam int unsigned GainSumW = ((GradW + CorrAlign > CorrW) ? GradW + CorrAlign : CorrW) + 1;
@@ -141,20 +136,14 @@ module cbm_eq_engine_update
   logic [EqStepW-1:0] delay_step;
   logic [EqStepW-1:0] ref_step;
 
-  always_comb begin
-    gain_step  = (step_gain_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_gain_i;
-    delay_step = (step_delay_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_delay_i;
-    ref_step   = (step_ref_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_ref_i;
-    if (fast_i) begin
-      gain_step  = gain_step - EqStepW'(EqFastShift);
-      delay_step = delay_step - EqStepW'(EqFastShift);
-    end
-  end
+  assign gain_step  = (step_gain_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_gain_i;
+  assign delay_step = (step_delay_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_delay_i;
+  assign ref_step   = (step_ref_i < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step_ref_i;
 
   // operands of the correction and delay products
   operand_t ahead_re_q, ahead_im_q, behind_re_q, behind_im_q, delay_re_q, delay_im_q;
-  grad_t amp_step_q, timing_step_q;
-  logic amp_pending_q;
+  grad_t amp_step_q;
+  logic  amp_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,33 +154,29 @@ module cbm_eq_engine_update
       delay_re_q <= '0;
       delay_im_q <= '0;
       amp_step_q <= '0;
-      timing_step_q <= '0;
       amp_pending_q <= 1'b0;
     end else begin
       amp_pending_q <= round_i;
       if (round_i) begin
-        ahead_re_q <= gradient_operand(slope_ahead_re_i);
-        ahead_im_q <= gradient_operand(slope_ahead_im_i);
+        ahead_re_q  <= gradient_operand(slope_ahead_re_i);
+        ahead_im_q  <= gradient_operand(slope_ahead_im_i);
         behind_re_q <= gradient_operand(slope_behind_re_i);
         behind_im_q <= gradient_operand(slope_behind_im_i);
-        delay_re_q <= gradient_operand(slope_ahead_re_i - slope_behind_re_i);
-        delay_im_q <= gradient_operand(slope_ahead_im_i - slope_behind_im_i);
-        amp_step_q <= round_grad(amp_gradient_i, ShiftW'(AmpShift) + ShiftW'(ref_step));
-        timing_step_q <= round_grad(timing_gradient_i, ShiftW'(TimingShift) + ShiftW'(ref_step));
+        delay_re_q  <= gradient_operand(slope_ahead_re_i - slope_behind_re_i);
+        delay_im_q  <= gradient_operand(slope_ahead_im_i - slope_behind_im_i);
+        amp_step_q  <= round_grad(amp_gradient_i, ShiftW'(AmpShift) + ShiftW'(ref_step));
       end
     end
   end
 
-  // amplitude and timing term
-  logic signed [EqAmpW-1:0] amp_q, timing_q;
+  // amplitude
+  logic signed [EqAmpW-1:0] amp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amp_q <= '0;
-      timing_q <= '0;
     end else if (amp_pending_q) begin
       amp_q <= hold_amp((GradW + 1)'(amp_i) + (GradW + 1)'(amp_step_q));
-      timing_q <= hold_amp((GradW + 1)'(timing_i) + (GradW + 1)'(timing_step_q));
     end
   end
 
@@ -353,7 +338,6 @@ module cbm_eq_engine_update
   assign delay_op_re_o = delay_re_q;
   assign delay_op_im_o = delay_im_q;
   assign amp_o = amp_q;
-  assign timing_o = timing_q;
   assign gain_re_o = gain_re_q;
   assign gain_im_o = gain_im_q;
   assign gain_saturation_o = gain_saturation_q;
@@ -364,8 +348,6 @@ module cbm_eq_engine_update
 
   // assertions
   `CBM_ASSERT(a_power_before_delay, delay_valid_i |-> power_ready_q, clk_i, rst_ni)
-  `CBM_ASSERT_NEVER(a_fast_step_range, fast_i && (gain_step < EqStepW'(EqStepMin - EqFastShift)),
-                    clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_ready_known, ready_o, clk_i, rst_ni)
   `CBM_COVER(c_delay_limit, delay_pending_q && !low_q && delay_limit_q, clk_i, rst_ni)
   `CBM_COVER(c_gain_saturation, gain_ready_q && gain_saturation_q, clk_i, rst_ni)
