@@ -25,17 +25,16 @@
 #define CBM_MF_TAPS 17u
 #define CBM_WIN_TAPS 512u
 
-/* equalizer estimate of channel c, words 0 to 5 */
+/* equalizer estimate of channel c, words 0 to 4 */
 #define CBM_EQ_EST_BASE 0x2800u
 #define CBM_EQ_EST_STRIDE 0x100u
 #define CBM_EQ_EST(c, word) (CBM_EQ_EST_BASE + (c) * CBM_EQ_EST_STRIDE + (word) * 4u)
-#define CBM_EQ_EST_WORDS 6u
+#define CBM_EQ_EST_WORDS 5u
 #define CBM_EQ_EST_GAIN_RE 0u
 #define CBM_EQ_EST_GAIN_IM 1u
 #define CBM_EQ_EST_DELAY 2u
 #define CBM_EQ_EST_AMP 3u
-#define CBM_EQ_EST_TIMING 4u
-#define CBM_EQ_EST_STATE 5u
+#define CBM_EQ_EST_STATE 4u
 #define CBM_EQ_EST_STATE_ECHO_SHIFT 0u
 #define CBM_EQ_EST_STATE_ECHO_MASK 0x00000003u
 
@@ -354,7 +353,7 @@
 /* equalizer; a step below 4 acts as 4 */
 #define CBM_CHAN_EQ_CTRL 0x60u
 #define CBM_CHAN_EQ_CTRL_ACCESS CBM_ACCESS_SH
-#define CBM_CHAN_EQ_CTRL_RESET 0x00079B00u
+#define CBM_CHAN_EQ_CTRL_RESET 0x0007DC00u
 #define CBM_CHAN_EQ_CTRL_ON_SHIFT 0u
 #define CBM_CHAN_EQ_CTRL_ON_MASK 0x00000001u
 #define CBM_CHAN_EQ_CTRL_ADAPT_SHIFT 1u
@@ -366,7 +365,6 @@
 #define CBM_CHAN_EQ_CTRL_STEP_REF_SHIFT 16u
 #define CBM_CHAN_EQ_CTRL_STEP_REF_MASK 0x000F0000u
 
-/* FLOOR keeps bits 20:16, and bits 23:21 read as zero */
 #define CBM_CHAN_EQ_SEARCH 0x64u
 #define CBM_CHAN_EQ_SEARCH_ACCESS CBM_ACCESS_SH
 #define CBM_CHAN_EQ_SEARCH_RESET 0x100A0C30u

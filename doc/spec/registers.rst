@@ -60,7 +60,7 @@ Address map
    * - equalizer estimate of channel c
      - 0x2800 + c x 0x100
      - 0x100
-     - words 0 to 5, the gain, delay, amplitude, timing term and echo state
+     - words 0 to 4, the gain, delay, amplitude and echo state
    * - window coefficients of channelizer n
      - 0x4000 + n x 0x800
      - 0x800
@@ -111,7 +111,7 @@ RAM has no write mask, so a write to any of these windows must have ``pstrb_i`` 
      - PSLVERR, no change
    * - matched-filter tap 17 to 31
      - PSLVERR, not forwarded
-   * - equalizer estimate window word 6 to 63
+   * - equalizer estimate window word 5 to 63
      - PSLVERR, not forwarded
    * - coefficient, estimate or pulse table write with ``pstrb_i`` other than 0xF
      - PSLVERR, not forwarded
@@ -505,7 +505,7 @@ half-symbol interval at 2.5 MBd.
    * - ``CHAN_EQ_CTRL``
      - 0x60
      - SH
-     - 0x00079B00
+     - 0x0007DC00
      - 0 ``ON`` (``eq_enable``), 1 ``ADAPT`` (``eq_adapt``), 11:8 ``STEP_GAIN``
        (``eq_step_gain``), 15:12 ``STEP_DELAY`` (``eq_step_delay``), 19:16 ``STEP_REF``
        (``eq_step_ref``)
@@ -513,7 +513,7 @@ half-symbol interval at 2.5 MBd.
      - 0x64
      - SH
      - 0x100A0C30
-     - 15:0 ``THRESHOLD`` (``eq_threshold``), 23:16 ``FLOOR`` (``eq_floor``, 0 to 31),
+     - 15:0 ``THRESHOLD`` (``eq_threshold``), 20:16 ``FLOOR`` (``eq_floor``, 0 to 31),
        31:24 ``LOST`` (``eq_lost``)
    * - ``CHAN_EQ_STATUS``
      - 0x70
@@ -527,8 +527,7 @@ half-symbol interval at 2.5 MBd.
      - 0 GO, clears the estimate at the channel's next token boundary
 
 The equalizer registers are described in Equalizer, Registers. A step below 4 acts as 4 and
-a ``LOST`` of 0 acts as 1, and the fields read back the value written. ``FLOOR`` is the
-exception, because only its bits 20:16 are kept and bits 23:21 read as zero.
+a ``LOST`` of 0 acts as 1, and the fields read back the value written.
 
 The loop gains and lock thresholds reset to the 2.5 MBd column of the recommended settings
 in Timing and carrier recovery, which matches the reset interval. Other symbol rates need
@@ -948,7 +947,7 @@ keep and refuse an access while their channelizer or channel runs. The register 
 keeps no copy.
 
 The equalizer estimate window of channel c (0x2800 + c x 0x100) holds the channel's
-estimate in words 0 to 5, in the formats of Equalizer, Estimate window. An access completes
+estimate in words 0 to 4, in the formats of Equalizer, Estimate window. An access completes
 at the channel's next token boundary, within two of its tokens (32 cycles). Reads are
 accepted at any time. The equalizer refuses a write while the channel's applied
 ``CHAN_EQ_CTRL`` has both ``ON`` and ``ADAPT`` set.

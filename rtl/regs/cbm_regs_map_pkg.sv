@@ -233,9 +233,9 @@ package cbm_regs_map_pkg;
 
   localparam chz_cfg_t ChzCfgReset = '{enable: 1'b0, dc_enable: 1'b1, dc_shift: DcShiftReset};
 
-  // equalizer steps and search, CHAN_EQ_CTRL 0x00079B00 and CHAN_EQ_SEARCH 0x100A0C30
-  localparam logic [EqStepW-1:0] EqStepGainReset = 4'd11;
-  localparam logic [EqStepW-1:0] EqStepDelayReset = 4'd9;
+  // equalizer steps and search, CHAN_EQ_CTRL 0x0007DC00 and CHAN_EQ_SEARCH 0x100A0C30
+  localparam logic [EqStepW-1:0] EqStepGainReset = 4'd12;
+  localparam logic [EqStepW-1:0] EqStepDelayReset = 4'd13;
   localparam logic [EqStepW-1:0] EqStepRefReset = 4'd7;
   localparam logic [EqThreshW-1:0] EqThresholdReset = 16'h0C30;
   localparam logic [EqFloorW-1:0] EqFloorReset = 5'd10;
