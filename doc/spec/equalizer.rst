@@ -594,8 +594,8 @@ Update request, and an assertion checks every service against ``EqEngineCycles``
      - 2
      - 2
      - 0
-     - the sums rounded into operands, the steps of A and b, and the delay and gain
-       products issued
+     - the sums rounded into operands, the step of A, and the delay and gain products
+       issued
    * - scan
      - 0
      - 0
@@ -651,6 +651,11 @@ neither sum. In the taps step the point of a row at the new delay is read, its g
 exactly and h = a g(t) is rounded once. The engine gives the table port to APB in every
 cycle in which it does not read, and it never reads on more than 38 cycles in a row.
 
+The window count of a Search request includes the warm-up blocks. While the echo state is
+searching, the first ``EqWarmBlocks`` blocks leave the search sums as they are and the window
+ends with the block that finds the count at ``EqWarmBlocks`` + 31. In the no-echo state every
+window ends with the block that finds the count at 31. A window's end sets the count to zero.
+
 .. list-table:: Products
    :header-rows: 1
 
@@ -662,7 +667,7 @@ cycle in which it does not read, and it never reads on more than 38 cycles in a 
      - s_i Re(G), then s_i Im(G)
    * - gradient, grid
      - g(j + p/2) Re(G)
-     - g'(j + p/2) Re(G)
+     - none
    * - powers
      - Re(a)^2, then A^2
      - Im(a)^2
@@ -677,7 +682,7 @@ cycle in which it does not read, and it never reads on more than 38 cycles in a 
      - none
    * - reference rows
      - A g(j + p/2)
-     - b g'(j + p/2)
+     - none
    * - taps, interpolation
      - (abs(t) - t_i) s_i of the pair's first row
      - (abs(t) - t_i) s_i of the pair's second row
@@ -687,7 +692,7 @@ cycle in which it does not read, and it never reads on more than 38 cycles in a 
 
 Every product is exact, and every sum of products is exact in the width given below.
 Rounding is to the nearest value, with ties upwards, and happens only where the table says.
-Sa, St and Sr below are the steps as they act, after the floor of 4 and the fast start.
+Sa, St and Sr below are the steps as they act, after the floor of 4.
 
 .. list-table:: Engine number formats
    :header-rows: 1
@@ -701,7 +706,7 @@ Sa, St and Sr below are the steps as they act, after the floor of 4 and the fast
    * - sum of g_i G, GA
      - signed 55 bits with 20 fraction bits
      - exact
-   * - P, M, Gb
+   * - P, M
      - signed 55 bits with 18 fraction bits
      - exact
    * - P, M and Gt as operands
@@ -725,12 +730,12 @@ Sa, St and Sr below are the steps as they act, after the floor of 4 and the fast
    * - tau after the update
      - the estimate's format
      - tau minus the delay step, held to 1.0 to 12.5 with ``EQ_LIMIT``
-   * - A, b after the update
+   * - A after the update
      - the estimate's format
-     - A + 2^-Sr GA and b + 2^-Sr Gb rounded to 10 fraction bits, saturated without a flag
+     - A + 2^-Sr GA rounded to 10 fraction bits, saturated without a flag
    * - f
      - the package's ``eq_ref_t``
-     - A g + b g' exact with 28 fraction bits, rounded to 6 fraction bits, saturated
+     - A g exact with 28 fraction bits, rounded to 6 fraction bits, saturated
    * - g(t) at a tap's argument
      - signed 35 bits with 32 fraction bits
      - exact
