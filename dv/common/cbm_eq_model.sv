@@ -57,7 +57,6 @@ package cbm_eq_model_pkg;
     real gain_im;
     real delay;
     real amp;
-    real timing;
     int echo;
   } eq_model_estimate_t;
 
@@ -65,7 +64,6 @@ package cbm_eq_model_pkg;
     int window_blocks;
     bit memory_valid;
     int memory_lag;
-    int fast_blocks;
     int low_blocks;
   } eq_model_track_t;
 
@@ -267,8 +265,8 @@ package cbm_eq_model_pkg;
     // presented configuration and inputs, taken at the next boundary
     bit cfg_on = 0;
     bit cfg_adapt = 0;
-    int unsigned cfg_step_gain = 11;
-    int unsigned cfg_step_delay = 9;
+    int unsigned cfg_step_gain = 12;
+    int unsigned cfg_step_delay = 13;
     int unsigned cfg_step_ref = 7;
     int unsigned cfg_threshold = 16'h0C30;
     int unsigned cfg_floor = 8'h0A;
@@ -424,9 +422,11 @@ package cbm_eq_model_pkg;
     endfunction
 
     function void clear_estimate();
-      est = '{0.0, 0.0, 0.0, 0.0, 0.0, EchoSearch};
+      est = '{0.0, 0.0, 0.0, 0.0, EchoSearch};
       foreach (exact_word[w]) exact_word[w] = 1;
-      track = '{0, 0, 0, 0, 0};
+
+      // the first window after a clear waits for the amplitude's transient
+      track = '{-int'(EqWarmBlocks), 0, 0, 0};
       foreach (search_re[l]) begin
         search_re[l] = 0.0;
         search_im[l] = 0.0;
@@ -555,8 +555,7 @@ package cbm_eq_model_pkg;
           return 32'(code);
         end
         3: return signed_word(est.amp, AmpScale, EqAmpW);
-        4: return signed_word(est.timing, AmpScale, EqAmpW);
-        5: return 32'(est.echo);
+        4: return 32'(est.echo);
         default: return '0;
       endcase
     endfunction
@@ -568,8 +567,7 @@ package cbm_eq_model_pkg;
         1: est.gain_im = real'($signed(data)) / GainScale;
         2: est.delay = real'(data[EqDelayW-1:0]) / DelayScale;
         3: est.amp = real'($signed(data)) / AmpScale;
-        4: est.timing = real'($signed(data)) / AmpScale;
-        5: est.echo = int'(data[1:0]);
+        4: est.echo = int'(data[1:0]);
         default: ;
       endcase
     endfunction
@@ -601,7 +599,7 @@ package cbm_eq_model_pkg;
           result.tap_im[r] = gain_im * value;
         end
         table_read(t, value, slope);
-        result.ref_row[r] = result.estimate.amp * value + result.estimate.timing * slope;
+        result.ref_row[r] = result.estimate.amp * value;
       end
     endfunction
 
@@ -609,7 +607,6 @@ package cbm_eq_model_pkg;
     function cbm_eq_result engine(int kind);
       cbm_eq_result result;
       real sum_amp;
-      real sum_timing;
       result = new();
       result.gen = gen;
       result.kind = kind;
@@ -629,18 +626,15 @@ package cbm_eq_model_pkg;
         return result;
       end
 
-      // amplitude and timing term at every block
+      // amplitude at every block
       sum_amp = 0.0;
-      sum_timing = 0.0;
       for (int r = 0; r < Rows; r++) begin
         real value;
         real slope;
         table_read(row_offset(r), value, slope);
         sum_amp += value * acc_re[r];
-        sum_timing += slope * acc_re[r];
       end
       result.estimate.amp = est.amp + sum_amp / (2.0 ** step_of(step_ref));
-      result.estimate.timing = est.timing + sum_timing / (2.0 ** step_of(step_ref));
 
       if (kind == RequestSearch) search_step(result);
       else track_step(result);
@@ -660,6 +654,7 @@ package cbm_eq_model_pkg;
         result.add_im[l] = acc_im[search_row(l+EqSearchLagFirst)];
       end
       result.track.window_blocks = track.window_blocks + 1;
+      if (result.track.window_blocks <= 0) return;
       if (result.track.window_blocks < EqSearchBlocks) begin
         result.search_action = SearchAdd;
         return;
@@ -703,7 +698,6 @@ package cbm_eq_model_pkg;
         result.estimate.echo = EchoTrack;
         result.track.memory_valid = 0;
         result.track.memory_lag = 0;
-        result.track.fast_blocks = 0;
         result.track.low_blocks = 0;
         result.track_start = 1;
       end else begin
@@ -734,10 +728,6 @@ package cbm_eq_model_pkg;
       low = power * (2.0 ** floor_shift) < est.amp * est.amp;
       shift_gain = step_of(step_gain);
       shift_delay = step_of(step_delay);
-      if (track.fast_blocks < EqFastBlocks) begin
-        shift_gain -= EqFastShift;
-        shift_delay -= EqFastShift;
-      end
 
       // gradients over the lags that the taps use
       sum_re = 0.0;
@@ -779,13 +769,12 @@ package cbm_eq_model_pkg;
         result.estimate.echo = result.delay_limit ? EchoAtLimit : EchoTrack;
       end
 
-      if (result.track.fast_blocks < EqFastBlocks) result.track.fast_blocks++;
       result.track.low_blocks = low ? track.low_blocks + 1 : 0;
       if (result.track.low_blocks >= ((lost == 0) ? 1 : int'(lost))) begin
         result.estimate.gain_re = 0.0;
         result.estimate.gain_im = 0.0;
         result.estimate.echo = EchoNoEcho;
-        result.track = '{0, 0, 0, 0, 0};
+        result.track = '{0, 0, 0, 0};
         result.search_action = SearchClear;
       end
     endfunction
@@ -796,7 +785,6 @@ package cbm_eq_model_pkg;
       track = result.track;
       if (result.kind != RequestForm) begin
         exact_word[3] = 0;
-        exact_word[4] = 0;
       end
       if (result.kind == RequestSearch && result.search_action == SearchClear) begin
         exact_word[0] = !result.track_start;

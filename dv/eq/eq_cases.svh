@@ -7,7 +7,7 @@
     sym_lock = '1;
     wait_symbols(300);
     for (int c = 0; c < NumChannels; c++) begin
-      restore(c, 1500.0, -700.0, 3.25, 20000.0, 40.0, EchoTrack);
+      restore(c, 1500.0, -700.0, 3.25, 20000.0, EchoTrack);
       read_estimate(c);
     end
     pulse_clear(0);
@@ -129,12 +129,12 @@
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++) begin
-      restore(c, 1800.0, -900.0 * real'(c), 4.0 + 0.75 * real'(c), 20000.0, 0.0, EchoTrack);
+      restore(c, 1800.0, -900.0 * real'(c), 4.0 + 0.75 * real'(c), 20000.0, EchoTrack);
       read_estimate(c);
     end
     wait_symbols(200);
     for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
-    wait_symbols(3000);
+    wait_symbols(5000);
     for (int c = 0; c < NumChannels; c++) begin
       read_estimate(c);
       u_check.check(model[c].track_ends == 1 && echo_seen[c][EchoTrack] &&
@@ -195,6 +195,15 @@
     u_check.check(rdata == 32'h0001_0000, $sformatf("read back %h", rdata));
     table_access(0, 40, 0, '0, rdata, err);
     u_check.check(!err, "a table read with the equalizer off again ended with err");
+
+    // a table write on the equalized path restarts the settle count
+    wait_symbols(100);
+    u_check.check(model[0].equalized && model[0].settle_count > 50, "channel 0 is not counting");
+    table_access(0, 40, 1, table_words[40], rdata, err);
+    table_access(0, 41, 1, table_words[41], rdata, err);
+    u_check.check(!err, "a table write with the equalizer off ended with err");
+    wait_symbols(20);
+    u_check.check(model[0].settle_count < 30, "the table write did not restart the settle count");
     for (int c = 0; c < NumChannels; c++) read_estimate(c);
   endtask
 
@@ -221,7 +230,7 @@
         set_locks(0, 1, 1);
       end
       "clear": pulse_clear(0);
-      "refused": write_word(0, phase % 5, 32'h0000_4000, 1);
+      "refused": write_word(0, phase % EqEstWords, 32'h0000_4000, 1);
       default: $fatal(1, "unknown race %s", event_name);
     endcase
     wait_block(0, 2);
@@ -247,7 +256,7 @@
     // a written estimate whose taps are queued, written again at every phase before they land
     set_cfg(0, 1, 0);
     wait_block(0, 2);
-    restore(0, 1500.0, 600.0, 2.75, 20000.0, 0.0, EchoTrack);
+    restore(0, 1500.0, 600.0, 2.75, 20000.0, EchoTrack);
     foreach (phases[p]) begin
       wait_block(0);
       wait_tokens(0, phases[p]);
@@ -269,10 +278,10 @@
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
     wait_symbols(100);
     restore(0, 20000.0 * 0.15 * $cos(40.0 * Pi / 180.0), 20000.0 * 0.15 * $sin(40.0 * Pi / 180.0),
-            12.2, 20000.0, 0.0, EchoTrack);
+            12.2, 20000.0, EchoTrack);
     if (NumChannels > 1)
       restore(1, 20000.0 * 0.15 * $cos(220.0 * Pi / 180.0),
-              20000.0 * 0.15 * $sin(220.0 * Pi / 180.0), 1.3, 20000.0, 0.0, EchoTrack);
+              20000.0 * 0.15 * $sin(220.0 * Pi / 180.0), 1.3, 20000.0, EchoTrack);
     wait_symbols(200);
     for (int c = 0; c < NumChannels && c < 2; c++) set_cfg(c, 1, 1);
     wait_symbols(2000);
@@ -292,7 +301,7 @@
     for (int c = 0; c < NumChannels; c++) set_steps(c, 4, 9, 15);
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++)
-    restore(c, 100.0, 0.0, 1.0 + real'(c), -20000.0, 0.0, EchoTrack);
+    restore(c, 100.0, 0.0, 1.0 + real'(c), -20000.0, EchoTrack);
     wait_symbols(200);
     for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
     for (int c = 0; c < NumChannels; c++) while (model[c].saturations < 3) wait_symbols(10);
@@ -323,7 +332,7 @@
       est_access(0, 0, 1, 32'h0000_1000, rdata, err, 0);
       wait_block(0);
       read_estimate(0);
-      write_word(0, 4, 32'($rtoi(model[0].est.timing * 1024.0)));
+      write_word(0, 3, 32'($rtoi(model[0].est.amp * 1024.0)));
       wait_block(0, 2);
       read_estimate(0);
       set_cfg(0, 1, 1);
@@ -350,7 +359,7 @@
                     "channel %0d: outputs not exact with a zero estimate", c));
     end
     for (int c = 0; c < NumChannels; c++)
-    restore(c, 1200.0, -500.0, 3.0 + real'(c), 20000.0, 0.0, EchoTrack);
+    restore(c, 1200.0, -500.0, 3.0 + real'(c), 20000.0, EchoTrack);
     wait_symbols(800);
     for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
     wait_symbols(800);
@@ -378,7 +387,7 @@
     symbol_rate = BinRate / 4.0;
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++)
-    restore(c, 20000.0 * echo_re[c], 20000.0 * echo_im[c], echo_delay[c] + 0.2, 20000.0, 0.0,
+    restore(c, 20000.0 * echo_re[c], 20000.0 * echo_im[c], echo_delay[c] + 0.2, 20000.0,
             EchoTrack);
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);

@@ -14,24 +14,24 @@ module tb_eq
   localparam real Pi = 3.14159265358979323846;
   localparam int unsigned StatusDelay = 10;
 
-  // the delay and reference steps run two above their reset values of 9 and 7. At those the
-  // loop gains per block, 32 outputs a phase times the sum of g' squared over the rows times
-  // the step, reach 1.4 to 2.8 for the delay in its fast start and 1.4 for the timing term at
-  // 5 MBd, and with the update one block late a gain above 1 grows without bound, which
-  // would also magnify every rounding difference between the block and the model
-  localparam int unsigned StepDelay = 11;
-  localparam int unsigned StepRef = 9;
+
+  localparam int unsigned StateWord = EqEstWords - 1;
 
   // tolerances against the double-precision model. An output carries taps of EqTapFracW
-  // fraction bits (19 roundings of 2^-7 LSB) and is rounded to a whole LSB; the estimate is
+  // fraction bits (19 roundings of 2^-7 LSB) and is rounded to a whole LSB. The estimate is
   // held in the window formats and rounded at every update, which moves the taps by its
   // gain and delay differences through the pulse. The estimate limits allow 2^-1 LSB of gain,
-  // 2^-10 symbol of delay and 1 LSB of amplitude and timing term.
+  // 2^-10 symbol of delay and 1 LSB of amplitude.
   localparam real OutputTolerance = 2.0;
+
+  // the table rule steps by up to 3.9e-4 of g where the nearest point changes, 8.7e-4 summed
+  // over a phase's rows on average, and the block and the model can read the rows on either
+  // side of a step when their delays differ by a rounding, so an output may also differ by
+  // 1e-3 of the gain
+  localparam real TableStep = 1.0e-3;
   localparam real GainTolerance = 0.5;
   localparam real DelayTolerance = 1.0 / 1024.0;
   localparam real AmpTolerance = 1.0;
-  localparam real TimingTolerance = 1.0;
 
   logic   clk;
   logic   rst_n = 1'b0;
@@ -376,11 +376,14 @@ module tb_eq
                               eq.sample.im, $rtoi(expected.re), $rtoi(expected.im)));
     end else begin
       real error;
+      real tolerance;
+      tolerance = OutputTolerance + TableStep * $sqrt(
+          model[channel].est.gain_re ** 2 + model[channel].est.gain_im ** 2);
       error = absolute(real'(eq.sample.re) - expected.re);
       if (absolute(real'(eq.sample.im) - expected.im) > error)
         error = absolute(real'(eq.sample.im) - expected.im);
       if (error > worst_output) worst_output = error;
-      u_check.check(error <= OutputTolerance, $sformatf(
+      u_check.check(error <= tolerance, $sformatf(
                     "%s: sample %0d %0d, model %.2f %.2f", what, eq.sample.re, eq.sample.im,
                     expected.re, expected.im));
     end
@@ -497,9 +500,9 @@ module tb_eq
     value = '0;
     value.enable = 1'b1;
     value.interval = interval[c];
-    value.eq_step_gain = EqStepW'(11);
-    value.eq_step_delay = EqStepW'(StepDelay);
-    value.eq_step_ref = EqStepW'(StepRef);
+    value.eq_step_gain = EqStepW'(12);
+    value.eq_step_delay = EqStepW'(13);
+    value.eq_step_ref = EqStepW'(7);
     value.eq_threshold = EqThreshW'(16'h0C30);
     value.eq_floor = EqFloorW'(8'h0A);
     value.eq_lost = EqLostW'(8'h10);
@@ -544,7 +547,7 @@ module tb_eq
     case (word)
       0, 1: return real'($signed(data)) / real'(1 << EqGainFracW);
       2: return real'(data[EqDelayW-1:0]) / real'(1 << EqDelayFracW);
-      3, 4: return real'($signed(data)) / real'(1 << EqAmpFracW);
+      3: return real'($signed(data)) / real'(1 << EqAmpFracW);
       default: return real'(data);
     endcase
   endfunction
@@ -554,7 +557,6 @@ module tb_eq
       0, 1: return GainTolerance;
       2: return DelayTolerance;
       3: return AmpTolerance;
-      4: return TimingTolerance;
       default: return 0.0;
     endcase
   endfunction
@@ -590,9 +592,13 @@ module tb_eq
                   write ? "write" : "read", err, model[c].access_err));
     if (!write && !err && !model[c].access_err) begin
       real difference;
-      exact = word >= 5 || model[c].exact_word[word];
+      exact = word >= StateWord || model[c].exact_word[word];
       difference = absolute(word_value(word, rdata) - word_value(word, model[c].access_rdata));
       if (!exact && difference > worst_estimate[word]) worst_estimate[word] = difference;
+      u_check.check((word == 2) ? rdata[31:EqDelayW] == '0 : (word == StateWord) ? rdata[31:2] == '0 :
+                    (rdata[31:EqGainW-1] == '0 || rdata[31:EqGainW-1] == '1), $sformatf(
+                    "channel %0d estimate word %0d: %h is not in the window's format", c, word,
+                    rdata));
       u_check.check(exact ? rdata == model[c].access_rdata : difference <= word_tolerance(word),
                     $sformatf("channel %0d estimate word %0d: read %h, model %h%s", c, word,
                               rdata, model[c].access_rdata, exact ? " exactly" : ""));
@@ -615,14 +621,12 @@ module tb_eq
   endtask
 
   // an estimate as the window holds it, in interpolant LSBs and symbols
-  task automatic restore(int c, real gain_re, real gain_im, real delay, real amp, real timing,
-                         int echo);
+  task automatic restore(int c, real gain_re, real gain_im, real delay, real amp, int echo);
     write_word(c, 0, 32'($rtoi(gain_re * 1024.0)));
     write_word(c, 1, 32'($rtoi(gain_im * 1024.0)));
     write_word(c, 2, 32'($rtoi(delay * 65536.0)));
     write_word(c, 3, 32'($rtoi(amp * 1024.0)));
-    write_word(c, 4, 32'($rtoi(timing * 1024.0)));
-    write_word(c, 5, 32'(echo));
+    write_word(c, StateWord, 32'(echo));
   endtask
 
   // one pulse table access, refused while the channel's applied ON is set
@@ -785,9 +789,9 @@ module tb_eq
       $display("channel %0d: %0d saturations, %0d limits, echo state %0d", c,
                model[c].saturations, model[c].limits, model[c].est.echo);
     end
-    $display("worst output error %.3f LSB, estimate %.4f %.4f LSB %.6f symbol %.4f %.4f LSB",
+    $display("worst output error %.3f LSB, estimate %.4f %.4f LSB %.6f symbol %.4f LSB",
              worst_output, worst_estimate[0], worst_estimate[1], worst_estimate[2],
-             worst_estimate[3], worst_estimate[4]);
+             worst_estimate[3]);
     u_check.check(status_checks > 0, "no status check ran");
     u_check.report({"eq_unit_", name});
   end
