@@ -588,6 +588,7 @@ module tb_regs
         16'h046C,
         16'h0478,
         16'h047C,
+        16'h2814,
         16'h2818,
         16'h28C0,
         16'h28FC,
@@ -625,10 +626,10 @@ module tb_regs
       u_check.check(!err, "write to an absent channel's estimate gave PSLVERR");
       expect_read(16'h2800 + 16'(NumChannels) * 16'h100 + 16'h4, 32'h0,
                   "absent channel's estimate");
-      expect_read(16'h2800 + 16'(MaxChannels - 1) * 16'h100 + 16'h14, 32'h0,
+      expect_read(16'h2800 + 16'(MaxChannels - 1) * 16'h100 + 16'h10, 32'h0,
                   "last absent channel's estimate state");
-      expect_error(1'b0, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'h18, 4'h0,
-                   "absent channel's estimate word 6");
+      expect_error(1'b0, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'h14, 4'h0,
+                   "absent channel's estimate word 5");
       expect_error(1'b1, 16'h2800 + 16'(NumChannels) * 16'h100 + 16'hFC, 4'hF,
                    "absent channel's estimate word 63");
       apb(1'b1, 16'h8000 + 16'(NumChannels) * 16'h800 + 16'h10, 32'h1, 4'hF, data, err);
@@ -682,7 +683,7 @@ module tb_regs
     for (int c = 0; c < NumChannels; c++) begin
       for (int t = 0; t < 3; t++) begin
         int unsigned word;
-        word = (t == 0) ? 0 : ((t == 2) ? 5 : $urandom_range(1, 4));
+        word = (t == 0) ? 0 : ((t == 2) ? 4 : $urandom_range(1, 3));
         ram_delay = $urandom_range(0, 6);
         addresses.push_back(16'h2800 + 16'(c) * 16'h100 + 16'(word) * 4);
         expected.push_back($urandom());
@@ -740,8 +741,8 @@ module tb_regs
     // the reset configuration reaches every channel
     for (int c = 0; c < NumChannels; c++) begin
       u_check.check(!chan_cfg[c].eq_enable && !chan_cfg[c].eq_adapt &&
-                    chan_cfg[c].eq_step_gain == 4'd11 && chan_cfg[c].eq_step_delay == 4'd10 &&
-                    chan_cfg[c].eq_step_ref == 4'd9 && chan_cfg[c].eq_threshold == 16'd3120 &&
+                    chan_cfg[c].eq_step_gain == 4'd12 && chan_cfg[c].eq_step_delay == 4'd13 &&
+                    chan_cfg[c].eq_step_ref == 4'd7 && chan_cfg[c].eq_threshold == 16'd3120 &&
                     chan_cfg[c].eq_floor == 5'd10 && chan_cfg[c].eq_lost == 8'd16,
                     $sformatf("equalizer configuration of channel %0d at reset", c));
     end
@@ -761,7 +762,7 @@ module tb_regs
     u_check.check(chan_cfg[last] == cfg_before && sel_cfg.eq_settle == 16'd5000,
                   "equalizer configuration changed before the commit");
     wr(AddrCfgView, 32'h1);
-    expect_read(chan_addr(last, 8'h60), 32'h0009_AB00, "CHAN_EQ_CTRL active before the commit");
+    expect_read(chan_addr(last, 8'h60), 32'h0007_DC00, "CHAN_EQ_CTRL active before the commit");
     expect_read(chan_addr(last, 8'h64), 32'h100A_0C30,
                 "CHAN_EQ_SEARCH active before the commit");
     wr(AddrCfgView, 32'h0);
@@ -794,7 +795,7 @@ module tb_regs
     wr(chan_addr(last, 8'h64), 32'h0000_0000);
     expect_read(chan_addr(last, 8'h60), 32'h0001_2300, "steps below 4 read back");
     expect_read(chan_addr(last, 8'h64), 32'h0000_0000, "zero search word reads back");
-    wr(chan_addr(last, 8'h60), 32'h0009_AB00);
+    wr(chan_addr(last, 8'h60), 32'h0007_DC00);
     wr(chan_addr(last, 8'h64), 32'h100A_0C30);
     wr(16'h082C, 32'h0000_1388);
     wr(AddrCommit, 32'h2);
