@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
-"""Word-length sweep of the equalizer's output and update arithmetic against double precision."""
+"""Word-length sweep of the one-echo equalizer's products and widths against double precision."""
 
 import argparse
+import copy
 import json
+import math
 import sys
 import time
 from pathlib import Path
@@ -13,261 +15,391 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import eq_study  # noqa: E402
 import eq_taps  # noqa: E402
 
+UNIT = eq_study.UNIT
 DEMOD_W = 18
-UNIT = 16384.0
-TAP_INT = 16
 
-CHOSEN = {"pulse_frac": 14, "mid_frac": 10, "tap_frac": 12, "tap_op_frac": 2, "acc_frac": 2,
-          "err_frac": 0, "err_w": 18, "update_round": "nearest", "amp_frac": 8,
-          "timing_frac": 16, "slope_frac": 10}
+CHOSEN = {"value_frac": 18, "slope_frac": 16, "interp_frac": 18, "delay_frac": 16,
+          "gain_frac": 10, "amp_frac": 10, "tap_frac": 6, "ref_frac": 6, "err_frac": 2,
+          "grad_frac": 8, "cross_frac": 0, "power_frac": 0, "q_frac": 0}
 
+SWEEPS = {"value_frac": (14, 16, 18, 20), "slope_frac": (12, 14, 16, 18),
+          "interp_frac": (14, 16, 18, 20), "tap_frac": (2, 4, 6, 8),
+          "ref_frac": (2, 4, 6, 8), "err_frac": (0, 1, 2, 4), "grad_frac": (4, 6, 8, 12),
+          "cross_frac": (-8, -4, 0, 4), "power_frac": (-16, -8, 0, 4), "q_frac": (-8, -4, 0, 4),
+          "gain_frac": (8, 10, 12), "delay_frac": (12, 14, 16, 18)}
 
-def round_shift(value, shift, mode="nearest"):
-    if shift <= 0:
-        return value << -shift
-    if mode == "floor":
-        return value >> shift
-    return (value + (1 << (shift - 1))) >> shift
-
-
-def saturate(value, width):
-    high = (1 << (width - 1)) - 1
-    return max(-high - 1, min(high, value))
+WIDTHS = {"tap": 24, "ref": 24, "err": DEMOD_W + 2 + 2, "acc": DEMOD_W + 2 + 2 + 7,
+          "search": DEMOD_W + 2 + 2 + 7 + 5 + 1, "gain": 28, "amp": 28}
 
 
-def quantize(values, frac):
-    return np.round(np.asarray(values) * 2.0 ** frac).astype(np.int64)
+def rnd(value, frac):
+    """Round to nearest with frac fraction bits, halves away from zero; None keeps it whole."""
+    value = np.asarray(value)
+    if frac is None:
+        return value
+    scale = 2.0 ** frac
+    if np.iscomplexobj(value):
+        return rnd(value.real, frac) + 1j * rnd(value.imag, frac)
+    return np.sign(value) * np.floor(np.abs(value) * scale + 0.5) / scale
 
 
-class FixedCanceller:
-    """The equalizer of the study in integer arithmetic, interpolant LSB units."""
+def bits_needed(peak):
+    """Signed width that holds a magnitude, integer part only."""
+    return int(math.floor(math.log2(max(peak, 1.0)))) + 2
 
-    def __init__(self, cfg, total_outputs, widths):
-        self.cfg = cfg
-        self.w = dict(CHOSEN, **widths)
+
+class FixedEngine(eq_study.Engine):
+    """The engine with the table words, products and estimate rounded as the widths say."""
+
+    def __init__(self, params, table, widths, alone=False):
+        self.w = dict({key: None for key in CHOSEN} if alone else CHOSEN, **widths)
+        values, slopes = table
+        table = (rnd(values, self.w["value_frac"]), rnd(slopes, self.w["slope_frac"]))
+        super().__init__(params, table)
+
+    def read(self, t):
         w = self.w
-        L = cfg.look_ahead
-        pulse = eq_taps.Pulse(cfg.symbol_rate, cfg.roll_off)
-        self.mid_m, mid_q = eq_taps.pulse_constants(pulse, L)
-        self.mid_q = quantize(mid_q, w["pulse_frac"])
-        self.mid_low = -(L - 1)
-        self.back = cfg.lookback
-        table = eq_taps.reference_constants(pulse, L, self.back)
-        self.ref_on = quantize(table["on"], w["pulse_frac"])
-        self.ref_mid = quantize(table["mid"], w["pulse_frac"])
-        self.slope_on = quantize(table["on_slope"], w["slope_frac"])
-        self.slope_mid = quantize(table["mid_slope"], w["slope_frac"])
-        self.c_re = np.zeros(cfg.taps, dtype=np.int64)
-        self.c_im = np.zeros(cfg.taps, dtype=np.int64)
-        self.s = np.zeros(total_outputs + 64, dtype=np.int64)
-        self.d = np.zeros(total_outputs // 2 + 64, dtype=np.int64)
-        self.amplitude = 0
-        self.timing = 0
-        self.first = cfg.first_tap
-        self.base = 64
-        self.tap_limit = 1 << (TAP_INT + w["tap_frac"] - 1)
-        self.saturated = 0
+        t = np.asarray(t, dtype=float)
+        magnitude = np.abs(t)
+        index = np.floor(magnitude * self.p.table_steps + 0.5).astype(np.int64)
+        inside = index < len(self.values)
+        safe = np.where(inside, index, 0)
+        offset = magnitude - safe / self.p.table_steps
+        value = self.values[safe] + rnd(offset * self.slopes[safe], w["interp_frac"])
+        value = np.where(inside, value, 0.0)
+        slope = np.where(inside, np.where(t < 0.0, -self.slopes[safe], self.slopes[safe]), 0.0)
+        return value, slope
 
-    @property
-    def c(self):
-        return (self.c_re + 1j * self.c_im) / 2.0 ** self.w["tap_frac"] / UNIT
+    def taps(self, est):
+        h, f = super().taps(est)
+        return rnd(h, self.w["tap_frac"]), rnd(f, self.w["ref_frac"])
 
-    def decide(self, n, x):
-        self.d[self.base // 2 + n] = 1 if x.real >= 0.0 else -1
+    def gradients(self, est, sums):
+        t = self.where - est.tau
+        value, slope = self.read(t)
+        used = t <= self.p.window
+        frac = self.w["grad_frac"]
+        return (np.sum(rnd(value[used] * sums[used], frac)),
+                np.sum(rnd(slope[used] * sums[used], frac)))
 
-    def output(self, k, x, adapt):
-        return self.output_lsb(k, to_lsb(x), adapt) / UNIT
-
-    def output_lsb(self, k, x, adapt):
+    def update(self, est, sums):
         w = self.w
-        n, phase = divmod(k, 2)
-        b = self.base
-        dn = b // 2 + n
-        L = self.cfg.look_ahead
-
-        # regressor, mid points rounded to the multiplier operand
-        if phase == 0:
-            s = int(self.d[dn]) << w["mid_frac"]
-        else:
-            s = round_shift(int(self.mid_q @ self.d[dn + self.mid_low:dn + L + 1]),
-                            w["pulse_frac"] - w["mid_frac"])
-        self.s[b + k] = s
-        regs = self.s[b + k - self.first - self.cfg.taps + 1:b + k - self.first + 1][::-1]
-
-        # output products, tap operands rounded from the stored taps
-        shift = w["tap_frac"] - w["tap_op_frac"]
-        op_re = round_shift(self.c_re, shift)
-        op_im = round_shift(self.c_im, shift)
-        product = w["tap_op_frac"] + w["mid_frac"] - w["acc_frac"]
-        acc_re = int(np.sum(round_shift(op_re * regs, product)))
-        acc_im = int(np.sum(round_shift(op_im * regs, product)))
-        full_re = (int(x.real) << w["acc_frac"]) - acc_re
-        full_im = (int(x.imag) << w["acc_frac"]) - acc_im
-        y = complex(saturate(round_shift(full_re, w["acc_frac"]), DEMOD_W),
-                    saturate(round_shift(full_im, w["acc_frac"]), DEMOD_W))
-
-        # reference and timing term
-        window = self.d[dn - self.back:dn + L + 1]
-        r = int((self.ref_on if phase == 0 else self.ref_mid) @ window)
-        u = int((self.slope_on if phase == 0 else self.slope_mid) @ window)
-        if adapt:
-            model = (self.amplitude * r >> (w["amp_frac"] + w["pulse_frac"] - w["acc_frac"])) + (
-                self.timing * u >> (w["timing_frac"] + w["slope_frac"] - w["acc_frac"]))
-            e_re = saturate(round_shift(full_re - model, w["acc_frac"] - w["err_frac"]),
-                            w["err_w"])
-            e_im = saturate(round_shift(full_im, w["acc_frac"] - w["err_frac"]), w["err_w"])
-
-            # update products and their rounding into the taps
-            step = self.cfg.step + w["err_frac"] + w["mid_frac"] - w["tap_frac"]
-            mode = w["update_round"]
-            new_re = self.c_re + round_shift(e_re * regs, step, mode)
-            new_im = self.c_im + round_shift(e_im * regs, step, mode)
-            self.saturated += int(np.sum(np.abs(new_re) >= self.tap_limit) +
-                                  np.sum(np.abs(new_im) >= self.tap_limit))
-            self.c_re = np.clip(new_re, -self.tap_limit, self.tap_limit - 1)
-            self.c_im = np.clip(new_im, -self.tap_limit, self.tap_limit - 1)
-            self.timing += round_shift(e_re * u, self.cfg.timing_step + w["err_frac"] +
-                                       w["slope_frac"] - w["timing_frac"])
-        if phase == 0:
-            self.amplitude += round_shift((int(y.real) * int(self.d[dn]) << w["amp_frac"]) -
-                                          self.amplitude, eq_study.AMPLITUDE_SHIFT)
-        return y
+        sums = rnd(sums, w["err_frac"])
+        new = super().update(est, sums)
+        new.a = rnd(new.a, w["gain_frac"])
+        new.amp = float(rnd(new.amp, w["amp_frac"]))
+        new.tau = float(rnd(new.tau, w["delay_frac"]))
+        return new
 
 
-def to_lsb(x):
-    return complex(saturate(int(round(x.real * UNIT)), DEMOD_W),
-                   saturate(int(round(x.imag * UNIT)), DEMOD_W))
+class FixedEqualizer(eq_study.Equalizer):
+    fixed = 2.0 ** CHOSEN["err_frac"]
 
 
-def interpolants(cfg):
-    """Interpolants at the true strobes (no timing loop), 18-bit, and the symbol count."""
-    rng = np.random.default_rng(cfg.seed)
-    symbols = rng.choice([-1.0, 1.0], cfg.symbols + 40)
-    z, first, sps = eq_study.received(cfg, rng, symbols)
-    positions = first + np.arange(2 * cfg.symbols) * sps / 2.0
-    positions = positions[positions < len(z) - 4]
-    base = positions.astype(int)
-    mu = positions - base
-    weights = [-mu * (mu - 1.0) * (mu - 2.0) / 6.0, (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0,
-               -(mu + 1.0) * mu * (mu - 2.0) / 2.0, (mu + 1.0) * mu * (mu - 1.0) / 6.0]
-    x = sum(weights[i] * z[base - 1 + i] for i in range(4))
-    return [to_lsb(v) for v in x]
+def record(cfg):
+    """Engine requests of a double-precision run: the estimate and the block's sums."""
+    requests = []
+
+    class Recorder(eq_study.Equalizer):
+        def block_end(self, decisions, n):
+            engine = self.engine
+            saved = engine.update
+
+            def update(est, sums):
+                requests.append((copy.deepcopy(est), sums.copy()))
+                return saved(est, sums)
+
+            engine.update = update
+            super().block_end(decisions, n)
+            engine.update = saved
+
+    cfg.factory = Recorder
+    _, eq, _ = eq_study.simulate(cfg)
+    return requests, eq
 
 
-def score(cfg, samples, widths, adapt_from):
-    """Maximum and RMS error of y (LSB) and RMS tap error (LSB) against double precision."""
-    L = cfg.look_ahead
-    fixed = FixedCanceller(cfg, len(samples), widths)
-    double = eq_study.Canceller(cfg, len(samples))
-    y_error = []
-    tap_error = []
-    for j, x in enumerate(samples):
-        if j % 2 == 0:
-            fixed.decide(j // 2, x)
-            double.decide(j // 2, x)
-        k = j - 2 * L
-        if k < 0:
-            continue
-        adapt = k // 2 >= adapt_from
-        xk = samples[k]
-        yf = fixed.output_lsb(k, xk, adapt)
-        yd = double.output(k, xk, adapt)
-        if adapt:
-            y_error.append(yf - yd)
-            if k % 50 == 0:
-                tap_error.append(fixed.c * UNIT - double.c)
-    y_error = np.array(y_error)
-    tap_error = np.array(tap_error)
-    magnitude = np.concatenate([y_error.real, y_error.imag])
-    taps = np.concatenate([tap_error.real.ravel(), tap_error.imag.ravel()])
-    return {"y_max": float(np.abs(magnitude).max()), "y_rms": float(np.sqrt(np.mean(magnitude ** 2))),
-            "tap_rms": float(np.sqrt(np.mean(taps ** 2))), "saturated": fixed.saturated}
+def stimuli(quick):
+    base = dict(symbols=5200 if quick else 9000, esn0_db=20.0)
+    cases = [("echo 2.5 nominal", dict(echoes=(eq_study.echo(0.1, 2.5, 30),))),
+             ("echo 2.5 -20 dB", dict(echoes=(eq_study.echo(0.1, 2.5, 30),), level=0.1))]
+    if not quick:
+        cases += [("echo 12 at 5 MBd", dict(echoes=(eq_study.echo(0.1, 12.0, 200),),
+                                          symbol_rate=5.0e6)),
+                  ("echo 1.5 at 6 dB", dict(echoes=(eq_study.echo(0.1, 1.5, 0),), esn0_db=6.0)),
+                  ("echo 0.3 full scale", dict(echoes=(eq_study.echo(0.3, 4.0, 0),), level=3.3)),
+                  ("clean", dict())]
+    return [(name, eq_study.Config(**dict(base, **fields))) for name, fields in cases]
 
 
-SWEEP = [("pulse_frac", (10, 12, 14, 16)),
-         ("mid_frac", (8, 10, 12, 14)),
-         ("tap_frac", (6, 8, 10, 12, 14)),
-         ("tap_op_frac", (-2, 0, 2, 4)),
-         ("acc_frac", (0, 2, 4)),
-         ("err_frac", (-2, 0, 2)),
-         ("err_w", (12, 14, 16, 18)),
-         ("update_round", ("floor", "nearest"))]
+def score(errors, unit):
+    errors = np.abs(np.asarray(errors).ravel()) / unit
+    return float(errors.max()), float(np.sqrt(np.mean(errors ** 2)))
 
 
-def closed_loop(quick, step):
-    """ToA of the fixed-point equalizer in the loop against the double-precision one."""
-    epochs = 30 if quick else 120
-    settle = 5000
+def product_sweep(recorded, table, quick):
+    """Each product at each width with the others in double precision, on the same inputs."""
+    params = eq_study.Params()
+    exact = eq_study.Engine(params, table)
     rows = []
-    cases = [(0.0, 0.0, 20.0), (0.0, 0.0, 10.0), (0.1, 2.5, 20.0), (0.1, 2.5, 10.0)]
-    if quick:
-        cases = cases[:1]
-    for echo, delay, esn0 in cases:
-        common = dict(esn0_db=esn0, echo=echo, delay=delay, symbols=1000 + settle +
-                      epochs * eq_study.EPOCH + 200, adapt_from=1000, mode="full", step=step)
-        double = eq_study.measure(eq_study.Config(**common), settle, epochs)
-        cfg = eq_study.Config(**common)
-        cfg.factory = lambda c, total: FixedCanceller(c, total, {})
-        fixed = eq_study.measure(cfg, settle, epochs)
-        rows.append({"echo": echo, "delay": delay, "esn0": esn0,
-                     "double": [double.mean(), double.std()], "fixed": [fixed.mean(), fixed.std()]})
-        print(f"  echo {echo:.1f} at {delay:.1f}, {esn0:.0f} dB: double {double.mean():+.3f}/"
-              f"{double.std():.3f} ns, fixed {fixed.mean():+.3f}/{fixed.std():.3f} ns, "
-              f"RMS ratio {fixed.std() / double.std():.3f}")
+    t_grid = np.concatenate([np.linspace(-15.5, 3.0, 4001)])
+    pulse_exact, _ = exact.read(t_grid)
+    true_pulse = eq_taps.composite(2.5e6, 0.25)(t_grid)
+    requests = [r for rs in recorded for r in rs]
+    tracked = [(e, s) for e, s in requests if e.state in (eq_study.TRACKING, eq_study.LIMIT)]
+    for name, widths in SWEEPS.items():
+        for value in widths:
+            trial = FixedEngine(params, table, {name: value}, alone=True)
+            result = {"field": name, "value": value, "chosen": CHOSEN.get(name) == value}
+            if name in ("value_frac", "slope_frac", "interp_frac"):
+                read, _ = trial.read(t_grid)
+                result["metric"] = "g(t) against the exact table read, 2^-18"
+                result["max"], result["rms"] = score(read - pulse_exact, 2.0 ** -18)
+                result["against_pulse"] = score(read - true_pulse, 2.0 ** -18)[0]
+            elif name in ("tap_frac", "ref_frac"):
+                errors = []
+                for est, _ in tracked[::4] or requests[::4]:
+                    h0, f0 = exact.taps(est)
+                    h1, f1 = trial.taps(est)
+                    errors.append((h1 - h0) if name == "tap_frac" else (f1 - f0))
+                result["metric"] = "tap or reference word against double, LSB"
+                result["max"], result["rms"] = score(np.concatenate(errors), 1.0)
+                worst = max(np.sum(np.abs(e)) for e in errors)
+                result["output_bound"] = float(worst)
+            elif name in ("err_frac",):
+                errors = [rnd(s, value) - s for _, s in requests]
+                result["metric"] = "block sum G against double, LSB"
+                result["max"], result["rms"] = score(np.concatenate(errors), 1.0)
+            elif name in ("grad_frac",):
+                errors = []
+                for est, sums in tracked:
+                    g0 = exact.gradients(est, sums)
+                    g1 = trial.gradients(est, sums)
+                    errors.append([(g1[0] - g0[0]) * 2.0 ** -params.step_gain,
+                                   (g1[1] - g0[1])])
+                errors = np.array(errors)
+                result["metric"] = "gain step 2^-Sa Ga against double, gain LSB 2^-10"
+                result["max"], result["rms"] = score(errors[:, 0], 2.0 ** -10)
+            elif name == "cross_frac":
+                errors = []
+                for est, sums in tracked:
+                    _, gt = exact.gradients(est, sums)
+                    power = abs(est.a) ** 2
+                    exponent = max(0, math.floor(math.log2(power))) if power >= 1 else 0
+                    cross = (np.conj(est.a) * gt).real
+                    step = 2.0 ** -(params.step_delay + exponent)
+                    errors.append((float(rnd(cross, value)) - cross) * step)
+                result["metric"] = "delay step against double, delay LSB 2^-16"
+                result["max"], result["rms"] = score(errors, 2.0 ** -16)
+            elif name == "power_frac":
+                flips = 0
+                errors = []
+                for est, _ in tracked:
+                    power = abs(est.a) ** 2
+                    rounded = float(rnd(power, value))
+                    errors.append(rounded - power)
+                    e0 = max(0, math.floor(math.log2(power))) if power >= 1 else 0
+                    e1 = max(0, math.floor(math.log2(rounded))) if rounded >= 1 else 0
+                    floor0 = power * 2.0 ** params.floor >= est.amp ** 2
+                    floor1 = rounded * 2.0 ** params.floor >= float(rnd(est.amp ** 2, value))
+                    flips += (e0 != e1) + (floor0 != floor1)
+                result["metric"] = "abs(a)^2 against double, LSB^2; decisions changed"
+                result["max"], result["rms"] = score(errors, 1.0)
+                result["flips"] = flips
+            elif name == "q_frac":
+                flips, errors = search_flips(value)
+                result["metric"] = "Q(l*) 2^12 - T N relative error; detections changed"
+                result["max"], result["rms"] = score(errors, 1.0)
+                result["flips"] = flips
+            elif name in ("gain_frac", "delay_frac"):
+                errors = []
+                for est, sums in tracked:
+                    new0 = exact.update(est, sums)
+                    new1 = trial.update(est, sums)
+                    errors.append(abs(new1.a - new0.a) if name == "gain_frac" else
+                                  abs(new1.tau - new0.tau))
+                unit = 2.0 ** -10 if name == "gain_frac" else 2.0 ** -16
+                result["metric"] = "estimate against double after one update, chosen LSB"
+                result["max"], result["rms"] = score(errors, unit)
+            rows.append(result)
     return rows
+
+
+def search_flips(frac, draws=20000):
+    """Detections of the threshold rule with Q truncated to frac fraction bits (LSB^2), for
+    search sums at the noise of the lowest level and best Es/N0 (about 2^12 LSB)."""
+    rng = np.random.default_rng(3)
+    params = eq_study.Params()
+    flips = 0
+    errors = []
+    scale = 2.0 ** 12
+    for _ in range(draws):
+        s = (rng.standard_normal(24) + 1j * rng.standard_normal(24)) * scale
+        s[rng.integers(24)] *= rng.uniform(2.0, 6.0)
+        s = rnd(s, CHOSEN["err_frac"])
+        q = np.abs(s) ** 2
+        qt = np.floor(q * 2.0 ** frac) / 2.0 ** frac
+        results = []
+        for values in (q, qt):
+            peak = int(np.argmax(values))
+            noise = values.sum() - values[peak] - (values[peak - 1] if peak > 0 else 0.0) - (
+                values[peak + 1] if peak < 23 else 0.0)
+            margin = values[peak] * 2.0 ** 12 - params.threshold * noise
+            results.append((peak, margin >= 0.0, margin / (values[peak] * 2.0 ** 12)))
+        flips += results[0][1] != results[1][1]
+        errors.append(results[1][2] - results[0][2])
+    return flips, errors
+
+
+def ranges(recorded):
+    """Largest magnitudes of the stored quantities against their widths."""
+    peaks = {"sums": 0.0, "search": 0.0, "gain": 0.0, "amp": 0.0}
+    for requests in recorded:
+        for est, sums in requests:
+            peaks["sums"] = max(peaks["sums"], np.max(np.abs(sums.real)), np.max(np.abs(sums.imag)))
+            peaks["search"] = max(peaks["search"], np.max(np.abs(est.sums.real)),
+                                  np.max(np.abs(est.sums.imag)))
+            peaks["gain"] = max(peaks["gain"], abs(est.a.real), abs(est.a.imag))
+            peaks["amp"] = max(peaks["amp"], abs(est.amp))
+    return peaks
+
+
+def closed_loop(cfg):
+    """The chosen widths in the receiver against double precision on the same noise."""
+    cfg = copy.copy(cfg)
+    cfg.integer_input = True
+    cfg.factory = None
+    double_errors, double_eq, _ = eq_study.simulate(copy.copy(cfg))
+    fixed_cfg = copy.copy(cfg)
+
+    def factory(params, table):
+        return FixedEqualizer(params, table, FixedEngine(params, table, {}))
+
+    fixed_cfg.factory = factory
+    fixed_errors, fixed_eq, _ = eq_study.simulate(fixed_cfg)
+    n = min(len(double_eq.blocks), len(fixed_eq.blocks))
+    gain = np.array([fixed_eq.blocks[i][1] - double_eq.blocks[i][1] for i in range(n)])
+    delay = np.array([fixed_eq.blocks[i][2] - double_eq.blocks[i][2] for i in range(n)])
+    start = cfg.adapt_from
+    toa_double = eq_study.epoch_toa(double_errors, start + 3000, 40)
+    toa_fixed = eq_study.epoch_toa(fixed_errors, start + 3000, 40)
+    return {"gain_max_lsb": float(np.max(np.abs(gain)) / 2.0 ** -10),
+            "gain_rms_lsb": float(np.sqrt(np.mean(np.abs(gain) ** 2)) / 2.0 ** -10),
+            "delay_max": float(np.max(np.abs(delay))),
+            "toa_max_ns": float(np.max(np.abs(toa_fixed - toa_double))),
+            "toa_mean_ns": float(np.mean(toa_fixed - toa_double)),
+            "rms_ratio": float(np.std(toa_fixed) / np.std(toa_double)),
+            "starts": (double_eq.starts, fixed_eq.starts),
+            "positions_rms": float(np.sqrt(np.nanmean((fixed_errors - double_errors) ** 2)))}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--quick", action="store_true", help="short form for CI")
-    parser.add_argument("--step", type=int, default=10)
     parser.add_argument("--out", type=Path, default=Path("build/eq/eq_sweep.json"))
     args = parser.parse_args()
     began = time.time()
-    symbols = 3000 if args.quick else 9000
-    adapt_from = 1000
-    results = {"chosen": CHOSEN, "step": args.step, "sweep": [], "loop": []}
-    stimuli = []
-    for level, echo in ((1.0, 0.1), (0.1, 0.1), (1.0, 0.0)):
-        cfg = eq_study.Config(mode="full", esn0_db=20.0, level=level, echo=echo, delay=2.5,
-                              symbols=symbols, step=args.step, seed=7)
-        stimuli.append((f"level {level:g}, echo {echo:g}", cfg, interpolants(cfg)))
-    print("word-length sweep, one width varied at a time around the chosen point "
-          f"(S = {args.step}, 20 dB)")
-    for name, cfg, samples in stimuli:
-        print(f"\n{name}")
-        print("field          value     y max LSB  y RMS LSB  tap RMS LSB  saturations")
-        for field, values in SWEEP:
-            quick_values = tuple(dict.fromkeys((values[0], CHOSEN[field])))
-            for value in (quick_values if args.quick else values):
-                result = score(cfg, samples, {field: value}, adapt_from)
-                mark = " *" if CHOSEN[field] == value else ""
-                print(f"{field:14s} {str(value):8s}  {result['y_max']:9.3f}  {result['y_rms']:9.4f}"
-                      f"  {result['tap_rms']:11.4f}  {result['saturated']:11d}{mark}")
-                results["sweep"].append(dict(stimulus=name, field=field, value=value, **result))
-    print("\nclosed loop, chosen widths against double precision")
-    results["loop"] = closed_loop(args.quick, args.step)
-    failures = []
-    for row in results["sweep"]:
-        if all(CHOSEN[k] == row["value"] for k in (row["field"],)) and (
-                row["tap_rms"] > 0.2 or row["y_rms"] > 0.8 or row["saturated"]):
-            failures.append(f"{row['stimulus']}: chosen point y RMS {row['y_rms']:.3f}, "
-                            f"tap RMS {row['tap_rms']:.3f}, saturations {row['saturated']}")
-    for row in results["loop"]:
-        ratio = row["fixed"][1] / row["double"][1]
-        moved = row["fixed"][0] - row["double"][0]
-        if abs(ratio - 1.0) > 0.02 or abs(moved) > 0.05:
-            failures.append(f"loop, echo {row['echo']} at {row['delay']}, {row['esn0']} dB: "
-                            f"RMS ratio {ratio:.3f}, mean moved {moved:+.3f} ns")
+    checks = []
+
+    def check(name, passed, detail):
+        checks.append((name, bool(passed), detail))
+        print(f"  {'met   ' if passed else 'MISSED'} {name} ({detail})")
+
+    table = eq_taps.pulse_table(2.5e6, 0.25)[:2]
+    recorded = []
+    names = []
+    print("stimuli (2.5 MBd, 0.25, double precision)")
+    for name, cfg in stimuli(args.quick):
+        requests, eq = record(cfg)
+        recorded.append(requests)
+        names.append(name)
+        print(f"  {name}: {len(requests)} block requests, {len(eq.starts)} track starts")
+    rows = product_sweep(recorded, table, args.quick)
+    print("\nproduct and table widths, one varied at a time (chosen marked *)")
+    for row in rows:
+        extra = ""
+        if "flips" in row:
+            extra = f", {row['flips']} decisions changed"
+        if "output_bound" in row:
+            extra = f", worst sum over the lags {row['output_bound']:.3f} LSB"
+        if "against_pulse" in row:
+            extra = f", against the pulse {row['against_pulse']:.1f}"
+        print(f"  {row['field']:12s} {row['value']:4d}{'*' if row['chosen'] else ' '} "
+              f"max {row['max']:10.4f} RMS {row['rms']:10.4f}  ({row['metric']}{extra})")
+    chosen = {row["field"]: row for row in rows if row["chosen"]}
+    check("table words add at most 1.5 value LSB to the read", chosen["value_frac"]["max"] <= 1.5,
+          f"{chosen['value_frac']['max']:.2f}")
+    check("slope words add at most 1.5 value LSB to the read",
+          chosen["slope_frac"]["max"] <= 1.5, f"{chosen['slope_frac']['max']:.2f}")
+    check("interpolation product rounding at most 0.5 value LSB",
+          chosen["interp_frac"]["max"] <= 0.51, f"{chosen['interp_frac']['max']:.2f}")
+    check("tap rounding moves an output by under 1 LSB at most",
+          chosen["tap_frac"]["output_bound"] < 1.0, f"{chosen['tap_frac']['output_bound']:.3f}")
+    check("reference rounding moves an error by under 1 LSB at most",
+          chosen["ref_frac"]["output_bound"] < 1.0, f"{chosen['ref_frac']['output_bound']:.3f}")
+    check("gradient products change the gain step by under 1 gain LSB",
+          chosen["grad_frac"]["max"] < 1.0, f"{chosen['grad_frac']['max']:.3f}")
+    check("delay product changes the delay step by under 1 delay LSB",
+          chosen["cross_frac"]["max"] < 1.0, f"{chosen['cross_frac']['max']:.3f}")
+    check("abs(a)^2 rounding changes no exponent or floor decision",
+          chosen["power_frac"]["flips"] == 0, f"{chosen['power_frac']['flips']}")
+    check("search sums and threshold product change no detection",
+          chosen["q_frac"]["flips"] == 0, f"{chosen['q_frac']['flips']}")
+
+    peaks = ranges(recorded)
+    print("\nlargest magnitudes in the stimuli against the widths")
+    needed = {"acc": bits_needed(peaks["sums"]) + CHOSEN["err_frac"],
+              "search": bits_needed(peaks["search"]) + CHOSEN["err_frac"],
+              "gain": bits_needed(peaks["gain"]) + CHOSEN["gain_frac"],
+              "amp": bits_needed(peaks["amp"]) + CHOSEN["amp_frac"]}
+    full_scale = 2.0 ** (DEMOD_W - 1) - 1.0
+    values = table[0]
+    lags = np.arange(-3, 16)
+    spread = max(np.sum(np.abs(values[8 * np.abs(2 * lags + p)])) for p in (0, 1))
+    error_peak = full_scale * 2.25
+    bound = {"err": bits_needed(error_peak) + CHOSEN["err_frac"],
+             "acc": bits_needed(error_peak * 33) + CHOSEN["err_frac"],
+             "search": bits_needed(error_peak * 33 * 32) + CHOSEN["err_frac"],
+             "tap": bits_needed(full_scale) + CHOSEN["tap_frac"],
+             "ref": bits_needed(full_scale) + CHOSEN["ref_frac"]}
+    print(f"  error bound: the full-scale input plus a reference row 1.25 times the largest "
+          f"amplitude whose pulse sum ({spread:.2f}) fits full scale, {error_peak:.0f} LSB")
+    for key in ("acc", "search", "gain", "amp"):
+        print(f"  {key:6s} stimuli need {needed[key]:2d} bits, width {WIDTHS[key]:2d}")
+    for key, bits in bound.items():
+        print(f"  {key:6s} full-scale bound needs {bits:2d} bits, width {WIDTHS[key]:2d}")
+        check(f"{key} width holds the full-scale bound", bits <= WIDTHS[key],
+              f"{bits} of {WIDTHS[key]}")
+    for key in ("acc", "search", "gain", "amp"):
+        check(f"{key} width holds the stimuli", needed[key] <= WIDTHS[key],
+              f"{needed[key]} of {WIDTHS[key]}")
+
+    print("\nchosen widths in the receiver against double precision, same noise")
+    loops = []
+    for name, cfg in stimuli(args.quick)[:1 if args.quick else 2]:
+        cfg.symbols = 1000 + 3300 + 3000 + 40 * eq_study.EPOCH + 200
+        result = closed_loop(cfg)
+        loops.append(dict(result, stimulus=name))
+        print(f"  {name}: gain max {result['gain_max_lsb']:.2f} LSB RMS "
+              f"{result['gain_rms_lsb']:.2f}, delay max {result['delay_max']:.2e} symbols, "
+              f"ToA difference mean {result['toa_mean_ns']:+.4f} ns, largest "
+              f"{result['toa_max_ns']:.4f} ns, RMS ratio {result['rms_ratio']:.4f}, starts "
+              f"{result['starts']}")
+        check(f"{name}: fixed point moves the mean ToA by under 0.01 ns",
+              abs(result["toa_mean_ns"]) < 0.01, f"{result['toa_mean_ns']:+.4f} ns")
+        check(f"{name}: fixed point changes the ToA RMS by under 1 percent",
+              abs(result["rms_ratio"] - 1.0) < 0.01, f"{result['rms_ratio']:.4f}")
+        check(f"{name}: the same track starts", result["starts"][0] == result["starts"][1],
+              f"{result['starts']}")
+
+    out = {"chosen": CHOSEN, "widths": WIDTHS, "rows": rows, "peaks": peaks,
+           "needed": needed, "bound": bound, "closed_loop": loops,
+           "checks": [{"check": n, "met": p, "detail": d} for n, p, d in checks]}
     args.out.parent.mkdir(parents=True, exist_ok=True)
-    args.out.write_text(json.dumps(results, indent=1))
-    print(f"\n{time.time() - began:.0f} s")
-    for line in failures:
-        print("MISSED " + line)
-    if failures:
+    args.out.write_text(json.dumps(out, indent=1, default=str))
+    missed = [n for n, p, _ in checks if not p]
+    print(f"\n{len(checks) - len(missed)} of {len(checks)} checks met, {time.time() - began:.0f} s")
+    if missed or not checks:
         sys.exit(1)
-    print("chosen point: y RMS at most 0.8 LSB, tap RMS at most 0.2 LSB, no saturation; "
-          "closed loop within 2 % RMS and 0.05 ns mean of double precision")
 
 
 if __name__ == "__main__":

@@ -70,7 +70,8 @@ eq-sweep:
 	mkdir -p $(BUILD)/eq
 	$(PYTHON) dv/eq/eq_sweep.py --out $(BUILD)/eq/eq_sweep.json
 
-# their short forms: the no-echo behaviour and the chosen word lengths
+# their short forms: the pulse table, the window's bias, the search statistics, no harm,
+# two echo cases and the chosen word lengths
 TESTS += eq_study_quick eq_sweep_quick
 eq_study_quick_CMD = mkdir -p $(BUILD)/eq && $(PYTHON) dv/eq/eq_study.py --quick --out $(BUILD)/eq/study_quick.json
 eq_sweep_quick_CMD = mkdir -p $(BUILD)/eq && $(PYTHON) dv/eq/eq_sweep.py --quick --out $(BUILD)/eq/sweep_quick.json
