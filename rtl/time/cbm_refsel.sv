@@ -93,8 +93,9 @@ module cbm_refsel
   assign work_marker = work_q.crc_ok && work_q.toa_valid;
 
   // a marker detected before its channel's equalizer settled never steers the loop, even when
-  // the channel has settled and been taken again by the time the record is served
-  assign work_settled = !work_q.eq.on || work_q.eq.settled;
+  // the channel has settled and been taken again by the time the record is served; one detected
+  // with the equalizer off counts as unsettled once the equalizer is on
+  assign work_settled = work_q.eq.settled || !(work_q.eq.on || eq_state_i[chan_q].on);
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
