@@ -52,10 +52,10 @@ Channel sequencer
      - in
      - ``bin_pair_t``
      - channelizer outputs, in lockstep
-   * - ``chan_cfg_i[NumChannels]``
+   * - ``cfg_i[NumChannels]``
      - in
-     - ``chan_cfg_t``
-     - ``enable``, ``input_sel`` and ``bin`` are used
+     - ``seq_cfg_t``
+     - each channel's ``enable``, ``input_sel`` and ``bin``
    * - ``chan_reset_i``
      - in
      - ``NumChannels`` bits
@@ -156,10 +156,10 @@ Fine mixer
      - in
      - ``token_t``
      - from the sequencer
-   * - ``chan_cfg_i[NumChannels]``
+   * - ``tune_i[NumChannels]``
      - in
-     - ``chan_cfg_t``
-     - ``tune`` is used
+     - ``PhaseW`` bits
+     - each channel's ``tune``
    * - ``corr_i[NumChannels]``
      - in
      - ``carrier_corr_t``
