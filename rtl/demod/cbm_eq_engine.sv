@@ -44,7 +44,7 @@ module cbm_eq_engine
   localparam int unsigned PointW = $clog2(EqTablePoints);
   localparam int unsigned PointShift = EqDelayFracW - EqTableStepShift;
   localparam int unsigned DeltaW = PointShift;
-  localparam int unsigned DistanceW = EqDelayW + 2;
+  localparam int unsigned IndexCalcW = PointW + 3;
   localparam int unsigned FineFracW = EqDelayFracW + EqTableSlopeFracW;
   localparam int unsigned FineShift = FineFracW - EqTableValueFracW;
   localparam int unsigned FineW = max_of(EqTableValueW + FineShift, DeltaW + EqTableSlopeW) + 1;
@@ -53,11 +53,8 @@ module cbm_eq_engine
   );
   localparam int unsigned MulStages = 3;
   localparam int unsigned ProductW = 2 * MulW;
-  localparam int unsigned GradW = max_of(
-      EqTableValueW, EqTableSlopeW + 1
-  ) + EqAccW + $clog2(
-      EqRows
-  );
+  localparam int unsigned GradTermW = max_of(EqTableValueW, EqTableSlopeW) + EqAccW;
+  localparam int unsigned GradW = GradTermW + $clog2(EqRows);
   localparam int unsigned CorrW = DeltaW + MulW + 1;
   localparam int unsigned DelayProductW = EqGainW + MulW + 1;
   localparam int unsigned GainPowerW = 2 * max_of(EqGainW, EqAmpW);
@@ -68,7 +65,6 @@ module cbm_eq_engine
   localparam int unsigned ServiceW = $clog2(EqEngineCycles + 1) + 1;
   localparam logic [EqDelayW-1:0] DelayMin = EqDelayW'(EqSearchLagFirst << (EqDelayFracW - 1));
   localparam logic [EqDelayW-1:0] DelayMax = EqDelayW'(EqSearchLagLast << (EqDelayFracW - 1));
-  localparam logic signed [DistanceW-1:0] WindowDistance = DistanceW'(EqWindow << EqDelayFracW);
   localparam logic signed [RowW+1:0] HalfFirst = (RowW + 2)'(EqSearchLagFirst);
   localparam logic signed [RowW+1:0] HalfLast = (RowW + 2)'(EqSearchLagLast);
 
@@ -129,25 +125,45 @@ module cbm_eq_engine
     logic [EqSearchIndexW-1:0] search_index;
   } row_info_t;
 
-  function automatic row_info_t row_info(input logic [RowW-1:0] row,
-                                         input logic [EqDelayW-1:0] delay);
+  // per delay, the point offsets on either side of zero and the half-symbol bounds, so a row
+  // needs only a short subtraction in the cycle of its read
+  typedef struct packed {
+    logic [IndexCalcW-1:0] ahead;
+    logic [IndexCalcW-1:0] behind;
+    logic [RowW+1:0] zero_half;
+    logic [RowW+1:0] window_half;
+  } delay_points_t;
+
+  function automatic delay_points_t delay_points(input logic [EqDelayW-1:0] delay);
+    delay_points_t points;
+    logic [EqDelayW+1:0] wide;
+    wide = (EqDelayW + 2)'(delay);
+    points.ahead = IndexCalcW'((wide + (EqDelayW + 2)'(2 ** (PointShift - 1) - 1)) >> PointShift);
+    points.behind = IndexCalcW'((wide + (EqDelayW + 2)'(2 ** (PointShift - 1))) >> PointShift);
+    points.zero_half = (RowW + 2)'((wide + (EqDelayW + 2)'(2 ** (EqDelayFracW - 1) - 1)) >>
+                                   (EqDelayFracW - 1));
+    points.window_half = (RowW + 2)'((wide + (EqDelayW + 2)'(EqWindow << EqDelayFracW)) >>
+                                     (EqDelayFracW - 1));
+    return points;
+  endfunction
+
+  function automatic row_info_t row_info(input logic [RowW-1:0] row, input delay_points_t points);
     row_info_t info;
     logic phase;
     logic signed [RowW+1:0] half;
     logic [RowW+1:0] half_size;
-    logic signed [DistanceW-1:0] distance;
-    logic [DistanceW-1:0] size;
-    logic [DistanceW-1:0] point;
+    logic signed [IndexCalcW:0] grid;
+    logic signed [IndexCalcW:0] point;
     phase = 32'(row) >= EqLags;
     half = phase ? (RowW + 2)'(2 * (32'(row) - EqLags) + 1) : (RowW + 2)'(2 * 32'(row));
     half = half + (RowW + 2)'(2 * EqLagMin);
     half_size = half[RowW+1] ? (RowW + 2)'(-half) : (RowW + 2)'(half);
-    distance = (DistanceW'(half) <<< (EqDelayFracW - 1)) - DistanceW'({1'b0, delay});
-    size = distance[DistanceW-1] ? DistanceW'(-distance) : DistanceW'(distance);
-    point = (size + DistanceW'(2 ** (PointShift - 1))) >> PointShift;
+    grid = (IndexCalcW + 1)'(half) <<< (EqTableStepShift - 1);
+    info.negative = half < $signed(points.zero_half);
+    point = info.negative ? (IndexCalcW + 1)'(points.behind) - grid :
+        grid - (IndexCalcW + 1)'(points.ahead);
     info.point = PointW'(point);
-    info.negative = distance[DistanceW-1];
-    info.used = (32'(point) < EqTablePoints) && (distance <= WindowDistance);
+    info.used = (point < (IndexCalcW + 1)'(EqTablePoints)) && (half <= $signed(points.window_half));
     info.grid_point = PointW'(half_size << (EqTableStepShift - 1));
     info.search = (half >= HalfFirst) && (half <= HalfLast);
     info.search_index = info.search ? EqSearchIndexW'(half - HalfFirst) : '0;
@@ -206,7 +222,17 @@ module cbm_eq_engine
   assign head_delay = (head.estimate.delay < DelayMin) ? DelayMin :
       (head.estimate.delay > DelayMax) ? DelayMax : head.estimate.delay;
 
-  // delta of the table points, the same for every row on one side of zero
+  // offsets of the table points, the same for every row on one side of zero
+  delay_points_t delay_points_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_points_q <= '0;
+    end else begin
+      delay_points_q <= delay_points(delay_read_d);
+    end
+  end
+
   delta_t delta_ahead, delta_behind;
 
   assign delta_ahead  = -delta_t'(delay_read_q[DeltaW-1:0]);
@@ -220,7 +246,7 @@ module cbm_eq_engine
   value_t table_value;
   slope_t table_slope;
 
-  assign read_info = row_info(read_row, delay_read_q);
+  assign read_info = row_info(read_row, delay_points_q);
 
   cbm_eq_table #(
       .NumChannels(NumChannels)
@@ -264,6 +290,7 @@ module cbm_eq_engine
   logic signed [EqGainW-1:0] search_gain_re, search_gain_im;
   operand_t ahead_re, ahead_im, behind_re, behind_im, gradient_re, gradient_im;
   logic signed [EqAmpW-1:0] update_amp;
+  logic update_amp_ready;
   logic signed [EqGainW-1:0] update_gain_re, update_gain_im;
   logic update_gain_saturation;
   logic [EqDelayW-1:0] update_delay;
@@ -448,14 +475,14 @@ module cbm_eq_engine
           search_row_o = EqSearchIndexW'(count_q);
         end
         search_scan = (count_q >= CountW'(1)) && (32'(count_q) <= EqSearchLags);
-        if (count_q >= CountW'(2)) begin
+        if (count_q >= CountW'(3)) begin
           issue_tag.op = OpSquare;
           issue_a0 = scan_re;
           issue_b0 = scan_re;
           issue_a1 = scan_im;
           issue_b1 = scan_im;
         end
-        if (32'(count_q) == EqSearchLags + 1) begin
+        if (32'(count_q) == EqSearchLags + 2) begin
           state_d = StEval;
           count_d = '0;
         end
@@ -853,6 +880,7 @@ module cbm_eq_engine
       .delay_op_re_o(gradient_re),
       .delay_op_im_o(gradient_im),
       .amp_o(update_amp),
+      .amp_ready_o(update_amp_ready),
       .gain_re_o(update_gain_re),
       .gain_im_o(update_gain_im),
       .gain_saturation_o(update_gain_saturation),
@@ -906,6 +934,9 @@ module cbm_eq_engine
                     clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_tap_write_idle, tap_write && !(state_q == StTap || state_q == StFinish),
                     clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_amp_not_ready,
+                    state_q == StRef && row_q != '0 && !form_kind && !update_amp_ready, clk_i,
+                    rst_ni)
   `CBM_ASSERT_NEVER(a_request_invalid, state_q != StIdle && !request_q.valid, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_tap_write_known, tap_write_o, clk_i, rst_ni)

@@ -61,10 +61,27 @@ module cbm_eq_engine_search
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic [SquareW-1:0] power_t;
 
-  sum_t value_re, value_im;
+  // the sums of a lag, registered before any use
+  sum_t value_re_q, value_im_q;
+  logic sample_q, scan_q, peak_sample_q;
 
-  assign value_re = SumW'(search_i.re) + SumW'(acc_i.re);
-  assign value_im = SumW'(search_i.im) + SumW'(acc_i.im);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_re_q <= '0;
+      value_im_q <= '0;
+      sample_q <= 1'b0;
+      scan_q <= 1'b0;
+      peak_sample_q <= 1'b0;
+    end else begin
+      sample_q <= sample_i;
+      scan_q <= scan_i;
+      peak_sample_q <= peak_sample_i;
+      if (sample_i || scan_i || peak_sample_i) begin
+        value_re_q <= SumW'(search_i.re) + SumW'(acc_i.re);
+        value_im_q <= SumW'(search_i.im) + SumW'(acc_i.im);
+      end
+    end
+  end
 
   // largest magnitude over the window's lags
   logic [  SumW-1:0] magnitude_q;
@@ -76,9 +93,9 @@ module cbm_eq_engine_search
       magnitude_q <= '0;
     end else if (start_i) begin
       magnitude_q <= '0;
-    end else if (sample_i) begin
-      magnitude_q <= magnitude_q | (value_re ^ {SumW{value_re[SumW-1]}})
-          | (value_im ^ {SumW{value_im[SumW-1]}});
+    end else if (sample_q) begin
+      magnitude_q <= magnitude_q | (value_re_q ^ {SumW{value_re_q[SumW-1]}})
+          | (value_im_q ^ {SumW{value_im_q[SumW-1]}});
     end
   end
 
@@ -111,9 +128,9 @@ module cbm_eq_engine_search
     if (!rst_ni) begin
       scan_re_q <= '0;
       scan_im_q <= '0;
-    end else if (scan_i) begin
-      scan_re_q <= scale(value_re, shift);
-      scan_im_q <= scale(value_im, shift);
+    end else if (scan_q) begin
+      scan_re_q <= scale(value_re_q, shift);
+      scan_im_q <= scale(value_im_q, shift);
     end
   end
 
@@ -124,7 +141,9 @@ module cbm_eq_engine_search
   logic [NoiseW-1:0] total_q;
   logic [CountW-1:0] count_q;
   logic [LagW-1:0] peak_lag_q;
+  logic [NoiseW-1:0] excluded_q;
   logic [NoiseW-1:0] noise_q;
+  logic [1:0] noise_stage_q;
   logic noise_valid_q;
 
   assign power = SquareW'(square_re_i) + SquareW'(square_im_i);
@@ -139,7 +158,9 @@ module cbm_eq_engine_search
       total_q <= '0;
       count_q <= '0;
       peak_lag_q <= '0;
+      excluded_q <= '0;
       noise_q <= '0;
+      noise_stage_q <= '0;
       noise_valid_q <= 1'b0;
     end else if (start_i) begin
       previous_q <= '0;
@@ -150,6 +171,7 @@ module cbm_eq_engine_search
       total_q <= '0;
       count_q <= '0;
       peak_lag_q <= LagW'(EqSearchLagFirst);
+      noise_stage_q <= '0;
       noise_valid_q <= 1'b0;
     end else begin
       if (square_valid_i) begin
@@ -167,8 +189,11 @@ module cbm_eq_engine_search
           after_open_q <= 1'b0;
         end
       end
-      noise_valid_q <= noise_valid_q || (count_q == CountW'(EqSearchLags) && !square_valid_i);
-      noise_q <= total_q - NoiseW'(peak_q) - NoiseW'(before_q) - NoiseW'(after_q);
+      // the noise is ready two cycles after the last lag
+      noise_stage_q <= {noise_stage_q[0], count_q == CountW'(EqSearchLags)};
+      noise_valid_q <= noise_valid_q || noise_stage_q[1];
+      excluded_q <= NoiseW'(peak_q) + NoiseW'(before_q) + NoiseW'(after_q);
+      noise_q <= total_q - excluded_q;
     end
   end
 
@@ -177,8 +202,8 @@ module cbm_eq_engine_search
   logic signed [EqGainW-1:0] gain_re_q, gain_im_q;
   logic start_high_re, start_low_re, start_high_im, start_low_im;
 
-  assign start_re = ((SumW + 1)'(value_re) + (SumW + 1)'(2 ** (StartShift - 1))) >>> StartShift;
-  assign start_im = ((SumW + 1)'(value_im) + (SumW + 1)'(2 ** (StartShift - 1))) >>> StartShift;
+  assign start_re = ((SumW + 1)'(value_re_q) + (SumW + 1)'(2 ** (StartShift - 1))) >>> StartShift;
+  assign start_im = ((SumW + 1)'(value_im_q) + (SumW + 1)'(2 ** (StartShift - 1))) >>> StartShift;
   assign start_high_re = start_re > (SumW + 1)'((2 ** (EqGainW - 1)) - 1);
   assign start_low_re = start_re < -(SumW + 1)'(2 ** (EqGainW - 1));
   assign start_high_im = start_im > (SumW + 1)'((2 ** (EqGainW - 1)) - 1);
@@ -188,7 +213,7 @@ module cbm_eq_engine_search
     if (!rst_ni) begin
       gain_re_q <= '0;
       gain_im_q <= '0;
-    end else if (peak_sample_i) begin
+    end else if (peak_sample_q) begin
       if (start_high_re) gain_re_q <= EqGainW'((2 ** (EqGainW - 1)) - 1);
       else if (start_low_re) gain_re_q <= EqGainW'(-(2 ** (EqGainW - 1)));
       else gain_re_q <= EqGainW'(start_re);
@@ -256,8 +281,13 @@ module cbm_eq_engine_search
   // assertions
   `CBM_ASSERT_NEVER(a_square_overrun, square_valid_i && count_q >= CountW'(EqSearchLags), clk_i,
                     rst_ni)
-  `CBM_ASSERT_NEVER(a_scan_range, scan_i && ((scale(value_re, shift) > MulW'(2 ** SigW)) || (scale(
-                    value_re, shift) < -MulW'(2 ** SigW))), clk_i, rst_ni)
+  logic signed [MulW-1:0] scaled_re;
+
+  assign scaled_re = scale(value_re_q, shift);
+
+  `CBM_ASSERT_NEVER(a_scan_range,
+                    scan_q && ((scaled_re > MulW'(2 ** SigW)) || (scaled_re < -MulW'(2 ** SigW))),
+                    clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_threshold_early, threshold_valid_i && !noise_valid_q, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_noise_negative, noise_valid_q && noise_q[NoiseW-1], clk_i, rst_ni)
   `CBM_COVER(c_detect, threshold_valid_i && detect, clk_i, rst_ni)

@@ -47,6 +47,7 @@ module cbm_eq_engine_update
     output logic signed [MulW-1:0] delay_op_im_o,
 
     output logic signed [EqAmpW-1:0] amp_o,
+    output logic amp_ready_o,
     output logic signed [EqGainW-1:0] gain_re_o,
     output logic signed [EqGainW-1:0] gain_im_o,
     output logic gain_saturation_o,
@@ -89,39 +90,18 @@ module cbm_eq_engine_update
   typedef logic signed [MulW-1:0] operand_t;
 
   // round to nearest, ties up, then hold to the operand range
-  function automatic operand_t gradient_operand(input grad_t value);
-    logic signed [GradW:0] rounded;
-    rounded = ((GradW + 1)'(value) + (GradW + 1)'(2 ** (GradientShift - 1))) >>> GradientShift;
-    if (rounded > (GradW + 1)'((2 ** (MulW - 1)) - 1)) begin
+  function automatic operand_t gradient_operand(input logic signed [GradW:0] value);
+    logic signed [GradW+1:0] rounded;
+    rounded = ((GradW + 2)'(value) + (GradW + 2)'(2 ** (GradientShift - 1))) >>> GradientShift;
+    if (rounded > (GradW + 2)'((2 ** (MulW - 1)) - 1)) begin
       return operand_t'((2 ** (MulW - 1)) - 1);
-    end else if (rounded < -(GradW + 1)'(2 ** (MulW - 1))) begin
+    end else if (rounded < -(GradW + 2)'(2 ** (MulW - 1))) begin
       return operand_t'(-(2 ** (MulW - 1)));
     end
     return operand_t'(rounded);
   endfunction
 
-  function automatic grad_t round_grad(input grad_t value, input logic [ShiftW-1:0] shift);
-    logic signed [GradW:0] half;
-    half = (GradW + 1)'(1) <<< shift;
-    half = half >>> 1;
-    return grad_t'(((GradW + 1)'(value) + half) >>> shift);
-  endfunction
-
-  function automatic gain_sum_t round_gain(input gain_sum_t value, input logic [ShiftW-1:0] shift);
-    logic signed [GainSumW:0] half;
-    half = (GainSumW + 1)'(1) <<< shift;
-    half = half >>> 1;
-    return gain_sum_t'(((GainSumW + 1)'(value) + half) >>> shift);
-  endfunction
-
-  function automatic delay_product_t round_delay(input delay_product_t value,
-                                                 input logic [ShiftW-1:0] shift);
-    logic signed [DelayProductW:0] half;
-    half = (DelayProductW + 1)'(1) <<< shift;
-    half = half >>> 1;
-    return delay_product_t'(((DelayProductW + 1)'(value) + half) >>> shift);
-  endfunction
-
+  // every step below rounds in two cycles: a shift that keeps one more bit, then the half added
   function automatic logic signed [EqAmpW-1:0] hold_amp(input logic signed [GradW:0] value);
     if (value > (GradW + 1)'((2 ** (EqAmpW - 1)) - 1)) begin
       return EqAmpW'((2 ** (EqAmpW - 1)) - 1);
@@ -131,7 +111,7 @@ module cbm_eq_engine_update
     return EqAmpW'(value);
   endfunction
 
-  // effective steps
+  // steps as they act
   logic [EqStepW-1:0] gain_step;
   logic [EqStepW-1:0] delay_step;
   logic [EqStepW-1:0] ref_step;
@@ -142,41 +122,54 @@ module cbm_eq_engine_update
 
   // operands of the correction and delay products
   operand_t ahead_re_q, ahead_im_q, behind_re_q, behind_im_q, delay_re_q, delay_im_q;
-  grad_t amp_step_q;
-  logic  amp_pending_q;
+  logic signed [GradW:0] slope_re_q, slope_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ahead_re_q <= '0;
-      ahead_im_q <= '0;
+      slope_re_q  <= '0;
+      slope_im_q  <= '0;
+      ahead_re_q  <= '0;
+      ahead_im_q  <= '0;
       behind_re_q <= '0;
       behind_im_q <= '0;
-      delay_re_q <= '0;
-      delay_im_q <= '0;
-      amp_step_q <= '0;
-      amp_pending_q <= 1'b0;
+      delay_re_q  <= '0;
+      delay_im_q  <= '0;
     end else begin
-      amp_pending_q <= round_i;
+      slope_re_q <= (GradW + 1)'(slope_ahead_re_i) - (GradW + 1)'(slope_behind_re_i);
+      slope_im_q <= (GradW + 1)'(slope_ahead_im_i) - (GradW + 1)'(slope_behind_im_i);
       if (round_i) begin
-        ahead_re_q  <= gradient_operand(slope_ahead_re_i);
-        ahead_im_q  <= gradient_operand(slope_ahead_im_i);
-        behind_re_q <= gradient_operand(slope_behind_re_i);
-        behind_im_q <= gradient_operand(slope_behind_im_i);
-        delay_re_q  <= gradient_operand(slope_ahead_re_i - slope_behind_re_i);
-        delay_im_q  <= gradient_operand(slope_ahead_im_i - slope_behind_im_i);
-        amp_step_q  <= round_grad(amp_gradient_i, ShiftW'(AmpShift) + ShiftW'(ref_step));
+        ahead_re_q  <= gradient_operand((GradW + 1)'(slope_ahead_re_i));
+        ahead_im_q  <= gradient_operand((GradW + 1)'(slope_ahead_im_i));
+        behind_re_q <= gradient_operand((GradW + 1)'(slope_behind_re_i));
+        behind_im_q <= gradient_operand((GradW + 1)'(slope_behind_im_i));
+        delay_re_q  <= gradient_operand(slope_re_q);
+        delay_im_q  <= gradient_operand(slope_im_q);
       end
     end
   end
 
   // amplitude
+  grad_t amp_shifted_q, amp_change_q;
   logic signed [EqAmpW-1:0] amp_q;
+  logic [1:0] amp_stage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      amp_shifted_q <= '0;
+      amp_change_q <= '0;
       amp_q <= '0;
-    end else if (amp_pending_q) begin
-      amp_q <= hold_amp((GradW + 1)'(amp_i) + (GradW + 1)'(amp_step_q));
+      amp_stage_q <= '0;
+    end else begin
+      amp_stage_q <= {amp_stage_q[0], round_i};
+      if (round_i) begin
+        amp_shifted_q <= amp_gradient_i >>> (ShiftW'(AmpShift - 1) + ShiftW'(ref_step));
+      end
+      if (amp_stage_q[0]) begin
+        amp_change_q <= (amp_shifted_q + grad_t'(1)) >>> 1;
+      end
+      if (amp_stage_q[1]) begin
+        amp_q <= hold_amp((GradW + 1)'(amp_i) + (GradW + 1)'(amp_change_q));
+      end
     end
   end
 
@@ -213,31 +206,34 @@ module cbm_eq_engine_update
   end
 
   // delay step, normalized by the gain's power
-  delay_product_t delay_step_raw;
+  delay_product_t delay_shifted_q, delay_rounded;
   logic signed [DelayStepW-1:0] delay_change_q;
-  logic delay_pending_q;
+  logic [1:0] delay_stage_q;
   logic signed [DelayStepW:0] delay_next;
   logic [EqDelayW-1:0] delay_q;
   logic delay_limit_q;
   logic delay_ready_q;
 
-  assign delay_step_raw = round_delay(
-      delay_product_i, ShiftW'(DelayShift) + ShiftW'(delay_step) + ShiftW'(exponent_q)
-  );
+  assign delay_rounded = (delay_shifted_q + delay_product_t'(1)) >>> 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      delay_shifted_q <= '0;
       delay_change_q  <= '0;
-      delay_pending_q <= 1'b0;
+      delay_stage_q   <= '0;
     end else begin
-      delay_pending_q <= delay_valid_i;
+      delay_stage_q <= {delay_stage_q[0], delay_valid_i};
       if (delay_valid_i) begin
-        if (delay_step_raw > DelayProductW'((2 ** (DelayStepW - 1)) - 1)) begin
+        delay_shifted_q <= delay_product_i >>>
+            (ShiftW'(DelayShift - 1) + ShiftW'(delay_step) + ShiftW'(exponent_q));
+      end
+      if (delay_stage_q[0]) begin
+        if (delay_rounded > DelayProductW'((2 ** (DelayStepW - 1)) - 1)) begin
           delay_change_q <= DelayStepW'((2 ** (DelayStepW - 1)) - 1);
-        end else if (delay_step_raw < -DelayProductW'(2 ** (DelayStepW - 1))) begin
+        end else if (delay_rounded < -DelayProductW'(2 ** (DelayStepW - 1))) begin
           delay_change_q <= DelayStepW'(-(2 ** (DelayStepW - 1)));
         end else begin
-          delay_change_q <= DelayStepW'(delay_step_raw);
+          delay_change_q <= DelayStepW'(delay_rounded);
         end
       end
     end
@@ -255,7 +251,7 @@ module cbm_eq_engine_update
     end else if (start_i) begin
       delay_ready_q <= 1'b0;
       delay_limit_q <= 1'b0;
-    end else if (delay_pending_q) begin
+    end else if (delay_stage_q[1]) begin
       delay_ready_q <= 1'b1;
       if (low_q) begin
         delay_q <= delay_i;
@@ -274,34 +270,47 @@ module cbm_eq_engine_update
   end
 
   // gain step
-  gain_sum_t gain_total_re, gain_total_im;
+  gain_sum_t gain_total_re_q, gain_total_im_q;
+  gain_sum_t gain_shifted_re_q, gain_shifted_im_q;
   gain_sum_t gain_change_re_q, gain_change_im_q;
-  logic gain_pending_q;
-  logic signed [EqGainW-1:0] gain_re_q, gain_im_q;
-  logic gain_saturation_q;
-  logic gain_ready_q;
+  logic [2:0] gain_stage_q;
   logic [ShiftW-1:0] gain_shift;
 
-  assign gain_total_re = (gain_sum_t'(value_sum_re_i) <<< CorrAlign) + gain_sum_t'(correction_re_i);
-  assign gain_total_im = (gain_sum_t'(value_sum_im_i) <<< CorrAlign) + gain_sum_t'(correction_im_i);
-  assign gain_shift = ShiftW'(GainShift) + ShiftW'(gain_step);
+  assign gain_shift = ShiftW'(GainShift - 1) + ShiftW'(gain_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      gain_total_re_q <= '0;
+      gain_total_im_q <= '0;
+      gain_shifted_re_q <= '0;
+      gain_shifted_im_q <= '0;
       gain_change_re_q <= '0;
       gain_change_im_q <= '0;
-      gain_pending_q   <= 1'b0;
+      gain_stage_q <= '0;
     end else begin
-      gain_pending_q <= correction_valid_i;
+      gain_stage_q <= {gain_stage_q[1:0], correction_valid_i};
       if (correction_valid_i) begin
-        gain_change_re_q <= round_gain(gain_total_re, gain_shift);
-        gain_change_im_q <= round_gain(gain_total_im, gain_shift);
+        gain_total_re_q <= (gain_sum_t'(value_sum_re_i) <<< CorrAlign) +
+            gain_sum_t'(correction_re_i);
+        gain_total_im_q <= (gain_sum_t'(value_sum_im_i) <<< CorrAlign) +
+            gain_sum_t'(correction_im_i);
+      end
+      if (gain_stage_q[0]) begin
+        gain_shifted_re_q <= gain_total_re_q >>> gain_shift;
+        gain_shifted_im_q <= gain_total_im_q >>> gain_shift;
+      end
+      if (gain_stage_q[1]) begin
+        gain_change_re_q <= (gain_shifted_re_q + gain_sum_t'(1)) >>> 1;
+        gain_change_im_q <= (gain_shifted_im_q + gain_sum_t'(1)) >>> 1;
       end
     end
   end
 
   logic signed [GainSumW:0] gain_next_re, gain_next_im;
   logic gain_high_re, gain_low_re, gain_high_im, gain_low_im;
+  logic signed [EqGainW-1:0] gain_re_q, gain_im_q;
+  logic gain_saturation_q;
+  logic gain_ready_q;
 
   assign gain_next_re = (GainSumW + 1)'(gain_re_i) + (GainSumW + 1)'(gain_change_re_q);
   assign gain_next_im = (GainSumW + 1)'(gain_im_i) + (GainSumW + 1)'(gain_change_im_q);
@@ -319,7 +328,7 @@ module cbm_eq_engine_update
     end else if (start_i) begin
       gain_ready_q <= 1'b0;
       gain_saturation_q <= 1'b0;
-    end else if (gain_pending_q) begin
+    end else if (gain_stage_q[2]) begin
       gain_ready_q <= 1'b1;
       gain_saturation_q <= gain_high_re || gain_low_re || gain_high_im || gain_low_im;
       if (gain_high_re) gain_re_q <= EqGainW'((2 ** (EqGainW - 1)) - 1);
@@ -338,6 +347,7 @@ module cbm_eq_engine_update
   assign delay_op_re_o = delay_re_q;
   assign delay_op_im_o = delay_im_q;
   assign amp_o = amp_q;
+  assign amp_ready_o = amp_stage_q == '0;
   assign gain_re_o = gain_re_q;
   assign gain_im_o = gain_im_q;
   assign gain_saturation_o = gain_saturation_q;
@@ -349,11 +359,12 @@ module cbm_eq_engine_update
   // assertions
   `CBM_ASSERT(a_power_before_delay, delay_valid_i |-> power_ready_q, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_ready_known, ready_o, clk_i, rst_ni)
-  `CBM_COVER(c_delay_limit, delay_pending_q && !low_q && delay_limit_q, clk_i, rst_ni)
-  `CBM_COVER(c_gain_saturation, gain_ready_q && gain_saturation_q, clk_i, rst_ni)
+  `CBM_COVER(c_delay_limit, delay_stage_q[1] && !low_q && (delay_next < DelayNextMin), clk_i,
+             rst_ni)
+  `CBM_COVER(c_gain_saturation, gain_stage_q[2] && (gain_high_re || gain_low_im), clk_i, rst_ni)
 
-  if (GradientShift < 1 || CorrAlign < 0 || DelayShift < 0 || EqGainFracW != EqAmpFracW)
-  begin : g_format_check
+  if (GradientShift < 1 || CorrAlign < 0 || DelayShift < 1 || AmpShift < 1 || GainShift < 1 ||
+      EqGainFracW != EqAmpFracW) begin : g_format_check
     $error("cbm_eq_engine_update: unexpected number formats");
   end
 
