@@ -599,13 +599,13 @@ Update request, and an assertion checks every service against ``EqEngineCycles``
    * - scan
      - 0
      - 0
-     - 26
+     - 27
      - 0
      - S(l) and G of the 24 search lags read again, scaled and squared
    * - evaluation
      - 0
      - 0
-     - 12
+     - 14
      - 0
      - the noise, S(l*) read again for the start gain, the threshold product and the
        two-window rule
@@ -631,7 +631,7 @@ Update request, and an assertion checks every service against ``EqEngineCycles``
    * - total
      - 232
      - 155
-     - 193
+     - 196
      - 110
      - from cycle 0 to the cycle in which the result is valid
 
