@@ -6,9 +6,10 @@ concrete cases through the plan and recomputed its budgets. Rows 11 to 15 are fi
 cases raised against the plan after design work had started. Rows 16 to 23 come from the
 review of the transmit path, frame lock by confirmation and the lock detectors on noise,
 which was held before that work was designed. Rows 24 to 28 come from the review of the
-equalizer's first plan, a linear canceller on the interpolants with its cursor fixed. Every row below is a fault that was shown
-with a failing case, together with the fix now in the design and the test or run that
-covers it.
+equalizer's first plan, a linear canceller on the interpolants with its cursor fixed, and
+rows 29 to 33 from the review of the revised plan, in which the taps are tied to one echo's
+gain and delay. Every row below is a fault that was shown with a failing case, together
+with the fix now in the design and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -226,25 +227,26 @@ covers it.
        echo of the current and next symbols, about 4.5 ns of bias for an echo of 0.1 three
        symbols late at 2.5 MBd.
      - high
-     - The equalizer regresses on the direct signal rebuilt from decisions at every
-       half-symbol point with a look-ahead of three symbols, adapts against a reference
-       rebuilt from the same decisions, and the carrier loop stays on the undelayed path.
-       The study of this structure found that taps at one symbol take up the pulse's slope
-       and its intersymbol interference, so the first tap is at 1.5 symbols and the
-       on-time reference carries the matched filter's interference terms.
-     - ``rx_eq_harm`` (40,000 adapted symbols at 10 and 20 dB), ``rx_eq_echo`` (1.5, 2.5
-       and 4 symbols at four phases, 1 us at 2.5 and 5 MBd, against the truth), the
-       double-precision study ``make eq-study``
+     - The equalizer subtracts an echo rebuilt from decisions at every half-symbol point with
+       a look-ahead of three symbols, its taps tied to one complex gain and one delay through
+       the channel's composite pulse, and adapts against the direct wave rebuilt from the
+       same decisions. The carrier loop stays on the undelayed path. Free taps at
+       half-symbol lags, built first, were too poorly conditioned in the roll-off band to
+       meet the targets and were replaced.
+     - ``rx_eq_harm`` (40,000 adapted symbols at 10 and 20 dB, no track started),
+       ``rx_eq_echo`` (1.5, 2.5 and 4 symbols at four phases, 1 us at 5 MBd, against the
+       truth), the double-precision study ``make eq-study``
    * - 25
      - The update was written with the sign that climbs the error, so with an echo the tap
        error grew by (1 + mu) a symbol and saturated within about 1,200 symbols. A model
        that followed the same equations would have matched the block while both diverged.
      - medium
-     - The update is stated with the descent sign for the canceller, c += 2^-S e s for
-       y = x - sum c s.
-     - ``rx_eq_converge`` (from zero taps at 6, 10 and 20 dB and two input levels, the
-       residual and the taps against the minimum-error taps computed by NumPy for the
-       test's channel, not against the model)
+     - The gain, delay and amplitude updates are stated with the descent sign for
+       y = x - sum h d, and the convergence target is judged against the test channel's
+       true echo.
+     - ``rx_eq_converge`` (from a clear at 6, 10 and 20 dB and two input levels, the
+       residual and the estimated gain and delay against the true echo, not against the
+       model)
    * - 26
      - The equalizer is switched on for the current reference after the jam. Kept, its
        unsettled ToA slides by the echo's bias into the loop. Dropped and retaken through
@@ -253,7 +255,8 @@ covers it.
      - medium
      - A settle count of symbols since the channel's last equalizer change gates
        eligibility while the equalizer is on. A change on the reference puts the loop into
-       holdover, and the same channel is resumed without build-out once settled.
+       holdover, and the same channel is resumed without build-out once settled. The
+       selector uses a marker of such a channel only when its record says settled.
      - ``sys_eq_reference``, ``sys_eq_restore``, the selector bench's ``refsel_eq_*``
        cases, ``eq_reset_lockloss``
    * - 27
@@ -261,18 +264,83 @@ covers it.
        for its update, which needed 48 multipliers, and squeezing it into fewer pushed the
        update across the next output, which then used half-updated taps.
      - medium
-     - On-time regressors are +1 or -1, so an output and its update need 24 real products
-       each. Each takes one of the channel's tokens on twelve shared multipliers, and the
-       update lands before the next output is formed (update delay zero), as the
-       specification and the model state.
-     - ``eq_unit_adapt`` and ``eq_unit_adapt_8`` (5 MBd, on-time spacings of four and five
-       tokens, against the model), the equalizer's mutant rows
+     - The decisions are +1 or -1, so an output and its error are signed sums of taps with
+       no product, formed in the compute token and accumulated in the update token. The
+       products of the adaptation run once per block of 32 symbols on one shared engine,
+       and a channel takes its new taps at its next block boundary.
+     - ``eq_unit_track_5m`` and ``eq_unit_track_8`` (5 MBd, eight channels, against the
+       model), the equalizer's mutant rows
    * - 28
      - A tap write, a clear or a commit landing between the two tokens of one output
        computed that output with half the old taps and half the new, which neither tap set
        gives and a transaction-level model cannot place.
      - low
-     - Every control change, clear and tap write takes effect at a boundary, the start of a
-       channel token that is not an update token, in the block and the model alike.
-     - ``eq_unit_boundary`` (every action at every token kind against the model),
-       ``regs_top`` (tap window, clear and commit)
+     - Every control change, clear and estimate write takes effect at a boundary, the start
+       of a channel token that is not an update token, in the block and the model alike.
+     - ``eq_unit_race``, ``eq_unit_adapt_off``, ``eq_commit``, ``regs_top`` (estimate
+       window, clear and commit)
+   * - 29
+     - Echo taps over tau plus and minus W with a look-ahead of three symbols cap W at three.
+       An echo four symbols late at 2.5 MBd, roll-off 0.25, then keeps its tail at the
+       half-symbol lags next to the direct pulse, which the Gardner detector reads: 3.1 ns
+       of ToA bias, where the same echo uncancelled leaves none. The residual-power target
+       does not see it.
+     - high
+     - The echo taps run from the newest decision to W symbols past tau, so the part of the
+       echo ahead of tau is cancelled up to the look-ahead. W is chosen by the ToA bias it
+       leaves, and the pulse table spans every lag that the taps use.
+     - ``rx_eq_echo`` and ``rx_eq_echo_wide`` (1.5, 2.5, 4 and 5 symbols, 1 us at 5 MBd,
+       four phases, both roll-offs, against the truth), ``rx_eq_edge``, the study's bias
+       against delay in ``make eq-study``
+   * - 30
+     - A direct rebuild over only three symbols each side leaves the direct pulse's own tail
+       (0.041 of the amplitude at 3.5 symbols) in the error, so the search starts a phantom
+       echo on a clean channel and moves its ToA by -1.9 ns. On a clean channel at 5 MBd the
+       search repeats 5,000 times a second, so even a false-alarm probability of 1e-6 per
+       search starts a track every 200 s, and nothing ends it.
+     - high
+     - The reference rows cover every lag that the accumulators use. A track starts only
+       after two consecutive detections at the same lag within one, the false-start rate
+       is stated per hour at 6 dB and 5 MBd, a track whose gain stays below a floor for a
+       stated number of blocks returns to no echo, and the delay's step is frozen below
+       that floor.
+     - ``rx_eq_harm`` and ``rx_eq_harm_rates`` (no track on a clean channel),
+       ``eq_unit_clean``, ``eq_unit_false_start`` and ``eq_false_start`` (a written false
+       start decays to no echo), the false-start rate in ``make eq-study``
+   * - 31
+     - Switching the equalizer on or off in mid-run moves the soft symbols, strobes and ToA
+       sums from the interpolants to the outputs L symbols later, so strobes would repeat or
+       go missing, a 64-strobe fit would be off while still flagged valid, and the flywheel
+       would count three symbols off.
+     - medium
+     - The move to the equalized path leaves a gap of 2L interpolants with no output, never
+       a repeat or drop, strobes keep their own positions, and switching off keeps the
+       delayed path with a zero gain until the next reset or retune.
+     - ``eq_commit`` (commits of on and off at eight symbols of an epoch, frames, ToA
+       validity and values against the model), ``eq_unit_off``, ``eq_unit_zero``
+   * - 32
+     - A channel's block ends and its update waits in the shared engine. A retune then
+       resets the channel, and the late update writes the old carrier's echo into the
+       retuned channel, which the next search tracks. A lock-loss clear, the clear command
+       and an estimate written after an adapt-off meet the same race, and taps that change
+       when the engine finishes make a channel's outputs depend on the other channels'
+       queue.
+     - medium
+     - Updates are formed into a second tap bank that the channel takes at its next block
+       boundary. Every request carries the channel's clear generation and a stale result is
+       dropped. An adapt-off takes effect at a block boundary with no update pending.
+     - ``eq_race_*`` (retune, reset, lock loss, clear and estimate write at each channel's
+       own phase of a pending update, against the model), ``eq_unit_race``,
+       ``eq_unit_adapt_off``, ``eq_isolation`` and ``eq_large_isolation`` (every other
+       channel adapting on other echoes, bit-identical records)
+   * - 33
+     - The two-way target covers cables of 5 to 500 ns, whose double reflection lies 10 ns
+       to 1 us late, but echoes under one symbol are outside the delay's range. An echo of
+       0.1 half a symbol late biases the ToA by up to 12.6 ns with a sign set by the carrier
+       phase, which differs between the two bins of an exchange.
+     - medium
+     - No target is eased. The specification states the bias of an uncancelled echo under
+       one symbol against delay and phase, and the known issues list the cables whose double
+       reflection is under one symbol at the rate in use as outside the equalizer's range.
+     - ``rx_eq_outside`` (half a symbol and 14 symbols, stable, the stated bias), the
+       study's bias table in ``make eq-study``
