@@ -23,26 +23,63 @@
   task automatic commit_eq(input int unsigned dut, input int unsigned channel,
                            input logic [31:0] word);
     reg_write(dut, chan_base(channel) + ChanEqCtrl, word);
-    if (dut == 0) model_eq_control(channel, word, eq_search_word[channel]);
-    if (dut == 0 && eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
-    commit_now(dut);
     eq_control[dut][channel] = word;
+    if (dut != 0) begin
+      commit_now(dut);
+      return;
+    end
+    if (eq_lag >= 0) begin
+      model_eq_control(channel, word, eq_search_word[channel]);
+      model_lead();
+      commit_now(dut);
+    end else begin
+      commit_now(dut);
+      block_lead();
+      model_eq_control(channel, word, eq_search_word[channel]);
+    end
+  endtask
+
+  // every channel's staged control word to the model, then one commit
+  task automatic commit_all();
+    if (eq_lag >= 0) begin
+      for (int c = 0; c < NumChannels; c++)
+        model_eq_control(c, eq_control[0][c], eq_search_word[c]);
+      model_lead();
+      commit_now(0);
+    end else begin
+      commit_now(0);
+      block_lead();
+      for (int c = 0; c < NumChannels; c++)
+        model_eq_control(c, eq_control[0][c], eq_search_word[c]);
+    end
   endtask
 
   task automatic clear_eq(input int unsigned channel);
-    model_eq_clear(channel);
-    if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
-    reg_write(0, chan_base(channel) + ChanEqClear, 32'h1);
+    if (eq_lag >= 0) begin
+      model_eq_clear(channel);
+      model_lead();
+      reg_write(0, chan_base(channel) + ChanEqClear, 32'h1);
+    end else begin
+      reg_write(0, chan_base(channel) + ChanEqClear, 32'h1);
+      block_lead();
+      model_eq_clear(channel);
+    end
   endtask
 
   // an estimate write that the block must take, and the model with it
   task automatic write_estimate(input int unsigned channel, input int unsigned word,
                                 input logic [31:0] data);
     logic err;
-    model_eq_write(channel, word, data);
-    if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
+    if (eq_lag >= 0) begin
+      model_eq_write(channel, word, data);
+      model_lead();
+    end
     g_agent[0].u_apb.write_err(eq_estimate_addr(channel, word), data, 4'hF, err);
     check(!err, $sformatf("channel %0d: estimate word %0d write ended with PSLVERR", channel, word));
+    if (eq_lag < 0) begin
+      block_lead();
+      model_eq_write(channel, word, data);
+    end
   endtask
 
   // start-up with the equalizer words committed with the rest, before the channels are enabled
@@ -274,10 +311,8 @@
     for (int c = 0; c < NumChannels; c++) begin
       eq_control[0][c][1] = 1'b0;
       reg_write(0, chan_base(c) + ChanEqCtrl, eq_control[0][c]);
-      model_eq_control(c, eq_control[0][c], eq_search_word[c]);
     end
-    if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
-    commit_now(0);
+    commit_all();
     repeat ($rtoi(2.5 * block_cycles())) @(posedge clk);
     for (int c = 0; c < NumChannels; c++) begin
       rx_eq_estimate_t first_read;
@@ -511,6 +546,7 @@
     longint rtl_locked[NumChannels];
     longint model_locked[NumChannels];
     longint event_epoch;
+    longint event_done;
     longint from;
     longint found;
     eq_status_t earlier;
@@ -541,6 +577,7 @@
             "channel 0 searches before the %s: %s", kind, eq_text(status)));
     end
     event_epoch = next_epoch(0);
+    event_done = last_done(0);
     read_eq_status(0, 0, earlier);
     read_eq_status(0, 1, other_earlier);
     $display("before the %s: channel 0 %s, channel 1 %s", kind, eq_text(earlier),
@@ -599,7 +636,7 @@
       found = first_locked(0, 0, from, from + 3);
       check(found != NoEpoch, "channel 0 did not lock again within four epochs of its carrier's return");
       if (found != NoEpoch) compare_channel(0, found, first_model_locked(0, from, from + 6), last_done(0));
-      compare_channel(0, rtl_locked[0], model_locked[0], event_epoch - 1);
+      compare_channel(0, rtl_locked[0], model_locked[0], event_done);
       read_eq_status(0, 0, later);
       check(later.adapting, $sformatf("channel 0 adapts again after relock: %s", eq_text(later)));
       follow_model(0, 2, "after relock");
@@ -651,7 +688,7 @@
     found = first_locked(0, 0, from, from + 3);
     check(found != NoEpoch, $sformatf("channel 0 did not lock within four epochs of its %s", kind));
     if (found != NoEpoch) compare_channel(0, found, first_model_locked(0, from, from + 6), last_done(0));
-    compare_channel(0, rtl_locked[0], model_locked[0], event_epoch - 1);
+    compare_channel(0, rtl_locked[0], model_locked[0], event_done);
     read_eq_status(0, 0, later);
     check(later.adapting, $sformatf("channel 0 adapts again after the %s: %s", kind, eq_text(later)));
     follow_model(0, 2, {"after the ", kind});
@@ -667,6 +704,7 @@
     longint model_locked[NumChannels];
     real saved_amplitude[NumChannels];
     longint event_epoch[NumChannels];
+    longint event_done[NumChannels];
     if (!$value$plusargs("race=%s", kind)) kind = "clear";
     plan_echo();
     plan_channels(0.0);
@@ -689,10 +727,8 @@
       for (int c = 0; c < NumChannels; c++) begin
         eq_control[0][c] = eq_ctrl(1, 0);
         reg_write(0, chan_base(c) + ChanEqCtrl, eq_control[0][c]);
-        model_eq_control(c, eq_control[0][c], eq_search_word[c]);
       end
-      if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
-      commit_now(0);
+      commit_all();
     end
 
     for (int c = 0; c < NumChannels; c++) begin
@@ -701,6 +737,7 @@
       wait_block_phase(c, share);
       $display("channel %0d: %s at %.2f of a block after the model's boundary", c, kind, share);
       event_epoch[c] = next_epoch(c);
+      event_done[c] = last_done(c);
       case (kind)
         "reset": begin
           reg_write(0, RegSoftReset, 32'h1 << (SoftResetChanShift + c));
@@ -742,10 +779,8 @@
       for (int c = 0; c < NumChannels; c++) begin
         eq_control[0][c] = eq_ctrl(1, 1);
         reg_write(0, chan_base(c) + ChanEqCtrl, eq_control[0][c]);
-        model_eq_control(c, eq_control[0][c], eq_search_word[c]);
       end
-      if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
-      commit_now(0);
+      commit_all();
       for (int c = 0; c < NumChannels; c++) follow_model(c, 3, "adapting after the write");
     end
     if (kind == "lockloss") begin
@@ -763,7 +798,7 @@
       bit relocks;
       relocks = kind == "reset" || kind == "retune" || kind == "lockloss";
       check_acquired(c, found, model_found);
-      compare_channel(c, found, model_found, relocks ? event_epoch[c] - 1 : last_done(c));
+      compare_channel(c, found, model_found, relocks ? event_done[c] : last_done(c));
       if (relocks) begin
         found = first_locked(0, c, event_epoch[c], last_done(c));
         model_found = first_model_locked(c, event_epoch[c], last_done(c));
@@ -914,33 +949,44 @@
     reg_write(0, IntStatusAddr, 32'hFFFF_FFFF);
   endtask
 
-  // A flag of a channel with its error interrupt and irq_o. The same interrupt bit also
-  // counts CRC errors, which a diverging gain causes, so the bit is cleared at every poll and
-  // the interrupt counts only where no CRC error came since.
-  task automatic wait_flag(input int unsigned channel, input int unsigned flag,
-                           input int unsigned limit_blocks, input string what,
-                           output int unsigned blocks);
+  // A flag of a channel with its error interrupt and irq_o, both cleared before the commit
+  // that starts adaptation. The same interrupt bit also counts CRC errors, which a diverging
+  // gain causes, so the interrupt is judged only where none was counted meanwhile.
+  task automatic arm_flag(input int unsigned channel, input int unsigned flag,
+                          output logic [31:0] crc_before);
     logic [31:0] flags;
-    logic [31:0] crc_before;
+    reg_write(0, chan_base(channel) + ChanFlags, 32'hFFFF_FFFF);
+    reg_write(0, IntStatusAddr, 32'h1 << (ChannelErrorBit + channel));
+    reg_read(0, chan_base(channel) + ChanCrcErrors, crc_before);
+    reg_read(0, chan_base(channel) + ChanFlags, flags);
+    check(!flags[flag], $sformatf("channel %0d: flag %0d set before adaptation (0x%08h)", channel,
+                                  flag, flags));
+  endtask
+
+  task automatic wait_flag(input int unsigned channel, input int unsigned flag,
+                           input logic [31:0] crc_before, input int unsigned limit_blocks,
+                           input string what, output int unsigned blocks);
+    logic [31:0] flags;
     logic [31:0] crc_after;
     logic [31:0] status;
+    longint start;
     longint limit;
     bit irq_seen;
+    start = sample_count;
     limit = sample_count + longint'(limit_blocks) * longint'($rtoi(block_cycles()));
-    do begin
-      reg_read(0, chan_base(channel) + ChanCrcErrors, crc_before);
-      reg_write(0, IntStatusAddr, 32'h1 << (ChannelErrorBit + channel));
-      reg_read(0, chan_base(channel) + ChanFlags, flags);
-    end while (!flags[flag] && sample_count < limit);
-    blocks = $rtoi(real'(limit_blocks) - real'(limit - sample_count) / block_cycles());
+    do reg_read(0, chan_base(channel) + ChanFlags, flags);
+    while (!flags[flag] && sample_count < limit);
+    blocks = $rtoi(real'(sample_count - start) / block_cycles());
     check(flags[flag], $sformatf("channel %0d: %s not flagged within %0d blocks (0x%08h)",
                                  channel, what, limit_blocks, flags));
     if (!flags[flag]) return;
+    repeat (3) @(posedge clk);
     irq_seen = irq[0] === 1'b1;
     reg_read(0, IntStatusAddr, status);
     reg_read(0, chan_base(channel) + ChanCrcErrors, crc_after);
     if (crc_after != crc_before) begin
-      $display("channel %0d: a CRC error came with the %s flag, interrupt not judged", channel, what);
+      $display("channel %0d: %0d CRC errors came before the %s flag, interrupt not judged",
+               channel, crc_after - crc_before, what);
       return;
     end
     check(status[ChannelErrorBit+channel] && irq_seen, $sformatf(
@@ -959,6 +1005,7 @@
     eq_status_t status;
     int unsigned waited;
     real beyond_ns;
+    logic [31:0] crc_before;
     plan_echo();
     plan_channels(0.0);
     beyond_ns = phased_delay_ns(scenario.carrier_of[1], 13.0, 0);
@@ -1018,15 +1065,13 @@
     commit_eq(0, 0, eq_ctrl(1, 0));
     commit_eq(0, 1, eq_ctrl(1, 0));
     repeat ($rtoi(2.0 * block_cycles())) @(posedge clk);
-    reg_write(0, chan_base(0) + ChanFlags, 32'hFFFF_FFFF);
     est = model_estimate(0);
     write_estimate(0, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
     write_estimate(0, 2, 32'($rtoi(eq_true_delay[0] * EqDelayScale)));
     write_estimate(0, EstStateWord, 32'(EchoTracking));
-    reg_read(0, chan_base(0) + ChanFlags, value);
-    check(!value[EqSatFlag], $sformatf("saturation flagged before adaptation (0x%08h)", value));
+    arm_flag(0, EqSatFlag, crc_before);
     commit_eq(0, 0, eq_ctrl(1, 1, 4, 4, 4));
-    wait_flag(0, EqSatFlag, 64, "gain saturation", waited);
+    wait_flag(0, EqSatFlag, crc_before, 64, "gain saturation", waited);
     while (model.channels[0].eq.saturations == 0 && waited < 64) begin
       repeat ($rtoi(block_cycles())) @(posedge clk);
       waited++;
@@ -1064,18 +1109,20 @@
     scenario.carrier_of[1].echo_gain = scenario.echo_gain;
     scenario.carrier_of[1].echo_delay_ns = beyond_ns;
     note_echoes();
-    reg_write(0, chan_base(1) + ChanFlags, 32'hFFFF_FFFF);
     est = model_estimate(1);
     write_estimate(1, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
     write_estimate(1, 1, 32'h0);
     write_estimate(1, 2, 32'h000C_8000);
     write_estimate(1, EstStateWord, 32'(EchoTracking));
-    reg_read(0, chan_base(1) + ChanFlags, value);
-    check(!value[EqLimitFlag], $sformatf("delay limit flagged before adaptation (0x%08h)", value));
+    arm_flag(1, EqLimitFlag, crc_before);
     commit_eq(0, 1, eq_ctrl(1, 1));
-    wait_flag(1, EqLimitFlag, 64, "the delay limit", waited);
-    $display("delay limit flagged about %0d blocks after the commit, model %0d limits", waited,
-             model.channels[1].eq.limits);
+    wait_flag(1, EqLimitFlag, crc_before, 64, "the delay limit", waited);
+    while (model.channels[1].eq.limits == 0 && waited < 64) begin
+      repeat ($rtoi(block_cycles())) @(posedge clk);
+      waited++;
+    end
+    $display("delay limit flagged in the block, %0d limits in the model within %0d blocks",
+             model.channels[1].eq.limits, waited);
     check(model.channels[1].eq.limits > 0, "the model's delay never reached its limit");
     wait_block_phase(1, 0.33);
     read_estimate(0, 1, est);

@@ -370,9 +370,11 @@
     est = decode_estimate(word);
   endtask
 
-  // The model runs ahead of the block by the path from the pins to the equalizer, so its
-  // estimate is kept with the cycle at which it changed, and a read of the block is compared
-  // with the model's estimate eq_lag cycles before the read.
+  // The block and the model need not change their estimates in the same cycle: the model
+  // runs ahead by the path from the pins to the equalizer, and the two can end their blocks
+  // some tokens apart. The model's estimate is therefore kept with the cycle at which it
+  // changed, and a read of the block is compared with the model's estimate eq_lag cycles
+  // before the read, which may lie after it.
   rx_eq_snapshot_t model_history[NumChannels][$];
   longint model_boundaries[NumChannels][$];
   int unsigned seen_takes[NumChannels];
@@ -436,36 +438,49 @@
   task automatic compare_estimate(input int unsigned channel, input string when);
     rx_eq_estimate_t block;
     rx_eq_estimate_t ref_est;
+    longint read_end;
     read_estimate(0, channel, block);
-    ref_est = model_estimate_at(channel, sample_count - eq_lag);
+    read_end = sample_count;
+    if (eq_lag < 0) repeat (-eq_lag + 4) @(posedge clk);
+    ref_est = model_estimate_at(channel, read_end - eq_lag);
     check(estimates_agree(block, ref_est), $sformatf(
           "channel %0d %s: estimate %s, model %s", channel, when, estimate_text(block),
           estimate_text(ref_est)));
   endtask
 
-  // cycles by which the block's estimate changes after the model's, from the amplitude word
-  // read back to back while the channel adapts
+  // Cycles from the model's change of its estimate to the block's, from the amplitude word read
+  // back to back while the channel adapts, each change against the nearest change of the
+  // model's before or after it.
   task automatic measure_eq_lag(input int unsigned channel, input int unsigned blocks);
+    longint changed[$];
     longint lags[$];
     logic [31:0] previous;
     logic [31:0] value;
-    int unsigned changes;
     longint limit;
     reg_read(0, eq_estimate_addr(channel, 3), previous);
-    changes = 0;
-    limit = sample_count + longint'(blocks + 2) * 64 * 16 * 8;
-    while (changes < blocks && sample_count < limit) begin
+    limit = sample_count + longint'(blocks + 2) * longint'($rtoi(block_cycles()));
+    while (changed.size() < blocks && sample_count < limit) begin
       reg_read(0, eq_estimate_addr(channel, 3), value);
       if (value != previous) begin
-        longint boundary;
-        boundary = -1;
-        for (int i = 0; i < model_history[channel].size(); i++)
-          if (model_history[channel][i].sample <= sample_count)
-            boundary = model_history[channel][i].sample;
-        if (boundary >= 0) lags.push_back(sample_count - boundary);
-        changes++;
+        changed.push_back(sample_count);
         previous = value;
       end
+    end
+    repeat ($rtoi(block_cycles())) @(posedge clk);
+    foreach (changed[k]) begin
+      longint nearest;
+      longint best;
+      best = -1;
+      nearest = 0;
+      for (int i = 0; i < model_history[channel].size(); i++) begin
+        longint offset;
+        offset = changed[k] - model_history[channel][i].sample;
+        if (best < 0 || (offset < 0 ? -offset : offset) < best) begin
+          best = offset < 0 ? -offset : offset;
+          nearest = offset;
+        end
+      end
+      if (best >= 0) lags.push_back(nearest);
     end
     check(lags.size() >= 3, $sformatf("channel %0d: %0d estimate changes seen to time the block against the model",
                                       channel, lags.size()));
@@ -474,6 +489,15 @@
     eq_lag = lags[lags.size()/2];
     $display("channel %0d: the block's estimate changes %0d cycles after the model's (%0d to %0d)",
              channel, eq_lag, lags[0], lags[lags.size()-1]);
+  endtask
+
+  // an event given to the model and the block at the same data, whichever goes first
+  task automatic model_lead();
+    if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
+  endtask
+
+  task automatic block_lead();
+    if (eq_lag < -2) repeat (-eq_lag - 2) @(posedge clk);
   endtask
 
   task automatic expect_word(input int unsigned dut, input logic [15:0] addr,
