@@ -145,7 +145,7 @@ module cbm_eq_engine_form
       if (tap_i) begin
         tap_row_q <= row_i;
         tap_h_q   <= tap_value;
-        tap_f_q   <= ref_q[row_i];
+        tap_f_q   <= (32'(row_i) < EqRows) ? ref_q[row_i] : '0;
       end
     end
   end
