@@ -642,6 +642,25 @@ package cbm_eq_model_pkg;
       return result;
     endfunction
 
+    // k = max(0, m - 13) for the highest set bit m over the parts of the sums in quarter LSBs,
+    // a negative part counted as its complement
+    static function int search_scale(real total_re[EqSearchLags], real total_im[EqSearchLags]);
+      longint bits;
+      int highest;
+      bits = 0;
+      for (int l = 0; l < EqSearchLags; l++) begin
+        longint part_re;
+        longint part_im;
+        part_re = round_away(total_re[l] * 4.0);
+        part_im = round_away(total_im[l] * 4.0);
+        bits |= (part_re >= 0) ? part_re : -part_re - 1;
+        bits |= (part_im >= 0) ? part_im : -part_im - 1;
+      end
+      highest = -1;
+      for (int b = 0; b < 62; b++) if (bits[b]) highest = b;
+      return (highest > 13) ? highest - 13 : 0;
+    endfunction
+
     function void search_step(cbm_eq_result result);
       real total_re[EqSearchLags];
       real total_im[EqSearchLags];
@@ -649,6 +668,7 @@ package cbm_eq_model_pkg;
       real noise;
       int peak;
       bit detect;
+      int scale_shift;
       for (int l = 0; l < EqSearchLags; l++) begin
         result.add_re[l] = acc_re[search_row(l+EqSearchLagFirst)];
         result.add_im[l] = acc_im[search_row(l+EqSearchLagFirst)];
@@ -660,13 +680,21 @@ package cbm_eq_model_pkg;
         return;
       end
 
-      // window end: peak, noise and the two-window rule
+      // window end: peak, noise and the two-window rule, on the sums scaled to 16 bits as the
+      // block decides them, while the start gain takes the exact sum
       for (int l = 0; l < EqSearchLags; l++) begin
         total_re[l] = limit_to(search_re[l] + result.add_re[l], -SearchSumMax - 0.25,
                                SearchSumMax);
         total_im[l] = limit_to(search_im[l] + result.add_im[l], -SearchSumMax - 0.25,
                                SearchSumMax);
-        power[l] = total_re[l] * total_re[l] + total_im[l] * total_im[l];
+      end
+      scale_shift = search_scale(total_re, total_im);
+      for (int l = 0; l < EqSearchLags; l++) begin
+        longint scaled_re;
+        longint scaled_im;
+        scaled_re = longint'($floor(total_re[l] * 4.0 / (2.0 ** scale_shift) + 0.5));
+        scaled_im = longint'($floor(total_im[l] * 4.0 / (2.0 ** scale_shift) + 0.5));
+        power[l] = real'(scaled_re * scaled_re + scaled_im * scaled_im);
       end
       peak = 0;
       for (int l = 1; l < EqSearchLags; l++) if (power[l] > power[peak]) peak = l;
