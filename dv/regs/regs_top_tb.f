@@ -6,4 +6,5 @@ dv/common/cbm_apb_master.sv
 dv/common/cbm_axis_sink.sv
 dv/common/cbm_tb_regs_pkg.sv
 dv/common/cbm_tb_checker.sv
+dv/common/cbm_eq_model.sv
 dv/regs/tb_regs_top.sv

@@ -257,7 +257,7 @@ module tb_regs_top
         16'h28C0,
         16'h3800,
         16'h6000,
-        16'h8000
+        16'hC000
     };
     foreach (unmapped[i]) begin
       expect_error(1'b0, unmapped[i], 4'h0, "unmapped");
