@@ -848,8 +848,10 @@ The control tests run on ``tb_rx`` and its twin and large builds with the cases 
        and every channel is switched off later at one of symbols -3 to 200 of another.
        Channel 7 runs on from reset, so the block is timed against the model. Frames, locks
        and ToA validity must agree with the model, every ToA from the epoch before the first
-       commit must lie within 2 ns of the model's and within 30 ns of the truth, and each
-       channel must end on the equalized path with its estimate cleared.
+       commit must lie within 10 ns of the model's and within 30 ns of the truth, and each
+       channel must end on the equalized path with its estimate cleared. Block and model
+       part by a few ns per epoch at 15 dB with the equalizer off, and a strobe placed a
+       symbol off moves the 64-strobe fit by several ns, or far more near its ends.
    * - ``eq_false_start``
      - On a clean channel that reads no echo, adaptation is stopped, a track of gain 0.1 A
        at 6 symbols is written, and adaptation restarts. The track must end in no echo

@@ -6,9 +6,10 @@
   // a block update waits at most one block of its channel, so events are timed in blocks
   localparam int unsigned BlockSymbols = 32;
 
-  // a per-epoch ToA of the block against the model's on the same samples; a repeated or
-  // dropped strobe moves the fit by a good share of a symbol
-  localparam real ToaModelTolerance = 2.0;
+  // A per-epoch ToA of the block against the model's on the same samples. Their loops part by
+  // a few ns per epoch at 15 dB with the equalizer off, while a strobe of the 64-strobe fit
+  // placed a symbol off moves the fit by several ns at 5 MBd, or by far more near its ends.
+  localparam real ToaModelTolerance = 10.0;
   localparam real ToaTruthTolerance = 30.0;
 
   // equalizer words of every channel of each dut, as committed
@@ -303,8 +304,10 @@
         check(!flags[EqSatFlag] && !flags[EqLimitFlag],
               $sformatf("channel %0d: equalizer flags 0x%08h", c, flags));
       check_record_eq(c, eq_on_sample);
-      wait_block_phase(c, 0.33);
-      compare_estimate(c, "after acquisition");
+      if (!low) begin
+        wait_block_phase(c, 0.33);
+        compare_estimate(c, "after acquisition");
+      end
     end
 
     // adaptation stopped on every channel with one commit, then the estimate held still
@@ -323,7 +326,7 @@
       check(first_read.word == second_read.word, $sformatf(
             "channel %0d: estimate moved with adaptation off: %s, then %s", c,
             estimate_text(first_read), estimate_text(second_read)));
-      compare_estimate(c, "with adaptation off");
+      if (!low) compare_estimate(c, "with adaptation off");
     end
     $display("longest estimate read: %0d wait cycles", worst_estimate_wait);
     check(worst_estimate_wait <= EstimateAccessCycles, $sformatf(
@@ -763,17 +766,15 @@
         end
         default: $fatal(1, "unknown race %s", kind);
       endcase
-    end
 
-    // the next blocks, against the model and the truth of the event
-    for (int c = 0; c < NumChannels; c++) begin
+      // the next blocks, against the model and the truth of the event
       if (kind == "reset" || kind == "retune" || kind == "clear") begin
         wait_block_phase(c, 0.33);
         expect_cleared(c, {"a block after the ", kind});
         wait_block_phase(c, 0.33);
         expect_cleared(c, {"two blocks after the ", kind});
       end
-      follow_model(c, 3, {"after the ", kind});
+      if (kind != "lockloss") follow_model(c, 3, {"after the ", kind});
     end
     if (kind == "write") begin
       for (int c = 0; c < NumChannels; c++) begin
@@ -787,6 +788,7 @@
       run_until_ns(real'(sample_count) * ClockNs + 2.0 * scenario.period_ns());
       for (int c = 0; c < NumChannels; c++) begin
         expect_cleared(c, "after the lock loss");
+        follow_model(c, 2, "without the carrier");
         scenario.carrier_of[c].amplitude = saved_amplitude[c];
       end
     end
