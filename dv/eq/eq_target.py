@@ -207,8 +207,8 @@ def no_harm(args):
         rows_here = sorted(points.get(key, []))
         states = searches.get(key, [])
         symbols = len(rows_here) * args.epoch_len
-        polls = sum(s[2] for s in states)
-        tracked = sum(s[3] for s in states)
+        polls = int(sum(s[2] for s in states))
+        tracked = int(sum(s[3] for s in states))
         if symbols < args.symbols or not states or polls == 0:
             lines.append(f"{rate:.0f} Bd, roll-off {alpha}, {esn0} dB: {symbols} adapted symbols "
                          f"measured ({args.symbols} wanted), {polls} echo-state reads")

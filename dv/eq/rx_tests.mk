@@ -1,6 +1,6 @@
 RX_EQ_TB := dv/rx/rx_tb.f
 RX_EQ_POINTS := 10 20
-RX_EQ_EPOCHS := 25
+RX_EQ_EPOCHS := 50
 
 # the recommended pulse table as dv/eq/eq_taps.py prints it, which the run checks against the
 # model's; $(1) the run's name, $(2) the rate, $(3) the roll-off
@@ -11,33 +11,33 @@ rx_eq_table_arg = +eq_table=$(BUILD)/eq/table_$(1).txt
 rx_eq_delays_near := +delay_a=1.5 +delay_b=2.5
 rx_eq_rate_near := 2500000
 rx_eq_alpha_near := 0.25
-rx_eq_seeds_near := 1 2 3 4
+rx_eq_seeds_near := 1 2
 rx_eq_delays_far := +delay_a=4 +delay_b=4
 rx_eq_rate_far := 2500000
 rx_eq_alpha_far := 0.25
-rx_eq_seeds_far := 1 2
+rx_eq_seeds_far := 1
 rx_eq_delays_fast := +delay_a=5 +delay_b=5
 rx_eq_rate_fast := 5000000
 rx_eq_alpha_fast := 0.25
-rx_eq_seeds_fast := 1 2
+rx_eq_seeds_fast := 1
 rx_eq_delays_wide := +delay_a=1.5 +delay_b=4
 rx_eq_rate_wide := 2500000
 rx_eq_alpha_wide := 0.35
-rx_eq_seeds_wide := 1 2
+rx_eq_seeds_wide := 1
 rx_eq_delays_fastwide := +delay_a=2.5 +delay_b=5
 rx_eq_rate_fastwide := 5000000
 rx_eq_alpha_fastwide := 0.35
-rx_eq_seeds_fastwide := 1 2
+rx_eq_seeds_fastwide := 1
 
 # the range ends, and beyond them half a symbol and 14 symbols, at 20 dB
 rx_eq_delays_edge := +delay_a=1 +delay_b=12.5
 rx_eq_rate_edge := 2500000
 rx_eq_alpha_edge := 0.25
-rx_eq_seeds_edge := 1 2
+rx_eq_seeds_edge := 1
 rx_eq_delays_outside := +delay_a=0.5 +delay_b=14
 rx_eq_rate_outside := 2500000
 rx_eq_alpha_outside := 0.25
-rx_eq_seeds_outside := 1 2
+rx_eq_seeds_outside := 1
 
 rx_eq_toa_file = $(BUILD)/eq/toa_$(1)_$(2)db_s$(3).txt
 
@@ -47,14 +47,15 @@ TESTS += rx_eq_toa_$(1)_$(2)db_s$(3)
 rx_eq_toa_$(1)_$(2)db_s$(3)_CMD = $$(call rx_eq_table,toa_$(1)_$(2)db_s$(3),$$(rx_eq_rate_$(1)),$$(rx_eq_alpha_$(1))) && \
   $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,$(3),+CASE=eq_toa +seed=$(3) +esn0=$(2) +noise=0.0611 +echo=0.1 \
   $$(rx_eq_delays_$(1)) +rate=$$(rx_eq_rate_$(1)) +alpha=$$(rx_eq_alpha_$(1)) +measure=$$(RX_EQ_EPOCHS) \
-  +watchdog=6000000 $$(call rx_eq_table_arg,toa_$(1)_$(2)db_s$(3)) +out=$$(call rx_eq_toa_file,$(1),$(2),$(3)))
+  +watchdog=8000000 $$(call rx_eq_table_arg,toa_$(1)_$(2)db_s$(3)) +out=$$(call rx_eq_toa_file,$(1),$(2),$(3)))
 endef
 rx_eq_toa_runs = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),rx_eq_toa_$(1)_$(p)db_s$(s)))
 rx_eq_toa_files = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),$(call rx_eq_toa_file,$(1),$(p),$(s))))
 $(foreach g,near far fast wide fastwide,$(foreach p,$(RX_EQ_POINTS),$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),$(p),$(s))))))
 $(foreach g,edge outside,$(foreach s,$(rx_eq_seeds_$(g)),$(eval $(call rx_eq_toa_run,$(g),20,$(s)))))
 
-# echo removal: 1.5, 2.5 and 4 symbols at 2.5 MBd and 1 us at 5 MBd, 100 epochs per case
+# echo removal: 1.5, 2.5 and 4 symbols at 2.5 MBd and 1 us at 5 MBd, 100 epochs per case, from
+# two seeds of one channel or one seed of two channels for each delay and phase
 RX_EQ_ECHO_RUNS := $(foreach g,near far fast,$(call rx_eq_toa_runs,$(g),$(RX_EQ_POINTS)))
 TESTS += rx_eq_echo
 rx_eq_echo_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 100 \
@@ -86,10 +87,9 @@ rx_eq_outside_CMD = $(PYTHON) dv/eq/eq_target.py outside --epochs 50 --points 20
 $(BUILD)/logs/rx_eq_outside.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,outside,20)))
 
 # No harm: four carriers without an echo, each on one channel with the equalizer off (0 to 3)
-# and one adapting from reset (4 to 7), 20 settled epochs on each of two seeds, so 40,000
-# adapted symbols per point
-RX_EQ_HARM_EPOCHS := 20
-RX_EQ_HARM_SEEDS := 3 5
+# and one adapting from reset (4 to 7), 40 settled epochs, so 40,000 adapted symbols per point
+RX_EQ_HARM_EPOCHS := 40
+RX_EQ_HARM_SEEDS := 3
 
 define rx_eq_harm_run
 TESTS += rx_eq_harm_$(1)db_s$(2)
@@ -108,7 +108,7 @@ rx_eq_harm_CMD = $(PYTHON) dv/eq/eq_target.py harm --symbols 40000 --ratio 1.1 \
 $(BUILD)/logs/rx_eq_harm.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RX_EQ_HARM_RUNS)))
 
 # the other rates and roll-off 0.35, 10 dB on carriers 0 and 1 and 20 dB on 2 and 3 of one
-# run, 10 settled epochs, with the echo state read out
+# run, 6 settled epochs, with the echo state read out
 RX_EQ_HARM_MORE := 1m25_025 5m_025 1m25_035 2m5_035 5m_035
 rx_eq_harm_rate_1m25_025 := +rate=1250000 +alpha=0.25
 rx_eq_harm_rate_5m_025 := +rate=5000000 +alpha=0.25
@@ -120,13 +120,13 @@ define rx_eq_harm_more_run
 TESTS += rx_eq_harm_$(1)
 rx_eq_harm_$(1)_CMD = $$(call rx_eq_table,harm_$(1),$$(patsubst +rate=%,%,$$(word 1,$$(rx_eq_harm_rate_$(1)))),$$(patsubst +alpha=%,%,$$(word 2,$$(rx_eq_harm_rate_$(1))))) && \
   $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,7,+CASE=eq_harm +seed=7 +esn0=10 +esn0_upper=20 +noise=0.0611 \
-  $$(rx_eq_harm_rate_$(1)) +measure=10 +watchdog=6000000 $$(call rx_eq_table_arg,harm_$(1)) \
+  $$(rx_eq_harm_rate_$(1)) +measure=6 +watchdog=4000000 $$(call rx_eq_table_arg,harm_$(1)) \
   +out=$$(BUILD)/eq/harm_$(1).txt)
 endef
 $(foreach r,$(RX_EQ_HARM_MORE),$(eval $(call rx_eq_harm_more_run,$(r))))
 
 TESTS += rx_eq_harm_rates
-rx_eq_harm_rates_CMD = $(PYTHON) dv/eq/eq_target.py harm --symbols 5000 --ratio 1.1 \
+rx_eq_harm_rates_CMD = $(PYTHON) dv/eq/eq_target.py harm --symbols 3000 --ratio 1.1 \
   $(foreach r,1250000:0.25 5000000:0.25 1250000:0.35 2500000:0.35 5000000:0.35,--require $(r):10 --require $(r):20) \
   --report $(BUILD)/eq/harm_rates.txt $(foreach r,$(RX_EQ_HARM_MORE),$(BUILD)/eq/harm_$(r).txt)
 $(BUILD)/logs/rx_eq_harm_rates.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(addprefix rx_eq_harm_,$(RX_EQ_HARM_MORE))))

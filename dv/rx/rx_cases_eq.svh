@@ -407,8 +407,11 @@
 
   // Convergence from a clear: every channel is cleared, with the model, at its first poll with
   // both locks, and its status is read every poll symbols. The adapted count runs from the
-  // clear, and from a lock-loss clear where adaptation stopped meanwhile. At the adapted count
-  // the estimate is read once, with the model's in use at the same data.
+  // clear, and from a lock-loss clear where adaptation stopped meanwhile. The estimate is read
+  // once, starting ReadSymbols before the adapted count so that its five words are in by then,
+  // with the model's in use at the same data.
+  localparam real ReadSymbols = 2.0;
+
   task automatic case_eq_converge();
     real adapted_limit;
     real poll_symbols;
@@ -464,8 +467,8 @@
                    eq_text(status));
           continue;
         end
-        if ((real'(sample_count) * ClockNs - start_ns[c]) / scenario.symbol_ns() >= adapted_limit)
-        begin
+        if ((real'(sample_count) * ClockNs - start_ns[c]) / scenario.symbol_ns() >=
+            adapted_limit - ReadSymbols) begin
           rx_eq_estimate_t est;
           rx_eq_estimate_t ref_est;
           real adapted;
@@ -483,7 +486,17 @@
                       ref_est.gain_im, ref_est.delay, ref_est.amp);
         end
       end
-      if (pending) run_until_ns(poll_ns + poll_symbols * scenario.symbol_ns());
+      if (pending) begin
+        real next_ns;
+        next_ns = poll_ns + poll_symbols * scenario.symbol_ns();
+        for (int c = 0; c < NumChannels; c++) begin
+          real due_ns;
+          if (done[c] || start_ns[c] < 0.0) continue;
+          due_ns = start_ns[c] + (adapted_limit - ReadSymbols) * scenario.symbol_ns();
+          if (due_ns < next_ns) next_ns = due_ns;
+        end
+        run_until_ns(next_ns);
+      end
     end while (pending && real'(sample_count) * ClockNs < limit_ns);
     for (int c = 0; c < NumChannels; c++)
       check(done[c], $sformatf("channel %0d: %.0f adapted symbols not reached", c, adapted_limit));
