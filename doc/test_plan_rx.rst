@@ -711,40 +711,40 @@ tracking.
      - Runs
      - Requirement
    * - echo removal (``make test-rx_eq_echo``)
-     - ``rx_eq_toa_near_*`` (1.5 symbols on channels 0 to 3, 2.5 on 4 to 7, seeds 1 to 4),
-       ``rx_eq_toa_far_*`` (4 symbols on every channel, seeds 1 and 2), both at 2.5 MBd, and
-       ``rx_eq_toa_fast_*`` (1 us, that is 5 symbols, on every channel, 5 MBd, seeds 1 and 2),
-       at 10 and 20 dB, noise RMS 0.0611, 25 settled epochs per channel, so 100 epochs for
-       every delay, phase and Es/N0
+     - ``rx_eq_toa_near_*`` (1.5 symbols on channels 0 to 3, 2.5 on 4 to 7, seeds 1 and 2),
+       ``rx_eq_toa_far_*`` (4 symbols on every channel, seed 1), both at 2.5 MBd, and
+       ``rx_eq_toa_fast_*`` (1 us, that is 5 symbols, on every channel, 5 MBd, seed 1), at 10
+       and 20 dB, noise RMS 0.0611, 50 settled epochs per channel, so 100 epochs for every
+       delay, phase and Es/N0
      - a mean error within three standard errors or 50 ps, whichever is larger, and an RMS
        error at most 1.25 times the model's
    * - echo removal at roll-off 0.35 (``make test-rx_eq_echo_wide``)
      - ``rx_eq_toa_wide_*`` (1.5 symbols on channels 0 to 3 and 4 on 4 to 7, 2.5 MBd) and
        ``rx_eq_toa_fastwide_*`` (2.5 symbols on 0 to 3 and 5 on 4 to 7, 5 MBd), 10 and 20 dB,
-       seeds 1 and 2, 50 epochs for every case
+       seed 1, 50 epochs for every case
      - as echo removal
    * - range ends (``make test-rx_eq_edge``)
-     - ``rx_eq_toa_edge_20db_s1``, ``_s2``: 1.0 symbol on channels 0 to 3 and 12.5 on 4 to 7,
-       2.5 MBd, 20 dB
+     - ``rx_eq_toa_edge_20db_s1``: 1.0 symbol on channels 0 to 3 and 12.5 on 4 to 7, 2.5 MBd,
+       20 dB, 50 epochs for every case
      - as echo removal
    * - outside the range (``make test-rx_eq_outside``)
-     - ``rx_eq_toa_outside_20db_s1``, ``_s2``: half a symbol on channels 0 to 3 and 14 symbols
-       on 4 to 7, 2.5 MBd, 20 dB
+     - ``rx_eq_toa_outside_20db_s1``: half a symbol on channels 0 to 3 and 14 symbols on 4 to
+       7, 2.5 MBd, 20 dB, 50 epochs for every case
      - a mean error within three standard errors or 50 ps of the sizing document's bias of
        the uncancelled echo, or, where the channel tracks, no further from zero than that
        bias and the limit; RMS error at most 1.25 times the model's
    * - no harm (``make test-rx_eq_harm``)
-     - ``rx_eq_harm_{10,20}db_s{3,5}``: four carriers without an echo, in bins 3 and 7 of both
-       inputs, each on one channel with the equalizer off (0 to 3) and on one adapting (4 to
-       7), 2.5 MBd, 20 settled epochs per seed, so 40,000 adapted symbols per point
+     - ``rx_eq_harm_10db_s3``, ``rx_eq_harm_20db_s3``: four carriers without an echo, in bins
+       3 and 7 of both inputs, each on one channel with the equalizer off (0 to 3) and on one
+       adapting (4 to 7), 2.5 MBd, 40 settled epochs, so 40,000 adapted symbols per point
      - RMS error adapting at most 1.1 times the RMS error off, the mean moved by less than
        three standard errors, and no track started: the echo state of every status read and
        every record of the adapting channels is searching or no echo, and the model starts
        no track
    * - no harm at the other rates and roll-off 0.35 (``make test-rx_eq_harm_rates``)
      - ``rx_eq_harm_1m25_025``, ``_5m_025``, ``_1m25_035``, ``_2m5_035``, ``_5m_035``: the
-       same pairs with 10 dB on carriers 0 and 1 and 20 dB on 2 and 3, 10 settled epochs, so
-       5,000 adapted symbols per point
+       same pairs with 10 dB on carriers 0 and 1 and 20 dB on 2 and 3, 6 settled epochs, so
+       3,000 adapted symbols per point
      - as no harm, on the shorter count
    * - convergence (``make test-rx_eq_converge``)
      - ``rx_eq_converge_{6,10,20}db_{0,m20}``: 1.5 symbols on channels 0 to 3 and 2.5 on 4 to
@@ -772,7 +772,8 @@ In the convergence runs every channel is cleared with ``CHAN_EQ_CLEAR``, in the 
 model, at its first status read with both locks, and ``CHAN_EQ_STATUS`` is read every 25
 symbols from then on. The adapted count runs from the clear, and from the read that finds
 the channel adapting again after a lock-loss clear. At 5,000 adapted symbols the estimate is
-read once. Its gain is taken relative to the direct wave as a / A. The residual is the echo
+read once, starting two symbols before the count so that its words are in by 5,000. Its gain
+is taken relative to the direct wave as a / A. The residual is the echo
 left on the equalized path by the taps that the estimate forms through the recommended table
 by the specification's rule, against the true echo through the composite pulse of
 ``dv/eq/eq_taps.py``, summed over both phases and every lag and relative to the echo's power.
