@@ -44,12 +44,15 @@
     end
   endtask
 
-  // echoes of every channel: gain, phase and delay differ from channel to channel
-  function automatic void spread_echoes(real gain);
+  // echoes of every channel: gain, phase and delay differ from channel to channel. The gains
+  // keep abs(a)^2 inside one octave, 2^22 to 2^23 LSB^2, because the delay's step halves or
+  // doubles where abs(a)^2 crosses a power of two, and there a rounding difference between
+  // the block and the model would give them different steps.
+  function automatic void spread_echoes();
     real delays[8] = '{2.5, 4.0, 1.5, 6.25, 3.0, 9.5, 5.0, 2.0};
     real phases[8] = '{30.0, 120.0, 200.0, 290.0, 75.0, 160.0, 250.0, 340.0};
-    for (int c = 0; c < NumChannels; c++)
-    set_echo(c, gain * (1.0 + 0.25 * real'(c % 3)), phases[c%8], delays[c%8]);
+    real gains[3] = '{0.12, 0.114, 0.126};
+    for (int c = 0; c < NumChannels; c++) set_echo(c, gains[c%3], phases[c%8], delays[c%8]);
   endfunction
 
   // search and track at a rate, against the model and, for the model, against the truth
@@ -60,7 +63,7 @@
     if (!$value$plusargs("kbd=%d", kbd)) kbd = 5000;
     if (!$value$plusargs("symbols=%d", symbols)) symbols = 5200;
     set_rate(real'(kbd) * 1.0e3);
-    spread_echoes(0.1);
+    spread_echoes();
     foreach (noise_sigma[c]) noise_sigma[c] = 800.0;
     settle_thresh = 16'd2000;
     start(1, 1);
@@ -242,7 +245,10 @@
     string events[5] = '{"retune", "reset", "lock_loss", "clear", "refused"};
     int phases[22] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 24, 64, 128,
                        131};
-    spread_echoes(0.1);
+    logic [31:0] rdata;
+    bit err;
+    int unsigned taken;
+    spread_echoes();
     start(1, 1);
     compare_twin = 1;
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
@@ -251,6 +257,18 @@
       foreach (phases[p]) race_event(events[e], phases[p]);
       $display("%s: %0d stale results dropped so far, gen %0d", events[e], model[0].stale,
                model[0].gen);
+    end
+
+    // a read landing on a block boundary returns the estimate taken there; just after a
+    // clear every take moves the amplitude by thousands of LSBs
+    for (int round = 0; round < 4; round++) begin
+      pulse_clear(0);
+      wait_block(0, 1 + round % 2);
+      wait_block_due(0);
+      taken = model[0].takes;
+      est_access(0, 3, 0, '0, rdata, err, 0);
+      u_check.check(model[0].block_boundary && model[0].takes == taken + 1, $sformatf(
+                    "read round %0d missed the take", round));
     end
 
     // a written estimate whose taps are queued, written again at every phase before they land
@@ -264,6 +282,21 @@
       wait_block(0, 2);
       read_estimate(0);
     end
+
+    // a write landing on the block boundary that takes the taps of the previous write goes
+    // into the request queued there
+    for (int round = 0; round < 4; round++) begin
+      write_word(0, round % 2, 32'($rtoi((1200.0 + 150.0 * real'(round)) * 1024.0)));
+      wait_block(0);
+      wait_block_due(0);
+      taken = model[0].takes;
+      est_access(0, 1 - round % 2, 1, 32'($rtoi((300.0 - 80.0 * real'(round)) * 1024.0)), rdata,
+                 err, 0);
+      u_check.check(model[0].block_boundary && model[0].takes == taken + 1 && !err, $sformatf(
+                    "write round %0d missed the take", round));
+      wait_block(0, 2);
+      read_estimate(0);
+    end
     compare_twin = 0;
     u_check.check(model[0].stale > 20, $sformatf("only %0d stale results", model[0].stale));
   endtask
@@ -272,16 +305,14 @@
   task automatic case_limit();
     logic [31:0] rdata;
     bit err;
-    set_echo(0, 0.15, 40.0, 13.2);
-    if (NumChannels > 1) set_echo(1, 0.15, 220.0, 0.7);
+    set_echo(0, 0.125, 40.0, 13.2);
+    if (NumChannels > 1) set_echo(1, 0.125, 220.0, 0.7);
     start(1, 0);
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
     wait_symbols(100);
-    restore(0, 20000.0 * 0.15 * $cos(40.0 * Pi / 180.0), 20000.0 * 0.15 * $sin(40.0 * Pi / 180.0),
-            12.2, 20000.0, EchoTrack);
+    restore(0, 20000.0 * echo_re[0], 20000.0 * echo_im[0], 12.2, 20000.0, EchoTrack);
     if (NumChannels > 1)
-      restore(1, 20000.0 * 0.15 * $cos(220.0 * Pi / 180.0),
-              20000.0 * 0.15 * $sin(220.0 * Pi / 180.0), 1.3, 20000.0, EchoTrack);
+      restore(1, 20000.0 * echo_re[1], 20000.0 * echo_im[1], 1.3, 20000.0, EchoTrack);
     wait_symbols(200);
     for (int c = 0; c < NumChannels && c < 2; c++) set_cfg(c, 1, 1);
     wait_symbols(2000);
@@ -321,7 +352,7 @@
     logic [31:0] rdata;
     bit err;
     int phases[10] = '{0, 1, 3, 7, 12, 16, 30, 70, 120, 131};
-    spread_echoes(0.1);
+    spread_echoes();
     start(1, 1);
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
     wait_symbols(2600);
@@ -333,6 +364,22 @@
       wait_block(0);
       read_estimate(0);
       write_word(0, 3, 32'($rtoi(model[0].est.amp * 1024.0)));
+      wait_block(0, 2);
+      read_estimate(0);
+      set_cfg(0, 1, 1);
+    end
+
+    // an adapt-off and a write at the same block boundary: the write sees the adapt-off
+    for (int round = 0; round < 4; round++) begin
+      int unsigned blocks;
+      wait_block(0, 2);
+      wait_block_due(0);
+      blocks = model[0].blocks;
+      cfg[0].eq_adapt = 1'b0;
+      est_access(0, 3, 1, 32'($rtoi(model[0].est.amp * 1024.0)), rdata, err, 0);
+      u_check.check(model[0].blocks == blocks + 1 && !err, $sformatf(
+                    "round %0d: write with the adapt-off at a block boundary, err %0d", round,
+                    err));
       wait_block(0, 2);
       read_estimate(0);
       set_cfg(0, 1, 1);
@@ -378,10 +425,11 @@
   // samples a half symbol, and 128 tokens bind below it; the taps move only at the boundaries
   task automatic case_block();
     real samples[3] = '{2.0, 1.95, 2.0833333};
-    spread_echoes(0.1);
+    spread_echoes();
     start(1, 0);
     for (int c = 0; c < NumChannels; c++) begin
       interval[c] = IntervalW'($rtoi(samples[c%3] * 1048576.0 + 0.5));
+      if (c % 3 == 1) jitter[c] = 400000;
       set_locks(c, 1, 1);
     end
     symbol_rate = BinRate / 4.0;

@@ -24,11 +24,11 @@ module tb_eq
   // 2^-10 symbol of delay and 1 LSB of amplitude.
   localparam real OutputTolerance = 2.0;
 
-  // the table rule steps by up to 3.9e-4 of g where the nearest point changes, 8.7e-4 summed
-  // over a phase's rows on average, and the block and the model can read the rows on either
+  // the table rule steps by up to 3.9e-4 of g where the nearest point changes, and by up to
+  // 1.2e-3 summed over a phase's rows, and the block and the model can read the rows on either
   // side of a step when their delays differ by a rounding, so an output may also differ by
-  // 1e-3 of the gain
-  localparam real TableStep = 1.0e-3;
+  // that part of the gain
+  localparam real TableStep = 1.2e-3;
   localparam real GainTolerance = 0.5;
   localparam real DelayTolerance = 1.0 / 1024.0;
   localparam real AmpTolerance = 1.0;
@@ -152,6 +152,7 @@ module tb_eq
   real echo_delay[NumChannels];
   real noise_sigma[NumChannels];
   logic [IntervalW-1:0] interval[NumChannels];
+  int unsigned jitter[NumChannels];
   real symbol_rate = 5.0e6;
   real roll_off = 0.25;
   real pulse_points[];
@@ -274,6 +275,12 @@ module tb_eq
     if (count[channel] == 0) begin
       logic [IntervalW:0] sum;
       sum = IntervalW'(mu[channel]) + interval[channel];
+
+      // a steady interval below two samples never leaves an idle token, so a jittered one
+      // varies the token kinds as the timing loop's correction does
+      if (jitter[channel] != 0)
+        sum = sum + (IntervalW + 1)'($urandom % (2 * jitter[channel] + 1)) -
+            (IntervalW + 1)'(jitter[channel]);
       token.strobe = 1'b1;
       token.on_time = next_on_time[channel];
       token.position.frac = mu[channel];
@@ -486,6 +493,15 @@ module tb_eq
     int unsigned target;
     target = model[c].tokens + tokens;
     while (model[c].tokens < target) @(negedge clk);
+  endtask
+
+  // until the next boundary of channel c is a block boundary, so that a request raised in the
+  // middle of the frame lands on it
+  task automatic wait_block_due(int c);
+    do @(negedge clk);
+    while (!(model[c].block_outputs >= EqBlockSymbols &&
+             model[c].block_tokens >= EqBlockTokens &&
+             tick % FrameCycles == (2 * c + 9) % FrameCycles));
   endtask
 
   // until the model's token of channel c has been a block boundary
@@ -766,6 +782,7 @@ module tb_eq
     for (int c = 0; c < NumChannels; c++) begin
       for (int n = 0; n < DataSymbols; n++) data[c][n] = ($urandom % 2 == 0) ? 1 : -1;
       amplitude[c] = 20000.0;
+      jitter[c] = 0;
       set_echo(c, 0.0, 0.0, 3.0);
       noise_sigma[c] = 300.0;
       count[c] = 0;
