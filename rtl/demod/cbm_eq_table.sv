@@ -173,13 +173,22 @@ module cbm_eq_table
   assign table_change_o = change_q;
 
   // assertions
+  localparam int unsigned AccessLimit = 256;
+
   logic read_q;
+  logic [$clog2(AccessLimit+1)-1:0] waited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q <= 1'b0;
+      read_q   <= 1'b0;
+      waited_q <= '0;
     end else begin
       read_q <= read_i;
+      if (state_q == AccessIdle || state_q == AccessDone) begin
+        waited_q <= '0;
+      end else if (32'(waited_q) < AccessLimit) begin
+        waited_q <= waited_q + 1'b1;
+      end
     end
   end
 
@@ -190,6 +199,7 @@ module cbm_eq_table
               state_q == AccessWait |-> table_req_i.req && $stable(table_req_i.addr), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_write_while_on, ram_req && ram_we && applied_on_i[access_channel], clk_i,
                     rst_ni)
+  `CBM_ASSERT_NEVER(a_access_time, 32'(waited_q) >= AccessLimit - 1, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_ack_known, table_rsp_o.ack, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_change_known, table_change_o, clk_i, rst_ni)
   `CBM_COVER(c_access_waited, state_q == AccessWait && !port_free, clk_i, rst_ni)
