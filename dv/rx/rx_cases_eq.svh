@@ -228,11 +228,8 @@
   // The end state: an echo in the delay range is tracked, and the estimate agrees with the
   // model's in use at the same data.
   task automatic check_end_state(input bit watched[NumChannels]);
-    for (int c = 0; c < NumChannels; c++) begin
-      if (!watched[c]) continue;
-      measure_eq_lag(c, 6);
-      break;
-    end
+    for (int c = 0; c < NumChannels; c++)
+      if (watched[c]) measure_eq_lag(c, 3);
     for (int c = 0; c < NumChannels; c++) begin
       rx_eq_estimate_t est;
       if (!watched[c]) continue;

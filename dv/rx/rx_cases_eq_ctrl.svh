@@ -29,13 +29,13 @@
       commit_now(dut);
       return;
     end
-    if (eq_lag >= 0) begin
+    if (lag_of(channel) >= 0) begin
       model_eq_control(channel, word, eq_search_word[channel]);
-      model_lead();
+      model_lead(lag_of(channel));
       commit_now(dut);
     end else begin
       commit_now(dut);
-      block_lead();
+      block_lead(lag_of(channel));
       model_eq_control(channel, word, eq_search_word[channel]);
     end
   endtask
@@ -45,24 +45,24 @@
     if (eq_lag >= 0) begin
       for (int c = 0; c < NumChannels; c++)
         model_eq_control(c, eq_control[0][c], eq_search_word[c]);
-      model_lead();
+      model_lead(eq_lag);
       commit_now(0);
     end else begin
       commit_now(0);
-      block_lead();
+      block_lead(eq_lag);
       for (int c = 0; c < NumChannels; c++)
         model_eq_control(c, eq_control[0][c], eq_search_word[c]);
     end
   endtask
 
   task automatic clear_eq(input int unsigned channel);
-    if (eq_lag >= 0) begin
+    if (lag_of(channel) >= 0) begin
       model_eq_clear(channel);
-      model_lead();
+      model_lead(lag_of(channel));
       reg_write(0, chan_base(channel) + ChanEqClear, 32'h1);
     end else begin
       reg_write(0, chan_base(channel) + ChanEqClear, 32'h1);
-      block_lead();
+      block_lead(lag_of(channel));
       model_eq_clear(channel);
     end
   endtask
@@ -71,14 +71,14 @@
   task automatic write_estimate(input int unsigned channel, input int unsigned word,
                                 input logic [31:0] data);
     logic err;
-    if (eq_lag >= 0) begin
+    if (lag_of(channel) >= 0) begin
       model_eq_write(channel, word, data);
-      model_lead();
+      model_lead(lag_of(channel));
     end
     g_agent[0].u_apb.write_err(eq_estimate_addr(channel, word), data, 4'hF, err);
     check(!err, $sformatf("channel %0d: estimate word %0d write ended with PSLVERR", channel, word));
-    if (eq_lag < 0) begin
-      block_lead();
+    if (lag_of(channel) < 0) begin
+      block_lead(lag_of(channel));
       model_eq_write(channel, word, data);
     end
   endtask
@@ -286,7 +286,7 @@
     start_eq_case();
     run_past_epoch(0, first_epoch(0) + scenario.epochs + 1);
     report_status(0);
-    measure_eq_lag(0, 6);
+    for (int c = 0; c < NumChannels; c++) measure_eq_lag(c, 3);
     for (int c = 0; c < NumChannels; c++) begin
       eq_status_t status;
       logic [31:0] flags;
@@ -568,6 +568,7 @@
     eq_control[1] = eq_control[0];
     start_eq_case();
     run_until_ns(scenario.carrier_of[0].on_time_tb_ns(first_epoch(0) + 3));
+    measure_eq_lag(1, 3);
     measure_eq_lag(0, 6);
     if (phase == "track") begin
       wait_echo(0, EchoTracking, 4.0 * real'(WindowSymbols), reached);
@@ -725,6 +726,7 @@
       foreach (watched[c]) watched[c] = 1'b1;
       wait_tracking(watched, 4.0 * real'(WindowSymbols), {"after lock, before the ", kind});
     end
+    for (int c = 0; c < NumChannels; c++) measure_eq_lag(c, 6);
     for (int c = 0; c < NumChannels; c++) follow_model(c, 1, "before the events");
     if (kind == "write") begin
       for (int c = 0; c < NumChannels; c++) begin

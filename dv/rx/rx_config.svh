@@ -382,6 +382,12 @@
   int unsigned seen_blocks[NumChannels];
   bit eq_watch = 1'b0;
   longint eq_lag = 0;
+  longint eq_lag_of[NumChannels] = '{default: 0};
+  bit eq_lag_known[NumChannels] = '{default: 1'b0};
+
+  function automatic longint lag_of(int unsigned channel);
+    return eq_lag_known[channel] ? eq_lag_of[channel] : eq_lag;
+  endfunction
 
   always @(negedge clk) begin
     if (eq_watch && model_start >= 0) begin
@@ -441,8 +447,8 @@
     longint read_end;
     read_estimate(0, channel, block);
     read_end = sample_count;
-    if (eq_lag < 0) repeat (-eq_lag + 4) @(posedge clk);
-    ref_est = model_estimate_at(channel, read_end - eq_lag);
+    if (lag_of(channel) < 0) repeat (-lag_of(channel) + 4) @(posedge clk);
+    ref_est = model_estimate_at(channel, read_end - lag_of(channel));
     check(estimates_agree(block, ref_est), $sformatf(
           "channel %0d %s: estimate %s, model %s", channel, when, estimate_text(block),
           estimate_text(ref_est)));
@@ -487,17 +493,19 @@
     if (lags.size() == 0) return;
     lags.sort();
     eq_lag = lags[lags.size()/2];
+    eq_lag_of[channel] = eq_lag;
+    eq_lag_known[channel] = 1'b1;
     $display("channel %0d: the block's estimate changes %0d cycles after the model's (%0d to %0d)",
              channel, eq_lag, lags[0], lags[lags.size()-1]);
   endtask
 
   // an event given to the model and the block at the same data, whichever goes first
-  task automatic model_lead();
-    if (eq_lag > 2) repeat (eq_lag - 2) @(posedge clk);
+  task automatic model_lead(input longint lag);
+    if (lag > 2) repeat (lag - 2) @(posedge clk);
   endtask
 
-  task automatic block_lead();
-    if (eq_lag < -2) repeat (-eq_lag - 2) @(posedge clk);
+  task automatic block_lead(input longint lag);
+    if (lag < -2) repeat (-lag - 2) @(posedge clk);
   endtask
 
   task automatic expect_word(input int unsigned dut, input logic [15:0] addr,
