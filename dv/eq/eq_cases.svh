@@ -324,20 +324,24 @@
     end
   endtask
 
-  // the amplitude written with the wrong sign and held by the slowest reference step drives
-  // the first fast update of the gain past its range
+  // an amplitude written six times too large with the wrong sign, held by the slowest
+  // reference step, drives the gain past its range in the first update at the smallest gain
+  // step. Adaptation stops after the first pulse, so every later result is held at the
+  // range too, because a loop at that step is unstable and would magnify the roundings.
   task automatic case_saturation();
     start(1, 0);
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
-    for (int c = 0; c < NumChannels; c++) set_steps(c, 4, 9, 15);
+    for (int c = 0; c < NumChannels; c++) set_steps(c, 4, 13, 15);
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++)
-    restore(c, 100.0, 0.0, 1.0 + real'(c), -20000.0, EchoTrack);
+    restore(c, 100.0, 0.0, 1.0 + real'(c), -120000.0, EchoTrack);
     wait_symbols(200);
     for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 1);
-    for (int c = 0; c < NumChannels; c++) while (model[c].saturations < 3) wait_symbols(10);
-    for (int c = 0; c < NumChannels; c++) set_cfg(c, 1, 0);
-    wait_symbols(300);
+    for (int c = 0; c < NumChannels; c++) begin
+      while (model[c].saturations == 0) wait_symbols(4);
+      set_cfg(c, 1, 0);
+    end
+    wait_symbols(400);
     for (int c = 0; c < NumChannels; c++) begin
       read_estimate(c);
       u_check.check(saturation_count[c] > 0 && saturation_count[c] == model[c].saturations,

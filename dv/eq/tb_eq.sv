@@ -21,7 +21,9 @@ module tb_eq
   // fraction bits (19 roundings of 2^-7 LSB) and is rounded to a whole LSB. The estimate is
   // held in the window formats and rounded at every update, which moves the taps by its
   // gain and delay differences through the pulse. The estimate limits allow 2^-1 LSB of gain,
-  // 2^-10 symbol of delay and 1 LSB of amplitude.
+  // 2^-10 symbol of delay and 1 LSB of amplitude, and the gain and amplitude also the last
+  // update's share of the errors' quarter-LSB rounding, at most 0.125 LSB on 33 outputs a
+  // phase through rows whose g sums to 3.5 in magnitude, which is 16 LSB times the step.
   localparam real OutputTolerance = 2.0;
 
   // the table rule steps by up to 3.9e-4 of g where the nearest point changes, and by up to
@@ -32,6 +34,7 @@ module tb_eq
   localparam real GainTolerance = 0.5;
   localparam real DelayTolerance = 1.0 / 1024.0;
   localparam real AmpTolerance = 1.0;
+  localparam real RoundingShare = 16.0;
 
   logic   clk;
   logic   rst_n = 1'b0;
@@ -568,11 +571,11 @@ module tb_eq
     endcase
   endfunction
 
-  function automatic real word_tolerance(int unsigned word);
+  function automatic real word_tolerance(int c, int unsigned word);
     case (word)
-      0, 1: return GainTolerance;
+      0, 1: return GainTolerance + RoundingShare / 2.0 ** cbm_eq_model::step_of(cfg[c].eq_step_gain);
       2: return DelayTolerance;
-      3: return AmpTolerance;
+      3: return AmpTolerance + RoundingShare / 2.0 ** cbm_eq_model::step_of(cfg[c].eq_step_ref);
       default: return 0.0;
     endcase
   endfunction
@@ -615,7 +618,7 @@ module tb_eq
                     (rdata[31:EqGainW-1] == '0 || rdata[31:EqGainW-1] == '1), $sformatf(
                     "channel %0d estimate word %0d: %h is not in the window's format", c, word,
                     rdata));
-      u_check.check(exact ? rdata == model[c].access_rdata : difference <= word_tolerance(word),
+      u_check.check(exact ? rdata == model[c].access_rdata : difference <= word_tolerance(c, word),
                     $sformatf("channel %0d estimate word %0d: read %h, model %h%s", c, word,
                               rdata, model[c].access_rdata, exact ? " exactly" : ""));
     end
