@@ -93,8 +93,13 @@ TESTS += sys_tx_stream
 sys_tx_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,30,+CASE=tx_stream +WATCHDOG=2500000)
 
 # the equalizer switched on, cleared, stopped and restored on the reference after the jam, the
-# echo 0.1 at 992 ns on its cable and the settle threshold 2,500 symbols; the first follows the
-# loop for five time constants after the switch-on, the second goes on at once
+# echo 0.1 at 992 ns on its cable and the settle threshold at its reset value; the first follows
+# the loop for five time constants after the switch-on, the second goes on at once
 TESTS += sys_eq_reference sys_eq_restore
-sys_eq_reference_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,31,+CASE=eq_reference +WATCHDOG=22000000)
-sys_eq_restore_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,32,+CASE=eq_restore +WATCHDOG=9000000)
+sys_eq_reference_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,31,+CASE=eq_reference +WATCHDOG=30000000)
+sys_eq_restore_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,32,+CASE=eq_restore +WATCHDOG=12000000)
+
+# a record whose sync came before the reference's equalizer settled arrives after the settle,
+# and its marker must not steer the loop
+TESTS += sys_eq_marker
+sys_eq_marker_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,33,+CASE=eq_marker +WATCHDOG=2500000)
