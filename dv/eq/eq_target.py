@@ -279,7 +279,7 @@ def convergence(args):
         lines.append("no estimate read")
         ok = False
     lines.append("Estimate from a clear at the adapted count, against the true echo (gain relative "
-                 "to the direct wave, residual in dB of the echo)")
+                 "to the direct wave, its distance relative to the echo, residual in dB of the echo)")
     lines.append(f"{'rate':>8} {'alpha':>5} {'delay':>6} {'phase':>5} {'Es/N0':>5} {'level':>5} "
                  f"{'adapted':>7} {'state':>5} {'gain':>14} {'est delay':>9} {'gain off':>8} "
                  f"{'delay off':>9} {'residual':>8} {'model':>6}")
@@ -299,7 +299,7 @@ def convergence(args):
         model_gain = complex(model_re, model_im) / model_amp
         residual = path.residual_db(truth, delay, gain, est_delay)
         model_residual = path.residual_db(truth, delay, model_gain, model_delay)
-        gain_off = abs(gain - truth)
+        gain_off = abs(gain - truth) / abs(truth)
         delay_off = abs(est_delay - delay)
         if esn0 not in limits:
             lines.append(f"no stated distance at {esn0} dB")
@@ -325,7 +325,8 @@ def convergence(args):
                 ok = False
     lines.append(f"Limits: echo state tracking, at most {args.symbols:.0f} adapted symbols, "
                  f"residual at most {args.residual} dB, gain and delay within the distances "
-                 + ", ".join(f"{g} and {d} symbols at {e:g} dB" for e, g, d in args.distance) + ".")
+                 + ", ".join(f"{g} of the echo and {d} symbols at {e:g} dB" for e, g, d in args.distance)
+                 + ".")
     return finish(lines, ok, args.report)
 
 
@@ -390,7 +391,7 @@ def main():
     converge.add_argument("--symbols", type=float, default=5000.0)
     converge.add_argument("--residual", type=float, default=-20.0)
     converge.add_argument("--distance", type=distance, action="append", default=[],
-                          help="Es/N0:gain distance:delay distance in symbols")
+                          help="Es/N0:gain distance relative to the echo:delay distance in symbols")
     converge.add_argument("--report")
     converge.set_defaults(run=convergence)
 

@@ -34,7 +34,7 @@ rx_eq_delays_edge := +delay_a=1 +delay_b=12.5
 rx_eq_rate_edge := 2500000
 rx_eq_alpha_edge := 0.25
 rx_eq_seeds_edge := 1
-rx_eq_delays_outside := +delay_a=0.5 +delay_b=14
+rx_eq_delays_outside := +delay_a=0.5 +delay_b=14 +from_epoch=32
 rx_eq_rate_outside := 2500000
 rx_eq_alpha_outside := 0.25
 rx_eq_seeds_outside := 1
@@ -78,8 +78,11 @@ rx_eq_edge_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 50 --points 20 \
 $(BUILD)/logs/rx_eq_edge.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,edge,20)))
 
 # Echoes outside the range leave the bias that the sizing document states for an uncancelled
-# echo (rate:roll-off:delay:phase index:bias in ns), or less where the channel tracks.
-RX_EQ_OUTSIDE_BIAS :=
+# echo (rate:roll-off:delay:phase index:bias in ns), or less where the channel tracks. The
+# document gives none for 14 symbols. Such a channel keeps starting and losing tracks and
+# never settles, so these runs measure from epoch 32 on.
+RX_EQ_OUTSIDE_BIAS := 2500000:0.25:0.5:0:12.54 2500000:0.25:0.5:1:0.00 2500000:0.25:0.5:2:-12.54 \
+  2500000:0.25:0.5:3:0.00
 TESTS += rx_eq_outside
 rx_eq_outside_CMD = $(PYTHON) dv/eq/eq_target.py outside --epochs 50 --points 20 \
   --case 2500000:0.25:0.5 --case 2500000:0.25:14 $(foreach b,$(RX_EQ_OUTSIDE_BIAS),--bias $(b)) \
@@ -135,8 +138,9 @@ $(BUILD)/logs/rx_eq_harm_rates.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,
 RX_EQ_CONVERGE_POINTS := 6 10 20
 RX_EQ_LEVELS := 0 m20
 
-# the sizing document's distances of gain and delay from the true echo (Es/N0:gain:symbols)
-RX_EQ_DISTANCES :=
+# the sizing document's distances of gain, relative to the echo, and of delay from the true
+# echo (Es/N0:gain:symbols)
+RX_EQ_DISTANCES := 20:0.05:0.03 10:0.10:0.06 6:0.20:0.12
 
 define rx_eq_converge_run
 TESTS += rx_eq_converge_$(1)db_$(2)

@@ -212,6 +212,29 @@
     run_until_ns(real'(sample_count) * ClockNs + scenario.period_ns());
   endtask
 
+  // A channel whose echo lies outside the range may never settle, so it is measured from a
+  // fixed epoch after onset, with its status read once per epoch.
+  task automatic watch_from(input bit watched[NumChannels], input int from,
+                            input int unsigned epochs);
+    longint last;
+    foreach (eq_settled_epoch[c]) eq_settled_epoch[c] = first_epoch(c) + from;
+    last = first_epoch(0) + from + epochs + SpareEpochs + 2;
+    for (longint epoch = first_epoch(0); epoch <= last; epoch++) begin
+      run_until_ns(scenario.carrier_of[0].on_time_tb_ns(epoch) + 0.5 * scenario.period_ns());
+      for (int c = 0; c < NumChannels; c++) begin
+        eq_status_t status;
+        if (!watched[c]) continue;
+        read_eq_status(0, c, status);
+        eq_polls[c]++;
+        if (status.echo >= EchoTracking) eq_tracked[c]++;
+      end
+    end
+    for (int c = 0; c < NumChannels; c++)
+      if (watched[c])
+        $display("channel %0d: echo state tracking or at a limit in %0d of %0d reads, %0d track starts in the model",
+                 c, eq_tracked[c], eq_polls[c], model.channels[c].eq.track_starts);
+  endtask
+
   // saturation never, the delay limit only where the echo lies at or beyond a range end
   task automatic check_eq_flags(input bit watched[NumChannels]);
     for (int c = 0; c < NumChannels; c++) begin
@@ -278,11 +301,13 @@
   // settle count, with the echo state of each record
   task automatic case_eq_toa();
     bit watched[NumChannels];
+    int from;
     open_eq_output();
     plan_echoes();
     start_case();
     foreach (watched[c]) watched[c] = 1'b1;
-    wait_settled(watched, scenario.measure_epochs);
+    if ($value$plusargs("from_epoch=%d", from)) watch_from(watched, from, scenario.measure_epochs);
+    else wait_settled(watched, scenario.measure_epochs);
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       longint stop;
