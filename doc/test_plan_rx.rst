@@ -731,10 +731,10 @@ tracking.
      - ``rx_eq_toa_outside_20db_s1``: half a symbol on channels 0 to 3 and 14 symbols on 4 to
        7, 2.5 MBd, 20 dB, 50 epochs for every case from epoch 32 after onset, because such a
        channel can keep starting and losing tracks and never settle
-     - a mean error within three standard errors or 50 ps of the sizing document's bias of
-       the uncancelled echo (+12.54, 0.00, -12.54 and 0.00 ns at the four phases of half a
-       symbol; it states none for 14 symbols), or, where the channel tracked, no further from
-       zero than that bias and the limit; RMS error at most 1.25 times the model's
+     - a mean error within three standard errors or 50 ps of the bias of the uncancelled echo
+       that Equalizer numerics, Echoes outside the model states (none is stated for 14
+       symbols), or, where the channel tracked, no further from zero than that bias and the
+       limit; RMS error at most 1.25 times the model's
    * - no harm (``make test-rx_eq_harm``)
      - ``rx_eq_harm_10db_s3``, ``rx_eq_harm_20db_s3``: four carriers without an echo, in bins
        3 and 7 of both inputs, each on one channel with the equalizer off (0 to 3) and on one
@@ -752,9 +752,8 @@ tracking.
      - ``rx_eq_converge_{6,10,20}db_{0,m20}``: 1.5 symbols on channels 0 to 3 and 2.5 on 4 to
        7 at four phases, 2.5 MBd, noise RMS 0.05 (nominal level) and 0.005
      - at 5,000 adapted symbols from a clear, the echo state tracking, the echo's residual at
-       least 20 dB below the echo, and the gain and delay within the sizing document's
-       distances of the true echo: 0.05 of the echo and 0.03 symbol at 20 dB, 0.10 and 0.06 at
-       10 dB, 0.20 and 0.12 at 6 dB
+       least 20 dB below the echo, and the gain, relative to the echo, and the delay within
+       the distances of the true echo that Equalizer numerics, Convergence states
    * - two echoes (``make test-rx_eq_two_echoes``)
      - ``tb_rx``, 5 MBd, 20 dB: echoes of 0.1 at 5 symbols and 0.05 at 8 on channel 0, of
        0.05 at 5 and 0.1 at 8 on channel 1

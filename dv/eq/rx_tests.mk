@@ -77,9 +77,9 @@ rx_eq_edge_CMD = $(PYTHON) dv/eq/eq_target.py echo --epochs 50 --points 20 \
   --report $(BUILD)/eq/edge.txt $(call rx_eq_toa_files,edge,20)
 $(BUILD)/logs/rx_eq_edge.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(call rx_eq_toa_runs,edge,20)))
 
-# Echoes outside the range leave the bias that the sizing document states for an uncancelled
-# echo (rate:roll-off:delay:phase index:bias in ns), or less where the channel tracks. The
-# document gives none for 14 symbols. Such a channel keeps starting and losing tracks and
+# Echoes outside the range leave the bias that Equalizer numerics, Echoes outside the model
+# states for an uncancelled echo (rate:roll-off:delay:phase index:bias in ns), or less where
+# the channel tracks. It gives none for 14 symbols. Such a channel keeps starting and losing tracks and
 # never settles, so these runs measure from epoch 32 on.
 RX_EQ_OUTSIDE_BIAS := 2500000:0.25:0.5:0:12.54 2500000:0.25:0.5:1:0.00 2500000:0.25:0.5:2:-12.54 \
   2500000:0.25:0.5:3:0.00
@@ -138,8 +138,8 @@ $(BUILD)/logs/rx_eq_harm_rates.log: $(addprefix $(BUILD)/logs/,$(addsuffix .log,
 RX_EQ_CONVERGE_POINTS := 6 10 20
 RX_EQ_LEVELS := 0 m20
 
-# the sizing document's distances of gain, relative to the echo, and of delay from the true
-# echo (Es/N0:gain:symbols)
+# the distances of gain, relative to the echo, and of delay from the true echo that Equalizer
+# numerics, Convergence states (Es/N0:gain:symbols)
 RX_EQ_DISTANCES := 20:0.05:0.03 10:0.10:0.06 6:0.20:0.12
 
 define rx_eq_converge_run
