@@ -416,13 +416,15 @@ Values are in units of the interpolant's LSB.
 
 Words 5 to 63 are unmapped. An access is forwarded to the equalizer as a ``ram_req_t``
 (word address c x 64 + w) and completes at the channel's next token boundary, so it waits
-at most two of the channel's tokens (32 cycles). A read is accepted at any time and returns
-the estimate in use. A write is accepted only while the channel does not adapt by its
-applied configuration (``ON`` and ``ADAPT`` not both set). Otherwise it ends with PSLVERR
-and changes nothing. A written word replaces that part of the estimate at the boundary.
-While the echo state is searching or no echo the taps are zero whatever the gain holds. A
-gain word out of its range or a delay outside 1.0 to 12.5 symbols is held to it when the
-taps are formed. A write counts as an equalizer change.
+at most two of the channel's tokens (32 cycles). After the block reset the first access
+completes within 41 cycles of the synchronized release, because the channels' first tokens
+reach the equalizer only after the front end's latency. A read is accepted at any time and
+returns the estimate in use. A write is accepted only while the channel does not adapt by
+its applied configuration (``ON`` and ``ADAPT`` not both set). Otherwise it ends with
+PSLVERR and changes nothing. A written word replaces that part of the estimate at the
+boundary. While the echo state is searching or no echo the taps are zero whatever the gain
+holds. A gain word out of its range or a delay outside 1.0 to 12.5 symbols is held to it
+when the taps are formed. A write counts as an equalizer change.
 
 Pulse table window
 ^^^^^^^^^^^^^^^^^^
