@@ -130,6 +130,7 @@
   task automatic case_false_start();
     start(1, 0);
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    if (NumChannels > 1) set_search(1, 16'h0C30, 8, 0);
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++) begin
       restore(c, 1800.0, -900.0 * real'(c), 4.0 + 0.75 * real'(c), 20000.0, EchoTrack);
@@ -198,6 +199,25 @@
     u_check.check(rdata == 32'h0001_0000, $sformatf("read back %h", rdata));
     table_access(0, 40, 0, '0, rdata, err);
     u_check.check(!err, "a table read with the equalizer off again ended with err");
+
+    // delays outside 1.0 to 12.5 and a gain word beyond its 28 bits are held when the taps are
+    // formed
+    set_cfg(0, 1, 0);
+    wait_block(0);
+    write_word(0, 0, 32'($rtoi(1500.0 * 1024.0)));
+    write_word(0, 1, 32'hFFFF_C000);
+    write_word(0, 2, 32'($rtoi(0.5 * 65536.0)));
+    write_word(0, 3, 32'($rtoi(20000.0 * 1024.0)));
+    write_word(0, StateWord, 32'(EchoTrack));
+    wait_block(0, 3);
+    read_estimate(0);
+    write_word(0, 2, 32'($rtoi(14.25 * 65536.0)));
+    wait_block(0, 3);
+    read_estimate(0);
+    write_word(0, 0, 32'h7FFF_0000);
+    wait_block(0, 3);
+    read_estimate(0);
+    set_cfg(0, 0, 0);
 
     // a table write on the equalized path restarts the settle count
     wait_symbols(100);
@@ -331,7 +351,7 @@
   task automatic case_saturation();
     start(1, 0);
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
-    for (int c = 0; c < NumChannels; c++) set_steps(c, 4, 13, 15);
+    for (int c = 0; c < NumChannels; c++) set_steps(c, (c % 2 == 0) ? 4 : 1, 13, 15);
     wait_symbols(100);
     for (int c = 0; c < NumChannels; c++)
     restore(c, 100.0, 0.0, 1.0 + real'(c), -120000.0, EchoTrack);
