@@ -301,6 +301,7 @@ module tb_refsel
       "eq_track_start": case_eq_track_start();
       default: u_check.fail($sformatf("unknown case %s", name));
     endcase
+    $display("%0d cycles simulated", cycle);
     u_check.report("refsel");
   end
 
