@@ -104,6 +104,19 @@
       u_check.check(echo_seen[c][EchoTrack] && settled_seen[c][1], $sformatf(
                     "channel %0d: tracking or settled never seen at the ports", c));
     end
+
+    // table accesses of a channel switched off complete in time while the others adapt
+    if (NumChannels > 2) begin
+      logic [31:0] rdata;
+      bit err;
+      set_cfg(NumChannels - 1, 0, 0);
+      wait_symbols(10);
+      for (int w = 0; w < 96; w++) begin
+        table_access(NumChannels - 1, w, w % 3 == 2, table_words[w], rdata, err);
+        u_check.check(!err, $sformatf("table word %0d of the channel switched off refused", w));
+      end
+      wait_symbols(200);
+    end
   endtask
 
   // a clean channel adapting from a clear never starts a track
@@ -254,6 +267,37 @@
       end
       "clear": pulse_clear(0);
       "refused": write_word(0, phase % EqEstWords, 32'h0000_4000, 1);
+
+      // the locks of the boundary before a reset still count at the first boundary after it
+      "reset_lock": begin
+        gen_t old_gen;
+        wait_mid(0);
+        old_gen = gen[0];
+        reset_request[0] = 1;
+        while (gen[0] == old_gen) @(negedge clk);
+        set_locks(0, 0, 1);
+        wait_symbols(3);
+        set_locks(0, 1, 1);
+      end
+
+      // a commit, a clear and a read at one boundary: one change, and the read sees zero
+      "several": begin
+        logic [31:0] rdata;
+        bit err;
+        wait_mid(0);
+        cfg[0].eq_step_gain = cfg[0].eq_step_gain ^ EqStepW'(1);
+        clear[0] = 1'b1;
+        model[0].clear_pending = 1;
+        fork
+          begin
+            @(negedge clk);
+            clear[0] = 1'b0;
+          end
+        join_none
+        est_access(0, phase % 4, 0, '0, rdata, err, 0);
+        u_check.check(!err && rdata == '0, $sformatf("a read with a clear at its boundary: %h",
+                                                     rdata));
+      end
       default: $fatal(1, "unknown race %s", event_name);
     endcase
     wait_block(0, 2);
@@ -262,7 +306,8 @@
 
   // retune, reset, lock loss, clear and estimate writes against a pending result
   task automatic case_race();
-    string events[5] = '{"retune", "reset", "lock_loss", "clear", "refused"};
+    string events[7] = '{"retune", "reset", "lock_loss", "clear", "refused", "reset_lock",
+                         "several"};
     int phases[22] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 24, 64, 128,
                        131};
     logic [31:0] rdata;
