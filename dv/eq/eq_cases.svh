@@ -42,6 +42,16 @@
                     $sformatf("channel %0d: %0d outputs, %0d of them exact", c,
                               outputs_checked[c], exact_checked[c]));
     end
+
+    // ON presented when the block reset ends: the equalized path from the first token, and
+    // no change
+    start(1, 0);
+    wait_symbols(600);
+    for (int c = 0; c < NumChannels; c++)
+    u_check.check(model[c].equalized && model[c].changes == 0 && change_count[c] == 0 &&
+                  exact_checked[c] > 1000, $sformatf(
+                  "channel %0d after a reset with ON: %0d changes, %0d exact outputs", c,
+                  change_count[c], exact_checked[c]));
   endtask
 
   // echoes of every channel: gain, phase and delay differ from channel to channel. The gains
