@@ -36,7 +36,7 @@ package cbm_eq_model_pkg;
   localparam int SearchAdd = 1;
   localparam int SearchClear = 2;
 
-  // one interpolant or output; tag carries the caller's own position word
+  // one interpolant or output, with the caller's own position word in tag
   typedef struct {
     bit valid;
     bit on_time;
@@ -115,7 +115,7 @@ package cbm_eq_model_pkg;
   endfunction
 
   // recommended pulse table: transmit root-raised cosine, bin response and the recommended
-  // matched filter, 1 at the centre, as the sizing script computes it
+  // matched filter, 1 at the centre
   function automatic real pulse_rrc(real u, real roll_off);
     real a;
     real pi;
@@ -300,7 +300,7 @@ package cbm_eq_model_pkg;
     bit access_err;
     logic [31:0] access_rdata;
 
-    // pulse table; the block has one staging register for all channels
+    // pulse table, with one staging register shared by all channels as in the block
     logic [31:0] value_word[EqTablePoints];
     logic [31:0] slope_word[EqTablePoints];
     real table_value[EqTablePoints];
@@ -1051,7 +1051,7 @@ package cbm_eq_model_pkg;
       return y;
     endfunction
 
-    // one token of the channel; returns the point on the equalizer's output stream. On the
+    // one token of the channel, returning the point on the equalizer's output stream. On the
     // undelayed path every token is a boundary and the interpolant passes.
     function eq_point_t token(eq_point_t x, bit reset_token = 0);
       eq_point_t y;

@@ -580,8 +580,8 @@ module tb_eq
     endcase
   endfunction
 
-  // one estimate access, checked against the model's result at the same boundary; a word
-  // that the model holds as written or cleared must read back exactly
+  // one estimate access, checked against the model's result at the same boundary. A word
+  // that the model holds as written or cleared must read back exactly.
   task automatic est_access(int c, int unsigned word, bit write, logic [31:0] data,
                             output logic [31:0] rdata, output bit err, input bit at_mid = 1);
     longint start;
@@ -690,8 +690,8 @@ module tb_eq
                     "channel %0d table word %0d: read %h, model %h", c, word, rdata, model_rdata));
   endtask
 
-  // every channel's table while its equalizer is off; the count of change pulses is taken
-  // from the model afterwards, because a load spans many boundaries
+  // every channel's table while its equalizer is off. The count of change pulses is taken
+  // from the model afterwards, because a load spans many boundaries.
   task automatic load_tables();
     logic [31:0] rdata;
     bit err;
@@ -726,8 +726,8 @@ module tb_eq
     block_count[c] = 0;
   endfunction
 
-  // block reset, released just after the last slot of a frame, with the schedules restarted;
-  // the tables are written with the equalizers off after the first reset and kept afterwards
+  // block reset, released just after the last slot of a frame, with the schedules restarted.
+  // The tables are written with the equalizers off after the first reset and kept afterwards.
   task automatic start(input bit on = 0, input bit adapt = 0);
     rst_n = 1'b0;
     active = 0;
