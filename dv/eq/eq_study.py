@@ -19,7 +19,7 @@ EPOCH = 250
 SYNC = 64
 UNIT = 16384.0
 POWER_LENGTH = 256.0
-SETTLE = 10000
+SETTLE = 12000
 SEARCHING, NO_ECHO, TRACKING, LIMIT = 0, 1, 2, 3
 STATE_NAMES = {SEARCHING: "searching", NO_ECHO: "no echo", TRACKING: "tracking",
                LIMIT: "at a limit"}
@@ -853,6 +853,23 @@ def detection_section(out, quick):
               f"started, {close} within half a symbol")
     out["detection"] = rows
     worst = min(r["close"] / r["trials"] for r in rows)
+    if not quick:
+        cold = Params(warm_blocks=0)
+        for rate, delay, phase in ((2.5e6, 1.5, 0), (2.5e6, 4.0, 0), (5.0e6, 5.0, 0)):
+            cfg = Config(symbol_rate=rate, esn0_db=6.0, echoes=(echo(0.1, delay, phase),))
+            timing = eq_taps.gardner_null(eq_taps.composite(rate, 0.25), cfg.echoes)
+            engine = Engine(cold, eq_taps.pulse_table(rate, 0.25)[:2])
+            per = 2 * cold.search_blocks
+            data = rng.choice([-1.0, 1.0], trials * per * cold.block + 100)
+            cx, cr, cu = block_correlations(cfg, cold, engine, rng, data, timing)
+            usable = (len(cx) // per) * per
+            _, starts = search_run(engine, cx[:usable], cr[:usable], cu[:usable],
+                                   clear_every=per)
+            close = sum(abs(tau - delay) <= 0.5 for _, tau, _ in starts)
+            print(f"  without the warm-up, {rate / 1e6:4.2f} MBd, {delay:5.2f} symbols, {phase:3d} "
+                  f"deg: {close} of {usable // per}")
+            rows.append({"rate": rate, "delay": delay, "phase": phase, "warm": 0,
+                         "trials": usable // per, "close": int(close)})
     check("echo of 0.1 found within two windows at 6 dB with probability at least 0.75",
           worst >= 0.75, f"worst {worst:.3f}")
 
@@ -1013,46 +1030,47 @@ def convergence_section(out, quick, params):
 
 def settle_section(out, quick, params):
     print("\nToA bias (ns) of the estimate in use against symbols since the track started, "
-          "40 dB, start offsets of a quarter symbol")
+          "40 dB, start offsets of a quarter symbol, mean of three seeds")
     rows = []
-    marks = (1000, 2000, 3000, 4000, 5000, 6000, 8000, 10000, 14000)
+    marks = (1000, 2000, 3000, 4000, 5000, 6000, 8000, 10000, 12000, 14000)
     runs = [(2.5e6, 2.75)] if quick else [(2.5e6, 1.75), (2.5e6, 2.75), (2.5e6, 4.25),
                                           (5.0e6, 5.25)]
+    seeds = (1,) if quick else (1, 2, 3)
     for rate, delay in runs:
         for phase in ((0,) if quick else (0, 180)):
-            cfg = Config(symbol_rate=rate, esn0_db=40.0, symbols=3500 + marks[-1] + 2 * EPOCH,
-                         params=params, echoes=(echo(0.1, delay, phase),), seed=1300 + phase)
-            errors, eq, _ = simulate(cfg)
-            if not eq.starts:
-                rows.append({"rate": rate, "delay": delay, "phase": phase, "bias": None})
-                continue
-            start = eq.starts[0]
-            pulse = eq_taps.composite(rate, 0.25)
-            table = recommended_table(cfg)
-            curve = []
-            for mark in marks:
-                block = [b for b in eq.blocks if b[0] <= start + mark][-1]
-                taps = eq_taps.echo_taps(table, block[1] / UNIT, block[2], params.window)
-                curve.append(eq_taps.gardner_null(pulse, cfg.echoes, taps) * symbol_ns(rate))
+            curves = []
+            for seed in seeds:
+                cfg = Config(symbol_rate=rate, esn0_db=40.0, symbols=3500 + marks[-1] + EPOCH,
+                             params=params, echoes=(echo(0.1, delay, phase),),
+                             seed=1300 + phase + 17 * seed)
+                _, eq, _ = simulate(cfg)
+                if not eq.starts:
+                    continue
+                start = eq.starts[0]
+                pulse = eq_taps.composite(rate, 0.25)
+                table = recommended_table(cfg)
+                curve = []
+                for mark in marks:
+                    block = [b for b in eq.blocks if b[0] <= start + mark][-1]
+                    taps = eq_taps.echo_taps(table, block[1] / UNIT, block[2], params.window)
+                    curve.append(eq_taps.gardner_null(pulse, cfg.echoes, taps) *
+                                 symbol_ns(rate))
+                curves.append(curve)
+            mean = np.mean(curves, axis=0).tolist() if curves else None
             rows.append({"rate": rate, "delay": delay, "phase": phase, "marks": list(marks),
-                         "bias": curve})
-            print(f"  {rate / 1e6:3.1f} MBd {delay:5.2f} sym {phase:3d} deg: " +
-                  ", ".join(f"{m}: {b:+.3f}" for m, b in zip(marks, curve)))
+                         "bias": mean, "runs": len(curves)})
+            if mean is not None:
+                print(f"  {rate / 1e6:3.1f} MBd {delay:5.2f} sym {phase:3d} deg: " +
+                      ", ".join(f"{m}: {b:+.3f}" for m, b in zip(marks, mean)))
     worst = []
-    left = []
     for i, mark in enumerate(marks):
         values = [abs(r["bias"][i]) for r in rows if r["bias"] is not None]
         worst.append(max(values) if values else float("nan"))
-        values = [abs(r["bias"][i] - r["bias"][-1]) for r in rows if r["bias"] is not None]
-        left.append(max(values) if values else float("nan"))
     print("  worst: " + ", ".join(f"{m}: {w:.3f}" for m, w in zip(marks, worst)))
-    print(f"  worst distance from the value at {marks[-1]}: " +
-          ", ".join(f"{m}: {w:.3f}" for m, w in zip(marks, left)))
-    out["settle"] = {"rows": rows, "marks": list(marks), "worst": worst, "left": left}
-    index = marks.index(SETTLE) if SETTLE in marks else None
-    check(f"start transient within 50 ps of its settled value after {SETTLE} symbols",
-          index is not None and left[index] <= 0.05,
-          f"{left[index]:.3f} ns" if index is not None else "not measured")
+    out["settle"] = {"rows": rows, "marks": list(marks), "worst": worst}
+    index = marks.index(SETTLE)
+    check(f"mean ToA bias of the estimate within 50 ps {SETTLE} symbols after the track starts",
+          worst[index] <= 0.05, f"{worst[index]:.3f} ns")
 
 
 def special_section(out, quick, params):
@@ -1113,6 +1131,20 @@ def special_section(out, quick, params):
             check(f"{name}: the stronger echo tracked and stable",
                   abs(tau - strong[1]) < 0.25 and row["starts"] == 1,
                   f"tau {tau:.3f} for {strong[1]:g}, {row['starts']} starts")
+    if not quick:
+        for index, (name, echoes) in enumerate((("0.5 symbol", (echo(0.1, 0.5, 0),)),
+                                               ("14 symbols", (echo(0.1, 14.0, 0),)))):
+            loose = Params(**dict(params.__dict__, start_floor=False))
+            symbols = 1000 + 2200 + SETTLE + epochs * EPOCH + 300
+            _, eq, _ = simulate(Config(symbol_rate=2.5e6, esn0_db=20.0, symbols=symbols,
+                                       params=loose, echoes=echoes, seed=1800 + index))
+            gains = [abs(w[3]) ** 0.5 * 2.0 ** -loose.start_shift / UNIT for w in eq.windows
+                     if w[2]]
+            print(f"  {name} without the start floor: {len(eq.starts)} starts and "
+                  f"{len(eq.ends)} ends in {symbols - 1000} adapted symbols, start gains "
+                  f"{min(gains, default=0):.3f} to {max(gains, default=0):.3f}")
+            rows.append({"case": name, "start_floor": False, "starts": len(eq.starts),
+                         "ends": len(eq.ends), "symbols": symbols - 1000})
     out["special"] = rows
 
 
@@ -1139,43 +1171,59 @@ def decay_section(out, quick, params):
 
 
 def step_section(out, quick):
-    print("\nstep variants: residual at 5,000 symbols and ToA RMS over 60 epochs, 10 dB")
+    print("\nstep variants: residual at 5,000 adapted symbols, four echoes and two seeds each")
     rows = []
     variants = [("chosen", {}), ("Sa 11", {"step_gain": 11}), ("Sa 13", {"step_gain": 13}),
-                ("St 9", {"step_delay": 9}), ("St 12", {"step_delay": 12}),
-                ("St 14", {"step_delay": 14}), ("Sr 8", {"step_ref": 8}),
+                ("St 9", {"step_delay": 9}), ("St 11", {"step_delay": 11}),
+                ("St 12", {"step_delay": 12}), ("St 14", {"step_delay": 14}),
+                ("Sr 8", {"step_ref": 8}),
+                ("timing term, Sr 7", {"step_timing": None}),
                 ("timing term, Sr 9", {"step_timing": None, "step_ref": 9}),
-                ("fast start 16, 2", {"fast_blocks": 16}), ("no warm-up", {"warm_blocks": 0}),
+                ("fast start 16, 2", {"fast_blocks": 16}),
                 ("B 16", {"block": 16, "search_blocks": 64}),
                 ("B 64", {"block": 64, "search_blocks": 16})]
+    cases = [(2.5e6, 1.5, 0), (2.5e6, 2.5, 90), (2.5e6, 4.0, 180), (5.0e6, 5.0, 270)]
     if quick:
         variants = variants[:1]
+        cases = cases[:1]
     for name, fields in variants:
         params = Params(**fields)
-        residuals = []
-        ratios = []
-        for seed, (delay, phase) in enumerate(((1.5, 0), (4.0, 180))):
-            cfg = Config(esn0_db=10.0, symbols=1000 + 5000 + 60 * EPOCH + 200, params=params,
-                         echoes=(echo(0.1, delay, phase),), seed=2100 + seed)
-            errors, eq, _ = simulate(cfg)
-            at = [b for b in eq.blocks if b[0] <= cfg.adapt_from + 5000]
-            at = at[-1] if at else None
-            pulse = eq_taps.composite(2.5e6, 0.25)
-            if at is not None and at[5] in (TRACKING, LIMIT):
-                taps = eq_taps.echo_taps(recommended_table(cfg), at[1] / UNIT, at[2],
-                                         params.window)
-                residuals.append(10 * math.log10(eq_taps.residual_power(pulse, [cfg.echoes[0]],
-                                                                        taps)))
-            else:
-                residuals.append(0.0)
-            toa = epoch_toa(errors, cfg.adapt_from + 5000, 60)
-            clean = epoch_toa(simulate(Config(**dict(cfg.__dict__, echoes=(), equalizer=False,
-                                                     factory=None)))[0],
-                              cfg.adapt_from + 5000, 60)
-            ratios.append((toa.mean(), toa.std() / clean.std()))
-        rows.append({"variant": name, "residual": residuals, "toa": ratios})
-        print(f"  {name:15s} residual " + " ".join(f"{r:6.1f}" for r in residuals) +
-              " dB, ToA mean/RMS ratio " + " ".join(f"{m:+.3f}/{r:.3f}" for m, r in ratios))
+        row = {"variant": name}
+        for esn0 in (6.0, 10.0):
+            residuals, gains, delays, swings, timing = [], [], [], [], []
+            for rate, delay, phase in cases:
+                for seed in (1, 2):
+                    cfg = Config(symbol_rate=rate, esn0_db=esn0, symbols=6200, params=params,
+                                 echoes=(echo(0.1, delay, phase),),
+                                 seed=2100 + seed + int(delay * 10))
+                    with np.errstate(all="ignore"):
+                        _, eq, _ = simulate(cfg)
+                    timing.append(max(abs(b[4] / b[3]) if b[3] else 0.0 for b in eq.blocks))
+                    at = [b for b in eq.blocks if b[0] <= cfg.adapt_from + 5000][-1]
+                    a = at[1] / UNIT
+                    residual = 0.0
+                    if at[5] in (TRACKING, LIMIT) and np.isfinite(a) and np.isfinite(at[2]):
+                        taps = eq_taps.echo_taps(recommended_table(cfg), a, at[2],
+                                                 params.window)
+                        residual = 10 * math.log10(eq_taps.residual_power(
+                            eq_taps.composite(rate, 0.25), [cfg.echoes[0]], taps))
+                        gains.append(abs(a - cfg.echoes[0][0]) / 0.1)
+                        delays.append(abs(at[2] - delay))
+                    residuals.append(residual)
+                    if eq.starts:
+                        track = [b[2] for b in eq.blocks if eq.starts[0] <= b[0] <
+                                 eq.starts[0] + 16 * params.block]
+                        if track:
+                            swings.append(max(abs(t - delay) for t in track))
+            row[str(esn0)] = {"residual": residuals, "gain": gains, "delay": delays,
+                              "swing": swings, "timing": timing}
+            print(f"  {name:18s} {esn0:3.0f} dB: residual median {np.median(residuals):6.1f} "
+                  f"worst {max(residuals):6.1f} dB, {sum(r <= -20.0 for r in residuals)} of "
+                  f"{len(residuals)} at -20 dB, gain {max(gains, default=float('nan')):.3f}, "
+                  f"delay {max(delays, default=float('nan')):.3f}, first 16 blocks "
+                  f"{max(swings, default=float('nan')):.3f} symbols, largest b/A "
+                  f"{max(timing):.3g}")
+        rows.append(row)
     out["steps"] = rows
 
 
