@@ -23,12 +23,13 @@ sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 all: lint elab test
 
-# every step shares one pool of $(JOBS) slots, so that one step's last long jobs overlap
-# the others' work
+# Every step shares one pool of $(JOBS) slots, so that one step's last long jobs overlap the
+# others' work. Coverage and the proofs start first because their longest builds and proofs
+# are single jobs.
 ci:
 	@$(MAKE) --no-print-directory $(sub_jobs) ci-steps
 
-ci-steps: lint elab test formal coverage mutants
+ci-steps: coverage formal lint elab test mutants
 
 # lint: both linters on every build
 lint: $(addprefix lint-,$(BUILDS))
