@@ -57,6 +57,24 @@ module cbm_eq_estimate
     WordState = 6'd4
   } est_word_e;
 
+  // a written word past the estimate's width is held to its range, not wrapped
+  localparam logic signed [ApbDataW-1:0] GainMax = ApbDataW'((2 ** (EqGainW - 1)) - 1);
+  localparam logic signed [ApbDataW-1:0] GainMin = -ApbDataW'(2 ** (EqGainW - 1));
+  localparam logic signed [ApbDataW-1:0] AmpMax = ApbDataW'((2 ** (EqAmpW - 1)) - 1);
+  localparam logic signed [ApbDataW-1:0] AmpMin = -ApbDataW'(2 ** (EqAmpW - 1));
+
+  function automatic logic signed [EqGainW-1:0] held_gain(input logic signed [ApbDataW-1:0] word);
+    if (word > GainMax) return GainMax[EqGainW-1:0];
+    if (word < GainMin) return GainMin[EqGainW-1:0];
+    return word[EqGainW-1:0];
+  endfunction
+
+  function automatic logic signed [EqAmpW-1:0] held_amp(input logic signed [ApbDataW-1:0] word);
+    if (word > AmpMax) return AmpMax[EqAmpW-1:0];
+    if (word < AmpMin) return AmpMin[EqAmpW-1:0];
+    return word[EqAmpW-1:0];
+  endfunction
+
   function automatic logic [EqStepW-1:0] step_floor(input logic [EqStepW-1:0] step);
     return (step < EqStepW'(EqStepMin)) ? EqStepW'(EqStepMin) : step;
   endfunction
@@ -164,10 +182,10 @@ module cbm_eq_estimate
     estimate_next = estimate_taken;
     if (write_accepted) begin
       case (req_word)
-        WordGainRe: estimate_next.gain_re = est_req_i.wdata[EqGainW-1:0];
-        WordGainIm: estimate_next.gain_im = est_req_i.wdata[EqGainW-1:0];
+        WordGainRe: estimate_next.gain_re = held_gain(est_req_i.wdata);
+        WordGainIm: estimate_next.gain_im = held_gain(est_req_i.wdata);
         WordDelay: estimate_next.delay = est_req_i.wdata[EqDelayW-1:0];
-        WordAmp: estimate_next.amp = est_req_i.wdata[EqAmpW-1:0];
+        WordAmp: estimate_next.amp = held_amp(est_req_i.wdata);
         WordState: estimate_next.echo = echo_state_e'(est_req_i.wdata[EchoW-1:0]);
         default: estimate_next = estimate_taken;
       endcase
@@ -324,6 +342,9 @@ module cbm_eq_estimate
   `CBM_COVER(c_write_accepted, write_accepted, clk_i, rst_ni)
   `CBM_COVER(c_write_at_block_boundary, write_accepted && block_boundary_i, clk_i, rst_ni)
   `CBM_COVER(c_unmapped, req_here && req_unmapped, clk_i, rst_ni)
+  `CBM_COVER(c_gain_word_held,
+             write_accepted && (req_word == WordGainRe || req_word == WordGainIm) && held_gain(
+             est_req_i.wdata) != est_req_i.wdata[EqGainW-1:0], clk_i, rst_ni)
   `CBM_COVER(c_absent, req_open && req_absent, clk_i, rst_ni)
 
 endmodule
