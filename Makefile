@@ -23,9 +23,9 @@ sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 all: lint elab test
 
-# Every step shares one pool of $(JOBS) slots, so that one step's last long jobs overlap the
-# others' work. Coverage and the proofs start first because their longest builds and proofs
-# are single jobs.
+# every step shares one pool of $(JOBS) slots, so that one step's last long jobs overlap the
+# others' work, and coverage and the proofs start first because their longest builds and
+# proofs are single jobs
 ci:
 	@$(MAKE) --no-print-directory $(sub_jobs) ci-steps
 

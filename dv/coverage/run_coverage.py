@@ -32,9 +32,10 @@ VERILATE_FLAGS = [
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 
 # A generated file this large holds one huge function, the testbench's cases inlined into
-# one coroutine, which takes the compiler over 20 minutes at the default optimization. It
-# runs the test sequence rather than the design, so it is compiled at a lower level.
-LARGE_SOURCE_BYTES = 8_000_000
+# one coroutine or a model's set-up arithmetic, which takes the compiler up to 20 minutes at
+# the default optimization. It runs the test sequence or the set-up rather than the design,
+# so it is compiled at a lower level. The design's code comes in far smaller files.
+LARGE_SOURCE_BYTES = 4_000_000
 LARGE_SOURCE_OPT = "-O0"
 
 
