@@ -447,7 +447,7 @@ def table_section(out, quick):
     print("\npulse table: recommended words and the read rule")
     rows = []
     for roll_off in (0.25, 0.35):
-        for rate in (1.25e6, 2.5e6, 5.0e6):
+        for rate in ((2.5e6,) if quick else (1.25e6, 2.5e6, 5.0e6)):
             values, slopes, value_words, slope_words = eq_taps.pulse_table(rate, roll_off)
             plain, _, _, _ = eq_taps.pulse_table(rate, roll_off, bin_response=False)
             pulse = eq_taps.composite(rate, roll_off)
@@ -933,7 +933,7 @@ def echo_section(out, quick, params):
     print("\necho removal: one echo of 0.1, ToA against the truth after the settle count")
     rows = []
     epochs = 40 if quick else 200
-    cases = [(2.5e6, 1.5, 0, 20.0, 0.25), (2.5e6, 2.5, 0, 20.0, 0.25)] if quick else [
+    cases = [(2.5e6, 1.5, 0, 20.0, 0.25)] if quick else [
         (r, d, ph, e, 0.25) for r, d in ((2.5e6, 1.5), (2.5e6, 2.5), (2.5e6, 4.0), (5.0e6, 5.0))
         for ph in (0, 90, 180, 270) for e in (10.0, 20.0)] + [
         (2.5e6, d, ph, 20.0, 0.35) for d in (1.5, 4.0) for ph in (0, 180)]
