@@ -42,8 +42,9 @@ outputs, because 32 symbols last at least 133 tokens at every rate up to 5 MBd, 
 Composite pulse and pulse table
 -------------------------------
 
-The composite pulse is the transmit pulse through the bin response of the stored
-prototype and the recommended matched-filter words, scaled to 1 at its centre. The bin
+The composite pulse is the transmit pulse (the root-raised cosine of unit energy, cut at 8
+symbols without a taper) through the bin response of the stored prototype and the
+recommended matched-filter words, scaled to 1 at its centre. The bin
 response changes the table by at most 6.5e-4 (5 MBd, roll-off 0.25), about 170 value
 LSBs, so it is kept. The table is printed by
 ``python3 dv/eq/eq_taps.py --table --rate 2500000 --roll-off 0.25``, and the same script
