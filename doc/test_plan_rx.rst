@@ -774,7 +774,8 @@ In the convergence runs every channel is cleared with ``CHAN_EQ_CLEAR``, in the 
 model, at its first status read with both locks, and ``CHAN_EQ_STATUS`` is read every 25
 symbols from then on. The adapted count runs from the clear, and from the read that finds
 the channel adapting again after a lock-loss clear. At 5,000 adapted symbols the estimate is
-read once, starting two symbols before the count so that its words are in by 5,000. Its gain
+read once, starting 16 symbols before the count so that the words of every channel due at
+one read are in by 5,000. Its gain
 is taken relative to the direct wave as a / A. The residual is the echo
 left on the equalized path by the taps that the estimate forms through the recommended table
 by the specification's rule, against the true echo through the composite pulse of

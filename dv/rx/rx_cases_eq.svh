@@ -430,9 +430,9 @@
   // Convergence from a clear: every channel is cleared, with the model, at its first poll with
   // both locks, and its status is read every poll symbols. The adapted count runs from the
   // clear, and from a lock-loss clear where adaptation stopped meanwhile. The estimate is read
-  // once, starting ReadSymbols before the adapted count so that its five words are in by then,
-  // with the model's in use at the same data.
-  localparam real ReadSymbols = 2.0;
+  // once, starting ReadSymbols before the adapted count so that the five words of every
+  // channel due at one poll are in by then, with the model's in use at the same data.
+  localparam real ReadSymbols = 16.0;
 
   task automatic case_eq_converge();
     real adapted_limit;
