@@ -286,7 +286,7 @@
     start_eq_case();
     run_past_epoch(0, first_epoch(0) + scenario.epochs + 1);
     report_status(0);
-    for (int c = 0; c < NumChannels; c++) measure_eq_lag(c, 3);
+    if (!low) for (int c = 0; c < NumChannels; c++) measure_eq_lag(c, 3);
     for (int c = 0; c < NumChannels; c++) begin
       eq_status_t status;
       logic [31:0] flags;
