@@ -48,11 +48,14 @@ module cbm_eq_engine
   localparam int unsigned FineFracW = EqDelayFracW + EqTableSlopeFracW;
   localparam int unsigned FineShift = FineFracW - EqTableValueFracW;
   localparam int unsigned FineW = max_of(EqTableValueW + FineShift, DeltaW + EqTableSlopeW) + 1;
+  localparam int unsigned MulAW = max_of(
+      max_of(EqGainW, EqAmpW), max_of(EqTableValueW, max_of(EqThreshW + 1, DeltaW))
+  );
   localparam int unsigned MulW = max_of(
-      max_of(FineW, EqSearchW + 1), max_of(max_of(EqAccW, EqGainW), max_of(EqAmpW, EqThreshW + 1))
+      max_of(FineW, EqSearchW + 1), max_of(max_of(EqAccW, EqGainW), EqAmpW)
   );
   localparam int unsigned MulStages = 3;
-  localparam int unsigned ProductW = 2 * MulW;
+  localparam int unsigned ProductW = MulAW + MulW;
   localparam int unsigned GradTermW = max_of(EqTableValueW, EqTableSlopeW) + EqAccW;
   localparam int unsigned GradW = GradTermW + $clog2(EqRows);
   localparam int unsigned CorrW = DeltaW + MulW + 1;
@@ -68,6 +71,7 @@ module cbm_eq_engine
   localparam logic signed [RowW+1:0] HalfFirst = (RowW + 2)'(EqSearchLagFirst);
   localparam logic signed [RowW+1:0] HalfLast = (RowW + 2)'(EqSearchLagLast);
 
+  typedef logic signed [MulAW-1:0] coef_t;
   typedef logic signed [MulW-1:0] operand_t;
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [GradW-1:0] grad_t;
@@ -308,7 +312,8 @@ module cbm_eq_engine
 
   // issue of one product pair per cycle
   tag_t issue_tag;
-  operand_t issue_a0, issue_b0, issue_a1, issue_b1;
+  coef_t issue_a0, issue_a1;
+  operand_t issue_b0, issue_b1;
   logic signed [EqAmpW-1:0] form_amp;
   logic [PairW-1:0] tap_pair;
   logic tap_slot_k1, tap_slot_k2;
@@ -374,13 +379,13 @@ module cbm_eq_engine
               end
               if (row_q == '0) begin
                 issue_tag.op = OpPower;
-                issue_a0 = operand_t'(request_q.estimate.gain_re);
+                issue_a0 = coef_t'(request_q.estimate.gain_re);
                 issue_b0 = operand_t'(request_q.estimate.gain_re);
-                issue_a1 = operand_t'(request_q.estimate.gain_im);
+                issue_a1 = coef_t'(request_q.estimate.gain_im);
                 issue_b1 = operand_t'(request_q.estimate.gain_im);
               end else begin
                 issue_tag.op = OpGrid;
-                issue_a0 = operand_t'(grid_value_q);
+                issue_a0 = coef_t'(grid_value_q);
                 issue_b0 = operand_t'(acc_q.re);
               end
             end
@@ -390,9 +395,9 @@ module cbm_eq_engine
               issue_tag.op = OpTauRe;
               issue_tag.used = context_used_q;
               issue_tag.negative = context_negative_q;
-              issue_a0 = operand_t'(table_value);
+              issue_a0 = coef_t'(table_value);
               issue_b0 = operand_t'(acc_i.re);
-              issue_a1 = operand_t'(table_slope);
+              issue_a1 = coef_t'(table_slope);
               issue_b1 = operand_t'(acc_i.re);
               sub_d = 2'd2;
             end
@@ -400,9 +405,9 @@ module cbm_eq_engine
               issue_tag.op = OpTauIm;
               issue_tag.used = word_used_q;
               issue_tag.negative = word_negative_q;
-              issue_a0 = operand_t'(word_value_q);
+              issue_a0 = coef_t'(word_value_q);
               issue_b0 = operand_t'(acc_q.im);
-              issue_a1 = operand_t'(word_slope_q);
+              issue_a1 = coef_t'(word_slope_q);
               issue_b1 = operand_t'(acc_q.im);
               sub_d = 2'd0;
               row_d = row_q + 1'b1;
@@ -420,7 +425,7 @@ module cbm_eq_engine
           end
           if (row_q != '0) begin
             issue_tag.op = OpGrid;
-            issue_a0 = operand_t'(table_value);
+            issue_a0 = coef_t'(table_value);
             issue_b0 = operand_t'(acc_i.re);
             search_sample = window_end && context_search_q;
           end
@@ -430,7 +435,7 @@ module cbm_eq_engine
       StDrain: begin
         if (count_q == '0 && update_kind) begin
           issue_tag.op = OpAmpPower;
-          issue_a0 = operand_t'(request_q.estimate.amp);
+          issue_a0 = coef_t'(request_q.estimate.amp);
           issue_b0 = operand_t'(request_q.estimate.amp);
         end
         count_d = count_q + 1'b1;
@@ -448,15 +453,15 @@ module cbm_eq_engine
         if (update_kind) begin
           if (count_q == CountW'(1)) begin
             issue_tag.op = OpDelay;
-            issue_a0 = operand_t'(request_q.estimate.gain_re);
+            issue_a0 = coef_t'(request_q.estimate.gain_re);
             issue_b0 = gradient_re;
-            issue_a1 = operand_t'(request_q.estimate.gain_im);
+            issue_a1 = coef_t'(request_q.estimate.gain_im);
             issue_b1 = gradient_im;
           end else if (count_q == CountW'(2)) begin
             issue_tag.op = OpAhead;
-            issue_a0 = operand_t'(delta_ahead);
+            issue_a0 = coef_t'(delta_ahead);
             issue_b0 = ahead_re;
-            issue_a1 = operand_t'(delta_ahead);
+            issue_a1 = coef_t'(delta_ahead);
             issue_b1 = ahead_im;
             state_d = StRef;
             row_d = '0;
@@ -477,9 +482,9 @@ module cbm_eq_engine
         search_scan = (count_q >= CountW'(1)) && (32'(count_q) <= EqSearchLags);
         if (count_q >= CountW'(3)) begin
           issue_tag.op = OpSquare;
-          issue_a0 = scan_re;
+          issue_a0 = coef_t'(scan_re);
           issue_b0 = scan_re;
-          issue_a1 = scan_im;
+          issue_a1 = coef_t'(scan_im);
           issue_b1 = scan_im;
         end
         if (32'(count_q) == EqSearchLags + 2) begin
@@ -500,7 +505,7 @@ module cbm_eq_engine
           CountW'(1): begin
             search_peak = 1'b1;
             issue_tag.op = OpThreshold;
-            issue_a0 = operand_t'({1'b0, request_q.threshold});
+            issue_a0 = coef_t'({1'b0, request_q.threshold});
             issue_b0 = noise;
             count_d = CountW'(2);
           end
@@ -523,13 +528,13 @@ module cbm_eq_engine
         if (row_q != '0) begin
           issue_tag.op = OpRef;
           issue_tag.row = RowW'(row_q - 1'b1);
-          issue_a0 = operand_t'(form_amp);
+          issue_a0 = coef_t'(form_amp);
           issue_b0 = operand_t'(table_value);
         end else if (update_kind) begin
           issue_tag.op = OpBehind;
-          issue_a0 = operand_t'(delta_behind);
+          issue_a0 = coef_t'(delta_behind);
           issue_b0 = behind_re;
-          issue_a1 = operand_t'(delta_behind);
+          issue_a1 = coef_t'(delta_behind);
           issue_b1 = behind_im;
         end
         if (32'(row_q) == EqRows) begin
@@ -574,9 +579,9 @@ module cbm_eq_engine
                 issue_tag.used_second = context_used_q;
                 issue_tag.value = word_value_q;
                 issue_tag.value_second = table_value;
-                issue_a0 = word_negative_q ? operand_t'(delta_behind) : operand_t'(delta_ahead);
+                issue_a0 = word_negative_q ? coef_t'(delta_behind) : coef_t'(delta_ahead);
                 issue_b0 = operand_t'(word_slope_q);
-                issue_a1 = context_negative_q ? operand_t'(delta_behind) : operand_t'(delta_ahead);
+                issue_a1 = context_negative_q ? coef_t'(delta_behind) : coef_t'(delta_ahead);
                 issue_b1 = operand_t'(table_slope);
               end
               sub_d = 2'd1;
@@ -606,9 +611,9 @@ module cbm_eq_engine
             issue_tag.op = OpTap;
             issue_tag.row = RowW'({tap_pair, tap_slot_k2});
             issue_tag.used = fine_used;
-            issue_a0 = operand_t'(form_gain_re_q);
+            issue_a0 = coef_t'(form_gain_re_q);
             issue_b0 = operand_t'(fine);
-            issue_a1 = operand_t'(form_gain_im_q);
+            issue_a1 = coef_t'(form_gain_im_q);
             issue_b1 = operand_t'(fine);
           end
         end
@@ -704,7 +709,8 @@ module cbm_eq_engine
   /* verilator lint_on UNUSEDSIGNAL */
 
   cbm_eq_engine_mul #(
-      .MulW  (MulW),
+      .AW    (MulAW),
+      .BW    (MulW),
       .Stages(MulStages),
       .TagW  ($bits(tag_t))
   ) u_mul (
@@ -807,7 +813,8 @@ module cbm_eq_engine
 
   // search evaluation
   cbm_eq_engine_search #(
-      .MulW(MulW)
+      .MulW(MulW),
+      .ProductW(ProductW)
   ) u_search (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

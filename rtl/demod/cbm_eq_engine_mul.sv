@@ -1,18 +1,19 @@
 module cbm_eq_engine_mul #(
-    parameter int unsigned MulW = 36,
+    parameter int unsigned AW = 28,
+    parameter int unsigned BW = 36,
     parameter int unsigned Stages = 3,
     parameter int unsigned TagW = 8,
-    localparam int unsigned ProductW = 2 * MulW
+    localparam int unsigned ProductW = AW + BW
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic valid_i,
     input logic [TagW-1:0] tag_i,
-    input logic signed [MulW-1:0] a0_i,
-    input logic signed [MulW-1:0] b0_i,
-    input logic signed [MulW-1:0] a1_i,
-    input logic signed [MulW-1:0] b1_i,
+    input logic signed [AW-1:0] a0_i,
+    input logic signed [BW-1:0] b0_i,
+    input logic signed [AW-1:0] a1_i,
+    input logic signed [BW-1:0] b1_i,
 
     output logic valid_o,
     output logic [TagW-1:0] tag_o,
@@ -23,7 +24,8 @@ module cbm_eq_engine_mul #(
   `include "cbm_assert.svh"
 
   // operands registered ahead of the multipliers, the tag alongside the product
-  logic signed [MulW-1:0] a0_q, b0_q, a1_q, b1_q;
+  logic signed [AW-1:0] a0_q, a1_q;
+  logic signed [BW-1:0] b0_q, b1_q;
   logic [TagW-1:0] tag_q[Stages+1];
   logic [Stages:0] valid_q;
   logic valid1;
@@ -52,8 +54,8 @@ module cbm_eq_engine_mul #(
   end
 
   cbm_mul_pipe #(
-      .AW(MulW),
-      .BW(MulW),
+      .AW(AW),
+      .BW(BW),
       .Stages(Stages),
       .Signed(1'b1)
   ) u_mul0 (
@@ -67,8 +69,8 @@ module cbm_eq_engine_mul #(
   );
 
   cbm_mul_pipe #(
-      .AW(MulW),
-      .BW(MulW),
+      .AW(AW),
+      .BW(BW),
       .Stages(Stages),
       .Signed(1'b1)
   ) u_mul1 (

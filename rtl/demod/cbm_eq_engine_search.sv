@@ -3,7 +3,7 @@ module cbm_eq_engine_search
   import cbm_eq_pkg::*;
 #(
     parameter int unsigned MulW = 36,
-    localparam int unsigned ProductW = 2 * MulW,
+    parameter int unsigned ProductW = 64,
     localparam int unsigned LagW = EqSearchLagW
 ) (
     input logic clk_i,
