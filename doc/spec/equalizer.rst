@@ -554,9 +554,12 @@ equals x_k bit for bit.
 Engine schedule and number formats
 """"""""""""""""""""""""""""""""""
 
-The engine serves one request at a time on two signed multipliers of 36 by 36 bits. Each
+The engine serves one request at a time on two signed multipliers of 28 by 36 bits. Each
 multiplier takes its operands from a register and gives the product three stages later, so a
-product issued in cycle n is added to its sum in cycle n + 4. Every request runs a fixed
+product issued in cycle n is added to its sum in cycle n + 4. The 28-bit operand is the
+coefficient of a product (a, A, d+ or d-, T, a table word or a scaled search sum), the
+36-bit operand its data (G, a sum, g(t), N, or a and A again in the powers), so every product
+of the table below is exact. Every request runs a fixed
 sequence of steps for its kind, so its service time does not depend on the data or on the
 other channels. The service starts in the cycle in which the request leaves the queue (cycle 0)
 and ends in the cycle in which its result is valid. The longest service is 232 cycles, for an
@@ -692,7 +695,7 @@ window ends with the block that finds the count at 31. A window's end sets the c
      - Re(a) g(t)
      - Im(a) g(t)
 
-Every product is exact, and every sum of products is exact in the width given below.
+Every sum of products is exact in the width given below.
 Rounding is to the nearest value, with ties upwards, and happens only where the table says.
 Sa, St and Sr below are the steps as they act, after the floor of 4.
 
