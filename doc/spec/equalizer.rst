@@ -330,7 +330,8 @@ a block in the same cycle in channel order. A channel has at most one request in
 or in service, because its blocks last at least 2,048 cycles. The engine serves a request in
 at most 240 cycles, so eight requests finish within one block of the fastest channel and
 every result is ready at the requesting channel's next block boundary whatever the other
-channels carry. The pulse table is read only by the engine and by APB.
+channels carry. The longest service of the engine as built is 232 cycles, for an Update
+request. The pulse table is read only by the engine and by APB.
 
 Registers
 ^^^^^^^^^
