@@ -66,6 +66,8 @@ module cbm_eq_engine
   localparam int unsigned TapLead = (MulStages + 3) / 3;
   localparam int unsigned CountW = 6;
   localparam int unsigned ServiceW = $clog2(EqEngineCycles + 1) + 1;
+  localparam int unsigned ServiceCycles = 1 + (3 * EqRows + 1) + (MulStages + 1) + 3 + (EqRows + 1)
+      + (2 + 3 * (Pairs + TapLead)) + (MulStages + 2);
   localparam logic [EqDelayW-1:0] DelayMin = EqDelayW'(EqSearchLagFirst << (EqDelayFracW - 1));
   localparam logic [EqDelayW-1:0] DelayMax = EqDelayW'(EqSearchLagLast << (EqDelayFracW - 1));
   localparam logic signed [RowW+1:0] HalfFirst = (RowW + 2)'(EqSearchLagFirst);
@@ -932,7 +934,12 @@ module cbm_eq_engine
   );
 
   // assertions
-  `CBM_ASSERT_NEVER(a_service_time, finish && 32'(service_q) + 1 > EqEngineCycles, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_service_time, finish && 32'(service_q) + 1 > ServiceCycles, clk_i, rst_ni)
+  `CBM_COVER(c_longest_service, finish && 32'(service_q) + 1 == ServiceCycles, clk_i, rst_ni)
+
+  if (ServiceCycles > EqEngineCycles) begin : g_service_check
+    $error("cbm_eq_engine: a request takes %0d cycles", ServiceCycles);
+  end
   logic form_ready;
 
   assign form_ready = (!update_kind || update_ready) && (!window_end || search_done);
