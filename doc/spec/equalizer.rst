@@ -564,7 +564,8 @@ of the table below is exact. Every request runs a fixed
 sequence of steps for its kind, so its service time does not depend on the data or on the
 other channels. The service starts in the cycle in which the request leaves the queue (cycle 0)
 and ends in the cycle in which its result is valid. The longest service is 232 cycles, for an
-Update request, and an assertion checks every service against ``EqEngineCycles``.
+Update request. An assertion checks every service against that count, and elaboration fails if
+the count passes ``EqEngineCycles``.
 
 .. list-table:: Engine steps in cycles
    :header-rows: 1
