@@ -264,12 +264,20 @@ and one configuration.
    * - engine result
      - the block boundary that ends the block after the one whose sums it used
 
-At a token boundary the equalizer takes, in this order, the configuration, a lock-loss
-clear, the clear command and an estimate access, so a read in the same boundary as a clear
-returns the cleared estimate. The carrier and symbol lock are sampled at the boundary, and
-the locks of the previous boundary are kept across a channel reset. At a block boundary the
-result due is taken first, then the accumulators are handed over and the next request is
-queued.
+At a token boundary the equalizer takes, in this order, the configuration (with a
+turned-off ``ADAPT`` still held), a lock-loss clear, the clear command, the result due at a
+block boundary, the held ``ADAPT`` change, and an estimate access. A read in the same
+boundary as a clear therefore returns the cleared estimate, and a read at a block boundary
+returns the estimate just taken. A write there is judged by the ``ADAPT`` in force after the
+take, changes the taken estimate, and its taps are requested at that same boundary. Last,
+the accumulators are handed over and the next request is queued. The carrier and symbol
+lock are sampled at the boundary, and the locks of the previous boundary are kept across a
+channel reset.
+
+A turned-off ``ADAPT`` is held only until the channel's next block boundary, and a reset or
+retune of the channel applies it at once. A clear does not apply it. An estimate write leaves
+the search sums and the search's memory as they are. The token at which a block begins
+counts toward its 128 tokens.
 
 Clearing
 ^^^^^^^^
