@@ -424,9 +424,7 @@ package cbm_eq_model_pkg;
     function void clear_estimate();
       est = '{0.0, 0.0, 0.0, 0.0, EchoSearch};
       foreach (exact_word[w]) exact_word[w] = 1;
-
-      // the first window after a clear waits for the amplitude's transient
-      track = '{-int'(EqWarmBlocks), 0, 0, 0};
+      track = '{0, 0, 0, 0};
       foreach (search_re[l]) begin
         search_re[l] = 0.0;
         search_im[l] = 0.0;
@@ -669,13 +667,16 @@ package cbm_eq_model_pkg;
       int peak;
       bit detect;
       int scale_shift;
+      int warm;
       for (int l = 0; l < EqSearchLags; l++) begin
         result.add_re[l] = acc_re[search_row(l+EqSearchLagFirst)];
         result.add_im[l] = acc_im[search_row(l+EqSearchLagFirst)];
       end
+      // while searching, the first blocks of the count wait for the amplitude's transient
+      warm = (est.echo == EchoSearch) ? int'(EqWarmBlocks) : 0;
       result.track.window_blocks = track.window_blocks + 1;
-      if (result.track.window_blocks <= 0) return;
-      if (result.track.window_blocks < EqSearchBlocks) begin
+      if (track.window_blocks < warm) return;
+      if (track.window_blocks < warm + int'(EqSearchBlocks) - 1) begin
         result.search_action = SearchAdd;
         return;
       end

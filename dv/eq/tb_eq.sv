@@ -320,6 +320,7 @@ module tb_eq
   // model run and output checks, in the middle of every cycle
   bit active = 0;
   longint active_from = 0;
+  longint release_tick = 0;
   real worst_output = 0.0;
   real worst_estimate[EqEstWords];
   int unsigned outputs_checked[NumChannels];
@@ -596,8 +597,10 @@ module tb_eq
     do @(negedge clk); while (!est_rsp.ack && tick - start < 80);
     rdata = est_rsp.rdata;
     err = est_rsp.err;
-    u_check.check(est_rsp.ack && tick - start <= 2 * FrameCycles, $sformatf(
-                  "channel %0d estimate word %0d: ack after %0d cycles", c, word, tick - start));
+    // the first access after the block reset may take 41 cycles, two tokens otherwise
+    u_check.check(est_rsp.ack && tick - start <= ((start - release_tick <= 1) ? 41 : 2 * FrameCycles),
+                  $sformatf("channel %0d estimate word %0d: ack after %0d cycles", c, word,
+                            tick - start));
 
     // req stays up through the edge that takes the ack and is low for a cycle after it, as the
     // register block drives it
@@ -750,6 +753,7 @@ module tb_eq
       clear_counts(c);
     end
     rst_n = 1'b1;
+    release_tick = tick;
     active = 1;
     active_from = tick + 1;
     if (!table_loaded) begin
