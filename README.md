@@ -117,11 +117,36 @@ and never assembled. These and the other open items are listed with their causes
 (the synthesis tool's elaboration check for latches, loops and undriven or multiply driven
 nets), `test` (every registered test, in parallel, ending with a `N passed, N failed`
 line), `formal` (the proofs and their simulation twins), `coverage` (lines, branches and
-cover points per RTL file) and `mutants` (the deliberate one-line faults). A clean-clone run
-of `.ci/run` on the current tree took 3,105 s on 8 cores, with a synthesis run sharing the
-machine for its first 20 minutes (316 tests passed and the 12 listed failed). `.ci/run` installs NumPy and SciPy and runs `make ci`. `make test-NAME` runs one
-test, and `make list-tests` names them all. Tests listed in `dv/known_failing.txt` are
-reported but do not fail the run. Each is described in `doc/known_issues.rst`.
+cover points per RTL file) and `mutants` (the deliberate one-line faults). `.ci/run` installs
+NumPy and SciPy and runs `make ci`. `make test-NAME` runs one test, and `make list-tests`
+names them all. Tests listed in `dv/known_failing.txt` are reported but do not fail the run.
+Each is described in `doc/known_issues.rst`.
+
+The six steps of `make ci` share one pool of `JOBS` slots, which is the number of cores
+that `nproc` reports unless it is given. Coverage and the proofs start first, because their
+longest builds and proofs are single jobs, and the tests, the linters and the mutant rows
+fill the other slots. `make test` starts the tests longest first, in the order of the CPU
+times in `dv/scripts/test_costs.txt`, and a test missing from that list starts before all
+the listed ones. `make test-costs` writes the list again from the last full `make test`.
+The coverage step compiles Verilator's runtime library once for all its models.
+
+A clean-clone run of `.ci/run`, with the steps one after another, took 3,105 s on 8 cores
+before the equalizer was rebuilt (316 tests passed and the 12 listed failed). The shared
+pool has not been timed over a whole run on 8 or on 2 cores. The CPU times below were
+measured on the tree before the equalizer's rebuild, with `JOBS=3` on three cores that
+other work shared, so they include that contention.
+
+| Step | CPU time measured | Measured by |
+|---|---|---|
+| test | 6,900 s for 251 of the 328 tests, with 108 to 136 s for each of six two-way runs and 550 s for `sys_own_carrier` | `make test` |
+| coverage | 3,071 s for 15 of its 22 builds and 41 of its 65 runs, with 1,053 s for the receive testbench's build and 465 s for the system testbench's | `make coverage` |
+| formal | 242, 432, 528 and 543 s for four of the nine proofs | `make proofs` |
+| mutants | not measured | |
+
+As an estimate only, with each unmeasured test, build, run and proof taken at the mean of
+the measured ones of its kind and the mutants at 1,000 s, a whole run needs about 21,000
+CPU seconds. That is about 45 minutes on 8 cores and three hours on 2 cores, even with every
+core kept busy.
 
 Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
 (discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make pnr`
