@@ -1138,15 +1138,14 @@ equalized input ``eq_i`` into the Gardner detector (``u_detector.s13_cross_q``).
 The large build's ``mixer`` and ``seq`` first stopped at pin placement, before any report
 was written. Each takes the configuration of all eight channels, and with the equalizer's
 fields the large mixer had 4,490 pins for 4,416 positions on its die and the large
-sequencer 4,264 pins for 3,652. ``flow/config.mk`` now gives these two units a core
-utilization of 30% instead of 45%, so that the perimeter holds their pins. Laid out again
+sequencer 4,264 pins for 3,652. ``flow/config.mk`` then gave these two units a core
+utilization of 30% instead of 45%, so that the perimeter held their pins. Laid out again
 at 5c448c3, the large mixer has 10,699 cells in 1,451 um2 at 35.3% utilization, +421.8 ps
 setup at WC and +9.5 ps hold at BC, and the large sequencer 7,814 cells in 1,072 um2 at
 38.5%, +1934.8 ps and +11.6 ps, both with every net routed and no DRC error, and both are
 proved equivalent (``make pnr-large-mixer``, ``make pnr-large-seq`` and their
-``equivalence`` targets). The mixer reads only ``tune`` of each channel's configuration and
-the sequencer only ``enable``, ``input_sel`` and ``bin``, so passing each unit just these
-fields would take the equalizer's fields off their pins without the larger core.
+``equivalence`` targets). Both units have since been given only the configuration fields
+that they read, and are placed on the common core (see the next section).
 
 Synthesis moved registers in the small build's ``eq`` (971 removed and 291 made),
 ``framesync``, ``tx``, ``mf`` and ``mixer`` and in the large build's ``mf``, so their proofs
@@ -1163,6 +1162,161 @@ allows a step, so a retimed large equalizer is close to that limit.
 On the shared machine a small unit took 1 to 8 minutes to lay out, a large one 2 to
 4 minutes apart from the equalizer, and the equalizer 6 to 8 minutes in the small build
 and 11 to 19 minutes in the large one.
+
+Units laid out again after the one-echo equalizer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mixer and the sequencer now take only the configuration fields that they read
+(``tune`` for the mixer, and ``enable``, ``input_sel`` and ``bin`` for the sequencer). With
+these ports the large mixer has 882 pins for 4,420 positions on its die and the large
+sequencer 456 for 3,652, and both are placed on the common core of ``flow/config.mk`` at
+45% utilization. The register block gained the equalizer's new windows and the record its
+echo-state bits, and the selector's rule for a settled channel changed. These units were
+laid out again with ``make pnr-<build>-<unit>`` and proved with
+``make equivalence-<build>-<unit>`` from the commits in the RTL column. The ``rtl/`` trees of
+those commits differ only in the equalizer's files, which none of these units holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Cells
+     - Hold buffers
+     - Area (um²)
+     - Utilization (%)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC errors
+     - Unrouted nets
+     - Equivalence
+     - RTL
+     - Make target
+   * - large
+     - mixer
+     - 10,619
+     - 930
+     - 1,442
+     - 52.5
+     - +476.3
+     - +9.3
+     - 0
+     - 0
+     - equivalent
+     - 8fe4d79
+     - ``pnr-large-mixer``
+   * - large
+     - seq
+     - 7,018
+     - 1,185
+     - 1,036
+     - 55.9
+     - +1944.1
+     - +10.3
+     - 0
+     - 0
+     - equivalent
+     - 8fe4d79
+     - ``pnr-large-seq``
+   * - small
+     - mixer
+     - 8,835
+     - 966
+     - 1,222
+     - 51.6
+     - +462.5
+     - +9.5
+     - 0
+     - 0
+     - equivalent
+     - 289112b
+     - ``pnr-small-mixer``
+   * - small
+     - seq
+     - 2,442
+     - 469
+     - 356
+     - 58.5
+     - +1593.2
+     - +10.5
+     - 0
+     - 0
+     - equivalent
+     - 289112b
+     - ``pnr-small-seq``
+   * - small
+     - regs
+     - 24,405
+     - 2,011
+     - 3,286
+     - 53.8
+     - +1363.7
+     - +18.9
+     - 0
+     - 0
+     - equivalent
+     - 7c43524
+     - ``pnr-small-regs``
+   * - large
+     - regs
+     - 54,753
+     - 5,582
+     - 7,540
+     - 53.8
+     - +1045.2
+     - +19.6
+     - 0
+     - 0
+     - equivalent
+     - 7c43524
+     - ``pnr-large-regs``
+   * - small
+     - record
+     - 12,140
+     - 1,964
+     - 1,553
+     - 54.9
+     - +1613.2
+     - +16.1
+     - 0
+     - 0
+     - equivalent
+     - 018758a
+     - ``pnr-small-record``
+   * - small
+     - refsel
+     - 13,894
+     - 1,470
+     - 1,958
+     - 51.9
+     - +252.8
+     - +13.6
+     - 0
+     - 0
+     - equivalent
+     - ab06beb
+     - ``pnr-small-refsel``
+   * - large
+     - refsel
+     - 28,715
+     - 2,194
+     - 4,159
+     - 50.4
+     - +324.0
+     - +11.9
+     - 0
+     - 0
+     - equivalent
+     - ab06beb
+     - ``pnr-large-refsel``
+
+Every unit in this table passes the checker, with all nets routed and no DRC error. The
+worst setup slack at WC is +252.8 ps, in the small build's selector, on the path from the
+configuration port ``cfg_i`` into ``u_rank.ramped_q``. The worst hold slack at BC is
++9.3 ps, in the large build's mixer, between two stages of its sample delay
+(``sample_delay_q[1]`` to ``sample_delay_q[2]``). Synthesis moved registers in the mixer of
+both builds (152 removed and 40 made in the large build, 148 and 32 in the small one), so
+its proofs took four steps. It moved none in the other units, whose proofs took one step.
 
 Equivalence
 -----------
@@ -1299,7 +1453,7 @@ Results of ``make equivalence``:
    * - large
      - mixer
      - yes
-     - not run, the layout of the current RTL stops at pin placement
+     - equivalent (four steps, exit 0)
      - ``equivalence-large-mixer``
    * - large
      - framesync
@@ -1329,11 +1483,10 @@ Results of ``make equivalence``:
    * - large
      - seq
      - no
-     - not run, the layout of the current RTL stops at pin placement
+     - equivalent (one step, exit 0)
      - ``equivalence-large-seq``
 
-Every routed unit of both builds is proved equivalent to its RTL. The large build's mixer
-and sequencer have no routed netlist of the current RTL and were not checked. A unit whose
+Every routed unit of both builds is proved equivalent to its RTL. A unit whose
 RTL changes between its synthesis and the check can end not equivalent or undecided, which
 is why each check reads the copy kept by ``make pnr``.
 
