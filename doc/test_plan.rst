@@ -306,51 +306,11 @@ clear, a tap write, a step commit, a pulse constant commit, a channel reset and 
 A channel reset must leave the equalized path when ``ON`` is clear and keep it when ``ON``
 is set, without touching the other channel.
 
-The remaining tests run on ``tb_rx`` with the echo 0.1 at 1 us on every carrier. Every
-channel has the recommended pulse and interference constants of its symbol rate written
-before the first commit, and the model takes the same words. Except in ``eq_saturation``,
-the equalizer is on and adapting from before the channels are enabled. The tests are
-registered in ``dv/eq/ctrl_tests.mk``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it checks
-   * - ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_acq_5m``, ``eq_large_acq_1m25``,
-       ``eq_large_acq_2m5``, ``eq_large_acq_5m``
-     - At 6 dB with the seeds of ``rx_acq_*`` and ``rx_large_acq_*``, every channel must have
-       all three locks within four epochs of onset, and frames, CRC results and lock flags
-       must agree with the transmitter and the model as in ``rx_acq_*``. Every record shows the equalizer on, every locked
-       record shows it adapting, and none is settled before 5,000 symbols. After one commit
-       that stops adaptation, the taps must lie within 0.4 of the model's tap vector length
-       plus 1 LSB, and no tap read may wait more than 33 cycles.
-   * - ``eq_acq_step1``
-     - ``eq_acq_2m5`` with ``STEP`` = 1, which must act as 4, as in the model
-   * - ``eq_isolation``, ``eq_large_isolation``
-     - Two blocks run on the same samples and differ only in the other channels, which carry
-       other carriers and echoes, adapt with other steps, and are cleared, reset and written
-       in the second block. Channel 0's records must agree bit for bit in all three beats,
-       and its taps and equalizer state must agree when read in the same cycles.
-   * - ``eq_reset_channel``, ``eq_reset_retune``
-     - Adapting channel 0 is reset or retuned, and a commit and a tap read follow at once. The tap read must complete within 33 wait cycles. The taps must read zero
-       and the settle count must have restarted, while channel 1's count goes on. Channel 0
-       must lock again within four epochs and adapt.
-   * - ``eq_reset_lockloss``
-     - Channel 0's carrier is removed until the locks fall. The taps must read zero and the
-       settle count must have restarted. The channel must lock within four epochs of the
-       carrier's return and adapt again.
-   * - ``eq_reset_block``
-     - The block is reset while channel 0 adapts, and a commit and a tap read start in the
-       first cycle after the synchronized release. Every equalizer register must read its reset value,
-       every tap zero, and every channel must lock within four epochs of the new
-       configuration.
-   * - ``eq_saturation``
-     - A tap write with ``ADAPT`` clear must read back and restart the settle count. A write
-       while adapting ends with PSLVERR and its value never reaches the tap. Taps written
-       near the top of their range with the equalizer off, then switched on with step 4 on a
-       locked channel, must set ``EQ_SAT``, the channel's error interrupt bit and
-       ``irq_o``. The flag must stay set until it is written with 1.
+The equalizer's receive and control tests on ``tb_rx``, its twin and its large build are
+described with their results in the receive test plan, under Equalizer. Their cycle budgets
+are below, as one run of each measured them three at a time on a shared machine whose load
+stayed near four runs per core. The cycles of a run are its budget, and each run's watchdog
+in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above them.
 
 .. list-table::
    :header-rows: 1
@@ -361,98 +321,280 @@ registered in ``dv/eq/ctrl_tests.mk``.
      - Checks failed
      - Wall time (s)
    * - ``eq_acq_1m25``
-     - 669,121
-     - 89
+     - 810,529
+     - 86
      - 0
-     - 13
+     - 20
    * - ``eq_acq_2m5``
-     - 329,969
-     - 94
+     - 405,624
+     - 92
      - 0
-     - 8
+     - 15
    * - ``eq_acq_5m``
-     - 166,657
-     - 95
-     - 0
-     - 5
-   * - ``eq_large_acq_1m25``
-     - 706,093
-     - 348
-     - 0
-     - 37
-   * - ``eq_large_acq_2m5``
-     - 339,277
-     - 366
-     - 0
-     - 25
-   * - ``eq_large_acq_5m``
-     - 188,477
-     - 359
-     - 0
-     - 14
-   * - ``eq_acq_step1``
-     - 329,953
-     - 78
+     - 199,041
+     - 87
      - 1
-     - 14
-   * - ``eq_isolation`` (two blocks)
-     - 436,929
-     - 121
+     - 8
+   * - ``eq_large_acq_1m25``
+     - 1,231,800
+     - 460
+     - 0
+     - 44
+   * - ``eq_large_acq_2m5``
+     - 592,061
+     - 455
+     - 4
+     - 29
+   * - ``eq_large_acq_5m``
+     - 303,213
+     - 452
+     - 8
+     - 20
+   * - ``eq_acq_step1``
+     - 281,953
+     - 184
+     - 2
+     - 21
+   * - ``eq_isolation``
+     - 424,739
+     - 202
+     - 0
+     - 17
+   * - ``eq_large_isolation``
+     - 442,879
+     - 209
+     - 0
+     - 33
+   * - ``eq_reset_channel``
+     - 296,111
+     - 193
+     - 1
+     - 11
+   * - ``eq_reset_channel_search``
+     - 218,607
+     - 128
+     - 1
+     - 8
+   * - ``eq_reset_retune``
+     - 296,111
+     - 192
+     - 1
+     - 8
+   * - ``eq_reset_retune_search``
+     - 218,607
+     - 127
+     - 1
+     - 7
+   * - ``eq_reset_lockloss``
+     - 316,552
+     - 203
+     - 4
+     - 8
+   * - ``eq_reset_lockloss_search``
+     - 239,864
+     - 149
+     - 0
+     - 7
+   * - ``eq_reset_block``
+     - 300,416
+     - 113
+     - 2
+     - 16
+   * - ``eq_reset_block_search``
+     - 222,903
+     - 112
+     - 1
+     - 18
+   * - ``eq_race_reset``
+     - 556,365
+     - 1494
+     - 1
+     - 36
+   * - ``eq_race_retune``
+     - 556,365
+     - 1494
+     - 1
+     - 32
+   * - ``eq_race_lockloss``
+     - 522,541
+     - 1198
+     - 1
+     - 35
+   * - ``eq_race_clear``
+     - 551,965
+     - 1648
+     - 4
+     - 38
+   * - ``eq_race_write``
+     - 562,877
+     - 1718
+     - 1
+     - 38
+   * - ``eq_commit``
+     - 361,229
+     - 1116
+     - 0
+     - 22
+   * - ``eq_false_start``
+     - 350,667
+     - 334
+     - 1
+     - 24
+   * - ``eq_saturation``
+     - 195,178
+     - 58
+     - 0
+     - 16
+   * - ``rx_eq_toa_near_10db_s1``
+     - 3,151,501
+     - 5108
+     - 0
+     - 206
+   * - ``rx_eq_toa_near_10db_s2``
+     - 3,113,085
+     - 5104
+     - 0
+     - 205
+   * - ``rx_eq_toa_near_20db_s1``
+     - 3,113,101
+     - 5130
+     - 0
+     - 220
+   * - ``rx_eq_toa_near_20db_s2``
+     - 3,113,085
+     - 5125
+     - 0
+     - 184
+   * - ``rx_eq_toa_far_10db_s1``
+     - 3,117,341
+     - 5093
+     - 0
+     - 201
+   * - ``rx_eq_toa_far_20db_s1``
+     - 3,117,341
+     - 5130
+     - 0
+     - 187
+   * - ``rx_eq_toa_fast_10db_s1``
+     - 1,574,221
+     - 5126
+     - 0
+     - 88
+   * - ``rx_eq_toa_fast_20db_s1``
+     - 1,578,509
+     - 5147
+     - 0
+     - 111
+   * - ``rx_eq_toa_wide_10db_s1``
+     - 3,112,941
+     - 5110
+     - 0
+     - 216
+   * - ``rx_eq_toa_wide_20db_s1``
+     - 3,117,213
+     - 5124
+     - 0
+     - 221
+   * - ``rx_eq_toa_fastwide_10db_s1``
+     - 1,559,309
+     - 5106
+     - 0
+     - 101
+   * - ``rx_eq_toa_fastwide_20db_s1``
+     - 1,563,581
+     - 5128
+     - 0
+     - 131
+   * - ``rx_eq_toa_edge_20db_s1``
+     - 3,113,101
+     - 5128
+     - 0
+     - 220
+   * - ``rx_eq_toa_outside_20db_s1``
+     - 3,117,341
+     - 4769
+     - 0
+     - 84
+   * - ``rx_eq_harm_10db_s3``
+     - 2,357,853
+     - 3970
+     - 0
+     - 163
+   * - ``rx_eq_harm_20db_s3``
+     - 2,353,453
+     - 3993
+     - 0
+     - 160
+   * - ``rx_eq_harm_1m25_025``
+     - 2,419,021
+     - 1748
+     - 0
+     - 120
+   * - ``rx_eq_harm_5m_025``
+     - 624,765
+     - 1787
+     - 0
+     - 48
+   * - ``rx_eq_harm_1m25_035``
+     - 2,419,021
+     - 1758
+     - 0
+     - 116
+   * - ``rx_eq_harm_2m5_035``
+     - 1,210,088
+     - 1752
+     - 0
+     - 74
+   * - ``rx_eq_harm_5m_035``
+     - 620,616
+     - 1797
+     - 0
+     - 49
+   * - ``rx_eq_converge_6db_0``
+     - 932,360
+     - 879
+     - 0
+     - 30
+   * - ``rx_eq_converge_6db_m20``
+     - 928,845
+     - 866
+     - 2
+     - 31
+   * - ``rx_eq_converge_10db_0``
+     - 915,672
+     - 1093
+     - 0
+     - 30
+   * - ``rx_eq_converge_10db_m20``
+     - 919,960
+     - 1100
+     - 1
+     - 31
+   * - ``rx_eq_converge_20db_0``
+     - 919,944
+     - 1111
+     - 0
+     - 32
+   * - ``rx_eq_converge_20db_m20``
+     - 907,917
+     - 1114
      - 0
      - 31
-   * - ``eq_large_isolation`` (two blocks)
-     - 441,297
-     - 179
-     - 0
-     - 53
-   * - ``eq_reset_channel``
-     - 452,061
-     - 140
-     - 0
-     - 12
-   * - ``eq_reset_retune``
-     - 445,157
-     - 146
-     - 0
-     - 12
-   * - ``eq_reset_lockloss``
-     - 485,374
-     - 150
-     - 0
-     - 14
-   * - ``eq_reset_block``
-     - 452,063
-     - 100
-     - 1
-     - 12
-   * - ``eq_saturation``
-     - 236,489
-     - 133
-     - 0
+   * - ``rx_eq_two_echoes``
+     - 735,137
+     - 580
      - 11
-   * - ``regs_top``
-     - not printed
-     - 4,280
+     - 19
+   * - ``rx_eq_late_echo``
+     - 389,471
+     - 399
      - 0
-     - 3
+     - 12
 
-The wall times were measured two runs at a time, and the fourteen ``tb_rx`` runs take 261 s
-together (``make test-NAME`` for each). Two of them fail.
-
-``eq_reset_block`` fails by 4 cycles. Its tap read, started in the first cycle after the
-block reset's synchronized release and after the commit, waited 37 cycles, where the
-specification's tap window allows two of the channel's tokens (32 cycles) and the cycle
-after the acknowledge, 33 in all. The specification gives no longer bound for the first
-tokens after a block reset, so the check stays at 33. Every other tap read in these runs
-waited 33 cycles at most, and the case's other 100 checks passed.
-
-``eq_acq_step1`` fails on the tap comparison of channel 1. With ``STEP`` = 1, acting as 4,
-the block's taps lie 388.42 LSB from the model's, whose length is 390.99 LSB, against a
-limit of 157.40 LSB, while channel 0 agrees within 39.80 of 365.64 LSB. A run with ``STEP`` =
-4 gives the same figures to the last digit, so the step is taken as 4 in both. The settle
-counts agree (2,421 in both), so no lock-loss clear differs, and every frame agrees with the
-model, though all five frames of the channel fail their CRC at 6 dB. At step 10
-(``eq_acq_2m5``) the same channel agrees within 0.84 of 33.38 LSB.
+The 54 runs simulate 66,573,990 cycles, which took 3,852 s of wall time summed over the runs
+(``make test-NAME`` for each). The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
+``rx_eq_edge``, ``rx_eq_outside``, ``rx_eq_harm``, ``rx_eq_harm_rates`` and
+``rx_eq_converge``) take a second or two each.
 
 Directed tests for mutants
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -872,6 +872,185 @@ The control tests run on ``tb_rx`` and its twin and large builds with the cases 
        channel's error interrupt bit and ``irq_o`` where no CRC error came meanwhile, and
        ``EQ_SAT`` must stay set until it is written with 1.
 
+Equalizer results
+^^^^^^^^^^^^^^^^^
+
+The figures below are from one run of every equalizer test on the tree of the one-echo
+canceller, each test started with ``make test-NAME`` three at a time on a shared machine.
+
+.. list-table:: Echo removal, mean ToA error against the truth, 100 epochs per case (``make test-rx_eq_echo``)
+   :header-rows: 1
+
+   * - Rate, delay
+     - Es/N0
+     - Cases passed
+     - Largest mean, with its limit
+     - Block RMS / model RMS
+   * - 2.5 MBd, 1.5 symbols
+     - 10 dB
+     - 4 of 4
+     - 0.700 ns (2.789 ns)
+     - 0.999 to 1.000
+   * - 2.5 MBd, 1.5 symbols
+     - 20 dB
+     - 4 of 4
+     - 0.494 ns (1.174 ns)
+     - 0.997 to 1.001
+   * - 2.5 MBd, 2.5 symbols
+     - 10 dB
+     - 4 of 4
+     - -0.860 ns (1.927 ns)
+     - 0.997 to 1.001
+   * - 2.5 MBd, 2.5 symbols
+     - 20 dB
+     - 4 of 4
+     - 0.339 ns (0.685 ns)
+     - 0.998 to 1.002
+   * - 2.5 MBd, 4 symbols
+     - 10 dB
+     - 4 of 4
+     - 1.468 ns (2.286 ns)
+     - 0.997 to 1.000
+   * - 2.5 MBd, 4 symbols
+     - 20 dB
+     - 4 of 4
+     - 0.747 ns (0.768 ns)
+     - 0.999 to 1.001
+   * - 5 MBd, 1 us
+     - 10 dB
+     - 4 of 4
+     - 0.463 ns (0.920 ns)
+     - 0.996 to 1.028
+   * - 5 MBd, 1 us
+     - 20 dB
+     - 4 of 4
+     - 0.184 ns (0.392 ns)
+     - 0.895 to 1.105
+
+``make test-rx_eq_echo`` passes, every delay at every phase tracked in every measured epoch,
+and the model's means follow the block's within 0.03 ns. At roll-off 0.35 ``make
+test-rx_eq_echo_wide`` fails in 1 of 32 cases: at 5 MBd, 5 symbols, 180 degrees and 10 dB
+the mean is -0.673 ns against a limit of 0.566 ns (model -0.683 ns). ``make
+test-rx_eq_edge`` passes at 1.0 and 12.5 symbols, with means of -0.515 to 1.261 ns against
+limits of 0.709 to 2.451 ns.
+
+``make test-rx_eq_outside`` fails. Half a symbol late the means are +13.051, +1.118,
+-12.257 and +1.487 ns at 0, 90, 180 and 270 degrees against the stated +12.54, 0.00, -12.54
+and 0.00 ns, so the case at 270 degrees misses its limit of 1.107 ns, in the model alike
+(+1.488 ns). The channels tracked in 12 of 50 epochs at 0 degrees and in every epoch at the
+other phases. At 14 symbols no bias is stated, so those four cases cannot be judged.
+
+``make test-rx_eq_harm`` fails on the mean at both points, in the block and the model alike.
+No track started in 264 status reads and every record of the adapting channels.
+
+.. list-table:: No harm, 40,000 adapted symbols per point (``make test-rx_eq_harm``)
+   :header-rows: 1
+
+   * - Es/N0
+     - RMS off / adapting
+     - Ratio (model)
+     - Mean moved
+     - Three standard errors
+   * - 10 dB
+     - 5.841 / 5.751 ns
+     - 0.985 (0.984)
+     - +0.679 ns
+     - 0.139 ns
+   * - 20 dB
+     - 2.026 / 1.965 ns
+     - 0.970 (0.969)
+     - +0.578 ns
+     - 0.115 ns
+
+``make test-rx_eq_harm_rates`` fails at 1.25 MBd on the mean (roll-off 0.25 at 20 dB -0.266
+ns against 0.146 ns, roll-off 0.35 at 10 dB +0.032 against 0.018 ns and at 20 dB -0.158
+against 0.019 ns) and passes at 2.5 and 5 MBd, with RMS ratios of 0.862 to 1.044 and no
+track at any rate or roll-off.
+
+``make test-rx_eq_converge`` fails on 42 of its 48 channels, in the block and the model
+alike: the block's residual lies within 0.7 dB of the model's except at 6 dB (1.4 dB at
+most).
+
+.. list-table:: Convergence at 5,000 adapted symbols from a clear, eight channels per run (``make test-rx_eq_converge``)
+   :header-rows: 1
+
+   * - Es/N0
+     - Level
+     - Passed
+     - Residual
+     - Largest gain distance
+     - Largest delay distance
+   * - 20 dB
+     - nominal
+     - 1 of 8
+     - -30.7 to -18.7 dB
+     - 0.114 of the echo
+     - 0.039 symbol
+   * - 20 dB
+     - -20 dB
+     - 3 of 8
+     - -29.4 to -18.4 dB
+     - 0.119 of the echo
+     - 0.036 symbol
+   * - 10 dB
+     - nominal
+     - 2 of 8
+     - -22.6 to -14.2 dB
+     - 0.178 of the echo
+     - 0.089 symbol
+   * - 10 dB
+     - -20 dB
+     - 0 of 8
+     - -19.0 to -13.9 dB
+     - 0.177 of the echo
+     - 0.083 symbol
+   * - 6 dB
+     - nominal
+     - 0 of 8
+     - -15.4 to -4.8 dB
+     - 0.273 of the echo
+     - 0.358 symbol
+   * - 6 dB
+     - -20 dB
+     - 0 of 8
+     - -15.8 to 0.0 dB
+     - no echo found on one channel
+     - no echo found on one channel
+
+At 20 dB the echoes in quadrature at 1.5 symbols end with a gain of 0.088 to 0.091 of the
+direct wave, 11 % below the truth, in the model alike.
+
+Of the control tests ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_large_acq_1m25``,
+``eq_isolation``, ``eq_large_isolation``, ``eq_reset_lockloss_search``, ``eq_commit``,
+``eq_saturation``, ``rx_eq_late_echo`` pass. The others fail for these causes:
+
+* The block ends a channel's blocks up to about three symbols of data away from the model's
+  on some channels (the block's estimate changes between 182 cycles before and 154 cycles
+  after the model's, where the path alone gives 26 to 40 cycles at 5 MBd). On those
+  channels A differs from the model's by 1 to 2 %, the delay by up to 0.07 symbol and a
+  search window ends a block apart. This fails ``eq_large_acq_2m5``, ``eq_reset_channel``,
+  ``eq_reset_retune``, ``eq_reset_channel_search``, ``eq_reset_retune_search``,
+  ``eq_race_clear``, ``eq_false_start`` and part of ``eq_reset_lockloss``.
+* On a channel aligned with the model the delay still parts from the model's while the
+  gain agrees within a LSB (5.0154 against 4.9579 symbols on channel 7 of the race runs),
+  which fails every ``eq_race_*`` test before its event.
+* The first estimate read after a block reset waits 39 cycles against 33
+  (``eq_reset_block``, ``eq_reset_block_search``).
+* ``eq_acq_5m``: after the last search window the model tracks the 1 us echo and the block
+  reports no echo.
+* ``eq_large_acq_5m``: channels 4 and 6 lock one epoch late (channel 4 in the model too,
+  as without the equalizer).
+* ``eq_acq_step1``: steps 1, 2 and 3 do not act exactly as 4. In the run above the records
+  agree but the amplitude ends at -131072 and +131072, and in a run on a later tree one of
+  the 15 records of each channel differs.
+* ``eq_reset_lockloss``: after the relock the block reports no slip where the model does.
+* ``rx_eq_two_echoes``: channel 0 reports no echo and settles before the search finds the
+  stronger echo, nine windows after lock, and so leaves settled; both channels then follow
+  the stronger echo (0.109 at 4.955 and 0.109 at 7.992 symbols).
+
+In ``eq_saturation`` a CRC error came before the gain saturation flag, so that flag's
+interrupt was not judged in this run. The delay limit's interrupt was.
+
 Open results
 ^^^^^^^^^^^^
 

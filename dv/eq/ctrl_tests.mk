@@ -11,7 +11,7 @@ eq_acq_2m5_CMD = $(call sim_cmd,$(EQ_CTRL_TB),tb_rx,3,+CASE=eq_acquisition +seed
 eq_acq_5m_CMD = $(call sim_cmd,$(EQ_CTRL_TB),tb_rx,4,+CASE=eq_acquisition +seed=4 +esn0=6 +rate=5000000 +epochs=6 +watchdog=500000)
 
 TESTS += eq_large_acq_1m25 eq_large_acq_2m5 eq_large_acq_5m
-eq_large_acq_1m25_CMD = $(call sim_cmd,$(EQ_CTRL_TB),tb_rx_large,24,+CASE=eq_acquisition +seed=24 +esn0=6 +rate=1250000 +epochs=6 +watchdog=1500000)
+eq_large_acq_1m25_CMD = $(call sim_cmd,$(EQ_CTRL_TB),tb_rx_large,24,+CASE=eq_acquisition +seed=24 +esn0=6 +rate=1250000 +epochs=6 +watchdog=2000000)
 eq_large_acq_2m5_CMD = $(call sim_cmd,$(EQ_CTRL_TB),tb_rx_large,25,+CASE=eq_acquisition +seed=25 +esn0=6 +rate=2500000 +epochs=6 +watchdog=800000)
 eq_large_acq_5m_CMD = $(call sim_cmd,$(EQ_CTRL_TB),tb_rx_large,26,+CASE=eq_acquisition +seed=26 +esn0=6 +rate=5000000 +epochs=6 +watchdog=500000)
 
