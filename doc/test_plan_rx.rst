@@ -865,8 +865,9 @@ The control tests run on ``tb_rx`` and its twin and large builds with the cases 
      - With the equalizer on, a pulse table read and writes must end with PSLVERR. With
        ``ADAPT`` clear an estimate write must read back and restart the settle count, and
        while adapting a write must end with PSLVERR and change nothing. With the equalizer
-       off the table must take a write and read back. A track written on channel 0's echo
-       and adapted at steps 4 must set ``EQ_SAT``, in the model too, and a track written at
+       off the table must take a write and read back. A track written at channel 0's echo
+       delay with a gain of -120,000 LSB, adapted at steps 4 from just after a record, must
+       set ``EQ_SAT`` at its first updates, in the model too, and a track written at
        12.5 symbols on channel 1, whose echo lies at 13 symbols, must set ``EQ_LIMIT`` and
        the echo state at a limit with the delay held at 12.5. Each flag must raise the
        channel's error interrupt bit and ``irq_o`` where no CRC error came meanwhile, and
@@ -1047,9 +1048,6 @@ Of the control tests ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_large_acq_1m25``,
 * ``rx_eq_two_echoes``: channel 0 reports no echo and settles before the search finds the
   stronger echo, nine windows after lock, and so leaves settled; both channels then follow
   the stronger echo (0.109 at 4.955 and 0.109 at 7.992 symbols).
-
-In ``eq_saturation`` a CRC error came before the gain saturation flag, so that flag's
-interrupt was not judged in this run. The delay limit's interrupt was.
 
 Open results
 ^^^^^^^^^^^^

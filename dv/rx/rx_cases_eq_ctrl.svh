@@ -1064,15 +1064,23 @@
     follow_model(0, 2, "after the refused write");
     follow_model(1, 2, "adapting without an echo");
 
-    // gain at its range: a track written on channel 0's echo, adapting at the shortest steps
+    // Gain at its range: a track written on channel 0's echo with a gain far on the other
+    // side of its range, adapting at the shortest steps, whose loop gain of about four takes
+    // the first update past the range. The commit follows a record at once, so that the flag
+    // comes before the next frame's CRC, which the wrong taps spoil.
     reg_write(0, IntEnableAddr, 32'h3 << ChannelErrorBit);
     commit_eq(0, 0, eq_ctrl(1, 0));
     commit_eq(0, 1, eq_ctrl(1, 0));
     repeat ($rtoi(2.0 * block_cycles())) @(posedge clk);
-    est = model_estimate(0);
-    write_estimate(0, 0, 32'($rtoi(0.1 * est.amp * EqGainScale)));
+    write_estimate(0, 0, 32'(-120000 * 1024));
+    write_estimate(0, 1, 32'h0);
     write_estimate(0, 2, 32'($rtoi(eq_true_delay[0] * EqDelayScale)));
     write_estimate(0, EstStateWord, 32'(EchoTracking));
+    begin
+      int unsigned records;
+      records = whole_records[0][0].size();
+      while (whole_records[0][0].size() == records) @(posedge clk);
+    end
     arm_flag(0, EqSatFlag, crc_before);
     commit_eq(0, 0, eq_ctrl(1, 1, 4, 4, 4));
     wait_flag(0, EqSatFlag, crc_before, 64, "gain saturation", waited);
