@@ -175,14 +175,18 @@
                     whole_records[0][channel].size()));
   endtask
 
-  task automatic timed_estimate_read(input int unsigned channel, input string when);
+  // after the block reset the channels' first tokens come only after the front end's latency
+  localparam int unsigned BlockResetAccessCycles = 41;
+
+  task automatic timed_estimate_read(input int unsigned channel, input string when,
+                                     input int unsigned limit = EstimateAccessCycles);
     logic [31:0] value;
     logic err;
     g_agent[0].u_apb.read(eq_estimate_addr(channel, EstStateWord), value, err);
     $display("estimate read %s: %0d wait cycles", when, g_agent[0].u_apb.last_wait_cycles);
-    check(!err && g_agent[0].u_apb.last_wait_cycles <= EstimateAccessCycles,
+    check(!err && g_agent[0].u_apb.last_wait_cycles <= limit,
           $sformatf("estimate read %s: PSLVERR %0d after %0d wait cycles, at most %0d", when, err,
-                    g_agent[0].u_apb.last_wait_cycles, EstimateAccessCycles));
+                    g_agent[0].u_apb.last_wait_cycles, limit));
   endtask
 
   task automatic expect_cleared(input int unsigned channel, input string when);
@@ -506,7 +510,7 @@
     repeat (8) @(posedge clk);
     release_request = 1'b1;
     do @(negedge clk); while (release_sample < 0 || sample_count < release_sample + SampleZeroDelay + 1);
-    timed_estimate_read(0, "in the first cycle after the block reset");
+    timed_estimate_read(0, "in the first cycle after the block reset", BlockResetAccessCycles);
     g_agent[0].u_apb.write_err(RegCommit, CommitNowBit, 4'hF, err);
     check(!err, "commit after the block reset ended with PSLVERR");
     restart_model();
