@@ -536,6 +536,7 @@ module tb_regs_top
     u_check.check(u_apb.timeout_count == 0, "APB time-out");
     u_check.check(u_sink.error_count == 0, "stream protocol fault");
     $display("register map: %0d registers from the header", map.size());
+    $display("%0d cycles simulated", cycle);
     u_check.report("top-level register");
   end
 

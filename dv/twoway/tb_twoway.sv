@@ -41,9 +41,11 @@ module tb_twoway;
   localparam logic [31:0] TxGainOne = 32'h0000_4000;
   localparam int unsigned ChanEqCtrl = 'h60;
   localparam int unsigned ChanEqStatus = 'h70;
-  localparam int unsigned ChanEqPulse0 = 'h64;
-  localparam int unsigned ChanEqIsi0 = 'h78;
-  localparam logic [31:0] EqRun = 32'h0000_0A03;
+  localparam logic [15:0] RegEqTableBase = 16'h8000;
+  localparam int unsigned EqTableWords = 512;
+  localparam logic [31:0] EqRun = 32'h0007_DC03;
+  // epochs after B's jam within which both equalizers must track the echo and be settled
+  localparam int unsigned EqSettleEpochs = 80;
   localparam int unsigned IntJam = 3;
 
   // carrier bins and reference IDs
@@ -506,7 +508,7 @@ module tb_twoway;
     reg_write(b, chan_reg(0, ChanSymLock), {cfg.sym_lock_off, cfg.sym_lock_on});
     reg_write(b, chan_reg(0, ChanSync), {4'd0, 4'(cfg.miss_limit), 8'(cfg.fly_window), cfg.sync_thresh});
     reg_write(b, chan_reg(0, ChanGroupDelay), 32'h0);
-    if (equalize) load_eq_constants(b, cfg);
+    if (equalize) load_eq_table(b, cfg);
     if (equalize && b == BlockA) begin
       reg_write(b, chan_reg(0, ChanEqCtrl), EqRun);
       rx_model[b].channels[0].cfg.eq_enable = 1;
@@ -514,13 +516,22 @@ module tb_twoway;
     end
   endtask
 
-  // recommended pulse constants, in the model and the registers alike
-  task automatic load_eq_constants(input int unsigned b, input cbm_refmodel_cfg cfg);
+  // recommended pulse table of channel 0, in the model and the block alike
+  task automatic load_eq_table(input int unsigned b, input cbm_refmodel_cfg cfg);
     cfg.recommended_eq(SymbolRate, RollOff);
-    for (int w = 0; w < cbm_pkg::EqPulseTerms / 2; w++)
-      reg_write(b, chan_reg(0, ChanEqPulse0 + 4 * w), {cfg.eq_pulse[2*w+1], cfg.eq_pulse[2*w]});
-    reg_write(b, chan_reg(0, ChanEqIsi0), {cfg.eq_isi[1], cfg.eq_isi[0]});
-    reg_write(b, chan_reg(0, ChanEqIsi0 + 4), {16'h0, cfg.eq_isi[2]});
+    for (int w = 0; w < EqTableWords; w++)
+      reg_write(b, RegEqTableBase + 16'(4 * w), cfg.eq_table[w]);
+    rx_model[b].channels[0].load_eq_table();
+  endtask
+
+  // both equalizers adapting, tracking the cable's echo and settled, from their status
+  task automatic both_settled(output bit settled);
+    settled = 1'b1;
+    for (int b = 0; b < Blocks; b++) begin
+      logic [31:0] status;
+      reg_read(b, chan_reg(0, ChanEqStatus), status);
+      if (status[2:0] != 3'b111 || status[5:4] < 2'd2) settled = 1'b0;
+    end
   endtask
 
   // B's channel is eligible as reference only once settled, so its equalizer is switched on
@@ -538,8 +549,9 @@ module tb_twoway;
       logic [31:0] status;
       reg_read(b, chan_reg(0, ChanEqStatus), status);
       $display("block %0d: equalizer status 0x%08h %s", b, status, when);
-      check(status[2:0] == 3'b111, $sformatf("block %0d: equalizer settled %s (status 0x%08h)", b,
-                                            when, status));
+      check(status[2:0] == 3'b111 && status[5:4] >= 2'd2, $sformatf(
+            "block %0d: equalizer settled and tracking the echo %s (status 0x%08h)", b, when,
+            status));
     end
   endtask
 
@@ -847,6 +859,24 @@ module tb_twoway;
 
     // One truth read per epoch near the middle of the exchange, and one after B's loop update
     // of the epoch, so that B's offset is linear between reads and its model clock follows it.
+    // With the equalizers on, the measurement starts after both have settled.
+    if (equalize) begin
+      bit settled;
+      longint limit;
+      settled = 1'b0;
+      limit = key + longint'(EqSettleEpochs);
+      while (!settled && key < limit) begin
+        wait_local_a(real'(key) * PeriodNs + 1500.0);
+        take_truth(theta);
+        wait_local_a(real'(key) * PeriodNs + 90_000.0);
+        take_truth(theta);
+        both_settled(settled);
+        key++;
+      end
+      $display("both equalizers settled by epoch %0d, %0d epochs after B's jam", key, key - jam_epoch);
+      check(settled, $sformatf("both equalizers track the echo and are settled within %0d epochs of B's jam",
+                               EqSettleEpochs));
+    end
     first_measured = key + 2 + longint'(settle_epochs);
     for (; key < first_measured + longint'(measure_epochs) + 1; key++) begin
       if (equalize && key == first_measured) check_settled("at the first measured epoch");

@@ -31,20 +31,24 @@ twoway_seed_base_500ns_20db := 400
 twoway_seed_base_500ns_eq_10db := 300
 twoway_seed_base_500ns_eq_20db := 400
 
-# the equalized points' settle covers the equalizer's settle count of 20 epochs
+# the equalized points start their settle once both equalizers track the echo and report
+# settled, after the search and the settle count of 20 epochs
 twoway_eq_5ns_10db := +settle=6
 twoway_eq_5ns_20db := +settle=6
 twoway_eq_500ns_10db := +settle=6
 twoway_eq_500ns_20db := +settle=6
-twoway_eq_500ns_eq_10db := +eq +settle=26
-twoway_eq_500ns_eq_20db := +eq +settle=26
+twoway_eq_500ns_eq_10db := +eq +settle=2
+twoway_eq_500ns_eq_20db := +eq +settle=2
+twoway_watchdog_500ns_eq_10db := 9000000
+twoway_watchdog_500ns_eq_20db := 9000000
+twoway_watchdog = $(or $(twoway_watchdog_$(1)),$(TWOWAY_WATCHDOG))
 
 twoway_args = +CASE=exchange +esn0=$(twoway_esn0_$(1)) +cable=$(twoway_cable_$(1)) +echo=$(twoway_echo_$(1)) $(twoway_eq_$(1))
 
 # each run acquires on its own and measures TWOWAY_EPOCHS epochs of both directions
 define twoway_run
 TESTS += twoway_$(1)_s$(2)
-twoway_$(1)_s$(2)_CMD = mkdir -p $$(BUILD)/twoway && $$(call sim_cmd,$$(TWOWAY_TB),tb_twoway,$(2),$$(call twoway_args,$(1)) +seed=$$(shell expr $$(twoway_seed_base_$(1)) + $(2)) +measure=$$(TWOWAY_EPOCHS) +out=$$(BUILD)/twoway/$(1)_s$(2).txt +WATCHDOG=$$(TWOWAY_WATCHDOG))
+twoway_$(1)_s$(2)_CMD = mkdir -p $$(BUILD)/twoway && $$(call sim_cmd,$$(TWOWAY_TB),tb_twoway,$(2),$$(call twoway_args,$(1)) +seed=$$(shell expr $$(twoway_seed_base_$(1)) + $(2)) +measure=$$(TWOWAY_EPOCHS) +out=$$(BUILD)/twoway/$(1)_s$(2).txt +WATCHDOG=$$(call twoway_watchdog,$(1)))
 endef
 $(foreach p,$(TWOWAY_POINTS),$(foreach s,$(TWOWAY_SEEDS),$(eval $(call twoway_run,$(p),$(s)))))
 
