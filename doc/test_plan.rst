@@ -292,19 +292,43 @@ registers).
 Equalizer control
 ^^^^^^^^^^^^^^^^^
 
-``regs_top`` checks the equalizer's registers without a signal. The reset values of the
-six channel registers and ``SEL_EQ_SETTLE`` must equal both the specification's and the
-header's, and every tap word must read zero after the reset. Tap words 48 to 63 of both
-channels and of an absent channel must give PSLVERR, with PRDATA zero on a read, and a tap
-write with a partial strobe must give PSLVERR too. A tap write must succeed and read back with the equalizer off,
-with ``ON`` and ``ADAPT`` set in the shadow only, with ``ADAPT`` clear and with ``ON``
-clear. It must end with PSLVERR and leave the tap as it was while both are applied, and the
-other channel's taps stay writable meanwhile. With the channelizer and both channels
-running on a zero input, the settle count must rise, set the settled bit at a threshold of
-16, keep rising across a commit that changes nothing of the equalizer, and restart on a
-clear, a tap write, a step commit, a pulse constant commit, a channel reset and a retune.
-A channel reset must leave the equalized path when ``ON`` is clear and keep it when ``ON``
-is set, without touching the other channel.
+``regs_top`` checks the equalizer's registers without a signal. One reference model
+equalizer per channel follows every access, commit, clear and reset, and every estimate or
+pulse table word read and every PSLVERR is compared with the model's. The reset values and
+access types of ``CHAN_EQ_CTRL``, ``CHAN_EQ_SEARCH``, ``CHAN_EQ_STATUS``, ``CHAN_EQ_CLEAR``,
+``CHAN_FLAGS`` and ``SEL_EQ_SETTLE`` must equal both the specification's and the header's,
+the estimate must read zero on every channel, and offsets 0x68, 0x6C, 0x78 and 0x7C must be
+unmapped. The recommended table of 2.5 MBd is written to both channels first, because the
+table has no reset value. Estimate words 5 to 63 must give PSLVERR on every channel, an
+absent one included, and so must a write with a partial strobe to either window.
+
+An estimate write must be accepted with the equalizer off, with ``ON`` and ``ADAPT`` set in
+the shadow only, with ``ON`` alone and with ``ADAPT`` alone, and refused while both are
+applied. It stays refused after a commit that clears ``ADAPT`` on a channel without outputs,
+because that channel's block never ends. A read after the clear command and after a commit
+that turns ``ON`` off must return zero. A pulse table write of an even word must only stage
+it, and the odd word must write the point with the staged value, also for another point.
+The staged value must survive a partial or refused write, and every access, reads included,
+must be refused while the channel's ``ON`` is applied.
+
+With the channelizer and both channels running on a zero input, the settle count must rise
+at the symbol rate, also with the equalizer off, set the settled bit at a threshold of 16,
+and keep rising across a commit that changes nothing of the equalizer. It must restart
+within two blocks at a clear, an estimate write, a table write, a commit of ``ON``,
+``ADAPT``, each step and each search field, a channel reset and a retune. A channel reset
+and a retune must also clear the estimate without touching the other channel. Estimate
+writes, clears and table writes are then started at each of 32 cycle phases. Every estimate
+access must finish within 33 wait cycles (two of the channel's tokens and the acknowledge)
+and every table access within 257. The first access after the block reset's synchronized
+release and after a channel reset must meet the same limits, and the pulse table must keep
+its contents across the block reset. ``EQ_SAT`` and ``EQ_LIMIT`` cannot be raised without a
+signal. Both flags, with the channel's error interrupt, are checked on the register block's
+own testbench (``regs_unit_small``, ``regs_unit_large``).
+
+``regs_top`` fails one check. Its estimate read started in the first cycle after the block
+reset's synchronized release waited 41 cycles, against 33. Every other estimate access of
+the run waited 33 cycles at most, and the first pulse table access after the release
+waited 4.
 
 The equalizer's receive and control tests on ``tb_rx``, its twin and its large build are
 described with their results in the receive test plan, under Equalizer. Their cycle budgets
@@ -590,8 +614,66 @@ in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above 
      - 399
      - 0
      - 12
+   * - ``regs_top``
+     - 97,004
+     - 10,331
+     - 1
+     - 6
+   * - ``refsel_eq_unsettled``
+     - 17,097
+     - 86
+     - 0
+     - 1
+   * - ``refsel_eq_resume``
+     - 13,177
+     - 67
+     - 0
+     - 1
+   * - ``refsel_eq_other``
+     - 9,887
+     - 50
+     - 0
+     - 1
+   * - ``refsel_eq_jam``
+     - 6,999
+     - 36
+     - 0
+     - 1
+   * - ``refsel_eq_record``
+     - 11,117
+     - 55
+     - 0
+     - 1
+   * - ``refsel_eq_record_off``
+     - 9,056
+     - 42
+     - 0
+     - 1
+   * - ``refsel_eq_track_start``
+     - 13,177
+     - 58
+     - 0
+     - 1
+   * - ``sys_eq_reference``
+     - 20,940,275
+     - 32,058
+     - 0
+     - 217
+   * - ``sys_eq_restore``
+     - 7,463,651
+     - 32,641
+     - 0
+     - 121
+   * - ``sys_eq_marker``
+     - 763,421
+     - 2,497
+     - 0
+     - 17
 
-The 54 runs simulate 66,573,990 cycles, which took 3,852 s of wall time summed over the runs
+The rows from ``regs_top`` on are the equalizer's register, selector and system runs,
+measured two at a time with ``make test-NAME``.
+
+The 54 receive runs simulate 66,573,990 cycles, which took 3,852 s of wall time summed over the runs
 (``make test-NAME`` for each). The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
 ``rx_eq_edge``, ``rx_eq_outside``, ``rx_eq_harm``, ``rx_eq_harm_rates`` and
 ``rx_eq_converge``) take a second or two each.

@@ -963,30 +963,41 @@ suite.
 Equalizer on the reference
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Carrier 0 has an echo of 0.1 at 992 ns on its cable. The delay is a whole number of periods
-of the bin 3 carrier, so the echo lies in phase with the direct wave and biases the ToA the
-most. Carrier 1 carries the same master without an echo. ``SEL_REF_ENABLE`` is 1, so only
-channel 0 can be the reference. The ToA of channel 0 less that of channel 1 in the same
-epoch moves by the bias that the equalizer removes, so channel 1 measures it. The tests run at 2.5 MBd with 250-symbol epochs. The loop's natural
-frequency is 2π x 20 rad/s, close to the largest that the gain words hold, so that the
-loop settles within the run. ``SEL_EQ_SETTLE`` is 2,500 symbols (10 epochs, five time
-constants of the taps at the reset step) instead of 5,000, so that every wait for the
-settle fits the cycle budget. The recommended constants of 2.5 MBd are written to
-``CHAN_EQ_PULSE0`` to ``CHAN_EQ_PULSE2``, ``CHAN_EQ_ISI0`` and ``CHAN_EQ_ISI1`` of channel 0
-with the threshold, while the equalizer is still off.
+Carrier 0 has an echo of 0.1 at 992 ns on its cable (2.48 symbols at 2.5 MBd). The delay
+is a whole number of periods of the bin 3 carrier, so the echo lies in phase with the direct
+wave and biases the ToA the most. Carrier 1 carries the same master without an echo.
+``SEL_REF_ENABLE`` is 1, so only channel 0 can be the reference. The ToA of channel 0 less
+that of channel 1 in the same epoch moves by the bias that the equalizer removes, so channel
+1 measures it. The tests run at 2.5 MBd with 250-symbol epochs. The loop's natural frequency
+is 2π x 20 rad/s, close to the largest that the gain words hold, so that the loop settles
+within the run. The recommended pulse table of 2.5 MBd and roll-off 0.25 is written to
+channel 0's pulse table window while its equalizer is off, and ``SEL_EQ_SETTLE`` keeps its
+reset value of 5,000 symbols (20 epochs).
 
 After the jam on channel 0 and a time constant of tracking, the equalizer is switched on
-with ``ADAPT`` and the reset step. Each later change is made on the tracking reference: a
-clear with adaptation on, a commit with ``ADAPT`` clear, and the 48 tap words written back
-with the values read after it. For every change the tests check the following.
+with ``ADAPT`` and the reset steps. It searches, starts a track, and settles 5,000 symbols
+after the track start. Each later change is made on the tracking reference: a clear with
+adaptation on, which searches again, a commit with ``ADAPT`` clear, and the five estimate
+words written back with the values read after it. For every change the tests check the
+following.
 
 * Holdover is flagged within 42 cycles of the end of the change's write (the channel's next
-  boundary, the selector's next cycle and the polling read), with the reference loss.
+  token boundary, the selector's next cycle and the polling read), with the reference loss.
+  The commit with ``ADAPT`` clear takes effect at the next block boundary, so it is given
+  64 symbols more.
 * The loop stays in holdover while ``CHAN_EQ_STATUS`` shows the channel not settled.
 * Channel 0 is the reference again within four epochs of its settle, the switch bit is
   set, the build-out differs from its value before the change by at most one
   ``SEL_BUILDOUT_STEP``, and local time is within 1 ns of the last read in holdover.
+* After the switch-on and the clear the echo state is tracking at the resumption.
 * Every local time read is later than the one before it.
+
+``sys_eq_marker`` checks that a marker detected before the channel settled is never used
+after the channel is resumed. Channel 1's frames run 20 us ahead of channel 0's, and the
+settle threshold is 1,000 symbols. ``ON`` is committed without ``ADAPT``, so the count runs
+from the commit and no track start restarts it, at the cycle that puts the settle 4 us
+before channel 1's record of an epoch. The ranking after that record resumes channel 0,
+whose own record of the same epoch was detected before the settle and arrives next.
 
 .. list-table::
    :header-rows: 1
@@ -999,32 +1010,31 @@ with the values read after it. For every change the tests check the following.
      - A bias of at least 2 ns is removed. Local time stays within 0.25 of the bias and
        0.5 ns of the critically damped loop's step response at every half time constant and
        moves by the bias to within 1 ns and 5 %. It stays within 1.5 ns of that after the
-       clear and after the restore, and the restored taps read back.
+       clear and after the restore, the restored words read back, and a write while
+       adapting ends with PSLVERR.
    * - ``sys_eq_restore``
      - the same changes, each as soon as the previous one has resumed
-     - The checks of every change and the restored taps. Local time is not compared across
+     - The checks of every change and the restored words. Local time is not compared across
        the changes, because the loop is still settling.
+   * - ``sys_eq_marker``
+     - ``ON`` without ``ADAPT`` on the reference, timed to settle just before channel 1's
+       record
+     - Channel 0 is settled before channel 1's record and resumed after it. Its next record
+       carries a valid marker with ``eq.on`` set and ``eq.settled`` clear, and the following
+       one ``eq.settled`` set. The loop's integrator is unchanged 1,524 cycles after the
+       first of them (the release delay of 1,024 cycles and a margin) and has moved 1,524
+       cycles after the second.
 
-.. list-table::
-   :header-rows: 1
+The cycles, checks and wall times of the three runs are in the cycle budget of Test plan,
+Equalizer control.
 
-   * - Test
-     - Cycles
-     - Checks passed
-     - Checks failed
-     - Wall time (s)
-   * - ``sys_eq_reference``
-     - 19,007,731
-     - 13,902
-     - 0
-     - 143
-   * - ``sys_eq_restore``
-     - 5,530,659
-     - 13,785
-     - 0
-     - 43
-
-Both tests pass. In ``make test-sys_eq_reference`` the switch-on removes a bias of 10.67 ns
-from channel 0's ToA less channel 1's, and local time moves from -1,701.20 ns to -1,689.53
-ns against master time by the resumption after the clear. Across the clear, the stop and
-the restore local time changes by at most 0.21 ns.
+All three tests pass. In ``make test-sys_eq_reference`` the estimate at the resumption after
+the switch-on holds a delay of 2.4935 symbols and a gain of 0.098 of the amplitude, with the
+echo state tracking. The switch-on removes a bias of 8.853 ns from channel 0's ToA less
+channel 1's. Local time follows the loop's step response within 0.523 ns, from -1,700.888 ns
+against master time in holdover to -1,692.361 ns after five time constants, 8.836 ns from
+its value before the switch-on. At every resumption local time steps by at most 0.001 ns,
+and from the resumption after the clear to that after the restore it stays within 0.164 ns.
+In ``make test-sys_eq_marker`` channel 0's record of index 15 arrived 8,097 cycles after the
+settle with ``eq.settled`` clear and left the integrator as it was, and the record of index
+16 moved it.
