@@ -865,6 +865,26 @@ RTL.
      - At 1 ms, a start-of-second marker with index 3 before the jam must be counted as an
        index mismatch and dropped, and the dropped marker leaves the pair history as it was,
        so the marker of epoch 4 after it asks for no jam.
+   * - ``refsel_eq_unsettled``, ``refsel_eq_resume``, ``refsel_eq_other``, ``refsel_eq_jam``
+     - reference selector
+     - Channel 0 with its equalizer on and a higher priority than channel 1, whose equalizer
+       is off, each record carrying the equalizer state of its sync detection. An unsettled
+       channel 0 asks for no jam and is never taken, and changes of an equalizer that stays
+       off leave the reference alone. A change on the reference drops it in the next cycle,
+       the loop holds over while the channel settles, and the same channel is resumed with
+       the build-out kept, unless another channel is taken first or the loop jams, after
+       which the next reference goes through the build-out.
+   * - ``refsel_eq_record``, ``refsel_eq_record_off``
+     - reference selector
+     - Channel 0 settles, or is switched on already settled, while its record in flight
+       says unsettled or equalizer off, and channel 1's record resumes it. That record's
+       marker must release no update and leave the build-out, and the next marker whose
+       record says settled must be used with the kept build-out.
+   * - ``refsel_eq_track_start``
+     - reference selector
+     - A track start on the reference, a change that restarts the settle count, drops the
+       reference although the record in flight still says settled, whose marker is not
+       used. The channel is resumed without build-out once settled.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
