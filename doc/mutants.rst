@@ -80,7 +80,12 @@ when it holds a condition, a comparison, a logical operator or a flag name.
    * - M74 to M77
      - ``cimbalom-psk-eq``
      - equalizer
-     - the equalizer's share at the same density, drawn from its committed files
+     - the first equalizer's share at the same density, drawn from its committed files;
+       M74, M75 and M77 left the table when the rebuild removed their lines
+   * - M78 to M91
+     - ``cimbalom-psk-eq-2``
+     - equalizer
+     - the rebuilt equalizer's share at the same density, less M76, whose line it kept
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
@@ -124,7 +129,12 @@ recovery) held 416 at the third, so their share at the same density is 30 x 416 
 30 x 326 / 1909 = 5.1, rounded to five rows, three of control and two of datapath.
 M73 replaces M69, whose line was lost to a later change of the framer.
 The equalizer (``rtl/demod/cbm_eq``) held 245, so its share is 30 x 245 / 1909 = 3.85,
-rounded to four rows, two of control and two of datapath.
+rounded to four rows, two of control and two of datapath. Rebuilt on the one-echo model it
+holds 954 lines of logic, a share of 30 x 954 / 1909 = 14.99, rounded to 15 rows. M76 kept
+its line through the rebuild, so 14 rows were drawn, seven of control and seven of
+datapath. M50's line moved down by eleven lines when the register block gained the
+equalizer's windows, and its text also stands at another place in the file, so the row
+names the new line number.
 
 Running
 -------
