@@ -669,9 +669,69 @@ in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above 
      - 2,497
      - 0
      - 17
+   * - ``twoway_500ns_eq_10db_s1``
+     - 5,315,827
+     - 6,393
+     - 0
+     - 132
+   * - ``twoway_500ns_eq_10db_s2``
+     - 5,182,494
+     - 6,305
+     - 0
+     - 118
+   * - ``twoway_500ns_eq_10db_s3``
+     - 5,449,160
+     - 6,481
+     - 0
+     - 105
+   * - ``twoway_500ns_eq_10db_s4``
+     - 5,715,827
+     - 6,657
+     - 0
+     - 118
+   * - ``twoway_500ns_eq_10db_s5``
+     - 576,335
+     - 3,401
+     - 1
+     - 31
+   * - ``twoway_500ns_eq_10db_s6``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 96
+   * - ``twoway_500ns_eq_20db_s1``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 180
+   * - ``twoway_500ns_eq_20db_s2``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 176
+   * - ``twoway_500ns_eq_20db_s3``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 124
+   * - ``twoway_500ns_eq_20db_s4``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 127
+   * - ``twoway_500ns_eq_20db_s5``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 114
+   * - ``twoway_500ns_eq_20db_s6``
+     - 4,915,827
+     - 6,129
+     - 0
+     - 122
 
-The rows from ``regs_top`` on are the equalizer's register, selector and system runs,
-measured two at a time with ``make test-NAME``.
+The rows from ``regs_top`` on are the equalizer's register, selector, system and two-way
+runs, measured two at a time with ``make test-NAME``.
 
 The 54 receive runs simulate 66,573,990 cycles, which took 3,852 s of wall time summed over the runs
 (``make test-NAME`` for each). The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,

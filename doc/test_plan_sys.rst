@@ -697,6 +697,79 @@ alike (each run prints both one-way errors). That moves the offset by about -2.9
 the delay by +2.6 to +2.9 ns. No receiver without an equalizer removes it, and the two
 500 ns points are listed as known failures.
 
+Equalized points
+""""""""""""""""
+
+``twoway_500ns_eq_10db`` and ``twoway_500ns_eq_20db`` run the 500 ns cable with the
+equalizer on and adapting in both blocks. The recommended pulse table of 2.5 MBd and
+roll-off 0.25 is written to each block's channel 0 before the first commit, and the receive
+models take the same words. A's equalizer is on from the start. B's is switched on after
+B's jam, because a channel whose equalizer is on is eligible as reference only once settled,
+and B's loop holds over until the channel is settled. The settle threshold keeps its reset
+value of 5,000 symbols. The measurement starts two epochs after the epoch at which both
+blocks' ``CHAN_EQ_STATUS`` show the equalizer adapting, settled and tracking an echo, which
+must come within 80 epochs of B's jam, and every record of a measured epoch must show both
+equalizers settled. At 20 dB both tracked and settled 31 epochs after B's jam in every
+run, and at 10 dB after 31 to 55 epochs. The runs take 4.9 to 5.7 million cycles, and
+their watchdog is 9,000,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point and target
+     - Quantity
+     - B mean (SE)
+     - B RMS
+     - M mean
+     - M RMS
+     - Ratio
+     - B less M (SE)
+   * - equalized, 10 dB, ``make test-twoway_500ns_eq_10db``
+     - offset
+     - -0.100 (0.228)
+     - 3.434
+     - 0.197
+     - 3.425
+     - 1.003
+     - -0.297 (0.193)
+   * -
+     - delay
+     - 0.615 (0.221)
+     - 3.478
+     - 0.246
+     - 3.397
+     - 1.024
+     - 0.368 (0.218)
+   * - equalized, 20 dB, ``make test-twoway_500ns_eq_20db``
+     - offset
+     - 0.461 (0.057)
+     - 1.179
+     - 0.335
+     - 1.152
+     - 1.024
+     - 0.126 (0.057)
+   * -
+     - delay
+     - 0.471 (0.056)
+     - 1.160
+     - 0.537
+     - 1.217
+     - 0.953
+     - -0.066 (0.057)
+
+Neither target passes. At 20 dB the equalizer takes the offset from -2.903 ns to 0.461 ns
+and the delay from 2.865 ns to 0.471 ns, but both stay beyond three standard errors of the
+truth, in block and model alike. The ToA of A's frames at B, on the bin 3 carrier, comes out
+0.931 ns late (model 0.872 ns) against 0.3 ns or less without the equalizer, and B's frames
+at A 0.010 ns (model 0.202 ns). The first and the last 50 epochs of the runs give the same
+A to B error (1.009 ns and 0.853 ns), so it is a residual of the canceller and not a slow
+convergence. The ratios and the block's means against the model's pass
+(``make test-twoway_500ns_eq_20db_ratio``). At 10 dB the run of seed 305 fails, because B
+does not jam at A's start-of-second epoch, while B's equalizer is still off. The run of the
+plain point with the same seed jams, and the table writes move the noise against the signal.
+The five other runs put both means within three standard errors of the truth, but give 499
+epochs where the target needs 570, so ``twoway_500ns_eq_10db`` and its ``_ratio`` target fail.
+
 The stated delays and the testbench's path are not the cause. The transmitter's DAC samples
 match the ideal waveform with its pin delay of 108 cycles within 0.2 ps (``make
 test-tx_unit_wave_2m5_a35``), every run checks the cable filter's group delay at both
