@@ -248,6 +248,7 @@ task automatic follow_step(input longint resume_cycle, input real from_ns, input
              error_ns, expected);
     show_frequency();
   end
+  $display("local time at most %.3f ns from the step response", worst);
   check(worst <= 0.25 * magnitude(step_ns) + 0.5, $sformatf(
         "local time within %.3f ns of the loop's step response over %0d reads, %.3f ns allowed",
         worst, samples, 0.25 * magnitude(step_ns) + 0.5));
@@ -329,6 +330,8 @@ task automatic case_eq_reference(input bit follow);
   if (follow) begin
     follow_step(resume_cycle, held_ns, bias_ns, 5.0);
     mean_error(epoch_now(0) + 1, 4, equalized_ns);
+    $display("local time less master time %.3f ns after five time constants, %.3f ns before the switch-on",
+             equalized_ns, biased_ns);
     check(magnitude(equalized_ns - biased_ns - bias_ns) <= 1.0 + 0.05 * magnitude(bias_ns),
           $sformatf("local time moved %.3f ns, the bias removed is %.3f ns",
                     equalized_ns - biased_ns, bias_ns));
