@@ -929,7 +929,7 @@ canceller, each test started with ``make test-NAME`` three at a time on a shared
      - 0.895 to 1.105
 
 ``make test-rx_eq_echo`` passes, every delay at every phase tracked in every measured epoch,
-and the model's means follow the block's within 0.03 ns. At roll-off 0.35 ``make
+and the model's means follow the block's within 0.045 ns. At roll-off 0.35 ``make
 test-rx_eq_echo_wide`` fails in 1 of 32 cases: at 5 MBd, 5 symbols, 180 degrees and 10 dB
 the mean is -0.673 ns against a limit of 0.566 ns (model -0.683 ns). ``make
 test-rx_eq_edge`` passes at 1.0 and 12.5 symbols, with means of -0.515 to 1.261 ns against
