@@ -5,6 +5,8 @@ import os
 import shlex
 import threading
 
+POLL_SECONDS = 0.05
+
 
 def inherited_fifo(makeflags):
     """The jobserver fifo named in make's flags, or None."""
@@ -27,7 +29,6 @@ class Slots:
         self.private = None
         if inherited and os.path.exists(inherited):
             self.path = inherited
-            self.handle = os.open(inherited, os.O_RDWR)
             self.own = [None]
         else:
             self.path = str(private_path)
@@ -35,47 +36,50 @@ class Slots:
                 os.unlink(self.path)
             os.mkfifo(self.path)
             self.private = self.path
-            self.handle = os.open(self.path, os.O_RDWR)
-            os.write(self.handle, b"+" * max(count, 1))
             self.own = []
+        # the fifo is read without blocking, so that a waiter also sees this process's own
+        # slot come back; a blocking read would hold it while every token is taken
+        self.handle = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
+        if self.private:
+            os.write(self.handle, b"+" * max(count, 1))
         self.condition = threading.Condition()
         self.waiting = []
         self.sequence = itertools.count()
-        self.reading = False
 
     @property
     def makeflags(self):
         return f"-j --jobserver-auth=fifo:{self.path}"
 
+    def take(self):
+        if self.own:
+            return True, self.own.pop()
+        try:
+            token = os.read(self.handle, 1)
+        except BlockingIOError:
+            return False, None
+        return bool(token), token
+
     def acquire(self, priority):
         entry = (priority, next(self.sequence))
         with self.condition:
             heapq.heappush(self.waiting, entry)
-            while self.waiting[0] != entry or self.reading:
-                self.condition.wait()
-            if self.own:
-                self.waiting.remove(entry)
-                heapq.heapify(self.waiting)
-                self.condition.notify_all()
-                return self.own.pop()
-            self.reading = True
-        try:
-            token = os.read(self.handle, 1)
-        finally:
-            with self.condition:
-                self.waiting.remove(entry)
-                heapq.heapify(self.waiting)
-                self.reading = False
-                self.condition.notify_all()
+            while True:
+                if self.waiting[0] == entry:
+                    taken, token = self.take()
+                    if taken:
+                        break
+                self.condition.wait(POLL_SECONDS)
+            heapq.heappop(self.waiting)
+            self.condition.notify_all()
         return token
 
     def release(self, token):
-        if token is None:
-            with self.condition:
+        with self.condition:
+            if token is None:
                 self.own.append(None)
-                self.condition.notify_all()
-        else:
-            os.write(self.handle, token)
+            else:
+                os.write(self.handle, token)
+            self.condition.notify_all()
 
     def close(self):
         os.close(self.handle)
