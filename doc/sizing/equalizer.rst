@@ -16,7 +16,10 @@ fast start and the timing term b, and adds two search rules and a longer settle 
 chosen values are collected in the last table. Every target of the specification is met in
 double precision except convergence at 6 and 10 dB, which is limited by the noise in the
 symbols left after the search. Echoes at exactly one symbol, at the end of the delay range,
-keep about 1 ns of bias.
+keep about 1 ns of bias. ``make eq-study`` meets 184 of its 200 checks and exits with an
+error for the other 16, which are 12 convergence runs at 6 and 10 dB, the echo at one symbol
+at two phases, and echoes half a symbol late at 0 and 90 degrees, whose bias the equalizer
+makes worse by 0.44 and 1.16 ns.
 
 Simplified receiver
 -------------------
