@@ -65,7 +65,7 @@ $(BUILD)/logs/%.log: | $(BUILD)/logs
 TEST_COSTS := dv/scripts/test_costs.txt
 
 test:
-	@rm -f $(LOGS) $(LOGS:.log=.rc)
+	@rm -f $(LOGS) $(LOGS:.log=.rc) $(LOGS:.log=.cpu)
 	@order=$$($(PYTHON) dv/scripts/test_costs.py order --costs $(TEST_COSTS) \
 		--prefix $(BUILD)/logs/ --suffix .log $(TESTS)) && test -n "$$order" && \
 		$(MAKE) --no-print-directory $(sub_jobs) $$order
