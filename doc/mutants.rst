@@ -194,6 +194,11 @@ tree, a job compares the unit with itself.
      - sequencer guarantee, mixer relay, matched filter miter
      - ``NumInputs`` = 1, ``NumChannels`` = 2
      - PDR for the first two, k-induction with depth 3 for the miter
+   * - ``mutant_eq_search``
+     - M79, M90
+     - equalizer search evaluation miter
+     - one instance of ``cbm_eq_engine_search`` per copy
+     - k-induction, depth 3
 
 The sizes are those of the small build. Every input is free apart from the assumptions in
 the table below, and reset is asserted in the first cycle.
@@ -215,6 +220,17 @@ the table below, and reset is asserted in the first cycle.
    * - ``mutant_mf`` mixer
      - the same condition at the mixer's input
      - proved by the sequencer task
+   * - ``mutant_eq_search``
+     - each copy's search memory at its input is its own, and the two are related: equal,
+       or invalid in the gold copy and valid with lag zero in the faulted copy
+     - the engine passes the memory from a result through the channel's track counters
+       into its next request unchanged, and a clear sets it to zero in both copies
+       (Equalizer, Search), so the relation that the proof asserts at the outputs holds
+       at the inputs
+   * - ``mutant_eq_search``
+     - no threshold before the noise sum is ready, and no square past the 24th lag
+     - the unit's own assertions ``a_threshold_early`` and ``a_square_overrun``, checked in
+       every simulation
 
 The three tasks of ``mutant_mf`` form an assume-guarantee chain. The sequencer task proves
 that every token that ``cbm_seq`` issues with data names a present channel. The mixer
@@ -254,6 +270,14 @@ restart finds a filled window. In the matched filter, a header with data at the 
 the delay line names a present channel. Defining ``OUTPUTS_ONLY`` leaves these invariants
 out for a bounded search of the outputs.
 
+The search proof asserts every output of the two copies equal except the memory, which
+must keep the relation above, and strengthens the induction with every other register
+equal and the peak's lag a search lag once a lag has been squared. A memory that is valid
+with lag zero is never near a peak, because every search lag is 2 or more, so M79's
+faulted copy, which keeps such a memory after a window without a detection, behaves as the
+tree. M90 narrows the cast of the peak lag before a shift whose width the assignment sets,
+so the shifted value is the same.
+
 Each proof was run against a fault that changes the behaviour, with the results below.
 The run count set to 1 instead of all ones on a reset token is proved equivalent by
 ``mutant_toa``, because any value other than 64 reads as an incomplete window.
@@ -277,6 +301,12 @@ The run count set to 1 instead of all ones on a reset token is proved equivalent
    * - ``mutant_mf`` mixer
      - output ``data_valid`` taken from ``slot`` in ``cbm_mixer``
      - counterexample at step 9
+   * - ``mutant_eq_search``
+     - a track started on one detection (``&&`` made ``||`` in the start condition)
+     - not proved, the start output differs at induction
+   * - ``mutant_eq_search``
+     - the memory lag of a window without a new memory set to all ones
+     - not proved, the memory relation fails at induction
 
 Directed tests
 --------------

@@ -1,0 +1,2 @@
+--library gate
+gate/cbm_eq_engine_search.sv
