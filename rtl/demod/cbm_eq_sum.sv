@@ -68,10 +68,6 @@ module cbm_eq_sum
   localparam sum_t SampleMin = -sum_t'(2 ** (DemodW - 1));
   localparam sum_t ErrMax = sum_t'((2 ** (EqErrW - 1)) - 1);
   localparam sum_t ErrMin = -sum_t'(2 ** (EqErrW - 1));
-  localparam logic signed [EqAccW:0] AccMax = (EqAccW + 1)'((2 ** (EqAccW - 1)) - 1);
-  localparam logic signed [EqAccW:0] AccMin = -(EqAccW + 1)'(2 ** (EqAccW - 1));
-  localparam logic signed [EqSearchW:0] SearchMax = (EqSearchW + 1)'((2 ** (EqSearchW - 1)) - 1);
-  localparam logic signed [EqSearchW:0] SearchMin = -(EqSearchW + 1)'(2 ** (EqSearchW - 1));
 
   // round to nearest with ties up, then saturate
   function automatic sample_t round_sample(input sum_t value);
@@ -90,20 +86,14 @@ module cbm_eq_sum
     return rounded[EqErrW-1:0];
   endfunction
 
+  // a block holds at most 33 outputs of a phase and a window 36 blocks, which the widths
+  // hold with room, so these sums never wrap; the assertions below check it
   function automatic eq_acc_t add_acc(input eq_acc_t acc, input term_t term);
-    logic signed [EqAccW:0] sum;
-    sum = (EqAccW + 1)'(acc) + (EqAccW + 1)'(term);
-    if (sum > AccMax) return AccMax[EqAccW-1:0];
-    if (sum < AccMin) return AccMin[EqAccW-1:0];
-    return sum[EqAccW-1:0];
+    return acc + EqAccW'(term);
   endfunction
 
   function automatic eq_search_t add_search(input eq_search_t search, input eq_acc_t acc);
-    logic signed [EqSearchW:0] sum;
-    sum = (EqSearchW + 1)'(search) + (EqSearchW + 1)'(acc);
-    if (sum > SearchMax) return SearchMax[EqSearchW-1:0];
-    if (sum < SearchMin) return SearchMin[EqSearchW-1:0];
-    return sum[EqSearchW-1:0];
+    return search + EqSearchW'(acc);
   endfunction
 
   // row of a search lag, (p, j) = (l mod 2, l / 2)
@@ -232,18 +222,35 @@ module cbm_eq_sum
   sum_t f_level1[FTerms1];
   sum_t f_level2[FTerms2];
 
-  always_comb begin
-    for (int unsigned n = 0; n < YTerms1; n++) begin
-      y_level1[n] = (2 * n + 1 < YTerms0) ? s3_y_q[2*n] + s3_y_q[2*n+1] : s3_y_q[2*n];
+  for (genvar n = 0; n < YTerms1; n++) begin : g_y_level1
+    if (2 * n + 1 < YTerms0) begin : g_pair
+      assign y_level1[n] = s3_y_q[2*n] + s3_y_q[2*n+1];
+    end else begin : g_single
+      assign y_level1[n] = s3_y_q[2*n];
     end
-    for (int unsigned n = 0; n < YTerms2; n++) begin
-      y_level2[n] = (2 * n + 1 < YTerms1) ? y_level1[2*n] + y_level1[2*n+1] : y_level1[2*n];
+  end
+
+  for (genvar n = 0; n < YTerms2; n++) begin : g_y_level2
+    if (2 * n + 1 < YTerms1) begin : g_pair
+      assign y_level2[n] = y_level1[2*n] + y_level1[2*n+1];
+    end else begin : g_single
+      assign y_level2[n] = y_level1[2*n];
     end
-    for (int unsigned n = 0; n < FTerms1; n++) begin
-      f_level1[n] = (2 * n + 1 < FTerms0) ? s3_f_q[2*n] + s3_f_q[2*n+1] : s3_f_q[2*n];
+  end
+
+  for (genvar n = 0; n < FTerms1; n++) begin : g_f_level1
+    if (2 * n + 1 < FTerms0) begin : g_pair
+      assign f_level1[n] = s3_f_q[2*n] + s3_f_q[2*n+1];
+    end else begin : g_single
+      assign f_level1[n] = s3_f_q[2*n];
     end
-    for (int unsigned n = 0; n < FTerms2; n++) begin
-      f_level2[n] = (2 * n + 1 < FTerms1) ? f_level1[2*n] + f_level1[2*n+1] : f_level1[2*n];
+  end
+
+  for (genvar n = 0; n < FTerms2; n++) begin : g_f_level2
+    if (2 * n + 1 < FTerms1) begin : g_pair
+      assign f_level2[n] = f_level1[2*n] + f_level1[2*n+1];
+    end else begin : g_single
+      assign f_level2[n] = f_level1[2*n];
     end
   end
 
@@ -275,18 +282,35 @@ module cbm_eq_sum
   sum_t f_level3[FTerms3];
   sum_t f_level4[FTerms4];
 
-  always_comb begin
-    for (int unsigned n = 0; n < YTerms3; n++) begin
-      y_level3[n] = (2 * n + 1 < YTerms2) ? s4_y_q[2*n] + s4_y_q[2*n+1] : s4_y_q[2*n];
+  for (genvar n = 0; n < YTerms3; n++) begin : g_y_level3
+    if (2 * n + 1 < YTerms2) begin : g_pair
+      assign y_level3[n] = s4_y_q[2*n] + s4_y_q[2*n+1];
+    end else begin : g_single
+      assign y_level3[n] = s4_y_q[2*n];
     end
-    for (int unsigned n = 0; n < YTerms4; n++) begin
-      y_level4[n] = (2 * n + 1 < YTerms3) ? y_level3[2*n] + y_level3[2*n+1] : y_level3[2*n];
+  end
+
+  for (genvar n = 0; n < YTerms4; n++) begin : g_y_level4
+    if (2 * n + 1 < YTerms3) begin : g_pair
+      assign y_level4[n] = y_level3[2*n] + y_level3[2*n+1];
+    end else begin : g_single
+      assign y_level4[n] = y_level3[2*n];
     end
-    for (int unsigned n = 0; n < FTerms3; n++) begin
-      f_level3[n] = (2 * n + 1 < FTerms2) ? s4_f_q[2*n] + s4_f_q[2*n+1] : s4_f_q[2*n];
+  end
+
+  for (genvar n = 0; n < FTerms3; n++) begin : g_f_level3
+    if (2 * n + 1 < FTerms2) begin : g_pair
+      assign f_level3[n] = s4_f_q[2*n] + s4_f_q[2*n+1];
+    end else begin : g_single
+      assign f_level3[n] = s4_f_q[2*n];
     end
-    for (int unsigned n = 0; n < FTerms4; n++) begin
-      f_level4[n] = (2 * n + 1 < FTerms3) ? f_level3[2*n] + f_level3[2*n+1] : f_level3[2*n];
+  end
+
+  for (genvar n = 0; n < FTerms4; n++) begin : g_f_level4
+    if (2 * n + 1 < FTerms3) begin : g_pair
+      assign f_level4[n] = f_level3[2*n] + f_level3[2*n+1];
+    end else begin : g_single
+      assign f_level4[n] = f_level3[2*n];
     end
   end
 
@@ -316,8 +340,17 @@ module cbm_eq_sum
   sum_t y_full;
   sum_t f_full;
 
-  assign y_full = (YTerms4 > 1) ? s5_y_q[0] + s5_y_q[YTerms4-1] : s5_y_q[0];
-  assign f_full = (FTerms4 > 1) ? s5_f_q[0] + s5_f_q[FTerms4-1] : s5_f_q[0];
+  if (YTerms4 > 1) begin : g_y_full
+    assign y_full = s5_y_q[0] + s5_y_q[YTerms4-1];
+  end else begin : g_y_single
+    assign y_full = s5_y_q[0];
+  end
+
+  if (FTerms4 > 1) begin : g_f_full
+    assign f_full = s5_f_q[0] + s5_f_q[FTerms4-1];
+  end else begin : g_f_single
+    assign f_full = s5_f_q[0];
+  end
 
   logic   s6_valid_q;
   logic   s6_im_q;
@@ -478,6 +511,35 @@ module cbm_eq_sum
 
   assign acc_active_o = acc_active_q;
 
+  // sums that would leave their width, for the assertions
+  logic [EqLags-1:0] acc_wrap;
+  logic [EqSearchLags-1:0] search_wrap;
+
+  always_comb begin
+    for (int unsigned lag = 0; lag < EqLags; lag++) begin
+      eq_sum_t old_sum;
+      eq_acc_t part;
+      eq_acc_t term;
+      eq_acc_t next;
+      old_sum = acc_q[u2_index][u2_bank_q][32'(u2_phase_q)*EqLags+lag];
+      part = u2_im_q ? old_sum.im : old_sum.re;
+      term = EqAccW'(u2_term_q[lag]);
+      next = part + term;
+      acc_wrap[lag] = (part[EqAccW-1] == term[EqAccW-1]) && (next[EqAccW-1] != part[EqAccW-1]);
+    end
+    for (int unsigned s = 0; s < EqSearchLags; s++) begin
+      eq_search_t part;
+      eq_search_t term;
+      eq_search_t next;
+      part = part_im ? search_q[block_index][s].im : search_q[block_index][s].re;
+      term = part_im ? EqSearchW'(acc_q[block_index][block_frozen][search_row(s)].im)
+          : EqSearchW'(acc_q[block_index][block_frozen][search_row(s)].re);
+      next = part + term;
+      search_wrap[s] = (part[EqSearchW-1] == term[EqSearchW-1])
+          && (next[EqSearchW-1] != part[EqSearchW-1]);
+    end
+  end
+
   // search sums, S += G of the bank the request used, which is still frozen at the take
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -546,6 +608,9 @@ module cbm_eq_sum
   `CBM_ASSERT_KNOWN(a_acc_known, acc_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_search_known, search_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_active_known, acc_active_o, clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_acc_wrap, u2_valid_q && (|acc_wrap), clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(a_search_wrap, block_valid && block_q.search == EqSearchAdd && (|search_wrap),
+                    clk_i, rst_ni)
   `CBM_COVER(c_block_handover, block_valid && part_im && block_q.handover, clk_i, rst_ni)
   `CBM_COVER(c_search_add, block_valid && block_q.search == EqSearchAdd, clk_i, rst_ni)
   `CBM_COVER(c_search_clear, block_valid && block_q.search == EqSearchClear, clk_i, rst_ni)
