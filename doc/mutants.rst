@@ -86,6 +86,11 @@ when it holds a condition, a comparison, a logical operator or a flag name.
      - ``cimbalom-psk-eq-2``
      - equalizer
      - the rebuilt equalizer's share at the same density, less M76, whose line it kept
+   * - M92
+     - ``cimbalom-psk-eq-3``
+     - equalizer
+     - one row in place of M89, whose line left when the adder trees became generate
+       blocks, drawn from the equalizer's files of that time
 
 .. list-table:: Lines of logic at the second draw
    :header-rows: 1
