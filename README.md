@@ -140,7 +140,7 @@ other work shared, so they include that contention.
 |---|---|---|
 | test | 8,144 s for 263 of the 328 tests, with 85 to 133 s for each of 21 two-way runs and 550 s for `sys_own_carrier` | `make test` |
 | coverage | 3,203 s for its 22 builds, with 1,053 s for the receive testbench's and 465 s for the system testbench's, and 808 s for 63 of its 65 runs | `make coverage` |
-| formal | 242, 432, 528 and 543 s for four of the nine proofs | `make proofs` |
+| formal | 3,751 s for eight of the nine proofs, from 18 s (FIFO order) to 1,008 s (isolation of channel 1 in the large build) | `make proofs` |
 | mutants | not measured | |
 
 The coverage figures are from before the runtime library was shared, which saves about
@@ -149,7 +149,7 @@ saves 119 s of the receive testbench's build. The coverage run `sys_tx_jam` (16.
 cycles) was not timed. On the shared cores it
 ran for 64 minutes, past the step's limit of 1,800 s a run. As an estimate only, with each
 unmeasured test, run and proof taken at the mean of the measured ones of its kind and the
-mutants at 1,000 s, a whole run needs about 20,000 CPU seconds. That is about 42 minutes
+mutants at 1,000 s, a whole run needs about 21,000 CPU seconds. That is about 44 minutes
 on 8 cores and close to three hours on 2 cores, even with every core kept busy.
 
 Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
