@@ -20,6 +20,9 @@ package cbm_eq_model_pkg;
   localparam real ErrorMax = real'(1 << (DemodW + 1)) - 0.25;
   localparam real SumMax = real'(1 << (DemodW + 8)) - 0.25;
   localparam real SearchSumMax = 4294967296.0 - 0.25;
+  // tap and row range
+  localparam real TapMax = real'((1 << 23) - 1) / 64.0;
+  localparam real TapMin = -real'(1 << 23) / 64.0;
   localparam real ValueScale = real'(1 << EqTableValueFracW);
   localparam real SlopeScale = real'(1 << EqTableSlopeFracW);
 
@@ -593,11 +596,11 @@ package cbm_eq_model_pkg;
         result.tap_im[r] = 0.0;
         if (tracking && t - delay <= real'(EqWindow)) begin
           table_read(t - delay, value, slope);
-          result.tap_re[r] = gain_re * value;
-          result.tap_im[r] = gain_im * value;
+          result.tap_re[r] = limit_to(gain_re * value, TapMin, TapMax);
+          result.tap_im[r] = limit_to(gain_im * value, TapMin, TapMax);
         end
         table_read(t, value, slope);
-        result.ref_row[r] = result.estimate.amp * value;
+        result.ref_row[r] = limit_to(result.estimate.amp * value, TapMin, TapMax);
       end
     endfunction
 
