@@ -176,6 +176,7 @@
   task automatic case_access();
     logic [31:0] rdata;
     bit err;
+    int unsigned unmapped[6] = '{5, 6, 31, 32, 62, 63};
     start(0, 0);
     start(0, 0);
     est_access(1, 3, 1, 32'hFFF0_0123, rdata, err, 0);
@@ -251,6 +252,23 @@
     wait_symbols(20);
     u_check.check(model[0].settle_count < 30, "the table write did not restart the settle count");
     for (int c = 0; c < NumChannels; c++) read_estimate(c);
+
+    // unmapped words on the port
+    foreach (unmapped[i]) begin
+      est_access(i % NumChannels, unmapped[i], 0, '0, rdata, err);
+      u_check.check(err, $sformatf("a read of word %0d ended without err", unmapped[i]));
+      est_access(i % NumChannels, unmapped[i], 1, 32'h0001_0000, rdata, err);
+      u_check.check(err, $sformatf("a write of word %0d ended without err", unmapped[i]));
+    end
+    for (int c = 0; c < NumChannels; c++) read_estimate(c);
+
+    // amplitude beyond its range
+    write_word(1, 3, 32'h7FFF_FFFF);
+    est_access(1, 3, 0, '0, rdata, err);
+    u_check.check(!err && rdata == 32'h07FF_FFFF, $sformatf("amplitude read back %h", rdata));
+    write_word(1, 3, 32'h8000_0000);
+    est_access(1, 3, 0, '0, rdata, err);
+    u_check.check(!err && rdata == 32'hF800_0000, $sformatf("amplitude read back %h", rdata));
   endtask
 
   // one event on channel 0 while its update is pending in the engine, at a phase in tokens
@@ -593,6 +611,162 @@
     wait_symbols(20);
   endtask
 
+  // every interpolant exactly zero
+  task automatic case_zero_input();
+    logic [31:0] rdata;
+    bit err;
+    foreach (amplitude[c]) begin
+      amplitude[c] = 0.0;
+      noise_sigma[c] = 0.0;
+    end
+    start(1, 1);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(50);
+    for (int c = 0; c < NumChannels; c++) pulse_clear(c);
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        case (round)
+          0: wait_block(c, 8);
+          1: while (model[c].windows < 1) wait_symbols(4);
+          2: while (model[c].windows < 2) wait_symbols(4);
+          default: wait_block(c, 8);
+        endcase
+        for (int w = 0; w < EqEstWords; w++) begin
+          est_access(c, w, 0, '0, rdata, err);
+          if (w != 2 && w != StateWord)
+            u_check.check(!err && rdata == '0, $sformatf(
+                          "channel %0d round %0d: estimate word %0d is %h, not zero", c, round,
+                          w, rdata));
+          if (w == StateWord && round == 1)
+            u_check.check(!err && rdata == 32'(EchoNone), $sformatf(
+                          "channel %0d: echo state %0d after the first window", c, rdata));
+        end
+      end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      $display("channel %0d: %0d windows, %0d blocks, %0d track starts", c, model[c].windows,
+               model[c].blocks, model[c].track_starts);
+      u_check.check(model[c].est.amp == 0.0 && model[c].est.gain_re == 0.0 &&
+                    model[c].est.gain_im == 0.0 && model[c].windows >= 2 &&
+                    model[c].requests > 70, $sformatf(
+                    "channel %0d: model amplitude %f, %0d windows, %0d requests", c,
+                    model[c].est.amp, model[c].windows, model[c].requests));
+      u_check.check(outputs_checked[c] > 4000 && exact_checked[c] == outputs_checked[c],
+                    $sformatf("channel %0d: %0d outputs, %0d of them exact", c,
+                              outputs_checked[c], exact_checked[c]));
+    end
+  endtask
+
+  // taps held at their range
+  task automatic case_tap_range();
+    int points[8] = '{0, 64, 80, 96, 8, 56, 72, 88};
+    real values[8] = '{-1.0, 1.25, -1.0, 1.5, -0.5, 1.25, -1.0, 1.5};
+    real gains_re[2] = '{-131000.0, -131072.0};
+    real gains_im[2] = '{-131000.0, -125000.0};
+    foreach (table_words[w]) table_words[w] = '0;
+    foreach (points[i]) table_words[2*points[i]] = table_code(values[i], EqTableValueFracW,
+                                                              EqTableValueW);
+    table_loaded = 0;
+    table_share = 0.0;
+    start(1, 0);
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(100);
+    for (int c = 0; c < NumChannels; c++) begin
+      restore(c, gains_re[c%2], gains_im[c%2], 3.0, 20000.0, EchoTrack);
+      read_estimate(c);
+    end
+    for (int c = 0; c < NumChannels; c++) wait_block(c, 3);
+    count_held = 1;
+    wait_symbols(1500);
+    count_held = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      int held_taps;
+      read_estimate(c);
+      held_taps = 0;
+      for (int r = 0; r < Rows; r++) begin
+        if (model[c].tap_re[r] == TapMin) held_taps++;
+        if (model[c].tap_im[r] == TapMin) held_taps++;
+      end
+      $display("channel %0d: %0d taps held, %0d and %0d outputs moved by the hold", c,
+               held_taps, held_moved[c][0], held_moved[c][1]);
+      u_check.check(held_taps == 8, $sformatf("channel %0d: %0d taps held at the range", c,
+                                              held_taps));
+      u_check.check(held_moved[c][0] > 300 && held_moved[c][1] > 300, $sformatf(
+                    "channel %0d: %0d and %0d outputs moved by the hold", c, held_moved[c][0],
+                    held_moved[c][1]));
+      u_check.check(outputs_checked[c] > 2000 && exact_checked[c] < outputs_checked[c],
+                    $sformatf("channel %0d: %0d outputs with taps", c, outputs_checked[c]));
+    end
+  endtask
+
+  // results gone stale late
+  task automatic case_stale();
+    logic [31:0] rdata;
+    bit err;
+    int unsigned stale_before;
+    int unsigned taken;
+    spread_echoes();
+    start(1, 1);
+    jitter[1] = 300000;
+    compare_twin = 1;
+    for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
+    wait_symbols(200);
+    stale_before = model[0].stale;
+    for (int phase = 0; phase < 24; phase++) begin
+      wait_block(0);
+      wait_tokens(0, phase);
+      if (phase % 3 == 2) begin
+        set_locks(0, 0, 1);
+        wait_symbols(3);
+        set_locks(0, 1, 1);
+      end else begin
+        pulse_clear(0);
+      end
+      wait_block(0);
+    end
+    u_check.check(model[0].stale >= stale_before + 20, $sformatf(
+                  "%0d stale results after the clears", model[0].stale - stale_before));
+
+    // writes with adapt off
+    for (int round = 0; round < 2; round++) begin
+      if (NumChannels > 1) set_cfg(1, round == 0, 1);
+      set_cfg(0, 1, 0);
+      wait_block(0, 2);
+      restore(0, 1500.0, 600.0, 2.75, 20000.0, EchoTrack);
+      stale_before = model[0].stale;
+
+      // writes over queued requests
+      for (int phase = 0; phase < 24; phase++) begin
+        wait_block(0);
+        wait_tokens(0, phase);
+        write_word(0, phase % 4, (phase % 4 == 2) ? 32'($rtoi(2.5 * 65536.0)) :
+                   32'($rtoi((1000.0 + 50.0 * real'(phase)) * 1024.0)));
+        read_estimate(0);
+      end
+      wait_block(0, 2);
+      read_estimate(0);
+      u_check.check(model[0].stale >= stale_before + 20, $sformatf(
+                    "round %0d: %0d stale results after the writes", round,
+                    model[0].stale - stale_before));
+    end
+
+    // every word at a boundary
+    for (int w = 0; w < EqEstWords; w++) begin
+      logic [31:0] words[EqEstWords];
+      words = '{32'($rtoi(1300.0 * 1024.0)), 32'($rtoi(-400.0 * 1024.0)),
+                32'($rtoi(3.25 * 65536.0)), 32'($rtoi(19000.0 * 1024.0)), 32'(EchoTrack)};
+      wait_block(0);
+      wait_block_due(0);
+      taken = model[0].blocks;
+      est_access(0, w, 1, words[w], rdata, err, 0);
+      u_check.check(model[0].block_boundary && model[0].blocks == taken + 1 && !err,
+                    $sformatf("word %0d write missed the block boundary", w));
+      wait_block(0, 2);
+      read_estimate(0);
+    end
+    compare_twin = 0;
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "off": case_off();
@@ -609,6 +783,9 @@
       "block": case_block();
       "settle": case_settle();
       "table": case_table();
+      "zero_input": case_zero_input();
+      "tap_range": case_tap_range();
+      "stale": case_stale();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -366,6 +366,42 @@ module tb_eq
     model[c].settle_thresh = int'(settle_thresh);
   endfunction
 
+  // table step share
+  real table_share = TableStep;
+
+  // outputs moved by held taps
+  localparam real HeldMargin = 8.0;
+  bit count_held = 0;
+  int unsigned held_moved[NumChannels][2];
+
+  function automatic void count_held_change(int c, eq_point_t expected);
+    real moved_re;
+    real moved_im;
+    int phase;
+    moved_re = 0.0;
+    moved_im = 0.0;
+    phase = expected.on_time ? 0 : 1;
+    for (int j = 0; j < EqLags; j++) begin
+      int r;
+      real t;
+      r = phase * EqLags + j;
+      t = row_offset(r) - model[c].est.delay;
+      if (t > real'(EqWindow)) continue;
+      moved_re += (model[c].tap_re[r] - model[c].est.gain_re * model[c].table_g(t)) *
+          real'(model[c].output_decision[j]);
+      moved_im += (model[c].tap_im[r] - model[c].est.gain_im * model[c].table_g(t)) *
+          real'(model[c].output_decision[j]);
+    end
+    if (expected.re > SampleMin && expected.re < SampleMax &&
+        absolute(limit_to(expected.re + moved_re, SampleMin, SampleMax) - expected.re) >=
+        HeldMargin)
+      held_moved[c][0]++;
+    if (expected.im > SampleMin && expected.im < SampleMax &&
+        absolute(limit_to(expected.im + moved_im, SampleMin, SampleMax) - expected.im) >=
+        HeldMargin)
+      held_moved[c][1]++;
+  endfunction
+
   task automatic check_output(int channel, eq_point_t expected);
     string what;
     what = $sformatf("channel %0d output", channel);
@@ -388,7 +424,7 @@ module tb_eq
     end else begin
       real error;
       real tolerance;
-      tolerance = OutputTolerance + TableStep * $sqrt(
+      tolerance = OutputTolerance + table_share * $sqrt(
           model[channel].est.gain_re ** 2 + model[channel].est.gain_im ** 2);
       error = absolute(real'(eq.sample.re) - expected.re);
       if (absolute(real'(eq.sample.im) - expected.im) > error)
@@ -424,6 +460,7 @@ module tb_eq
         token_tick[channel] = tick;
         if (model[channel].equalized) begin
           check_output(channel, expected);
+          if (count_held && expected.valid && eq.strobe) count_held_change(channel, expected);
         end else begin
           undelayed_tokens++;
           u_check.check(eq == interp, $sformatf(

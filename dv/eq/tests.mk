@@ -59,6 +59,18 @@ eq_unit_table_CMD = mkdir -p $(BUILD)/eq/table && \
 	> $(BUILD)/eq/table/table_$(rate)_$(rolloff).txt &&)) \
 	$(call sim_cmd,$(EQ_UNIT_TB),tb_eq,18,+CASE=table +seed=18 +table_dir=$(BUILD)/eq/table)
 
+# every interpolant exactly zero
+TESTS += eq_unit_zero_input
+eq_unit_zero_input_CMD = $(call sim_cmd,$(EQ_UNIT_TB),tb_eq,19,+CASE=zero_input +seed=19)
+
+# taps held at their range
+TESTS += eq_unit_tap_range
+eq_unit_tap_range_CMD = $(call sim_cmd,$(EQ_UNIT_TB),tb_eq,20,+CASE=tap_range +seed=20)
+
+# results gone stale late
+TESTS += eq_unit_stale
+eq_unit_stale_CMD = $(call sim_cmd,$(EQ_UNIT_TB),tb_eq,21,+CASE=stale +seed=21)
+
 # double-precision study and word-length sweep, outside CI; the study exits 1 while the
 # targets that it checks are missed
 .PHONY: eq-study eq-sweep
