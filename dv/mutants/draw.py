@@ -24,7 +24,7 @@ UNIT_FILES = [
     ("front_end", "rtl/demod/cbm_sincos", "front_sfdr front_demod"),
     ("front_end", "rtl/demod/cbm_mixer", "front_demod rx_frames"),
     ("front_end", "rtl/demod/cbm_mf", "front_demod rx_frames"),
-    ("equalizer", "rtl/demod/cbm_eq", "eq_unit_off eq_unit_access eq_unit_block eq_unit_zero eq_unit_saturation eq_unit_adapt_off eq_unit_hold eq_unit_false_start eq_unit_limit eq_unit_track_5m eq_unit_track_8 eq_unit_clean eq_unit_race eq_unit_track_2m5 eq_unit_track_1m25 eq_unit_settle"),
+    ("equalizer", "rtl/demod/cbm_eq", "eq_unit_off eq_unit_access eq_unit_block eq_unit_zero eq_unit_saturation eq_unit_zero_input eq_unit_tap_range eq_unit_stale eq_unit_adapt_off eq_unit_hold eq_unit_false_start eq_unit_limit eq_unit_track_5m eq_unit_track_8 eq_unit_clean eq_unit_race eq_unit_track_2m5 eq_unit_track_1m25 eq_unit_settle"),
     ("loops", "rtl/demod/cbm_timing", "kill_timing_reset loops_acq_0 loops_farrow_exact"),
     ("loops", "rtl/demod/cbm_carrier", "loops_acq_0 loops_acq_3"),
     ("frame", "rtl/demod/cbm_framesync", "frame_sync_rules frame_chain"),
