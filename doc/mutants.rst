@@ -399,11 +399,16 @@ loop removed the lines of six rows of the first draw.
 Equalizer rows
 --------------
 
-The equalizer's rows were drawn with
-``python3 dv/mutants/draw.py --count 4 --seed cimbalom-psk-eq --units equalizer --revision HEAD``
-and name eight of its unit tests, fastest first. They were run alone
-with ``python3 dv/mutants/run.py --rows M74 M75 M76 M77``, and all four were killed by a
-mismatch against the model.
+The first equalizer's rows were drawn with
+``python3 dv/mutants/draw.py --count 4 --seed cimbalom-psk-eq --units equalizer --revision HEAD``.
+Three of them (M74, M75, M77) left the table with the lines that the rebuild removed, and
+M76 kept its line. The rebuilt equalizer's rows were drawn with
+``python3 dv/mutants/draw.py --count 14 --seed cimbalom-psk-eq-2 --units equalizer`` and
+M92 with ``--count 1 --seed cimbalom-psk-eq-3``, each from the committed files, and the
+table was committed before they were run. They name the equalizer's unit tests, fastest
+first, and were run alone with ``python3 dv/mutants/run.py --rows`` and their names. The
+unit cases ``eq_unit_zero_input`` and ``eq_unit_tap_range`` were written after M91 and M87
+survived the first run.
 
 .. list-table::
    :header-rows: 1
@@ -412,24 +417,66 @@ mismatch against the model.
      - Kind
      - Fault
      - Outcome
-   * - M74
-     - control
-     - a tap clear in ``cbm_eq_taps`` applied to every channel but the one that asked for it
-     - killed by ``eq_unit_access``
-   * - M75
-     - control
-     - the on-time regressor history in ``cbm_eq_history`` shifted on update tokens without
-       an on-time output
-     - killed by ``eq_unit_saturation``
    * - M76
      - datapath
      - the fill count in ``cbm_eq_control`` read as all ones on a reset token
-     - killed by ``eq_unit_reset``, on the output strobe and the settle count
-   * - M77
+     - killed by ``eq_unit_race``
+   * - M78
+     - control
+     - the engine's queue served while it is empty
+     - killed by ``eq_unit_off``
+   * - M79
+     - control
+     - the search memory kept after a window without a detection
+     - proved equivalent by ``mutant_eq_search``
+   * - M80
+     - control
+     - the neighbour after the peak left open after the search restarts
+     - killed by ``eq_unit_adapt_off``
+   * - M81
+     - control
+     - the pulse table's acknowledge withheld
+     - killed by ``eq_unit_access``
+   * - M82
+     - control
+     - a request queued for every channel but its own
+     - killed by ``eq_unit_access``
+   * - M83
+     - control
+     - the tap write flag of the multiplier results inverted
+     - killed by ``eq_unit_off``
+   * - M84
+     - control
+     - a tap slot taken only when both of its cycles are
+     - killed by ``eq_unit_access``
+   * - M85
      - datapath
-     - the scaling of the echo products in ``cbm_eq_filter`` made a logical shift, so that a
-       negative product loses its sign
-     - killed by ``eq_unit_saturation``
+     - the engine writing the active tap bank
+     - killed by ``eq_unit_access``
+   * - M86
+     - datapath
+     - the engine's row counter started at all ones
+     - killed by ``eq_unit_block``
+   * - M87
+     - datapath
+     - the negative end of the tap range lost to a width overflow
+     - killed by ``eq_unit_tap_range``
+   * - M88
+     - datapath
+     - the search window's block count started at all ones
+     - killed by ``eq_unit_adapt_off``
+   * - M90
+     - datapath
+     - the peak lag cast narrower before the shift that forms the start delay
+     - proved equivalent by ``mutant_eq_search``
+   * - M91
+     - datapath
+     - the taps of unused rows written as all ones
+     - killed by ``eq_unit_zero_input``
+   * - M92
+     - control
+     - a product subtracted instead of added in the sum behind the delay
+     - killed by ``eq_unit_block``
 
 Results
 -------
