@@ -68,10 +68,11 @@ in a second run, so ``make synth`` keeps these stages where the RTL writes them.
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
 channelizer, the matched filter and the mixer moved (see Place and route).
 
-Results of ``make synth`` at 3000 ps, from the RTL of commit b8959dc, which holds the equalizer, with these constraints
-and retiming. The slacks are measured with the 200 ps synthesis uncertainty, so against the
-sign-off clock every path has 140 ps more. ``summary.txt`` counts the endpoints that would
-still fail against the sign-off uncertainty, those below -140 ps.
+Results of ``make synth`` at 3000 ps, from the RTL of commit 1aef797, which holds the
+one-echo equalizer, with these constraints and retiming. The slacks are measured with the
+200 ps synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
+``summary.txt`` counts the endpoints that would still fail against the sign-off
+uncertainty, those below -140 ps.
 
 .. list-table::
    :header-rows: 1
@@ -86,27 +87,29 @@ still fail against the sign-off uncertainty, those below -140 ps.
      - Failing endpoints, ideal clock at sign-off uncertainty
      - Make target
    * - small
-     - 325,450
-     - 74,885
-     - 64,761
-     - +7.9
-     - -286.9
-     - 492
-     - 119
+     - 408,498
+     - 96,703
+     - 82,409
+     - +7.2
+     - -465.3
+     - 614
+     - 109
      - ``synth-small``
    * - large
-     - 612,176
-     - 147,049
-     - 122,476
-     - +49.7
-     - -476.1
-     - 372
-     - 74
+     - 928,240
+     - 229,496
+     - 179,936
+     - +24.9
+     - -404.7
+     - 670
+     - 129
      - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 7.9 ps to
-spare, on ``estimate_q`` of the channelizer's DC estimate, and the large build with 49.7 ps on
-``c7_base_q`` of the carrier lock detector. The paths that fail with an ideal clock end in these modules:
+Both builds meet the clock by the layout estimate. The small build does so with 7.2 ps to
+spare, on a product register of the FFT's complex multiplier, and the large build with
+24.9 ps on ``estimate_q`` of the channelizer's DC estimate. The new equalizer accounts for
+most of the growth over the previous run (325,450 and 612,176 cells from commit b8959dc).
+The paths that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -116,77 +119,99 @@ spare, on ``estimate_q`` of the channelizer's DC estimate, and the large build w
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
    * - ``cbm_mul_pipe``
-     - 265 / 277
-     - 85 / 66
-     - -286.9 / -476.1
-   * - ``cbm_chz_input``
-     - 6 / 8
-     - 3 / 4
-     - -272.0 / -189.6
-   * - ``cbm_timing_detector``
-     - 19 / 7
-     - 7 / 0
-     - -232.2 / -49.8
-   * - ``cbm_carrier_detect``
-     - 19 / 14
-     - 7 / 1
-     - -230.9 / -181.4
-   * - ``cbm_dpll``
-     - 74 / 15
-     - 11 / 0
-     - -193.0 / -124.4
-   * - ``cbm_timing_interp``
-     - 18 / 14
-     - 6 / 3
-     - -168.3 / -185.5
-   * - ``cbm_carrier_loop``
-     - 9 / 4
-     - 0 / 0
-     - -131.1 / -17.1
-   * - ``cbm_chz_cmul``
-     - 26 / 0
-     - 0 / 0
-     - -129.4 / none
-   * - ``cbm_refsel_marker``
-     - 14 / 11
-     - 0 / 0
-     - -85.8 / -103.2
+     - 227 / 313
+     - 82 / 103
+     - -465.3 / -325.9
    * - ``cbm_refsel_quality``
-     - 0 / 7
-     - 0 / 0
-     - none / -100.7
-   * - ``cbm_tx_shape``
-     - 4 / 1
-     - 0 / 0
-     - -78.5 / -19.9
-   * - ``cbm_tx_frame``
-     - 20 / 3
-     - 0 / 0
-     - -74.9 / -63.8
-   * - ``cbm_epoch_arith``
-     - 12 / 5
-     - 0 / 0
-     - -72.6 / -46.3
-   * - ``cbm_add_pipe``
-     - 1 / 1
-     - 0 / 0
-     - -59.1 / -19.2
-   * - ``cbm_carrier_lock``
-     - 5 / 3
-     - 0 / 0
-     - -30.6 / -50.7
+     - 2 / 8
+     - 2 / 8
+     - -156.2 / -404.7
+   * - ``cbm_timing_detector``
+     - 25 / 16
+     - 7 / 3
+     - -289.7 / -184.7
    * - ``cbm_nco``
+     - 58 / 52
+     - 3 / 0
+     - -276.2 / -139.8
+   * - ``cbm_chz_input``
+     - 4 / 11
+     - 1 / 6
+     - -147.0 / -249.0
+   * - ``cbm_carrier_detect``
+     - 26 / 25
+     - 5 / 3
+     - -246.1 / -210.6
+   * - ``cbm_carrier_loop``
+     - 11 / 6
+     - 3 / 0
+     - -233.9 / -111.1
+   * - ``cbm_refsel_marker``
+     - 15 / 13
+     - 3 / 0
+     - -230.2 / -128.7
+   * - ``cbm_tx_shape``
+     - 4 / 2
      - 0 / 2
+     - -122.9 / -216.1
+   * - ``cbm_timing_interp``
+     - 14 / 12
+     - 2 / 3
+     - -193.4 / -170.2
+   * - ``cbm_dpll``
+     - 148 / 80
+     - 1 / 0
+     - -162.8 / -121.0
+   * - ``cbm_carrier_lock``
+     - 3 / 3
+     - 0 / 1
+     - -87.3 / -140.3
+   * - ``cbm_eq_engine_update``
+     - 6 / 0
      - 0 / 0
-     - none / -27.3
+     - -139.2 / none
+   * - ``cbm_epoch_arith``
+     - 20 / 1
+     - 0 / 0
+     - -132.9 / -23.9
+   * - ``cbm_tx_frame``
+     - 31 / 26
+     - 0 / 0
+     - -118.5 / -79.1
+   * - ``cbm_eq_engine_sums``
+     - 11 / 12
+     - 0 / 0
+     - -71.6 / -68.5
+   * - ``cbm_add_pipe``
+     - 2 / 1
+     - 0 / 0
+     - -58.9 / -18.2
+   * - ``cbm_eq_sum``
+     - 0 / 41
+     - 0 / 0
+     - none / -48.5
+   * - ``cbm_chz_cmul``
+     - 0 / 48
+     - 0 / 0
+     - none / -23.4
+   * - ``cbm_toa``
+     - 7 / 0
+     - 0 / 0
+     - -3.9 / none
 
-Against the sign-off uncertainty, 119 endpoints of the small build and 74 of the large one
-would still fail, down to -286.9 ps on a product of the equalizer's lane multipliers in the
-small build and to -476.1 ps on a product of the FFT's complex multipliers in the large one.
-The run before the equalizer, from the RTL of commit 2a3faff, counted 53 and 8, down to
--124.7 ps and -41.6 ps. The whole
-builds' ideal-clock figures move by 100 to 200 ps between runs after small RTL changes,
-so one run's endpoint list says little about a single path.
+Against the sign-off uncertainty, 109 endpoints of the small build and 129 of the large one
+would still fail, down to -465.3 ps on a product of the FFT's complex multipliers in the
+small build and to -404.7 ps on ``eligible_q`` of the selector's quality unit in the large
+one. The run from commit b8959dc counted 119 and 74.
+
+The lane multipliers of the first equalizer's canceller are gone, and no endpoint of
+either build lies in ``u_eq.u_filter``, where the small build's worst path of the run from
+commit b8959dc ended. The equalizer's failing endpoints now end in its engine. The
+``cbm_mul_pipe`` row includes the products of the engine's two 28 by 36 bit multipliers
+(``u_eq.u_engine.u_mul.u_mul0`` and ``u_mul1``), 17 endpoints in the small build and 26 in
+the large one, of which 4 and 11 are below -140 ps, with the worst at -177.7 ps and
+-299.5 ps. The whole builds' ideal-clock figures move by 100 to 200 ps between runs after
+small RTL changes, so one run's endpoint list says little about a single path.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -212,7 +237,7 @@ build:
 Place and route
 ---------------
 
-The small build holds about 235,000 cells and the large one about 443,000, so ``make pnr``
+The small build holds about 408,000 cells and the large one about 928,000, so ``make pnr``
 lays them out unit by unit. A unit is one module instance directly below ``cbm_top``. It
 is synthesized on its own as the top, with the build's ``NumInputs`` and ``NumChannels``
 where the module takes them, and then placed and routed from that netlist to GDS by the
@@ -1508,7 +1533,7 @@ cycles after the synchronized release that every control output (``pready_o``,
 without reset may hold unknown data until they are first written.
 
 Results of ``make gate`` on the netlist of ``make synth-small`` from the RTL of commit
-b8959dc:
+1aef797:
 
 .. list-table::
    :header-rows: 1
