@@ -662,7 +662,8 @@
     int points[8] = '{0, 64, 80, 96, 8, 56, 72, 88};
     real values[8] = '{-1.0, 1.25, -1.0, 1.5, -0.5, 1.25, -1.0, 1.5};
     real gains_re[2] = '{-131000.0, -131072.0};
-    real gains_im[2] = '{-131000.0, -125000.0};
+    real gains_im[2] = '{-131000.0, 125000.0};
+    int held_expected[2] = '{8, 11};
     foreach (table_words[w]) table_words[w] = '0;
     foreach (points[i]) table_words[2*points[i]] = table_code(values[i], EqTableValueFracW,
                                                               EqTableValueW);
@@ -684,13 +685,13 @@
       read_estimate(c);
       held_taps = 0;
       for (int r = 0; r < Rows; r++) begin
-        if (model[c].tap_re[r] == TapMin) held_taps++;
-        if (model[c].tap_im[r] == TapMin) held_taps++;
+        if (model[c].tap_re[r] == TapMin || model[c].tap_re[r] == TapMax) held_taps++;
+        if (model[c].tap_im[r] == TapMin || model[c].tap_im[r] == TapMax) held_taps++;
       end
       $display("channel %0d: %0d taps held, %0d and %0d outputs moved by the hold", c,
                held_taps, held_moved[c][0], held_moved[c][1]);
-      u_check.check(held_taps == 8, $sformatf("channel %0d: %0d taps held at the range", c,
-                                              held_taps));
+      u_check.check(held_taps == held_expected[c%2], $sformatf(
+                    "channel %0d: %0d taps held at the range", c, held_taps));
       u_check.check(held_moved[c][0] > 300 && held_moved[c][1] > 300, $sformatf(
                     "channel %0d: %0d and %0d outputs moved by the hold", c, held_moved[c][0],
                     held_moved[c][1]));
