@@ -82,32 +82,52 @@ Targets and checks not met
      - Met on the 5 ns cable and missed on the 500 ns cable with its echo (above). At 5 ns
        and 20 dB the delay's mean is -0.127 ns against a limit of 0.171 ns
        (``make test-twoway_5ns_20db``), a small margin.
-   * - Equalizer: echo removal, no harm and convergence
-     - Missed (failing tests above). The double-precision study (``make eq-study``, outside
-       CI, exits 1 on its misses) finds the built structure, the on-time reference with the
-       matched filter's interference constants and taps from 1.5 symbols, short of the
-       no-harm target as well: its taps still take up part of any timing offset, and the
-       ToA moves -0.6 to -2.7 ns per 10,000 symbols at 1.25, 2.5 and 5 MBd. A reference
-       rebuilt over 20 decisions at both phases with a tracked timing term is stable in the
-       study (no-harm met) but needs 80 constants per channel and three more products per
-       output, and it still misses 13 of the 32 echo cases (worst -2.99 ns at 1.5 symbols)
-       and every convergence case. The half-symbol regressors are badly conditioned in the
-       roll-off band from which the Gardner detector takes its timing, so the bias settles
-       over 10^5 to 10^6 outputs. At 6 and 10 dB no canceller with 24 free complex taps can
-       reach 20 dB below the echo in 5,000 symbols (the best estimate leaves -12 and
-       -16 dB). The study names a parametric canceller of one echo's gain and delay as the
-       closest structure. It was neither built nor simulated. These were two attempts at
-       the structure (the plan's reference and the reference with interference constants).
+   * - Equalizer, no harm, and the mean of the equalized path
+     - Missed at 2.5 MBd: with the equalizer on, no echo and the gain held at zero, the mean
+       ToA moves by +0.546 ns at 20 dB against three standard errors of 0.165 ns, in the
+       block and the model alike (+0.547 ns). The equalized path is then the interpolants
+       delayed by three symbols exactly, and the move comes from the timing loop, whose lock
+       point depends on its loop delay: its proportional path moves the next strobes by an
+       amount correlated with the current Gardner output through the pulse overlap, and the
+       three symbols of delay change that correlation. In the model the same move follows
+       from a delay of the loop's correction alone without the equalizer (+0.754 ns with the
+       stimulus of the probe, in both cases), grows linearly with the proportional gain,
+       changes sign with the symbol rate (-0.11 to -0.18 ns at 1.25 MBd) and does not
+       depend on the rate or carrier offset or on noise. The same shift sits in the mean of
+       every equalized channel, so it also moves the echo-removal means against the truth
+       and the two-way exchange with the equalizer on. Giving the timing loop the same
+       delay on both paths removes the move in the model (0.000 +- 0.001 ns), but changes
+       the lock point of every channel with the equalizer off. Feeding the loop the
+       undelayed Gardner error plus the delayed difference of the two paths' errors, which
+       is zero while the gain is zero, would not, but needs a second Gardner product per
+       channel. Neither was built.
+   * - Equalizer, convergence at 6 dB
+     - The search and tracking reach 20 dB below the echo within 5,000 adapted symbols at 20
+       dB in every study run, at 10 dB in 17 of 20 and at 6 dB in 11 of 20 (worst -11.2
+       dB, ``make eq-study``). At 6 dB even an ideal least-squares estimate of gain and delay
+       from the about 2,800 symbols left after the search averages -21.5 dB with a 95th
+       percentile of -17.3 dB, so the target is out of reach of any estimator in that time.
+   * - Equalizer at the ends of its range and beyond them
+     - An echo at exactly 1.0 symbol is tracked with its delay held at the limit and leaves
+       +1.34 ns and -0.80 ns of ToA bias in the study. An echo at 0.5 symbol is made worse
+       by the equalizer (+0.44 ns in phase and +1.16 ns in quadrature, tracked at the 1.0
+       limit), and echoes at 0.5 and 14 symbols start and lose tracks again and again (17 and
+       8 in 44,500 symbols), so their channels never stay settled. The study proposes
+       starting a track only when its start gain clears the floor, which was not built. A
+       cable whose double reflection lies under one symbol at the rate in use is outside the
+       equalizer's range, and the sizing document gives the bias of such an echo.
    * - CI time
-     - A clean-clone ``.ci/run`` of the tree with the equalizer took 3,105 s on 8 cores
-       (the release took 2,556 s), over the 50 minutes that CI aims at, with a synthesis
-       run sharing the machine for its first 20 minutes. The equalizer's target runs are all
-       in ``make test``. The two-way points with the equalizer (twelve runs of 67 to 101 s)
-       and the 24 echo runs are the largest additions.
+     - The six steps of ``make ci`` now share one pool of slots and start the longest work
+       first, but a whole run was not timed. From the CPU times measured per step, a run
+       needs about 21,000 CPU seconds, about 44 minutes on 8 cores and three hours on 2
+       cores, against the aim of 30 minutes and the limit of 110 minutes on 2 cores. The
+       simulator's own options (build once, threads) and merging the test and coverage runs
+       were measured and do not pay. Reaching the aim needs less simulated work in the
+       two-way runs, the coverage builds and the longest proofs.
    * - Equalizer settle threshold
-     - The reset value of ``SEL_EQ_SETTLE`` is 5,000 symbols. The study finds the ToA bias
-       still moving after it (a 2.5-symbol echo +1.86 ns at 5,000 symbols and -0.08 ns at
-       40,000) and recommends 40,000, so a settled channel can still drift.
+     - The reset value of ``SEL_EQ_SETTLE`` is 5,000 symbols. The study finds the start
+       transient of a track still leaving 0.114 ns of ToA bias at 5,000 symbols and 0.030 ns
+       at 12,000, and recommends 12,000.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
        (small +7.9 ps, large +49.7 ps). Timed with an ideal clock, unbuffered wires and the
@@ -208,32 +228,38 @@ Weaknesses
   step of the input level 16 times more slowly than before, and after its first 1,024
   strobes the loop tracks at half its gain words. No test steps the level or the delay
   while a channel is locked.
-- The equalizer uses thirteen multipliers where the plan counted twelve, because the
-  reference A r_k needs a product at every output and the twelve lane multipliers are full
-  at a half-symbol interval of 2.0 samples. Its lane multipliers take the whole 28-bit tap
-  and the 19-bit mid regressor, where the word-length sweep needs 18 x 12 bits, so they
-  cost area and hold the worst ideal-clock paths of the small build.
 - The equalized stream of a channel on the undelayed path is the interpolator's stream
   passed through the equalizer's per-slot select in the same cycle, so the path from the
   interpolator into the Gardner detector runs through that select. The units meet timing
   after layout.
-- The mixer and the sequencer take every channel's whole configuration, which now holds
-  the equalizer's fields, so their large layouts need a core at 30% utilization for the
-  pins. Passing each only the fields it reads would remove that.
 - At a steady half-symbol interval below 2.0 samples, outside the specified range, the
   equalizer drops a fraction 1 - T/2 of the interpolants (``eq_unit_hold``). A single short
   interval is held without a drop, but no test drives isolated short intervals.
-- The selector ignores the equalizer state carried in the record, so a marker detected
-  just before a channel settled can be used after the channel is resumed. Raising
-  ``SEL_EQ_SETTLE`` above a channel's count clears its settled state without a change, which
-  only affects eligibility.
-- The refusal of a tap write while the channel adapts is checked by the unit bench and
-  the top-level register case, but the register benches model the equalizer's answer
-  and do not check the rule themselves. A write whose value exceeds the 28-bit tap is
-  not tested.
-- The system equalizer cases use a settle threshold of 2,500 symbols and an echo delay of
-  992 ns so that each wait fits the test budget, and check the block's taps against the
-  model only within 0.4 of the model's tap-vector length.
 - The routed units are proved equal to their RTL with the registers matched freely from
   power-up rather than from reset, and the equivalence step does not check the control of
   clock gates or crossings (``doc/flow.rst``).
+- The equalizer keeps its state in flops, about 93 kbit in the large build (taps and
+  reference rows in two banks, accumulators in two banks, search sums), more area than
+  the whole small build before it. A RAM would need a write mask or free port cycles that
+  the token schedule does not have.
+- In the receive testbenches the model's equalizer runs on the double-precision
+  receiver's own interpolants and locks, so its blocks can end a few symbols away from the
+  block's, and estimates compared between them differ by 1 to 2% in the amplitude. Frames
+  and records are compared exactly, and the unit bench, whose block and model share their
+  input, compares every output.
+- The delay step is normalized by the largest power of two not above the gain's power, so
+  it halves or doubles where that power crosses an octave, and block and model can take
+  different steps near such a crossing. The table rule jumps by up to 1.2e-3 of the gain
+  where the nearest point changes.
+- The search decides its peak and detection on sums scaled to 14 significant bits, so a
+  detection within that precision of the threshold can differ from one on exact sums. The
+  model scales the same way.
+- The engine's 55-bit sums are plain adders without retiming, so the engine keeps little
+  margin with an ideal clock (worst -132.7 ps of the 200 ps synthesis uncertainty when
+  synthesized alone).
+- The equalizer's study receiver leaves out carrier recovery with its offset, the ADC and
+  the matched filter's rounding, and its decisions use the true carrier phase.
+- A tracking estimate written while ``ON`` is off on the equalized path, and a track that
+  starts at lag 2 or 25, are not tested.
+- The first estimate access after the block reset waits for the channels' first tokens,
+  so it takes up to 41 cycles where every later access takes at most 33.

@@ -67,16 +67,19 @@ the cable between them.
   APB, a x16 polyphase interpolator with a generated constant prototype, a 32-bit carrier
   NCO with gain, rounding and saturation, offset-binary output on `dac_data_o` with
   `tx_on_o`, and a transmit record of every frame's timecode and scheduled on-time point.
-- Equalizer per channel for coax reflections, off at reset: a decision-aided canceller that
-  rebuilds the direct signal at every half-symbol point from tentative decisions with a
-  look-ahead of three symbols, 24 complex taps for echoes 1.5 to 13 symbols late adapted by
-  LMS against a reference that carries the matched filter's interference, thirteen shared
-  multipliers for all channels, and its own path to the timing loop, soft symbols and ToA
-  while the carrier loop stays on the interpolants. A settle count gates the channel's use as
-  reference, an equalizer change on the reference puts the loop into holdover, and the taps
-  are read and restored through an APB window.
+- Equalizer per channel for coax reflections, off at reset: a decision-aided canceller of
+  one echo, whose taps at every half-symbol lag are the echo's complex gain times the
+  channel's composite pulse (a 256-point pulse table written over APB) at the lag less the
+  echo's delay. Gain, delay and the direct wave's amplitude adapt by block LMS every 32
+  symbols on one shared engine of two multipliers after a search over 1 to 12.5 symbols
+  with a presence threshold and a two-window rule, and a track that fades returns to the
+  search. Outputs and errors are signed sums of taps without products. The equalizer has
+  its own path to the timing loop, soft symbols and ToA while the carrier loop stays on
+  the interpolants. A settle count gates the channel's use as reference, an equalizer
+  change on the reference puts the loop into holdover, and the estimate is read and
+  restored through an APB window.
 - Record stream of three-beat records with a record type, carrying the whole timecode and
-  the channel's equalizer state.
+  the channel's equalizer and echo state.
 - APB4 registers with shadow configuration committed at the epoch tick, per-channel
   counters, W1C interrupts and a C header (`sw/cbm_regs.h`).
 
