@@ -348,272 +348,272 @@ in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above 
      - 810,529
      - 86
      - 0
-     - 20
+     - 53
    * - ``eq_acq_2m5``
      - 405,624
      - 92
      - 0
-     - 15
+     - 29
    * - ``eq_acq_5m``
      - 199,041
      - 87
      - 1
-     - 8
+     - 15
    * - ``eq_large_acq_1m25``
      - 1,231,800
      - 460
      - 0
-     - 44
+     - 122
    * - ``eq_large_acq_2m5``
      - 592,061
      - 455
      - 4
-     - 29
+     - 74
    * - ``eq_large_acq_5m``
      - 303,213
      - 452
      - 8
-     - 20
+     - 36
    * - ``eq_acq_step1``
      - 281,953
      - 184
      - 2
-     - 21
+     - 30
    * - ``eq_isolation``
      - 424,739
      - 202
      - 0
-     - 17
+     - 36
    * - ``eq_large_isolation``
      - 442,879
      - 209
      - 0
-     - 33
+     - 103
    * - ``eq_reset_channel``
      - 296,111
      - 193
      - 1
-     - 11
+     - 26
    * - ``eq_reset_channel_search``
      - 218,607
      - 128
      - 1
-     - 8
+     - 17
    * - ``eq_reset_retune``
      - 296,111
      - 192
      - 1
-     - 8
+     - 28
    * - ``eq_reset_retune_search``
      - 218,607
      - 127
      - 1
-     - 7
+     - 23
    * - ``eq_reset_lockloss``
      - 316,552
      - 203
      - 4
-     - 8
+     - 28
    * - ``eq_reset_lockloss_search``
      - 239,864
      - 149
      - 0
-     - 7
+     - 19
    * - ``eq_reset_block``
      - 300,416
-     - 113
-     - 2
-     - 16
+     - 114
+     - 1
+     - 25
    * - ``eq_reset_block_search``
      - 222,903
-     - 112
-     - 1
-     - 18
+     - 113
+     - 0
+     - 22
    * - ``eq_race_reset``
      - 556,365
      - 1494
      - 1
-     - 36
+     - 83
    * - ``eq_race_retune``
      - 556,365
      - 1494
      - 1
-     - 32
+     - 86
    * - ``eq_race_lockloss``
      - 522,541
      - 1198
      - 1
-     - 35
+     - 72
    * - ``eq_race_clear``
      - 551,965
      - 1648
      - 4
-     - 38
+     - 80
    * - ``eq_race_write``
      - 562,877
      - 1718
      - 1
-     - 38
+     - 94
    * - ``eq_commit``
      - 361,229
      - 1116
      - 0
-     - 22
+     - 45
    * - ``eq_false_start``
      - 350,667
      - 334
      - 1
-     - 24
+     - 28
    * - ``eq_saturation``
-     - 195,178
-     - 58
+     - 171,706
+     - 60
      - 0
-     - 16
+     - 20
    * - ``rx_eq_toa_near_10db_s1``
      - 3,151,501
      - 5108
      - 0
-     - 206
+     - 115
    * - ``rx_eq_toa_near_10db_s2``
      - 3,113,085
      - 5104
      - 0
-     - 205
+     - 114
    * - ``rx_eq_toa_near_20db_s1``
      - 3,113,101
      - 5130
      - 0
-     - 220
+     - 122
    * - ``rx_eq_toa_near_20db_s2``
      - 3,113,085
      - 5125
      - 0
-     - 184
+     - 94
    * - ``rx_eq_toa_far_10db_s1``
      - 3,117,341
      - 5093
      - 0
-     - 201
+     - 103
    * - ``rx_eq_toa_far_20db_s1``
      - 3,117,341
      - 5130
      - 0
-     - 187
+     - 95
    * - ``rx_eq_toa_fast_10db_s1``
      - 1,574,221
      - 5126
      - 0
-     - 88
+     - 211
    * - ``rx_eq_toa_fast_20db_s1``
      - 1,578,509
      - 5147
      - 0
-     - 111
+     - 219
    * - ``rx_eq_toa_wide_10db_s1``
      - 3,112,941
      - 5110
      - 0
-     - 216
+     - 77
    * - ``rx_eq_toa_wide_20db_s1``
      - 3,117,213
      - 5124
      - 0
-     - 221
+     - 70
    * - ``rx_eq_toa_fastwide_10db_s1``
      - 1,559,309
      - 5106
      - 0
-     - 101
+     - 210
    * - ``rx_eq_toa_fastwide_20db_s1``
      - 1,563,581
      - 5128
      - 0
-     - 131
+     - 164
    * - ``rx_eq_toa_edge_20db_s1``
      - 3,113,101
      - 5128
      - 0
-     - 220
+     - 76
    * - ``rx_eq_toa_outside_20db_s1``
      - 3,117,341
      - 4769
      - 0
-     - 84
+     - 91
    * - ``rx_eq_harm_10db_s3``
      - 2,357,853
      - 3970
      - 0
-     - 163
+     - 44
    * - ``rx_eq_harm_20db_s3``
      - 2,353,453
      - 3993
      - 0
-     - 160
+     - 45
    * - ``rx_eq_harm_1m25_025``
      - 2,419,021
      - 1748
      - 0
-     - 120
+     - 97
    * - ``rx_eq_harm_5m_025``
      - 624,765
      - 1787
      - 0
-     - 48
+     - 56
    * - ``rx_eq_harm_1m25_035``
      - 2,419,021
      - 1758
      - 0
-     - 116
+     - 126
    * - ``rx_eq_harm_2m5_035``
      - 1,210,088
      - 1752
      - 0
-     - 74
+     - 73
    * - ``rx_eq_harm_5m_035``
      - 620,616
      - 1797
      - 0
-     - 49
+     - 39
    * - ``rx_eq_converge_6db_0``
      - 932,360
      - 879
      - 0
-     - 30
+     - 80
    * - ``rx_eq_converge_6db_m20``
      - 928,845
      - 866
      - 2
-     - 31
+     - 76
    * - ``rx_eq_converge_10db_0``
      - 915,672
      - 1093
      - 0
-     - 30
+     - 81
    * - ``rx_eq_converge_10db_m20``
      - 919,960
      - 1100
      - 1
-     - 31
+     - 62
    * - ``rx_eq_converge_20db_0``
      - 919,944
      - 1111
      - 0
-     - 32
+     - 65
    * - ``rx_eq_converge_20db_m20``
      - 907,917
      - 1114
      - 0
-     - 31
+     - 58
    * - ``rx_eq_two_echoes``
      - 735,137
      - 580
      - 11
-     - 19
+     - 41
    * - ``rx_eq_late_echo``
      - 389,471
      - 399
      - 0
-     - 12
+     - 24
    * - ``regs_top``
      - 97,004
      - 10,331
@@ -733,7 +733,7 @@ in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above 
 The rows from ``regs_top`` on are the equalizer's register, selector, system and two-way
 runs, measured two at a time with ``make test-NAME``.
 
-The 54 receive runs simulate 66,573,990 cycles, which took 3,852 s of wall time summed over the runs
+The 54 receive runs simulate 66,550,518 cycles, which took 3,922 s of wall time summed over the runs
 (``make test-NAME`` for each). The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
 ``rx_eq_edge``, ``rx_eq_outside``, ``rx_eq_harm``, ``rx_eq_harm_rates`` and
 ``rx_eq_converge``) take a second or two each.
