@@ -1022,21 +1022,24 @@ At 20 dB the echoes in quadrature at 1.5 symbols end with a gain of 0.088 to 0.0
 direct wave, 11 % below the truth, in the model alike.
 
 Of the control tests ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_large_acq_1m25``,
-``eq_isolation``, ``eq_large_isolation``, ``eq_reset_lockloss_search``, ``eq_commit``,
-``eq_saturation``, ``rx_eq_late_echo`` pass. The others fail for these causes:
+``eq_isolation``, ``eq_large_isolation``, ``eq_reset_lockloss_search``,
+``eq_reset_block_search``, ``eq_commit``, ``eq_saturation`` and ``rx_eq_late_echo`` pass.
+The others fail for these causes:
 
 * The block ends a channel's blocks up to about three symbols of data away from the model's
   on some channels (the block's estimate changes between 182 cycles before and 154 cycles
   after the model's, where the path alone gives 26 to 40 cycles at 5 MBd). On those
   channels A differs from the model's by 1 to 2 %, the delay by up to 0.07 symbol and a
   search window ends a block apart. This fails ``eq_large_acq_2m5``, ``eq_reset_channel``,
-  ``eq_reset_retune``, ``eq_reset_channel_search``, ``eq_reset_retune_search``,
-  ``eq_race_clear``, ``eq_false_start`` and part of ``eq_reset_lockloss``.
+  ``eq_reset_retune``, ``eq_reset_block``, ``eq_reset_channel_search``,
+  ``eq_reset_retune_search``, ``eq_false_start`` and part of ``eq_reset_lockloss``. In
+  ``eq_race_clear`` A also differs by 1.2 to 1.9 % in the first blocks after the clear on
+  channels aligned with the model.
 * On a channel aligned with the model the delay still parts from the model's while the
   gain agrees within a LSB (5.0154 against 4.9579 symbols on channel 7 of the race runs),
   which fails every ``eq_race_*`` test before its event.
-* The first estimate read after a block reset waited 39 cycles against the 33 of the
-  specification then (``eq_reset_block``, ``eq_reset_block_search``); it now allows 41.
+* The first estimate read after a block reset waits 39 cycles, within the 41 that the
+  specification allows. ``eq_reset_block`` fails on the model comparison before its reset.
 * ``eq_acq_5m``: after the last search window the model tracks the 1 us echo and the block
   reports no echo.
 * ``eq_large_acq_5m``: channels 4 and 6 lock one epoch late (channel 4 in the model too,
