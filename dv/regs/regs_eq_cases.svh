@@ -22,6 +22,10 @@
   // an estimate access waits at most two of its channel's tokens and a pulse table access
   // 256 cycles, each with the cycle after the acknowledge
   localparam int unsigned EstAccessCycles = 32 + 1;
+  localparam int unsigned EstFirstAccessCycles = 41;
+
+  // the wait allowed to the next estimate access
+  int unsigned est_limit = EstAccessCycles;
   localparam int unsigned TableAccessCycles = 256 + 1;
 
   // reset interval of 2.5 MBd
@@ -164,9 +168,10 @@
     if (write) u_apb.write_err(est_addr(c, word), wdata, 4'hF, err);
     else u_apb.read(est_addr(c, word), data, err);
     if (u_apb.last_wait_cycles > worst_est_wait) worst_est_wait = u_apb.last_wait_cycles;
-    u_check.check(u_apb.last_wait_cycles <= EstAccessCycles, $sformatf(
+    u_check.check(u_apb.last_wait_cycles <= est_limit, $sformatf(
           "%s: estimate %s of channel %0d word %0d waited %0d cycles, at most %0d", what,
-          write ? "write" : "read", c, word, u_apb.last_wait_cycles, EstAccessCycles));
+          write ? "write" : "read", c, word, u_apb.last_wait_cycles, est_limit));
+    est_limit = EstAccessCycles;
     if (write || expected_err) begin
       u_check.check(err === expected_err, $sformatf(
             "%s: estimate %s of channel %0d word %0d, PSLVERR %b, model %b", what,
@@ -746,6 +751,8 @@
         eq_model[c].block_reset();
       end
       repeat (ResetSyncCycles) @(posedge clk);
+      // the channels' first tokens come after the front end's latency
+      est_limit = EstFirstAccessCycles;
       if (first == 0) est_expect(1, 3, "first access after the block reset");
       else table_expect(1, 2 * 201, "first access after the block reset");
       $display("first access after the block reset waited %0d cycles", u_apb.last_wait_cycles);
