@@ -1199,7 +1199,9 @@ sequencer 456 for 3,652, and both are placed on the common core of ``flow/config
 echo-state bits, and the selector's rule for a settled channel changed. These units were
 laid out again with ``make pnr-<build>-<unit>`` and proved with
 ``make equivalence-<build>-<unit>`` from the commits in the RTL column. The ``rtl/`` trees of
-those commits differ only in the equalizer's files, which none of these units holds.
+those commits differ only in the equalizer's files, and each is the same as that of commit
+1aef797 for every unit but the equalizer. The equalizer was laid out from commit 1aef797,
+the same RTL as the whole-build synthesis above.
 
 .. list-table::
    :header-rows: 1
@@ -1334,6 +1336,19 @@ those commits differ only in the equalizer's files, which none of these units ho
      - equivalent
      - ab06beb
      - ``pnr-large-refsel``
+   * - small
+     - eq
+     - 177,952
+     - 12,500
+     - 30,086
+     - 49.4
+     - +329.5
+     - +9.4
+     - 0
+     - 0
+     - equivalent
+     - 1aef797
+     - ``pnr-small-eq``
 
 Every unit in this table passes the checker, with all nets routed and no DRC error. The
 worst setup slack at WC is +252.8 ps, in the small build's selector, on the path from the
@@ -1342,6 +1357,17 @@ configuration port ``cfg_i`` into ``u_rank.ramped_q``. The worst hold slack at B
 (``sample_delay_q[1]`` to ``sample_delay_q[2]``). Synthesis moved registers in the mixer of
 both builds (152 removed and 40 made in the large build, 148 and 32 in the small one), so
 its proofs took four steps. It moved none in the other units, whose proofs took one step.
+
+The equalizer now adapts one echo per channel. Its engine shares two three-stage
+multipliers of 28 by 36 bits (``u_engine.u_mul``) among the channels, and its output and
+error sums (``u_sum``) hold per-channel banks of accumulators. The small build's equalizer
+has 177,952 cells in 30,086 um², against 70,595 cells and 10,395 um² for the first
+equalizer, and 12,500 of its cells are hold buffers. Its worst setup path at WC runs from
+the engine's look-ahead sums (``u_engine.u_sums.ahead_sum_im_q``) into the slope of its
+update step (``u_engine.u_update.slope_im_q``) with +329.5 ps. Its worst hold path at BC
+runs between two stages of the tag that travels beside the engine's products
+(``u_engine.u_mul.tag_q[1]`` to ``tag_q[2]``) with +9.4 ps. Synthesis moved no register of
+the equalizer, so its proof took one step.
 
 Equivalence
 -----------
@@ -1382,8 +1408,8 @@ Results of ``make equivalence``:
      - ``equivalence-small-timing``
    * - small
      - eq
-     - yes
-     - equivalent (four steps, exit 0)
+     - no
+     - equivalent (one step, exit 0)
      - ``equivalence-small-eq``
    * - small
      - carrier
