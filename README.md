@@ -100,19 +100,22 @@ checks and flows below. Every multiplier is exact or sized by a word-length swee
 `doc/sizing/equalizer.rst`). Each figure in the table names the make target that measured
 it, on the current RTL unless the row says otherwise.
 
-The equalizer is built, wired into both builds, off at reset and matched by the reference
-model, but it misses its own targets: echo removal, no harm at 20 dB and convergence to
-20 dB below the echo, in the block and the double-precision model alike. Its
-double-precision study finds the half-symbol regressors too poorly conditioned in the
-roll-off band that timing recovery reads, and the stable reference that it describes too
-costly for this structure. With the equalizer off every channel runs exactly as before. The
-two-way exchange between two blocks meets its RMS target at every point and its mean target
-on the 5 ns cable, but not on the 500 ns cable, whose echo makes one direction's time of
-arrival about 5.5 ns late without the equalizer and both about 6 ns late with it. Timed
-with an ideal clock and the sign-off uncertainty, some endpoints of both builds fail,
-although every unit laid out meets timing after layout. The block is laid out unit by unit
-and never assembled. These and the other open items are listed with their causes in
-`doc/known_issues.rst`.
+The equalizer is rebuilt on a one-echo model, wired into both builds, off at reset and
+followed by the reference model. It removes echoes of 0.1 from 1 to 12.5 symbols to the
+echo-removal target in every case at roll-off 0.25 and in 31 of 32 at roll-off 0.35. It
+misses no harm, because the timing loop's lock point moves with the equalized path's three
+symbols of extra loop delay (about +0.6 ns at 2.5 MBd, in the block and the model alike
+and with the echo gain at zero), and it misses convergence to 20 dB below the echo within
+5,000 symbols, which the double-precision study shows out of reach at 6 dB. Several
+top-level control tests compare the block's estimate with a model that runs on its own
+receiver and fail on that comparison. With the equalizer off every channel runs exactly as
+before. The two-way exchange between two blocks meets its RMS target at every point and
+its mean target on the 5 ns cable, but not on the 500 ns cable, whose echo makes one
+direction's time of arrival about 5.5 ns late without the equalizer, and whose means are
+0.46 ns (offset) and 0.47 ns (delay) off at 20 dB with it. Timed with an ideal clock and
+the sign-off uncertainty, some endpoints of both builds fail, although every unit laid out
+meets timing after layout. The block is laid out unit by unit and never assembled. These
+and the other open items are listed with their causes in `doc/known_issues.rst`.
 
 ## Checks
 
@@ -184,16 +187,16 @@ Each figure names the make target that measured it.
 | Two-way exchange, RMS error of the clock offset and the cable delay over the double-precision models' | 0.95 to 1.06 at 5 ns and 500 ns, 10 and 20 dB | at most 1.25 | `make test-twoway_5ns_10db_ratio` and the three other `twoway_*_ratio` |
 | Two-way exchange, means against the truth | 5 ns cable: offset 0.229 and -0.011 ns, delay -0.192 and -0.127 ns at 10 and 20 dB, within three standard errors; 500 ns cable with its echo: offset about -2.9 ns and delay +2.6 to +2.9 ns, in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db`, `test-twoway_5ns_20db` and the two 500 ns points |
 | Discipline loop's frequency word steered in the two-way exchange | integrator at -3.88 ppm against -4.00 ppm of offset | at a steered value | `make test-twoway_steer` |
-| Equalizer, echo removal: mean ToA error against the truth, and ToA RMS over the model's | 25 of 48 cases within the mean limit, worst -3.96 ns (1.5 symbols, 180 degrees, 20 dB); RMS 0.91 to 1.06 of the model's (known issue) | within three standard errors or 50 ps; at most 1.25 | `make test-rx_eq_echo` |
-| Equalizer, no harm: ToA RMS adapting over off, and the mean's move, over 40,000 adapted symbols | 0.990 and -0.52 ns (limit 0.79 ns) at 10 dB; 1.081 and -0.57 ns (limit 0.36 ns) at 20 dB (known issue) | at most 1.1; within three standard errors | `make test-rx_eq_harm` |
-| Equalizer, convergence from zero taps: echo residual after 5,000 adapted symbols | best -18.4 dB at 20 dB, none at 20 dB below the echo at 6, 10 or 20 dB (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
-| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs on every channel of both builds at 1.25, 2.5 and 5 MBd | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
-| Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 10.67 ns of echo bias removed from local time | | `make test-sys_eq_reference` |
-| Two-way exchange on the 500 ns cable with the equalizer on, delay against the truth | 6.35 ns at 10 dB, 5.90 ns at 20 dB, block and models alike (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
+| Equalizer, echo removal after the settle count: mean ToA error against the truth, and ToA RMS over the model's | roll-off 0.25: 32 of 32 cases (1.5, 2.5 and 4 symbols at 2.5 MBd, 1 us at 5 MBd, four phases, 10 and 20 dB), worst mean 0.747 ns against its limit of 0.768 ns (4 symbols, 20 dB), RMS 0.895 to 1.105 of the model's; roll-off 0.35: 31 of 32 (known issue) | within three standard errors or 50 ps; at most 1.25 | `make test-rx_eq_echo`, `make test-rx_eq_echo_wide` |
+| Equalizer, no harm: ToA RMS adapting over off, and the mean's move, over 40,000 adapted symbols at 2.5 MBd | 0.985 and +0.679 ns (limit 0.139 ns) at 10 dB; 0.970 and +0.578 ns (limit 0.115 ns) at 20 dB, model alike, no track started (known issue) | at most 1.1; within three standard errors | `make test-rx_eq_harm` |
+| Equalizer, convergence from a clear: echo residual after 5,000 adapted symbols | 6 of 48 channels; -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB, -15.8 to 0 dB at 6 dB, the block within 0.7 dB of the model (1.4 dB at 6 dB) (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
+| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs and matching the model in `eq_acq_1m25`, `eq_acq_2m5` and `eq_large_acq_1m25`; `eq_acq_5m`, `eq_large_acq_2m5` and `eq_large_acq_5m` fail their comparison with the model (known issue) | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
+| Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
+| Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.461 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
 | Line and branch coverage, worst RTL file | 99.5% of lines and 98.2% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file, every equalizer file at 99.3% or more; 85 of 87 cover points hit and two excluded with their reasons | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
-| Deliberate one-line faults killed or proved equivalent | 70 rows, the transmitter's five and the equalizer's four among them: 61 killed, 7 proved equivalent (four by eqy, three by sequential proofs), 2 waived with reasons, no survivor | all, at most two waived | `make mutants` |
+| Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in runs of the rows alone | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +249.5 ps and +8.2 ps over the units laid out earlier and not changed since (chz, chz_frame, nco, dpll); +221.0 ps and +7.1 ps over the equalizer and every unit laid out again for it (timing, carrier, framesync, epoch, refsel, regs, record, tx, toa, mf, mixer, seq, in both builds where sized); all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | every one of the 24 unit layouts made again for the equalizer, and the release RTL's for the units not changed since | all | `make equivalence` |
 | Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
