@@ -22,44 +22,50 @@ Failing tests
        bin 3 carrier and 30 degrees from the bin 5 carrier, so the ToA of B's frames at A
        comes out 5.4 to 5.8 ns late while that of A's frames at B stays within 0.3 ns. The
        offset moves by about -2.9 ns and the delay by +2.6 to +2.9 ns.
-   * - ``twoway_500ns_eq_10db``, ``twoway_500ns_eq_20db``
-     - The same exchange with the equalizer on in both blocks. Both one-way ToAs come out
-       about 6 ns late, so the delay is 6.35 ns (10 dB) and 5.90 ns (20 dB) off the truth,
-       in the block and the models alike (``twoway_500ns_eq_*_ratio`` pass within 0.33 ns).
-       The equalizer misses its echo target (below).
-   * - ``rx_eq_echo``
-     - 25 of the 48 echo cases meet the mean limit, 20 of them at 10 dB. The worst is -3.96
-       ns at 1.5 symbols, 180 degrees and 20 dB, against a limit of 0.81 ns. The block's
-       RMS is 0.91 to 1.06 times the model's and its mean within 0.10 ns of the model's, so
-       the structure, not the block, misses (below).
-   * - ``rx_eq_harm``
-     - Without an echo the equalizer moves the mean ToA by -0.57 ns at 20 dB, against three
-       standard errors of 0.36 ns, with an RMS ratio of 1.081 (within 1.1). At 10 dB it
-       passes (0.990, -0.52 ns against 0.79 ns). The model moves alike.
+   * - ``twoway_500ns_eq_10db``, ``twoway_500ns_eq_20db``, ``twoway_500ns_eq_10db_s5``,
+       ``twoway_500ns_eq_10db_ratio``
+     - The same exchange with the equalizer on in both blocks. At 20 dB the offset's mean is
+       0.461 ns (standard error 0.057 ns) and the delay's 0.471 ns (0.056 ns), and the
+       double-precision models give 0.335 and 0.537 ns, so the cause is the equalized path
+       (its timing lock point, below), not the RTL. At 10 dB block B of seed 305 never jams,
+       because it misses A's start-of-second epoch while its equalizer is still off, so that
+       run fails and the point has 499 of the 570 epochs that its target needs.
+   * - ``rx_eq_harm``, ``rx_eq_harm_rates``
+     - Without an echo, with no track started and the gain at zero, the mean ToA moves by
+       +0.679 ns at 10 dB and +0.578 ns at 20 dB at 2.5 MBd (limits 0.139 and 0.115 ns),
+       and at 1.25 MBd in ``rx_eq_harm_rates``, in the block and the model alike. The RMS
+       ratio is 0.985 and 0.970. The cause is the timing loop's lock point (below).
    * - ``rx_eq_converge``
-     - No channel reaches 20 dB below the echo within 5,000 adapted symbols (best -18.4 dB
-       at 20 dB). The block's residual equals the model's within 0.2 dB, and its taps lie
-       within the stated distance of the minimum-error taps on 43 of 48 channels.
-   * - ``eq_reset_block``
-     - A tap read started in the first cycle after the block reset completes after 37
-       cycles, against the specification's two tokens (33 cycles with PREADY), because the
-       channel's first token reaches the equalizer only after the front end's latency.
-   * - ``rx_eq_toa_near_20db_s4``, ``rx_eq_toa_far_20db_s4``
-     - With the equalizer on from reset (taps held at zero as well), channel 3 of seed 4
-       at 20 dB locks four epochs after the model. From then on every frame matches. A probe
-       with the model's channel started on the block's frame found every equalized-path
-       quantity in agreement until a borderline frequency-aid decision on noise before the
-       carrier starts, where fixed point and double precision round apart, after which the
-       aid walks the wrong way until its drop. The bench starts the model's channel four
-       frames after the block's channel reset, so acquisition is compared only by its
-       outcome.
-   * - ``rx_eq_toa_fast_10db_s1``
-     - With the equalizer on at 5 MBd, channel 1's first locked frame fails its CRC where
-       the model's passes.
-   * - ``eq_acq_step1``
-     - At step 4 and 6 dB, channel 1's taps end 178 LSB from the model's 400 LSB, beyond
-       the 157 LSB limit, and two marginal frames fail their CRC in the block only. At step
-       10 the taps agree within 1 LSB.
+     - 6 of 48 channels reach 20 dB below the echo within 5,000 adapted symbols. Residuals
+       are -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB and -15.8 to 0 dB at
+       6 dB, the block within 0.7 dB of the model (1.4 dB at 6 dB).
+   * - ``rx_eq_echo_wide``
+     - At roll-off 0.35, 31 of 32 echo cases meet the mean limit. The miss is 5 MBd, 5
+       symbols, 180 degrees and 10 dB, -0.673 ns against 0.566 ns.
+   * - ``rx_eq_outside``
+     - An echo half a symbol late at 270 degrees leaves +1.487 ns against the sizing
+       document's stated bias, with a limit of 1.107 ns, and the sizing document states no
+       bias for the 14-symbol cases, so they cannot be judged.
+   * - ``rx_eq_two_echoes``
+     - With echoes of 0.1 and 0.05, the search needs nine windows to find the stronger echo,
+       and the channel, settled before it, leaves settled when its track starts.
+   * - ``eq_acq_5m``, ``eq_large_acq_2m5``, ``eq_large_acq_5m``, ``eq_acq_step1``,
+       ``eq_reset_channel``, ``eq_reset_retune``, ``eq_reset_lockloss``, ``eq_reset_block``,
+       ``eq_reset_channel_search``, ``eq_reset_retune_search``, ``eq_race_reset``,
+       ``eq_race_retune``, ``eq_race_lockloss``, ``eq_race_clear``, ``eq_race_write``,
+       ``eq_false_start``
+     - These compare the block's estimate with the model's at the top level, where the
+       model's equalizer runs on the double-precision receiver's own interpolants and locks.
+       Its blocks end up to 3 symbols away from the block's (the pipeline alone gives 26 to
+       40 cycles), so the amplitude differs by 1 to 2% and the delay by up to 0.07 symbol,
+       beyond the tests' tolerances, which were set without a rule of the specification. The
+       delay also differs where the blocks align, near an octave of the gain's
+       normalization. ``eq_acq_5m`` ends its second search window after adapt-off in the
+       block only, ``eq_large_acq_5m`` locks two channels one epoch late against the model,
+       ``eq_reset_lockloss`` sees one record's slip flag differ after the relock, and
+       ``eq_acq_step1`` finds the steps below 4 counted as changes where the step of 4 is
+       not. The unit bench, whose block and model share their input, matches every output
+       in all its cases.
 
 Targets and checks not met
 --------------------------
