@@ -708,7 +708,7 @@
     int unsigned taken;
     spread_echoes();
     start(1, 1);
-    jitter[1] = 300000;
+    for (int c = 1; c < NumChannels; c++) jitter[c] = 300000;
     compare_twin = 1;
     for (int c = 0; c < NumChannels; c++) set_locks(c, 1, 1);
     wait_symbols(200);
