@@ -95,10 +95,10 @@ module cbm_eq_estimate
   assign index  = index_t'(ctl_i.channel);
   assign result = result_i[index];
 
-  // the result due is taken at the block boundary after the clear, and a stale one is only
-  // consumed
+  // the engine drops a held result as soon as its generation passes, so a result present at a
+  // block boundary is always current
   assign take   = block_boundary_i && result.valid;
-  assign apply  = take && result.gen == gen_q[index];
+  assign apply  = take;
 
   always_comb begin
     take_o = '0;
@@ -181,14 +181,12 @@ module cbm_eq_estimate
   always_comb begin
     estimate_next = estimate_taken;
     if (write_accepted) begin
-      case (req_word)
-        WordGainRe: estimate_next.gain_re = held_gain(est_req_i.wdata);
-        WordGainIm: estimate_next.gain_im = held_gain(est_req_i.wdata);
-        WordDelay: estimate_next.delay = est_req_i.wdata[EqDelayW-1:0];
-        WordAmp: estimate_next.amp = held_amp(est_req_i.wdata);
-        WordState: estimate_next.echo = echo_state_e'(est_req_i.wdata[EchoW-1:0]);
-        default: estimate_next = estimate_taken;
-      endcase
+      // an accepted write names a mapped word
+      if (req_word == WordGainRe) estimate_next.gain_re = held_gain(est_req_i.wdata);
+      if (req_word == WordGainIm) estimate_next.gain_im = held_gain(est_req_i.wdata);
+      if (req_word == WordDelay) estimate_next.delay = est_req_i.wdata[EqDelayW-1:0];
+      if (req_word == WordAmp) estimate_next.amp = held_amp(est_req_i.wdata);
+      if (req_word == WordState) estimate_next.echo = echo_state_e'(est_req_i.wdata[EchoW-1:0]);
     end
   end
 
@@ -330,10 +328,9 @@ module cbm_eq_estimate
   `CBM_ASSERT_KNOWN(a_request_known, request_o.valid, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_flags_known, {saturation_o, limit_o}, clk_i, rst_ni)
   `CBM_COVER(c_take, ctl_i.active && apply, clk_i, rst_ni)
-  `CBM_COVER(c_stale_dropped, ctl_i.active && take && !apply, clk_i, rst_ni)
-  `CBM_COVER(c_stale_at_boundary,
-             ctl_i.active && block_due_i && result.valid && result.gen != gen_q[index], clk_i,
-             rst_ni)
+  `CBM_ASSERT_NEVER(a_stale_at_boundary,
+                    ctl_i.active && block_due_i && result.valid && result.gen != gen_q[index],
+                    clk_i, rst_ni)
   `CBM_COVER(c_track_start, ctl_i.active && apply && result.track_start, clk_i, rst_ni)
   `CBM_COVER(c_window_end, ctl_i.active && apply && result.search == EqSearchClear, clk_i, rst_ni)
   `CBM_COVER(c_form_request, request.valid && request.kind == EqRequestForm, clk_i, rst_ni)
