@@ -267,5 +267,9 @@ Weaknesses
   the matched filter's rounding, and its decisions use the true carrier phase.
 - A tracking estimate written while ``ON`` is off on the equalized path, and a track that
   starts at lag 2 or 25, are not tested.
+- A window detects when its peak's power times 2^12 is at least the threshold times the
+  noise, so an input of exact zeros detects with both at zero and starts a track with a
+  zero gain, which never ends because its power is not below the floor's zero either. Any
+  noise prevents it, and no real input is exactly zero (``eq_unit_zero_input``).
 - The first estimate access after the block reset waits for the channels' first tokens,
   so it takes up to 41 cycles where every later access takes at most 33.
