@@ -1349,12 +1349,30 @@ the same RTL as the whole-build synthesis above.
      - equivalent
      - 1aef797
      - ``pnr-small-eq``
+   * - large
+     - eq
+     - 561,941
+     - 29,757
+     - 88,806
+     - 49.7
+     - +164.9
+     - +7.8
+     - 0
+     - 0
+     - no verdict
+     - 1aef797
+     - ``pnr-large-eq``
 
-Every unit in this table passes the checker, with all nets routed and no DRC error. The
-worst setup slack at WC is +252.8 ps, in the small build's selector, on the path from the
-configuration port ``cfg_i`` into ``u_rank.ramped_q``. The worst hold slack at BC is
-+9.3 ps, in the large build's mixer, between two stages of its sample delay
-(``sample_delay_q[1]`` to ``sample_delay_q[2]``). Synthesis moved registers in the mixer of
+Every unit in this table passes the checker, with all nets routed and no DRC error, and
+every one but the large build's equalizer is proved equivalent. The proof of the large
+equalizer (``make equivalence-large-eq``) was still searching after 540 s of its 1,200 s
+when these figures were taken, so it has no verdict and counts as not proved. The
+worst slacks are +164.9 ps for setup at WC and +7.8 ps for hold at BC, both in the large
+build's equalizer. Apart from the equalizer, the worst setup slack at WC is +252.8 ps, in
+the small build's selector, on the path from the configuration port ``cfg_i`` into
+``u_rank.ramped_q``, and the worst hold slack at BC is +9.3 ps, in the large build's mixer,
+between two stages of its sample delay (``sample_delay_q[1]`` to ``sample_delay_q[2]``).
+Synthesis moved registers in the mixer of
 both builds (152 removed and 40 made in the large build, 148 and 32 in the small one), so
 its proofs took four steps. It moved none in the other units, whose proofs took one step.
 
@@ -1366,8 +1384,25 @@ equalizer, and 12,500 of its cells are hold buffers. Its worst setup path at WC 
 the engine's look-ahead sums (``u_engine.u_sums.ahead_sum_im_q``) into the slope of its
 update step (``u_engine.u_update.slope_im_q``) with +329.5 ps. Its worst hold path at BC
 runs between two stages of the tag that travels beside the engine's products
-(``u_engine.u_mul.tag_q[1]`` to ``tag_q[2]``) with +9.4 ps. Synthesis moved no register of
-the equalizer, so its proof took one step.
+(``u_engine.u_mul.tag_q[1]`` to ``tag_q[2]``) with +9.4 ps.
+
+The large build's equalizer is the largest unit laid out so far, with 561,941 cells in
+88,806 um², and 29,757 of those cells are hold buffers. Its worst setup path at WC does not
+end in a register. It runs from the input ``interp_next_i`` through the unit to the output
+``eq_next_o`` with +164.9 ps, and about 600 ps of it are hold buffers. The repair placed
+them on nets that this path shares with paths from the inputs into registers, which the
+50 ps minimum input delay leaves short for hold against the clock tree's latency. Its worst
+hold path at BC runs
+between two product stages of the engine's second multiplier
+(``u_engine.u_mul.u_mul1.product_q[1]`` to ``product_q[2]``) with +7.8 ps. After the clock
+tree the flow's hold repair found 7,069 endpoints short of hold, the worst by 409 ps at
+``u_engine.u_table.odd_q``, and its padding took the worst setup slack from +311.7 ps to
++20.7 ps before the repair after global routing recovered it. Synthesis moved no register
+of the equalizer in either build, so each proof takes one step.
+
+With two cores each on the shared machine, ``make pnr-small-eq`` took 30 minutes from
+synthesis to the checker and ``make pnr-large-eq`` 68 minutes, of which synthesis took
+about 10 and 18.
 
 Equivalence
 -----------
@@ -1489,7 +1524,7 @@ Results of ``make equivalence``:
    * - large
      - eq
      - no
-     - equivalent (one step, exit 0)
+     - no verdict, the proof of the one-echo equalizer had not ended
      - ``equivalence-large-eq``
    * - large
      - carrier
@@ -1537,7 +1572,10 @@ Results of ``make equivalence``:
      - equivalent (one step, exit 0)
      - ``equivalence-large-seq``
 
-Every routed unit of both builds is proved equivalent to its RTL. A unit whose
+Every routed unit of both builds is proved equivalent to its RTL except the large build's
+equalizer, whose proof has no verdict. The rows of the timing, carrier, matched filter,
+frame sync and epoch units are those of their last layouts, whose RTL predates the one-echo
+equalizer's channel configuration. A unit whose
 RTL changes between its synthesis and the check can end not equivalent or undecided, which
 is why each check reads the copy kept by ``make pnr``.
 
