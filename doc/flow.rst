@@ -1359,15 +1359,13 @@ the same RTL as the whole-build synthesis above.
      - +7.8
      - 0
      - 0
-     - no verdict
+     - equivalent
      - 1aef797
      - ``pnr-large-eq``
 
 Every unit in this table passes the checker, with all nets routed and no DRC error, and
-every one but the large build's equalizer is proved equivalent. The proof of the large
-equalizer (``make equivalence-large-eq``) was still searching after 540 s of its 1,200 s
-when these figures were taken, so it has no verdict and counts as not proved. The
-worst slacks are +164.9 ps for setup at WC and +7.8 ps for hold at BC, both in the large
+every one is proved equivalent. The proof of the large equalizer took about 720 s of the
+1,200 s that a step is allowed. The worst slacks are +164.9 ps for setup at WC and +7.8 ps for hold at BC, both in the large
 build's equalizer. Apart from the equalizer, the worst setup slack at WC is +252.8 ps, in
 the small build's selector, on the path from the configuration port ``cfg_i`` into
 ``u_rank.ramped_q``, and the worst hold slack at BC is +9.3 ps, in the large build's mixer,
@@ -1524,7 +1522,7 @@ Results of ``make equivalence``:
    * - large
      - eq
      - no
-     - no verdict, the proof of the one-echo equalizer had not ended
+     - equivalent (one step, exit 0)
      - ``equivalence-large-eq``
    * - large
      - carrier
@@ -1572,8 +1570,7 @@ Results of ``make equivalence``:
      - equivalent (one step, exit 0)
      - ``equivalence-large-seq``
 
-Every routed unit of both builds is proved equivalent to its RTL except the large build's
-equalizer, whose proof has no verdict. The rows of the timing, carrier, matched filter,
+Every routed unit of both builds is proved equivalent to its RTL. The rows of the timing, carrier, matched filter,
 frame sync and epoch units are those of their last layouts, whose RTL predates the one-echo
 equalizer's channel configuration. A unit whose
 RTL changes between its synthesis and the check can end not equivalent or undecided, which
