@@ -197,20 +197,22 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | 99.5% of lines and 98.2% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file, every equalizer file at 99.3% or more; 85 of 87 cover points hit and two excluded with their reasons | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in runs of the rows alone | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +249.5 ps and +8.2 ps over the units laid out earlier and not changed since (chz, chz_frame, nco, dpll); +221.0 ps and +7.1 ps over the equalizer and every unit laid out again for it (timing, carrier, framesync, epoch, refsel, regs, record, tx, toa, mf, mixer, seq, in both builds where sized); all nets routed, no DRC error | no negative slack | `make pnr` |
-| Routed units equal to their RTL | every one of the 24 unit layouts made again for the equalizer, and the release RTL's for the units not changed since | all | `make equivalence` |
-| Synthesized small build in the simulator | system case `outputs` 127 checks passed; from unknown registers every control output known in the 2,000 cycles after reset | | `make gate` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +164.9 ps and +7.8 ps (the large equalizer) over the units laid out again for the one-echo equalizer (eq, mixer, seq, regs and refsel in both builds, record), from the RTL of commits 8fe4d79 to 1aef797; +249.5 ps and +8.2 ps over chz, chz_frame, nco and dpll, unchanged since; timing, carrier, mf, framesync, epoch, toa and tx keep their layouts of the previous equalizer (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
+| Routed units equal to their RTL | all 11 unit layouts made again for the one-echo equalizer, and the earlier layouts of the other units against their own RTL | all | `make equivalence` |
+| Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 1aef797 | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds (small 325,450 cells and 64,761 um2 at +7.9 ps, large 612,176 cells and
-122,476 um2 at +49.7 ps). `make pnr` takes both builds unit by unit, because each is far past 40,000
+both builds, from the RTL of commit 1aef797 (small 408,498 cells and 82,409 um2 at +7.2 ps,
+large 928,240 cells and 179,936 um2 at +24.9 ps), the one-echo equalizer holding most of
+the growth. `make pnr` takes both builds unit by unit, because each is far past 40,000
 cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
-own clock uncertainty. The channelizer, its frame unit, the NCO and the discipline loop were
-laid out from RTL that is unchanged since, and the equalizer and every unit whose files or
-port types changed with it were laid out again from the current RTL, the large build's
-mixer and sequencer on a larger core for their pins. The assembled block has not been laid
-out. `doc/flow.rst` gives the figures per unit and the paths that still fail when timed
-with an ideal clock.
+own clock uncertainty. The equalizer (177,952 cells small, 561,941 large) and every unit
+whose files changed with it were laid out again, the mixer and sequencer back on the common
+core now that they take only the fields they read. Two later changes of the equalizer's
+datapath (its adder trees as generate blocks with the block sums unsaturated, and the take
+of a result) and the units whose configuration ports changed width were not laid out
+again. The assembled block has not been laid out. `doc/flow.rst` gives the figures per
+unit and the paths that still fail when timed with an ideal clock.
 
 Python checks use NumPy and SciPy from PyPI. Every other tool is preinstalled on the build
 machine, as `tools/README.rst` describes.
