@@ -157,6 +157,17 @@ Targets and checks not met
 Weaknesses
 ----------
 
+- The one-echo equalizer, the mixer, the sequencer, the register block, the selector and
+  the record were laid out again and proved equal to their RTL, but the timing, carrier,
+  matched-filter, frame-sync, epoch and ToA units, whose configuration or token ports
+  gained or lost bits with the equalizer, keep the layouts of the previous equalizer. The
+  equalizer's own layout is from commit 1aef797, before its adder trees became generate
+  blocks with unsaturated block sums and before the take of a result was simplified.
+- The large equalizer's hold repair is near its limit: after the clock tree 7,069
+  endpoints were short of hold, the worst by 409 ps at the pulse table's ``odd_q``, and
+  the worst setup path carries about 600 ps of hold buffers. Its layout took 68 minutes on
+  two cores. An indexed read of 4,408 of the accumulators' 35,264 bits in ``cbm_eq_sum``
+  is about 30% of the unit's gates.
 - ``make pnr`` lays out each build unit by unit, because each is far past 40,000 cells,
   and the units are never assembled into one layout. The wires between them are timed only
   through the port budgets, and the reset synchronizer and the glue logic of ``cbm_top``

@@ -197,7 +197,7 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | 99.5% of lines and 98.2% of branches over the block; at least 93.5% of lines (`cbm_tx_mix.sv`) and 90.5% of branches (`cbm_tx_frame.sv`) per file, every equalizer file at 99.3% or more; 85 of 87 cover points hit and two excluded with their reasons | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in runs of the rows alone | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +164.9 ps and +7.8 ps (the large equalizer) over the units laid out again for the one-echo equalizer (eq, mixer, seq, regs and refsel in both builds, record), from the RTL of commits 8fe4d79 to 1aef797; +249.5 ps and +8.2 ps over chz, chz_frame, nco and dpll, unchanged since; timing, carrier, mf, framesync, epoch, toa and tx keep their layouts of the previous equalizer (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +164.9 ps and +7.8 ps (the large equalizer) over the units laid out again for the one-echo equalizer (eq, mixer, seq, regs and refsel in both builds, record), from the RTL of commits 8fe4d79 to 1aef797; +249.5 ps and +8.2 ps over chz, chz_frame, nco and dpll, unchanged since; timing, carrier, mf, framesync, epoch and toa, whose configuration or token ports changed width, keep their layouts of the previous equalizer and tx its own (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | all 11 unit layouts made again for the one-echo equalizer, and the earlier layouts of the other units against their own RTL | all | `make equivalence` |
 | Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 1aef797 | | `make gate` |
 
