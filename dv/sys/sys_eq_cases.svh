@@ -65,7 +65,7 @@ endtask
 task automatic show_estimate(input string what);
   logic [31:0] words[EqEstWords];
   for (int w = 0; w < EqEstWords; w++) reg_read(est_reg(0, w), words[w]);
-  $display("%s: gain %.4f %+.4f j LSB, delay %.4f symbols, amplitude %.2f LSB, echo %0d",
+  $display("%s: gain %.4f, %.4f j LSB, delay %.4f symbols, amplitude %.2f LSB, echo %0d",
            what, real'($signed(words[0])) / 1024.0, real'($signed(words[1])) / 1024.0,
            real'(words[2]) / 65536.0, real'($signed(words[3])) / 1024.0, words[4][1:0]);
 endtask
