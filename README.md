@@ -201,7 +201,7 @@ Each figure names the make target that measured it.
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
 | Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.461 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
-| Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.9% of branches (`cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, from the clean-clone run's data completed with the system runs (see Checks) | 90% per file | `make coverage` |
+| Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, from the clean-clone run's data completed with the system runs (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in the clean-clone run | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +164.9 ps and +7.8 ps (the large equalizer) over the units laid out again for the one-echo equalizer (eq, mixer, seq, regs and refsel in both builds, record), from the RTL of commits 8fe4d79 to 1aef797; +249.5 ps and +8.2 ps over chz, chz_frame, nco and dpll, unchanged since; timing, carrier, mf, framesync, epoch and toa, whose configuration or token ports changed width, keep their layouts of the previous equalizer and tx its own (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
