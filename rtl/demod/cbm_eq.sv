@@ -91,7 +91,6 @@ module cbm_eq
   logic [NumChannels-1:0] acc_active;
   eq_result_t result[NumChannels];
   logic [NumChannels-1:0] take;
-  logic [NumChannels-1:0] apply;
   eq_request_t request;
   gen_t gen[NumChannels];
   eq_block_t block;
@@ -114,7 +113,6 @@ module cbm_eq
       .est_rsp_o(est_rsp_o),
       .result_i(result),
       .take_o(take),
-      .apply_o(apply),
       .request_o(request),
       .gen_o(gen),
       .block_o(block),
@@ -164,7 +162,7 @@ module cbm_eq
   ) u_taps (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .take_i(apply),
+      .take_i(take),
       .clear_i(tap_clear),
       .write_i(tap_write),
       .write_channel_i(tap_write_channel),

@@ -26,7 +26,6 @@ module cbm_eq_estimate
 
     input eq_result_t result_i[NumChannels],
     output logic [NumChannels-1:0] take_o,
-    output logic [NumChannels-1:0] apply_o,
     output eq_request_t request_o,
     output gen_t gen_o[NumChannels],
     output eq_block_t block_o,
@@ -90,7 +89,6 @@ module cbm_eq_estimate
   index_t index;
   eq_result_t result;
   logic take;
-  logic apply;
 
   assign index  = index_t'(ctl_i.channel);
   assign result = result_i[index];
@@ -98,14 +96,11 @@ module cbm_eq_estimate
   // the engine drops a held result as soon as its generation passes, so a result present at a
   // block boundary is always current
   assign take   = block_boundary_i && result.valid;
-  assign apply  = take;
 
   always_comb begin
     take_o = '0;
-    apply_o = '0;
     clear_o = '0;
     take_o[index] = ctl_i.active && take;
-    apply_o[index] = ctl_i.active && apply;
     clear_o[index] = ctl_i.active && clear_i;
   end
 
@@ -119,7 +114,7 @@ module cbm_eq_estimate
       estimate_taken = '0;
       estimate_taken.echo = EchoSearching;
       track_next = '0;
-    end else if (apply) begin
+    end else if (take) begin
       estimate_taken = result.estimate;
       track_next = result.track;
     end
@@ -244,7 +239,7 @@ module cbm_eq_estimate
     block_o.channel = ctl_i.channel;
     block_o.handover = block_boundary_i;
     block_o.clear = clear_i;
-    block_o.search = apply ? result.search : EqSearchKeep;
+    block_o.search = take ? result.search : EqSearchKeep;
   end
 
   // per-channel estimate state
@@ -281,7 +276,7 @@ module cbm_eq_estimate
   end
 
   assign write_change_o = write_accepted;
-  assign track_start_o  = apply && result.track_start;
+  assign track_start_o  = take && result.track_start;
 
   // flags of the taken result
   logic [NumChannels-1:0] saturation_q;
@@ -293,8 +288,8 @@ module cbm_eq_estimate
       limit_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        saturation_q[c] <= ctl_i.active && apply && result.gain_saturation && index_t'(c) == index;
-        limit_q[c] <= ctl_i.active && apply && result.delay_limit && index_t'(c) == index;
+        saturation_q[c] <= ctl_i.active && take && result.gain_saturation && index_t'(c) == index;
+        limit_q[c] <= ctl_i.active && take && result.delay_limit && index_t'(c) == index;
       end
     end
   end
@@ -313,10 +308,8 @@ module cbm_eq_estimate
   `CBM_ASSERT(a_deadline, !deadline_due || result_ready, clk_i, rst_ni)
   `CBM_ASSERT(a_take_at_block_boundary, !(|take_o) || (block_boundary_i && ctl_i.active), clk_i,
               rst_ni)
-  `CBM_ASSERT_NEVER(a_apply_after_clear, apply && clear_i, clk_i, rst_ni)
-  `CBM_ASSERT(a_flip_with_gen, !(|apply_o) || (result.valid && result.gen == gen_q[index]), clk_i,
+  `CBM_ASSERT(a_flip_with_gen, !(|take_o) || (result.valid && result.gen == gen_q[index]), clk_i,
               rst_ni)
-  `CBM_ASSERT(a_flip_with_take, (apply_o & ~take_o) == '0, clk_i, rst_ni)
   `CBM_ASSERT(a_request_at_block_boundary, !request.valid || block_boundary_i, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(
       a_request_outstanding,
@@ -327,12 +320,12 @@ module cbm_eq_estimate
   `CBM_ASSERT_KNOWN(a_rsp_known, est_rsp_o, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_request_known, request_o.valid, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(a_flags_known, {saturation_o, limit_o}, clk_i, rst_ni)
-  `CBM_COVER(c_take, ctl_i.active && apply, clk_i, rst_ni)
+  `CBM_COVER(c_take, ctl_i.active && take, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(a_stale_at_boundary,
                     ctl_i.active && block_due_i && result.valid && result.gen != gen_q[index],
                     clk_i, rst_ni)
-  `CBM_COVER(c_track_start, ctl_i.active && apply && result.track_start, clk_i, rst_ni)
-  `CBM_COVER(c_window_end, ctl_i.active && apply && result.search == EqSearchClear, clk_i, rst_ni)
+  `CBM_COVER(c_track_start, ctl_i.active && take && result.track_start, clk_i, rst_ni)
+  `CBM_COVER(c_window_end, ctl_i.active && take && result.search == EqSearchClear, clk_i, rst_ni)
   `CBM_COVER(c_form_request, request.valid && request.kind == EqRequestForm, clk_i, rst_ni)
   `CBM_COVER(c_clear_at_block_boundary, ctl_i.active && block_due_i && clear_i, clk_i, rst_ni)
   `CBM_COVER(c_write_refused, req_here && est_req_i.we && write_refused_i, clk_i, rst_ni)
