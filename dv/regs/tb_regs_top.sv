@@ -170,10 +170,14 @@ module tb_regs_top
 
   logic [RecordBeats*AxisDataW-1:0] sent[$];
 
+  // a record is set up at the falling edge before the rising edge that takes it, so that a
+  // record injected in the cycle after another's last one never meets the lowering of the
+  // valid in the same time step, whose order the simulators take differently
   task automatic inject(input int unsigned count);
     repeat (count) begin
-      inject_record <= random_record();
-      inject_valid  <= 1'b1;
+      @(negedge clk);
+      inject_record = random_record();
+      inject_valid  = 1'b1;
       @(posedge clk);
       sent.push_back(pack_record(inject_record));
     end
@@ -339,8 +343,9 @@ module tb_regs_top
     u_sink.ready_percent = 0;
     idle(2);
     inject(FifoRecords);
-    inject_record <= random_record();
-    inject_valid  <= 1'b1;
+    @(negedge clk);
+    inject_record = random_record();
+    inject_valid  = 1'b1;
     idle(3);
     inject_valid <= 1'b0;
     idle(4);
