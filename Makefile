@@ -26,10 +26,21 @@ all: lint elab test
 # every step shares one pool of $(JOBS) slots, so that one step's last long jobs overlap the
 # others' work, and coverage and the proofs start first because their longest builds and
 # proofs are single jobs
-ci:
-	@$(MAKE) --no-print-directory $(sub_jobs) ci-steps
+ci: | $(BUILD)/logs
+	@rm -f $(BUILD)/logs/ci_steps.txt
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(sub_jobs) ci-steps; rc=$$?; \
+	echo "make ci: exit $$rc, $$(( $$(date +%s) - start )) s" | tee -a $(BUILD)/logs/ci_steps.txt; \
+	exit $$rc
 
-ci-steps: coverage formal lint elab test mutants
+CI_STEPS := coverage formal lint elab test mutants
+
+ci-steps: $(addprefix ci-step-,$(CI_STEPS))
+
+# each step's wall time within the shared pool, for the README's table
+ci-step-%: | $(BUILD)/logs
+	@start=$$(date +%s); $(MAKE) --no-print-directory $*; rc=$$?; \
+	echo "step $*: exit $$rc, $$(( $$(date +%s) - start )) s from its start" \
+		| tee -a $(BUILD)/logs/ci_steps.txt; exit $$rc
 
 # lint: both linters on every build
 lint: $(addprefix lint-,$(BUILDS))
