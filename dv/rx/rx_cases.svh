@@ -279,6 +279,22 @@
     end
   endtask
 
+  // the epoch of a channel's last measured ToA pair, once all are in
+  function automatic longint toa_last(int unsigned channel, longint from_epoch,
+                                      longint last_epoch);
+    int unsigned count;
+    count = 0;
+    for (longint e = from_epoch; e <= last_epoch; e++) begin
+      if (!rtl_records[0][channel].exists(e) || !model_records[channel].exists(e)) continue;
+      if (!rtl_records[0][channel][e].toa_valid || !rtl_records[0][channel][e].crc_ok ||
+          !model_records[channel][e].toa_valid || !model_records[channel][e].crc_ok)
+        continue;
+      count++;
+      if (count == scenario.measure_epochs) return e;
+    end
+    return NoEpoch;
+  endfunction
+
   // the newest epoch whose record is certainly out
   function automatic longint last_done(int unsigned channel);
     return scenario.carrier_of[channel].epoch_at_tb_ns(real'(sample_count) * ClockNs) - 2;
@@ -319,14 +335,34 @@
     end
     plan_channels(0.0);
     start_case();
-    run_past_epoch(0, first_epoch(0) + SettleEpochs + scenario.measure_epochs + SpareEpochs + 1);
+
+    // until every measured pair is in, or past the spare epochs
+    begin
+      longint epoch;
+      longint last;
+      bit pending;
+      epoch = first_epoch(0) + SettleEpochs + scenario.measure_epochs - 1;
+      last = first_epoch(0) + SettleEpochs + scenario.measure_epochs + SpareEpochs + 1;
+      do begin
+        run_past_epoch(0, epoch);
+        pending = 1'b0;
+        for (int c = 0; c < NumChannels; c++) begin
+          longint from;
+          from = first_epoch(c) + SettleEpochs;
+          if (toa_last(c, from, from + scenario.measure_epochs + SpareEpochs - 1) == NoEpoch)
+            pending = 1'b1;
+        end
+        epoch++;
+      end while (pending && epoch <= last);
+    end
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       longint from;
       longint stop;
       check_acquired(c, rtl_locked[c], model_locked[c]);
       from = first_epoch(c) + SettleEpochs;
-      stop = from + scenario.measure_epochs + SpareEpochs - 1;
+      stop = toa_last(c, from, from + scenario.measure_epochs + SpareEpochs - 1);
+      if (stop == NoEpoch) stop = from + scenario.measure_epochs + SpareEpochs - 1;
       compare_channel(c, rtl_locked[c], model_locked[c], stop);
       write_toa(c, from, stop);
       check(measured[c] == scenario.measure_epochs,

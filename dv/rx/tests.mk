@@ -8,21 +8,21 @@ TESTS += rx_model
 rx_model_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=15 +epochs=8)
 
 TESTS += rx_frames
-rx_frames_CMD = $(call sim_cmd,$(RX_TB),tb_rx,1,+CASE=frames +seed=1 +esn0=15 +epochs=8 +drops=8)
+rx_frames_CMD = $(call sim_cmd,$(RX_TB),tb_rx,1,+CASE=frames +seed=1 +esn0=15 +epochs=8 +drops=8 +watchdog=700000)
 
 TESTS += rx_acq_1m25
-rx_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx,2,+CASE=frames +seed=2 +esn0=6 +rate=1250000 +epochs=6)
+rx_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx,2,+CASE=frames +seed=2 +esn0=6 +rate=1250000 +epochs=6 +watchdog=1200000)
 
 TESTS += rx_acq_2m5
-rx_acq_2m5_CMD = $(call sim_cmd,$(RX_TB),tb_rx,3,+CASE=frames +seed=3 +esn0=6 +rate=2500000 +epochs=6)
+rx_acq_2m5_CMD = $(call sim_cmd,$(RX_TB),tb_rx,3,+CASE=frames +seed=3 +esn0=6 +rate=2500000 +epochs=6 +watchdog=600000)
 
 TESTS += rx_acq_5m
-rx_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,4,+CASE=frames +seed=4 +esn0=6 +rate=5000000 +epochs=6)
+rx_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,4,+CASE=frames +seed=4 +esn0=6 +rate=5000000 +epochs=6 +watchdog=300000)
 
 # each run acquires on its own and measures RX_TOA_EPOCHS epochs on both channels
 define rx_toa_run
 TESTS += rx_toa_$(1)db_s$(2)
-rx_toa_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +noise=0.0611 +measure=$$(RX_TOA_EPOCHS) +out=$$(BUILD)/rx/toa_$(1)db_s$(2).txt)
+rx_toa_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +noise=0.0611 +measure=$$(RX_TOA_EPOCHS) +watchdog=2500000 +out=$$(BUILD)/rx/toa_$(1)db_s$(2).txt)
 endef
 $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_run,$(p),$(s)))))
 
@@ -36,7 +36,7 @@ RX_TOA_LARGE_RUNS := $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),rx
 
 define rx_toa_large_run
 TESTS += rx_toa_large_$(1)db_s$(2)
-rx_toa_large_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx_large,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +noise=0.0611 +measure=$$(RX_TOA_EPOCHS) +out=$$(BUILD)/rx/toa_large_$(1)db_s$(2).txt)
+rx_toa_large_$(1)db_s$(2)_CMD = mkdir -p $$(BUILD)/rx && $$(call sim_cmd,$$(RX_TB),tb_rx_large,$(2),+CASE=toa +seed=$(2) +esn0=$(1) +noise=0.0611 +measure=$$(RX_TOA_EPOCHS) +watchdog=2500000 +out=$$(BUILD)/rx/toa_large_$(1)db_s$(2).txt)
 endef
 $(foreach p,$(RX_TOA_POINTS),$(foreach s,$(RX_TOA_SEEDS),$(eval $(call rx_toa_large_run,$(p),$(s)))))
 
@@ -55,83 +55,83 @@ TESTS += rx_toa_model_bins
 rx_toa_model_bins_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=10 +noise=0.0611 +channels=4 +echo=0 +epochs=36 +settle=10 +bias_limit=4)
 
 TESTS += rx_slip
-rx_slip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,5,+CASE=slip +seed=5 +esn0=12)
+rx_slip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,5,+CASE=slip +seed=5 +esn0=12 +watchdog=650000)
 
 TESTS += rx_wrap_5m
-rx_wrap_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16)
+rx_wrap_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16 +watchdog=600000)
 
 # the same with the on-time power in mid-octave, where the loops' normalization is unambiguous
 TESTS += rx_wrap_5m_mid
-rx_wrap_5m_mid_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16 +noise=0.0558)
+rx_wrap_5m_mid_CMD = $(call sim_cmd,$(RX_TB),tb_rx,6,+CASE=wrap +seed=6 +esn0=12 +rate=5000000 +epochs=16 +noise=0.0558 +watchdog=600000)
 
 TESTS += rx_chreset
-rx_chreset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,7,+CASE=chreset +seed=7 +esn0=12)
+rx_chreset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,7,+CASE=chreset +seed=7 +esn0=12 +watchdog=800000)
 
 TESTS += rx_retune
-rx_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx,8,+CASE=retune +seed=8 +esn0=12)
+rx_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx,8,+CASE=retune +seed=8 +esn0=12 +watchdog=850000)
 
 TESTS += rx_isolation
-rx_isolation_CMD = $(call sim_cmd,$(RX_TB),tb_rx_twin,9,+CASE=isolation +seed=9 +esn0=12 +epochs=8)
+rx_isolation_CMD = $(call sim_cmd,$(RX_TB),tb_rx_twin,9,+CASE=isolation +seed=9 +esn0=12 +epochs=8 +watchdog=800000)
 
 TESTS += rx_large
-rx_large_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,10,+CASE=frames +seed=10 +esn0=15 +epochs=6)
+rx_large_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,10,+CASE=frames +seed=10 +esn0=15 +epochs=6 +watchdog=650000)
 
 TESTS += rx_early_access
-rx_early_access_CMD = $(call sim_cmd,$(RX_TB),tb_rx,11,+CASE=early_access +seed=11)
+rx_early_access_CMD = $(call sim_cmd,$(RX_TB),tb_rx,11,+CASE=early_access +seed=11 +watchdog=400)
 
 # the whole input over two octaves in quarter-octave steps, loop and sync registers at reset
 RX_LEVEL_STEPS := m4 m3 m2 m1 0 p1 p2 p3 p4
 
 define rx_level_run
 TESTS += rx_level_$(1)
-rx_level_$(1)_CMD = $$(call sim_cmd,$$(RX_TB),tb_rx,21,+CASE=level +seed=21 +esn0=6 +epochs=6 +level=$(subst m,-,$(subst p,,$(1))))
+rx_level_$(1)_CMD = $$(call sim_cmd,$$(RX_TB),tb_rx,21,+CASE=level +seed=21 +esn0=6 +epochs=6 +level=$(subst m,-,$(subst p,,$(1))) +watchdog=600000)
 endef
 $(foreach s,$(RX_LEVEL_STEPS),$(eval $(call rx_level_run,$(s))))
 
 # sync threshold at reset, at the nominal level and 20 dB below, sync word normal and inverted
 TESTS += rx_sync_0db rx_sync_0db_inv rx_sync_m20db rx_sync_m20db_inv
-rx_sync_0db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=0)
-rx_sync_0db_inv_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=0 +inverted)
-rx_sync_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=-20)
-rx_sync_m20db_inv_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=-20 +inverted)
+rx_sync_0db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=0 +watchdog=600000)
+rx_sync_0db_inv_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=0 +inverted +watchdog=600000)
+rx_sync_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=-20 +watchdog=600000)
+rx_sync_m20db_inv_CMD = $(call sim_cmd,$(RX_TB),tb_rx,22,+CASE=sync_level +seed=22 +esn0=6 +epochs=6 +level_db=-20 +inverted +watchdog=600000)
 
 TESTS += rx_false_hit
-rx_false_hit_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12)
+rx_false_hit_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +watchdog=600000)
 
 TESTS += rx_large_acq_1m25 rx_large_acq_2m5 rx_large_acq_5m
-rx_large_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,24,+CASE=frames +seed=24 +esn0=6 +rate=1250000 +epochs=6)
-rx_large_acq_2m5_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,25,+CASE=frames +seed=25 +esn0=6 +rate=2500000 +epochs=6)
-rx_large_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,26,+CASE=frames +seed=26 +esn0=6 +rate=5000000 +epochs=6)
+rx_large_acq_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,24,+CASE=frames +seed=24 +esn0=6 +rate=1250000 +epochs=6 +watchdog=1200000)
+rx_large_acq_2m5_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,25,+CASE=frames +seed=25 +esn0=6 +rate=2500000 +epochs=6 +watchdog=600000)
+rx_large_acq_5m_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large,26,+CASE=frames +seed=26 +esn0=6 +rate=5000000 +epochs=6 +watchdog=300000)
 
 # two large builds on the same samples, the first retuned and reset on channel 3
 TESTS += rx_large_retune rx_large_retune_commit
-rx_large_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15)
-rx_large_retune_commit_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +commit_cycle)
+rx_large_retune_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +watchdog=1300000)
+rx_large_retune_commit_CMD = $(call sim_cmd,$(RX_TB),tb_rx_large_twin,27,+CASE=large_retune +seed=27 +esn0=15 +commit_cycle +watchdog=1900000)
 
 include dv/rx/acq_study.mk
 
 # frame lock by confirmation: a master whose CRC fails in every frame at 2,500-symbol epochs,
 # with the discipline loop enabled, and the same with the CRCs intact, which must jam
 TESTS += rx_crc_bad rx_crc_bad_control
-rx_crc_bad_CMD = $(call sim_cmd,$(RX_TB),tb_rx,28,+CASE=crc_bad +seed=28 +esn0=15 +epoch_len=2500 +epochs=6)
-rx_crc_bad_control_CMD = $(call sim_cmd,$(RX_TB),tb_rx,28,+CASE=crc_bad +seed=28 +esn0=15 +epoch_len=2500 +epochs=6 +control)
+rx_crc_bad_CMD = $(call sim_cmd,$(RX_TB),tb_rx,28,+CASE=crc_bad +seed=28 +esn0=15 +epoch_len=2500 +epochs=6 +watchdog=6000000)
+rx_crc_bad_control_CMD = $(call sim_cmd,$(RX_TB),tb_rx,28,+CASE=crc_bad +seed=28 +esn0=15 +epoch_len=2500 +epochs=6 +control +watchdog=6000000)
 
 # a false hit in hunt, then the target's sync word with a failing CRC, inside the false
 # candidate's collection and after it
 TESTS += rx_false_hit_crc rx_false_hit_crc_far
-rx_false_hit_crc_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target)
-rx_false_hit_crc_far_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +false_lead=200)
+rx_false_hit_crc_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +watchdog=600000)
+rx_false_hit_crc_far_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +false_lead=200 +watchdog=600000)
 
 # the same with the signal inverted before the confirming sync word, which must lock with the
 # other polarity and count no cycle slip
 TESTS += rx_false_hit_crc_flip
-rx_false_hit_crc_flip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +flip_confirm)
+rx_false_hit_crc_flip_CMD = $(call sim_cmd,$(RX_TB),tb_rx,23,+CASE=false_hit +seed=23 +esn0=12 +spoil_target +flip_confirm +watchdog=600000)
 
 # 20 epochs of noise alone at the 6 dB level, then carriers at +200 and -200 kHz, at the
 # default input level and 20 dB below
 TESTS += rx_noise_onset rx_noise_onset_m20db
-rx_noise_onset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6)
-rx_noise_onset_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6 +level_db=-20)
+rx_noise_onset_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6 +watchdog=1800000)
+rx_noise_onset_m20db_CMD = $(call sim_cmd,$(RX_TB),tb_rx,29,+CASE=noise_onset +seed=29 +esn0=6 +epochs=6 +level_db=-20 +watchdog=1800000)
 
 # delays of the linear path at bins 3 and 5, open loop, from the energy centroid of one tapered pulse
 TESTS += rx_delay_bin3 rx_delay_bin5
