@@ -41,13 +41,18 @@ rx_eq_seeds_outside := 1
 
 rx_eq_toa_file = $(BUILD)/eq/toa_$(1)_$(2)db_s$(3).txt
 
+# cycle watchdogs of the ToA runs by rate
+rx_eq_watchdog_1250000 := 4000000
+rx_eq_watchdog_2500000 := 5000000
+rx_eq_watchdog_5000000 := 2500000
+
 # one echo of 0.1 per channel at four phases, ToA after the settle count
 define rx_eq_toa_run
 TESTS += rx_eq_toa_$(1)_$(2)db_s$(3)
 rx_eq_toa_$(1)_$(2)db_s$(3)_CMD = $$(call rx_eq_table,toa_$(1)_$(2)db_s$(3),$$(rx_eq_rate_$(1)),$$(rx_eq_alpha_$(1))) && \
   $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,$(3),+CASE=eq_toa +seed=$(3) +esn0=$(2) +noise=0.0611 +echo=0.1 \
   $$(rx_eq_delays_$(1)) +rate=$$(rx_eq_rate_$(1)) +alpha=$$(rx_eq_alpha_$(1)) +measure=$$(RX_EQ_EPOCHS) \
-  +watchdog=8000000 $$(call rx_eq_table_arg,toa_$(1)_$(2)db_s$(3)) +out=$$(call rx_eq_toa_file,$(1),$(2),$(3)))
+  +watchdog=$$(rx_eq_watchdog_$$(rx_eq_rate_$(1))) $$(call rx_eq_table_arg,toa_$(1)_$(2)db_s$(3)) +out=$$(call rx_eq_toa_file,$(1),$(2),$(3)))
 endef
 rx_eq_toa_runs = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),rx_eq_toa_$(1)_$(p)db_s$(s)))
 rx_eq_toa_files = $(foreach p,$(2),$(foreach s,$(rx_eq_seeds_$(1)),$(call rx_eq_toa_file,$(1),$(p),$(s))))
@@ -98,7 +103,7 @@ define rx_eq_harm_run
 TESTS += rx_eq_harm_$(1)db_s$(2)
 rx_eq_harm_$(1)db_s$(2)_CMD = $$(call rx_eq_table,harm_$(1)db_s$(2),2500000,0.25) && \
   $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,$(2),+CASE=eq_harm +seed=$(2) +esn0=$(1) +noise=0.0611 \
-  +measure=$$(RX_EQ_HARM_EPOCHS) +watchdog=5000000 $$(call rx_eq_table_arg,harm_$(1)db_s$(2)) \
+  +measure=$$(RX_EQ_HARM_EPOCHS) +watchdog=4000000 $$(call rx_eq_table_arg,harm_$(1)db_s$(2)) \
   +out=$$(BUILD)/eq/harm_$(1)db_s$(2).txt)
 endef
 $(foreach p,$(RX_EQ_POINTS),$(foreach s,$(RX_EQ_HARM_SEEDS),$(eval $(call rx_eq_harm_run,$(p),$(s)))))
@@ -118,12 +123,15 @@ rx_eq_harm_rate_5m_025 := +rate=5000000 +alpha=0.25
 rx_eq_harm_rate_1m25_035 := +rate=1250000 +alpha=0.35
 rx_eq_harm_rate_2m5_035 := +rate=2500000 +alpha=0.35
 rx_eq_harm_rate_5m_035 := +rate=5000000 +alpha=0.35
+rx_eq_harm_watchdog_1250000 := 4000000
+rx_eq_harm_watchdog_2500000 := 2000000
+rx_eq_harm_watchdog_5000000 := 1000000
 
 define rx_eq_harm_more_run
 TESTS += rx_eq_harm_$(1)
 rx_eq_harm_$(1)_CMD = $$(call rx_eq_table,harm_$(1),$$(patsubst +rate=%,%,$$(word 1,$$(rx_eq_harm_rate_$(1)))),$$(patsubst +alpha=%,%,$$(word 2,$$(rx_eq_harm_rate_$(1))))) && \
   $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,7,+CASE=eq_harm +seed=7 +esn0=10 +esn0_upper=20 +noise=0.0611 \
-  $$(rx_eq_harm_rate_$(1)) +measure=6 +watchdog=4000000 $$(call rx_eq_table_arg,harm_$(1)) \
+  $$(rx_eq_harm_rate_$(1)) +measure=6 +watchdog=$$(rx_eq_harm_watchdog_$$(patsubst +rate=%,%,$$(word 1,$$(rx_eq_harm_rate_$(1))))) $$(call rx_eq_table_arg,harm_$(1)) \
   +out=$$(BUILD)/eq/harm_$(1).txt)
 endef
 $(foreach r,$(RX_EQ_HARM_MORE),$(eval $(call rx_eq_harm_more_run,$(r))))
@@ -146,7 +154,7 @@ define rx_eq_converge_run
 TESTS += rx_eq_converge_$(1)db_$(2)
 rx_eq_converge_$(1)db_$(2)_CMD = $$(call rx_eq_table,converge_$(1)db_$(2),2500000,0.25) && \
   $$(call sim_cmd,$$(RX_EQ_TB),tb_rx_large,4,+CASE=eq_converge +seed=4 +esn0=$(1) +echo=0.1 \
-  +delay_a=1.5 +delay_b=2.5 +level_db=$(subst m,-,$(2)) +watchdog=3000000 \
+  +delay_a=1.5 +delay_b=2.5 +level_db=$(subst m,-,$(2)) +watchdog=1500000 \
   $$(call rx_eq_table_arg,converge_$(1)db_$(2)) +out=$$(BUILD)/eq/converge_$(1)db_$(2).txt)
 endef
 $(foreach p,$(RX_EQ_CONVERGE_POINTS),$(foreach l,$(RX_EQ_LEVELS),$(eval $(call rx_eq_converge_run,$(p),$(l)))))
@@ -161,6 +169,6 @@ $(BUILD)/logs/rx_eq_converge.log: $(foreach p,$(RX_EQ_CONVERGE_POINTS),$(foreach
 # channel 1; an echo that appears once channel 0 reports no echo
 TESTS += rx_eq_two_echoes rx_eq_late_echo
 rx_eq_two_echoes_CMD = $(call sim_cmd,$(RX_EQ_TB),tb_rx,12,+CASE=eq_two_echoes +seed=12 +esn0=20 \
-  +rate=5000000 +echo=0.1 +echo2=0.05 +delay_a=5 +delay_b=8 +measure=4 +watchdog=1500000)
+  +rate=5000000 +echo=0.1 +echo2=0.05 +delay_a=5 +delay_b=8 +measure=4 +watchdog=1200000)
 rx_eq_late_echo_CMD = $(call sim_cmd,$(RX_EQ_TB),tb_rx,13,+CASE=eq_late_echo +seed=13 +esn0=20 \
-  +rate=5000000 +echo=0.1 +delay_a=5 +watchdog=1500000)
+  +rate=5000000 +echo=0.1 +delay_a=5 +watchdog=700000)

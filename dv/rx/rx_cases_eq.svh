@@ -169,10 +169,28 @@
                      status.adapting, status.settled, status.equalized, status.echo, status.count);
   endfunction
 
+  // the epoch of the last of a channel's measured ToA pairs, once all are in
+  function automatic longint last_measured(int unsigned channel, int unsigned epochs);
+    int unsigned count;
+    longint from;
+    from = eq_settled_epoch[channel];
+    count = 0;
+    for (longint e = from; e < from + longint'(epochs + SpareEpochs); e++) begin
+      real block_error;
+      real model_error;
+      if (!toa_pair(channel, e, block_error, model_error)) continue;
+      count++;
+      if (count == epochs) return e;
+    end
+    return NoEpoch;
+  endfunction
+
   // Once per epoch, every watched channel's status: the first epoch after settled is seen is the
   // first measured, and a channel that falls out of settled afterwards fails. Every read counts
-  // towards the channel's echo-state polls.
-  task automatic wait_settled(input bit watched[NumChannels], input int unsigned epochs);
+  // towards the channel's echo-state polls. With until_measured set the wait ends once every
+  // measured ToA pair is in rather than after the spare epochs.
+  task automatic wait_settled(input bit watched[NumChannels], input int unsigned epochs,
+                              input bit until_measured = 1'b0);
     longint epoch;
     longint limit;
     bit pending;
@@ -200,7 +218,8 @@
                 epoch, eq_settled_epoch[c]));
         end
         if (eq_settled_epoch[c] == NoEpoch ||
-            last_done(c) < eq_settled_epoch[c] + longint'(epochs + SpareEpochs))
+            (last_done(c) < eq_settled_epoch[c] + longint'(epochs + SpareEpochs) &&
+             (!until_measured || last_measured(c, epochs) == NoEpoch)))
           pending = 1'b1;
       end
       epoch++;
@@ -307,13 +326,14 @@
     start_case();
     foreach (watched[c]) watched[c] = 1'b1;
     if ($value$plusargs("from_epoch=%d", from)) watch_from(watched, from, scenario.measure_epochs);
-    else wait_settled(watched, scenario.measure_epochs);
+    else wait_settled(watched, scenario.measure_epochs, 1'b1);
     report_status(0);
     for (int c = 0; c < NumChannels; c++) begin
       longint stop;
       int unsigned count;
       if (eq_settled_epoch[c] == NoEpoch) continue;
-      stop = eq_settled_epoch[c] + scenario.measure_epochs + SpareEpochs - 1;
+      stop = last_measured(c, scenario.measure_epochs);
+      if (stop == NoEpoch) stop = eq_settled_epoch[c] + scenario.measure_epochs + SpareEpochs - 1;
       compare_eq_channel(c, stop);
       count = 0;
       for (longint e = eq_settled_epoch[c]; e <= stop && count < scenario.measure_epochs; e++) begin
