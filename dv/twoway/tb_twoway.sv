@@ -878,7 +878,7 @@ module tb_twoway;
                                EqSettleEpochs));
     end
     first_measured = key + 2 + longint'(settle_epochs);
-    for (; key < first_measured + longint'(measure_epochs) + 1; key++) begin
+    for (; key < first_measured + longint'(measure_epochs); key++) begin
       if (equalize && key == first_measured) check_settled("at the first measured epoch");
       wait_local_a(real'(key) * PeriodNs + 1500.0);
       take_truth(theta);
@@ -886,6 +886,9 @@ module tb_twoway;
       wait_local_a(real'(key) * PeriodNs + 90_000.0);
       take_truth(theta);
     end
+
+    // Both receivers' records of an epoch come out within that epoch, so the run ends 20 us
+    // into the epoch after the last measured one.
     wait_local_a(real'(key) * PeriodNs + 20_000.0);
     if (equalize) check_settled("after the last measured epoch");
 
