@@ -32,6 +32,7 @@ tx_offset_min_CMD = $(call sim_cmd,dv/tx/tx_tb.f,tb_tx,23,+symbol_ns=800 +offset
 tx_offset_clamp_CMD = $(call sim_cmd,dv/tx/tx_tb.f,tb_tx,24,+symbol_ns=800 +offset_ns=-150000 +measure_epochs=3)
 
 TX_UNIT_TB := dv/tx/tx_unit_tb.f
+# each case's watchdog is about twice its end, so that a run that stalls ends soon
 
 # $(1) name, $(2) seed, $(3) plusargs, $(4) roll-off, $(5) carrier bin, $(6) whole frames to decode, $(7) check options
 define tx_wave_run
@@ -42,41 +43,41 @@ $(1)_CMD = mkdir -p $$(BUILD)/tx && \
 endef
 
 # waveform targets against the double-precision transmitter, both roll-offs at every rate
-$(eval $(call tx_wave_run,tx_unit_wave_1m25_a25,1,+CASE=wave +rate=1250000 +frames=3 +ppm=5,0.25,3,2,))
-$(eval $(call tx_wave_run,tx_unit_wave_1m25_a35,2,+CASE=wave +rate=1250000 +frames=3 +ppm=-5,0.35,11,2,))
-$(eval $(call tx_wave_run,tx_unit_wave_2m5_a25,3,+CASE=wave +rate=2500000 +frames=6 +ppm=-5,0.25,15,5,))
-$(eval $(call tx_wave_run,tx_unit_wave_2m5_a35,4,+CASE=wave +rate=2500000 +frames=6 +ppm=5,0.35,3,5,))
-$(eval $(call tx_wave_run,tx_unit_wave_5m_a25,5,+CASE=wave +rate=5000000 +frames=12 +ppm=0,0.25,11,11,))
-$(eval $(call tx_wave_run,tx_unit_wave_5m_a35,6,+CASE=wave +rate=5000000 +frames=12 +ppm=2,0.35,15,11,))
+$(eval $(call tx_wave_run,tx_unit_wave_1m25_a25,1,+CASE=wave +rate=1250000 +frames=3 +ppm=5 +WATCHDOG=800000,0.25,3,2,))
+$(eval $(call tx_wave_run,tx_unit_wave_1m25_a35,2,+CASE=wave +rate=1250000 +frames=3 +ppm=-5 +WATCHDOG=800000,0.35,11,2,))
+$(eval $(call tx_wave_run,tx_unit_wave_2m5_a25,3,+CASE=wave +rate=2500000 +frames=6 +ppm=-5 +WATCHDOG=600000,0.25,15,5,))
+$(eval $(call tx_wave_run,tx_unit_wave_2m5_a35,4,+CASE=wave +rate=2500000 +frames=6 +ppm=5 +WATCHDOG=600000,0.35,3,5,))
+$(eval $(call tx_wave_run,tx_unit_wave_5m_a25,5,+CASE=wave +rate=5000000 +frames=12 +ppm=0 +WATCHDOG=500000,0.25,11,11,))
+$(eval $(call tx_wave_run,tx_unit_wave_5m_a35,6,+CASE=wave +rate=5000000 +frames=12 +ppm=2 +WATCHDOG=500000,0.35,15,11,))
 
 # first frame after enable and after two jams, at offsets of zero and the two extremes
-$(eval $(call tx_wave_run,tx_unit_offset_zero,7,+CASE=offset +rate=1250000 +offset=0,0.25,3,5,))
-$(eval $(call tx_wave_run,tx_unit_offset_neg,8,+CASE=offset +rate=1250000 +offset=-6553599999,0.25,3,5,))
+$(eval $(call tx_wave_run,tx_unit_offset_zero,7,+CASE=offset +rate=1250000 +offset=0 +WATCHDOG=1700000,0.25,3,5,))
+$(eval $(call tx_wave_run,tx_unit_offset_neg,8,+CASE=offset +rate=1250000 +offset=-6553599999 +WATCHDOG=1500000,0.25,3,5,))
 $(eval $(call tx_wave_run,tx_unit_offset_pos,9,+CASE=offset +rate=1250000 +offset=6553599999,0.25,3,5,))
 
 # registers off the whole-symbols rule and a short epoch length: frames decode and keep their own on-time points
 $(eval $(call tx_wave_run,tx_unit_rule,10,+CASE=rule +rate=1250000,0.25,3,8,--no-targets --edge-symbols 12))
 
 # offsets of one epoch either way: records and waveform at the clamped on-time points
-$(eval $(call tx_wave_run,tx_unit_offset_clamp,14,+CASE=clamp +rate=2500000,0.35,5,4,))
+$(eval $(call tx_wave_run,tx_unit_offset_clamp,14,+CASE=clamp +rate=2500000 +WATCHDOG=900000,0.35,5,4,))
 
 TESTS += tx_unit_disable
-tx_unit_disable_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,11,+CASE=disable +rate=5000000)
+tx_unit_disable_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,11,+CASE=disable +rate=5000000 +WATCHDOG=300000)
 
 TESTS += tx_unit_soft_reset
 tx_unit_soft_reset_CMD = mkdir -p $(BUILD)/tx && \
-  $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,12,+CASE=soft_reset +rate=2500000 +dump=$(BUILD)/tx/tx_unit_soft_reset.txt +frames_dump=$(BUILD)/tx/tx_unit_soft_reset_frames.txt) && \
+  $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,12,+CASE=soft_reset +rate=2500000 +WATCHDOG=700000 +dump=$(BUILD)/tx/tx_unit_soft_reset.txt +frames_dump=$(BUILD)/tx/tx_unit_soft_reset_frames.txt) && \
   $(PYTHON) dv/tx/tx_wave_check.py $(BUILD)/tx/tx_unit_soft_reset.txt $(BUILD)/tx/tx_unit_soft_reset_frames.txt --alpha 0.25 --bin 3 --min-frames 3
 
 TESTS += tx_unit_saturation
-tx_unit_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation +rate=5000000 +gain=ffff)
+tx_unit_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation +rate=5000000 +gain=ffff +WATCHDOG=150000)
 
 # frames of 10,000 symbols in 50 us epochs: a frame latched while two wait is dropped, with no record
 TESTS += tx_unit_queue
-tx_unit_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate=5000000)
+tx_unit_queue_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,15,+CASE=queue +rate=5000000 +WATCHDOG=250000)
 
 # time steps right after a tick, while the tails leave and while idle, then a second enable
-$(eval $(call tx_wave_run,tx_unit_steps,16,+CASE=steps +rate=5000000,0.25,3,2,))
+$(eval $(call tx_wave_run,tx_unit_steps,16,+CASE=steps +rate=5000000 +WATCHDOG=650000,0.25,3,2,))
 
 # gain, carrier and timecode fields committed while sending, the carrier at last off the bin centers
-$(eval $(call tx_wave_run,tx_unit_live,17,+CASE=live +rate=2500000,0.35,3,4,--retuned))
+$(eval $(call tx_wave_run,tx_unit_live,17,+CASE=live +rate=2500000 +WATCHDOG=550000,0.35,3,4,--retuned))
