@@ -22,17 +22,17 @@ kill_timing_integ_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,3
 TESTS += kill_timing_eye_closed
 kill_timing_eye_closed_CMD = $(call sim_cmd,dv/kill/timing_kill_tb.f,tb_timing_kill,4,+seed=4 +misaligned)
 
-# selector cases on the small build
+# selector cases on the small build, each watchdog about twice the case's end
 KILL_SYS_TB := dv/sys/sys_tb.f
 
 TESTS += kill_sys_priority_up
-kill_sys_priority_up_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,21,+CASE=priority_up +WATCHDOG=2000000)
+kill_sys_priority_up_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,21,+CASE=priority_up +WATCHDOG=800000)
 
 TESTS += kill_sys_priority_over_esn0
-kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,22,+CASE=priority_over_esn0 +WATCHDOG=2000000)
+kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,22,+CASE=priority_over_esn0 +WATCHDOG=800000)
 
 TESTS += kill_sys_soft_reset_pair
-kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,23,+CASE=soft_reset_pair +WATCHDOG=1000000)
+kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,23,+CASE=soft_reset_pair +WATCHDOG=400000)
 
 # carrier loop on noise alone: released by the reset's presence pass, dropped and held at zero after 1024 ready strobes, never locked
 TESTS += kill_carrier_restart
