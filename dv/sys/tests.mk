@@ -4,19 +4,19 @@ TESTS += sys_agents
 sys_agents_CMD = $(call sim_cmd,dv/sys/agents_tb.f,tb_agents,1,)
 
 TESTS += sys_outputs
-sys_outputs_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,1,+CASE=outputs +WATCHDOG=200000)
+sys_outputs_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,1,+CASE=outputs +WATCHDOG=40000)
 
 TESTS += sys_saturation
-sys_saturation_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,2,+CASE=saturation +WATCHDOG=200000)
+sys_saturation_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,2,+CASE=saturation +WATCHDOG=50000)
 
 TESTS += sys_rollover_commit
-sys_rollover_commit_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,3,+CASE=rollover_commit +WATCHDOG=500000)
+sys_rollover_commit_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,3,+CASE=rollover_commit +WATCHDOG=450000)
 
 TESTS += sys_resets
-sys_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,4,+CASE=resets +WATCHDOG=300000)
+sys_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,4,+CASE=resets +WATCHDOG=70000)
 
 TESTS += sys_random_init
-sys_random_init_CMD = $(call sim_cmd_random,$(SYS_TB),tb_sys,5,+CASE=outputs +WATCHDOG=200000,cbm_top)
+sys_random_init_CMD = $(call sim_cmd_random,$(SYS_TB),tb_sys,5,+CASE=outputs +WATCHDOG=40000,cbm_top)
 
 TESTS += sys_jam
 sys_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,6,+CASE=jam +WATCHDOG=5000000)
@@ -75,7 +75,7 @@ sys_own_carrier_CMD = mkdir -p $(BUILD)/sys && \
   $(PYTHON) dv/sys/step_response.py $(BUILD)/sys/own_carrier_still.txt $(BUILD)/sys/own_carrier_step.txt
 
 TESTS += sys_transmit_jam
-sys_transmit_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,25,+CASE=transmit_jam +WATCHDOG=2500000)
+sys_transmit_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,25,+CASE=transmit_jam +WATCHDOG=400000)
 
 TESTS += sys_tx_own_loop
 sys_tx_own_loop_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,26,+CASE=tx_own_loop +WATCHDOG=4000000)
@@ -87,10 +87,10 @@ TESTS += sys_tx_table
 sys_tx_table_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,28,+CASE=tx_table +WATCHDOG=400000)
 
 TESTS += sys_tx_resets
-sys_tx_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,29,+CASE=tx_resets +WATCHDOG=700000)
+sys_tx_resets_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,29,+CASE=tx_resets +WATCHDOG=600000)
 
 TESTS += sys_tx_stream
-sys_tx_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,30,+CASE=tx_stream +WATCHDOG=2500000)
+sys_tx_stream_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,30,+CASE=tx_stream +WATCHDOG=2300000)
 
 # the equalizer switched on, cleared, stopped and restored on the reference after the jam, the
 # echo 0.1 at 992 ns on its cable and the settle threshold at its reset value; the first follows
@@ -102,4 +102,4 @@ sys_eq_restore_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,32,+CASE=eq_restore +WATCHD
 # a record whose sync came before the reference's equalizer settled arrives after the settle,
 # and its marker must not steer the loop
 TESTS += sys_eq_marker
-sys_eq_marker_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,33,+CASE=eq_marker +WATCHDOG=2500000)
+sys_eq_marker_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,33,+CASE=eq_marker +WATCHDOG=1300000)
