@@ -842,9 +842,11 @@ package cbm_refmodel_pkg;
     bit dc_enable = 1;
     int unsigned dc_shift = 16;
     real branch[Bins];
+    complex_t twiddle[Bins];
 
     function new();
       design_prototype();
+      foreach (twiddle[m]) twiddle[m] = cexp(2.0 * Pi * real'(m) / Bins);
       reset();
     endfunction
 
@@ -894,21 +896,26 @@ package cbm_refmodel_pkg;
     // returns 1 when a frame completes; branch sums then hold its 32 polyphase sums
     function bit push(real x);
       real y;
+      int  newest;
       y = x;
       if (dc_enable) begin
         y = x - dc;
         dc += y / real'(64'd1 << dc_shift);
       end
-      history[sample_index%History] = y;
+      newest = int'(sample_index % History);
+      history[newest] = y;
       sample_index++;
       if (sample_index % Decimation != 0) return 0;
       for (int r = 0; r < Bins; r++) begin
         real acc;
         acc = 0.0;
         for (int q = 0; q < PrototypeTaps / Bins; q++) begin
-          longint n;
-          n = sample_index - 1 - r - Bins * q;
-          if (n >= 0) acc += prototype[r+Bins*q] * history[n%History];
+          int tap;
+          int slot;
+          tap  = r + Bins * q;
+          slot = newest - tap;
+          if (slot < 0) slot += History;
+          if (longint'(tap) < sample_index) acc += prototype[tap] * history[slot];
         end
         branch[r] = acc;
       end
@@ -921,8 +928,7 @@ package cbm_refmodel_pkg;
       longint   frame;
       acc   = '{0.0, 0.0};
       frame = sample_index / Decimation - 1;
-      for (int r = 0; r < Bins; r++)
-      acc = cadd(acc, cscale(cexp(2.0 * Pi * real'((r * k) % Bins) / Bins), branch[r]));
+      for (int r = 0; r < Bins; r++) acc = cadd(acc, cscale(twiddle[(r*k)%Bins], branch[r]));
       if ((longint'(k) * frame) % 2 == 1) acc = cscale(acc, -1.0);
       return cscale(acc, 1.0 / 8192.0);
     endfunction
@@ -951,7 +957,7 @@ package cbm_refmodel_pkg;
     endfunction
 
     // one cycle: the received adc value of every input, in codes
-    function void step(int value[]);
+    function void step(const ref int value[]);
       bit done;
       done = 0;
       foreach (chz[i]) done = chz[i].push(real'(value[i]));
