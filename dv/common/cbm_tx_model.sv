@@ -6,6 +6,8 @@ package cbm_tx_model_pkg;
   localparam real SamplePeriodNs = 3.0;
   localparam int unsigned PulseSteps = 256;
   localparam int unsigned RingSize = 256;
+  localparam int unsigned MaxSpan = 8;
+  localparam int unsigned MaxPulsePoints = 2 * MaxSpan * PulseSteps + 2;
 
   function automatic real absolute(real x);
     return (x < 0.0) ? -x : x;
@@ -94,6 +96,11 @@ package cbm_tx_model_pkg;
     protected bit bits[];
     protected bit prepared = 0;
 
+    // the pulse is read from a fixed copy, because reads of the dynamic array cost far more.
+    // A subclass that rewrites the pulse after the first sample must clear table_ready.
+    protected real pulse_table[MaxPulsePoints];
+    protected bit table_ready = 0;
+
     function new();
       foreach (ring_tag[i]) ring_tag[i] = -64'sd1 << 62;
       bits_epoch = -64'sd1 << 62;
@@ -125,6 +132,14 @@ package cbm_tx_model_pkg;
       pulse_scale = 1.0 / $sqrt(energy);
       foreach (pulse[i]) pulse[i] = pulse[i] * pulse_scale;
       prepared = 1;
+      table_ready = 0;
+    endfunction
+
+    function void copy_pulse();
+      if (pulse.size() > MaxPulsePoints)
+        $fatal(1, "pulse of %0d points exceeds the table of %0d", pulse.size(), MaxPulsePoints);
+      foreach (pulse_table[i]) pulse_table[i] = (i < pulse.size()) ? pulse[i] : 0.0;
+      table_ready = 1;
     endfunction
 
     static function real rrc(real u, real roll_off);
@@ -227,6 +242,7 @@ package cbm_tx_model_pkg;
       first = longint'($ceil(u - real'(span)));
       last  = longint'($floor(u + real'(span)));
       sum   = 0.0;
+      if (!table_ready) copy_pulse();
       for (longint k = first; k <= last; k++) begin
         int  value;
         real position;
@@ -237,7 +253,7 @@ package cbm_tx_model_pkg;
         position = (u - real'(k) + real'(span)) * PulseSteps;
         index = int'($floor(position));
         weight = position - real'(index);
-        sum += value * (pulse[index] + weight * (pulse[index+1] - pulse[index]));
+        sum += value * (pulse_table[index] + weight * (pulse_table[index+1] - pulse_table[index]));
       end
       return sum;
     endfunction
