@@ -39,6 +39,27 @@ LARGE_SOURCE_BYTES = 4_000_000
 LARGE_SOURCE_OPT = "-O0"
 
 
+def execute(command, handle, environment=None, timeout=None):
+    """Exit code and user plus system CPU seconds of a command and the children it waited for."""
+    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, env=environment)
+    timer = None
+    expired = threading.Event()
+    if timeout is not None:
+
+        def expire():
+            expired.set()
+            process.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if timer is not None:
+        timer.cancel()
+    code = "time-out" if expired.is_set() else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def read_runs(path, build_dir):
     runs = []
     prepare = []
@@ -123,6 +144,8 @@ runtime_lock = threading.Lock()
 
 
 def share_runtime(target, top, makefile, environment, build_dir, slots, priority, handle):
+    """CPU seconds spent on the library's objects, or None if they failed to build."""
+    cpu = 0.0
     shared = build_dir / "runtime"
     shared.mkdir(exist_ok=True)
     names = global_objects(target, top)
@@ -131,22 +154,18 @@ def share_runtime(target, top, makefile, environment, build_dir, slots, priority
         if missing:
             token = slots.acquire(priority)
             try:
-                result = subprocess.run(
-                    ["make", "-C", str(target), "-f", makefile.name, *missing],
-                    stdout=handle,
-                    stderr=subprocess.STDOUT,
-                    env=environment,
-                )
+                code, cpu = execute(["make", "-C", str(target), "-f", makefile.name, *missing], handle, environment)
             finally:
                 slots.release(token)
-            if result.returncode != 0:
-                return
+            if code != 0:
+                return None
             for name in missing:
                 shutil.copy2(target / name, shared / name)
         for name in names:
             if name not in missing:
                 shutil.copy(shared / name, target / name)
             os.utime(target / name)
+    return cpu
 
 
 def build(model, label, verilator, build_dir, slots, priority):
@@ -159,29 +178,27 @@ def build(model, label, verilator, build_dir, slots, priority):
     command += ["-Mdir", str(target), "-o", "sim"]
     started = time.monotonic()
     large = 0
+    compile_cpu = 0.0
     with log.open("w") as handle:
         token = slots.acquire(priority)
         try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+            code, verilate_cpu = execute(command, handle)
         finally:
             slots.release(token)
-        if result.returncode == 0:
+        if code == 0:
             # make runs one job on this slot and takes the others from the shared tokens
             makefile, large = write_makefile(target, top)
             environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
             environment["MAKEFLAGS"] = slots.makeflags
-            share_runtime(target, top, makefile, environment, build_dir, slots, priority, handle)
+            compile_cpu = share_runtime(target, top, makefile, environment, build_dir, slots, priority, handle) or 0.0
             token = slots.acquire(priority)
             try:
-                result = subprocess.run(
-                    ["make", "-C", str(target), "-f", makefile.name],
-                    stdout=handle,
-                    stderr=subprocess.STDOUT,
-                    env=environment,
-                )
+                code, cpu = execute(["make", "-C", str(target), "-f", makefile.name], handle, environment)
+                compile_cpu += cpu
             finally:
                 slots.release(token)
-    return model, result.returncode, target / "sim", log, time.monotonic() - started, large
+    seconds = time.monotonic() - started
+    return model, code, target / "sim", log, seconds, large, (verilate_cpu, compile_cpu)
 
 
 def run(case, binary, build_dir, timeout, slots, priority):
@@ -194,15 +211,11 @@ def run(case, binary, build_dir, timeout, slots, priority):
     started = time.monotonic()
     try:
         with log.open("w") as handle:
-            try:
-                result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-                code = result.returncode
-            except subprocess.TimeoutExpired:
-                code = "time-out"
+            code, cpu = execute(command, handle, timeout=timeout)
     finally:
         slots.release(token)
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", log.read_text(errors="replace"), re.M)
-    return case["name"], code, data, summary[-1] if summary else None, time.monotonic() - started
+    return case["name"], code, data, summary[-1] if summary else None, time.monotonic() - started, cpu
 
 
 def parse_points(path):
@@ -246,7 +259,7 @@ def rtl_name(file_name):
     return None
 
 
-def build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems):
+def build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems, cpu_seconds):
     # a thread for every build and run, each of which waits for its slot
     order = {case["name"]: index for index, case in enumerate(runs)}
     first = {model: min(order[case["name"]] for case in runs if key(case) == model) for model in models}
@@ -263,9 +276,13 @@ def build_models_and_runs(args, runs, models, labels, slots, results, build_line
                 if kind == "run":
                     results.append(future.result())
                     continue
-                model, code, binary, log, seconds, large = future.result()
+                model, code, binary, log, seconds, large, cpu = future.result()
+                cpu_seconds.append(sum(cpu))
                 lowered = f", {large} large file{'s' if large > 1 else ''} at {LARGE_SOURCE_OPT}" if large else ""
-                build_lines.append(f"build {labels[model]}: exit {code}, {seconds:.0f} s{lowered}")
+                build_lines.append(
+                    f"build {labels[model]}: exit {code}, {seconds:.0f} s, "
+                    f"verilate {cpu[0]:.1f} CPU s, compile {cpu[1]:.1f} CPU s{lowered}"
+                )
                 if code != 0:
                     problems.append(f"build of {labels[model]} failed, see {log}")
                     continue
@@ -300,8 +317,9 @@ def build_and_run(args, runs, prepare, problems):
 
     results = []
     build_lines = []
+    cpu_seconds = []
     try:
-        finished = build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems)
+        finished = build_models_and_runs(args, runs, models, labels, slots, results, build_lines, problems, cpu_seconds)
     finally:
         slots.close()
     if not finished:
@@ -312,15 +330,17 @@ def build_and_run(args, runs, prepare, problems):
     order = {case["name"]: index for index, case in enumerate(runs)}
     data_files = []
     run_lines = list(build_lines)
-    for name, code, data, summary, seconds in sorted(results, key=lambda result: order[result[0]]):
+    for name, code, data, summary, seconds, cpu in sorted(results, key=lambda result: order[result[0]]):
+        cpu_seconds.append(cpu)
         verdict = f"{summary[0]} passed, {summary[1]} failed" if summary else "no summary line"
-        run_lines.append(f"run {name}: exit {code}, {verdict}, {seconds:.0f} s")
+        run_lines.append(f"run {name}: exit {code}, {verdict}, {seconds:.0f} s, {cpu:.1f} CPU s")
         if summary is None or code == "time-out":
             problems.append(f"run {name} ended without its result (exit {code})")
         if data.exists():
             data_files.append(str(data))
         else:
             problems.append(f"run {name} wrote no coverage data")
+    run_lines.append(f"builds and runs used {sum(cpu_seconds):.0f} CPU s")
 
     return data_files, run_lines
 
