@@ -37,6 +37,7 @@ COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 # so it is compiled at a lower level. The design's code comes in far smaller files.
 LARGE_SOURCE_BYTES = 4_000_000
 LARGE_SOURCE_OPT = "-O0"
+RUNTIME_OPT = "-O3"
 
 
 def execute(command, handle, environment=None, timeout=None):
@@ -113,7 +114,9 @@ def write_makefile(target, top):
     large = sorted(
         path.stem for path in target.glob(f"V{top}*.cpp") if path.stat().st_size > LARGE_SOURCE_BYTES
     )
-    lines = [f"include V{top}.mk", ""]
+    # the library's assertion-control lookups run for every assertion at every clock, and
+    # at the default -Os they are not inlined, so the library is built at -O3
+    lines = [f"include V{top}.mk", f"OPT_GLOBAL = {RUNTIME_OPT}", ""]
     for stem in large:
         # the precompiled header is built at the default level, so these read the plain one
         lines.append(f"{stem}.o: OPT_FAST = {LARGE_SOURCE_OPT}")
