@@ -2,11 +2,15 @@
 
 SIM_VERSION_CMD := poppy --version
 
+# one thread a run, because make runs one test a slot and the simulator's extra threads cost
+# about an eighth more CPU in a full pool (twoway_5ns_10db_s1: 93 s against 106 s, same log)
+SIM_THREADS ?= 1
+
 # $(1) file list, $(2) top module, $(3) seed, $(4) plusargs and defines
-sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
+sim_cmd = poppy sim --threads $(SIM_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
 
 # $(1) file list, $(2) top module, $(3) seed, $(4) plusargs, $(5) module started from random state
-sim_cmd_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
+sim_cmd_random = poppy sim --threads $(SIM_THREADS) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
 
 # compile and elaborate only; the same words as sim_cmd
 sim_build_check = $(subst poppy sim ,poppy elab ,$(1))
