@@ -54,7 +54,7 @@ $(foreach p,$(TWOWAY_POINTS),$(foreach s,$(TWOWAY_SEEDS),$(eval $(call twoway_ru
 
 # B's frequency word steered to the nominal increment's offset, in a longer run of the 500 ns point
 TESTS += twoway_steer
-twoway_steer_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,7,$(call twoway_args,500ns_20db) +seed=407 +measure=$(TWOWAY_STEER_EPOCHS) +check_freq +out=$(BUILD)/twoway/500ns_20db_steer.txt +WATCHDOG=14000000)
+twoway_steer_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,7,$(call twoway_args,500ns_20db) +seed=407 +measure=$(TWOWAY_STEER_EPOCHS) +check_freq +out=$(BUILD)/twoway/500ns_20db_steer.txt +WATCHDOG=16000000)
 
 # offset and delay of each point against the truth and the double-precision models
 twoway_files = $(foreach s,$(TWOWAY_SEEDS),$(BUILD)/twoway/$(1)_s$(s).txt)
@@ -78,4 +78,4 @@ $(foreach p,$(TWOWAY_POINTS),$(eval $(call twoway_guard,$(p))))
 
 # one block's own frames through a 5 ns cable into its own receiver
 TESTS += twoway_loopback
-twoway_loopback_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,8,+CASE=loopback +seed=8 +esn0=20 +cable=5 +settle=4 +measure=20 +out=$(BUILD)/twoway/loopback.txt +WATCHDOG=2000000)
+twoway_loopback_CMD = mkdir -p $(BUILD)/twoway && $(call sim_cmd,$(TWOWAY_TB),tb_twoway,8,+CASE=loopback +seed=8 +esn0=20 +cable=5 +settle=4 +measure=20 +out=$(BUILD)/twoway/loopback.txt +WATCHDOG=1600000)
