@@ -39,6 +39,10 @@ LARGE_SOURCE_BYTES = 4_000_000
 LARGE_SOURCE_OPT = "-O0"
 RUNTIME_OPT = "-O3"
 
+# Model code is compiled at -O1, because Verilator's default -Os took up to 2.6 times as long
+# per file for runs of the same speed.
+MODEL_OPT = "-O1"
+
 
 def execute(command, handle, environment=None, timeout=None):
     """Exit code and user plus system CPU seconds of a command and the children it waited for."""
@@ -116,7 +120,7 @@ def write_makefile(target, top):
     )
     # the library's assertion-control lookups run for every assertion at every clock, and
     # at the default -Os they are not inlined, so the library is built at -O3
-    lines = [f"include V{top}.mk", f"OPT_GLOBAL = {RUNTIME_OPT}", ""]
+    lines = [f"include V{top}.mk", f"OPT_FAST = {MODEL_OPT}", f"OPT_GLOBAL = {RUNTIME_OPT}", ""]
     for stem in large:
         # the precompiled header is built at the default level, so these read the plain one
         lines.append(f"{stem}.o: OPT_FAST = {LARGE_SOURCE_OPT}")
