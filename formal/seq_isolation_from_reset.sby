@@ -3,8 +3,12 @@ large_ch1_stop0
 
 [options]
 mode prove
+# every property is inductive within 21 cycles (one frame and the pipeline), so the
+# induction proves them at this depth, while pdr finds any counterexample deeper than it
+depth 28
 
 [engines]
+smtbmc yices
 abc pdr
 
 [script]
