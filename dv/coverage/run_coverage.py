@@ -6,8 +6,10 @@ import fnmatch
 import os
 import pathlib
 import re
+import resource
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -43,10 +45,24 @@ RUNTIME_OPT = "-O3"
 # per file for runs of the same speed.
 MODEL_OPT = "-O1"
 
+WALL_FACTOR = 4
+
 
 def execute(command, handle, environment=None, timeout=None):
-    """Exit code and user plus system CPU seconds of a command and the children it waited for."""
-    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, env=environment)
+    """Exit code and user plus system CPU seconds of a command and the children it waited for.
+
+    A timeout is in CPU seconds, so that a run on a busy machine is not stopped for the time
+    it waited for a core. A run that stops using CPU is ended after four times as many wall
+    seconds."""
+    limit = None
+    if timeout is not None:
+
+        def limit():
+            resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 10))
+
+    process = subprocess.Popen(
+        command, stdout=handle, stderr=subprocess.STDOUT, env=environment, preexec_fn=limit
+    )
     timer = None
     expired = threading.Event()
     if timeout is not None:
@@ -55,13 +71,14 @@ def execute(command, handle, environment=None, timeout=None):
             expired.set()
             process.kill()
 
-        timer = threading.Timer(timeout, expire)
+        timer = threading.Timer(WALL_FACTOR * timeout, expire)
         timer.start()
     _, status, usage = os.wait4(process.pid, 0)
     process.returncode = os.waitstatus_to_exitcode(status)
     if timer is not None:
         timer.cancel()
-    code = "time-out" if expired.is_set() else process.returncode
+    over_limit = timeout is not None and process.returncode in (-signal.SIGXCPU, -signal.SIGKILL)
+    code = "time-out" if expired.is_set() or over_limit else process.returncode
     return code, usage.ru_utime + usage.ru_stime
 
 
@@ -362,7 +379,7 @@ def main():
     parser.add_argument("--exclusions", required=True, type=pathlib.Path)
     parser.add_argument("--build", required=True, type=pathlib.Path)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds of each run")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--merge-tool", default="verilator_coverage")
