@@ -815,6 +815,10 @@ module tb_twoway;
     if (equalize)
       check(unsettled == 0, $sformatf("records of every measured epoch show both equalizers settled (%0d do not)",
                                       unsettled));
+    // the comparison above passes when the model decodes nothing, so the pairs must be there
+    check(complete * 10 >= (last - first + 1) * 9, $sformatf(
+          "block and model stamp at least nine in ten measured epochs (%0d of %0d)", complete,
+          last - first + 1));
     check(block_lost <= model_lost + 2, $sformatf(
           "the block loses at most two ToAs more than the model (%0d, model %0d)", block_lost,
           model_lost));
