@@ -1622,10 +1622,20 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on each ``.sby`` file in ``formal/`` and then runs the
 same properties as concurrent assertions in the simulator (``make formal-sim``). Every
-proof is in prove mode with the PDR engine, so a pass holds for every reachable state and
-not only to a depth. A proof that fails, times out or ends undecided makes SymbiYosys
-exit non-zero, and the target fails with it. The proofs and their tasks run in parallel,
-and in the release run the proofs took about 4 minutes on 8 cores.
+proof is in prove mode, so a pass holds for every reachable state and not only to a depth.
+A proof that fails, times out or ends undecided makes SymbiYosys exit non-zero, and the
+target fails with it. The proofs and their tasks run in parallel.
+
+The four sequencer isolation proofs run two engines side by side, k-induction with
+``smtbmc yices`` at a depth of 28 and ``abc pdr``, and the first to finish decides. Their
+properties are inductive within 19 to 21 cycles (one frame and the pipeline), so the
+induction ends each proof, while PDR reports a counterexample deeper than 28 cycles. The
+FIFO order proof runs PDR alone, because k-induction fails on it at step 0 from memory
+states that cannot be reached.
+
+The times below were measured with ``make formal-<proof>``, one task at a time on a loaded
+machine, and vary by about 30% with the load. With PDR alone the isolation tasks took 79 to
+334 s of CPU time each.
 
 .. list-table::
    :header-rows: 1
@@ -1633,29 +1643,29 @@ and in the release run the proofs took about 4 minutes on 8 cores.
    * - Proof
      - Property
      - Sizes
-     - Time in the release run
+     - Time per task, CPU / wall (s)
    * - ``seq_isolation``
      - channel isolation of the sequencer
      - 1 input and 2 channels, observing channel 0 and channel 1; 2 inputs and 3 channels,
        observing channel 1
-     - 81 to 139 s each
+     - 19.8 / 22 (``small_ch0``), 18.9 / 29 (``small_ch1``), 90.9 / 91 (``large_ch1``)
    * - ``seq_isolation_stop``
      - the same, with one input's channelizer stopping in copy b only
      - 2 inputs and 3 channels, observing channel 1 with input 0 stopped and channel 0 with
        input 1 stopped
-     - 177 and 178 s
+     - 41.5 / 36 (``large_ch1_stop0``), 41.2 / 22 (``large_ch0_stop1``)
    * - ``seq_isolation_from_reset``
      - the same, with the stop allowed from reset
      - 2 inputs and 3 channels
-     - 244 s
+     - 48.5 / 45
    * - ``seq_isolation_other_cut``
      - the same, with the other input cutting its frames in copy b only
      - 2 inputs and 3 channels
-     - 199 s
+     - 47.4 / 23
    * - ``fifo_order``
      - order of ``cbm_fifo``, nothing lost or duplicated
      - depth 8 and depth 5, 4-bit words
-     - 2 and 8 s
+     - 2 and 8 s of wall time in the release run of ``make formal``
 
 Channel isolation
 ~~~~~~~~~~~~~~~~~
@@ -1730,7 +1740,7 @@ RTL outside the source tree and run through the proofs and the testbenches above
    * - ``rtl/demod/cbm_seq.sv``
      - ``token_d.channel_reset = out_first && slot_pending[out_slot];``
      - ``token_d.channel_reset = out_first && |slot_pending;``
-     - fails (counterexample)
+     - fails with a counterexample in all seven tasks of the isolation proofs
      - fails
    * - ``rtl/common/cbm_fifo.sv``
      - ``rd_ptr_q <= (rd_ptr_q == PtrW'(Depth - 1)) ? ...``
@@ -1739,6 +1749,10 @@ RTL outside the source tree and run through the proofs and the testbenches above
        counterexample but the conversion of its trace stops with an error, which also
        fails the target
      - fails
+
+A third deliberate test bug in a copy of the sequencer, which leaks between the copies only
+while an input is stopped, gave counterexamples from PDR in the four tasks of the stop,
+from-reset and other-cut proofs.
 
 Coverage
 --------
