@@ -145,8 +145,10 @@ as well. The channelizer's delay is the same in every bin. The error of an epoch
 less the transmitter's on-time point.
 
 Each ToA run measures the first 25 epochs with a valid ToA in both the block and the model on
-every channel from the tenth epoch after onset, running three epochs beyond that count so
-that an epoch with a CRC failure (which carries no valid ToA) can be passed over. Eight
+every channel from the tenth epoch after onset. An epoch with a CRC failure carries no valid
+ToA and is passed over. The run stops once the 25th pair of every channel is in, and at the
+latest three epochs beyond that count, and frames are compared with the model up to each
+channel's last measured epoch. Eight
 seeded runs per Es/N0 point make 200 epochs per channel, on the two channels of the small
 build and again on the eight channels of the large build. The runs use a noise RMS of 0.0611
 of full scale, which puts the average on-time interpolant power near 2^19.4 at 10 dB and
@@ -580,7 +582,14 @@ Cycle budget
 One 250-symbol epoch is 33,333 cycles at 2.5 MBd, 66,667 at 1.25 MBd and 16,667 at 5 MBd,
 and a 2,500-symbol epoch at 2.5 MBd is 333,333 cycles. The cycles below are printed by each
 run. The wall times are those of the receive tests run two at a time on a shared machine,
-so they include contention. The model-only runs print no cycle count.
+so they include contention. The model-only runs print no cycle count. Every run on the
+receive benches has a cycle watchdog in ``dv/rx/tests.mk`` of about 1.6 to 2 times its
+cycles, so that a run that stalls ends soon.
+
+The ToA runs end at their last measured pair. At that end only ``rx_toa_10db_s1``, which
+passes 479 checks, and the large build's 10 dB runs were measured, and their result files
+are byte-identical to those of the longer runs. The other ToA runs' cycles and the wall
+times of all ToA runs are not given.
 
 .. list-table::
    :header-rows: 1
@@ -603,12 +612,18 @@ so they include contention. The model-only runs print no cycle count.
    * - ``rx_acq_5m``
      - 160,650
      - 10
-   * - ``rx_toa_*``, each of 16
-     - 1,377,171 to 1,399,466
-     - 20 to 40
-   * - ``rx_toa_large_*``, each of 16
-     - 1,377,231 to 1,399,526
-     - 45 to 74
+   * - ``rx_toa_10db_s1``
+     - 1,243,838
+     - not measured
+   * - ``rx_toa_*``, the other 15
+     - not measured
+     - not measured
+   * - ``rx_toa_large_10db_s1`` to ``_s8``
+     - 1,254,634 to 1,295,934
+     - not measured
+   * - ``rx_toa_large_20db_*``, each of 8
+     - not measured
+     - not measured
    * - ``rx_toa_model_bins``
      - not printed
      - 13
@@ -676,8 +691,8 @@ so they include contention. The model-only runs print no cycle count.
      - 1,025,606
      - 16 to 18
 
-The receive tests simulate 66,159,461 cycles in all, which took 2,284 s of wall time summed
-over the runs.
+The total of the receive tests' cycles and wall times has not been measured since the ToA
+runs were shortened.
 
 Equalizer
 ^^^^^^^^^
@@ -702,7 +717,11 @@ the run. The truth of every ToA is the direct wave's on-time point with the nomi
 delay, and no mean or calibration constant is taken out. Each ToA is written with the echo
 state of its record. At the end of every run the estimate of every channel is read over the
 bus and compared with the model's, and a channel whose echo lies in the delay range must be
-tracking.
+tracking. A ToA run (``rx_eq_toa_*``) that measures from the settle ends once the 50
+measured pairs of every channel are in, not three spare epochs later, and the end-of-run
+checks follow. Its frames are compared with the model up to each channel's last measured
+epoch, as are those of ``rx_eq_toa_outside_20db_s1``, which measures from epoch 32 and keeps
+its end. The no-harm and two-echo runs still end after the spare epochs.
 
 .. list-table::
    :header-rows: 1
