@@ -379,7 +379,10 @@ Cycles are simulated cycles of ``clk_i`` as each test prints them. The wall time
 the test in ``make test``, which runs every test of the suite side by side.
 
 Every test's length is set by its own waits on the carrier models' time, so it takes the
-same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that number.
+same number of cycles in any simulator, and its ``+WATCHDOG`` must exceed that number. The
+watchdogs of ``sys_outputs``, ``sys_random_init``, ``sys_saturation``, ``sys_resets``,
+``sys_rollover_commit``, ``sys_transmit_jam``, ``sys_tx_resets``, ``sys_tx_stream`` and
+``sys_eq_marker`` are set below twice their cycles, so that a run that stalls ends soon.
 ``sys_jam`` has a watchdog of 5,000,000 cycles in ``dv/sys/tests.mk`` and in the extra
 coverage run list (``dv/coverage/runs_extra.txt``), and it ends after 4,400,092 cycles. It passed all
 148,549 checks in ``make test`` and again under Verilator 5.052 in
@@ -575,11 +578,13 @@ A second read per epoch, 90 us past the boundary and after B's loop update, keep
 offset linear between reads for the model chain.
 
 Every run also checks that each block's transmit records name its own epochs and
-reference ID, that every timecode decoded with a valid CRC equals the one in the far end's
-transmit record of that epoch, that no ADC sample clips, and that no single epoch's offset
-or delay error reaches 50 ns. A frame can fail its CRC at 10 dB in the block and in the
-model alike, and its epoch is left out of both chains. A run fails when the block loses
-more than two ToAs more than the model.
+reference ID, that every timecode decoded with a valid CRC in a measured epoch equals the one
+in the far end's transmit record of that epoch, that no ADC sample clips, and that no single
+epoch's offset or delay error reaches 50 ns. A frame can fail its CRC at 10 dB in the block
+and in the model alike, and its epoch is left out of both chains. A run fails when the block
+loses more than two ToAs more than the model. That comparison alone passes when the model
+decodes nothing, so the block and the model must also both stamp at least nine in ten of the
+measured epochs.
 
 The errors are taken against the truth, with no mean removed. The block's RMS error of
 each quantity must be at most 1.25 times the model chain's over the same epochs, and its
@@ -592,13 +597,14 @@ Runs
 """"
 
 Each run resets both blocks, acquires, waits 6 epochs after B's first frame and then
-measures 100 epochs, 4,046,848 cycles in all. With two runs side by side the testbench
-simulated about 35,000 cycles a second each, 1 s an epoch, and a run took 100 to 120 s
-(116 s on average). Each point has six seeded runs that go side by side, 600 epochs. The
-24 runs, the steering run and the loopback run take about 3,100 s of processor time, about
-7 minutes of CI on 8 cores. The figure of each point is its own make target, which needs
-at least 570 epochs (95% of 600, because frames lost to CRC failures leave their epochs
-out), and a second target checks the ratio and the block's mean against the model's alone.
+measures 100 epochs. It ends 20 us into the epoch after the last measured one, because the
+records of every measured epoch are out by then (88.6 us into the epoch in the block and
+76 us in the model). A run of the 5 ns cable or of the plain 500 ns cable takes 4,013,519
+cycles, and its watchdog is 5,800,000. ``twoway_5ns_20db_s1`` passes 4,493 checks with 100
+complete epochs of 100. Each point has six seeded runs that go side by side, 600 epochs.
+The figure of each point is its own make target, which needs at least 570 epochs (95% of
+600, because frames lost to CRC failures leave their epochs out), and a second target checks
+the ratio and the block's mean against the model's alone.
 
 Results
 """""""
@@ -710,8 +716,9 @@ value of 5,000 symbols. The measurement starts two epochs after the epoch at whi
 blocks' ``CHAN_EQ_STATUS`` show the equalizer adapting, settled and tracking an echo, which
 must come within 80 epochs of B's jam, and every record of a measured epoch must show both
 equalizers settled. At 20 dB both tracked and settled 31 epochs after B's jam in every
-run, and at 10 dB after 31 to 55 epochs. The runs take 4.9 to 5.7 million cycles, and
-their watchdog is 9,000,000.
+run, and at 10 dB after 31 to 55 epochs. The runs take 4,882,494 cycles at 20 dB and 4.88
+to 5.68 million at 10 dB, and their watchdog is 9,000,000. The run of seed 305 at 10 dB
+never jams and ends after 576,335 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -784,8 +791,9 @@ judged on the integrator's top 40 bits. After the jam the integrator gathers the
 error of the 4 ppm step and reaches 1 - (1 + wn t) exp(-wn t) of its final value, 52% after
 110 epochs and 98% after 370. ``twoway_steer`` runs the 500 ns point at 20 dB for 350
 measured epochs, about 370 after the jam, and requires that part within 10% of
--3,377,699,721. It passed with -3,277,420,416 (-3.881 ppm, 3.0% short), while the
-frequency word read -4.727 ppm at the same time.
+-3,377,699,721. It passed with -3,271,775,981 (-3.875 ppm, 3.1% short), while the
+frequency word read -4.315 ppm at the same time. The run takes 12,346,852 cycles, and its
+watchdog is 16,000,000.
 
 Loopback
 """"""""
@@ -798,6 +806,7 @@ derived from the timing bound of the 64-symbol sync word at this Es/N0, sigma = 
 sqrt(8 pi^2 xi N Es/N0) = 1.916 ns with xi = 0.0863 and N = 64. Each epoch must lie within
 5 sigma and the mean of 20 epochs within 3 sigma / sqrt(20) = 1.285 ns. The run passed
 with a mean of 0.256 ns below 1,818.5 ns and an RMS error of 1.689 ns, every frame decoded.
+It takes 913,470 cycles, and its watchdog is 1,600,000.
 
 Transmit path
 ^^^^^^^^^^^^^
