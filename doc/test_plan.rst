@@ -7,6 +7,9 @@ fixed seeds. The channelizer and the discipline loop, the hardest units numerica
 have testbenches of their own, and a few units have unit checks where a top-level test
 cannot reach a case. Every test is registered in a ``tests.mk`` file under ``dv/`` and run
 by ``make test``, which runs them side by side and ends with a ``N passed, N failed`` line.
+Each test runs the simulator on one thread, which costs less processor time in a full pool
+than the simulator's default threads with the same results (93 s against 106 s for
+``twoway_5ns_10db_s1``, with an identical log).
 A test that fails and is listed in ``dv/known_failing.txt`` is reported but does not fail
 the run, and each such test is described in the known issues.
 
@@ -289,6 +292,11 @@ registers).
      - the header against the register tables of the specification (87 registers, no
        difference)
 
+In ``regs_top`` each record injected into the stream is set up at the falling edge before
+the rising edge that takes it. Under Verilator a record injected in the cycle after another
+record's last beat was lost when the valid was lowered and raised again in one time step.
+With this set-up ``regs_top`` passes under Verilator and in the simulator (10,332 checks).
+
 Equalizer control
 ^^^^^^^^^^^^^^^^^
 
@@ -334,7 +342,10 @@ The equalizer's receive and control tests on ``tb_rx``, its twin and its large b
 described with their results in the receive test plan, under Equalizer. Their cycle budgets
 are below, as one run of each measured them three at a time on a shared machine whose load
 stayed near four runs per core. The cycles of a run are its budget, and each run's watchdog
-in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above them.
+in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies about 1.35 to 2 times above them.
+The equalized ToA runs and the two-way exchanges end at their last measured epoch. At that
+end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB and of
+``twoway_500ns_eq_10db_s5`` were measured, so the other figures of these rows are not given.
 
 .. list-table::
    :header-rows: 1
@@ -470,75 +481,75 @@ in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above 
      - 0
      - 20
    * - ``rx_eq_toa_near_10db_s1``
-     - 3,151,501
-     - 5108
-     - 0
-     - 115
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_near_10db_s2``
-     - 3,113,085
-     - 5104
-     - 0
-     - 114
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_near_20db_s1``
-     - 3,113,101
-     - 5130
-     - 0
-     - 122
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_near_20db_s2``
-     - 3,113,085
-     - 5125
-     - 0
-     - 94
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_far_10db_s1``
-     - 3,117,341
-     - 5093
-     - 0
-     - 103
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_far_20db_s1``
-     - 3,117,341
-     - 5130
+     - 2,950,941
+     - 4,922
      - 0
-     - 95
+     - not measured
    * - ``rx_eq_toa_fast_10db_s1``
-     - 1,574,221
-     - 5126
-     - 0
-     - 211
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_fast_20db_s1``
-     - 1,578,509
-     - 5147
-     - 0
-     - 219
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_wide_10db_s1``
-     - 3,112,941
-     - 5110
-     - 0
-     - 77
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_wide_20db_s1``
-     - 3,117,213
-     - 5124
-     - 0
-     - 70
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_fastwide_10db_s1``
-     - 1,559,309
-     - 5106
-     - 0
-     - 210
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_fastwide_20db_s1``
-     - 1,563,581
-     - 5128
-     - 0
-     - 164
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_edge_20db_s1``
-     - 3,113,101
-     - 5128
-     - 0
-     - 76
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_toa_outside_20db_s1``
-     - 3,117,341
-     - 4769
-     - 0
-     - 91
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``rx_eq_harm_10db_s3``
      - 2,357,853
      - 3970
@@ -670,71 +681,71 @@ in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies 1.35 to 5 times above 
      - 0
      - 17
    * - ``twoway_500ns_eq_10db_s1``
-     - 5,315,827
-     - 6,393
-     - 0
-     - 132
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_10db_s2``
-     - 5,182,494
-     - 6,305
-     - 0
-     - 118
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_10db_s3``
-     - 5,449,160
-     - 6,481
-     - 0
-     - 105
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_10db_s4``
-     - 5,715,827
-     - 6,657
-     - 0
-     - 118
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_10db_s5``
      - 576,335
-     - 3,401
-     - 1
-     - 31
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_10db_s6``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 96
+     - not measured
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_20db_s1``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 180
+     - 4,882,494
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_20db_s2``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 176
+     - 4,882,494
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_20db_s3``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 124
+     - 4,882,494
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_20db_s4``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 127
+     - 4,882,494
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_20db_s5``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 114
+     - 4,882,494
+     - not measured
+     - not measured
+     - not measured
    * - ``twoway_500ns_eq_20db_s6``
-     - 4,915,827
-     - 6,129
-     - 0
-     - 122
+     - 4,882,494
+     - not measured
+     - not measured
+     - not measured
 
 The rows from ``regs_top`` on are the equalizer's register, selector, system and two-way
 runs, measured two at a time with ``make test-NAME``.
 
-The 54 receive runs simulate 66,550,518 cycles, which took 3,922 s of wall time summed over the runs
-(``make test-NAME`` for each). The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
+The cycles and wall time summed over the 54 receive runs are not given, because most of
+the ToA runs were not measured at their end. The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
 ``rx_eq_edge``, ``rx_eq_outside``, ``rx_eq_harm``, ``rx_eq_harm_rates`` and
 ``rx_eq_converge``) take a second or two each.
 
@@ -801,6 +812,9 @@ this one.
      - system testbench: a loop soft reset between the last marker of a second and the
        start-of-second marker leaves the latter unpaired, so the loop does not jam on it
      - M15
+
+The watchdogs of ``kill_sys_priority_up``, ``kill_sys_priority_over_esn0`` and
+``kill_sys_soft_reset_pair`` lie at about twice each case's end.
 
 The formal proofs (``make formal``) and the mutation runs are described in the flow and
 mutation documents.
