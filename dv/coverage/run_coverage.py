@@ -31,7 +31,8 @@ VERILATE_FLAGS = [
 ]
 
 
-COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+# a word -O<level> sets the C++ optimization of the run's model, and is not passed to Verilator
+COMPILE_PREFIXES = ("+define+", "+incdir+", "-G", "-O")
 
 # A generated file this large holds one huge function, the testbench's cases inlined into
 # one coroutine or a model's set-up arithmetic, which takes the compiler up to 20 minutes at
@@ -130,14 +131,14 @@ def read_exclusions(path):
     return files, covers
 
 
-def write_makefile(target, top):
+def write_makefile(target, top, model_opt):
     """The model's makefile, with a lower optimization for its largest generated files."""
     large = sorted(
         path.stem for path in target.glob(f"V{top}*.cpp") if path.stat().st_size > LARGE_SOURCE_BYTES
     )
     # the library's assertion-control lookups run for every assertion at every clock, and
     # at the default -Os they are not inlined, so the library is built at -O3
-    lines = [f"include V{top}.mk", f"OPT_FAST = {MODEL_OPT}", f"OPT_GLOBAL = {RUNTIME_OPT}", ""]
+    lines = [f"include V{top}.mk", f"OPT_FAST = {model_opt}", f"OPT_GLOBAL = {RUNTIME_OPT}", ""]
     for stem in large:
         # the precompiled header is built at the default level, so these read the plain one
         lines.append(f"{stem}.o: OPT_FAST = {LARGE_SOURCE_OPT}")
@@ -197,7 +198,9 @@ def build(model, label, verilator, build_dir, slots, priority):
     target = build_dir / f"obj_{label}"
     log = build_dir / f"build_{label}.log"
     main = pathlib.Path(__file__).with_name("coverage_main.cpp").resolve()
-    command = [verilator, *VERILATE_FLAGS, *options, "-f", file_list, "--top-module", top, str(main)]
+    verilator_options = [word for word in options if not word.startswith("-O")]
+    model_opt = next((word for word in options if word.startswith("-O")), MODEL_OPT)
+    command = [verilator, *VERILATE_FLAGS, *verilator_options, "-f", file_list, "--top-module", top, str(main)]
     command += ["-CFLAGS", f"-DTOP_CLASS=V{top}"]
     command += ["-Mdir", str(target), "-o", "sim"]
     started = time.monotonic()
@@ -211,7 +214,7 @@ def build(model, label, verilator, build_dir, slots, priority):
             slots.release(token)
         if code == 0:
             # make runs one job on this slot and takes the others from the shared tokens
-            makefile, large = write_makefile(target, top)
+            makefile, large = write_makefile(target, top, model_opt)
             environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
             environment["MAKEFLAGS"] = slots.makeflags
             compile_cpu = share_runtime(target, top, makefile, environment, build_dir, slots, priority, handle) or 0.0
