@@ -423,6 +423,7 @@ def main():
     merged = args.build / "merged.dat"
     merge = subprocess.run([args.merge_tool, "--write", str(merged), *data_files])
     if merge.returncode != 0 or not merged.exists():
+        print("\n".join(run_lines + problems))
         print("merge of the coverage data failed")
         return 1
     subprocess.run([args.merge_tool, "--write-info", str(args.build / "merged.info"), str(merged)], check=True)
