@@ -826,38 +826,71 @@ Line, branch and cover-point coverage is measured by Verilator on the same testb
 because the simulator counts none. ``make coverage`` builds every testbench named in
 ``dv/coverage/runs.txt``, runs its cases with their seeds and plusargs, merges the data and
 writes ``coverage.txt`` with one row per RTL file (a unit) below ``$(BUILD)/coverage``. The
-runs are the receive and system cases of ``tb_rx`` and ``tb_sys`` and the unit testbenches
-of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/frame``, ``dv/dpll``, ``dv/nco``,
-``dv/regs``, ``dv/refsel``, ``dv/tx`` and ``dv/eq``.
+list holds 36 runs: six system cases of ``tb_sys``, the equalizer's ``eq_saturation`` on
+``tb_rx`` and the unit testbenches of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/kill``,
+``dv/frame``, ``dv/dpll``, ``dv/nco``, ``dv/regs``, ``dv/refsel``, ``dv/tx`` and ``dv/eq``.
 
-Runs that add nothing to the others are listed apart in ``dv/coverage/runs_extra.txt``.
-These are the level, sync threshold and false hit cases of ``tb_rx`` and the cases of the
-large and twin receive benches, whose two builds cost more than the rest of the step, and
-the runs of a minute or more whose lines, branches and cover points were all reached by the
-remaining runs: ``sys_jam``, ``sys_tx_stream``, ``sys_reset_stream``, ``rx_acq_1m25`` and
-``rx_retune``. The equalizer's acquisition and reset cases of ``tb_rx`` and six cases of its
-unit testbench are listed there as well, because the other runs reach all of their lines,
-branches and cover points. ``make coverage`` leaves them out. ``make coverage-extra``, which
-is not part of ``make ci``, runs them together with the runs of ``runs.txt`` below
-``$(BUILD)/coverage_extra`` and judges the merged data by the same targets.
+Runs that add nothing to the others are listed apart in ``dv/coverage/runs_extra.txt``, which
+holds 77. They reach no line, branch or cover point that the runs of ``runs.txt`` miss, as
+merged reports with and without them showed, with the same table. Among them are every
+receive case of ``tb_rx``, the cases of the large and twin receive benches, whose two builds
+cost more than the rest of the step, the long system runs ``sys_jam``, ``sys_tx_stream``,
+``sys_reset_stream`` and ``sys_eq_reference``, the equalizer's acquisition and reset cases of
+``tb_rx`` and most cases of the unit testbenches. ``make coverage`` therefore builds neither
+``tb_frame_small`` nor ``tb_frame_reset``, nor the large build of ``tb_regs``
+(``tb_regs_15``). Run names must be unique across both lists, so the extra list holds
+``eq_unit_off`` once and names its seed-7 saturation case of the equalizer unit
+``eq_unit_saturation_7``. ``make coverage-extra``, which is not part of ``make ci``, runs
+the extra list together with the runs of ``runs.txt`` below ``$(BUILD)/coverage_extra`` and
+judges the merged data by the same targets.
 
 Verilator converts every testbench to C++, and make compiles the models side by side.
 Every verilation, compile job and run holds one of ``JOBS`` slots (the number of cores by
 default), which make's jobserver shares, so a large model is compiled file by file in
-parallel while the small ones fill the gaps. Every run starts as soon as its model is built
-and a slot is free. Waiting work is served in the order of ``runs.txt``, which lists the
-longest runs first, so that ``tb_sys`` and ``tb_rx`` are built first and their long runs
-start early. A generated file above 8 MB is compiled at -O0 instead of Verilator's -Os.
-Only ``tb_sys`` has one. Its test cases are inlined into one coroutine of about 590,000
-lines of C++ (40 MB), which runs the test sequence and not the design, and which took most
-of the step's time at -Os.
+parallel while the small ones fill the gaps. Under ``make ci`` the slots are taken from the
+pool that every step shares. Every run starts as soon as its model is built and a slot is
+free. Waiting work is served in the order of ``runs.txt``, which lists the longest runs
+first, so that ``tb_sys`` and ``tb_rx`` are built first and their long runs start early.
+
+The C++ is compiled at the following levels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Level
+     - Reason
+   * - Model code
+     - -O1
+     - Verilator's default -Os took up to 2.6 times as long per file for runs of the same
+       speed.
+   * - Verilator's runtime library
+     - -O3
+     - Its assertion-control lookups, which took 24 to 26% of a system run's CPU time at
+       -Os, are inlined.
+   * - A generated file above 4 MB
+     - -O0
+     - ``tb_sys`` has such a file. Its test cases are inlined into one coroutine of about
+       590,000 lines of C++ (40 MB), which runs the test sequence and not the design, and
+       which took most of the step's time when it was compiled at -Os.
+   * - The model of a run line that names a level (``-O0``)
+     - that level
+     - ``regs_top`` names -O0 for ``tb_regs_top``, which saves about 340 CPU s of compile
+       for a run that costs about 17 s more.
+
+A run is limited to 1,800 CPU seconds, so that a run on a busy machine is not stopped for
+the time it waited for a core. A run that stops using CPU is ended after four times as many
+wall seconds. Either limit ends the run as a time-out, which fails the step. The step prints
+a line for every build with its verilation and compile CPU seconds, a line for every run with
+its CPU seconds, and the CPU seconds of all builds and runs together. When the merge fails,
+the run lines and the problems found are printed ahead of the merge's error.
 
 The APB master of ``dv/common`` writes the bus from one process, to which its tasks hand
 each new value. Under Verilator a nonblocking write inside an inlined task gets its own
 flag at every call site, and the system testbench had about 4,400 of them, all tested at
 every edge. In a profile of ``sys_tx_jam`` they took half of the run time, and its first
 300,000 cycles took 33.4 s with them and 11.3 s without them on the same loaded machine. The
-whole case (16.1 million cycles) had exceeded the per-run limit of 1,800 s, and it now passes
+whole case (16.1 million cycles) had exceeded the run limit of 1,800 s, and it now passes
 all 1,851,436 checks, the count of ``make test``.
 
 A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
@@ -866,8 +899,8 @@ The target fails when any of the following holds:
 * a unit has less than 90% of its lines or less than 90% of its branches covered,
 * a cover point is not hit and is not listed with a reason in
   ``dv/coverage/exclusions.txt``, or a listed cover point is hit or no longer exists,
-* a testbench does not build, or a run ends without its ``N passed, N failed`` line or
-  without coverage data.
+* a testbench does not build, or a run times out or ends without its ``N passed, N failed``
+  line or without coverage data.
 
 A run whose checks fail still counts, because ``make test`` judges it. Files under
 ``rtl/models`` are excluded, because they are behavioral stand-ins for the RAM macros.
@@ -963,14 +996,14 @@ RTL.
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
 
-Five runs of the equalizer are in the list for a cover point that no other run reaches.
-``eq_unit_hold`` drops an interpolant at a full hold (``c_hold_dropped``),
-``eq_unit_access`` addresses an unmapped tap word (``c_unmapped``), and ``eq_saturation``
-clips the equalized output (``c_output_clipped``). ``eq_unit_settle`` runs two channels
+Three runs are in the list for a cover point that no other run reaches. ``eq_saturation``
+runs at the test's 5 MBd, where the gain reaches its range but no clear meets a block
+boundary, so ``eq_unit_race`` is the only run that does (``c_clear_at_block_boundary`` of
+``cbm_eq_control.sv`` and of ``cbm_eq_estimate.sv``). ``eq_unit_settle`` runs two channels
 until their settle counts reach the limit of 65,535 (``c_settle_saturated``), which among
-the top-level runs only ``sys_eq_reference`` does, at about a hundred times the cost, so
-that run is in the extra list. ``sys_eq_restore`` is the only run in which a resumption
-ends with the reference live (``resume_ended_live`` of ``cbm_refsel_rank.sv``).
+the top-level runs only ``sys_eq_reference`` does, so that run is in the extra list.
+``sys_eq_restore`` is the only run in which a resumption ends with the reference live
+(``resume_ended_live`` of ``cbm_refsel_rank.sv``).
 
 Cases without a unit test
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -990,376 +1023,59 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-Results of ``make coverage`` over the runs of ``runs.txt`` in the clean-clone ``.ci/run`` of
-the current tree, with ``eq_unit_settle`` in place of ``sys_eq_reference``. The block holds
-4,912 of 4,935 lines (99.5%) and 1,276 of 1,300 branches (98.2%), and 85 of 87 cover points
-are hit, the two others excluded with their reasons. Every file reaches 90% of its lines and
-branches, the lowest being ``cbm_tx_mix.sv`` at 93.5% of lines and ``cbm_tx_frame.sv`` at
-90.5% of branches. The per-file figures below were measured before ``eq_unit_settle`` took
-the place of ``sys_eq_reference``, in a run of 64 of the runs with the other's data merged
-by the same script (``--report-only``), and the totals of the two runs agree.
+The figures below come from ``make coverage`` in a clean-clone ``make ci`` run on 8 cores, in
+which every step shared one pool of 8 slots. The coverage step's builds and runs used
+3,754 CPU s and ended 2,473 s after the step started, sharing the pool with the tests.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Lines (%)
-     - Branches
-     - Branches (%)
-     - Cover points
-   * - ``cbm_chz.sv``
-     - 24 of 24
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 1 of 1
-   * - ``cbm_chz_cmul.sv``
-     - 23 of 23
-     - 100.0
-     - 6 of 6
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_coef.sv``
-     - 58 of 59
-     - 98.3
-     - 14 of 14
-     - 100.0
-     - 2 of 2
-   * - ``cbm_chz_fft.sv``
-     - 38 of 38
-     - 100.0
-     - 4 of 4
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_frame.sv``
-     - 8 of 8
-     - 100.0
-     - 4 of 4
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_hist.sv``
-     - 31 of 31
-     - 100.0
-     - 6 of 6
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_input.sv``
-     - 71 of 71
-     - 100.0
-     - 18 of 18
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_round.sv``
-     - 9 of 9
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_sdf.sv``
-     - 44 of 44
-     - 100.0
-     - 13 of 14
-     - 92.9
-     - 0 of 0
-   * - ``cbm_chz_twiddle.sv``
-     - 10 of 10
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 0 of 0
-   * - ``cbm_chz_window.sv``
-     - 42 of 42
-     - 100.0
-     - 12 of 12
-     - 100.0
-     - 1 of 1
-   * - ``cbm_add_pipe.sv``
-     - 11 of 11
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 0 of 0
-   * - ``cbm_fifo.sv``
-     - 14 of 14
-     - 100.0
-     - 12 of 12
-     - 100.0
-     - 0 of 0
-   * - ``cbm_mul_pipe.sv``
-     - 11 of 11
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 0 of 0
-   * - ``cbm_rst_sync.sv``
-     - 5 of 5
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 0 of 0
-   * - ``cbm_carrier.sv``
-     - 14 of 14
-     - 100.0
-     - 4 of 4
-     - 100.0
-     - 0 of 0
-   * - ``cbm_carrier_detect.sv``
-     - 192 of 193
-     - 99.5
-     - 70 of 72
-     - 97.2
-     - 2 of 2
-   * - ``cbm_carrier_lock.sv``
-     - 119 of 119
-     - 100.0
-     - 42 of 42
-     - 100.0
-     - 3 of 3
-   * - ``cbm_carrier_loop.sv``
-     - 171 of 171
-     - 100.0
-     - 42 of 46
-     - 91.3
-     - 0 of 0
-   * - ``cbm_eq.sv``
-     - 21 of 21
-     - 100.0
-     - 8 of 8
-     - 100.0
-     - 2 of 2
-   * - ``cbm_eq_control.sv``
-     - 140 of 141
-     - 99.3
-     - 46 of 46
-     - 100.0
-     - 10 of 11
-   * - ``cbm_eq_filter.sv``
-     - 168 of 168
-     - 100.0
-     - 50 of 50
-     - 100.0
-     - 4 of 4
-   * - ``cbm_eq_history.sv``
-     - 85 of 85
-     - 100.0
-     - 40 of 40
-     - 100.0
-     - 3 of 3
-   * - ``cbm_eq_taps.sv``
-     - 62 of 62
-     - 100.0
-     - 26 of 26
-     - 100.0
-     - 3 of 3
-   * - ``cbm_framesync.sv``
-     - 225 of 225
-     - 100.0
-     - 56 of 58
-     - 96.6
-     - 8 of 8
-   * - ``cbm_mf.sv``
-     - 114 of 114
-     - 100.0
-     - 42 of 42
-     - 100.0
-     - 2 of 2
-   * - ``cbm_mixer.sv``
-     - 80 of 81
-     - 98.8
-     - 31 of 32
-     - 96.9
-     - 1 of 1
-   * - ``cbm_seq.sv``
-     - 83 of 84
-     - 98.8
-     - 24 of 24
-     - 100.0
-     - 2 of 3
-   * - ``cbm_sincos.sv``
-     - 58 of 58
-     - 100.0
-     - 8 of 8
-     - 100.0
-     - 0 of 0
-   * - ``cbm_timing.sv``
-     - 3 of 3
-     - 100.0
-     - 0 of 0
-     - 100.0
-     - 3 of 3
-   * - ``cbm_timing_detector.sv``
-     - 163 of 163
-     - 100.0
-     - 64 of 64
-     - 100.0
-     - 1 of 1
-   * - ``cbm_timing_filter.sv``
-     - 112 of 112
-     - 100.0
-     - 43 of 46
-     - 93.5
-     - 2 of 2
-   * - ``cbm_timing_interp.sv``
-     - 165 of 165
-     - 100.0
-     - 38 of 40
-     - 95.0
-     - 1 of 1
-   * - ``cbm_timing_lock.sv``
-     - 53 of 53
-     - 100.0
-     - 20 of 20
-     - 100.0
-     - 2 of 2
-   * - ``cbm_record.sv``
-     - 54 of 54
-     - 100.0
-     - 14 of 14
-     - 100.0
-     - 6 of 6
-   * - ``cbm_regs.sv``
-     - 245 of 245
-     - 100.0
-     - 36 of 36
-     - 100.0
-     - 0 of 0
-   * - ``cbm_regs_counter.sv``
-     - 12 of 12
-     - 100.0
-     - 4 of 4
-     - 100.0
-     - 1 of 1
-   * - ``cbm_regs_shadow.sv``
-     - 147 of 147
-     - 100.0
-     - 47 of 48
-     - 97.9
-     - 2 of 2
-   * - ``cbm_regs_status.sv``
-     - 125 of 125
-     - 100.0
-     - 12 of 12
-     - 100.0
-     - 1 of 1
-   * - ``cbm_dpll.sv``
-     - 225 of 225
-     - 100.0
-     - 53 of 54
-     - 98.1
-     - 2 of 2
-   * - ``cbm_edge.sv``
-     - 140 of 140
-     - 100.0
-     - 30 of 30
-     - 100.0
-     - 3 of 3
-   * - ``cbm_epoch.sv``
-     - 88 of 88
-     - 100.0
-     - 18 of 18
-     - 100.0
-     - 2 of 2
-   * - ``cbm_epoch_arith.sv``
-     - 223 of 224
-     - 99.6
-     - 41 of 42
-     - 97.6
-     - 1 of 1
-   * - ``cbm_nco.sv``
-     - 163 of 163
-     - 100.0
-     - 32 of 32
-     - 100.0
-     - 2 of 2
-   * - ``cbm_refsel.sv``
-     - 65 of 65
-     - 100.0
-     - 22 of 22
-     - 100.0
-     - 0 of 0
-   * - ``cbm_refsel_marker.sv``
-     - 149 of 149
-     - 100.0
-     - 26 of 26
-     - 100.0
-     - 2 of 2
-   * - ``cbm_refsel_quality.sv``
-     - 61 of 61
-     - 100.0
-     - 18 of 18
-     - 100.0
-     - 1 of 1
-   * - ``cbm_refsel_rank.sv``
-     - 111 of 115
-     - 96.5
-     - 32 of 34
-     - 94.1
-     - 3 of 3
-   * - ``cbm_toa.sv``
-     - 121 of 121
-     - 100.0
-     - 32 of 32
-     - 100.0
-     - 2 of 2
-   * - ``cbm_top.sv``
-     - 17 of 17
-     - 100.0
-     - 2 of 2
-     - 100.0
-     - 0 of 0
-   * - ``cbm_tx_frame.sv``
-     - 209 of 218
-     - 95.9
-     - 38 of 42
-     - 90.5
-     - 2 of 2
-   * - ``cbm_tx_interp.sv``
-     - 54 of 54
-     - 100.0
-     - 8 of 8
-     - 100.0
-     - 0 of 0
-   * - ``cbm_tx_mix.sv``
-     - 43 of 46
-     - 93.5
-     - 8 of 8
-     - 100.0
-     - 0 of 0
-   * - ``cbm_tx_shape.sv``
-     - 233 of 234
-     - 99.6
-     - 48 of 48
-     - 100.0
-     - 2 of 2
-   * - total
-     - 4,912 of 4,935
-     - 99.5
-     - 1,276 of 1,300
-     - 98.2
-     - 85 of 87
+   * - Testbench
+     - Verilation (CPU s)
+     - Compile (CPU s)
+   * - ``tb_rx``
+     - 62.5
+     - 862.3
+   * - ``tb_sys``
+     - 55.4
+     - 378.4
+   * - ``tb_regs_top``
+     - 11.3
+     - 118.0
 
-Of the 87 cover points 85 are hit. Two are listed in ``dv/coverage/exclusions.txt`` as
-unreachable in the block. ``c_off_grid`` of ``cbm_seq.sv`` cannot occur because every
-channelizer labels its pairs from the shared frame counter and the sequencer's grid is set
-from the same channelizer delay. ``c_absent`` of ``cbm_eq_control.sv`` cannot occur because
-the register block passes a tap access to the equalizer only for a channel below
-``NumChannels`` and answers an absent channel itself. Every run passes all of its checks.
+The longest runs were ``sys_tx_jam`` (824.7 CPU s, 1,123 s of wall time),
+``sys_eq_restore`` (359.4 CPU s), ``eq_unit_settle`` (148.9 CPU s) and ``sys_tx_own_loop``
+(130.3 CPU s).
 
-Four points are reached only by ``sys_random_init``, from its random initial state: the arm
+Coverage of that run with ``eq_unit_race`` added is given below. Every file reaches 90% of
+its lines and branches. The lowest are ``cbm_eq_table.sv`` at 92.1% of lines and
+``cbm_tx_frame.sv`` and ``cbm_eq_estimate.sv`` at 90.5% and 90.9% of branches. The figures
+of every file are written to ``coverage.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Covered (%)
+   * - Lines
+     - 5,952 of 5,998
+     - 99.2
+   * - Branches
+     - 1,574 of 1,614
+     - 97.5
+
+Of the 116 cover points 114 are hit. The other two are listed in
+``dv/coverage/exclusions.txt`` as unreachable in the block. ``c_off_grid`` of ``cbm_seq.sv``
+cannot occur because every channelizer labels its pairs from the shared frame counter and
+the sequencer's grid is set from the same channelizer delay. ``c_absent`` of ``cbm_eq_estimate.sv`` cannot occur because the register block passes
+an equalizer estimate access on only for a channel below ``NumChannels`` and answers an
+absent channel itself.
+
+Three points are reached only by ``sys_random_init``, from its random initial state: the arm
 of ``cbm_chz_round.sv`` for a value that does not fit before rounding, one arm of the FFT
-stage's clip in ``cbm_chz_sdf.sv``, the saturated integrator shift of
-``cbm_timing_filter.sv`` and the upper output clip of ``cbm_eq_filter.sv``. The equalizer's
-lower output clip is reached by ``eq_saturation``.
-
-The builds and runs of ``make coverage`` took 1,478 s. ``sys_tx_jam`` (825 s) started after
-the build of ``tb_sys`` (466 s) and ended about 1,300 s into the step. With three slots the
-small unit testbenches were built last, and the step ended with the build of ``tb_eq``
-(1,471 s) and its runs. ``sys_eq_reference`` took 969 s in its own run on the same machine,
-and it is served with ``sys_tx_jam`` as soon as ``tb_sys`` is built. The runs in
-``runs_extra.txt`` (``make coverage-extra``, outside CI) were not run as a whole on the
-current tree. The equalizer runs listed there were measured against the runs of ``runs.txt``
-and add nothing to them.
+stage's clip in ``cbm_chz_sdf.sv`` and the saturated integrator shift of
+``cbm_timing_filter.sv``.
 
 .. include:: test_plan_rx.rst
 .. include:: test_plan_sys.rst
