@@ -12,16 +12,17 @@ two large builds. A test is selected with
 ``+CASE`` and ends with a ``N passed, N failed`` line and a non-zero exit on any failure,
 protocol fault or its cycle watchdog.
 
-``tb_rx``, ``tb_rx_large`` and ``tb_rx_large_twin`` also build under Verilator 5.052, where
-``make coverage`` runs ``rx_frames``, ``rx_acq_5m``, ``rx_slip``, ``rx_wrap_5m``,
-``rx_chreset`` and ``rx_early_access`` on ``tb_rx``. ``rx_acq_1m25``, ``rx_retune``, the
-level, sync threshold and false hit runs on ``tb_rx``, the three large-build acquisition runs
-on ``tb_rx_large`` and the two large retune runs on ``tb_rx_large_twin`` are listed in
-``dv/coverage/runs_extra.txt`` and run by ``make coverage-extra``. These nineteen were run
-once with ``dv/coverage/run_coverage.py --only``. Each gave the same count of passed and
-failed checks as in the simulator, and only ``rx_large_acq_5m`` fails, on the same late
-channel. The three benches took 912 to 1,009 s each to build, sharing two jobs, and the
-nineteen runs 47 to 438 s each, 2,542 s in all.
+``tb_rx``, ``tb_rx_large`` and ``tb_rx_large_twin`` also build under Verilator 5.052.
+``make coverage`` runs only the equalizer's ``eq_saturation`` on ``tb_rx``, at 5 MBd. The
+receive cases ``rx_frames``, ``rx_acq_5m``, ``rx_acq_1m25``, ``rx_slip``, ``rx_wrap_5m``,
+``rx_chreset``, ``rx_early_access`` and ``rx_retune``, the level, sync threshold and false
+hit runs on ``tb_rx``, the three large-build acquisition runs on ``tb_rx_large`` and the two
+large retune runs on ``tb_rx_large_twin`` are listed in ``dv/coverage/runs_extra.txt`` and
+run by ``make coverage-extra``, because the other runs reach every line, branch and cover
+point that they reach. The level, sync threshold, false hit and large-build runs, nineteen
+in all, were run once on an earlier tree with ``dv/coverage/run_coverage.py --only``. Each
+gave the same count of passed and failed checks as in the simulator, and only
+``rx_large_acq_5m`` failed, on the same late channel.
 
 Signal models
 ^^^^^^^^^^^^^
