@@ -123,13 +123,33 @@ Targets and checks not met
        cable whose double reflection lies under one symbol at the rate in use is outside the
        equalizer's range, and the sizing document gives the bias of such an echo.
    * - CI time
-     - The six steps of ``make ci`` now share one pool of slots and start the longest work
-       first, but a whole run was not timed. From the CPU times measured per step, a run
-       needs about 21,000 CPU seconds, about 44 minutes on 8 cores and three hours on 2
-       cores, against the aim of 30 minutes and the limit of 110 minutes on 2 cores. The
-       simulator's own options (build once, threads) and merging the test and coverage runs
-       were measured and do not pay. Reaching the aim needs less simulated work in the
-       two-way runs, the coverage builds and the longest proofs.
+     - A clean-clone run of ``.ci/run`` on 8 cores took 2,162 s (36 minutes) against the
+       aim of 30 minutes, with the test step the longest at 1,780 s from its start. Its work
+       adds up to about 16,100 CPU seconds (tests 10,762, coverage 3,795, mutants about
+       1,100, proofs about 400), so a run held to 2 cores needs at least 134 minutes, past
+       the limit of 110 minutes. No whole run was timed on 2 cores. The proofs now end by
+       k-induction, the simulator runs one thread a test, the coverage step compiles at
+       cheaper levels and keeps only the runs that reach something the others miss, and
+       the receive, equalizer and two-way runs end at their last measured epoch. The rest of
+       the cost is the simulated design itself: the two-way runs (about 4,000 CPU seconds
+       for 100 measured epochs of six seeds at six points) and the long system runs, whose
+       epochs are set by their targets.
+   * - Estimate written into a running channel
+     - A probe of the equalized ToA runs stopped adaptation on a tracking channel, wrote an
+       estimate at the true echo over APB and restarted adaptation. The block's settle count
+       then ran one 32-symbol block ahead of the model's (5,158 against 5,126) and its
+       amplitude read 2,495.58 against the model's 2,460.23, past the 1% that the run
+       allows, so one of the three steps landed in different blocks in the block and the
+       model. The cause was not found, and the ToA runs still start from a clear. The
+       estimate writes of ``regs_top``, on channels without a signal, match the model, and
+       ``eq_race_write`` is among the failing control tests above.
+   * - Coverage of the step's own runs
+     - The coverage step keeps 36 runs, each of which reaches something that the others
+       miss, so a change of the design can lose a line or a cover point of the step more
+       easily than before. The step fails when it does. The system testbench's cases are
+       inlined by Verilator into one function of about 590,000 lines, which is compiled at
+       -O0 together with the per-cycle sampling of the assertions and makes the system runs
+       slower under Verilator than they need to be.
    * - Equalizer settle threshold
      - The reset value of ``SEL_EQ_SETTLE`` is 5,000 symbols. The study finds the start
        transient of a track still leaving 0.114 ns of ToA bias at 5,000 symbols and 0.030 ns

@@ -134,43 +134,39 @@ longest builds and proofs are single jobs, and the tests, the linters and the mu
 fill the other slots. `make test` starts the tests longest first, in the order of the CPU
 times in `dv/scripts/test_costs.txt`, and a test missing from that list starts before all
 the listed ones. `make test-costs` writes the list again from the last full `make test`.
-The coverage step compiles Verilator's runtime library once for all its models.
+The simulator runs each test on one thread for the simulation and one for its builds,
+which costs less CPU in a full pool than its default with the same logs. `make ci` writes
+each step's wall time from its start, and the whole run's, to `build/logs/ci_steps.txt`.
 
-A clean-clone run of `.ci/run`, with the steps one after another, took 3,105 s on 8 cores
-before the equalizer was rebuilt (316 tests passed and the 12 listed failed). With the
-shared pool and the one-echo equalizer, a clean-clone run on 8 cores (empty HOME,
-`CI=true`) took 3,315 s, sharing the machine with a layout run for its first half hour. In
-it 322 tests passed and the 30 that failed were the listed ones and two convergence runs
-listed since, every proof passed, and `make mutants` gave 81 rows, 70 killed and 9 proved
-equivalent. Its coverage step stopped at the system testbench's build, on a display format
-that the coverage simulator does not take, which has since been changed, so the coverage
-figures below come from that run's data completed with the system runs alone. No whole run
-was timed on 2 cores. The CPU times below were measured on the tree before the equalizer's
-rebuild, with `JOBS=3` on three cores that other work shared, so they include that
-contention.
+A clean-clone run of `.ci/run` on 8 cores (empty HOME, `CI=true`, `JOBS` from `nproc`)
+exited 0 after 2,162 s, which is 36 minutes against the aim of 30. In it 322 tests passed
+and the 30 that failed are the listed ones, every proof passed, `make mutants` gave 81 rows,
+70 killed and 9 proved equivalent, and the coverage step met every target (below). No
+whole run was timed on 2 cores. The work of the run adds up to about 16,100 CPU seconds, so
+a run held to 2 cores needs at least 8,050 s (134 minutes), past the limit of 110 minutes.
+Both figures are listed in `doc/known_issues.rst`.
 
-| Step | CPU time measured | Measured by |
-|---|---|---|
-| test | 8,144 s for 263 of the 328 tests, with 85 to 133 s for each of 21 two-way runs and 550 s for `sys_own_carrier` | `make test` |
-| coverage | 3,203 s for its 22 builds, with 1,053 s for the receive testbench's and 465 s for the system testbench's, and 808 s for 63 of its 65 runs | `make coverage` |
-| formal | 3,751 s for eight of the nine proofs, from 18 s (FIFO order) to 1,008 s (isolation of channel 1 in the large build) | `make proofs` |
-| mutants | not measured | |
+| Step | Wall time from its start, 8 cores | CPU time | 2 cores |
+|---|---|---|---|
+| lint | 19 s | | not timed |
+| elab | 2 s | | not timed |
+| formal | 469 s | about 400 s (four of the isolation proofs take 20 to 90 s each by k-induction beside PDR) | not timed |
+| mutants | 589 s | about 1,100 s (measured row by row) | not timed |
+| test | 1,780 s | 10,762 s for 352 tests, `sys_own_carrier` the longest at 502 s, the 50 two-way runs about 4,000 s | not timed |
+| coverage | 2,159 s | 3,795 s for its 19 builds and 36 runs, `sys_tx_jam` the longest run | not timed |
+| whole run | 2,162 s | about 16,100 s | at least 8,050 s, estimated |
 
-The coverage figures are from before the runtime library was shared, which saves about
-17 s of each later model's build, and before the lower level took in files from 4 MB, which
-saves 119 s of the receive testbench's build. The coverage run `sys_tx_jam` (16.1 million
-cycles) was not timed. On the shared cores it
-ran for 64 minutes, past the step's limit of 1,800 s a run. As an estimate only, with each
-unmeasured test, run and proof taken at the mean of the measured ones of its kind and the
-mutants at 1,000 s, a whole run needs about 21,000 CPU seconds. That is about 44 minutes
-on 8 cores and close to three hours on 2 cores, even with every core kept busy.
+The wall times were read from `build/logs/ci_steps.txt` of that run, and the CPU times of
+the tests from their `.cpu` files and of coverage from its own report. The steps overlap in
+the pool, so their wall times do not add up. The formal and mutant CPU times were measured
+apart, one proof or row at a time, on a loaded machine.
 
 Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
 (discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make pnr`
 (place and route unit by unit), `make equivalence` (routed units against their RTL) and
 `make gate` (the synthesized small build in simulation), `make rx-acq-study` (the
-acquisition runs with a probe of the loops and frames), `make coverage-extra` (the long
-receive runs that add no coverage, under Verilator), `make loops-acq-seeds`,
+acquisition runs with a probe of the loops and frames), `make coverage-extra` (the
+runs that add no coverage to the step's own, under Verilator), `make loops-acq-seeds`,
 `make loops-lock-noise`, and `make eq-study` and `make eq-sweep` (the equalizer's
 double-precision study and word-length sweep). These run outside CI. The tools
 behind each step are named in `tools/README.rst`.
@@ -201,7 +197,7 @@ Each figure names the make target that measured it.
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
 | Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.461 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
-| Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, from the clean-clone run's data completed with the system runs (see Checks) | 90% per file | `make coverage` |
+| Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in the clean-clone run | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +164.9 ps and +7.8 ps (the large equalizer) over the units laid out again for the one-echo equalizer (eq, mixer, seq, regs and refsel in both builds, record), from the RTL of commits 8fe4d79 to 1aef797; +249.5 ps and +8.2 ps over chz, chz_frame, nco and dpll, unchanged since; timing, carrier, mf, framesync, epoch and toa, whose configuration or token ports changed width, keep their layouts of the previous equalizer and tx its own (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
