@@ -138,8 +138,9 @@ The simulator runs each test on one thread for the simulation and one for its bu
 which costs less CPU in a full pool than its default with the same logs. `make ci` writes
 each step's wall time from its start, and the whole run's, to `build/logs/ci_steps.txt`.
 
-A clean-clone run of `.ci/run` on 8 cores (empty HOME, `CI=true`, `JOBS` from `nproc`)
-exited 0 after 2,162 s, which is 36 minutes against the aim of 30. In it 322 tests passed
+A clean-clone run of `.ci/run` of commit 45d79f9 on 8 cores (empty HOME, `CI=true`, `JOBS`
+from `nproc`; later commits change documents and the recorded test order only) exited 0
+after 2,162 s, which is 36 minutes against the aim of 30. In it 322 tests passed
 and the 30 that failed are the listed ones, every proof passed, `make mutants` gave 81 rows,
 70 killed and 9 proved equivalent, and the coverage step met every target (below). No
 whole run was timed on 2 cores. The work of the run adds up to about 16,100 CPU seconds, so
