@@ -253,25 +253,30 @@
           $sformatf("channel %0d: no record with all three locks by epoch %0d", channel, deadline));
   endtask
 
+  // a channel's ToA errors against the truth in one epoch, where block and model both have one
+  function automatic bit toa_pair(int unsigned channel, longint epoch, output real block_error,
+                                  output real model_error);
+    rx_record_t r;
+    ref_record_t m;
+    real truth;
+    if (!rtl_records[0][channel].exists(epoch) || !model_records[channel].exists(epoch)) return 0;
+    r = rtl_records[0][channel][epoch];
+    m = model_records[channel][epoch];
+    if (!r.toa_valid || !r.crc_ok || !m.toa_valid || !m.crc_ok) return 0;
+    truth = scenario.carrier_of[channel].epoch_info(epoch).tb_ns;
+    block_error = toa_local_ns(r) + local_zero_tb_ns[0] - truth;
+    model_error = m.toa_tb_ns - truth;
+    return 1;
+  endfunction
+
   // the first ToA pairs from an epoch on, both valid, up to the measured count; an epoch with a
   // CRC failure carries no valid ToA and is passed over
   task automatic write_toa(input int unsigned channel, input longint from_epoch,
                            input longint last_epoch);
-    cbm_tx_carrier carrier;
-    carrier = scenario.carrier_of[channel];
     for (longint e = from_epoch; e <= last_epoch && measured[channel] < scenario.measure_epochs; e++) begin
-      rx_record_t r;
-      ref_record_t m;
-      real truth;
       real block_error;
       real model_error;
-      if (!rtl_records[0][channel].exists(e) || !model_records[channel].exists(e)) continue;
-      r = rtl_records[0][channel][e];
-      m = model_records[channel][e];
-      if (!r.toa_valid || !r.crc_ok || !m.toa_valid || !m.crc_ok) continue;
-      truth = carrier.epoch_info(e).tb_ns;
-      block_error = toa_local_ns(r) + local_zero_tb_ns[0] - truth;
-      model_error = m.toa_tb_ns - truth;
+      if (!toa_pair(channel, e, block_error, model_error)) continue;
       measured[channel]++;
       if (out_handle != 0)
         $fdisplay(out_handle, "toa %0d %0d %0d %.6f %.6f %.3f", seed, channel, e, block_error,
@@ -281,16 +286,15 @@
 
   // the epoch of a channel's last measured ToA pair, once all are in
   function automatic longint toa_last(int unsigned channel, longint from_epoch,
-                                      longint last_epoch);
+                                      longint last_epoch, int unsigned pairs);
     int unsigned count;
     count = 0;
     for (longint e = from_epoch; e <= last_epoch; e++) begin
-      if (!rtl_records[0][channel].exists(e) || !model_records[channel].exists(e)) continue;
-      if (!rtl_records[0][channel][e].toa_valid || !rtl_records[0][channel][e].crc_ok ||
-          !model_records[channel][e].toa_valid || !model_records[channel][e].crc_ok)
-        continue;
+      real block_error;
+      real model_error;
+      if (!toa_pair(channel, e, block_error, model_error)) continue;
       count++;
-      if (count == scenario.measure_epochs) return e;
+      if (count == pairs) return e;
     end
     return NoEpoch;
   endfunction
@@ -349,7 +353,8 @@
         for (int c = 0; c < NumChannels; c++) begin
           longint from;
           from = first_epoch(c) + SettleEpochs;
-          if (toa_last(c, from, from + scenario.measure_epochs + SpareEpochs - 1) == NoEpoch)
+          if (toa_last(c, from, from + scenario.measure_epochs + SpareEpochs - 1,
+                       scenario.measure_epochs) == NoEpoch)
             pending = 1'b1;
         end
         epoch++;
@@ -361,7 +366,8 @@
       longint stop;
       check_acquired(c, rtl_locked[c], model_locked[c]);
       from = first_epoch(c) + SettleEpochs;
-      stop = toa_last(c, from, from + scenario.measure_epochs + SpareEpochs - 1);
+      stop = toa_last(c, from, from + scenario.measure_epochs + SpareEpochs - 1,
+                      scenario.measure_epochs);
       if (stop == NoEpoch) stop = from + scenario.measure_epochs + SpareEpochs - 1;
       compare_channel(c, rtl_locked[c], model_locked[c], stop);
       write_toa(c, from, stop);

@@ -171,18 +171,9 @@
 
   // the epoch of the last of a channel's measured ToA pairs, once all are in
   function automatic longint last_measured(int unsigned channel, int unsigned epochs);
-    int unsigned count;
     longint from;
     from = eq_settled_epoch[channel];
-    count = 0;
-    for (longint e = from; e < from + longint'(epochs + SpareEpochs); e++) begin
-      real block_error;
-      real model_error;
-      if (!toa_pair(channel, e, block_error, model_error)) continue;
-      count++;
-      if (count == epochs) return e;
-    end
-    return NoEpoch;
+    return toa_last(channel, from, from + longint'(epochs + SpareEpochs) - 1, epochs);
   endfunction
 
   // Once per epoch, every watched channel's status: the first epoch after settled is seen is the
@@ -286,21 +277,6 @@
       compare_estimate(c, "at the end");
     end
   endtask
-
-  function automatic bit toa_pair(int unsigned channel, longint epoch, output real block_error,
-                                  output real model_error);
-    rx_record_t r;
-    ref_record_t m;
-    real truth;
-    if (!rtl_records[0][channel].exists(epoch) || !model_records[channel].exists(epoch)) return 0;
-    r = rtl_records[0][channel][epoch];
-    m = model_records[channel][epoch];
-    if (!r.toa_valid || !r.crc_ok || !m.toa_valid || !m.crc_ok) return 0;
-    truth = scenario.carrier_of[channel].epoch_info(epoch).tb_ns;
-    block_error = toa_local_ns(r) + local_zero_tb_ns[0] - truth;
-    model_error = m.toa_tb_ns - truth;
-    return 1;
-  endfunction
 
   // frames and locks against the model over the whole run
   task automatic compare_eq_channel(input int unsigned channel, input longint stop);
