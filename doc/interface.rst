@@ -29,8 +29,8 @@ parameters.
      - single-cable module
 
 The slot schedule always has eight slots. In the small build slots 2 to 7 carry no data.
-Registers of absent channels and channelizers read as zero, and writes to them complete
-without error and have no effect.
+Registers of absent channels and channelizers read as zero, and writes to them have no
+effect. A write to an RO register of them ends with PSLVERR, as elsewhere.
 
 Ports
 -----
@@ -153,7 +153,9 @@ While it is asserted, and until the synchronized release, the APB slave holds
 every strobe output, ``tx_on_o`` and ``irq_o`` are low and ``dac_data_o`` is mid-scale.
 Every register then holds its reset value, local time is zero and the frame counter
 restarts at zero. An APB access may start in the first cycle after the synchronized
-release. ``rst_ni`` must be low over at least one rising edge of ``clk_i``, so that the
+release. Local time starts in the sixth cycle after that one, in which the four edge
+generators strobe with code 0, and ``NCO_TIME`` and ``NCO_INCREMENT`` read zero before it.
+``rst_ni`` must be low over at least one rising edge of ``clk_i``, so that the
 synchronizer holds the block's internal reset over the three edges that a retimed netlist
 needs.
 
@@ -256,8 +258,9 @@ The position grid lags the pins by a fixed nominal delay of 496.5 ADC samples, w
 1,489.5 ns at the nominal 3.0 ns cycle. The polyphase bank contributes 240.5 samples (its
 group delay of 255.5 samples less the 15 by which the frame's stamp precedes its newest
 sample) and the matched filter 256 samples (16 bin samples). The mixer, the interpolator
-and the carrier loop add none, and the DC notch adds at most 0.025 samples in bin 1 at the
-smallest ``dc_shift``. With ``group_delay`` set to 1,489.5 ns (0x05D1_8000 in 2^-16 ns)
+and the carrier loop add none. The DC notch adds most in bin 1, where its delay is 0.5,
+1.39 and 2.40 samples at ``dc_shift`` 0, 1 and 2, 0.41 at 6 and at most 0.025 from
+``dc_shift`` 10 on. With ``group_delay`` set to 1,489.5 ns (0x05D1_8000 in 2^-16 ns)
 the ToA refers to the ADC pins. Delays before the pins, such as the cable, the analog
 front end and the converter's pipeline, are added to the same register.
 
@@ -267,7 +270,9 @@ same PN fill, so the detector's self-noise from the intersymbol interference of 
 and the 33-tap matched filter does not average out from epoch to epoch. It leaves the
 strobes off the symbol centers by an amount that is fixed for a given pulse, symbol rate,
 matched filter and set of loop gains, but is not a group delay of any stage. It is not
-included in the 496.5 samples and is calibrated with the rest of the link.
+included in the 496.5 samples and is calibrated with the rest of the link. The first
+records after a channel acquires also carry the timing loop's settling, with ``toa_valid``
+set. Their accuracy is free and is left to the selector's outlier test.
 
 Units
 -----

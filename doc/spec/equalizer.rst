@@ -430,10 +430,15 @@ completes within 41 cycles of the synchronized release, because the channels' fi
 reach the equalizer only after the front end's latency. A read is accepted at any time and
 returns the estimate in use. A write is accepted only while the channel does not adapt by
 its applied configuration (``ON`` and ``ADAPT`` not both set). Otherwise it ends with
-PSLVERR and changes nothing. A written word replaces that part of the estimate at the
-boundary. While the echo state is searching or no echo the taps are zero whatever the gain
-holds. A gain word out of its range or a delay outside 1.0 to 12.5 symbols is held to it
-when the taps are formed. A write counts as an equalizer change.
+PSLVERR and changes nothing. A turned-off ``ADAPT`` that is still held counts as set. A
+disabled channel or a channel on a stopped channelizer reaches no block boundary, and there
+a held ``ADAPT`` keeps writes refused while ``ON`` is set, until the channel is reset or
+retuned or runs to a block boundary again. A written word replaces that part of the
+estimate at the boundary. A gain or amplitude word is taken as a signed 32-bit value and
+saturated to 28 bits, the delay takes bits 19:0 and the echo state bits 1:0. While the echo
+state is searching or no echo the taps are zero whatever the gain holds. A gain word out of
+its range or a delay outside 1.0 to 12.5 symbols is held to it when the taps are formed. A
+write counts as an equalizer change.
 
 Pulse table window
 ^^^^^^^^^^^^^^^^^^

@@ -75,8 +75,9 @@ windows, or an offset that no table below lists, is unmapped.
 
 The windows of channels c >= ``NumChannels`` and channelizers n >= ``NumInputs`` (and their
 coefficient, estimate and pulse table windows) are absent in a build. Their listed registers
-read as zero, and writes to them complete without error and change nothing. Their unlisted
-offsets are unmapped as anywhere else.
+read as zero, and writes to them change nothing. A write to an RO register, or a
+coefficient write with ``pstrb_i`` other than 0xF, ends with PSLVERR as in any window, and
+other accesses complete without error. Their unlisted offsets are unmapped as anywhere else.
 
 Bus protocol
 ^^^^^^^^^^^^
@@ -186,7 +187,7 @@ start-up, before the epoch tick runs.
      - no change, the commit lands at the first epoch tick after the jam
 
 The time NCO gives no epoch tick in the step cycle of a jam or software load and resumes
-the tick at the first epoch boundary at least 1,024 ns after the new time, so an armed
+the tick at the first epoch boundary more than 1,023 ns after the new time, so an armed
 commit lands within one epoch period and 1,024 ns of the step. A seconds rollover that
 coincides with an epoch tick is an ordinary tick.
 

@@ -208,7 +208,9 @@ reads the pulse table at abs(u_n + i), which is exact for an even pulse. A term 
 argument is 4 or more, or whose place is empty, adds zero. A baseband sample is active
 when at least one term has a symbol and an argument below 4. The window is emptied at the
 first sample with t_n >= c_0 + 4 T, when none of its symbols is in range any more, so a
-later frame never shapes stale symbols.
+later frame never shapes stale symbols. When a symbol enters at that same sample, which a
+symbol whose time has passed can do after an overlap of frames, the window is emptied
+first and the symbol enters it alone.
 
 Pulse table
 ^^^^^^^^^^^
@@ -315,7 +317,8 @@ Frames already latched are sent whole, their pulse tails leave the interpolator,
 ``tx_on_o`` falls and the transmitter becomes idle.
 
 A soft reset clears the framer's latched frames, the shaper's window, the interpolator's
-taps, the output stage and the phase accumulator at once. From the next cycle
+taps, the output stage and the phase accumulator at once. A soft reset in the cycle of an
+epoch tick also drops the frame that the tick would latch. From the next cycle
 ``dac_data_o`` is mid-scale and ``tx_on_o`` is low. The configuration and the pulse table
 are kept.
 
