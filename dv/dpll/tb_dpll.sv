@@ -618,8 +618,13 @@ module tb_dpll;
     @(negedge clk);
     cfg.enable = 1'b0;
     idle(3);
-    check(state == LoopIdle && !jammed, "disable leaves holdover for idle");
+    check(state == LoopIdle && jammed, "disable leaves holdover for idle and keeps the jam");
     check(integ == preset && freq == FreqW'(preset >>> 24), "idle word follows the integrator");
+
+    // a software load while disabled forgets the jam
+    pulse(time_load);
+    idle(2);
+    check(state == LoopIdle && !jammed, "software load while disabled clears the jam");
 
     // enabled again, a jam in the first cycle, then tracking and disabled from tracking
     do_preload('0);
@@ -670,6 +675,114 @@ module tb_dpll;
     check(state == LoopTrack && integ == preset, "holdover left to tracking");
   endtask
 
+  // the jam kept over a disable, and a software load that meets an update or a loss
+  task automatic run_reenable();
+    logic signed [PhaseErrW-1:0] error;
+    logic signed [127:0] integ_after;
+    logic signed [127:0] freq_after;
+    int jam_before;
+    int holdover_before;
+
+    cfg.kp = encode_gain(2.0e6);
+    cfg.ki = encode_gain(5.0e4);
+    cfg.acq[0] = '{kp: encode_gain(9.0e6), ki: encode_gain(8.0e4), dwell: 16'd2};
+    cfg.acq[1] = '{kp: encode_gain(4.0e6), ki: encode_gain(2.0e4), dwell: 16'd1};
+    cfg.acq[2] = '0;
+    cfg.acq[3] = '0;
+    start_loop();
+    for (int k = 0; k < 2; k++) begin
+      exact_update(PhaseErrW'(40'sd65536 * (k + 3)), cfg.acq[0].kp, cfg.acq[0].ki, "step 0");
+    end
+    exact_update(-PhaseErrW'(40'sd30000), cfg.acq[1].kp, cfg.acq[1].ki, "step 1");
+    idle(2);
+    check(state == LoopTrack, "tracking after the table");
+    exact_update(PhaseErrW'(40'sd4_000_000), cfg.kp, cfg.ki, "tracking");
+    jam_before = events_jam;
+
+    // disabled, the loop keeps its jam and takes no update
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    idle(3);
+    check(state == LoopIdle && jammed, "disable from tracking keeps the jam");
+    check(freq == FreqW'(integ >>> 24), "idle word follows the integrator");
+    integ_after = 128'(integ);
+    pulse_update(PhaseErrW'(40'sd5_000_000), 1'b0, '0);
+    idle(DpllLatency + 4);
+    check(128'(integ) == integ_after, "no update taken while disabled");
+
+    // enabled again, acquisition restarts at step 0 without a new jam
+    @(negedge clk);
+    cfg.enable = 1'b1;
+    idle(2);
+    check(state == LoopAcquire && acq_index == 0 && jammed, $sformatf(
+          "enable: state %s, step %0d, jammed %0d", state.name(), acq_index, jammed));
+    for (int k = 0; k < 2; k++) begin
+      exact_update(PhaseErrW'(40'sd70000 * (k + 1)), cfg.acq[0].kp, cfg.acq[0].ki,
+                   "step 0 after the enable");
+    end
+    check(state == LoopAcquire && acq_index == 1, "step 1 after two updates");
+    exact_update(PhaseErrW'(40'sd9000), cfg.acq[1].kp, cfg.acq[1].ki, "step 1 after the enable");
+    idle(2);
+    check(state == LoopTrack, "tracking again after the table");
+    check(events_jam == jam_before, "no jam after the enable");
+
+    // an update in the cycle of the enable is taken with the gains of step 0
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    idle(3);
+    error = PhaseErrW'(40'sd123456);
+    integ_after = clamp_integ(128'(integ) - exact_term(error, cfg.acq[0].ki));
+    freq_after = clamp_freq((integ_after - exact_term(error, cfg.acq[0].kp)) >>> 24);
+    @(negedge clk);
+    cfg.enable = 1'b1;
+    update = '0;
+    update.valid = 1'b1;
+    update.phase_err = error;
+    @(negedge clk);
+    update = '0;
+    idle(DpllLatency + 1);
+    check(128'(integ) == integ_after && 128'(freq) == freq_after, $sformatf(
+          "update in the cycle of the enable: integrator %0d, expected %0d", integ, integ_after));
+    check(state == LoopAcquire && acq_index == 0 && jammed, "step 0 counts the update");
+    check(events_jam == jam_before, "no jam after the second enable");
+
+    // a loss in the cycle of a software load leaves the loop waiting for the jam
+    start_loop();
+    check(state == LoopAcquire && jammed, "acquisition after a new jam");
+    holdover_before = events_holdover;
+    @(negedge clk);
+    ref_live  = 1'b0;
+    time_load = 1'b1;
+    @(negedge clk);
+    time_load = 1'b0;
+    idle(2);
+    check(state == LoopAcquire && !jammed && events_holdover == holdover_before, $sformatf(
+          "loss with a load: state %s, jammed %0d", state.name(), jammed));
+    @(negedge clk);
+    ref_live = 1'b1;
+
+    // the last acquisition update applied in the cycle of a software load
+    for (int i = 0; i < AcqSteps - 1; i++) cfg.acq[i].dwell = '0;
+    cfg.acq[AcqSteps-1] = '{kp: encode_gain(3.0e6), ki: encode_gain(7.0e3), dwell: 16'd1};
+    start_loop();
+    check(state == LoopAcquire && acq_index == 2'(AcqSteps - 1), "last step after the jam");
+    error = PhaseErrW'(40'sd654321);
+    integ_after = clamp_integ(128'(integ) - exact_term(error, cfg.acq[AcqSteps-1].ki));
+    pulse_update(error, 1'b0, '0);
+    repeat (DpllLatency - 1) @(negedge clk);
+    time_load = 1'b1;
+    @(negedge clk);
+    time_load = 1'b0;
+    idle(2);
+    check(128'(integ) == integ_after, "the update is applied in the cycle of the load");
+    check(state == LoopAcquire && acq_index == 0 && !jammed, $sformatf(
+          "update with a load: state %s, step %0d, jammed %0d", state.name(), acq_index, jammed));
+    jam_before = events_jam;
+    pulse_update('0, 1'b1, '0);
+    idle(6);
+    check(jammed && events_jam == jam_before + 1, "jam on the next agreeing pair after the load");
+  endtask
+
   initial begin
     string test;
     passed = 0;
@@ -701,6 +814,8 @@ module tb_dpll;
       run_target();
     end else if (test == "limits") begin
       run_limits();
+    end else if (test == "reenable") begin
+      run_reenable();
     end else begin
       run_functions();
     end

@@ -31,3 +31,7 @@ dpll_random_state_CMD = $(call sim_cmd_random,dv/dpll/dpll_tb.f,tb_dpll,4,+test=
 # term and frequency clamps at their limits, holdover at the low limit, disable and preload cases
 TESTS += dpll_limits
 dpll_limits_CMD = $(call sim_cmd,dv/dpll/dpll_tb.f,tb_dpll,1,+test=limits)
+
+# the jam kept over a disable and enable, and a software load that meets an update or a loss
+TESTS += dpll_reenable
+dpll_reenable_CMD = $(call sim_cmd,dv/dpll/dpll_tb.f,tb_dpll,1,+test=reenable)

@@ -535,3 +535,204 @@ task automatic case_eq_track_start();
   expect_used("first marker after the resumption", 0, 37, Residual1 + Bias, Residual0 + Bias,
               Residual0 - Residual1);
 endtask
+
+// a marker whose update is due in the cycle of a pulse on line, which drops it
+task automatic pulse_at_release(input string what, input int index, input longint offset_ticks,
+                                ref logic line);
+  int updates_before;
+  updates_before = updates.size();
+  send(0, EqSec, index, 1'b0, master_ticks(EqSec, index, EqPeriod) + offset_ticks);
+  repeat (RefLatency - 2) @(negedge clk);
+  line = 1'b1;
+  @(negedge clk);
+  line   = 1'b0;
+  jammed = 1'b0;
+  repeat (Spacing) @(posedge clk);
+  u_check.check(updates.size() == updates_before, $sformatf(
+                "%s: %0d updates released, none expected", what, updates.size() - updates_before));
+  u_check.check(!ref_live, $sformatf("%s: no reference after the pulse", what));
+endtask
+
+// a software load or soft reset in the cycle of a held update's release, before and after the jam
+task automatic case_release_pulse();
+  localparam longint Offset = 1234 * TicksPerNs + TicksPerNs / 2;
+  localparam longint Residual = 3 * TicksPerNs;
+  ref_update_t released;
+
+  start(EqPeriod);
+  expect_marker("first of a pair", 0, EqSec, 10, 1'b0, master_ticks(EqSec, 10, EqPeriod) + Offset,
+                outcome(0, 0, 0), released);
+  pulse_at_release("jam request at a software load", 11, Offset, time_load);
+  expect_marker("first of a pair after the load", 0, EqSec, 12, 1'b0, master_ticks(
+                EqSec, 12, EqPeriod) + Offset, outcome(0, 0, 0), released);
+  pulse_at_release("jam request at a soft reset", 13, Offset, soft_rst);
+
+  for (int k = 0; k < 2; k++) begin
+    eq_jam(0, 20 + 10 * k);
+    expect_marker("first marker after the jam", 0, EqSec, 22 + 10 * k, 1'b0, master_ticks(
+                  EqSec, 22 + 10 * k, EqPeriod) + Residual, outcome(0, 0, 1), released);
+    if (k == 0) pulse_at_release("loop update at a software load", 23, Residual, time_load);
+    else pulse_at_release("loop update at a soft reset", 33, Residual, soft_rst);
+  end
+endtask
+
+// every channel enabled at one priority, and a build-out that does not ramp
+task automatic held_start();
+  start(EqPeriod);
+  cfg.buildout_step = 32'h0;
+  for (int c = 1; c < NumChannels; c++) chan_cfg[c].enable = 1'b1;
+  repeat (Spacing) @(posedge clk);
+endtask
+
+// the channels' first markers after a jam on channel 0, which seed their averages
+task automatic held_seed(input longint residual[NumChannels]);
+  eq_jam(0, 20);
+  expect_used("channel 0 after the jam", 0, 30, residual[0], residual[0], 0);
+  for (int c = 1; c < NumChannels; c++) begin
+    if (chan_cfg[c].enable) begin
+      expect_unused($sformatf("channel %0d seeds its average", c), c, 30, residual[c]);
+    end
+  end
+  for (int c = 0; c < NumChannels; c++) begin
+    u_check.check(eligible[c] == chan_cfg[c].enable, $sformatf(
+                  "channel %0d eligible %0d", c, eligible[c]));
+  end
+  u_check.check(ref_live && ref_channel == 0, "channel 0 the reference");
+endtask
+
+// the updates released since first, each its record's channel exactly RefLatency after it
+task automatic expect_released(input string what, input int first, input int channels[$],
+                               input longint release_cycles[$], input longint phase_ticks);
+  u_check.check(
+      updates.size() - first == channels.size(), $sformatf(
+      "%s: %0d updates released, %0d expected", what, updates.size() - first, channels.size()));
+  for (int k = 0; k < channels.size() && first + k < updates.size(); k++) begin
+    u_check.check(updates[first+k].channel == channel_t'(channels[k]), $sformatf(
+                  "%s: update %0d names channel %0d, %0d expected",
+                  what,
+                  k,
+                  updates[first+k].channel,
+                  channels[k]
+                  ));
+    u_check.check(update_cycles[first+k] == release_cycles[k], $sformatf(
+                  "%s: update %0d released in cycle %0d, %0d expected",
+                  what,
+                  k,
+                  update_cycles[first+k],
+                  release_cycles[k]
+                  ));
+    u_check.check(
+        updates[first+k].phase_err == PhaseErrW'(phase_ticks), $sformatf(
+        "%s: update %0d phase %0d, %0d expected", what, k, updates[first+k].phase_err, phase_ticks
+        ));
+  end
+endtask
+
+task automatic expect_held(input string what, input int first, input int channels[$],
+                           input longint sent[$], input longint phase_ticks);
+  longint release_cycles[$];
+
+  foreach (sent[k]) release_cycles.push_back(sent[k] + RefLatency);
+  expect_released(what, first, channels, release_cycles, phase_ticks);
+endtask
+
+localparam longint HeldResidual[NumChannels] = '{40 * TicksPerNs, 2 * TicksPerNs, 10 * TicksPerNs};
+
+function automatic longint held_toa(input int channel, input int index);
+  return master_ticks(EqSec + 3, index, EqPeriod) + HeldResidual[channel];
+endfunction
+
+// a switch at the end of the reference's record while its update is held: the new reference's
+// record 300 cycles later gives its own update, and the held one is released as well
+task automatic case_held_switch();
+  int first;
+  longint sent[$];
+
+  held_start();
+  chan_cfg[2].enable = 1'b0;
+  held_seed(HeldResidual);
+  @(negedge clk);
+  chan_cfg[1].priority_level = 4'd2;
+
+  first = updates.size();
+  send(0, EqSec + 3, 31, 1'b0, held_toa(0, 31));
+  sent.push_back(record_cycles[$]);
+  repeat (300) @(posedge clk);
+  send(1, EqSec + 3, 31, 1'b0, held_toa(1, 31));
+  sent.push_back(record_cycles[$]);
+  repeat (RefLatency + Spacing) @(posedge clk);
+  u_check.check(ref_live && ref_channel == 1, "channel 1 taken on priority");
+  expect_held("switch with an update held", first, '{0, 1}, sent, HeldResidual[0]);
+  u_check.check(buildout == PhaseErrW'(HeldResidual[1] - HeldResidual[0]), $sformatf(
+                "build-out %0d after the switch", buildout));
+  expect_used("channel 1 after the switch", 1, 32, HeldResidual[0], HeldResidual[1],
+              HeldResidual[1] - HeldResidual[0]);
+endtask
+
+// the reference lost 212 cycles after its record, another channel's record takes channel 1,
+// and channel 1's record within 1024 cycles of the lost one's gives an update as well
+task automatic case_held_loss();
+  int first;
+  int lost;
+  longint sent[$];
+
+  held_start();
+  held_seed(HeldResidual);
+  @(negedge clk);
+  cfg.ref_enable[2] = 1'b0;
+  lost = lost_count;
+
+  first = updates.size();
+  send(0, EqSec + 3, 31, 1'b0, held_toa(0, 31));
+  sent.push_back(record_cycles[$]);
+  repeat (211) @(negedge clk);
+  cfg.ref_enable[0] = 1'b0;
+  repeat (40) @(posedge clk);
+  u_check.check(!ref_live && lost_count == lost + 1, "channel 0 lost when it may not be taken");
+  send(2, EqSec + 3, 31, 1'b0, held_toa(2, 31));
+  repeat (250) @(posedge clk);
+  u_check.check(ref_live && ref_channel == 1, "channel 1 taken at channel 2's record");
+  send(1, EqSec + 3, 31, 1'b0, held_toa(1, 31));
+  sent.push_back(record_cycles[$]);
+  repeat (RefLatency + Spacing) @(posedge clk);
+  expect_held("loss with an update held", first, '{0, 1}, sent, HeldResidual[0]);
+  u_check.check(buildout == PhaseErrW'(HeldResidual[1] - HeldResidual[0]), $sformatf(
+                "build-out %0d after the loss", buildout));
+endtask
+
+// records of channels 0, 2 and 1 within a few cycles are served in channel order, and two
+// switches make channel 1's update held ahead of channel 2's, which is due first
+function automatic longint max_cycle(input longint a, input longint b);
+  return (a > b) ? a : b;
+endfunction
+
+task automatic case_held_order();
+  int first;
+  longint sent[NumChannels];
+  longint due[$];
+
+  held_start();
+  held_seed(HeldResidual);
+  @(negedge clk);
+  chan_cfg[1].priority_level = 4'd2;
+
+  first = updates.size();
+  send(0, EqSec + 3, 31, 1'b0, held_toa(0, 31));
+  sent[0] = record_cycles[$];
+  send(2, EqSec + 3, 31, 1'b0, held_toa(2, 31));
+  sent[2] = record_cycles[$];
+  send(1, EqSec + 3, 31, 1'b0, held_toa(1, 31));
+  sent[1] = record_cycles[$];
+  wait (ref_channel == 1);
+  @(negedge clk);
+  chan_cfg[2].priority_level = 4'd3;
+  repeat (RefLatency + Spacing) @(posedge clk);
+  u_check.check(ref_live && ref_channel == 2 && switch_count == 3, $sformatf(
+                "channel 2 taken after channel 1 (%0d switches)", switch_count));
+  // records are served in channel order, and an update due within the loop's spacing of the
+  // one held before it waits for that spacing
+  due = '{sent[0] + RefLatency};
+  due.push_back(max_cycle(sent[1] + RefLatency, due[0] + LoopUpdateSpacing));
+  due.push_back(max_cycle(sent[2] + RefLatency, due[1] + LoopUpdateSpacing));
+  expect_released("updates held out of due order", first, '{0, 1, 2}, due, HeldResidual[0]);
+endtask

@@ -1,9 +1,10 @@
 module tb_refsel
   import cbm_pkg::*;
   import cbm_nco_pkg::*;
+  import cbm_refsel_pkg::*;
 ();
 
-  localparam int unsigned NumChannels = 2;
+  localparam int unsigned NumChannels = 3;
   localparam longint Watchdog = 64'd2_000_000;
   localparam longint TicksPerNs = 64'd65536;
   localparam longint TicksPerSecond = 64'd1_000_000_000 * TicksPerNs;
@@ -299,6 +300,10 @@ module tb_refsel
       "eq_record": case_eq_record();
       "eq_record_off": case_eq_record_off();
       "eq_track_start": case_eq_track_start();
+      "release_pulse": case_release_pulse();
+      "held_switch": case_held_switch();
+      "held_loss": case_held_loss();
+      "held_order": case_held_order();
       default: u_check.fail($sformatf("unknown case %s", name));
     endcase
     $display("%0d cycles simulated", cycle);

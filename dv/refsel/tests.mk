@@ -36,3 +36,20 @@ refsel_eq_record_off_CMD = $(call sim_cmd,dv/refsel/refsel_tb.f,tb_refsel,8,+CAS
 # the same channel resumed without build-out once settled
 TESTS += refsel_eq_track_start
 refsel_eq_track_start_CMD = $(call sim_cmd,dv/refsel/refsel_tb.f,tb_refsel,9,+CASE=eq_track_start)
+
+# a software load or soft reset in the cycle of a held update's release drops the update
+TESTS += refsel_release_pulse
+refsel_release_pulse_CMD = $(call sim_cmd,dv/refsel/refsel_tb.f,tb_refsel,10,+CASE=release_pulse)
+
+# a switch while the reference's update is held: both updates released, each at its own record's
+# latency
+TESTS += refsel_held_switch
+refsel_held_switch_CMD = $(call sim_cmd,dv/refsel/refsel_tb.f,tb_refsel,11,+CASE=held_switch)
+
+# the reference lost with its update held and another channel taken within the latency
+TESTS += refsel_held_loss
+refsel_held_loss_CMD = $(call sim_cmd,dv/refsel/refsel_tb.f,tb_refsel,12,+CASE=held_loss)
+
+# updates held in another order than they are due are released in due order
+TESTS += refsel_held_order
+refsel_held_order_CMD = $(call sim_cmd,dv/refsel/refsel_tb.f,tb_refsel,13,+CASE=held_order)

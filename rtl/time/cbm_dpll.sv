@@ -103,6 +103,7 @@ module cbm_dpll
   time_events_t events_q;
   logic time_valid_q;
 
+  logic wanted;
   logic accept;
   logic hold_exit;
   logic apply;
@@ -126,18 +127,25 @@ module cbm_dpll
   logic signed [TermW-1:0] hold_sum;
   logic signed [FreqW-1:0] hold_whole;
   logic acquiring;
+  logic resuming;
   logic tracking;
+  logic [AcqIndexW-1:0] step_index;
 
   assign acquiring = (state_q == LoopAcquire) && jammed_q;
   assign tracking = (state_q == LoopTrack);
   assign hold_exit = (state_q == LoopHoldover) && ref_live_i;
-  assign accept = update_i.valid && (calc_q == CalcIdle) && cfg_i.enable
-               && (acquiring || tracking || hold_exit);
+
+  // a jammed loop takes an update in the cycle of its enable, at acquisition step 0
+  assign resuming = (state_q == LoopIdle) && jammed_q;
+
+  assign wanted = cfg_i.enable && (acquiring || resuming || tracking || hold_exit);
+  assign accept = update_i.valid && (calc_q == CalcIdle) && wanted;
   assign apply = apply_q;
 
   // gains of the current acquisition step or of tracking
-  assign step_kp = cfg_i.acq[acq_index_q].kp;
-  assign step_ki = cfg_i.acq[acq_index_q].ki;
+  assign step_index = resuming ? '0 : acq_index_q;
+  assign step_kp = (acquiring || resuming) ? cfg_i.acq[step_index].kp : cfg_i.kp;
+  assign step_ki = (acquiring || resuming) ? cfg_i.acq[step_index].ki : cfg_i.ki;
 
   // serial multiply, one mantissa bit per cycle from the bottom, so the add is only as wide as the error
   assign gain = (calc_q == CalcProp || calc_q == CalcPropShift) ? kp_q : ki_q;
@@ -199,9 +207,9 @@ module cbm_dpll
         CalcIdle: begin
           if (accept) begin
             error_q <= update_i.phase_err;
-            kp_q <= acquiring ? step_kp : cfg_i.kp;
-            ki_q <= acquiring ? step_ki : cfg_i.ki;
-            mantissa_q <= acquiring ? step_kp[GainMantW-1:0] : cfg_i.kp[GainMantW-1:0];
+            kp_q <= step_kp;
+            ki_q <= step_ki;
+            mantissa_q <= step_kp[GainMantW-1:0];
             bit_q <= '0;
             product_high_q <= '0;
             product_low_q <= '0;
@@ -340,13 +348,11 @@ module cbm_dpll
         avg_freq_q <= preload_value_i;
         avg_drift_q <= '0;
       end else if (!cfg_i.enable) begin
-        state_q  <= LoopIdle;
-        jammed_q <= 1'b0;
-        freq_q   <= hold_whole;
+        state_q <= LoopIdle;
+        freq_q  <= hold_whole;
       end else begin
-        if (state_q == LoopIdle || time_load_i) begin
+        if (state_q == LoopIdle) begin
           state_q <= LoopAcquire;
-          jammed_q <= 1'b0;
           acq_index_q <= '0;
           dwell_q <= '0;
         end
@@ -375,7 +381,7 @@ module cbm_dpll
         end
 
         // a lost reference holds the averaged frequency at once
-        if ((tracking || acquiring) && !ref_live_i) begin
+        if ((tracking || acquiring) && !ref_live_i && !time_load_i) begin
           state_q <= LoopHoldover;
           events_q.holdover_enter <= 1'b1;
           hold_q <= averages_valid_q ? avg_freq_q : integ_q;
@@ -431,6 +437,14 @@ module cbm_dpll
           end
         end
       end
+
+      // a software load waits for a new jam, whatever else its cycle brings
+      if (time_load_i) begin
+        state_q <= cfg_i.enable ? LoopAcquire : LoopIdle;
+        jammed_q <= 1'b0;
+        acq_index_q <= '0;
+        dwell_q <= '0;
+      end
     end
   end
 
@@ -445,7 +459,11 @@ module cbm_dpll
   assign integ_sat_o = integ_sat_q;
   assign events_o = events_q;
 
-  `CBM_ASSERT(update_spacing, (update_i.valid && calc_q != CalcIdle) |-> !accept, clk_i, rst_ni)
+  // an update that arrives while the previous one is still calculated is lost
+  `CBM_ASSERT_NEVER(
+      update_spacing,
+      update_i.valid && wanted && (calc_q != CalcIdle) && !soft_rst_i && !preload_i && !time_load_i,
+      clk_i, rst_ni)
   `CBM_ASSERT(latency_bound, calc_q != CalcIdle |-> latency_q < LatencyW'(DpllLatency), clk_i,
               rst_ni)
   `CBM_ASSERT(jam_once, jam_q |=> !jam_q, clk_i, rst_ni)

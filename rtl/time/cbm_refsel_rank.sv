@@ -76,14 +76,24 @@ module cbm_refsel_rank
   logic best_valid_q;
   slot_t best_q;
 
-  // update waiting for its fixed latency
-  ref_update_t held_q;
-  logic [SelCycleW-1:0] held_due_q;
+  // updates waiting for their fixed latency, one per channel
+  ref_update_t held_q[NumChannels];
+  logic [SelCycleW-1:0] held_due_q[NumChannels];
   ref_update_t update_q;
+  logic [SelCycleW-1:0] next_free_q;
+  logic next_free_live_q;
 
   logic ref_switch_q;
   logic ref_lost_q;
 
+  logic [NumChannels-1:0] held;
+  logic [NumChannels-1:0] due;
+  logic release_valid;
+  slot_t release_slot;
+  logic jam_hold;
+  logic update_hold;
+  logic signed [SelCycleW-1:0] free_lead;
+  logic [SelCycleW-1:0] release_at;
   logic ref_lost;
   logic resumable;
   logic signed [PhaseErrW:0] step_limit;
@@ -92,6 +102,33 @@ module cbm_refsel_rank
   assign step_limit = (PhaseErrW + 1)'(cfg_i.buildout_step);
   assign ref_lost   = ref_live_q && (lost_i[ref_q] || change_i[ref_q]);
   assign resumable  = jammed_i && !lost_i[ref_q];
+
+  // a software load or soft reset drops an update even in its release cycle, because the loop
+  // and the NCO act on the pulse before they would see the update
+  always_comb begin
+    release_valid = 1'b0;
+    release_slot  = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      held[c] = held_q[c].valid;
+      due[c]  = held_q[c].valid && (now_i == held_due_q[c]);
+      if (due[c]) begin
+        release_valid = !soft_rst_i && !time_load_i;
+        release_slot  = slot_t'(c);
+      end
+    end
+  end
+
+  // jam request before the jam, loop update of the reference after it
+  assign jam_hold = (state_i == SelReference) && !jammed_i && pair_i && known_i && !mismatch_i
+                 && work_lock_i && takeable_i[chan_i] && settled_i[chan_i] && work_settled_i
+                 && !ref_lost && (work_esn0_i >= cfg_i.min_esn0) && (period_i == local_period_i)
+                 && (held == '0);
+  assign update_hold = (state_i == SelReference) && jammed_i && ref_live_q && (chan_i == ref_q)
+                    && used_i && work_settled_i && !ref_lost;
+
+  // release cycle of a new held update, at least the loop's spacing after the one before
+  assign free_lead  = $signed(due_i - next_free_q);
+  assign release_at = (next_free_live_q && free_lead < 0) ? next_free_q : due_i;
 
   // build-out ramps toward zero by a bounded step per reference epoch
   always_comb begin
@@ -109,9 +146,13 @@ module cbm_refsel_rank
       scan_q <= '0;
       best_valid_q <= 1'b0;
       best_q <= '0;
-      held_q <= '0;
-      held_due_q <= '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        held_q[c] <= '0;
+        held_due_q[c] <= '0;
+      end
       update_q <= '0;
+      next_free_q <= '0;
+      next_free_live_q <= 1'b0;
       ref_live_q <= 1'b0;
       ref_q <= '0;
       buildout_pending_q <= 1'b0;
@@ -128,9 +169,16 @@ module cbm_refsel_rank
 
       // fixed-latency release of the loop update
       update_q <= '0;
-      if (held_q.valid && now_i == held_due_q) begin
-        update_q <= held_q;
-        held_q.valid <= 1'b0;
+      if (release_valid) begin
+        update_q <= held_q[release_slot];
+        held_q[release_slot].valid <= 1'b0;
+      end
+      if (now_i == next_free_q) begin
+        next_free_live_q <= 1'b0;
+      end
+      if (jam_hold || update_hold) begin
+        next_free_q <= release_at + SelCycleW'(LoopUpdateSpacing);
+        next_free_live_q <= 1'b1;
       end
 
       // a lost reference is dropped at once, mid-epoch included
@@ -162,38 +210,33 @@ module cbm_refsel_rank
 
         // jam request or loop update
         SelReference: begin
-          if (!jammed_i) begin
-            if (pair_i && known_i && !mismatch_i && work_lock_i && takeable_i[chan_i]
-                && settled_i[chan_i] && work_settled_i && !ref_lost
-                && (work_esn0_i >= cfg_i.min_esn0)
-                && (period_i == local_period_i) && !held_q.valid) begin
-              held_q.valid <= 1'b1;
-              held_q.channel <= channel_t'(chan_i);
-              held_q.phase_err <= '0;
-              held_q.jam_ok <= 1'b1;
-              held_q.offset <= offset_i;
-              held_due_q <= due_i;
-              ref_q <= chan_i;
-              ref_live_q <= 1'b1;
-              ref_switch_q <= !ref_live_q || (ref_q != chan_i);
-              buildout_q <= '0;
-              buildout_pending_q <= 1'b0;
-              last_error_q <= '0;
-              resume_q <= 1'b0;
-            end
-          end else if (ref_live_q && chan_i == ref_q && used_i && work_settled_i && !ref_lost) begin
-            held_q.valid <= 1'b1;
-            held_q.channel <= channel_t'(chan_i);
-            held_q.jam_ok <= 1'b0;
-            held_q.offset <= offset_i;
-            held_due_q <= due_i;
+          if (jam_hold) begin
+            held_q[chan_i].valid <= 1'b1;
+            held_q[chan_i].channel <= channel_t'(chan_i);
+            held_q[chan_i].phase_err <= '0;
+            held_q[chan_i].jam_ok <= 1'b1;
+            held_q[chan_i].offset <= offset_i;
+            held_due_q[chan_i] <= release_at;
+            ref_q <= chan_i;
+            ref_live_q <= 1'b1;
+            ref_switch_q <= !ref_live_q || (ref_q != chan_i);
+            buildout_q <= '0;
+            buildout_pending_q <= 1'b0;
+            last_error_q <= '0;
+            resume_q <= 1'b0;
+          end else if (update_hold) begin
+            held_q[chan_i].valid <= 1'b1;
+            held_q[chan_i].channel <= channel_t'(chan_i);
+            held_q[chan_i].jam_ok <= 1'b0;
+            held_q[chan_i].offset <= offset_i;
+            held_due_q[chan_i] <= release_at;
             if (buildout_pending_q) begin
               buildout_q <= PhaseErrW'((PhaseErrW + 1)'(phase_i) - (PhaseErrW + 1)'(last_error_q));
               buildout_pending_q <= 1'b0;
-              held_q.phase_err <= last_error_q;
+              held_q[chan_i].phase_err <= last_error_q;
             end else begin
               buildout_q <= PhaseErrW'(ramped_q);
-              held_q.phase_err <= PhaseErrW'((PhaseErrW + 1)'(phase_i) - ramped_q);
+              held_q[chan_i].phase_err <= PhaseErrW'((PhaseErrW + 1)'(phase_i) - ramped_q);
               last_error_q <= PhaseErrW'((PhaseErrW + 1)'(phase_i) - ramped_q);
             end
           end
@@ -254,8 +297,11 @@ module cbm_refsel_rank
 
       if (soft_rst_i || time_load_i) begin
         ref_live_q <= 1'b0;
-        resume_q <= 1'b0;
-        held_q.valid <= 1'b0;
+        resume_q   <= 1'b0;
+        for (int c = 0; c < NumChannels; c++) begin
+          held_q[c].valid <= 1'b0;
+        end
+        next_free_live_q <= 1'b0;
         buildout_q <= '0;
         buildout_pending_q <= 1'b0;
         last_error_q <= '0;
@@ -271,19 +317,28 @@ module cbm_refsel_rank
   assign ref_lost_o = ref_lost_q;
   assign buildout_o = buildout_q;
 
-  `CBM_ASSERT(
-      one_update_held,
-      (state_i == SelReference && jammed_i && ref_live_q && chan_i == ref_q && used_i) |-> !held_q.valid,
-      clk_i, rst_ni)
+  // a channel has one record in flight, so its slot is free when its next update is held
+  `CBM_ASSERT(held_slot_free, (jam_hold || update_hold) |-> !held[chan_i], clk_i, rst_ni)
+  `CBM_ASSERT(release_one_due, $onehot0(due), clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(update_known, update_q.valid, clk_i, rst_ni)
   `CBM_ASSERT(untakeable_reference_dropped,
               ref_live_q && !takeable_i[ref_q] && !soft_rst_i |=> !ref_live_q || $past
               (state_i == SelReference), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(resume_while_live, resume_q && ref_live_q, clk_i, rst_ni)
-  `CBM_ASSERT(unsettled_marker_unused, $rose(held_q.valid) |-> $past(work_settled_i), clk_i, rst_ni)
+  `CBM_ASSERT(unsettled_marker_unused, |(held & ~$past(held)) |-> $past(work_settled_i), clk_i,
+              rst_ni)
   `CBM_ASSERT(change_drops_reference, ref_live_q && change_i[ref_q] |=> !ref_live_q, clk_i, rst_ni)
   `CBM_COVER(resume_ended_live, $fell(resume_q) && ref_live_q, clk_i, rst_ni)
   `CBM_COVER(switch_seen, ref_switch_q, clk_i, rst_ni)
   `CBM_COVER(lost_seen, ref_lost_q, clk_i, rst_ni)
+  `CBM_COVER(two_updates_held, !$onehot0(held), clk_i, rst_ni)
+
+  // every held update is released at its own cycle, at most the spacing of the others later
+  for (genvar c = 0; c < NumChannels; c++) begin : g_held
+    `CBM_ASSERT(release_in_time,
+                held[c] |-> (held_due_q[c] - now_i) < SelCycleW'(RefLatency + NumChannels * LoopUpdateSpacing),
+                clk_i, rst_ni)
+  end
+  `CBM_COVER(release_delayed, (jam_hold || update_hold) && release_at != due_i, clk_i, rst_ni)
 
 endmodule
