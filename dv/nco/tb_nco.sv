@@ -10,7 +10,12 @@ module tb_nco;
   localparam logic [IncW-1:0] NominalInc = IncW'(3) << NsFracW;
   localparam logic [31:0] NominalScale = 32'h5555_5555;
   localparam int unsigned IncLatency = 9;
-  localparam int unsigned ScaleLatency = 5;
+  localparam int unsigned ScaleLatency = 11;
+  localparam int unsigned JamLatency = 16;
+  localparam int unsigned LoadLatency = 7;
+  // a load presented this many cycles after jam_i, or fewer, drops the jam
+  localparam int unsigned LoadDropsJam = 9;
+  localparam logic [127:0] TimeRange = ((128'(1) << SecW) * Second) << FracUnit;
 
   logic clk;
   logic rst_n;
@@ -133,16 +138,25 @@ module tb_nco;
     return 17'(product);
   endfunction
 
+  // a requested step, in the order the steps land
+  typedef struct {
+    bit load;
+    logic [127:0] step;
+    local_time_t value;
+    longint unsigned presented;
+    longint unsigned due;
+  } step_request_t;
+
   // monitor state
   local_time_t previous_time;
   logic [IncW-1:0] previous_increment;
   logic [JamCountW-1:0] previous_jam_count;
   logic previous_valid;
   logic [127:0] edge_floor[NumEdges];
-  logic [127:0] pending_step;
-  logic pending_step_valid;
-  logic pending_load_valid;
-  local_time_t pending_load_time;
+  step_request_t requests[$];
+  bit strobe_held[NumEdges];
+  bit strobe_kept[NumEdges];
+  int strobes_dropped[NumEdges];
   logic [IncW-1:0] increment_history[IncLatency+1];
   logic [IncW-1:0] previous_nominal;
   int strobes_seen[NumEdges];
@@ -169,8 +183,9 @@ module tb_nco;
   task automatic reset_monitor();
     previous_valid = 1'b0;
     for (int g = 0; g < NumEdges; g++) edge_floor[g] = '0;
-    pending_step_valid = 1'b0;
-    pending_load_valid = 1'b0;
+    requests.delete();
+    for (int g = 0; g < NumEdges; g++) strobe_held[g] = 1'b0;
+    for (int g = 0; g < NumEdges; g++) strobe_kept[g] = 1'b0;
     expect_valid_after_pps = 1'b0;
     previous_pps = 1'b0;
     for (int g = 0; g < NumEdges; g++) previous_edges[g] = '0;
@@ -215,9 +230,14 @@ module tb_nco;
       distance = candidate - start;
       expected = (distance < 128'(length)) && !step;
       if (seen[g].strobe) strobes_seen[g]++;
-      check(seen[g].strobe == expected, $sformatf("edge %0d strobe, expected %0d at %0d ns, edge %0d ns",
-                                                  g, expected, start >> FracUnit,
-                                                  candidate >> FracUnit));
+      // a missing strobe is judged with the next cycle, which may turn out to be a step
+      strobe_held[g] = expected && !seen[g].strobe;
+      strobe_kept[g] = expected && seen[g].strobe;
+      if (!strobe_held[g]) begin
+        check(seen[g].strobe == expected, $sformatf(
+              "edge %0d strobe, expected %0d at %0d ns, edge %0d ns", g, expected,
+              start >> FracUnit, candidate >> FracUnit));
+      end
       if (seen[g].strobe && expected) begin
         logic [16:0] code;
         real step_ns;
@@ -266,13 +286,36 @@ module tb_nco;
     end
   endtask
 
+  // the strobe of the cycle before a step gives way exactly when the generator's first edge
+  // of the new time falls in the cycle after the step
+  task automatic judge_before_step(input bit held[NumEdges], input bit kept[NumEdges],
+                                   input bit step, input logic [127:0] now);
+    for (int g = 0; g < NumEdges; g++) begin
+      bit first_edge_now;
+      first_edge_now = step && (edge_floor[g] - now < 128'(increment));
+      if (held[g]) begin
+        check(first_edge_now, $sformatf("edge %0d strobe missing in cycle %0d", g, cycle - 2));
+        if (first_edge_now) strobes_dropped[g]++;
+      end
+      if (kept[g]) begin
+        check(!first_edge_now, $sformatf(
+              "edge %0d strobes in the cycles before and after a step", g));
+      end
+    end
+  endtask
+
   task automatic monitor_cycle();
     logic [127:0] now;
     logic [127:0] expected_next;
     logic live;
     logic discontinuity;
+    logic wrapped;
+    bit held_before[NumEdges];
+    bit kept_before[NumEdges];
     now  = flat(time_value);
     live = (increment != '0);
+    held_before = strobe_held;
+    kept_before = strobe_kept;
 
     // every generator's first strobe after reset is at local time zero, with code 0
     for (int g = 0; g < NumEdges; g++) begin
@@ -293,37 +336,61 @@ module tb_nco;
       check(increment == increment_history[IncLatency], "increment follows nominal plus word");
     end
 
-    // the code of a cycle uses the scale set five cycles before it
+    // the code of a cycle uses the scale committed with its nominal increment
     for (int i = ScaleLatency; i > 0; i--) scale_history[i] = scale_history[i-1];
     scale_history[0] = cfg.code_scale;
 
     discontinuity = 1'b0;
+    wrapped = 1'b0;
     if (live && previous_valid) begin
       logic [PeriodW-1:0] prog_now;
+      // the seconds wrap modulo 2^48
       expected_next = flat(previous_time) + 128'(previous_increment);
+      if (expected_next >= TimeRange) begin
+        expected_next = expected_next - TimeRange;
+        wrapped = 1'b1;
+      end
       if (now != expected_next) begin
         discontinuity = 1'b1;
         steps_seen++;
         check(jam_count == previous_jam_count + 1'b1, "discontinuity counted as a jam");
-        if (pending_load_valid) begin
-          check(time_value == pending_load_time, "software load value");
-          pending_load_valid = 1'b0;
+        if (requests.size() == 0) begin
+          check(1'b0, "discontinuity without a request");
         end else begin
-          check(pending_step_valid, "discontinuity without a request");
-          check(now == expected_next + pending_step, "jam step value");
-          pending_step_valid = 1'b0;
+          step_request_t request;
+          request = requests.pop_front();
+          check(cycle == request.due, $sformatf(
+                "%s presented in cycle %0d steps local time in cycle %0d, expected %0d",
+                request.load ? "load" : "jam", request.presented, cycle - 1, request.due - 1));
+          if (request.load) begin
+            check(time_value == request.value, "software load value");
+          end else begin
+            check(now == expected_next + request.step, "jam step value");
+          end
         end
       end else begin
-        check(now > flat(previous_time), "local time monotonic");
+        check(now > flat(previous_time) || wrapped, "local time monotonic");
         check(jam_count == previous_jam_count, "jam count steady");
       end
       judge_edges(flat(previous_time), previous_increment, previous_edges, previous_tick,
                   discontinuity);
       check(previous_stepped == discontinuity, "stepped marks the step cycle");
+      if (wrapped) begin
+        for (int g = 0; g < NumEdges; g++) begin
+          edge_floor[g] = (edge_floor[g] >= TimeRange) ? edge_floor[g] - TimeRange : '0;
+        end
+        step_time = step_time - TimeRange;
+      end
       if (discontinuity) begin
         raise_floors(time_value);
         step_time = now;
         awaiting_tick = 1'b1;
+      end
+      judge_before_step(held_before, kept_before, discontinuity, now);
+      if (requests.size() != 0 && cycle >= requests[0].due) begin
+        check(1'b0, $sformatf("%s presented in cycle %0d has not stepped local time",
+                              requests[0].load ? "load" : "jam", requests[0].presented));
+        void'(requests.pop_front());
       end
       for (int i = EdgeLatency; i > 0; i--) prog_history[i] = prog_history[i-1];
       prog_history[0] = cfg.prog_period;
@@ -414,12 +481,39 @@ module tb_nco;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // expected step of a jam or load presented in the next cycle, called at a negative edge
+  function automatic void expect_jam(input longint signed seconds, input longint unsigned ns,
+                                     input logic [NsFracW-1:0] fraction);
+    step_request_t request;
+    request.load = 1'b0;
+    request.step = ((128'(seconds) * Second + 128'(ns)) << FracUnit) + 128'(fraction);
+    request.value = '0;
+    request.presented = cycle + 1;
+    request.due = cycle + 2 + JamLatency;
+    requests.push_back(request);
+  endfunction
+
+  // a load drops every jam presented up to LoadDropsJam cycles before it
+  function automatic void expect_load(input local_time_t value);
+    step_request_t request;
+    for (int i = requests.size() - 1; i >= 0; i--) begin
+      if (!requests[i].load && cycle + 1 - requests[i].presented <= LoadDropsJam) begin
+        requests.delete(i);
+      end
+    end
+    request.load = 1'b1;
+    request.step = '0;
+    request.value = value;
+    request.presented = cycle + 1;
+    request.due = cycle + 2 + LoadLatency;
+    requests.push_back(request);
+  endfunction
+
   task automatic request_load(input local_time_t value);
     @(negedge clk);
     load = 1'b1;
     load_time = value;
-    pending_load_valid = 1'b1;
-    pending_load_time = value;
+    expect_load(value);
     @(negedge clk);
     load = 1'b0;
   endtask
@@ -431,10 +525,167 @@ module tb_nco;
     jam_step.sec = SecW'(seconds);
     jam_step.ns = NsW'(ns);
     jam_step.frac = fraction;
-    pending_step = ((128'(seconds) * Second + 128'(ns)) << FracUnit) + 128'(fraction);
-    pending_step_valid = 1'b1;
+    expect_jam(seconds, ns, fraction);
     @(negedge clk);
     jam = 1'b0;
+  endtask
+
+  // jam_i and load_i in one window, the load offset cycles after the jam (before it when
+  // negative)
+  task automatic present_jam_load(input int offset, input local_time_t value,
+                                  input longint signed seconds, input longint unsigned ns,
+                                  input logic [NsFracW-1:0] fraction);
+    int first;
+    int last;
+    first = (offset < 0) ? offset : 0;
+    last  = (offset > 0) ? offset : 0;
+    @(negedge clk);
+    for (int t = first; t <= last; t++) begin
+      jam  = (t == 0);
+      load = (t == offset);
+      if (t == 0) begin
+        jam_step.sec = SecW'(seconds);
+        jam_step.ns = NsW'(ns);
+        jam_step.frac = fraction;
+        expect_jam(seconds, ns, fraction);
+      end
+      if (t == offset) begin
+        load_time = value;
+        expect_load(value);
+      end
+      @(negedge clk);
+    end
+    jam  = 1'b0;
+    load = 1'b0;
+  endtask
+
+  task automatic clear_valid();
+    @(negedge clk);
+    valid_clear = 1'b1;
+    @(negedge clk);
+    valid_clear = 1'b0;
+  endtask
+
+  // a load from eight cycles before to 17 cycles after a jam
+  task automatic run_load_jam();
+    for (int offset = -8; offset <= 17; offset++) begin
+      logic [JamCountW-1:0] count_before;
+      int steps_before;
+      int expected_steps;
+      bit dropped;
+      clear_valid();
+      run(50);
+      count_before = jam_count;
+      steps_before = steps_seen;
+      dropped = (offset >= 0) && (offset <= int'(LoadDropsJam));
+      expected_steps = dropped ? 1 : 2;
+      present_jam_load(offset, before_second(64'(500 + offset), 300, 64'd0, NominalInc), 64'sd0,
+                       64'd100, 48'h1234_5678_9ABC);
+      run(700);
+      check(jam_count == count_before + JamCountW'(expected_steps), $sformatf(
+            "load %0d cycles after the jam: jam count %0d, expected %0d", offset,
+            jam_count - count_before, expected_steps));
+      check(steps_seen == steps_before + expected_steps, $sformatf(
+            "load %0d cycles after the jam: %0d steps, expected %0d", offset,
+            steps_seen - steps_before, expected_steps));
+      // only a jam after the load leaves TIME_VALID to rise at the next second
+      check(time_valid == (offset < 0), $sformatf(
+            "load %0d cycles after the jam: TIME_VALID %0d after the second", offset, time_valid));
+    end
+  endtask
+
+  // steps to a time 1 or 2 ns before a second while an old edge falls near the step
+  task automatic run_step_edge();
+    int given_way_by_loads;
+    cfg.prog_period = PeriodW'(16);
+    run(20);
+    for (int k = 0; k < 48; k++) begin
+      // old PPS edge close to the step cycle
+      request_load(before_second(64'(300 + k), 50, 64'd1 << 47, NominalInc));
+      run(40 + (k % 24));
+      request_load(before_second(64'(400 + k), 0, 64'(1 + (k % 2)) << FracUnit, NominalInc));
+      run(400);
+    end
+    given_way_by_loads = strobes_dropped[EdgePps] + strobes_dropped[Edge10M]
+        + strobes_dropped[EdgeProg];
+    for (int k = 0; k < 48; k++) begin
+      longint unsigned presented;
+      logic [127:0] old_time;
+      logic [127:0] new_time;
+      logic [127:0] step;
+      local_time_t start;
+      // a jam whose new time lies 1 or 2 ns and a fraction before the second after next
+      start = before_second(64'(600 + k), 5, 64'd0, NominalInc);
+      request_load(start);
+      presented = cycle;
+      run(30 + k);
+      @(negedge clk);
+      // old time of the jam's step cycle, one increment and the step give the new time
+      old_time = flat(start) + 128'(cycle + 1 + JamLatency - (presented + LoadLatency + 1))
+          * 128'(NominalInc);
+      new_time = (128'(600 + k + 2) * Second << FracUnit) - (128'(1 + (k % 2)) << FracUnit)
+          - 128'(48'h5_0000_0000);
+      step = new_time - old_time - 128'(NominalInc);
+      jam = 1'b1;
+      jam_step.sec = '0;
+      jam_step.ns = NsW'(step >> FracUnit);
+      jam_step.frac = NsFracW'(step);
+      expect_jam(64'sd0, 64'(step >> FracUnit), NsFracW'(step));
+      @(negedge clk);
+      jam = 1'b0;
+      run(400);
+    end
+    $display("strobes given way before a step: pps %0d, 10 MHz %0d, prog %0d",
+             strobes_dropped[EdgePps], strobes_dropped[Edge10M], strobes_dropped[EdgeProg]);
+    $display("given way before a load %0d, before a jam %0d", given_way_by_loads,
+             strobes_dropped[EdgePps] + strobes_dropped[Edge10M] + strobes_dropped[EdgeProg]
+             - given_way_by_loads);
+    check(strobes_dropped[EdgePps] > 0 && strobes_dropped[Edge10M] > 0
+              && strobes_dropped[EdgeProg] > 0, "old edges of every output met a step");
+    check(given_way_by_loads > 0 && strobes_dropped[EdgeProg] > given_way_by_loads,
+          "old edges met both a load and a jam");
+  endtask
+
+  // a nominal increment and its scale committed together, and back again
+  task automatic run_inc_scale();
+    logic [IncW-1:0] increments[2];
+    logic [31:0] scales[2];
+    increments[0] = IncW'((64'd29 << NsFracW) / 10);
+    scales[0] = 32'(((64'd10 << 33) / 29 + 1) / 2);
+    increments[1] = IncW'((64'd149 << NsFracW) / 50);
+    scales[1] = 32'(((64'd50 << 33) / 149 + 1) / 2);
+    cfg.prog_period = PeriodW'(16);
+    run(20);
+    for (int k = 0; k < 64; k++) begin
+      // edges 0.95, 1.95 and 2.95 ns into their cycles, late enough to clip a mismatched pair
+      request_load(before_second(64'(700 + k), 5, (64'd95 << FracUnit) / 100, NominalInc));
+      run(30 + (k % 13));
+      @(negedge clk);
+      cfg.nominal_inc = increments[k%2];
+      cfg.code_scale = scales[k%2];
+      run(60 + k);
+      @(negedge clk);
+      cfg.nominal_inc = NominalInc;
+      cfg.code_scale = NominalScale;
+      run(70 + (k % 7));
+    end
+  endtask
+
+  // loads of the last second before the seconds wrap
+  task automatic run_sec_wrap();
+    for (int k = 0; k < 7; k++) begin
+      local_time_t value;
+      int pps_count;
+      value.sec = '1;
+      value.ns = NsW'(999_991_000 + 1000 * k);
+      value.frac = '0;
+      pps_count = strobes_seen[EdgePps];
+      request_load(value);
+      run(3400 - 333 * k);
+      check(time_value.sec == '0 && time_value.ns > NsW'(100), $sformatf(
+            "seconds wrapped to 0 (%0d s %0d ns)", time_value.sec, time_value.ns));
+      check(strobes_seen[EdgePps] == pps_count + 1, "one PPS at the wrap");
+    end
   endtask
 
   // load so that a cycle starts exactly before the next second by the given distance
@@ -497,6 +748,7 @@ module tb_nco;
     epoch_numbers_checked = 0;
     jam_ticks_checked = 0;
     steps_seen = 0;
+    for (int g = 0; g < NumEdges; g++) strobes_dropped[g] = 0;
     for (int g = 0; g < NumEdges; g++) strobes_seen[g] = 0;
     cfg.nominal_inc = NominalInc;
     cfg.code_scale = NominalScale;
@@ -543,6 +795,23 @@ module tb_nco;
 
     if ($test$plusargs("random")) begin
       run_random();
+      $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d, steps %0d",
+               strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
+               strobes_seen[EdgeEpoch], saturated_seen, steps_seen);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "nco bench failed");
+      $finish;
+    end
+
+    if ($test$plusargs("load_jam") || $test$plusargs("step_edge") || $test$plusargs("inc_scale")
+        || $test$plusargs("sec_wrap")) begin
+      run(2000);
+      if ($test$plusargs("load_jam")) run_load_jam();
+      if ($test$plusargs("step_edge")) run_step_edge();
+      if ($test$plusargs("inc_scale")) run_inc_scale();
+      if ($test$plusargs("sec_wrap")) run_sec_wrap();
+      run(100);
+      check(requests.size() == 0, "every requested step seen");
       $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d, steps %0d",
                strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
                strobes_seen[EdgeEpoch], saturated_seen, steps_seen);
@@ -653,8 +922,7 @@ module tb_nco;
     reset_monitor();
     load = 1'b1;
     load_time = before_second(64'd314, 300, 64'd5 << 44, NominalInc);
-    pending_load_valid = 1'b1;
-    pending_load_time = load_time;
+    expect_load(load_time);
     pps_before = strobes_seen[EdgePps];
     @(negedge clk);
     load = 1'b0;

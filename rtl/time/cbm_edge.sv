@@ -83,6 +83,11 @@ module cbm_edge
   boundary_t boundary4_q;
   epoch_tick_t boundary_q;
 
+  // step flag beside stages 1 to 3
+  logic step1_q;
+  logic step2_q;
+  logic step3_q;
+
   // stage 1 registers
   logic valid1_q;
   logic advance1_q;
@@ -101,6 +106,7 @@ module cbm_edge
 
   // code product, registered twice
   logic hit4;
+  logic keep4;
   logic [ProductW-1:0] product4;
   // the bits below the code only carry into it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,6 +170,18 @@ module cbm_edge
       in_range2_q <= (sec_equal1_q || sec_next1_q) && (distance_ns >= 0) && (distance_ns < DiffLimit);
       distance2_q <= {distance_ns[DiffIntW-1:0], frac1_q};
       increment2_q <= increment1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step1_q <= 1'b0;
+      step2_q <= 1'b0;
+      step3_q <= 1'b0;
+    end else begin
+      step1_q <= step_i;
+      step2_q <= step1_q;
+      step3_q <= step2_q;
     end
   end
 
@@ -293,8 +311,8 @@ module cbm_edge
     end else begin
       boundary3_q <= '{sec: edge_sec_q, ns: edge_ns_q, number: number_q};
       boundary4_q <= boundary3_q;
-      boundary_q.tick <= hit4;
-      if (hit4) begin
+      boundary_q.tick <= keep4;
+      if (keep4) begin
         boundary_q.sec <= boundary4_q.sec;
         boundary_q.ns <= boundary4_q.ns;
         boundary_q.number <= boundary4_q.number;
@@ -322,11 +340,15 @@ module cbm_edge
   assign product = product4 + RoundHalf;
   assign code_saturated = product[ProductW-1:ProductFracW+CodeW] != '0;
 
+  // a strobe in the cycle before a step gives way when the first edge of the new time falls
+  // in the cycle after it, to keep strobes three cycles apart
+  assign keep4 = hit4 && !(hit && step3_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edge_q <= '0;
     end else begin
-      edge_q.strobe <= hit4;
+      edge_q.strobe <= keep4;
       edge_q.code   <= code_saturated ? '1 : product[ProductFracW+:CodeW];
     end
   end
@@ -337,10 +359,11 @@ module cbm_edge
   // a clip larger than 256 codes means the scale does not match the increment
   `CBM_ASSERT(code_clip_small, (hit4 && code_saturated) |-> (product < ClipLimit), clk_i, rst_ni)
   `CBM_ASSERT(edge_ns_in_second, edge_ns_q <= NsMax, clk_i, rst_ni)
-  `CBM_ASSERT(edge_spacing, hit |=> !hit ##1 !hit, clk_i, rst_ni)
+  `CBM_ASSERT(edge_spacing, edge_q.strobe |=> !edge_q.strobe ##1 !edge_q.strobe, clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(edge_known, edge_q, clk_i, rst_ni)
   `CBM_COVER(code_clipped, hit4 && code_saturated, clk_i, rst_ni)
   `CBM_COVER(edge_reseed, reseed, clk_i, rst_ni)
+  `CBM_COVER(edge_given_way, hit4 && !keep4, clk_i, rst_ni)
   `CBM_ASSERT(boundary_with_strobe, boundary_q.tick == edge_q.strobe, clk_i, rst_ni)
   `CBM_ASSERT_NEVER(compare_while_seeding, valid1_q && $past(seeding), clk_i, rst_ni)
   `CBM_ASSERT(seed_steps_bounded,

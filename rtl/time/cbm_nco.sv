@@ -33,6 +33,8 @@ module cbm_nco
   `include "cbm_assert.svh"
 
   localparam int unsigned EdgeLatency = 5;
+  localparam int unsigned JamHold = 6;
+  localparam int unsigned ScaleDelay = 6;
   localparam int unsigned SumW = IncW + 2;
   localparam int unsigned WrapW = NsW + 2;
   localparam logic [PeriodW-1:0] PpsPeriod = PeriodW'(NsPerSecond);
@@ -41,6 +43,11 @@ module cbm_nco
   localparam logic [IncW-1:0] IncMax = '1;
   localparam logic [IncW-1:0] ResetInc = IncW'(3) << NsFracW;
   localparam logic [31:0] ResetScale = 32'h5555_5555;
+
+  typedef struct packed {
+    logic jam;
+    time_step_t step;
+  } jam_slot_t;
 
   typedef struct packed {
     local_time_t time_value;
@@ -54,12 +61,15 @@ module cbm_nco
   // increment in force
   logic [IncW-1:0] nominal_q;
   logic [31:0] code_scale_q;
+  logic [31:0] scale_delay_q[ScaleDelay];
   logic signed [SumW-1:0] inc_sum_q;
   logic [IncW-1:0] inc_q;
 
   // jam pipeline
   logic jam0_q;
   time_step_t step0_q;
+  jam_slot_t jam_hold_q[JamHold];
+  jam_slot_t jam_held;
   logic jam1_q;
   logic signed [SecW-1:0] jam1_sec_q;
   logic [NsW:0] jam1_ns_q;
@@ -110,6 +120,8 @@ module cbm_nco
   logic time_o_step;
   logic time_o_loop_jam;
   logic time_o_load;
+  logic time_o_wraps;
+  logic time_o_ahead;
 
   // the configuration is registered once more because its path from the register block is
   // long, and a new nominal increment then takes one cycle longer than a new loop word
@@ -120,6 +132,21 @@ module cbm_nco
     end else begin
       nominal_q <= cfg_i.nominal_inc;
       code_scale_q <= cfg_i.code_scale;
+    end
+  end
+
+  // the scale is delayed as the nominal increment is (sum, clamp, add stage, realignment and
+  // two generator stages), so that a new pair takes effect on one interval
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < ScaleDelay; i++) begin
+        scale_delay_q[i] <= ResetScale;
+      end
+    end else begin
+      scale_delay_q[0] <= code_scale_q;
+      for (int i = 1; i < ScaleDelay; i++) begin
+        scale_delay_q[i] <= scale_delay_q[i-1];
+      end
     end
   end
 
@@ -144,6 +171,24 @@ module cbm_nco
     end
   end
 
+  // the jam waits six cycles, so that a load up to nine cycles after it still drops it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < JamHold; i++) begin
+        jam_hold_q[i] <= '0;
+      end
+    end else begin
+      jam_hold_q[0].jam  <= jam0_q && !load_i;
+      jam_hold_q[0].step <= step0_q;
+      for (int i = 1; i < JamHold; i++) begin
+        jam_hold_q[i].jam  <= jam_hold_q[i-1].jam && !load_i;
+        jam_hold_q[i].step <= jam_hold_q[i-1].step;
+      end
+    end
+  end
+
+  assign jam_held = jam_hold_q[JamHold-1];
+
   // jam step plus one increment, normalized
   assign jam_ns_wrap = $signed({1'b0, jam1_ns_q}) - SecondNs;
 
@@ -164,9 +209,10 @@ module cbm_nco
       if (jam_i) begin
         step0_q <= jam_step_i;
       end
-      jam1_q <= jam0_q && !load_i;
-      jam1_sec_q <= step0_q.sec;
-      {jam1_ns_q, jam1_frac_q} <= {1'b0, step0_q.ns, step0_q.frac} + (NsW + 1 + NsFracW)'(inc_q);
+      jam1_q <= jam_held.jam && !load_i;
+      jam1_sec_q <= jam_held.step.sec;
+      {jam1_ns_q, jam1_frac_q} <= {1'b0, jam_held.step.ns, jam_held.step.frac} +
+          (NsW + 1 + NsFracW)'(inc_q);
       jam2_q <= jam1_q && !load_i;
       if (jam_ns_wrap >= 0) begin
         jam2_sec_q <= jam1_sec_q + 1'b1;
@@ -303,7 +349,7 @@ module cbm_nco
         .increment_i (published.increment),
         .step_i      (published.step),
         .period_i    (edge_period[g]),
-        .code_scale_i(code_scale_q),
+        .code_scale_i(scale_delay_q[ScaleDelay-1]),
         .edge_o      (edges_o[g]),
         .boundary_o  (boundary[g])
     );
@@ -348,6 +394,10 @@ module cbm_nco
   assign stepped_o = time_o_step;
   assign epoch_o = boundary[EdgeEpoch];
 
+  // the seconds wrap modulo 2^48, so the next time is only larger without a step or the wrap
+  assign time_o_wraps = (time_o.sec == '1) && (published_q[EdgeLatency-2].time_value.sec == '0);
+  assign time_o_ahead = time_o_live && !time_o_step && !time_o_wraps;
+
   // only the epoch tick carries its boundary out
   logic unused_boundary;
   assign unused_boundary = ^{boundary[EdgePps], boundary[Edge10M], boundary[EdgeProg]};
@@ -374,8 +424,7 @@ module cbm_nco
 
   `CBM_ASSERT(increment_positive, inc_q != '0, clk_i, rst_ni)
   `CBM_ASSERT(ns_in_second, acc_ns_q < NsW'(NsPerSecond), clk_i, rst_ni)
-  `CBM_ASSERT(time_monotonic, (time_o_live && !time_o_step) |=> (time_o > $past(time_o)), clk_i,
-              rst_ni)
+  `CBM_ASSERT(time_monotonic, time_o_ahead |=> time_o > $past(time_o), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(
       strobe_in_step,
       time_o_step && (edges_o[EdgePps].strobe || edges_o[Edge10M].strobe || edges_o[EdgeProg].strobe || edges_o[EdgeEpoch].strobe),
@@ -383,5 +432,6 @@ module cbm_nco
   `CBM_ASSERT_KNOWN(time_known, time_o, clk_i, rst_ni)
   `CBM_COVER(loop_jam_seen, time_o_loop_jam, clk_i, rst_ni)
   `CBM_COVER(second_wrap, wrap_q, clk_i, rst_ni)
+  `CBM_COVER(time_wrap, time_o_wraps, clk_i, rst_ni)
 
 endmodule
