@@ -13,14 +13,20 @@ Local time
 ^^^^^^^^^^
 
 Local time is ``local_time_t``: 48-bit seconds, 30-bit nanoseconds (0 to 10^9 - 1) and a
-48-bit fraction of a nanosecond. After reset it is zero. Every cycle it advances by the
-increment in force, which is the nominal increment plus the loop's frequency word:
+48-bit fraction of a nanosecond. After reset it is zero. Its first cycle is the sixth after
+the first cycle in which an APB access may start, and before it ``time_o`` and
+``increment_o`` are zero (as ``NCO_TIME`` and ``NCO_INCREMENT`` read). Every cycle it
+advances by the increment in force, which is the nominal increment plus the loop's
+frequency word:
 
     I = clamp(``nominal_inc`` + F)
 
 where ``nominal_inc`` is unsigned 4.48 ns and F is the signed 40-bit frequency word in
 units of 2^-48 ns per cycle. A sum of zero or less gives I = 2^-48 ns, and a sum of 16 ns
-or more gives the largest 4.48 value, so local time never stands still or runs backward.
+or more gives the largest 4.48 value, so local time never stands still. The seconds count
+modulo 2^48, so after 2^48 - 1 s local time goes on from 0 s, and every generator takes 0 s
+as the next whole second. Apart from this wrap and a step cycle (below), local time never
+runs backward.
 
 The accumulator is a one-cycle recurrence on the nanoseconds and fraction taken as one
 78-bit word. The sum with the increment and the same sum less one second are formed side
@@ -30,7 +36,8 @@ generators, so every published value is a consistent (seconds, ns, fraction) tri
 The sum of the nominal increment and the loop word is registered and clamped in the next
 stage. ``nominal_inc`` and ``code_scale`` are registered once inside the NCO before use,
 so a new nominal increment takes one cycle longer to reach ``increment_o`` than a new loop
-word.
+word. ``code_scale`` is delayed as much as ``nominal_inc``, so a pair committed together
+takes effect on the same interval and every code comes from a matching pair.
 
 The NCO publishes ``time_o`` and ``increment_o``, the increment of the interval that
 starts at ``time_o``. In a cycle that is not a step cycle (below), the next cycle's
@@ -120,23 +127,30 @@ causes:
 
 In a step cycle no generator strobes, and ``stepped_o`` is high. PPS, 10 MHz and the
 programmable generator take the next whole second of the new time (new seconds + 1, 0 ns)
-as their next edge, so they resume together at that second with no burst. The epoch tick
-resumes sooner, at the first epoch boundary at least 1,024 ns after the new time. With N
-the new time's nanoseconds and P the epoch period, the generator divides N + 1,024 by P one
-quotient bit per cycle and takes the next multiple of P, or the next second when that
-multiple reaches 10^9. The boundary is compared with time from the 38th cycle after the
-step cycle, under 610 ns at the largest increment, so it is never already past. The first epoch tick after a step
-therefore comes between 1,024 ns and P + 1,024 ns of local time after the new time, and
-commits and the transmitter resume within one epoch. ``jam_count_o`` increments, and for a
-software load ``loaded_o`` is asserted in the step cycle.
+as their next edge, so they resume together at that second with no burst. When that first
+edge of the new time falls in the cycle after the step cycle, the same generator's strobe in
+the cycle before the step cycle, an edge of the old time, is dropped to keep strobes three
+cycles apart. The epoch tick
+resumes sooner, at the first epoch boundary more than 1,023 ns after the new time. With N
+the new time's whole nanoseconds (its fraction is dropped) and P the epoch period, the
+generator adds 1,024 to N, carrying into the next second when the sum reaches 10^9,
+divides the sum by P one quotient bit per cycle and takes the least multiple of P not below
+it, which is the next second when it reaches 10^9. The boundary is compared with time from
+the 38th cycle after the step cycle, under 610 ns at the largest increment, so it is never already past. The first epoch tick after a step
+therefore comes more than 1,023 ns and at most P + 1,023 ns of local time after the new
+time, and commits and the transmitter resume within one epoch. ``jam_count_o`` increments,
+and for a software load ``loaded_o`` is asserted in the step cycle.
 
 TIME_VALID (``time_valid_o``) belongs to the loop jam. It rises in the cycle after the
 first PPS strobe that follows a loop jam's step cycle. A software load clears it and
 cancels one that is pending, and so does ``valid_clear_i`` (the discipline loop's soft
 reset). A later loop jam while TIME_VALID is set leaves it set.
 
-A load and a jam presented in the same cycle, or a load while a jam is on its way through
-the NCO, keep the load and drop the jam.
+A load presented in the cycle of ``jam_i`` or in the nine cycles after it drops the jam.
+Local time then steps once, to the loaded value, and ``jam_count_o`` increments once. A load
+presented 10 to 15 cycles after ``jam_i`` can no longer overtake the jam, so local time
+steps twice, by the jam in its step cycle and to the loaded value in the load's. A jam
+presented after a load is a new jam.
 
 .. list-table:: Fixed latencies of the NCO
    :header-rows: 1
@@ -152,10 +166,10 @@ the NCO, keep the load and drop the jam.
      - 10
    * - ``code_scale`` changes
      - first strobe whose code uses the new scale
-     - 4
+     - 10
    * - ``jam_i``
      - step cycle
-     - 10
+     - 16
    * - ``load_i``
      - step cycle (``loaded_o``)
      - 7
@@ -230,7 +244,8 @@ carrier, looped back or steered by this block, and is never taken. A channel wit
 record since reset or the loop's soft reset has no kept ID and is not excluded this way.
 
 Eligibility. A channel is eligible when it may be taken, it is enabled and locked, its Es/N0 is at least
-``min_esn0``, its last ``crc_window`` records passed CRC, its ``epoch_period`` equals the
+``min_esn0``, its last ``crc_window`` records passed CRC (records missing from a shorter
+history count as passed), its ``epoch_period`` equals the
 local epoch period, its average is seeded, fewer than ``lost_epochs`` epoch ticks have
 passed since its last marker, its equalizer is off or settled (``eq_state_i`` fields
 ``on`` and ``settled``), and, while a reference is live, its average is within
@@ -251,7 +266,9 @@ Build-out. The loop sees e = p - b, where p is the reference's phase and b the b
 At the first used marker of a new reference (after a switch or after holdover), b is set
 to p - e_last, where e_last is the last error passed to the loop, so the error is
 continuous and local time does not step. At every later reference marker b first moves
-toward zero by at most ``buildout_step`` (2^-16 ns) and then e = p - b is passed on.
+toward zero by at most ``buildout_step`` (2^-16 ns) and then e = p - b is passed on. The
+channel that asks for the jam becomes the reference without build-out, and b stays 0 at its
+first marker after the jam.
 
 Loss. The reference is lost at once, mid-epoch included, when a lock-loss or
 frame-lock-loss pulse arrives for it, its generation changes, it is disabled, one of its
@@ -285,13 +302,31 @@ further changes of the waiting channel keep the wait.
 
 A loop jam, a software load and the loop's soft reset clear every channel's pair history
 and average, because offsets from before them are on another time scale. A software load
-and the soft reset also drop the reference and any held update, and the soft reset clears
-the quality history and the records waiting.
+and the soft reset also drop the reference and every held update, including one due for
+release in the cycle of the pulse, and the soft reset clears the quality history and the
+records waiting.
 
 An update for the loop (``update_o``, one cycle) is released exactly 1024 cycles after the
-record that caused it arrived, whatever records were served first. Serving one record takes
-at most about 50 cycles, so eight records arriving together finish within that time, and
+record that caused it arrived, whatever records were served first, unless that cycle falls
+less than 64 cycles after the release cycle of an update held before it (below). Serving
+one record takes at most about 50 cycles, so eight records arriving together finish within that time, and
 an assertion fails if a record's service ends after its release cycle.
+
+Updates wait in one slot per channel, ``NumChannels`` in all. A channel has at most one
+record in any 1,024 cycles, because an epoch lasts at least 16,667 cycles. The reference can
+change at the end of every record's service, by a switch or by a take after a loss, so each
+channel's next record can give a used marker while the updates of the others still wait.
+Because records are served in channel order, updates are not held in the order they are
+due. Each is released in its own release cycle (below), and no two records arrive in the
+same cycle, so no two updates are released together.
+
+The loop takes an update only when it has finished the previous one, 64 cycles after that
+one reached it. When an update is held, its release cycle is therefore the later of its due
+cycle and 64 cycles after the release cycle of the update held before it. Two updates can
+come this close only when the reference changes at the service of a record and the new
+reference's own record arrived less than 64 cycles after it, and then the later one is
+released up to 63 cycles late. An assertion fails if the loop is given an update while it is
+busy.
 
 Discipline loop
 ^^^^^^^^^^^^^^^
@@ -306,7 +341,8 @@ The loop has four states (``loop_state_e``).
    * - ``LoopIdle``
      - ``enable`` is low, or the loop has just left reset. No loop update is taken and the
        frequency word follows the integrator. With ``enable`` high the loop moves to
-       ``LoopAcquire`` after one cycle, and a jam update in that cycle is taken.
+       ``LoopAcquire`` at step 0 after one cycle, and an update in that cycle is taken, as a
+       jam update before the jam and with the gains of step 0 after it.
    * - ``LoopAcquire``
      - Before the jam, waits for an update with ``jam_ok``. After it, applies updates with
        the gains of the acquisition table.
@@ -343,9 +379,14 @@ is passed over, one step per cycle.
 
 Jam. The jam step is the negated offset of the jam update, normalized so that its
 nanoseconds are below 10^9. The loop asserts ``jam_o`` for one cycle and ``jammed_o`` from
-then on. From the jam on, only the frequency is steered and local time is monotonic. A
-software load (``time_load_i``) returns the loop to ``LoopAcquire`` before the jam, keeping
-the integrator, so the loop jams again on the next agreeing pair.
+then on. From the jam on, only the frequency is steered and local time is monotonic. Only
+the soft reset and a software load clear the jam. A disable keeps it, so after a later
+enable the loop applies the next updates with the gains of the acquisition table and does
+not jam again. A software load (``time_load_i``), whatever the enable, clears the jam and
+returns the loop to ``LoopAcquire`` before the jam (``LoopIdle`` while disabled), keeping
+the integrator, so the loop jams again on the next agreeing pair. In the cycle of a load a
+lost reference does not start holdover, and an update applied in that cycle changes I and
+F but not the state.
 
 Holdover. Each applied update also runs two averages with shift h = ``hold_avg_shift``:
 
@@ -353,16 +394,19 @@ Holdover. Each applied update also runs two averages with shift h = ``hold_avg_s
 
     D <- D + ((I - I_prev) - D) >> h
 
-seeded with A = I and D = 0 by the first update after the soft reset. The averages are
-computed while the update waits for its release, so h is read eight cycles before the
-update is applied. On entry, the holdover value H is set to A (to I if no update has been
-applied), and each epoch tick adds D, saturated to 64 bits. F is the top 40 bits of H.
+seeded with A = I and D = 0 by the first update after the soft reset. The averages of an
+update are formed 55 cycles after its ``update_i``, with the ``hold_avg_shift`` in force in
+that cycle, and take effect when the update is applied. When ``ref_live_i`` falls before
+``freq_o`` takes the update's word, holdover starts from A without that update. On entry,
+the holdover value H is set to A (to I if no update has been applied), and each epoch tick
+adds D, saturated to 64 bits. A tick in the cycle in which ``ref_live_i`` falls, or
+earlier, adds no D. F is the top 40 bits of H.
 When the selector has a live reference again, the next update leaves holdover: I is set
 to H, the state becomes ``LoopTrack`` and the update is applied as usual.
 
 Preload. A preload (``preload_i``) loads I, A and H with the value, clears D and the
-saturation flag and sets F to the value's top 40 bits at once. An update in progress is
-dropped.
+saturation flag and sets F to the value's top 40 bits at once. An update in progress, or
+one that arrives in the preload's cycle, is dropped.
 
 Saturation. An update that clips I pulses ``integ_saturation`` and sets ``integ_sat_o``,
 which stays set until a preload or soft reset.
@@ -399,7 +443,7 @@ effect.
      - Cycles
    * - ``record_valid_i``
      - ``update_o``
-     - 1024
+     - 1024, up to 63 more when spaced from the update held before it
    * - ``update_o`` (``update_i`` of the loop)
      - ``freq_o`` takes the new word
      - 64
@@ -409,6 +453,15 @@ effect.
    * - record of the reference
      - NCO increment (sum of the above and the NCO's 9)
      - 1097
+   * - setup cycle of a ``CHAN_CTRL`` write that disables the reference
+     - ``ref_live_o`` falls
+     - 2
+   * - ``ref_live_o`` falls (``ref_live_i`` of the loop)
+     - ``freq_o`` shows the holdover word
+     - 2
+   * - epoch tick in ``LoopHoldover``
+     - ``freq_o`` adds D
+     - 2
 
 Configuration
 ^^^^^^^^^^^^^
