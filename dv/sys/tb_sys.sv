@@ -317,6 +317,8 @@ module tb_sys;
   `include "sys_select_order_cases.svh"
   `include "sys_tx_cases.svh"
   `include "sys_eq_cases.svh"
+  `include "sys_nco_step_cases.svh"
+  `include "sys_loop_time_cases.svh"
 
   initial begin
     // reset asserted before the first edge, so no state is ever unknown at an edge
@@ -334,6 +336,8 @@ module tb_sys;
     begin
       bit known;
       run_sys_eq_case(test_case, known);
+      if (!known) run_sys_nco_case(test_case, known);
+      if (!known) run_sys_loop_case(test_case, known);
       if (!known) run_case(test_case);
     end
 

@@ -103,3 +103,35 @@ sys_eq_restore_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,32,+CASE=eq_restore +WATCHD
 # and its marker must not steer the loop
 TESTS += sys_eq_marker
 sys_eq_marker_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,33,+CASE=eq_marker +WATCHDOG=1300000)
+
+# the loop disabled and enabled again after its jam takes the next markers with no new jam
+TESTS += sys_loop_reenable
+sys_loop_reenable_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,41,+CASE=loop_reenable +WATCHDOG=450000)
+
+# a load or loop soft reset swept across the release cycle of a held jam drops the jam
+TESTS += sys_jam_release
+sys_jam_release_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,42,+CASE=jam_release +WATCHDOG=1000000)
+
+# a switch and a loss while the reference's update is held give each used marker its update
+TESTS += sys_held_updates
+sys_held_updates_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,43,+CASE=held_updates +WATCHDOG=430000)
+
+# a software load 4 to 9 cycles after jam_i steps local time once, to the loaded value
+TESTS += sys_nco_load_jam
+sys_nco_load_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,51,+CASE=nco_load_jam +WATCHDOG=780000)
+
+# the same in the six cycles before the jam's step cycle
+TESTS += sys_nco_load_jam_late
+sys_nco_load_jam_late_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,52,+CASE=nco_load_jam_late +WATCHDOG=780000)
+
+# a load whose new second comes one or two cycles after an old edge keeps strobes three cycles apart
+TESTS += sys_nco_step_spacing
+sys_nco_step_spacing_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,53,+CASE=nco_step_spacing +WATCHDOG=10000)
+
+# a nominal increment of 2.9 and 2.98 ns committed with its code scale, then 3.0 ns again
+TESTS += sys_nco_inc_scale
+sys_nco_inc_scale_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,54,+CASE=nco_inc_scale +WATCHDOG=7000)
+
+# loads just below 2^48 s and the wrap to 0 s
+TESTS += sys_nco_second_wrap
+sys_nco_second_wrap_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,55,+CASE=nco_second_wrap +WATCHDOG=24000)
