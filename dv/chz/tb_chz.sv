@@ -618,6 +618,48 @@ module tb_chz;
     check(report_accuracy("soft-reset"), "accuracy holds across soft resets");
   endtask
 
+  // the block reset low over a single rising edge, in traffic, four times
+  task automatic reset_edge_case();
+    int rdata;
+    bit err;
+    int mismatches = 0;
+    load_prototype();
+    start(1'b1, 10);
+    write_coefficients(prototype);
+    signal_kind = SigNoise;
+    noise_sigma = 2000.0;
+    cfg.enable <= 1'b1;
+    clear_stats();
+    cycles(40 * FrameCycles);
+    for (int trial = 0; trial < 4; trial++) begin
+      longint frames_before;
+      cycles(int'($urandom_range(FrameCycles - 1)));
+      // low after one edge and high again before the second edge after it
+      @(posedge clk);
+      #0.3;
+      rst_n = 1'b0;
+      model.reset();
+      model.frames.delete();
+      $display("reset over the edge of cycle %0d", cycle + 1);
+      @(posedge clk);
+      #0.3;
+      rst_n = 1'b1;
+      frames_before = frames_checked;
+      cycles(45 * FrameCycles);
+      check(frames_checked - frames_before >= 40, $sformatf(
+            "%0d whole frames in the 45 after a reset over one edge",
+            frames_checked - frames_before));
+    end
+    check(gross_errors == 0, "bins after each reset match the model restarted there");
+    cfg.enable <= 1'b0;
+    cycles(2);
+    for (int j = 0; j < ProtoTaps; j++) begin
+      ram_access(1'b0, j, 0, rdata, err);
+      if (err || rdata != prototype[j]) mismatches++;
+    end
+    check(mismatches == 0, "every coefficient kept through the resets");
+  endtask
+
   initial begin
     for (int stage = 0; stage < ChzStages; stage++) begin
       saturation_seen[stage] = 0;
@@ -650,6 +692,7 @@ module tb_chz;
       "events": events_case();
       "ram": ram_case();
       "soft_reset": soft_reset_case();
+      "reset_edge": reset_edge_case();
       default: $fatal(1, "unknown case %s", case_name);
     endcase
     $display("%0d passed, %0d failed", passed, failed);

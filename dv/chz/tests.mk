@@ -29,6 +29,10 @@ chz_ram_CMD = $(call chz_sim,7,ram)
 TESTS += chz_soft_reset
 chz_soft_reset_CMD = $(call chz_sim,8,soft_reset)
 
+# the block reset over one rising edge in traffic, with the assertions on
+TESTS += chz_reset_edge
+chz_reset_edge_CMD = $(call chz_sim,11,reset_edge)
+
 # same cases with every register of the channelizer started from random values
 TESTS += chz_ram_random_start
 chz_ram_random_start_CMD = $(call sim_cmd_random,dv/chz/chz_tb.f,tb_chz,9,+CASE=ram,cbm_chz)

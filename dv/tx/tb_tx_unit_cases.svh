@@ -346,6 +346,22 @@
     dumping = 1'b0;
   endtask
 
+  // the block reset low over a single rising edge while idle, the pulse table kept through it
+  task automatic case_reset_edge();
+    load_table(alpha);
+    wait_cycles(20);
+    @(posedge clk);
+    #0.3;
+    force rst_n = 1'b0;
+    @(posedge clk);
+    #0.3;
+    release rst_n;
+    wait_cycles(20);
+    u_check.check(tx_on === 1'b0 && dac_data === DacW'(Mid) && state[2] === 1'b1,
+                  "idle with the DAC bus at mid-scale after the reset");
+    check_table("after a reset over one edge");
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "wave": case_wave();
@@ -358,6 +374,7 @@
       "queue": case_queue();
       "steps": case_steps();
       "live": case_live();
+      "reset_edge": case_reset_edge();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -69,6 +69,10 @@ tx_unit_soft_reset_CMD = mkdir -p $(BUILD)/tx && \
   $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,12,+CASE=soft_reset +rate=2500000 +WATCHDOG=700000 +dump=$(BUILD)/tx/tx_unit_soft_reset.txt +frames_dump=$(BUILD)/tx/tx_unit_soft_reset_frames.txt) && \
   $(PYTHON) dv/tx/tx_wave_check.py $(BUILD)/tx/tx_unit_soft_reset.txt $(BUILD)/tx/tx_unit_soft_reset_frames.txt --alpha 0.25 --bin 3 --min-frames 3
 
+# the block reset over one rising edge while idle, with the assertions on
+TESTS += tx_unit_reset_edge
+tx_unit_reset_edge_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,18,+CASE=reset_edge +rate=5000000 +WATCHDOG=12000)
+
 TESTS += tx_unit_saturation
 tx_unit_saturation_CMD = $(call sim_cmd,$(TX_UNIT_TB),tb_tx_unit,13,+CASE=saturation +rate=5000000 +gain=ffff +WATCHDOG=150000)
 

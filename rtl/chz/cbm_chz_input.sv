@@ -181,7 +181,10 @@ module cbm_chz_input
   assign saturation_o = saturation_q;
   assign overflow_o = overflow_q;
 
-  `CBM_ASSERT(PhaseFollows, $past(rst_ni, 4) |-> (phase4_q == $past(phase_i, 4)), clk_i, rst_ni)
+  // the reset must be high at every edge of the span, because a reset that falls after an
+  // edge sampled high has cleared the pipeline as well
+  `CBM_ASSERT(PhaseFollows, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni, 3) && $past
+                            (rst_ni, 4) |-> (phase4_q == $past(phase_i, 4)), clk_i, rst_ni)
   `CBM_ASSERT(InvalidIsZero, invalid_q |-> (adc_q == '0), clk_i, rst_ni)
   `CBM_ASSERT_NEVER(EstimateWithoutDc, !$past(dc_enable2_q) && (estimate_q != '0), clk_i, rst_ni)
   `CBM_ASSERT_KNOWN(SampleKnown, sample_q, clk_i, rst_ni)

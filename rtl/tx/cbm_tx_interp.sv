@@ -143,7 +143,8 @@ module cbm_tx_interp
   assign interp_o = interp_q;
 
   `CBM_ASSERT(a_valid_spacing, base_i.valid |-> ##InterpPhases base_i.valid, clk_i, rst_ni)
-  `CBM_ASSERT(a_products_valid, &product_valid || !$past(rst_ni, 2), clk_i, rst_ni)
+  `CBM_ASSERT(a_products_valid, &product_valid || !($past(rst_ni, 1) && $past(rst_ni, 2)), clk_i,
+              rst_ni)
   `CBM_ASSERT(a_inactive_zero, !interp_o.active |-> interp_o.sample == '0, clk_i, rst_ni)
 
   if (InterpTaps != Groups * GroupTaps) begin : g_taps_check

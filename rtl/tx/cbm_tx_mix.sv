@@ -174,7 +174,8 @@ module cbm_tx_mix
   assign tx_on_o = on_q[OnDelay-1];
   assign saturation_o = saturation_q;
 
-  `CBM_ASSERT(a_products_valid, (gain_valid && carrier_valid) || !$past(rst_ni, 2), clk_i,
+  `CBM_ASSERT(a_products_valid,
+              (gain_valid && carrier_valid) || !($past(rst_ni, 1) && $past(rst_ni, 2)), clk_i,
               rst_ni)
   `CBM_ASSERT(a_off_mid_scale, !tx_on_o |-> dac_data_o == MidScale, clk_i, rst_ni)
   `CBM_ASSERT(a_saturation_on, saturation_o |-> tx_on_o, clk_i, rst_ni)
