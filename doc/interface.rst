@@ -183,6 +183,10 @@ Soft resets are register bits that act for one cycle. None of them blocks APB or
        ``tx_on_o`` low from the next cycle
      - configuration, pulse table, ``TX_FLAGS``
 
+The window coefficient RAMs and the transmit and equalizer pulse tables have no reset value
+and keep their contents through the block reset as well. A block reset that falls during a
+write leaves every other word as it was and the word written with its old or its new value.
+
 A committed configuration that changes a channel's input, bin or tuning word acts as a
 soft reset of that channel (a retune).
 

@@ -58,6 +58,10 @@ of the same bank, judged against the ADC's quantization noise of 18.22 LSB RMS p
    * - ``chz_soft_reset``
      - output back within four frames of a soft reset and on the frame grid, no bins while
        disabled, history kept over a disable, accuracy held across soft resets
+   * - ``chz_reset_edge``
+     - the block reset low over a single rising edge four times in white noise, with the
+       assertions on: bins resume on the model restarted at the reset and every tap reads
+       back
    * - ``chz_ram_random_start``, ``chz_soft_reset_random_start``
      - ``chz_ram`` and ``chz_soft_reset`` from a random start of ``cbm_chz``
    * - ``chz_group_delay``
@@ -288,6 +292,12 @@ registers).
      - the same map at the small build's top: reset and access, errors, commit, stream, a
        reset in traffic, an access before the reset release, and the equalizer's registers
        below
+   * - ``regs_top_table_reset``
+     - transmit and equalizer pulse table and window coefficient writes, each cut by the
+       block reset 0.5 ns before or 0.1 ns after one of the three edges after its setup
+       edge: no input of a RAM macro moves inside its setup or hold window, the word
+       written holds its old or its new value, and every other word of the table reads
+       back
    * - ``regs_header_doc``
      - the header against the register tables of the specification (87 registers, no
        difference)

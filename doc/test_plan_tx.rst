@@ -164,6 +164,10 @@ Cases
      - the frame latched at the tick before the first jam gives no record, the tails stop at
        the second jam, the transmitter stays idle across the third, and frames resume after
        one silent epoch; waveform targets in the runs long enough to measure
+   * - ``tx_unit_reset_edge``
+     - a loaded table, then the block reset low over a single rising edge while idle
+     - no assertion fires, the DAC bus is mid-scale and the transmitter idle afterwards, and
+       every table word reads back
 
 Status
 ^^^^^^

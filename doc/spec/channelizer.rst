@@ -318,7 +318,9 @@ holds taps t + 16q for q = 0 to 31, which are the 32 coefficients that the windo
 its read cycle t. Over APB, word address a (0 to 511) of the channelizer's window is tap a.
 A read returns the 18-bit coefficient sign-extended to 32 bits, and a write takes bits 17
 to 0 of the data. Because the RAM has no write mask, a write reads the whole word, merges
-the tap and writes it back.
+the tap and writes it back. The store has no reset value and keeps its contents through the
+block reset. A reset that falls during a write leaves every other tap as it was and the tap
+written with its old or its new value.
 
 .. list-table::
    :header-rows: 1
@@ -432,6 +434,9 @@ Other tests
        model restarted at the reset, the first frame delivered after each reset, output
        back within four frames, and enable dropped and raised three times with the first
        frame after each rise and no bins while disabled
+   * - ``chz_reset_edge``
+     - four block resets low over a single rising edge in white noise with the assertions
+       on, every delivered bin against the model restarted at the reset, and every tap kept
    * - ``chz_ram_random_start``, ``chz_soft_reset_random_start``
      - the same cases with every register of ``cbm_chz`` started from random values
    * - ``chz_group_delay``

@@ -788,10 +788,11 @@ Reset
 
 The block reset clears every channel's estimate, taps, reference rows, accumulators,
 histories, search state, settle count, path mode and flags, and empties the engine and its
-queue. The pulse table keeps its contents. A channel reset or retune clears that channel's
-state in the same way and sets its path mode from its equalizer's ``ON`` bit, in order with
-its data and without touching another channel. An estimate access never waits on a channel
-in reset, because every slot issues a token.
+queue. The pulse table keeps its contents, and a reset that falls during a write leaves every
+point but the one written as it was and that one with its old or its new value. A channel
+reset or retune clears that channel's state in the same way and sets its path mode from its
+equalizer's ``ON`` bit, in order with its data and without touching another channel. An
+estimate access never waits on a channel in reset, because every slot issues a token.
 
 Targets
 ^^^^^^^

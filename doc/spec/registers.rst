@@ -126,7 +126,7 @@ RAM has no write mask, so a write to any of these windows must have ``pstrb_i`` 
 
 While the block is in reset, PREADY is low. The first access may start in the first cycle
 after the synchronized reset release. A reset in the middle of an access abandons it,
-and its coefficient request falls with the reset.
+and its coefficient request falls at the first clock edge of the reset.
 
 Access types
 ^^^^^^^^^^^^

@@ -257,8 +257,10 @@ zero and changes nothing. Every access is answered by one ``ack``, at most four 
 the request rises.
 
 The pulse table has no reset value and keeps its contents through the block reset and the
-transmitter's soft reset. Software must write all 512 words before it first enables the
-transmitter, because the shaper reads every word of the pulse's span.
+transmitter's soft reset. A block reset that falls during a write leaves every other word as
+it was and the word written with its old or its new value. Software must write all 512
+words before it first enables the transmitter, because the shaper reads every word of the
+pulse's span.
 
 Interpolator and output stage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -768,6 +768,53 @@
     compare_twin = 0;
   endtask
 
+  // A slope write to channel 1 waits while the engine reads channel 0's table, and the block
+  // reset falls 0.5 ns before the next edge. No input of the table's macro may move then, and
+  // every word must read back afterwards. The write rewrites its point's own words.
+  task automatic case_table_reset();
+    logic [31:0] rdata;
+    bit err;
+    int cuts;
+    int waited;
+    int unsigned point;
+    start(0, 0);
+    cuts = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      set_locks(0, 1, 1);
+      set_cfg(0, 1, 1);
+      wait_symbols(200);
+      point = $urandom_range(TableWords / 2 - 1);
+      table_access(1, 2 * point, 1, table_words[2*point], rdata, err);
+      do @(negedge clk); while (!dut.u_engine.u_table.read_i);
+      table_req.req = 1'b1;
+      table_req.we = 1'b1;
+      table_req.addr = RamAddrW'(512 + 2 * point + 1);
+      table_req.wdata = table_words[2*point+1];
+      // state 1 of the table's access is the wait for a free port
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(dut.u_engine.u_table.state_q == 2'd1 && dut.u_engine.u_table.read_i) &&
+                 waited < 300);
+      if (waited < 300) begin
+        #0.5;
+        rst_n = 1'b0;
+        active = 0;
+        cuts++;
+      end
+      @(posedge clk);
+      table_req <= '0;
+      car_lock = '0;
+      sym_lock = '0;
+      start(0, 0);
+      for (int c = 0; c < NumChannels; c++) begin
+        for (int w = 0; w < TableWords; w++) table_access(c, w, 0, '0, rdata, err);
+      end
+    end
+    u_check.check(cuts == 4, $sformatf("%0d of 4 writes waited on the engine's reads", cuts));
+  endtask
+
   task automatic run_case(string name);
     case (name)
       "off": case_off();
@@ -787,6 +834,7 @@
       "zero_input": case_zero_input();
       "tap_range": case_tap_range();
       "stale": case_stale();
+      "table_reset": case_table_reset();
       default: $fatal(1, "unknown case %s", name);
     endcase
   endtask

@@ -6,6 +6,8 @@ module tb_eq
     parameter int unsigned NumChannels = 2
 ) ();
 
+  timeunit 1ns; timeprecision 1ps;
+
   localparam longint Watchdog = 64'd12_000_000;
   localparam int unsigned DataSymbols = 16384;
   localparam int unsigned SignalSpan = 17;

@@ -49,6 +49,10 @@ eq_unit_block_CMD = $(call sim_cmd,$(EQ_UNIT_TB),tb_eq,17,+CASE=block +seed=17)
 TESTS += eq_unit_settle
 eq_unit_settle_CMD = $(call sim_cmd,$(EQ_UNIT_TB),tb_eq,12,+CASE=settle +seed=12 +WATCHDOG=6000000)
 
+# slope writes waiting on the engine's reads, cut by the block reset in the macro's setup window
+TESTS += eq_unit_table_reset
+eq_unit_table_reset_CMD = $(call sim_cmd,$(EQ_UNIT_TB),tb_eq,22,+CASE=table_reset +seed=22)
+
 # the recommended pulse table of the models against the sizing script's words
 EQ_TABLE_RATES := 1250 2500 5000
 EQ_TABLE_ROLLOFFS := 25 35

@@ -479,6 +479,7 @@ module tb_regs_top
   endtask
 
   `include "regs_eq_cases.svh"
+  `include "regs_table_reset_cases.svh"
 
   int unsigned stage = 0;
 
@@ -535,8 +536,13 @@ module tb_regs_top
     u_check.check(pready === 1'b0 && rec_tvalid === 1'b0, "PREADY or TVALID high in reset");
     rst_n <= 1'b1;
     repeat (ResetSyncCycles + 1) @(posedge clk);
-    stage = 1;
-    wait (stage == 7);
+    if ($test$plusargs("table_reset")) begin
+      test_table_reset();
+      $display("%0d: test_table_reset done", cycle);
+    end else begin
+      stage = 1;
+      wait (stage == 7);
+    end
     idle(5);
     u_check.check(u_apb.timeout_count == 0, "APB time-out");
     u_check.check(u_sink.error_count == 0, "stream protocol fault");

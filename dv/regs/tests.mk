@@ -20,6 +20,11 @@ TESTS += regs_top
 regs_top_CMD = $(call regs_map_cmd,small) && \
   $(call sim_cmd,dv/regs/regs_top_tb.f,tb_regs_top,3,+incdir+$(BUILD)/regs/small)
 
+# pulse table and window writes cut by the block reset in the macro's setup and hold windows
+TESTS += regs_top_table_reset
+regs_top_table_reset_CMD = $(call regs_map_cmd,small) && \
+  $(call sim_cmd,dv/regs/regs_top_tb.f,tb_regs_top,8,+incdir+$(BUILD)/regs/small +table_reset)
+
 # the same testbench with the register block and the stream started from random state
 TESTS += regs_unit_random
 regs_unit_random_CMD = $(call regs_map_cmd,small) && \

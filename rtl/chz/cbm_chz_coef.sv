@@ -82,45 +82,51 @@ module cbm_chz_coef
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The access state and the request it holds drive the RAM's inputs, so the state takes the
+  // reset at an edge and the request has none. An asynchronous clear would change the inputs
+  // between edges, inside the macro's setup or hold window, and could overwrite any word.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= AccessIdle;
-      word_q <= '0;
-      slot_q <= '0;
-      write_q <= 1'b0;
-      wdata_q <= '0;
+    end else begin
+      state_q <= state_d;
+    end
+    if (state_q == AccessIdle && ram_req_i.req) begin
+      word_q  <= ram_req_i.addr[WordAddrW-1:0];
+      slot_q  <= ram_req_i.addr[WordAddrW+:SlotW];
+      write_q <= ram_req_i.we;
+      wdata_q <= ram_req_i.wdata[WinCoefW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       rsp_q <= '0;
       window_read_q <= 1'b0;
     end else begin
-      state_q <= state_d;
       rsp_q <= rsp_d;
       window_read_q <= window_read;
-      if (state_q == AccessIdle && ram_req_i.req) begin
-        word_q  <= ram_req_i.addr[WordAddrW-1:0];
-        slot_q  <= ram_req_i.addr[WordAddrW+:SlotW];
-        write_q <= ram_req_i.we;
-        wdata_q <= ram_req_i.wdata[WinCoefW-1:0];
-      end
     end
   end
 
   // the window owns the port whenever no access is in progress and the channelizer runs
   assign window_read = enable_i && (state_q == AccessIdle || state_q == AccessDone);
 
+  // the address holds the access's word except while the window reads, so that nothing but
+  // the access state moves it in the cycles around a write
   always_comb begin
     ram_req = 1'b0;
     ram_we = 1'b0;
-    ram_addr = read_index_i;
+    ram_addr = word_q;
     ram_wdata = merged;
     if (state_q == AccessRead) begin
-      ram_req  = 1'b1;
-      ram_addr = word_q;
-    end else if (state_q == AccessMerge) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = word_q;
-    end else if (window_read) begin
       ram_req = 1'b1;
+    end else if (state_q == AccessMerge) begin
+      ram_req = 1'b1;
+      ram_we  = 1'b1;
+    end else if (window_read) begin
+      ram_req  = 1'b1;
+      ram_addr = read_index_i;
     end
   end
 

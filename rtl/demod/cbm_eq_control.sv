@@ -222,15 +222,9 @@ module cbm_eq_control
       hold_valid_q <= '0;
       adapting_q <= '0;
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        fill_q[c]   <= '0;
-        config_q[c] <= '0;
+        fill_q[c] <= '0;
       end
     end else begin
-      if (!started_q) begin
-        for (int unsigned c = 0; c < NumChannels; c++) begin
-          config_q[c] <= presented_config(cfg_i[c]);
-        end
-      end
       if (token_active) begin
         path_q[index] <= path_next;
         update_pending_q[index] <= update_next;
@@ -240,9 +234,28 @@ module cbm_eq_control
         else if (ctl.kind == EqCompute && !ctl.output_valid) fill_q[index] <= fill + 1'b1;
         else fill_q[index] <= fill;
         if (boundary) begin
-          config_q[index]   <= applied;
           adapting_q[index] <= ctl.adapting;
         end
+      end
+    end
+  end
+
+  // The applied ON bits decide whether a waiting pulse table write may start, so the applied
+  // configuration takes the reset at an edge. An asynchronous clear would start the write
+  // between edges, inside the table macro's setup window.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        config_q[c] <= '0;
+      end
+    end else begin
+      if (!started_q) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          config_q[c] <= presented_config(cfg_i[c]);
+        end
+      end
+      if (token_active && boundary) begin
+        config_q[index] <= applied;
       end
     end
   end

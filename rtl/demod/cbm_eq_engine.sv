@@ -231,7 +231,7 @@ module cbm_eq_engine
   // offsets of the table points, the same for every row on one side of zero
   delay_points_t delay_points_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       delay_points_q <= '0;
     end else begin
@@ -633,8 +633,10 @@ module cbm_eq_engine
     endcase
   end
 
-  // sequencer registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The sequencer and the point offsets address the pulse table's RAM, so they take the reset
+  // at an edge. An asynchronous clear would change its read request between edges and let a
+  // waiting table write start inside the macro's setup window.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= StIdle;
       request_q <= '0;

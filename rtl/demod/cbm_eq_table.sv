@@ -138,16 +138,25 @@ module cbm_eq_table
     endcase
   end
 
+  // The state and the staged value drive the RAM's inputs, so they take the reset at an edge.
+  // An asynchronous clear would change the inputs between edges, inside the macro's setup or
+  // hold window, and could overwrite any word.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q   <= AccessIdle;
+      staging_q <= '0;
+    end else begin
+      state_q   <= state_d;
+      staging_q <= staging_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= AccessIdle;
-      staging_q <= '0;
       rsp_q <= '0;
       change_q <= '0;
       odd_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      staging_q <= staging_d;
       rsp_q <= rsp_d;
       change_q <= change_d;
       odd_q <= access_odd;

@@ -268,11 +268,9 @@ module cbm_tx_shape
     if (!rst_ni) begin
       term_run_q <= 1'b0;
       term_index_q <= '0;
-      t1_use_q <= 1'b0;
       t1_bit_q <= 1'b0;
       t1_first_q <= 1'b0;
       t1_last_q <= 1'b0;
-      t1_addr_q <= '0;
       t1_frac_q <= '0;
     end else begin
       if (arg_valid) begin
@@ -282,13 +280,21 @@ module cbm_tx_shape
         term_index_q <= term_index_q + 1'b1;
         term_run_q   <= term_index_q != TxTermW'(TxTerms - 1);
       end
-      t1_use_q <= term_run_q && snap_valid_q[term_index_q] && (term_mag < ArgSpan) && !clear_i;
       t1_bit_q <= snap_bits_q[term_index_q];
       t1_first_q <= term_run_q && (term_index_q == '0);
       t1_last_q <= term_run_q && (term_index_q == TxTermW'(TxTerms - 1));
-      t1_addr_q <= term_mag[IndexLsb+:TxTableAddrW];
       t1_frac_q <= term_mag[IndexLsb-1-:TxFracW];
     end
+  end
+
+  // read request to the table, reset at an edge like the access state below
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      t1_use_q <= 1'b0;
+    end else begin
+      t1_use_q <= term_run_q && snap_valid_q[term_index_q] && (term_mag < ArgSpan) && !clear_i;
+    end
+    t1_addr_q <= term_mag[IndexLsb+:TxTableAddrW];
   end
 
   // table port, shared with register access while idle
@@ -299,7 +305,9 @@ module cbm_tx_shape
     AccessDone
   } access_state_e;
 
+  access_state_e access_d;
   access_state_e access_q;
+  logic access_refused;
   logic access_write_q;
   logic [TxTableAddrW-1:0] access_addr_q;
   logic [ApbDataW-1:0] access_wdata_q;
@@ -311,40 +319,51 @@ module cbm_tx_shape
   logic [TableWordW-1:0] ram_rdata;
 
   assign access_in_range = ram_req_i.addr < RamAddrW'(TxTableDepth);
+  assign access_refused = !idle_i || !access_in_range;
+
+  always_comb begin
+    access_d = access_q;
+    unique case (access_q)
+      AccessIdle: begin
+        if (ram_req_i.req) begin
+          access_d = access_refused ? AccessDone : AccessRam;
+        end
+      end
+      AccessRam: access_d = AccessReply;
+      AccessReply: access_d = AccessDone;
+      AccessDone: access_d = AccessIdle;
+      default: access_d = AccessIdle;
+    endcase
+  end
+
+  // The registers that drive the table's inputs take the reset at an edge, and the address,
+  // data and write bit have none. An asynchronous clear would change the inputs between
+  // edges, inside the macro's setup or hold window, and could overwrite any word.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      access_q <= AccessIdle;
+    end else begin
+      access_q <= access_d;
+    end
+    if (access_q == AccessIdle && ram_req_i.req) begin
+      access_write_q <= ram_req_i.we;
+      access_addr_q <= ram_req_i.addr[TxTableAddrW-1:0];
+      access_wdata_q <= ram_req_i.wdata;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      access_q <= AccessIdle;
-      access_write_q <= 1'b0;
-      access_addr_q <= '0;
-      access_wdata_q <= '0;
       rsp_q <= '0;
     end else begin
       rsp_q <= '0;
-      unique case (access_q)
-        AccessIdle: begin
-          if (ram_req_i.req) begin
-            access_write_q <= ram_req_i.we;
-            access_addr_q <= ram_req_i.addr[TxTableAddrW-1:0];
-            access_wdata_q <= ram_req_i.wdata;
-            if (!idle_i || !access_in_range) begin
-              rsp_q.ack <= 1'b1;
-              rsp_q.err <= 1'b1;
-              access_q <= AccessDone;
-            end else begin
-              access_q <= AccessRam;
-            end
-          end
-        end
-        AccessRam: access_q <= AccessReply;
-        AccessReply: begin
-          rsp_q.ack <= 1'b1;
-          rsp_q.rdata <= access_write_q ? '0 : ram_rdata;
-          access_q <= AccessDone;
-        end
-        AccessDone: access_q <= AccessIdle;
-        default: access_q <= AccessIdle;
-      endcase
+      if (access_q == AccessIdle && ram_req_i.req && access_refused) begin
+        rsp_q.ack <= 1'b1;
+        rsp_q.err <= 1'b1;
+      end else if (access_q == AccessReply) begin
+        rsp_q.ack <= 1'b1;
+        rsp_q.rdata <= access_write_q ? '0 : ram_rdata;
+      end
     end
   end
 
