@@ -216,6 +216,26 @@ strobe and code from it.
    * - ``nco_start_live_5``, ``nco_start_live_6``
      - a random power-up state running one clock edge before the reset, then every
        generator's first strobe after the reset and 400 cycles of checks
+   * - ``nco_load_jam``
+     - a software load from eight cycles before to 17 cycles after a loop jam: one step, to
+       the loaded value, and one jam count for a load in the cycle of ``jam_i`` or in the
+       nine cycles after it, both steps for any other, each in its own step cycle (16 cycles
+       after ``jam_i``, 7 after ``load_i``), and TIME_VALID at the next second only where
+       the jam follows the load
+   * - ``nco_step_edge``
+     - 48 loads and 48 jams to a new time 1 or 2 ns before a second, each with an edge of
+       the old time near the step cycle, and a 16 ns programmable period: a generator's
+       strobe in the cycle before the step cycle is missing exactly when its first edge of
+       the new time falls in the cycle after the step cycle, and such a strobe gives way on
+       every output, after loads and after jams
+   * - ``nco_inc_scale``
+     - 64 changes of the nominal increment to 2.9 or 2.98 ns with the matching code scale
+       and back to 3.0 ns, with edges 0.95, 1.95 and 2.95 ns into their cycles: both take
+       effect after 10 cycles, so every code is formed with the scale of its own increment
+       and no clip assertion fires
+   * - ``nco_sec_wrap``
+     - loads of 2^48 - 1 s and 999,991,000 to 999,997,000 ns: seconds wrap to 0 s with
+       local time going on modulo 2^48 s and exactly one PPS strobe at the wrap
 
 Discipline loop
 ^^^^^^^^^^^^^^^
@@ -238,8 +258,15 @@ equations.
    * - ``dpll_random_state``
      - ``dpll_functions`` from a random start of ``cbm_dpll``
    * - ``dpll_limits``
-     - clamps, integrator limits, preload and disable cases (see Directed tests for
-       coverage)
+     - clamps, integrator limits, preload and disable cases, a disable that keeps the jam
+       and a software load while disabled that clears it (see Directed tests for coverage)
+   * - ``dpll_reenable``
+     - the jam kept over a disable from tracking with no update taken while disabled,
+       acquisition from step 0 after the enable with the table's gains and no new jam, an
+       update in the cycle of the enable taken at step 0, a reference loss in the cycle of
+       a software load (acquiring, no jam, no holdover), and an acquisition update in the
+       cycle of a load applied before the loop returns to step 0 and jams on the next
+       agreeing pair
    * - ``dpll_product_sweep``
      - word lengths of the gain terms, the selector's index times period and the ToA
        sliding sums, every chosen width within its limit
@@ -347,6 +374,15 @@ The first estimate access after the block reset's synchronized release may wait 
 cycles, the limit that the equalizer specification gives for it, because the channels' first
 tokens come after the front end's latency. Every later estimate access of the run must meet
 the 33 cycles.
+
+``eq_unit_table_reset`` runs on the equalizer's unit testbench ``tb_eq`` (``dv/eq``). Four
+times, a write of a point's slope word to channel 1's pulse table waits for the port while
+the engine reads channel 0's table, and the block reset falls 0.5 ns before the next edge.
+No input of the table's RAM macro may move inside its setup or hold window, and every word
+of both channels' tables must read back afterwards. The test guards the race between a
+waiting write and the engine's reads. It passes as well on a table whose registers take the
+block reset asynchronously, because that clear also keeps the macro's inputs still, so the
+reset's timing at the macros is checked by ``regs_top_table_reset``.
 
 The equalizer's receive and control tests on ``tb_rx``, its twin and its large build are
 described with their results in the receive test plan, under Equalizer. Their cycle budgets
@@ -836,7 +872,7 @@ Line, branch and cover-point coverage is measured by Verilator on the same testb
 because the simulator counts none. ``make coverage`` builds every testbench named in
 ``dv/coverage/runs.txt``, runs its cases with their seeds and plusargs, merges the data and
 writes ``coverage.txt`` with one row per RTL file (a unit) below ``$(BUILD)/coverage``. The
-list holds 36 runs: six system cases of ``tb_sys``, the equalizer's ``eq_saturation`` on
+list holds 41 runs: six system cases of ``tb_sys``, the equalizer's ``eq_saturation`` on
 ``tb_rx`` and the unit testbenches of ``dv/chz``, ``dv/loops``, ``dv/front``, ``dv/kill``,
 ``dv/frame``, ``dv/dpll``, ``dv/nco``, ``dv/regs``, ``dv/refsel``, ``dv/tx`` and ``dv/eq``.
 
@@ -955,8 +991,9 @@ RTL.
        most negative error, the integrator reaching its low limit exactly without a
        saturation event and clipping at its high limit, the frequency word held at both
        limits, holdover running into the integrator's low limit, a preload dropping an
-       update in progress, disable from holdover and from tracking, and holdover entered
-       from acquisition before any update.
+       update in progress, disable from holdover and from tracking, which keeps the jam, a
+       software load while disabled, which clears it, and holdover entered from acquisition
+       before any update.
    * - ``front_seq_offset``
      - sequencer
      - The sequencer test with the first input frame delayed by 22 and 23 cycles, which
@@ -1002,6 +1039,32 @@ RTL.
      - A track start on the reference, a change that restarts the settle count, drops the
        reference although the record in flight still says settled, whose marker is not
        used. The channel is resumed without build-out once settled.
+   * - ``refsel_release_pulse``
+     - reference selector
+     - A software load and a soft reset, each in the release cycle of a held update (its
+       record + 1,024 cycles), before the jam with a jam request held and after it with a
+       loop update held. Each pulse drops the held update, so nothing is released, and
+       leaves no reference.
+   * - ``refsel_held_switch``
+     - reference selector
+     - Channels 0 and 1 seeded after a jam on channel 0, and channel 1 raised above it, so
+       that the ranking after channel 0's marker takes channel 1 while that marker's update
+       is held. Channel 1's record 300 cycles later gives an update of its own. Both are
+       released, each at its record + 1,024 cycles with channel 0's phase error, because the
+       build-out takes up the difference of channel 1.
+   * - ``refsel_held_loss``
+     - reference selector
+     - Channel 0 is barred 212 cycles after its record, which loses the reference while
+       its update is held. Channel 2's record takes channel 1, and channel 1's record
+       within 1,024 cycles of channel 0's gives an update as well. Both updates are
+       released, each at its record + 1,024 cycles.
+   * - ``refsel_held_order``
+     - reference selector
+     - Records of channels 0, 2 and 1 within a few cycles, with two switches that leave
+       channel 1's update held before channel 2's, which is due first. The records are
+       served in channel order, updates are held per channel, and each is released at the
+       later of its record + 1,024 cycles and 64 cycles after the release of the update
+       held before it.
 
 ``front_demod`` is built for coverage as well, which reaches the saturation of the mixer and
 the matched filter.
@@ -1014,6 +1077,15 @@ until their settle counts reach the limit of 65,535 (``c_settle_saturated``), wh
 the top-level runs only ``sys_eq_reference`` does, so that run is in the extra list.
 ``sys_eq_restore`` is the only run in which a resumption ends with the reference live
 (``resume_ended_live`` of ``cbm_refsel_rank.sv``).
+
+Five runs are in the list for the held updates, the loop's jam over a disable and the NCO's
+steps: ``refsel_held_order``, ``dpll_reenable``, ``nco_load_jam``, ``nco_step_edge`` and
+``nco_sec_wrap``. Run alone with ``dv/coverage/run_coverage.py --only``, they hit
+``two_updates_held`` (1,043 times) and ``release_delayed`` (twice) of
+``cbm_refsel_rank.sv`` in ``refsel_held_order``, ``edge_given_way`` of ``cbm_edge.sv`` (21
+times) in ``nco_step_edge`` and ``time_wrap`` of ``cbm_nco.sv`` (7 times) in
+``nco_sec_wrap``. ``dpll_reenable`` and ``nco_load_jam`` hit none of these four. What lines
+and branches the five add to the other runs has not been measured.
 
 Cases without a unit test
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1033,9 +1105,12 @@ their limits by ``kill_timing_clamp`` and ``kill_timing_integ``.
 Results
 ^^^^^^^
 
-The figures below come from ``make coverage`` in a clean-clone ``make ci`` run on 8 cores, in
-which every step shared one pool of 8 slots. The coverage step's builds and runs used
-3,754 CPU s and ended 2,473 s after the step started, sharing the pool with the tests.
+The figures below come from ``make coverage`` in the last clean-clone ``make ci`` run on 8
+cores, in which every step shared one pool of 8 slots. That run had 36 runs and 116 cover
+points. The five runs above and the cover points ``two_updates_held``,
+``release_delayed``, ``edge_given_way`` and ``time_wrap`` were not part of it. The coverage
+step's builds and runs used 3,754 CPU s and ended 2,473 s after the step started, sharing the
+pool with the tests.
 
 .. list-table::
    :header-rows: 1
@@ -1075,8 +1150,8 @@ of every file are written to ``coverage.txt``.
      - 1,574 of 1,614
      - 97.5
 
-Of the 116 cover points 114 are hit. The other two are listed in
-``dv/coverage/exclusions.txt`` as unreachable in the block. ``c_off_grid`` of ``cbm_seq.sv``
+Of that run's 116 cover points 114 were hit. The block has 120, and the same two are
+listed in ``dv/coverage/exclusions.txt`` as unreachable in the block. ``c_off_grid`` of ``cbm_seq.sv``
 cannot occur because every channelizer labels its pairs from the shared frame counter and
 the sequencer's grid is set from the same channelizer delay. ``c_absent`` of ``cbm_eq_estimate.sv`` cannot occur because the register block passes
 an equalizer estimate access on only for a channel below ``NumChannels`` and answers an

@@ -192,6 +192,78 @@ Cases
        with a marker from every epoch and no gap; no index mismatch, outlier, switch, loss or
        holdover; tracking channel 0; local time less master time within 50 ns of its value
        after the jam
+   * - ``sys_loop_reenable``
+     - 5 MBd, 250-symbol epochs, master epochs from n = 19,994 and 1 ppm fast and preloaded,
+       carrier 1 off and channel 1 disabled; every acquisition step at twice the tracking
+       gains with a dwell longer than the run; jam at the start-of-second epoch; the loop
+       disabled for two epochs while acquiring, then enabled again
+     - jam count 2 (the load and the jam) and acquiring on channel 0; while disabled the
+       loop idle with the reference kept, and integrator and frequency word unchanged over
+       two markers; after the enable each of the next four markers applied with the
+       acquisition gains, integrator and frequency word read after the record + 1,088
+       cycles as the loop equations give them with e = p - b; no jam interrupt, the jam
+       count unchanged, still acquiring on channel 0; local time less master time moves by
+       at most 2 ns across the disable and enable
+   * - ``sys_jam_release``
+     - local time at 15 ns a cycle (as in ``sys_time_valid_4k``), 1,000-symbol epochs, so
+       the block sees 1 MBd and 1 ms epochs and every pair of markers asks for the jam;
+       carrier 1 off and channel 1 disabled; a software load in the cycle before, in and
+       after the cycle in which the selector releases a held jam, then the loop's soft reset
+       in the cycle before and in it, each on a new pair
+     - 3,000 cycles after each pulse: the jam count up by one for a load (its own step) and
+       unchanged for a soft reset; the loop acquiring without a reference; TIME_VALID low;
+       local time within half an increment of the loaded value, or of the time before the
+       soft reset
+   * - ``sys_held_updates``
+     - 5 MBd, 250-symbol epochs, master epochs from n = 19,994; carrier 1's cable 1,500 ns
+       longer, taken out by channel 1's group delay, so its records come about 500 cycles
+       after channel 0's; after the jam and two tracked updates, channel 1 raised above
+       channel 0 by a commit between two records; then channel 0 the reference again and
+       barred by a commit whose write ends 212 cycles after its record
+     - switch: flagged, channel 1 tracked, exactly two changes of the frequency word, one
+       at each record + 1,088 cycles, channel 0's update as the loop equations give it with
+       e = p - b and channel 1's following it with the build-out set so that its error is
+       the last one given to the loop;
+       loss: flagged, channel 1 taken and tracked, channel 0's held update at its record +
+       1,088 cycles, an update for channel 1's record exactly when its marker was used at
+       the take (the build-out changed), no other change of the frequency word
+   * - ``sys_nco_load_jam``
+     - 5 MBd, 250-symbol epochs, master epochs from n = 19,994, channel 1 disabled, the sink
+       always ready; a jam at each start-of-second marker, the master's next second moved
+       three epochs on after each; two jams to find the jam's step cycle from the
+       start-of-second record, then a software load presented 4, 5, 6, 7, 8 and 9 cycles
+       after ``jam_i``
+     - every read of local time's nanoseconds, one every two cycles, on the model, which
+       steps only with the load; one jam count increment and the jam interrupt for each;
+       the jam's step cycle at the same distance from the record at the end; no generator
+       strobes twice within three cycles
+   * - ``sys_nco_load_jam_late``
+     - as ``sys_nco_load_jam``, with the loads presented 10 to 15 cycles after ``jam_i``
+     - as ``sys_nco_load_jam``; fails and is listed in ``dv/known_failing.txt`` (below)
+   * - ``sys_nco_step_spacing``
+     - no carrier; local time loaded so that an edge of the old time falls one or two
+       cycles before a load's step cycle and the new time is 0, 1, 2 or 4 ns before a
+       second in the cycle after the step cycle
+     - every edge on its grid; each generator's old edge kept, or dropped where the new
+       second falls less than three cycles after it; the new second strobed once after the
+       step, or no strobe in the six cycles after the step where the new time is the second
+       itself; no generator strobes twice within three cycles
+   * - ``sys_nco_inc_scale``
+     - no carrier, a 16 ns programmable period, local time 0.05 ns past whole nanoseconds;
+       the nominal increment set to 2.9 and to 2.98 ns with the matching ``NCO_CODE_SCALE``
+       and back to 3.0 ns, each pair committed with ``GLOBAL_COMMIT.NOW``, 0, 5 and 10
+       cycles after a time read
+     - ``NCO_INCREMENT`` reads the written increment; local time advances by one increment
+       and then the other, switching once; every edge of the three outputs strobed in its
+       cycle with a code formed from the scale that matches the increment of its interval,
+       within half a code step or saturated and at most one step early; no generator
+       strobes twice within three cycles
+   * - ``sys_nco_second_wrap``
+     - no carrier; local time loaded to 2^48 - 1 s and 999,991,000 to 999,997,000 ns in
+       steps of 1,000 ns
+     - each load read back; exactly one PPS strobe, at the wrap to 0 s, with the 10 MHz and
+       programmable outputs strobing in the same cycle and every code within the edge
+       tolerance of 0 s; local time read after the wrap goes on from 0 s modulo 2^48 s
 
 Carrier loss
 ^^^^^^^^^^^^
@@ -293,6 +365,32 @@ outliers followed by an agreeing marker must leave the average alone. Four in a 
 reseed it, which the test sees twice: channel 1 drops out of the eligible set, because its
 average is then 200 ns from the reference's, and the return to the old delay gives four
 outliers more.
+
+Jam, loads and held updates
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``jam_i`` cannot be seen at the ports, so ``sys_nco_load_jam`` and ``sys_nco_load_jam_late``
+bracket the jam's step cycle in two calibration jams with reads of ``NCO_TIME_NS`` of either
+parity and place every later load from its start-of-second record. In
+``make test-sys_nco_load_jam`` the step cycle fell 1,037 cycles after that record, which
+puts ``jam_i`` 1,021 cycles after it, and each of the six loads dropped its jam.
+
+``sys_nco_load_jam_late`` expects a load presented 10 to 15 cycles after ``jam_i`` to drop
+the jam as well. The time specification (Jam and software load) states that such a load can
+no longer overtake the jam, because the jam already holds the NCO's add stage, which it
+shares with the load, and a load needs seven cycles to its step cycle. The block behaves as
+stated. Local time steps twice and the jam count rises by two at each of the six loads, so
+18 of the 1,241 checks fail (``make test-sys_nco_load_jam_late``), and the test is listed
+in ``dv/known_failing.txt``.
+
+In ``make test-sys_held_updates`` channel 1's record came 514 cycles after channel 0's at the
+switch, and each change of the frequency word was seen within two cycles of its record +
+1,088 cycles. At the loss channel 1's marker was not used at the take (the build-out kept
+its value), so the one change at channel 0's record + 1,088 cycles was the only one
+expected. The run therefore checks a held update across a loss, and ``refsel_held_loss``
+checks the second update after it at the selector. In ``make test-sys_loop_reenable`` local
+time less master time was -1,694.577 ns before the disable and -1,694.556 ns after the
+enable, a move of 0.021 ns (limit 2 ns).
 
 Sequencer isolation with a stopped channelizer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -507,6 +605,50 @@ local time less master time after it (-1,694.222 ns).
      - 66,806,753
      - 663
      - 182
+   * - ``sys_loop_reenable``
+     - 18 of 50 us
+     - 300,961
+     - 756
+     - 6
+   * - ``sys_jam_release``
+     - 10 of 1 ms
+     - 687,172
+     - 705
+     - 12
+   * - ``sys_held_updates``
+     - 17 of 50 us
+     - 284,827
+     - 1,393
+     - 5
+   * - ``sys_nco_load_jam``
+     - 31 of 50 us
+     - 517,506
+     - 1,277
+     - 7
+   * - ``sys_nco_load_jam_late``
+     - 31 of 50 us
+     - 517,506
+     - 1,223 (18 failed)
+     - 6
+   * - ``sys_nco_step_spacing``
+     - none
+     - 6,645
+     - 135
+     - 1
+   * - ``sys_nco_inc_scale``
+     - none
+     - 4,254
+     - 3,400
+     - 1
+   * - ``sys_nco_second_wrap``
+     - none
+     - 15,501
+     - 182
+     - 1
+
+The rows from ``sys_loop_reenable`` on were measured with ``make test-NAME``, at most two
+tests at a time, not in the full suite. Their watchdogs in ``dv/sys/tests.mk`` lie 1.45 to
+1.65 times above their cycles.
 
 Two-way exchange
 ^^^^^^^^^^^^^^^^
