@@ -549,18 +549,23 @@ module tb_chz;
           "a random store loaded over the port matches the model");
   endtask
 
-  task automatic soft_reset_case();
-    int reset_cycle;
-    longint lost_frames;
-    longint reset_frame;
-    longint enable_position;
+  // the prototype loaded and noise running
+  task automatic start_noise(input int dc_shift);
     load_prototype();
-    start(1'b1, 6);
+    start(1'b1, dc_shift);
     write_coefficients(prototype);
     signal_kind = SigNoise;
     noise_sigma = 2000.0;
     cfg.enable <= 1'b1;
     clear_stats();
+  endtask
+
+  task automatic soft_reset_case();
+    int reset_cycle;
+    longint lost_frames;
+    longint reset_frame;
+    longint enable_position;
+    start_noise(6);
     cycles(60 * FrameCycles);
     for (int trial = 0; trial < 6; trial++) begin
       longint frames_before = frames_checked;
@@ -623,13 +628,7 @@ module tb_chz;
     int rdata;
     bit err;
     int mismatches = 0;
-    load_prototype();
-    start(1'b1, 10);
-    write_coefficients(prototype);
-    signal_kind = SigNoise;
-    noise_sigma = 2000.0;
-    cfg.enable <= 1'b1;
-    clear_stats();
+    start_noise(10);
     cycles(40 * FrameCycles);
     for (int trial = 0; trial < 4; trial++) begin
       longint frames_before;

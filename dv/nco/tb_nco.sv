@@ -738,6 +738,17 @@ module tb_nco;
     reset_monitor();
   endtask
 
+
+  // strobe counts and the verdict, then the end of the run
+  task automatic finish_counted();
+    $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d, steps %0d",
+             strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
+             strobes_seen[EdgeEpoch], saturated_seen, steps_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "nco bench failed");
+    $finish;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -795,12 +806,7 @@ module tb_nco;
 
     if ($test$plusargs("random")) begin
       run_random();
-      $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d, steps %0d",
-               strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
-               strobes_seen[EdgeEpoch], saturated_seen, steps_seen);
-      $display("%0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "nco bench failed");
-      $finish;
+      finish_counted();
     end
 
     if ($test$plusargs("load_jam") || $test$plusargs("step_edge") || $test$plusargs("inc_scale")
@@ -812,12 +818,7 @@ module tb_nco;
       if ($test$plusargs("sec_wrap")) run_sec_wrap();
       run(100);
       check(requests.size() == 0, "every requested step seen");
-      $display("strobes: pps %0d, 10 MHz %0d, prog %0d, epoch %0d, saturated %0d, steps %0d",
-               strobes_seen[EdgePps], strobes_seen[Edge10M], strobes_seen[EdgeProg],
-               strobes_seen[EdgeEpoch], saturated_seen, steps_seen);
-      $display("%0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "nco bench failed");
-      $finish;
+      finish_counted();
     end
 
     // nominal run from reset
