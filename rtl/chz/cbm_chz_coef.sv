@@ -82,20 +82,24 @@ module cbm_chz_coef
     endcase
   end
 
-  // The access state and the request it holds drive the RAM's inputs, so the state takes the
-  // reset at an edge and the request has none. An asynchronous clear would change the inputs
-  // between edges, inside the macro's setup or hold window, and could overwrite any word.
+  // The access state and the request it holds drive the RAM's inputs, so they take the reset
+  // at an edge. An asynchronous clear would change the inputs between edges, inside the
+  // macro's setup or hold window, and could overwrite any word.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= AccessIdle;
+      word_q  <= '0;
+      slot_q  <= '0;
+      write_q <= 1'b0;
+      wdata_q <= '0;
     end else begin
       state_q <= state_d;
-    end
-    if (state_q == AccessIdle && ram_req_i.req) begin
-      word_q  <= ram_req_i.addr[WordAddrW-1:0];
-      slot_q  <= ram_req_i.addr[WordAddrW+:SlotW];
-      write_q <= ram_req_i.we;
-      wdata_q <= ram_req_i.wdata[WinCoefW-1:0];
+      if (state_q == AccessIdle && ram_req_i.req) begin
+        word_q  <= ram_req_i.addr[WordAddrW-1:0];
+        slot_q  <= ram_req_i.addr[WordAddrW+:SlotW];
+        write_q <= ram_req_i.we;
+        wdata_q <= ram_req_i.wdata[WinCoefW-1:0];
+      end
     end
   end
 

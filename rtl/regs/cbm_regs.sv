@@ -577,19 +577,23 @@ module cbm_regs
     end
   end
 
-  // The request reaches the equalizer's pulse table RAM without a register between, so its
-  // valid bit takes the reset at an edge and its fields have none. An asynchronous clear would
-  // change the RAM's inputs between edges, inside the macro's setup or hold window.
+  // The request reaches the equalizer's pulse table RAM without a register between, so it
+  // takes the reset at an edge. An asynchronous clear would change the RAM's inputs between
+  // edges, inside the macro's setup or hold window.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ram_busy_q <= 1'b0;
+      ram_we_q <= 1'b0;
+      ram_addr_q <= '0;
+      ram_wdata_q <= '0;
+      ram_target_q <= '0;
     end else begin
       ram_busy_q <= ram_busy_d;
+      ram_we_q <= ram_we_d;
+      ram_addr_q <= ram_addr_d;
+      ram_wdata_q <= ram_wdata_d;
+      ram_target_q <= ram_target_d;
     end
-    ram_we_q <= ram_we_d;
-    ram_addr_q <= ram_addr_d;
-    ram_wdata_q <= ram_wdata_d;
-    ram_target_q <= ram_target_d;
   end
 
   // ram requests

@@ -290,11 +290,12 @@ module cbm_tx_shape
   // read request to the table, reset at an edge like the access state below
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      t1_use_q <= 1'b0;
+      t1_use_q  <= 1'b0;
+      t1_addr_q <= '0;
     end else begin
-      t1_use_q <= term_run_q && snap_valid_q[term_index_q] && (term_mag < ArgSpan) && !clear_i;
+      t1_use_q  <= term_run_q && snap_valid_q[term_index_q] && (term_mag < ArgSpan) && !clear_i;
+      t1_addr_q <= term_mag[IndexLsb+:TxTableAddrW];
     end
-    t1_addr_q <= term_mag[IndexLsb+:TxTableAddrW];
   end
 
   // table port, shared with register access while idle
@@ -336,19 +337,22 @@ module cbm_tx_shape
     endcase
   end
 
-  // The registers that drive the table's inputs take the reset at an edge, and the address,
-  // data and write bit have none. An asynchronous clear would change the inputs between
-  // edges, inside the macro's setup or hold window, and could overwrite any word.
+  // The registers that drive the table's inputs take the reset at an edge. An asynchronous
+  // clear would change the inputs between edges, inside the macro's setup or hold window, and
+  // could overwrite any word.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       access_q <= AccessIdle;
+      access_write_q <= 1'b0;
+      access_addr_q <= '0;
+      access_wdata_q <= '0;
     end else begin
       access_q <= access_d;
-    end
-    if (access_q == AccessIdle && ram_req_i.req) begin
-      access_write_q <= ram_req_i.we;
-      access_addr_q <= ram_req_i.addr[TxTableAddrW-1:0];
-      access_wdata_q <= ram_req_i.wdata;
+      if (access_q == AccessIdle && ram_req_i.req) begin
+        access_write_q <= ram_req_i.we;
+        access_addr_q <= ram_req_i.addr[TxTableAddrW-1:0];
+        access_wdata_q <= ram_req_i.wdata;
+      end
     end
   end
 
