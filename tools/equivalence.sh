@@ -93,8 +93,11 @@ else
     echo "exit 4" > "$work/exit_code.txt"
     exit 4
   fi
-  write_job moves_in ref.v hints/retime_in.v "mode: replace" "golden_x: free" "coarse_cells: true" \
-    "fine_cells: both" "hints: ['in/hints']"
+  # the moves hold only from reset, so the RTL is compared with the netlist before them from
+  # reset as well: registers that synthesis joined or dropped from reset on have no partner
+  # in a free start
+  write_job moves_in ref.v hints/retime_in.v "mode: reset" "coarse_cells: true" \
+    "fine_cells: both" "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints']"
   write_job moves hints/retime_in.v hints/retime_out.v "mode: reset" "fine_cells: both" \
     "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints/moves']"
   write_job mapping hints/retime_out.v synth.v "mode: strict" "fine_cells: golden"
