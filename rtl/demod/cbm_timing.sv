@@ -28,6 +28,7 @@ module cbm_timing
   logic signed [CorrW-1:0] corr[NumChannels];
   logic [NumChannels-1:0] sym_lock;
   timing_header_t step_header;
+  timing_header_t s10_header;
   timing_header_t s15_header;
   timing_header_t s16_header;
   logic signed [NormW-1:0] s16_error;
@@ -49,6 +50,7 @@ module cbm_timing
       .corr_i(corr),
       .sym_lock_i(sym_lock),
       .step_header_o(step_header),
+      .s10_header_o(s10_header),
       .interp_next_o(interp_next_o),
       .interp_o(interp_o)
   );
@@ -59,6 +61,7 @@ module cbm_timing
   ) u_detector (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .s10_header_i(s10_header),
       .interp_next_i(eq_next_i),
       .interp_i(eq_i),
       .sym_lock_i(sym_lock),
@@ -113,7 +116,10 @@ module cbm_timing
   `CBM_ASSERT(a_eq_slot_timing,
               eq_i.slot == interp_o.slot && (!eq_i.slot || eq_i.channel == interp_o.channel),
               clk_i, rst_ni)
-  `CBM_ASSERT(a_eq_next_slot_timing, eq_next_i.slot == interp_next_o.slot, clk_i, rst_ni)
+  `CBM_ASSERT(a_eq_next_slot_timing,
+              eq_next_i.slot == interp_next_o.slot && eq_next_i.channel == interp_next_o.channel
+                  && eq_next_i.channel_reset == interp_next_o.channel_reset,
+              clk_i, rst_ni)
   `CBM_COVER(c_strobe_on_time, interp_o.strobe && interp_o.on_time, clk_i, rst_ni)
   `CBM_COVER(c_strobe_mid, interp_o.strobe && !interp_o.on_time, clk_i, rst_ni)
   `CBM_COVER(c_sym_lock, interp_o.sym_lock, clk_i, rst_ni)

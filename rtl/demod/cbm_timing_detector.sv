@@ -10,6 +10,7 @@ module cbm_timing_detector
 
     // the detector reads the slot header and samples of the tokens
     /* verilator lint_off UNUSEDSIGNAL */
+    input timing_header_t s10_header_i,
     input interp_token_t interp_next_i,
     input interp_token_t interp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -119,7 +120,9 @@ module cbm_timing_detector
 
   // gardner operands
   // The real parts are read a stage early and multiplied a cycle ahead of the imaginary
-  // parts, so that both share the detector's multipliers.
+  // parts, so that both share the detector's multipliers. At that stage the channel's
+  // state is looked up by the interpolator's own header, which the equalized token
+  // repeats, so that only the equalizer's choice of sample reaches the subtraction.
   logic s10_active;
   logic s10_reset;
   index_t s10_index;
@@ -131,9 +134,9 @@ module cbm_timing_detector
   demod_sample_t s11_last_on;
   demod_sample_t s11_last_mid;
 
-  assign s10_active = active(interp_next_i.slot, interp_next_i.channel);
-  assign s10_reset = s10_active && interp_next_i.channel_reset;
-  assign s10_index = index_t'(interp_next_i.channel);
+  assign s10_active = active(s10_header_i.slot, s10_header_i.channel);
+  assign s10_reset = s10_active && s10_header_i.channel_reset;
+  assign s10_index = index_t'(s10_header_i.channel);
   assign s10_last_on_re = s10_reset ? '0 : last_on_q[s10_index].re;
   assign s10_last_mid_re = s10_reset ? '0 : last_mid_q[s10_index].re;
   assign s11_active = active(interp_i.slot, interp_i.channel);

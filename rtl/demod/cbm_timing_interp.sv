@@ -15,6 +15,7 @@ module cbm_timing_interp
     input logic [NumChannels-1:0] sym_lock_i,
 
     output timing_header_t step_header_o,
+    output timing_header_t s10_header_o,
     output interp_token_t interp_next_o,
     output interp_token_t interp_o
 );
@@ -109,6 +110,7 @@ module cbm_timing_interp
   logic signed [SixthProductW-1:0] s9_scaled_q;
   sample_t s9_x0_q;
   sample_t s10_re_q;
+  frame_t s10_frame_q;
   interp_token_t s11_q;
 
   // input register
@@ -337,17 +339,22 @@ module cbm_timing_interp
       strobe_q[3]  <= s2_strobe;
       on_time_q[3] <= s2_on_time;
       mu_pipe_q[3] <= s2_mu;
-      for (int g = 4; g <= 10; g++) begin
-        strobe_q[g]  <= strobe_q[g-1];
+      for (int g = 4; g <= 10; g++) strobe_q[g] <= strobe_q[g-1];
+      for (int g = 4; g <= 9; g++) begin
         on_time_q[g] <= on_time_q[g-1];
         mu_pipe_q[g] <= mu_pipe_q[g-1];
       end
+      on_time_q[10] <= strobe_q[9] && on_time_q[9];
+      mu_pipe_q[10] <= strobe_q[9] ? mu_pipe_q[9] : '0;
     end
   end
 
   // interpolant and output token
+  // The fields that are zero off a strobe are zeroed, and the frame is taken back by two,
+  // before their stage-10 registers, so that interp_next_o carries them straight from flops.
+  // Only the imaginary part and sym_lock leave through logic. The equalizer returns the
+  // real part to the detector in the same cycle.
   sample_t s9_value;
-  sample_t s10_value[2];
   logic s10_active;
   logic s10_reset;
   index_t s10_index;
@@ -359,12 +366,14 @@ module cbm_timing_interp
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s10_re_q <= '0;
-    else s10_re_q <= s9_value;
+    if (!rst_ni) begin
+      s10_re_q <= '0;
+      s10_frame_q <= -frame_t'(2);
+    end else begin
+      s10_re_q <= strobe_q[9] ? s9_value : '0;
+      s10_frame_q <= header_q[9].frame - frame_t'(2);
+    end
   end
-
-  assign s10_value[0] = s10_re_q;
-  assign s10_value[1] = s9_value;
 
   assign s10_active = active(header_q[10].slot, header_q[10].channel);
   assign s10_reset  = s10_active && header_q[10].channel_reset;
@@ -377,13 +386,11 @@ module cbm_timing_interp
     s10_token.channel_reset = header_q[10].channel_reset;
     s10_token.gen = header_q[10].gen;
     s10_token.strobe = strobe_q[10];
-    s10_token.on_time = strobe_q[10] && on_time_q[10];
-    s10_token.position.frame = header_q[10].frame - frame_t'(2);
-    s10_token.position.frac = strobe_q[10] ? mu_pipe_q[10] : '0;
-    if (strobe_q[10]) begin
-      s10_token.sample.re = s10_value[0];
-      s10_token.sample.im = s10_value[1];
-    end
+    s10_token.on_time = on_time_q[10];
+    s10_token.position.frame = s10_frame_q;
+    s10_token.position.frac = mu_pipe_q[10];
+    s10_token.sample.re = s10_re_q;
+    if (strobe_q[10]) s10_token.sample.im = s9_value;
     s10_token.sym_lock = s10_active && !s10_reset && sym_lock_i[s10_index];
   end
 
@@ -392,6 +399,12 @@ module cbm_timing_interp
     else s11_q <= s10_token;
   end
 
+  assign s10_header_o = '{
+          slot: header_q[10].slot,
+          channel: header_q[10].channel,
+          channel_reset: header_q[10].channel_reset,
+          gen: header_q[10].gen
+      };
   assign interp_next_o = s10_token;
   assign interp_o = s11_q;
 
