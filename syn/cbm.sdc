@@ -20,3 +20,8 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 
 # the asynchronous reset enters through the synchronizer; its release is timed inside
 set_false_path -from [get_ports rst_ni]
+
+# the pins are driven by a small buffer and each output carries about four flop inputs
+# and their wire, in the library's femtofarads
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load 3.0 [all_outputs]
