@@ -49,15 +49,15 @@ proc settle_by {ports time} {
 }
 
 # The imaginary interpolant (bits 18:1 of interp_token_t, above sym_lock) leaves the timing
-# unit through the interpolator's rounding adder, about 1,900 ps after its registers, and
+# unit through the interpolator's rounding adder, about 1,850 ps after its registers, and
 # enters the equalizer's history and output register within about 300 ps. Every other bit of
 # interp_next_o comes straight from a flop and keeps the flat budget.
 settle_by [port_bits interp_next_o 1 18] 2400
 settle_by [port_bits interp_next_i 1 18] 2400
 
-# The real part of eq_next_o (bits 36:19) is the equalizer's per-slot choice, about 1,400 ps
+# The real part of eq_next_o (bits 36:19) is the equalizer's per-slot choice, about 1,300 ps
 # behind the interpolator's header in the large build, and the Gardner detector subtracts it
-# into a register in about 800 ps. The detector reads no other bit of eq_next_i.
+# into a register in about 850 ps. The detector reads no other bit of eq_next_i.
 settle_by [port_bits eq_next_o 19 36] 2200
 settle_by [port_bits eq_next_i 19 36] 2200
 # The imaginary part passes the equalizer to eq_next_o late, where nothing reads it.
@@ -67,10 +67,11 @@ if {[llength $late_imaginary]} {
 }
 
 # The earliest change on these two ports follows the driver's own clock tree, about 90 ps at
-# the fast corner, and a clock-to-output of about 35 ps. The reader takes 100 ps, so that hold
-# repair does not pad the equalizer's feedthrough for a tree that the driver has as well, and
-# the driver is held to 80 ps by a minimum output delay of -60 ps (the two add up to the 40 ps
-# of hold uncertainty on both sides).
+# the fast corner (half the synthesis estimate at the slow one), and a clock-to-output of
+# about 35 ps. The reader takes 100 ps, so that hold repair does not pad the equalizer's
+# feedthrough for a tree that the driver has as well, and the driver is held to 80 ps by a
+# minimum output delay of -60 ps (the two add up to the 40 ps of hold uncertainty on both
+# sides).
 foreach name {interp_next eq_next} {
   set reader [get_ports -quiet "${name}_i*"]
   set driver [get_ports -quiet "${name}_o*"]
@@ -82,9 +83,9 @@ foreach name {interp_next eq_next} {
   }
 }
 
-# The equalizer's settled flag compares the settle count with settle_thresh_i, about 650 ps
+# The equalizer's settled flag compares the settle count with settle_thresh_i, about 500 ps
 # after that input in the large build, and the reference selector takes eq_state_i into its
-# rank in about 1,300 ps.
+# rank within about 1,300 ps.
 if {[llength [get_ports -quiet eq_next_o*]]} {
   settle_by [get_ports state_o*] 1500
 }

@@ -49,7 +49,8 @@ Ports
      - ``interp_next_o``
      - out
      - ``interp_token_t``
-     - the token of ``interp_o`` a cycle early, unregistered
+     - the token of ``interp_o`` a cycle early, every field but ``sample.im`` and
+       ``sym_lock`` straight from a register
    * - ``cbm_timing``
      - ``interp_o``
      - out
@@ -296,7 +297,10 @@ mid interpolant between them y(m) (each zero when none has occurred since the re
    count  = sym_lock ? count + settle : 0
 
 The real parts of the detector's products are formed a cycle ahead of the imaginary parts
-on the same multipliers. The error and the eye metric share one reciprocal multiplier,
+on the same multipliers. The real part is read from ``eq_next_i``, and the channel's
+last on-time and mid values for it are looked up by the interpolator's own slot header of
+the same cycle, which ``eq_next_i`` repeats.
+The error and the eye metric share one reciprocal multiplier,
 and the proportional and integral gain products one gain multiplier, the error's a cycle
 ahead. The gains saturate to 42 bits before the sums. ``corr`` and ``integ`` are in units
 of 2^-40 sample, so in tracking a normalized error of 1.0 with mantissa m and shift s moves
