@@ -10,7 +10,8 @@ runs one build alone. The tool that runs each step of this flow and its version 
 listed in ``tools/README.rst``, and every target writes below ``$(BUILD)``.
 
 Both builds read the block constraints in ``syn/cbm.sdc`` (a 3000 ps clock, 600 ps port
-budgets, and a clock uncertainty of 60 ps for setup and 20 ps for hold) and then
+budgets, a clock uncertainty of 60 ps for setup and 20 ps for hold, a ``BUFx2`` driving
+every input and 3 fF on every output) and then
 ``syn/synth_margin.sdc``, which raises the setup uncertainty to 200 ps for synthesis alone.
 The extra 140 ps is held back for the wires, clock skew and buffers that layout adds. The
 period and the port budgets are the same in both steps, and layout and sign-off time
@@ -68,9 +69,9 @@ in a second run, so ``make synth`` keeps these stages where the RTL writes them.
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
 channelizer, the matched filter and the mixer moved (see Place and route).
 
-Results of ``make synth`` at 3000 ps, from the RTL of commit 1aef797, which holds the
-one-echo equalizer, with these constraints and retiming. The slacks are measured with the
-200 ps synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
+Results of ``make synth`` at 3000 ps, from the RTL of commit 78402bd, with these
+constraints (commit 56a63ec) and retiming. The slacks are measured with the 200 ps
+synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
 ``summary.txt`` counts the endpoints that would still fail against the sign-off
 uncertainty, those below -140 ps.
 
@@ -87,29 +88,28 @@ uncertainty, those below -140 ps.
      - Failing endpoints, ideal clock at sign-off uncertainty
      - Make target
    * - small
-     - 408,498
-     - 96,703
-     - 82,409
-     - +7.2
-     - -465.3
-     - 614
-     - 109
+     - 409,908
+     - 97,635
+     - 82,524
+     - +1.5
+     - -258.1
+     - 372
+     - 69
      - ``synth-small``
    * - large
-     - 928,240
-     - 229,496
-     - 179,936
-     - +24.9
-     - -404.7
-     - 670
-     - 129
+     - 933,939
+     - 231,342
+     - 180,916
+     - +57.2
+     - -333.3
+     - 393
+     - 77
      - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 7.2 ps to
-spare, on a product register of the FFT's complex multiplier, and the large build with
-24.9 ps on ``estimate_q`` of the channelizer's DC estimate. The new equalizer accounts for
-most of the growth over the previous run (325,450 and 612,176 cells from commit b8959dc).
-The paths that fail with an ideal clock end in these modules:
+Both builds meet the clock by the layout estimate. The small build does so with 1.5 ps to
+spare, on a search sum of the equalizer (``u_eq.u_sum.search_q``), and the large build with
+57.2 ps on ``eligible_q`` of the selector's quality unit. The paths that fail with an ideal
+clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -119,99 +119,97 @@ The paths that fail with an ideal clock end in these modules:
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
    * - ``cbm_mul_pipe``
-     - 227 / 313
-     - 82 / 103
-     - -465.3 / -325.9
-   * - ``cbm_refsel_quality``
-     - 2 / 8
-     - 2 / 8
-     - -156.2 / -404.7
+     - 198 / 269
+     - 47 / 65
+     - -258.1 / -271.1
    * - ``cbm_timing_detector``
-     - 25 / 16
-     - 7 / 3
-     - -289.7 / -184.7
-   * - ``cbm_nco``
-     - 58 / 52
-     - 3 / 0
-     - -276.2 / -139.8
-   * - ``cbm_chz_input``
-     - 4 / 11
-     - 1 / 6
-     - -147.0 / -249.0
+     - 20 / 12
+     - 7 / 0
+     - -239.3 / -122.7
    * - ``cbm_carrier_detect``
-     - 26 / 25
-     - 5 / 3
-     - -246.1 / -210.6
-   * - ``cbm_carrier_loop``
-     - 11 / 6
-     - 3 / 0
-     - -233.9 / -111.1
+     - 20 / 21
+     - 4 / 2
+     - -189.8 / -175.1
    * - ``cbm_refsel_marker``
-     - 15 / 13
+     - 10 / 15
+     - 0 / 5
+     - -128.6 / -333.3
+   * - ``cbm_chz_input``
+     - 4 / 9
+     - 2 / 3
+     - -184.8 / -257.5
+   * - ``cbm_timing_interp``
+     - 16 / 10
      - 3 / 0
-     - -230.2 / -128.7
+     - -168.7 / -102.0
+   * - ``cbm_epoch_arith``
+     - 20 / 4
+     - 3 / 0
+     - -155.5 / -82.5
+   * - ``cbm_refsel_quality``
+     - 1 / 8
+     - 0 / 2
+     - -15.7 / -159.1
+   * - ``cbm_dpll``
+     - 18 / 11
+     - 1 / 0
+     - -145.1 / -77.7
+   * - ``cbm_carrier_loop``
+     - 11 / 4
+     - 1 / 0
+     - -146.7 / -85.2
    * - ``cbm_tx_shape``
      - 4 / 2
-     - 0 / 2
-     - -122.9 / -216.1
-   * - ``cbm_timing_interp``
-     - 14 / 12
-     - 2 / 3
-     - -193.4 / -170.2
-   * - ``cbm_dpll``
-     - 148 / 80
      - 1 / 0
-     - -162.8 / -121.0
-   * - ``cbm_carrier_lock``
-     - 3 / 3
-     - 0 / 1
-     - -87.3 / -140.3
-   * - ``cbm_eq_engine_update``
-     - 6 / 0
-     - 0 / 0
-     - -139.2 / none
-   * - ``cbm_epoch_arith``
-     - 20 / 1
-     - 0 / 0
-     - -132.9 / -23.9
+     - -148.7 / -116.3
    * - ``cbm_tx_frame``
-     - 31 / 26
+     - 17 / 10
      - 0 / 0
-     - -118.5 / -79.1
+     - -104.5 / -79.2
+   * - ``cbm_nco``
+     - 15 / 8
+     - 0 / 0
+     - -54.9 / -49.4
    * - ``cbm_eq_engine_sums``
-     - 11 / 12
+     - 7 / 5
      - 0 / 0
-     - -71.6 / -68.5
-   * - ``cbm_add_pipe``
-     - 2 / 1
+     - -35.4 / -60.0
+   * - ``cbm_carrier_lock``
+     - 2 / 5
      - 0 / 0
-     - -58.9 / -18.2
-   * - ``cbm_eq_sum``
-     - 0 / 41
-     - 0 / 0
-     - none / -48.5
-   * - ``cbm_chz_cmul``
-     - 0 / 48
-     - 0 / 0
-     - none / -23.4
-   * - ``cbm_toa``
+     - -9.9 / -56.8
+   * - ``cbm_eq_engine_update``
      - 7 / 0
      - 0 / 0
-     - -3.9 / none
+     - -123.5 / none
+   * - ``cbm_add_pipe``
+     - 2 / 0
+     - 0 / 0
+     - -101.0 / none
 
-Against the sign-off uncertainty, 109 endpoints of the small build and 129 of the large one
-would still fail, down to -465.3 ps on a product of the FFT's complex multipliers in the
-small build and to -404.7 ps on ``eligible_q`` of the selector's quality unit in the large
-one. The run from commit b8959dc counted 119 and 74.
+Against the sign-off uncertainty, 69 endpoints of the small build and 77 of the large one
+would still fail, down to -258.1 ps on a product of the transmitter's pulse-shaper argument
+in the small build and to -333.3 ps on ``excess_q`` of the selector's marker unit in the
+large one. The run from commit 1aef797 counted 109 and 129. The ``cbm_mul_pipe`` row
+includes the products of the equalizer engine's two multipliers (``u_eq.u_engine.u_mul``),
+14 endpoints in the small build and 11 in the large one, of which 4 and 1 are below
+-140 ps, with the worst at -174.2 ps and -179.1 ps. The whole builds' ideal-clock figures
+move by 100 to 200 ps between runs after small RTL changes, so one run's endpoint list says
+little about a single path.
 
-The lane multipliers of the first equalizer's canceller are gone, and no endpoint of
-either build lies in ``u_eq.u_filter``, where the small build's worst path of the run from
-commit b8959dc ended. The equalizer's failing endpoints now end in its engine. The
-``cbm_mul_pipe`` row includes the products of the engine's two 28 by 36 bit multipliers
-(``u_eq.u_engine.u_mul.u_mul0`` and ``u_mul1``), 17 endpoints in the small build and 26 in
-the large one, of which 4 and 11 are below -140 ps, with the worst at -177.7 ps and
--299.5 ps. The whole builds' ideal-clock figures move by 100 to 200 ps between runs after
-small RTL changes, so one run's endpoint list says little about a single path.
+No failing endpoint lies on a path that crosses a unit boundary with logic on both sides
+(see Paths between units). The start module in ``summary.txt`` is that of the register
+that synthesis kept, and synthesis joins registers that hold equal values in different
+units. Most of the detector's failing endpoints, its shared reciprocal product
+(``s15_shared_q``) and its power decay (``s14_power_decay_q``), start at its own slot
+header of stages 13 and 14. That header equals the carrier's copy of the equalized token
+(``u_carrier.eq_q[2]`` and ``eq_q[3]``), which the summary names as the start. In the
+large build the products of the first input's FFT start at twiddle registers joined with
+those of the second input's, and a carrier loop path starts at the timing filter's copy of
+the slot header, in the same way. The paths that start at ``u_eq.eq_q`` (``eq_o``, into
+the detector's products) and ``u_dpll.freq_q`` leave their unit straight from a register. The detector's subtraction of
+the equalized real part (``s11_diff_re_q``), which the equalizer's per-slot select feeds in
+the same cycle, has +519.9 ps (small) and +438.5 ps (large) with an ideal clock.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -237,7 +235,7 @@ build:
 Place and route
 ---------------
 
-The small build holds about 408,000 cells and the large one about 928,000, so ``make pnr``
+The small build holds about 410,000 cells and the large one about 934,000, so ``make pnr``
 lays them out unit by unit. A unit is one module instance directly below ``cbm_top``. It
 is synthesized on its own as the top, with the build's ``NumInputs`` and ``NumChannels``
 where the module takes them, and then placed and routed from that netlist to GDS by the
@@ -247,7 +245,10 @@ stock OpenROAD-flow-scripts flow for ASAP7. Every unit uses the same settings,
 ``flow/unit.sdc`` puts the block clock (3000 ps, with 60 ps setup and 20 ps hold
 uncertainty) on ``clk_i`` and the
 block's port budgets on every other port: 600 ps maximum and 50 ps minimum delay on
-inputs and outputs alike. The unit's ``rst_ni`` is timed like any other input, because
+inputs and outputs alike. The ports on paths between units that have logic on both sides
+get budgets of their own (see Paths between units). A unit's ports meet other units'
+ports inside the block, so they get no driving cell or load of their own. The unit's
+``rst_ni`` is timed like any other input, because
 inside the block it comes from the reset synchronizer. Synthesis of a unit also reads
 ``syn/synth_margin.sdc``, as for the builds, while layout and the checks use
 ``flow/unit.sdc`` alone.
@@ -301,6 +302,91 @@ Two parts of the block are not laid out as units. The reset synchronizer
 per-channel event merge and the lock flags) is a few registers per channel. The units are
 not assembled into one layout of the block, so the wires between them are timed only
 through the port budgets.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+A port budget bounds a path between two units only where one side of the boundary is a
+register, an output straight from a flop or an input straight into one. Where both sides
+hold logic, each unit's sign-off allows its own part up to the period less 600 ps, and
+the two parts together are never timed. The paths of this kind were found by a structural
+pass that traces each unit's outputs back to registers and inputs and each input forward,
+once over the small build's RTL read by Yosys and once over the netlists of both builds
+synthesized with the units kept in place, where buffers and inverters count as wire. Both
+give the list below, and no path passes through three units. The delays are those of the
+same netlists, under ``make synth``'s constraints and an ideal clock. On each of these
+ports the driving unit must settle its output by a stated time after the clock edge, with
+its own clock tree, and the reading unit takes the value at that time, with its own tree,
+so the driver's output delay and the reader's input delay add up to the period. The
+drivers' trees are taken at the synthesis estimate, 180 to 280 ps at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Driver
+     - Reader
+     - Logic on the driving side
+     - Logic on the reading side
+     - Settled by (ps)
+   * - ``cbm_timing`` ``interp_next_o`` bits 18:1 (imaginary interpolant)
+     - ``cbm_eq`` ``interp_next_i``
+     - the interpolator's rounding and saturation, about 1,850 ps
+     - the history and output register's select, under 300 ps
+     - 2,400
+   * - ``cbm_eq`` ``eq_next_o`` bits 36:19 (real part)
+     - ``cbm_timing`` ``eq_next_i``
+     - the per-slot select, about 1,300 ps behind the interpolator's header (large build)
+     - the Gardner detector's subtraction into ``s11_diff_re_q``, about 850 ps
+     - 2,200
+   * - ``cbm_eq`` ``state_o``
+     - ``eq_state_i`` of ``cbm_carrier``, ``cbm_refsel`` and ``cbm_regs``
+     - the settled flag's comparison with ``settle_thresh_i``, about 500 ps after that
+       input (large build)
+     - up to about 1,300 ps (the reference selector's rank)
+     - 1,500
+   * - ``cbm_tx`` ``state_o``
+     - ``cbm_regs`` ``tx_state_i``
+     - the idle and framing flags, about 500 ps
+     - the read multiplexer, about 400 ps
+     - 900
+   * - ``cbm_regs`` RAM requests (``*_ram_req_o``, ``eq_est_req_o``, ``eq_table_req_o``)
+     - ``ram_req_i``, ``est_req_i``, ``table_req_i``
+     - the target decode of ``req``, under 300 ps
+     - up to about 1,100 ps (the pulse shaper's table access)
+     - 700
+   * - ``cbm_chz`` ``events_o``
+     - ``cbm_regs`` ``chz_events_i``
+     - an OR of flags, about 150 ps
+     - the event counters, under 900 ps
+     - 600
+   * - ``cbm_framesync`` ``chan_events_o``, ``cbm_carrier`` ``lock_loss_o``
+     - ``chan_events_i`` of ``cbm_refsel`` and ``cbm_regs``, through the glue's OR
+     - none in the unit, one gate in the glue
+     - up to about 1,300 ps
+     - 550 at the driver, 600 at the reader
+
+Every other bit of ``interp_next_o`` comes straight from a flop and keeps the flat budget.
+The imaginary part that passes the equalizer to ``eq_next_o`` is not timed to that output,
+because the timing unit reads only the real part of ``eq_next_i``. The readers of the
+channelizer's events and the glue's events keep their flat 600 ps, to which the drivers
+are held. The glue's OR gate itself is timed by ``make synth`` alone.
+
+The interpolator's header, strobe and the fields that are zero off a strobe leave it from
+flops, and the Gardner detector looks up its per-channel state by the interpolator's own
+stage-10 header, which the equalized token repeats. So the only logic between the
+interpolator's registers and the detector's subtraction (``s11_diff_re_q``) is the
+equalizer's select above, whose whole-build slack with an ideal clock is given under
+Synthesis.
+
+For hold, the flat 50 ps minimum input delay lets an input change 50 ps after an ideal
+clock edge, while the reader's registers are clocked later by its own tree, so hold repair
+pads the reader's inputs for a delay that the driver's tree gives as well. On
+``interp_next`` and ``eq_next`` the reader takes 100 ps, the driver's own tree at the fast
+corner (about 90 ps for the timing unit, half the synthesis estimate at the slow corner, as
+the libraries' buffer delays are) and a clock-to-output of about 35 ps. The driver is held
+to 80 ps by a minimum output delay of -60 ps, so that the two minimum delays add up to the
+40 ps of hold uncertainty on both sides. Every other port keeps the 50 ps, which no
+driver's sign-off checks.
 
 The cells are those of the placed netlist without fillers (hold and repair buffers and tap
 cells included), and the area is their area with the macros. The worst setup slack at BC
