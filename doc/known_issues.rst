@@ -66,6 +66,14 @@ Failing tests
        ``eq_acq_step1`` finds the steps below 4 counted as changes where the step of 4 is
        not. The unit bench, whose block and model share their input, matches every output
        in all its cases.
+   * - ``sys_nco_load_jam_late``
+     - A software load presented 10 to 15 cycles after a loop jam's ``jam_i`` steps local
+       time twice and raises ``NCO_JAM_COUNT`` by two, where the rule that a load drops a jam
+       on its way through the NCO would give one step. By then the jam has reached the NCO's
+       add stage, which the load shares, and a load needs seven cycles to its own step cycle
+       against the jam's six from that stage, so no load can overtake it there. A load up to
+       nine cycles after ``jam_i`` drops the jam (``sys_nco_load_jam``, ``nco_load_jam``), and
+       the time specification states both windows.
 
 Targets and checks not met
 --------------------------
@@ -156,17 +164,18 @@ Targets and checks not met
        at 12,000, and recommends 12,000.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +7.9 ps, large +49.7 ps). Timed with an ideal clock, unbuffered wires and the
-       60 ps sign-off uncertainty, 119 endpoints of the small build and 74 of the large
-       build fail (53 and 8 before the equalizer), worst -286.9 ps on a product of the
-       equalizer's lane multipliers (small) and -476.1 ps on a product of the FFT's complex
-       multipliers (large). Most are products of the shared pipelined multiplier, among
-       them the equalizer's 28 x 19 products, and a few end in the carrier and timing
-       detectors, the timing interpolator, the DC estimate and the DPLL. The whole builds'
-       ideal-clock figures move by 100 to 200 ps between runs after small RTL changes.
-       These were two attempts before the equalizer, and none was made on the equalizer's
-       products, whose operands the word-length sweep shows can be narrowed to 18 x 12 bits.
-       Every unit meets timing after layout (``make pnr``).
+       (small +1.5 ps, large +57.2 ps, from the RTL of commit 78402bd). Timed with an ideal
+       clock, unbuffered wires and the 60 ps sign-off uncertainty, 69 endpoints of the small
+       build and 77 of the large build fail, worst -258.1 ps on a product of the transmit
+       pulse shaper's argument (small) and -333.3 ps on ``excess_q`` of the selector's marker
+       unit (large). Most are products of the shared pipelined multiplier (47 and 65), among
+       them the equalizer engine's, and the rest end in the timing and carrier detectors, the
+       channelizer's DC estimate, the selector's marker and quality units, the timing
+       interpolator, the epoch arithmetic, the carrier loop, the pulse shaper and the DPLL
+       (``doc/flow.rst`` lists them per module). None lies on a path that crosses a unit
+       boundary with logic on both sides. The whole builds' ideal-clock figures move by 100
+       to 200 ps between runs after small RTL changes. Every unit meets timing after layout
+       (``make pnr``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's residual offset on the frame, -0.30 ns with
        the transmitter's tapered pulse and -0.29 ns with the plain root-raised cosine at
@@ -177,21 +186,20 @@ Targets and checks not met
 Weaknesses
 ----------
 
-- The one-echo equalizer, the mixer, the sequencer, the register block, the selector and
-  the record were laid out again and proved equal to their RTL, but the timing, carrier,
-  matched-filter, frame-sync, epoch and ToA units, whose configuration or token ports
-  gained or lost bits with the equalizer, keep the layouts of the previous equalizer. The
-  equalizer's own layout is from commit 1aef797, before its adder trees became generate
-  blocks with unsaturated block sums and before the take of a result was simplified.
-- The large equalizer's hold repair is near its limit: after the clock tree 7,069
-  endpoints were short of hold, the worst by 409 ps at the pulse table's ``odd_q``, and
-  the worst setup path carries about 600 ps of hold buffers. Its layout took 68 minutes on
-  two cores. An indexed read of 4,408 of the accumulators' 35,264 bits in ``cbm_eq_sum``
+- The epoch and ToA units, whose token ports gained or lost bits with the equalizer, keep
+  the layouts of the previous equalizer, and the mixer, sequencer, record and channelizer
+  frame units those of earlier commits whose RTL has not changed since. Every other unit
+  was laid out again from the current RTL and budgets (``doc/flow.rst``).
+- The large equalizer's hold repair is near its limit: in its layout before the crossing
+  budgets, after the clock tree 7,069 endpoints were short of hold, the worst by 409 ps at
+  the pulse table's ``odd_q``. Its layout took 68 minutes on two cores then and 36 minutes
+  on four now. An indexed read of 4,408 of the accumulators' 35,264 bits in ``cbm_eq_sum``
   is about 30% of the unit's gates.
 - ``make pnr`` lays out each build unit by unit, because each is far past 40,000 cells,
   and the units are never assembled into one layout. The wires between them are timed only
-  through the port budgets, and the reset synchronizer and the glue logic of ``cbm_top``
-  are not laid out.
+  through the port budgets, which give no driving cell or load to a unit's ports, so the
+  slew and load of those wires are not timed either. The reset synchronizer and the glue
+  logic of ``cbm_top`` are not laid out.
 - After reset the synthesized netlist's record data holds unknown bits while
   ``rec_tvalid_o`` is low, because the record data registers have no reset
   (``make gate-reset``).
@@ -266,9 +274,31 @@ Weaknesses
   strobes the loop tracks at half its gain words. No test steps the level or the delay
   while a channel is locked.
 - The equalized stream of a channel on the undelayed path is the interpolator's stream
-  passed through the equalizer's per-slot select in the same cycle, so the path from the
-  interpolator into the Gardner detector runs through that select. The units meet timing
-  after layout.
+  passed through the equalizer's per-slot select in the same cycle. Only that select lies
+  between the interpolator's stage-10 registers and the Gardner detector's subtraction, and
+  the two crossings carry port budgets that add up to the cycle (``flow/unit.sdc``), which
+  the units' sign-off checks on each side. The assembled path is timed only by ``make
+  synth``.
+- The structural pass that found the paths between units with logic on both sides
+  (``doc/flow.rst``) was run by hand and is not one of the project's make targets, so
+  nothing checks that a later RTL change adds no such path. Its per-bit budgets name bit
+  positions of ``interp_token_t`` that a change of the type would move.
+- A loop jam adds the increment in force two cycles before its add stage, so a change of
+  the loop word in those two cycles puts the jam's step off by that change. The loop word
+  does not change at a jam unless a preload falls there. Found by reading the RTL.
+- The loss case of ``sys_held_updates`` does not reach a used marker of the newly taken
+  reference while the lost one's update is held, so two updates held across a loss are
+  checked only in the selector's unit bench (``refsel_held_loss``).
+- ``eq_unit_table_reset``, a reset 0.5 ns before an edge while a slope write waits on the
+  equalizer engine's table reads, passes on the tree before the reset change as well,
+  because that tree's table cleared its own access state asynchronously and hid the race.
+  It guards the engine's registers, which take the reset at an edge now. The same change of
+  the applied ``ON`` bits in ``cbm_eq_control`` was reasoned and is not tested.
+- The behavioural macro model flags a request input that changes inside its window around
+  an edge, but does not corrupt the memory, so a test sees the hazard by the flag alone.
+- The ToA unit's history RAM in the large build is driven by registers on the asynchronous
+  reset. Its contents are not kept through a reset, and after one the window restarts and
+  ignores the words it reads, so a reset inside a write does not matter there.
 - At a steady half-symbol interval below 2.0 samples, outside the specified range, the
   equalizer drops a fraction 1 - T/2 of the interpolants (``eq_unit_hold``). A single short
   interval is held without a drop, but no test drives isolated short intervals.

@@ -114,7 +114,9 @@ its mean target on the 5 ns cable, but not on the 500 ns cable, whose echo makes
 direction's time of arrival about 5.5 ns late without the equalizer, and whose means are
 0.46 ns (offset) and 0.47 ns (delay) off at 20 dB with it. Timed with an ideal clock and
 the sign-off uncertainty, some endpoints of both builds fail, although every unit laid out
-meets timing after layout. The block is laid out unit by unit and never assembled. These
+meets timing after layout. The ports of paths between units with logic on both sides carry
+budgets that add up to the cycle, so that each unit's sign-off times its part of such a
+path. The block is laid out unit by unit and never assembled. These
 and the other open items are listed with their causes in `doc/known_issues.rst`.
 
 ## Checks
@@ -201,14 +203,14 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in the clean-clone run | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +164.9 ps and +7.8 ps (the large equalizer) over the units laid out again for the one-echo equalizer (eq, mixer, seq, regs and refsel in both builds, record), from the RTL of commits 8fe4d79 to 1aef797; +249.5 ps and +8.2 ps over chz, chz_frame, nco and dpll, unchanged since; timing, carrier, mf, framesync, epoch and toa, whose configuration or token ports changed width, keep their layouts of the previous equalizer and tx its own (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +76.6 ps and +7.4 ps (the small build's timing unit and channelizer) over the 18 layouts made again for the reset, time and crossing changes (refsel, regs, timing, carrier, framesync, mf and eq in both builds, dpll, nco, tx and chz), from the RTL of commits 479cbd4 to 42c77ae; the earlier layouts of mixer, seq, record and chz_frame, whose RTL and budgets have not changed, pass with the slacks that `doc/flow.rst` gives; epoch and toa, whose token ports changed width with the equalizer, keep their layouts of the previous equalizer (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | all 11 unit layouts made again for the one-echo equalizer, and the earlier layouts of the other units against their own RTL | all | `make equivalence` |
 | Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 1aef797 | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds, from the RTL of commit 1aef797 (small 408,498 cells and 82,409 um2 at +7.2 ps,
-large 928,240 cells and 179,936 um2 at +24.9 ps), the one-echo equalizer holding most of
-the growth. `make pnr` takes both builds unit by unit, because each is far past 40,000
+both builds, from the RTL of commit 78402bd with the block constraints of commit 56a63ec
+(small 409,908 cells and 82,524 um2 at +1.5 ps, large 933,939 cells and 180,916 um2 at
++57.2 ps). `make pnr` takes both builds unit by unit, because each is far past 40,000
 cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
 own clock uncertainty. The equalizer (177,952 cells small, 561,941 large) and every unit
 whose files changed with it were laid out again, the mixer and sequencer back on the common
