@@ -140,6 +140,7 @@
   endtask
 
   task automatic test_table_reset();
+    int unsigned none[$];
     table_e kinds[3];
     kinds = '{TableTransmit, TableEqualizer, TableWindow};
     foreach (kinds[k]) table_fill(kinds[k]);
@@ -149,5 +150,5 @@
         table_cut_trial(kinds[k], edges, CutAfter);
       end
     end
-    foreach (kinds[k]) table_compare(kinds[k], {}, "after every cut write");
+    foreach (kinds[k]) table_compare(kinds[k], none, "after every cut write");
   endtask
