@@ -322,11 +322,11 @@ same cycle, so no two updates are released together.
 
 The loop takes an update only when it has finished the previous one, 64 cycles after that
 one reached it. When an update is held, its release cycle is therefore the later of its due
-cycle and 64 cycles after the release cycle of the update held before it. Two updates can
-come this close only when the reference changes at the service of a record and the new
-reference's own record arrived less than 64 cycles after it, and then the later one is
-released up to 63 cycles late. An assertion fails if the loop is given an update while it is
-busy.
+cycle and 64 cycles after the release cycle of the update held before it. Two held updates
+come this close only when the reference changes at the service of a record. Because records
+are served in channel order, an update held later can be due earlier. It then waits for the
+update held before it, past its own due cycle. An assertion fails if the loop is given an
+update while it is busy.
 
 Discipline loop
 ^^^^^^^^^^^^^^^
@@ -443,7 +443,7 @@ effect.
      - Cycles
    * - ``record_valid_i``
      - ``update_o``
-     - 1024, up to 63 more when spaced from the update held before it
+     - 1024, later when spaced from the update held before it
    * - ``update_o`` (``update_i`` of the loop)
      - ``freq_o`` takes the new word
      - 64
