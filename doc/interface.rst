@@ -274,9 +274,14 @@ same PN fill, so the detector's self-noise from the intersymbol interference of 
 and the 33-tap matched filter does not average out from epoch to epoch. It leaves the
 strobes off the symbol centers by an amount that is fixed for a given pulse, symbol rate,
 matched filter and set of loop gains, but is not a group delay of any stage. It is not
-included in the 496.5 samples and is calibrated with the rest of the link. The first
-records after a channel acquires also carry the timing loop's settling, with ``toa_valid``
-set. Their accuracy is free and is left to the selector's outlier test.
+included in the 496.5 samples and is calibrated with the rest of the link. The first eight
+records after a channel acquires, at the shortest epoch of 250 symbols and at each of the three
+recommended rates, also carry the timing loop's settling, with ``toa_valid`` set. The loop runs
+at its settling gains for the first 1,024 strobes under symbol lock and reaches its tracking
+point about 2,000 symbols after acquisition, so at longer epochs fewer records are affected.
+The accuracy of those records is free and is left to the selector's outlier test. The ToA
+targets are measured from the eleventh epoch after the signal's onset (``make
+test-rx_toa_target``).
 
 Units
 -----
