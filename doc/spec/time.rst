@@ -146,11 +146,15 @@ first PPS strobe that follows a loop jam's step cycle. A software load clears it
 cancels one that is pending, and so does ``valid_clear_i`` (the discipline loop's soft
 reset). A later loop jam while TIME_VALID is set leaves it set.
 
-A load presented in the cycle of ``jam_i`` or in the nine cycles after it drops the jam.
-Local time then steps once, to the loaded value, and ``jam_count_o`` increments once. A load
-presented 10 to 15 cycles after ``jam_i`` can no longer overtake the jam, so local time
-steps twice, by the jam in its step cycle and to the loaded value in the load's. A jam
-presented after a load is a new jam.
+A load presented in the cycle of ``jam_i`` or in the five cycles after it drops the jam.
+Local time then runs as it would have without the jam until the load's step cycle, steps
+once, to the loaded value, and ``jam_count_o`` increments once. The jam does not set
+TIME_VALID, and no generator sees it. A load presented six or more cycles after ``jam_i``
+leaves the jam in place, so local time steps twice, by the jam in its step cycle and to the
+loaded value in the load's. The window ends there because the generators take local time
+five cycles ahead of ``time_o``, and from the sixth cycle after ``jam_i`` they hold the
+jammed time. A jam presented after a load is a new jam. When ``jam_i`` is high in
+consecutive cycles, only the first of them presents a jam.
 
 .. list-table:: Fixed latencies of the NCO
    :header-rows: 1
@@ -169,7 +173,7 @@ presented after a load is a new jam.
      - 10
    * - ``jam_i``
      - step cycle
-     - 16
+     - 10
    * - ``load_i``
      - step cycle (``loaded_o``)
      - 7

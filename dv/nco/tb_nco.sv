@@ -11,10 +11,10 @@ module tb_nco;
   localparam logic [31:0] NominalScale = 32'h5555_5555;
   localparam int unsigned IncLatency = 9;
   localparam int unsigned ScaleLatency = 11;
-  localparam int unsigned JamLatency = 16;
+  localparam int unsigned JamLatency = 10;
   localparam int unsigned LoadLatency = 7;
   // a load presented this many cycles after jam_i, or fewer, drops the jam
-  localparam int unsigned LoadDropsJam = 9;
+  localparam int unsigned LoadDropsJam = 5;
   localparam logic [127:0] TimeRange = ((128'(1) << SecW) * Second) << FracUnit;
 
   logic clk;
@@ -54,6 +54,7 @@ module tb_nco;
   int passed;
   int failed;
   longint unsigned cycle;
+  longint unsigned jam_presented;
   int pps_before;
   bit reset_seen;
   bit first_strobe_seen[NumEdges];
@@ -163,6 +164,7 @@ module tb_nco;
   int saturated_seen;
   int steps_seen;
   logic expect_valid_after_pps;
+  bit valid_stays_low;
   logic previous_pps;
   logic [EpochCountW-1:0] previous_epoch_count;
   edge_out_t previous_edges[NumEdges];
@@ -187,6 +189,7 @@ module tb_nco;
     for (int g = 0; g < NumEdges; g++) strobe_held[g] = 1'b0;
     for (int g = 0; g < NumEdges; g++) strobe_kept[g] = 1'b0;
     expect_valid_after_pps = 1'b0;
+    valid_stays_low = 1'b0;
     previous_pps = 1'b0;
     for (int g = 0; g < NumEdges; g++) previous_edges[g] = '0;
     previous_tick = '0;
@@ -413,6 +416,7 @@ module tb_nco;
     end
 
     // time valid rises the cycle after the first second past a loop jam
+    if (valid_stays_low) check(!time_valid, "TIME_VALID low while a dropped jam passes");
     if (previous_pps && expect_valid_after_pps) begin
       check(time_valid, "time valid after the second");
       expect_valid_after_pps = 1'b0;
@@ -491,6 +495,7 @@ module tb_nco;
     request.presented = cycle + 1;
     request.due = cycle + 2 + JamLatency;
     requests.push_back(request);
+    jam_presented = request.presented;
   endfunction
 
   // a load drops every jam presented up to LoadDropsJam cycles before it
@@ -566,32 +571,137 @@ module tb_nco;
     valid_clear = 1'b0;
   endtask
 
-  // a load from eight cycles before to 17 cycles after a jam
+  // local time of cycle m, called at a negative edge no later than in cycle m
+  task automatic time_in_cycle(input longint unsigned m, output local_time_t t);
+    check(cycle < m, $sformatf("cycle %0d read after it passed", m));
+    while (cycle + 1 < m) @(negedge clk);
+    t = time_value;
+  endtask
+
+  // A load from eight cycles before to 17 cycles after a jam. An earlier load places local
+  // time so that, for the crossing cases, the time without the jam reaches the next second in
+  // the first (crossing 1) or second (crossing 2) cycle after the jam's step cycle.
+  task automatic load_jam_case(input int offset, input int crossing, input longint signed seconds,
+                               input longint unsigned ns, input logic [NsFracW-1:0] fraction);
+    localparam int unsigned Settle = 20;
+    logic [JamCountW-1:0] count_before;
+    int steps_before;
+    int expected_steps;
+    bit dropped;
+    longint unsigned start_sec;
+    int lead_cycles;
+    local_time_t before_crossing;
+    local_time_t after_crossing;
+    start_sec = 64'(100 + 40 * crossing + offset);
+    lead_cycles = (crossing == 0) ? 300 : int'(Settle) + 2 + crossing;
+    clear_valid();
+    run(50);
+    request_load(before_second(start_sec, lead_cycles, 64'd3 << (FracUnit - 1), NominalInc));
+    run(Settle);
+    count_before = jam_count;
+    steps_before = steps_seen;
+    dropped = (offset >= 0) && (offset <= int'(LoadDropsJam));
+    expected_steps = dropped ? 1 : 2;
+    valid_stays_low = dropped;
+    present_jam_load(offset, before_second(64'(500 + offset), 300, 64'd0, NominalInc), seconds, ns,
+                     fraction);
+
+    // the taken-back time crosses the second exactly where the crossing case puts it
+    if (crossing != 0 && offset >= crossing + 3 && offset <= int'(LoadDropsJam)) begin
+      time_in_cycle(jam_presented + JamLatency + longint'(crossing) - 1, before_crossing);
+      time_in_cycle(jam_presented + JamLatency + longint'(crossing), after_crossing);
+      check(before_crossing.sec == SecW'(start_sec) && after_crossing.sec == SecW'(start_sec + 1),
+            $sformatf("load %0d cycles after the jam, crossing %0d: %0d s then %0d s", offset,
+                      crossing, before_crossing.sec, after_crossing.sec));
+    end
+
+    run(700);
+    valid_stays_low = 1'b0;
+    check(jam_count == count_before + JamCountW'(expected_steps), $sformatf(
+          "load %0d cycles after the jam: jam count %0d, expected %0d", offset,
+          jam_count - count_before, expected_steps));
+    check(steps_seen == steps_before + expected_steps, $sformatf(
+          "load %0d cycles after the jam: %0d steps, expected %0d", offset,
+          steps_seen - steps_before, expected_steps));
+    // only a jam after the load leaves TIME_VALID to rise at the next second
+    check(time_valid == (offset < 0), $sformatf(
+          "load %0d cycles after the jam: TIME_VALID %0d after the second", offset, time_valid));
+  endtask
+
+  // jam_i high in two consecutive cycles, alone (offset 0) or with a load offset cycles after
+  // it; the first cycle's jam is the one taken
+  task automatic held_jam_case(input int offset);
+    logic [JamCountW-1:0] count_before;
+    int steps_before;
+    clear_valid();
+    run(50);
+    count_before = jam_count;
+    steps_before = steps_seen;
+    @(negedge clk);
+    for (int t = 0; t <= ((offset > 1) ? offset : 1); t++) begin
+      jam = (t <= 1);
+      jam_step.sec = '0;
+      jam_step.ns = NsW'((t == 0) ? 700 : 900);
+      jam_step.frac = '0;
+      if (t == 0) expect_jam(64'sd0, 64'd700, '0);
+      load = (offset > 0) && (t == offset);
+      if (load) begin
+        load_time = before_second(64'd900, 300, 64'd0, NominalInc);
+        expect_load(load_time);
+      end
+      @(negedge clk);
+    end
+    jam  = 1'b0;
+    load = 1'b0;
+    run(700);
+    check(jam_count == count_before + 1'b1 && steps_seen == steps_before + 1, $sformatf(
+          "jam held two cycles, load after %0d: %0d steps", offset, steps_seen - steps_before));
+  endtask
+
+  // loads four and five cycles after a jam, so the first load cancels the jam in its add
+  // stage and the second finds it in the accumulator
+  task automatic two_loads_case();
+    logic [JamCountW-1:0] count_before;
+    int steps_before;
+    clear_valid();
+    run(50);
+    count_before = jam_count;
+    steps_before = steps_seen;
+    valid_stays_low = 1'b1;
+    @(negedge clk);
+    for (int t = 0; t <= 5; t++) begin
+      jam = (t == 0);
+      load = (t >= 4);
+      if (t == 0) begin
+        jam_step.sec = SecW'(1);
+        jam_step.ns = NsW'(250);
+        jam_step.frac = '0;
+        expect_jam(64'sd1, 64'd250, '0);
+      end
+      if (load) begin
+        load_time = before_second(64'(950 + t), 300, 64'd0, NominalInc);
+        expect_load(load_time);
+      end
+      @(negedge clk);
+    end
+    jam  = 1'b0;
+    load = 1'b0;
+    run(700);
+    valid_stays_low = 1'b0;
+    check(jam_count == count_before + 2'd2 && steps_seen == steps_before + 2, $sformatf(
+          "loads four and five cycles after a jam: %0d steps", steps_seen - steps_before));
+  endtask
+
   task automatic run_load_jam();
     for (int offset = -8; offset <= 17; offset++) begin
-      logic [JamCountW-1:0] count_before;
-      int steps_before;
-      int expected_steps;
-      bit dropped;
-      clear_valid();
-      run(50);
-      count_before = jam_count;
-      steps_before = steps_seen;
-      dropped = (offset >= 0) && (offset <= int'(LoadDropsJam));
-      expected_steps = dropped ? 1 : 2;
-      present_jam_load(offset, before_second(64'(500 + offset), 300, 64'd0, NominalInc), 64'sd0,
-                       64'd100, 48'h1234_5678_9ABC);
-      run(700);
-      check(jam_count == count_before + JamCountW'(expected_steps), $sformatf(
-            "load %0d cycles after the jam: jam count %0d, expected %0d", offset,
-            jam_count - count_before, expected_steps));
-      check(steps_seen == steps_before + expected_steps, $sformatf(
-            "load %0d cycles after the jam: %0d steps, expected %0d", offset,
-            steps_seen - steps_before, expected_steps));
-      // only a jam after the load leaves TIME_VALID to rise at the next second
-      check(time_valid == (offset < 0), $sformatf(
-            "load %0d cycles after the jam: TIME_VALID %0d after the second", offset, time_valid));
+      load_jam_case(offset, 0, 64'sd0, 64'd100, 48'h1234_5678_9ABC);
+      load_jam_case(offset, 1, 64'sd2, 64'd999_999_999, 48'hFFFF_FFFF_FFFF);
+      load_jam_case(offset, 2, -64'sd1, 64'd999_999_000, 48'h0);
+      load_jam_case(offset, 1, 64'sd1, 64'd300, 48'h8000_0000_0000);
     end
+    held_jam_case(0);
+    held_jam_case(5);
+    two_loads_case();
   endtask
 
   // steps to a time 1 or 2 ns before a second while an old edge falls near the step

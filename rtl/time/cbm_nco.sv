@@ -33,7 +33,6 @@ module cbm_nco
   `include "cbm_assert.svh"
 
   localparam int unsigned EdgeLatency = 5;
-  localparam int unsigned JamHold = 6;
   localparam int unsigned ScaleDelay = 6;
   localparam int unsigned SumW = IncW + 2;
   localparam int unsigned WrapW = NsW + 2;
@@ -43,11 +42,6 @@ module cbm_nco
   localparam logic [IncW-1:0] IncMax = '1;
   localparam logic [IncW-1:0] ResetInc = IncW'(3) << NsFracW;
   localparam logic [31:0] ResetScale = 32'h5555_5555;
-
-  typedef struct packed {
-    logic jam;
-    time_step_t step;
-  } jam_slot_t;
 
   typedef struct packed {
     local_time_t time_value;
@@ -66,10 +60,9 @@ module cbm_nco
   logic [IncW-1:0] inc_q;
 
   // jam pipeline
+  logic jam_last_q;
   logic jam0_q;
   time_step_t step0_q;
-  jam_slot_t jam_hold_q[JamHold];
-  jam_slot_t jam_held;
   logic jam1_q;
   logic signed [SecW-1:0] jam1_sec_q;
   logic [NsW:0] jam1_ns_q;
@@ -91,6 +84,7 @@ module cbm_nco
   logic [NsFracW-1:0] add_frac_q;
   logic signed [SecW-1:0] add_sec_q;
   logic [IncW-1:0] add_inc_q;
+  logic signed [WrapW-1:0] add_inc_wrap_q;
 
   // accumulator
   logic [NsW-1:0] acc_ns_q;
@@ -102,6 +96,17 @@ module cbm_nco
   logic [NsW+NsFracW-1:0] acc_sum;
   logic signed [WrapW+NsFracW-1:0] acc_wrap;
   logic wrap_d;
+
+  // time without the jam in the accumulator
+  logic acc_jam_q;
+  logic [NsW-1:0] plain_ns_q;
+  logic [NsFracW-1:0] plain_frac_q;
+  logic plain_wrap_q;
+  logic take_back_q;
+  logic [NsW+NsFracW-1:0] plain_base;
+  logic [NsW+NsFracW-1:0] plain_sum;
+  logic signed [WrapW+NsFracW-1:0] plain_wrap;
+  logic use_plain;
 
   // aligned time and its delay line
   time_slot_t aligned_q;
@@ -171,29 +176,12 @@ module cbm_nco
     end
   end
 
-  // the jam waits six cycles, so that a load up to nine cycles after it still drops it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < JamHold; i++) begin
-        jam_hold_q[i] <= '0;
-      end
-    end else begin
-      jam_hold_q[0].jam  <= jam0_q && !load_i;
-      jam_hold_q[0].step <= step0_q;
-      for (int i = 1; i < JamHold; i++) begin
-        jam_hold_q[i].jam  <= jam_hold_q[i-1].jam && !load_i;
-        jam_hold_q[i].step <= jam_hold_q[i-1].step;
-      end
-    end
-  end
-
-  assign jam_held = jam_hold_q[JamHold-1];
-
   // jam step plus one increment, normalized
   assign jam_ns_wrap = $signed({1'b0, jam1_ns_q}) - SecondNs;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      jam_last_q <= 1'b0;
       jam0_q <= 1'b0;
       step0_q <= '0;
       jam1_q <= 1'b0;
@@ -205,13 +193,15 @@ module cbm_nco
       jam2_ns_q <= '0;
       jam2_frac_q <= '0;
     end else begin
-      jam0_q <= jam_i && !load_i;
+      // jams in consecutive cycles would need a second take-back, so only the first is taken
+      jam_last_q <= jam_i;
+      jam0_q <= jam_i && !jam_last_q && !load_i;
       if (jam_i) begin
         step0_q <= jam_step_i;
       end
-      jam1_q <= jam_held.jam && !load_i;
-      jam1_sec_q <= jam_held.step.sec;
-      {jam1_ns_q, jam1_frac_q} <= {1'b0, jam_held.step.ns, jam_held.step.frac} +
+      jam1_q <= jam0_q && !load_i;
+      jam1_sec_q <= step0_q.sec;
+      {jam1_ns_q, jam1_frac_q} <= {1'b0, step0_q.ns, step0_q.frac} +
           (NsW + 1 + NsFracW)'(inc_q);
       jam2_q <= jam1_q && !load_i;
       if (jam_ns_wrap >= 0) begin
@@ -238,11 +228,13 @@ module cbm_nco
       add_frac_q <= '0;
       add_sec_q <= '0;
       add_inc_q <= ResetInc;
+      add_inc_wrap_q <= $signed(WrapW'(ResetInc[IncW-1:NsFracW])) - SecondNs;
     end else begin
       add_load_q <= load_i;
       add_load_ns_q <= load_time_i.ns;
       add_load_frac_q <= load_time_i.frac;
       add_inc_q <= inc_q;
+      add_inc_wrap_q <= $signed(WrapW'(inc_q[IncW-1:NsFracW])) - SecondNs;
       if (load_i) begin
         add_step_q <= 1'b1;
         add_loop_jam_q <= 1'b0;
@@ -296,28 +288,73 @@ module cbm_nco
       sec_add_q <= add_sec_q;
       sec_load_q <= add_load_q;
       // a load cycle never wraps, so the loaded seconds pass around the add
-      sec_q <= sec_load_q ? sec_add_q : sec_q + sec_add_q + SecW'(wrap_q);
+      if (sec_load_q) begin
+        sec_q <= sec_add_q;
+      end else if (use_plain) begin
+        sec_q <= sec_q + SecW'(plain_wrap_q);
+      end else begin
+        sec_q <= sec_q + sec_add_q + SecW'(wrap_q);
+      end
     end
   end
+
+  // A load in the add stage or accumulator cycle of a jam cancels it. The accumulator keeps
+  // the jam until the load's own value arrives, and the aligned register takes the time
+  // formed here instead, which adds the increment to the last time without the jam.
+  assign plain_base = acc_jam_q ? {plain_ns_q, plain_frac_q} : {acc_ns_q, acc_frac_q};
+  assign plain_sum = plain_base + (NsW + NsFracW)'(add_inc_q);
+  assign plain_wrap = $signed({2'b00, plain_base}) +
+      $signed({add_inc_wrap_q, add_inc_q[NsFracW-1:0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_jam_q <= 1'b0;
+      plain_ns_q <= '0;
+      plain_frac_q <= '0;
+      plain_wrap_q <= 1'b0;
+      take_back_q <= 1'b0;
+    end else begin
+      acc_jam_q <= add_loop_jam_q;
+      if (plain_wrap >= 0) begin
+        {plain_ns_q, plain_frac_q} <= plain_wrap[NsW+NsFracW-1:0];
+        plain_wrap_q <= 1'b1;
+      end else begin
+        {plain_ns_q, plain_frac_q} <= plain_sum;
+        plain_wrap_q <= 1'b0;
+      end
+      take_back_q <= load_i && (add_loop_jam_q || (acc_jam_q && !add_load_q));
+    end
+  end
+
+  assign use_plain = take_back_q || (acc_jam_q && load_i);
 
   // seconds land one cycle after their nanoseconds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aligned_q <= '0;
     end else begin
-      aligned_q.time_value.ns <= acc_ns_q;
-      aligned_q.time_value.frac <= acc_frac_q;
+      if (use_plain) begin
+        aligned_q.time_value.ns <= plain_ns_q;
+        aligned_q.time_value.frac <= plain_frac_q;
+      end else begin
+        aligned_q.time_value.ns <= acc_ns_q;
+        aligned_q.time_value.frac <= acc_frac_q;
+      end
       aligned_q.increment <= add_inc_q;
-      aligned_q.step <= add_step_q;
-      aligned_q.loop_jam <= add_loop_jam_q;
+      aligned_q.step <= add_step_q && !(add_loop_jam_q && load_i);
+      aligned_q.loop_jam <= add_loop_jam_q && !load_i;
       aligned_q.load <= add_load_q;
       aligned_q.live <= 1'b1;
     end
   end
 
+  // the generators take the step flag a cycle before the stepped time, so a load in that
+  // cycle clears the jam's flag on its way to them
   always_comb begin
     published = aligned_q;
     published.time_value.sec = sec_q;
+    published.step = aligned_q.step && !(aligned_q.loop_jam && load_i);
+    published.loop_jam = aligned_q.loop_jam && !load_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,6 +469,9 @@ module cbm_nco
   `CBM_ASSERT_KNOWN(time_known, time_o, clk_i, rst_ni)
   `CBM_COVER(loop_jam_seen, time_o_loop_jam, clk_i, rst_ni)
   `CBM_COVER(second_wrap, wrap_q, clk_i, rst_ni)
+  `CBM_COVER(jam_cancelled_in_add, add_loop_jam_q && load_i, clk_i, rst_ni)
+  `CBM_COVER(jam_cancelled_in_acc, acc_jam_q && load_i, clk_i, rst_ni)
+  `CBM_COVER(taken_back_wrap, use_plain && plain_wrap_q, clk_i, rst_ni)
   `CBM_COVER(time_wrap, time_o_wraps, clk_i, rst_ni)
 
 endmodule
