@@ -217,11 +217,12 @@ strobe and code from it.
      - a random power-up state running one clock edge before the reset, then every
        generator's first strobe after the reset and 400 cycles of checks
    * - ``nco_load_jam``
-     - a software load from eight cycles before to 17 cycles after a loop jam: one step, to
-       the loaded value, and one jam count for a load in the cycle of ``jam_i`` or in the
-       nine cycles after it, both steps for any other, each in its own step cycle (16 cycles
-       after ``jam_i``, 7 after ``load_i``), and TIME_VALID at the next second only where
-       the jam follows the load
+     - a software load from eight cycles before to 17 cycles after a loop jam, with four jam
+       steps: one step, to the loaded value, one jam count and local time as without the jam
+       until the load's step cycle for a load in the cycle of ``jam_i`` or in the five cycles
+       after it, both steps for any other, each in its own step cycle (10 cycles after
+       ``jam_i``, 7 after ``load_i``), a jam held high for two cycles taken once, and
+       TIME_VALID at the next second only where the jam follows the load
    * - ``nco_step_edge``
      - 48 loads and 48 jams to a new time 1 or 2 ns before a second, each with an edge of
        the old time near the step cycle, and a 16 ns programmable period: a generator's

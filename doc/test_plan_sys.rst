@@ -230,16 +230,24 @@ Cases
    * - ``sys_nco_load_jam``
      - 5 MBd, 250-symbol epochs, master epochs from n = 19,994, channel 1 disabled, the sink
        always ready; a jam at each start-of-second marker, the master's next second moved
-       three epochs on after each; two jams to find the jam's step cycle from the
-       start-of-second record, then a software load presented 4, 5, 6, 7, 8 and 9 cycles
-       after ``jam_i``
-     - every read of local time's nanoseconds, one every two cycles, on the model, which
-       steps only with the load; one jam count increment and the jam interrupt for each;
-       the jam's step cycle at the same distance from the record at the end; no generator
-       strobes twice within three cycles
+       three epochs on after each; two jams with ``irq_o`` enabled for the jam alone to find
+       the jam's step cycle from the start-of-second record, then a software load of
+       7 s 999,990,000 ns presented 0 to 5 and 10 to 12 cycles after ``jam_i``, each twice
+       with reads of either parity
+     - the step cycle 10 cycles after the loop's request, two cycles before ``irq_o`` rises;
+       for a load 0 to 5 cycles after ``jam_i``, every read of local time's nanoseconds, one
+       every two cycles from ``jam_i`` + 12 at the latest, on the model, which steps only with
+       the load, and one jam count increment; for a load 10 to 12 cycles after ``jam_i``, the
+       reads between the two step cycles off the model and one increment apart per cycle, the
+       loaded time after the load's, and two increments; every strobe from 40 cycles before
+       ``jam_i`` to the first step cycle on the model's grid with its code, none from there
+       to the loaded time's next second, where all three strobe; TIME_VALID low after that
+       PPS strobe; the jam interrupt; the jam's step cycle at the same distance from the
+       record at the end; no generator strobes twice within three cycles
    * - ``sys_nco_load_jam_late``
-     - as ``sys_nco_load_jam``, with the loads presented 10 to 15 cycles after ``jam_i``
-     - as ``sys_nco_load_jam``; fails and is listed in ``dv/known_failing.txt`` (below)
+     - as ``sys_nco_load_jam``, with the loads presented 6 to 9 cycles after ``jam_i``
+     - as ``sys_nco_load_jam`` for a load 0 to 5 cycles after ``jam_i``, without the bound on
+       the first read; fails and is listed in ``dv/known_failing.txt`` (below)
    * - ``sys_nco_step_spacing``
      - no carrier; local time loaded so that an edge of the old time falls one or two
        cycles before a load's step cycle and the new time is 0, 1, 2 or 4 ns before a
@@ -371,17 +379,31 @@ Jam, loads and held updates
 
 ``jam_i`` cannot be seen at the ports, so ``sys_nco_load_jam`` and ``sys_nco_load_jam_late``
 bracket the jam's step cycle in two calibration jams with reads of ``NCO_TIME_NS`` of either
-parity and place every later load from its start-of-second record. In
-``make test-sys_nco_load_jam`` the step cycle fell 1,037 cycles after that record, which
-puts ``jam_i`` 1,021 cycles after it, and each of the six loads dropped its jam.
+parity and place every later load from its start-of-second record. In the calibration jams
+``irq_o`` is enabled for the jam interrupt alone, so it rises two cycles after the loop's
+request, and the step cycle must follow that request by the jam latency of the time
+specification. In ``make test-sys_nco_load_jam`` the step cycle fell 1,031 cycles after the
+record, which puts ``jam_i`` 1,021 cycles after it. Each of the six loads 0 to 5 cycles after
+``jam_i`` dropped its jam in both runs, and each of the three loads 10 to 12 cycles after it
+stepped local time twice.
 
-``sys_nco_load_jam_late`` expects a load presented 10 to 15 cycles after ``jam_i`` to drop
-the jam as well. The time specification (Jam and software load) states that such a load can
-no longer overtake the jam, because the jam already holds the NCO's add stage, which it
-shares with the load, and a load needs seven cycles to its step cycle. The block behaves as
-stated. Local time steps twice and the jam count rises by two at each of the six loads, so
-18 of the 1,241 checks fail (``make test-sys_nco_load_jam_late``), and the test is listed
-in ``dv/known_failing.txt``.
+The loaded time lies 10 us before a second, so the three outputs resume at that second
+3,334 cycles after the load, within the trial, and TIME_VALID must still be low after that
+PPS strobe. Each load runs twice, with reads of either parity, so every cycle from
+``jam_i`` + 11, the first that could show the jammed time, to 20 cycles after the last step
+is read in one of the two runs. The load 9 cycles after ``jam_i`` is the exception. Its
+write of ``NCO_LOAD.GO`` ends so late that its first reads fall in ``jam_i`` + 10 and 13,
+and neither run reads ``jam_i`` + 11. The bound on the first read therefore applies to the
+loads 0 to 5 cycles after ``jam_i`` only.
+
+``sys_nco_load_jam_late`` expects a load presented 6 to 9 cycles after ``jam_i``, before the
+jam's step cycle, to drop the jam as well. The time specification (Jam and software load)
+states that a load presented six or more cycles after ``jam_i`` leaves the jam in place,
+because the generators take local time five cycles ahead of ``time_o`` and hold the jammed
+time from the sixth cycle after ``jam_i``. The block behaves as stated. Local time steps
+twice and the jam count rises by two at each of the eight loads, so 25 of the 1,455 checks
+fail (``make test-sys_nco_load_jam_late``), and the test is listed in
+``dv/known_failing.txt``.
 
 In ``make test-sys_held_updates`` channel 1's record came 514 cycles after channel 0's at the
 switch, and each change of the frequency word was seen within two cycles of its record +
@@ -621,15 +643,15 @@ local time less master time after it (-1,694.222 ns).
      - 1,393
      - 5
    * - ``sys_nco_load_jam``
-     - 31 of 50 us
-     - 517,506
-     - 1,277
-     - 7
+     - 67 of 50 us
+     - 1,117,500
+     - 2,029
+     - 36
    * - ``sys_nco_load_jam_late``
-     - 31 of 50 us
-     - 517,506
-     - 1,223 (18 failed)
-     - 6
+     - 37 of 50 us
+     - 617,500
+     - 1,430 (25 failed)
+     - 19
    * - ``sys_nco_step_spacing``
      - none
      - 6,645

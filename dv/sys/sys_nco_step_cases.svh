@@ -1,5 +1,5 @@
 // jam and load latencies of the time specification, the jam's from +JAM_STEP where given
-int nco_jam_step_cycles = 16;
+int nco_jam_step_cycles = 10;
 localparam int NcoLoadStepCycles = 7;
 
 localparam logic [15:0] RegNcoIncrementLo = 16'h0A60;
@@ -196,13 +196,23 @@ endtask
 // alone asks for it. Every later jam needs the master's next second three epochs on, because
 // the next epoch's marker is measured before the load and cannot pair with one after it. The
 // jam's step cycle is found against the stream's record by reads of either parity in two
-// calibration jams.
+// calibration jams. The loaded time lies 10 us before a second, so that the outputs resume at
+// that second within the trial and TIME_VALID can be checked after its PPS strobe.
 
 localparam longint unsigned NcoJamFirstStart = 19_994;
 localparam int NcoJamReadFrom = 800;
 localparam int NcoJamReadSpan = 600;
+localparam int NcoJamDropLast = 5;
+localparam int NcoJamStrobeLead = 40;
 
 longint nco_record_cycle;
+longint nco_irq_rise = -1;
+logic nco_irq_last = 1'b0;
+
+always @(posedge clk) begin
+  if (irq === 1'b1 && nco_irq_last !== 1'b1) nco_irq_rise <= cycle;
+  nco_irq_last <= irq;
+end
 
 task automatic nco_wait_jam_record(input string what);
   int first;
@@ -240,112 +250,6 @@ task automatic nco_bracket(input longint from, input int parity, output longint 
     if (agrees) last_on = latch;
     else first_off = latch;
   end
-endtask
-
-task automatic case_nco_load_jam(input bit before_step);
-  local_time_t value;
-  longint last_on;
-  longint first_off;
-  longint step_low;
-  longint step_high;
-  longint jam;
-  longint latch;
-  bit agrees;
-  bit on_load;
-  int unsigned count;
-  int unsigned count_after;
-  logic [31:0] status;
-  int first;
-  int last;
-
-  void'($value$plusargs("JAM_STEP=%d", nco_jam_step_cycles));
-  setup_time_run(5.0e6, 250, NcoJamFirstStart, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
-  captures_off();
-  reg_write(chan_reg(1, ChanCtrl), 32'h0);
-  u_sink.ready_percent = 100;
-  check_record_age = 1'b0;
-  monitor_records = 1'b1;
-  nco_recording = 1'b1;
-  nco_spacing_on = 1'b1;
-  value = nco_time(48'd7, 123_456_789);
-  wait_cycles(2);
-  nco_load_at(0, nco_time(48'd5, 0), "first load");
-
-  // calibration
-  step_low  = -1;
-  step_high = -1;
-  for (int run = 0; run < 2; run++) begin
-    nco_wait_jam_record($sformatf("calibration %0d", run));
-    if (nco_record_cycle < 0) return;
-    nco_jam_count(count);
-    nco_bracket(nco_record_cycle + NcoJamReadFrom, run, last_on, first_off);
-    check(last_on >= 0 && first_off >= 0, $sformatf(
-          "calibration %0d: local time steps within %0d cycles of the record",
-          run,
-          NcoJamReadFrom + NcoJamReadSpan
-          ));
-    if (last_on < 0 || first_off < 0) return;
-    nco_jam_count(count_after);
-    check(count_after == (count + 1) % 256, $sformatf(
-          "calibration %0d: one jam count increment (%0d to %0d)", run, count, count_after));
-    if (run == 0 || last_on - nco_record_cycle > step_low) step_low = last_on - nco_record_cycle;
-    if (run == 0 || first_off - 1 - nco_record_cycle < step_high)
-      step_high = first_off - 1 - nco_record_cycle;
-    nco_load_at(nco_record_cycle + 2000, value, $sformatf("calibration %0d", run));
-    nco_next_second();
-  end
-  check(step_low == step_high, $sformatf(
-        "jam step cycle found (%0d to %0d after the record)", step_low, step_high));
-  if (step_low != step_high) return;
-  $display("jam step cycle %0d cycles after the start-of-second record, jam_i %0d", step_low,
-           step_low - nco_jam_step_cycles);
-
-  // loads from jam_i + first to jam_i + last, each before the jam's step cycle
-  first = before_step ? nco_jam_step_cycles - 6 : 4;
-  last  = before_step ? nco_jam_step_cycles - 1 : 9;
-  for (int d = first; d <= last; d++) begin
-    string what;
-    what = $sformatf("load %0d cycles after jam_i", d);
-    nco_wait_jam_record(what);
-    if (nco_record_cycle < 0) return;
-    nco_jam_count(count);
-    take_interrupts(status);
-    jam = nco_record_cycle + step_low - nco_jam_step_cycles;
-    nco_load_at(jam + d + NcoLoadStepCycles, value, what);
-
-    // every read on the model, which steps only with the load
-    on_load = 1'b0;
-    while (!on_load || cycle < jam + nco_jam_step_cycles + 20) begin
-      nco_read_ns(latch, agrees);
-      if (latch > jam + d + NcoLoadStepCycles) on_load = 1'b1;
-      check(agrees, $sformatf(
-            "%s: local time in cycle jam_i + %0d is %s",
-            what,
-            latch - jam,
-            on_load ? "the loaded time" : "the time before the load"
-            ));
-    end
-    nco_jam_count(count_after);
-    check(count_after == (count + 1) % 256, $sformatf(
-          "%s: one jam count increment (%0d to %0d)", what, count, count_after));
-    reg_read(RegIntStatus, status);
-    check(status[IntJam], $sformatf("%s: the loop asked for the jam (status 0x%08h)", what, status
-          ));
-    $display("%s: jam count %0d to %0d", what, count, count_after);
-    nco_next_second();
-  end
-
-  // the step cycle found at first still holds
-  nco_wait_jam_record("check");
-  if (nco_record_cycle < 0) return;
-  nco_bracket(nco_record_cycle + NcoJamReadFrom, 0, last_on, first_off);
-  check(last_on - nco_record_cycle <= step_low && first_off - 1 - nco_record_cycle >= step_low,
-        $sformatf(
-        "jam step cycle again %0d after the record (%0d to %0d)",
-        step_low,
-        last_on - nco_record_cycle,
-        first_off - 1 - nco_record_cycle
-        ));
 endtask
 
 // the cycle whose interval holds a time, from the model of the current cycle
@@ -717,6 +621,245 @@ task automatic case_nco_second_wrap();
           $sformatf("%s: local time goes on from 0 s (%0d.%09d s read)", what, second.sec, second.ns
           ));
   end
+endtask
+
+// every strobe from one cycle up to another against the model's time of its cycle
+task automatic nco_strobes_follow(input string what, input longint from, input longint to,
+                                  input longint unsigned periods[3]);
+  for (longint c = from; c < to; c++) begin
+    logic [127:0] at;
+    if (!nco_history.exists(c)) begin
+      check(1'b0, $sformatf("%s: model time of cycle %0d recorded", what, c));
+      return;
+    end
+    at = nco_units(nco_history[c]);
+    for (int g = 0; g < 3; g++) begin
+      bit found;
+      found = 1'b0;
+      foreach (nco_strobes[i]) begin
+        if (nco_strobes[i].cycle == c && nco_strobes[i].generator == g) begin
+          real error_ns;
+          found = 1'b1;
+          check(nco_code_ok(at, model_inc, code_scale_word, periods[g], nco_strobes[i].code,
+                            error_ns), $sformatf(
+                "%s: %s code 0x%04h in cycle %0d matches its edge (%.6f ns off)",
+                what,
+                NcoGenerator[g],
+                nco_strobes[i].code,
+                c,
+                error_ns
+                ));
+        end
+      end
+      if (found != nco_has_edge(at, model_inc, periods[g]))
+        check(1'b0, $sformatf(
+              "%s: %s %s in cycle %0d", what, NcoGenerator[g],
+              found ? "strobes without an edge" : "misses its edge", c));
+    end
+  end
+endtask
+
+// one load presented d cycles after jam_i, with reads of local time in cycles of one parity
+// counted from jam_i. A load before the jam's step cycle drops the jam. A load in that cycle
+// or later comes after the jam, and local time steps twice.
+task automatic nco_load_jam_trial(input int d, input int parity, input longint step_low,
+                                  input local_time_t value, input longint unsigned periods[3]);
+  string what;
+  longint jam;
+  longint jam_step;
+  longint load_step;
+  longint first_step;
+  longint second_cycle;
+  longint latch;
+  longint first_latch;
+  longint anchor_latch;
+  logic [127:0] anchor_units;
+  logic [31:0] word;
+  bit two_steps;
+  bit on_load;
+  bit agrees;
+  int unsigned count;
+  int unsigned count_after;
+  logic [31:0] status;
+
+  two_steps = d >= nco_jam_step_cycles;
+  what = $sformatf("load %0d cycles after jam_i, reads of parity %0d", d, parity);
+  nco_wait_jam_record(what);
+  if (nco_record_cycle < 0) return;
+  nco_strobes.delete();
+  nco_jam_count(count);
+  take_interrupts(status);
+  check(time_valid === 1'b0, $sformatf("%s: TIME_VALID low before the jam", what));
+  jam = nco_record_cycle + step_low - nco_jam_step_cycles;
+  jam_step = jam + nco_jam_step_cycles;
+  load_step = jam + d + NcoLoadStepCycles;
+  first_step = two_steps ? jam_step : load_step;
+  nco_load_at(load_step, value, what);
+
+  // reads on the model, but for the jammed time between the two steps
+  first_latch = -1;
+  anchor_latch = -1;
+  on_load = 1'b0;
+  while (cycle < (jam_step > load_step ? jam_step : load_step) + 24) begin
+    reg_read(RegNcoTimeNs, word);
+    latch = cycle - read_offset_cycles;
+    agrees = nco_history.exists(latch) && 32'(nco_history[latch].ns) == word;
+    if (first_latch < 0 && (latch - jam) % 2 == parity) first_latch = latch;
+    if (first_latch < 0) @(posedge clk);
+    if (latch > load_step) on_load = 1'b1;
+    if (two_steps && latch > jam_step && latch <= load_step) begin
+      if (anchor_latch < 0) begin
+        anchor_latch = latch;
+        anchor_units = 128'(word) << NsFracW;
+      end
+      check(!agrees && (128'(word) << NsFracW) + (128'(1) << NsFracW) >
+            anchor_units + 128'(model_inc) * 128'(latch - anchor_latch) &&
+            (128'(word) << NsFracW) < anchor_units + (128'(1) << NsFracW) +
+            128'(model_inc) * 128'(latch - anchor_latch), $sformatf(
+            "%s: local time in cycle jam_i + %0d is the jammed time (%0d ns)",
+            what,
+            latch - jam,
+            word
+            ));
+    end else begin
+      check(agrees, $sformatf(
+            "%s: local time in cycle jam_i + %0d is %s (%0d ns)",
+            what,
+            latch - jam,
+            on_load ? "the loaded time" : "the time before the load",
+            word
+            ));
+    end
+  end
+  if (d <= NcoJamDropLast)
+    check(first_latch <= jam_step + 2, $sformatf(
+          "%s: reads from cycle jam_i + %0d, by the jam's step cycle + 2", what,
+          first_latch - jam));
+
+  // the outputs resume at the loaded time's next second
+  nco_cycle_of(nco_time(value.sec + 1, 0), second_cycle);
+  while (cycle < second_cycle + 4) @(posedge clk);
+  nco_strobes_follow($sformatf("%s, before the step", what), jam - NcoJamStrobeLead, first_step,
+                     periods);
+  check(nco_strobe_count(0, first_step, second_cycle - 1) +
+        nco_strobe_count(1, first_step, second_cycle - 1) +
+        nco_strobe_count(2, first_step, second_cycle - 1) == 0, $sformatf(
+        "%s: no strobe from the first step cycle to the loaded time's next second", what));
+  nco_strobes_follow($sformatf("%s, at the second", what), second_cycle, second_cycle + 4,
+                     periods);
+  for (int g = 0; g < 3; g++)
+    check(nco_strobed(g, second_cycle), $sformatf(
+          "%s: %s strobes at the loaded time's next second, %0d cycles after the load", what,
+          NcoGenerator[g], second_cycle - load_step));
+  check(time_valid === 1'b0, $sformatf("%s: TIME_VALID low after the PPS strobe", what));
+
+  nco_jam_count(count_after);
+  check(count_after == (count + (two_steps ? 2 : 1)) % 256, $sformatf(
+        "%s: jam count %0d to %0d, %0d expected", what, count, count_after,
+        (count + (two_steps ? 2 : 1)) % 256));
+  reg_read(RegIntStatus, status);
+  check(status[IntJam], $sformatf("%s: the loop asked for the jam (status 0x%08h)", what, status
+        ));
+  $display("%s: reads from jam_i + %0d, jam count %0d to %0d, outputs resumed %0d cycles after the load",
+           what, first_latch - jam, count, count_after, second_cycle - load_step);
+  nco_next_second();
+endtask
+
+task automatic case_nco_load_jam(input bit late);
+  local_time_t value;
+  longint last_on;
+  longint first_off;
+  longint step_low;
+  longint step_high;
+  longint unsigned periods[3];
+  int unsigned count;
+  int unsigned count_after;
+  logic [31:0] status;
+  logic [31:0] prog_period;
+  int loads[$];
+
+  void'($value$plusargs("JAM_STEP=%d", nco_jam_step_cycles));
+  setup_time_run(5.0e6, 250, NcoJamFirstStart, 0.0, 1'b1, 2.0 * 3.14159265 * 2.0, 1'b1);
+  captures_off();
+  reg_write(chan_reg(1, ChanCtrl), 32'h0);
+  reg_read(RegNcoProgPeriod, prog_period);
+  periods = '{64'd1_000_000_000, 64'd100, 64'(prog_period)};
+  u_sink.ready_percent = 100;
+  check_record_age = 1'b0;
+  monitor_records = 1'b1;
+  nco_recording = 1'b1;
+  nco_spacing_on = 1'b1;
+  nco_strobe_recording = 1'b1;
+  value = nco_time(48'd7, 999_990_000);
+  wait_cycles(2);
+  nco_load_at(0, nco_time(48'd5, 0), "first load");
+
+  // calibration, with irq_o on the jam alone, which rises two cycles after the loop's request
+  step_low  = -1;
+  step_high = -1;
+  reg_write(RegIntEnable, 32'h1 << IntJam);
+  for (int run = 0; run < 2; run++) begin
+    nco_wait_jam_record($sformatf("calibration %0d", run));
+    if (nco_record_cycle < 0) return;
+    nco_jam_count(count);
+    take_interrupts(status);
+    wait_cycles(4);
+    nco_irq_rise = -1;
+    nco_bracket(nco_record_cycle + NcoJamReadFrom, run, last_on, first_off);
+    check(last_on >= 0 && first_off >= 0, $sformatf(
+          "calibration %0d: local time steps within %0d cycles of the record",
+          run,
+          NcoJamReadFrom + NcoJamReadSpan
+          ));
+    if (last_on < 0 || first_off < 0) return;
+    nco_jam_count(count_after);
+    check(count_after == (count + 1) % 256, $sformatf(
+          "calibration %0d: one jam count increment (%0d to %0d)", run, count, count_after));
+    check(nco_irq_rise >= 0 && first_off - 1 - nco_irq_rise + 2 >= nco_jam_step_cycles &&
+          last_on - nco_irq_rise + 2 <= nco_jam_step_cycles, $sformatf(
+          "calibration %0d: local time steps %0d cycles after the loop's request (%0d to %0d)",
+          run,
+          nco_jam_step_cycles,
+          last_on - nco_irq_rise + 2,
+          first_off - 1 - nco_irq_rise + 2
+          ));
+    if (run == 0 || last_on - nco_record_cycle > step_low) step_low = last_on - nco_record_cycle;
+    if (run == 0 || first_off - 1 - nco_record_cycle < step_high)
+      step_high = first_off - 1 - nco_record_cycle;
+    nco_load_at(nco_record_cycle + 2000, value, $sformatf("calibration %0d", run));
+    nco_next_second();
+  end
+  reg_write(RegIntEnable, 32'h0);
+  take_interrupts(status);
+  check(step_low == step_high, $sformatf(
+        "jam step cycle found (%0d to %0d after the record)", step_low, step_high));
+  if (step_low != step_high) return;
+  $display("jam step cycle %0d cycles after the start-of-second record, jam_i %0d", step_low,
+           step_low - nco_jam_step_cycles);
+
+  // loads up to NcoJamDropLast drop the jam; the late ones fall between it and the step cycle
+  if (late) begin
+    for (int d = NcoJamDropLast + 1; d < nco_jam_step_cycles; d++) loads.push_back(d);
+  end else begin
+    for (int d = 0; d <= NcoJamDropLast; d++) loads.push_back(d);
+    for (int d = nco_jam_step_cycles; d <= nco_jam_step_cycles + 2; d++) loads.push_back(d);
+  end
+  foreach (loads[i]) begin
+    for (int parity = 0; parity < 2; parity++)
+      nco_load_jam_trial(loads[i], parity, step_low, value, periods);
+  end
+
+  // the step cycle found at first still holds
+  nco_wait_jam_record("check");
+  if (nco_record_cycle < 0) return;
+  nco_bracket(nco_record_cycle + NcoJamReadFrom, 0, last_on, first_off);
+  check(last_on - nco_record_cycle <= step_low && first_off - 1 - nco_record_cycle >= step_low,
+        $sformatf(
+        "jam step cycle again %0d after the record (%0d to %0d)",
+        step_low,
+        last_on - nco_record_cycle,
+        first_off - 1 - nco_record_cycle
+        ));
 endtask
 
 task automatic run_sys_nco_case(input string name, output bit known);

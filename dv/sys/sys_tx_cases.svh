@@ -728,9 +728,11 @@ task automatic case_tx_jam();
         "TIME_VALID rises in the cycle after the PPS strobe (rise %0d, strobe %0d)",
         time_valid_rise_cycle, last_pps_cycle));
 
+  // the jam's step cycle is ten cycles after the request, which the polling above sees 3 to 22
+  // cycles late
   captures_off();
   wait_cycles(2 * 333_334);
-  check_tx_restart("jam", jam_cycle - 6, jam_cycle + 12, records_before, jam_count, tag_old,
+  check_tx_restart("jam", jam_cycle - 12, jam_cycle + 7, records_before, jam_count, tag_old,
                    tag_new, Period, SymbolNs, OffsetNs, 1'b0, model_stamp());
 
   // software loads with the loop off, at four places against the epoch grid. The increment

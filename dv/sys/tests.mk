@@ -116,13 +116,14 @@ sys_jam_release_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,42,+CASE=jam_release +WATC
 TESTS += sys_held_updates
 sys_held_updates_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,43,+CASE=held_updates +WATCHDOG=430000)
 
-# a software load 4 to 9 cycles after jam_i steps local time once, to the loaded value
+# a software load 0 to 5 cycles after jam_i steps local time once, to the loaded value, and one
+# 10 to 12 cycles after it steps local time twice
 TESTS += sys_nco_load_jam
-sys_nco_load_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,51,+CASE=nco_load_jam +WATCHDOG=780000)
+sys_nco_load_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,51,+CASE=nco_load_jam +WATCHDOG=1730000)
 
-# the same in the six cycles before the jam's step cycle
+# a load 6 to 9 cycles after jam_i, before the jam's step cycle, held to the single step
 TESTS += sys_nco_load_jam_late
-sys_nco_load_jam_late_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,52,+CASE=nco_load_jam_late +WATCHDOG=780000)
+sys_nco_load_jam_late_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,52,+CASE=nco_load_jam_late +WATCHDOG=960000)
 
 # a load whose new second comes one or two cycles after an old edge keeps strobes three cycles apart
 TESTS += sys_nco_step_spacing
