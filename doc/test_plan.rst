@@ -832,13 +832,15 @@ this one.
        negative and ``sym_lock`` never sets
      - M18
    * - ``kill_carrier_restart``
-     - carrier loop on noise alone, released by the reset's presence pass and held at zero
-       from its drop 1,024 ready strobes later, never locked, every correction against a
-       model of the rule
+     - carrier loop on noise alone, never locked: a trial from the reset's first ready
+       strobe with the floor seeded at its 32nd strobe, the drop 1,024 strobes after the
+       release, 1,024 held strobes at zero and the next trial, three trials in all, every
+       correction and the floor after every strobe against a model of the rule
      - M63
    * - ``kill_carrier_onset``
-     - a signal step within the reset's presence, restarting the loop from zero at its own
-       pass, then the drop after 1,024 strobes without lock and the pass that follows it
+     - a signal step within the reset's trial, after the seed, restarting the loop from zero
+       at its own pass, then the drop after 1,024 strobes without lock and the pass at the
+       held strobe that follows it, because the floor stood still
      - none
    * - ``kill_carrier_saturate``
      - full-scale integral and aid gains on noise, the frequency word at both limits and
@@ -846,7 +848,8 @@ this one.
      - none
    * - ``kill_carrier_near_lock``
      - lock level at exactly half the lock-off threshold (full aid gain) and one above
-       it (half gain), every frequency step against the gain rule
+       it (half gain), every frequency step against the gain rule, with the signal's step
+       passing from a held channel after the reset's trial has dropped
      - M61
    * - ``kill_sys_priority_up``
      - system testbench: a channel of higher priority enabled after the jam becomes the

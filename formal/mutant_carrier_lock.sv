@@ -86,7 +86,44 @@ module cbm_mutant_carrier_lock
     started <= 1'b1;
   end
 
-  // pipeline registers, the miss count only where presence was read as set
+  always_comb begin
+    if (!started) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // the stage flags of one token stream, as the carrier unit shifts them, with active
+  // tokens never on consecutive cycles, a channel's tokens far apart, resets and updates only
+  // on active tokens, and no token while the block is reset
+  for (genvar g = 6; g <= 8; g++) begin : g_stages
+    always_comb begin
+      assume (!reset_i[g] || active_i[g]);
+      assume (rst_ni || !active_i[g]);
+    end
+
+    if (g < 8) begin : g_shift
+      always @(posedge clk_i) begin
+        if (started) begin
+          assume (active_i[g+1] == $past(active_i[g]));
+          assume (reset_i[g+1] == $past(reset_i[g]));
+          assume (index_i[g+1] == $past(index_i[g]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!(active_i[6] && active_i[7]));
+    assume (!(active_i[6] && active_i[8] && index_i[6] == index_i[8]));
+    assume (!update_i || active_i[7]);
+  end
+
+  // The miss count may differ only while a channel is held with its floor unknown, where
+  // every update releases it. Neither count may then stand at the seed's strobe, because the
+  // seed reads the count whether or not the strobe releases.
+  localparam int unsigned SeedMiss = 31;
+
+  // pipeline registers, the miss count only for an active token
   logic same_pipeline;
 
   assign same_pipeline = (u_gold.c7_cfg_q == u_gate.c7_cfg_q)
@@ -99,20 +136,25 @@ module cbm_mutant_carrier_lock
       && (u_gold.c7_twice_mean_q == u_gate.c7_twice_mean_q)
       && (u_gold.c7_base_q == u_gate.c7_base_q)
       && (u_gold.c7_floor_q == u_gate.c7_floor_q)
+      && (u_gold.c7_floor_unknown_q == u_gate.c7_floor_unknown_q)
       && (u_gold.c8_floor_seed_q == u_gate.c8_floor_seed_q)
       && (u_gold.c8_floor_decay_q == u_gate.c8_floor_decay_q)
       && (u_gold.c8_floor_keep_q == u_gate.c8_floor_keep_q)
       && (u_gold.c8_floor_unknown_q == u_gate.c8_floor_unknown_q)
       && (u_gold.c8_present_q == u_gate.c8_present_q)
-      && (u_gold.c8_seeded_q == u_gate.c8_seeded_q)
-      && (u_gold.c8_pass_q == u_gate.c8_pass_q)
+      && (u_gold.c8_trial_q == u_gate.c8_trial_q)
+      && (u_gold.c8_release_q == u_gate.c8_release_q)
+      && (u_gold.c8_retry_q == u_gate.c8_retry_q)
+      && (u_gold.c8_learn_q == u_gate.c8_learn_q)
       && (u_gold.c8_drop_q == u_gate.c8_drop_q)
       && (u_gold.c8_hold_q == u_gate.c8_hold_q)
       && (u_gold.c8_update_q == u_gate.c8_update_q)
       && (u_gold.c8_lock_avg_q == u_gate.c8_lock_avg_q)
-      && (!u_gold.c8_present_q || (u_gold.c8_miss_q == u_gate.c8_miss_q));
+      && (!active_i[8] || (u_gold.c8_miss_q == u_gate.c8_miss_q)
+          || !u_gold.c8_present_q && u_gold.c8_floor_unknown_q
+          && u_gold.c8_miss_q != SeedMiss && u_gate.c8_miss_q != SeedMiss);
 
-  // per-channel state, the miss count only while the channel is present
+  // per-channel state
   logic [NumChannels-1:0] same_channel;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_check
@@ -120,14 +162,10 @@ module cbm_mutant_carrier_lock
         && (u_gold.car_lock_q[c] == u_gate.car_lock_q[c])
         && (u_gold.floor_q[c] == u_gate.floor_q[c])
         && (u_gold.present_q[c] == u_gate.present_q[c])
-        && (u_gold.seeded_q[c] == u_gate.seeded_q[c])
-        && (!u_gold.present_q[c] || (u_gold.miss_q[c] == u_gate.miss_q[c]));
-  end
-
-  always_comb begin
-    if (!started) begin
-      assume (!rst_ni);
-    end
+        && (u_gold.trial_q[c] == u_gate.trial_q[c])
+        && ((u_gold.miss_q[c] == u_gate.miss_q[c])
+            || !u_gold.present_q[c] && u_gold.floor_q[c] == '0
+            && u_gold.miss_q[c] != SeedMiss && u_gate.miss_q[c] != SeedMiss);
   end
 
   // outputs, then the invariants that make them inductive

@@ -427,7 +427,7 @@ hold (below) keeps out of the loop until a carrier is present.
 
 The mixer rotates by exp(-j * phase), so positive errors raise both corrections. A
 positive residual frequency gives a positive ``ef`` and a positive residual phase a
-positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D``, ``present``, ``seeded``,
+positive ``ep``. A channel reset clears ``F``, ``Ph``, ``D``, ``present``, ``trial``,
 ``miss`` and ``Fl`` (below).
 
 Carrier lock
@@ -480,14 +480,26 @@ While carrier lock is clear and no signal is present, ``F``, ``D`` and ``Ph`` ar
 zero, so that every carrier that appears is acquired from the same state whatever the
 channel received before it. Presence is a step of the channel's power. Each channel keeps
 a floor ``Fl``, a 256-strobe average of the on-time power p with eight fraction bits, and
-the test passes when the mean of ``Pf`` exceeds 2.5 times the floor. The loop is released
-at the strobe that passes. That strobe's update starts from ``F`` = ``D`` = ``Ph`` = 0 and
-is the first to move them. Presence lasts while carrier lock is set. It is dropped when
-carrier lock has been absent for 1024 ready on-time strobes, counted in ``miss`` from the
-pass or from the loss of lock, and the drop returns the loop to zero and holds it there
-again. ``F`` has no limit below its saturation, and on noise alone the frequency-locked aid
-moves it in a random walk that leaves the aid's pull-in range of a quarter of the symbol
-rate within a few thousand symbols, which the drop prevents.
+the test passes when the mean of ``Pf`` exceeds 2.5 times the floor. The floor learns only
+while the channel is held, when the loop is at zero and the power is measured at the bin's
+nominal frequency. It stands still while the loop is released or locked.
+
+The loop is released at the strobe that passes. That strobe's update starts from ``F`` =
+``D`` = ``Ph`` = 0 and is the first to move them. Presence lasts while carrier lock is
+set. It is dropped when carrier lock has been absent for 1024 ready on-time strobes,
+counted in ``miss`` from the release or from the loss of lock, and the drop returns the
+loop to zero and holds it there again. ``F`` has no limit below its saturation, and on
+noise alone the frequency-locked aid moves it in a random walk that leaves the aid's
+pull-in range of a quarter of the symbol rate within a few thousand symbols, which the
+drop prevents.
+
+``miss`` also counts the strobes of a held channel. Once the loop has been held for 1024
+strobes, the drop's own included, it is released for a *trial* from zero even though the
+test has not passed. A trial window ends like the window of a step, with a drop after
+1024 strobes without carrier lock. A step during a trial window passes and restarts the
+loop from zero. This happens once, because the window then counts as the window of a
+step. Trials reach the carriers that the power test cannot see, such as a carrier that is
+already in the floor.
 
 .. list-table::
    :header-rows: 1
@@ -495,64 +507,81 @@ rate within a few thousand symbols, which the drop prevents.
    * - Rule
      - Value
    * - presence test
-     - mean of ``Pf`` above 2.5 times the floor, while unlocked
+     - mean of ``Pf`` above 2.5 times the floor, while unlocked and held or in a trial
+       window
    * - false pass on noise alone
      - 1.5e-8 per ready on-time strobe
+   * - floor
+     - seeded with the mean of ``Pf`` at the 32nd unlocked strobe of the reset's trial, then
+       learns on held strobes that do not release
    * - release
-     - the ready on-time strobe that passes
+     - the ready on-time strobe that passes, or a trial after 1024 held strobes
+   * - first trial
+     - the first ready on-time strobe after a reset
    * - drop
      - 1024 ready on-time strobes without carrier lock
 
-The floor averages the power while no signal is present and stands still while one is,
-so a carrier that has not locked passes again at the strobe after its drop and is
-acquired anew from zero. After a reset the floor is zero, so the test passes at the first
-ready strobe, which lets a carrier that is already present be acquired. That pass cannot
-tell a carrier from noise. It seeds the floor with twice the mean of ``Pf``, the floor
-keeps averaging through the presence that follows, and a step during that presence passes
-again and restarts the loop from zero. Twice the mean keeps a low first estimate of the
-noise from passing on noise while the average settles.
-
 At every ready on-time strobe, with ``car_lock`` the flag before the strobe's own lock
-update, ``Pf`` before the strobe's own update, and ``present``, ``seeded``, ``miss`` and
+update, ``Pf`` before the strobe's own update, and ``present``, ``trial``, ``miss`` and
 ``Fl`` as the channel's previous strobe left them:
 
 .. code-block:: text
 
    mean    = floor(Pf / 16)
    unknown = Fl == 0
-   pass    = !car_lock && (!present || seeded) && 2 * mean > 5 * floor(Fl / 256)
+   step    = !unknown && 2 * mean > 5 * floor(Fl / 256)
+   held    = !car_lock && !present
+   pass    = !car_lock && (!present || trial) && step
+   retry   = held && !pass && (unknown || miss == 1023)
+   release = pass || retry
    drop    = !car_lock && present && !pass && miss == 1023
-   hold    = !car_lock && !pass && (!present || drop)
-   miss    = (car_lock || !present || pass || drop) ? 0 : miss + 1
-   Fl      = (pass && unknown) ? 512 * mean
-           : (!pass && (!present || seeded)) ? Fl + p - floor(Fl / 256)
+   hold    = !car_lock && !release && (!present || drop)
+   Fl      = (unknown && miss == 31) ? 256 * mean
+           : (held && !release) ? Fl + p - floor(Fl / 256)
            : Fl
-   seeded  = pass ? unknown : seeded
-   present = car_lock || pass || (present && !drop)
-   if pass: F = 0, D = 0, Ph = 0
+   miss    = (car_lock || release || drop) ? 0 : miss + 1
+   trial   = release ? retry : trial
+   present = car_lock || release || (present && !drop)
+   if release: F = 0, D = 0, Ph = 0
 
 The loop update of the strobe follows, and when ``hold`` is set its results are replaced
 by ``F`` = 0, ``D`` = 0 and ``Ph`` = 0.
 
-On noise alone the test passes with a probability of 1.5e-8 per decision, the
-saddlepoint approximation of the 16-strobe average against the exact power, which ``make
-loops-lock-noise`` prints together with the rate measured against the floor. At 5 MBd that
-is one false pass in about 13 seconds per channel. A false pass releases the loop for
-1024 strobes at most, after which the drop returns it to zero, and the floor, which stood
-still, makes a further pass no more likely than the first. The pass at a reset is the exception, because on noise it
-is certain, and it releases the loop for one such window. A carrier that starts within
-that window is still acquired from zero, from its own step. At an Es/N0 of 6 dB the power
-rises 4.98 times, and the mean of ``Pf`` passes 2.5 times a settled floor about eight
-strobes after the onset. In the first few hundred strobes after a reset the seeded floor
-lies above the noise, so a weak carrier's step there passes later, or not at all, and that
-carrier is then acquired from the state the loop reached since the reset.
+A carrier that starts while the channel is held steps against a floor learned on noise
+alone. At an Es/N0 of 6 dB the power rises 4.98 times, and the mean of ``Pf`` passes 2.5
+times a settled floor about eight strobes after the onset. A carrier that starts during a
+trial window steps against the floor learned before the window and passes in the same
+way. If the loop has walked so far that the carrier's power stays below the test, the
+carrier passes at the held strobe after the drop, because the floor did not learn it.
 
-The test sees power only, so some signals are not told from noise. A carrier that is
-present at the reset and does not lock within its window, and a carrier that fades in more
-slowly than the floor follows it, raise the floor with them and stay held until their
-power steps again. A noise level that rises 2.5 times while a signal is present passes the
-test again after every drop. A carrier that returns within 1024 strobes of losing lock finds
-the loop still released and is acquired from the state the loop reached on the noise.
+After a reset the floor is zero and unknown, so the first ready strobe releases the loop
+for a trial, which lets a carrier that is already present be acquired as soon as the
+averages are ready. The floor is seeded with the mean of ``Pf`` at the 32nd strobe of that
+trial, once the 16-strobe average has settled, and then stands still like the floor of any
+released channel. If the carrier locks within those 32 strobes, the seed waits for the 32nd
+strobe after lock is lost. A channel whose power mean is zero at the seed keeps an unknown
+floor and is released again at the strobe after each drop. A carrier that starts after the seed passes its step as in any trial
+window. One that starts before it finds the loop released while ``F`` is still near zero. A
+carrier that the floor holds because it was there at the seed and did not lock in the
+trial, or because it faded in more slowly than the floor follows, is released by the next
+trial, at most 1024 held strobes after the drop. No carrier that the loop can acquire stays
+held for good. A seed below the mean of the noise makes false passes more likely until the
+floor has learned while held, and such a pass only opens a window from zero, like a trial.
+
+On noise alone the channel alternates 1024 held strobes and 1024-strobe trial windows.
+Each window starts from zero and ends at its drop, so ``corr_o`` reads zero for 1024
+strobes and then moves for 1024 strobes, and ``F`` never walks for more than 1024 strobes.
+The test passes falsely with a probability of 1.5e-8 per decision, the saddlepoint
+approximation of the 16-strobe average against the exact power, which ``make
+loops-lock-noise`` prints together with the rate measured against the floor. At 5 MBd
+that is one false pass in about 13 seconds per channel. A false pass opens a window of
+1024 strobes from zero, like a trial, and the floor, which stood still, makes a further
+pass no more likely than the first.
+
+The test sees power only, so some signals are not told from noise. A noise level that
+rises 2.5 times while a signal is present passes the test again after every drop. A carrier
+that returns within 1024 strobes of losing lock finds the loop still released and is
+acquired from the state the loop reached on the noise.
 
 The lock flags, the lock and power averages and the timing loop are not touched by the
 hold. The timing loop is not held: its integrator is limited to 2^-12 sample per step,
@@ -1043,7 +1072,7 @@ MBd channels past 600 (seeds 12 and 27), and the aid at its own gain far from lo
 10 runs, mostly at 1.25 MBd, so neither was adopted.
 
 The doubled aid walks ``F`` further on noise alone. The receive testbench resets each
-channel 114 to 379 symbols ahead of its onset, so the reset's presence releases the loop on
+channel 114 to 379 symbols ahead of its onset, so the reset's trial releases the loop on
 noise. In ``rx_large_acq_5m`` the channels then reach -443 to +493 kHz at onset, and their
 steps pass 18 to 28 strobes after it and restart the loop from zero (``make
 rx-acq-study``). Without a presence test, the doubled aid was not adopted because one

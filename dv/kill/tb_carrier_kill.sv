@@ -6,7 +6,9 @@ module tb_carrier_kill
   localparam int Slots = 8;
   localparam int WarmStrobes = 16;
   localparam int DropStrobes = 1024;
-  localparam int Windows = 3;
+  localparam int FirstTrial = 1;
+  localparam int SeedStrobe = 32;
+  localparam int Trials = 3;
   localparam int CorrLatency = 14;
   localparam longint Watchdog = 4000000;
 
@@ -16,7 +18,7 @@ module tb_carrier_kill
   localparam longint SignalQ = 7000;
   localparam int StillStrobes = 128;
   localparam longint NoiseSpan = 4000;
-  localparam int OnsetStrobe = DropStrobes + 64;
+  localparam int OnsetStrobe = FirstTrial + DropStrobes + 64;
   localparam int EarlyOnsetStrobe = 300;
   localparam int SaturateStrobes = 400;
   localparam int PassWithin = 8;
@@ -143,7 +145,7 @@ module tb_carrier_kill
   longint model_d;
   longint model_ph;
   bit model_present;
-  bit model_seeded;
+  bit model_trial;
   longint model_prev_i;
   longint model_prev_q;
   int model_warm;
@@ -159,10 +161,13 @@ module tb_carrier_kill
     int strobe;
     int phase;
     bit hold;
-    bit pass;
+    bit restart;
+    bit retry;
     bit drop;
+    bit seed;
     bit near;
     longint lock_off;
+    longint floor;
     longint level;
     longint f_walked;
     longint f_before;
@@ -182,7 +187,7 @@ module tb_carrier_kill
     model_d = 0;
     model_ph = 0;
     model_present = 1'b0;
-    model_seeded = 1'b0;
+    model_trial = 1'b0;
     model_prev_i = 0;
     model_prev_q = 0;
     model_warm = 0;
@@ -204,10 +209,15 @@ module tb_carrier_kill
     longint cross_term;
     longint dot_term;
     longint level;
+    bit unknown;
+    bit step;
+    bit held;
     bit pass;
+    bit retry;
+    bit restart;
     bit drop;
     bit hold;
-    bit unknown;
+    bit seed;
     bit near;
     longint aid_full;
     longint aid_half;
@@ -237,19 +247,23 @@ module tb_carrier_kill
       level_still = (level == model_level) ? level_still + 1 : 0;
       model_level = level;
 
-      // presence, its drop and the hold, all from the state before this strobe
-      pass = !model_car_lock && (!model_present || model_seeded) && 2 * top > 5 * (model_fl >> 8);
-      drop = !model_car_lock && model_present && !pass && model_miss == DropStrobes - 1;
-      hold = !model_car_lock && !pass && (!model_present || drop);
+      // presence, trials, the drop and the hold, all from the state before this strobe
       unknown = model_fl == 0;
-      if (pass && unknown) model_fl = 512 * top;
-      else if (!pass && (!model_present || model_seeded))
-        model_fl = model_fl + i * i + q * q - (model_fl >> 8);
-      if (pass) model_seeded = unknown;
-      model_miss = (model_car_lock || !model_present || pass || drop) ? 0 : model_miss + 1;
-      model_present = model_car_lock || pass || (model_present && !drop);
+      step = !unknown && 2 * top > 5 * (model_fl >> 8);
+      held = !model_car_lock && !model_present;
+      pass = !model_car_lock && (!model_present || model_trial) && step;
+      retry = held && !pass && (unknown || model_miss == DropStrobes - 1);
+      restart = pass || retry;
+      drop = !model_car_lock && model_present && !pass && model_miss == DropStrobes - 1;
+      hold = !model_car_lock && !restart && (!model_present || drop);
+      seed = unknown && model_miss == SeedStrobe - 1;
+      model_miss = (model_car_lock || restart || drop) ? 0 : model_miss + 1;
+      if (seed) model_fl = 256 * top;
+      else if (held && !restart) model_fl = model_fl + i * i + q * q - (model_fl >> 8);
+      if (restart) model_trial = retry;
+      model_present = model_car_lock || restart || (model_present && !drop);
       e.f_walked = model_f;
-      if (pass) begin
+      if (restart) begin
         model_f  = 0;
         model_d  = 0;
         model_ph = 0;
@@ -277,8 +291,11 @@ module tb_carrier_kill
       e.strobe = ready_strobes;
       e.phase = phase;
       e.hold = hold;
-      e.pass = pass;
+      e.restart = restart;
+      e.retry = retry;
       e.drop = drop;
+      e.seed = seed;
+      e.floor = model_fl;
       e.near = near;
       e.lock_off = longint'(c.car_lock_off);
       e.level = level;
@@ -332,9 +349,11 @@ module tb_carrier_kill
   longint held_level;
   int held_after;
   longint last_freq = 0;
-  int pass_strobes[$];
-  longint pass_walked[$];
+  int release_strobes[$];
+  int retry_strobes[$];
+  longint release_walked[$];
   int drop_strobes[$];
+  int seed_strobes[$];
   int held_strobes = 0;
 
   always @(posedge clk) begin
@@ -357,16 +376,21 @@ module tb_carrier_kill
 
       check(rtl_level == e.level, $sformatf("strobe %0d: lock level %0d, expected %0d", e.strobe,
                                             rtl_level, e.level));
+      check(longint'(u_carrier.u_lock.floor_q[0]) == e.floor, $sformatf(
+            "strobe %0d: power floor %0d, expected %0d", e.strobe, u_carrier.u_lock.floor_q[0],
+            e.floor));
       check(longint'(corr[0].phase) == (e.ph_expected >>> 16), $sformatf(
             "strobe %0d: phase %0d, expected %0d", e.strobe, corr[0].phase,
             e.ph_expected >>> 16));
       check(!e.hold || (freq == 0 && corr[0].phase == '0), $sformatf(
             "strobe %0d: held, but frequency %0d and phase %0d", e.strobe, freq, corr[0].phase));
-      if (e.pass) begin
-        pass_strobes.push_back(e.strobe);
-        pass_walked.push_back(e.f_walked);
+      if (e.restart) begin
+        release_strobes.push_back(e.strobe);
+        release_walked.push_back(e.f_walked);
       end
+      if (e.retry) retry_strobes.push_back(e.strobe);
       if (e.drop) drop_strobes.push_back(e.strobe);
+      if (e.seed) seed_strobes.push_back(e.strobe);
       if (e.hold) held_strobes++;
       check(freq == (e.f_expected >>> 16), $sformatf(
             "strobe %0d (car_lock_off %0d, level %0d): frequency %0d, expected %0d with the %s aid",
@@ -427,11 +451,15 @@ module tb_carrier_kill
   task automatic run_restart();
     longint frame;
     int last;
+    int period;
+    int trials_seen;
 
-    // noise alone: present from the reset's first ready strobe, since the floor is not yet
-    // known, dropped after DropStrobes without lock and held at zero from then on
+    // noise alone: a trial from the reset's first ready strobe, the floor seeded SeedStrobe
+    // strobes into it, dropped after DropStrobes without lock, held for DropStrobes and
+    // released for the next trial
+    period = 2 * DropStrobes;
     frame = ResetFrame;
-    while (on_time_count < WarmStrobes + Windows * DropStrobes + 9 && cycle < Watchdog) begin
+    while (ready_strobes < FirstTrial + (Trials - 1) * period + 8 && cycle < Watchdog) begin
       drive_frame(frame, ResetFrame, 1'b0, 0, 0);
       frame++;
     end
@@ -439,33 +467,63 @@ module tb_carrier_kill
 
     last = freq_after.size();
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens of noise", lock_tokens));
-    check(last >= Windows * DropStrobes, $sformatf("only %0d ready strobes", last));
-    check(pass_strobes.size() == 1 && pass_strobes[0] == 1, $sformatf(
-          "%0d presence passes, the first at ready strobe %0d, expected one at strobe 1",
-          pass_strobes.size(), pass_strobes.size() != 0 ? pass_strobes[0] : -1));
-    check(drop_strobes.size() == 1 && drop_strobes[0] == DropStrobes + 1, $sformatf(
-          "%0d drops, the first at ready strobe %0d, expected one at strobe %0d",
-          drop_strobes.size(), drop_strobes.size() != 0 ? drop_strobes[0] : -1, DropStrobes + 1));
+    check(last >= FirstTrial + (Trials - 1) * period, $sformatf("only %0d ready strobes", last));
+    $write("releases at");
+    foreach (release_strobes[k]) $write(" %0d", release_strobes[k]);
+    $write(", drops at");
+    foreach (drop_strobes[k]) $write(" %0d", drop_strobes[k]);
+    $display("");
+    check(release_strobes.size() == Trials && retry_strobes.size() == Trials, $sformatf(
+          "%0d releases, %0d of them trials, expected %0d trials", release_strobes.size(),
+          retry_strobes.size(), Trials));
+    check(drop_strobes.size() == Trials - 1, $sformatf("%0d drops, expected %0d",
+                                                       drop_strobes.size(), Trials - 1));
+    check(seed_strobes.size() == 1 && seed_strobes[0] == FirstTrial + SeedStrobe, $sformatf(
+          "%0d floor seeds, the first at %0d, expected one at %0d", seed_strobes.size(),
+          seed_strobes.size() != 0 ? seed_strobes[0] : -1, FirstTrial + SeedStrobe));
+    trials_seen = 0;
+    for (int k = 0; k < Trials && k < release_strobes.size() && k < retry_strobes.size(); k++) begin
+      check(retry_strobes[k] == FirstTrial + k * period && release_strobes[k] == retry_strobes[k],
+            $sformatf("trial %0d at ready strobe %0d, expected %0d", k, retry_strobes[k],
+                      FirstTrial + k * period));
+      if (k < drop_strobes.size())
+        check(drop_strobes[k] == FirstTrial + k * period + DropStrobes, $sformatf(
+              "drop %0d at ready strobe %0d, expected %0d", k, drop_strobes[k],
+              FirstTrial + k * period + DropStrobes));
+      trials_seen++;
+    end
 
-    // released at the pass and held again from the drop
-    if (last > DropStrobes + 1) begin
+    // held at zero outside the trial windows, the frequency moving inside them
+    if (trials_seen == Trials && last >= FirstTrial + (Trials - 1) * period) begin
       int moved;
-      int nonzero_after;
+      int nonzero_held;
+      int expected_held;
       moved = 0;
-      nonzero_after = 0;
-      for (int k = 2; k <= DropStrobes; k++) if (freq_after[k-1] != freq_after[k-2]) moved++;
-      for (int k = DropStrobes + 1; k <= last; k++)
-        if (freq_after[k-1] != 0 || phase_after[k-1] != 0) nonzero_after++;
-      $display("released window: frequency moved on %0d of %0d strobes, %0d nonzero after the drop",
-               moved, DropStrobes - 1, nonzero_after);
-      check(freq_after[0] != 0, "frequency still zero after the pass strobe");
-      check(moved > DropStrobes / 2, $sformatf("frequency moved on only %0d released strobes",
-                                                moved));
-      check(freq_after[DropStrobes-1] != 0, "frequency zero on the strobe before the drop");
-      check(nonzero_after == 0, $sformatf("%0d nonzero corrections after the drop",
-                                          nonzero_after));
-      check(held_strobes == last - DropStrobes, $sformatf(
-            "%0d held strobes, expected %0d", held_strobes, last - DropStrobes));
+      nonzero_held = 0;
+      expected_held = 0;
+      for (int k = 1; k <= last; k++) begin
+        int window;
+        bit released;
+        window = (k >= FirstTrial) ? (k - FirstTrial) % period : -1;
+        released = window >= 0 && window < DropStrobes;
+        if (!released) begin
+          expected_held++;
+          if (freq_after[k-1] != 0 || phase_after[k-1] != 0) nonzero_held++;
+        end else if (window > 0 && freq_after[k-1] != freq_after[k-2]) begin
+          moved++;
+        end
+      end
+      $display("trial windows: frequency moved on %0d strobes, %0d nonzero of %0d held", moved,
+               nonzero_held, expected_held);
+      check(freq_after[FirstTrial-1] != 0, "frequency still zero after the first trial's release");
+      check(freq_after[FirstTrial+DropStrobes-2] != 0,
+            "frequency zero on the strobe before the first drop");
+      check(moved > (Trials - 1) * DropStrobes / 2, $sformatf(
+            "frequency moved on only %0d released strobes", moved));
+      check(nonzero_held == 0, $sformatf("%0d nonzero corrections on held strobes",
+                                         nonzero_held));
+      check(held_strobes == expected_held, $sformatf("%0d held strobes, expected %0d",
+                                                     held_strobes, expected_held));
     end
   endtask
 
@@ -488,7 +546,7 @@ module tb_carrier_kill
     else drive_frame(frame, ResetFrame, 1'b1, SignalI, -SignalQ);
   endtask
 
-  // weak noise from the reset, then the signal within the presence that the reset's pass began
+  // weak noise from the reset, then the signal within the first trial window, after the seed
   task automatic run_onset();
     longint frame;
     int offset;
@@ -501,40 +559,49 @@ module tb_carrier_kill
     onset_pass = 0;
     while (cycle < Watchdog && !(onset_pass > 0 && ready_strobes > onset_pass + DropStrobes + 4)) begin
       offset = int'(frame) - (ResetFrame - 2);
-      if (offset % 4 == 0 && onset_pass == 0 && pass_strobes.size() > 1)
-        onset_pass = pass_strobes[1];
+      if (offset % 4 == 0 && onset_pass == 0 && release_strobes.size() > 1)
+        onset_pass = release_strobes[1];
       drive_signal_frame(frame);
       frame++;
     end
     repeat (CorrLatency + 8) @(posedge clk);
 
-    $write("signal from ready strobe %0d, passes at", onset_ready);
-    foreach (pass_strobes[k]) $write(" %0d", pass_strobes[k]);
+    $write("signal from ready strobe %0d, releases at", onset_ready);
+    foreach (release_strobes[k]) $write(" %0d", release_strobes[k]);
     $write(", drops at");
     foreach (drop_strobes[k]) $write(" %0d", drop_strobes[k]);
     $display("");
     check(premise_checked > 0, "no ready on-time interpolant");
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
-    check(pass_strobes.size() == 3 && drop_strobes.size() == 1, $sformatf(
-          "%0d passes and %0d drops, expected 3 and 1", pass_strobes.size(), drop_strobes.size()));
-    if (pass_strobes.size() == 3 && drop_strobes.size() == 1) begin
+    check(release_strobes.size() == 3 && drop_strobes.size() == 1, $sformatf(
+          "%0d releases and %0d drops, expected 3 and 1", release_strobes.size(),
+          drop_strobes.size()));
+    check(retry_strobes.size() == 1 && retry_strobes[0] == FirstTrial, $sformatf(
+          "%0d trials, the first at %0d, expected one at %0d", retry_strobes.size(),
+          retry_strobes.size() != 0 ? retry_strobes[0] : -1, FirstTrial));
+    check(seed_strobes.size() == 1 && seed_strobes[0] == FirstTrial + SeedStrobe
+          && seed_strobes[0] < onset_ready, $sformatf(
+          "%0d floor seeds, the first at %0d, expected one at %0d ahead of the signal",
+          seed_strobes.size(), seed_strobes.size() != 0 ? seed_strobes[0] : -1,
+          FirstTrial + SeedStrobe));
+    if (release_strobes.size() == 3 && drop_strobes.size() == 1) begin
       walked = 0;
-      for (int k = 2; k < onset_ready; k++) if (freq_after[k-1] != 0) walked++;
-      $display("frequency nonzero on %0d of the %0d released strobes ahead of the signal", walked,
-               onset_ready - 2);
-      check(pass_strobes[0] == 1 && walked > (onset_ready - 2) / 2, $sformatf(
-            "reset pass at %0d, frequency nonzero on %0d strobes ahead of the signal",
-            pass_strobes[0], walked));
+      for (int k = FirstTrial + 1; k < onset_ready; k++) if (freq_after[k-1] != 0) walked++;
+      $display("frequency nonzero on %0d of the %0d trial strobes ahead of the signal", walked,
+               onset_ready - FirstTrial - 1);
+      check(release_strobes[0] == FirstTrial && walked > (onset_ready - FirstTrial - 1) / 2,
+            $sformatf("first release at %0d, frequency nonzero on %0d strobes ahead of the signal",
+                      release_strobes[0], walked));
       check(onset_pass >= onset_ready && onset_pass < onset_ready + PassWithin, $sformatf(
             "signal from strobe %0d passes at %0d", onset_ready, onset_pass));
-      check(pass_walked.size() > 1 && pass_walked[1] != 0,
+      check(release_walked[1] != 0,
             "frequency zero ahead of the signal's pass, so its restart is not seen");
       check(freq_after[onset_pass-2] != 0 && freq_after[onset_pass-1] != freq_after[onset_pass-2],
             "frequency zero or unchanged around the signal's pass");
       check(drop_strobes[0] == onset_pass + DropStrobes
-            && pass_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
+            && release_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
             "signal presence dropped at %0d and passed again at %0d after the pass at %0d",
-            drop_strobes[0], pass_strobes[2], onset_pass));
+            drop_strobes[0], release_strobes[2], onset_pass));
     end
   endtask
 
@@ -550,9 +617,9 @@ module tb_carrier_kill
 
     frame = ResetFrame;
     sat_phase = 0;
-    while (cycle < Watchdog && ready_strobes < 2 * SaturateStrobes) begin
+    while (cycle < Watchdog && ready_strobes < FirstTrial + 2 * SaturateStrobes) begin
       offset = int'(frame) - (ResetFrame - 2);
-      if (offset % 4 == 0 && sat_phase == 0 && ready_strobes >= SaturateStrobes) begin
+      if (offset % 4 == 0 && sat_phase == 0 && ready_strobes >= FirstTrial + SaturateStrobes) begin
         sat_phase = 1;
         cfg[0].cr_kf <= 16'h07FF;
       end
@@ -578,7 +645,7 @@ module tb_carrier_kill
     $display("aid shift 31: %0d strobes near lock, %0d far; shift 0: %0d near, %0d far",
              near_count[0], far_count[0], near_count[1], far_count[1]);
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));
-    check(freq_after.size() >= 2 * SaturateStrobes, $sformatf("only %0d ready strobes",
+    check(freq_after.size() >= FirstTrial + 2 * SaturateStrobes, $sformatf("only %0d ready strobes",
                                                               freq_after.size()));
     check(limit_high > 0 && limit_low > 0, "the frequency word did not reach both limits");
     check(far_count[0] > 0 && near_count[1] > 0, $sformatf(
@@ -591,7 +658,8 @@ module tb_carrier_kill
     int offset;
     int onset_pass;
 
-    // weak noise first, past the drop of the reset's presence, so that the signal is a step
+    // weak noise first, past the drop of the first trial window, so that the signal steps
+    // from a held channel
     frame = ResetFrame;
     drive_noise_until(frame, OnsetStrobe);
 
@@ -601,7 +669,7 @@ module tb_carrier_kill
 
       // the settings change only between channel 0's on-time tokens
       if (offset % 4 == 0) begin
-        if (onset_pass == 0 && pass_strobes.size() > 1) onset_pass = pass_strobes[1];
+        if (onset_pass == 0 && release_strobes.size() > 1) onset_pass = release_strobes[1];
         if (phase < 0 && onset_ready > 0 && level_still >= StillStrobes) begin
           held_level = model_level;
           held_after = ready_strobes;
@@ -625,31 +693,33 @@ module tb_carrier_kill
           "lock level %0d leaves no room for the thresholds", held_level));
     check(premise_checked > 0, "no ready on-time interpolant");
 
-    // presence from the reset, its drop, the signal's step and the retry after the next drop
-    $write("signal from ready strobe %0d, passes at", onset_ready);
-    foreach (pass_strobes[k]) $write(" %0d", pass_strobes[k]);
+    // the first trial and its drop, the signal's step and the pass after the next drop
+    $write("signal from ready strobe %0d, releases at", onset_ready);
+    foreach (release_strobes[k]) $write(" %0d", release_strobes[k]);
     $write(", drops at");
     foreach (drop_strobes[k]) $write(" %0d", drop_strobes[k]);
     $display("");
-    check(pass_strobes.size() == 3 && drop_strobes.size() == 2, $sformatf(
-          "%0d passes and %0d drops, expected 3 and 2", pass_strobes.size(), drop_strobes.size()));
-    if (pass_strobes.size() == 3 && drop_strobes.size() == 2) begin
+    check(release_strobes.size() == 3 && drop_strobes.size() == 2, $sformatf(
+          "%0d releases and %0d drops, expected 3 and 2", release_strobes.size(),
+          drop_strobes.size()));
+    check(retry_strobes.size() == 1, $sformatf("%0d trials, expected 1", retry_strobes.size()));
+    if (release_strobes.size() == 3 && drop_strobes.size() == 2) begin
       int early;
       early = 0;
-      check(pass_strobes[0] == 1 && drop_strobes[0] == DropStrobes + 1, $sformatf(
-            "reset presence from %0d to %0d", pass_strobes[0], drop_strobes[0]));
+      check(release_strobes[0] == FirstTrial && drop_strobes[0] == FirstTrial + DropStrobes,
+            $sformatf("first trial from %0d to %0d", release_strobes[0], drop_strobes[0]));
       check(onset_pass >= onset_ready && onset_pass < onset_ready + PassWithin, $sformatf(
             "signal from strobe %0d passes at %0d", onset_ready, onset_pass));
       check(drop_strobes[1] == onset_pass + DropStrobes
-            && pass_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
+            && release_strobes[2] == onset_pass + DropStrobes + 1, $sformatf(
             "signal presence dropped at %0d and passed again at %0d after the pass at %0d",
-            drop_strobes[1], pass_strobes[2], onset_pass));
+            drop_strobes[1], release_strobes[2], onset_pass));
       for (int k = drop_strobes[0]; k < onset_pass; k++)
         if (freq_after[k-1] != 0 || phase_after[k-1] != 0) early++;
       check(early == 0, $sformatf("%0d nonzero corrections between the drop and the signal's pass",
                                   early));
       check(freq_after[onset_pass-1] != 0, "frequency still zero after the signal's pass");
-      check(freq_after[pass_strobes[2]-2] == 0 && freq_after[pass_strobes[2]-1] != 0,
+      check(freq_after[release_strobes[2]-2] == 0 && freq_after[release_strobes[2]-1] != 0,
             "no hold at the drop or no release at the pass after it");
     end
     check(lock_tokens == 0, $sformatf("carrier lock on %0d tokens", lock_tokens));

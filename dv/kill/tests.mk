@@ -34,7 +34,7 @@ kill_sys_priority_over_esn0_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,22,+CASE=
 TESTS += kill_sys_soft_reset_pair
 kill_sys_soft_reset_pair_CMD = $(call sim_cmd,$(KILL_SYS_TB),tb_sys,23,+CASE=soft_reset_pair +WATCHDOG=400000)
 
-# carrier loop on noise alone: released by the reset's presence pass, dropped and held at zero after 1024 ready strobes, never locked
+# carrier loop on noise alone: three trials from zero 2048 ready strobes apart, the first at the reset's first ready strobe with the floor seeded 32 strobes into it, each dropped after 1024 strobes, never locked
 TESTS += kill_carrier_restart
 kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,1,)
 
@@ -42,7 +42,7 @@ kill_carrier_restart_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_k
 TESTS += kill_carrier_near_lock
 kill_carrier_near_lock_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,2,+near_lock)
 
-# signal step within the reset's presence: the loop restarts from zero at its pass, drops after 1024 strobes without lock and passes again
+# signal step within the reset's trial window, after the floor's seed: the loop restarts from zero at its pass, drops after 1024 strobes without lock and passes again
 TESTS += kill_carrier_onset
 kill_carrier_onset_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,3,+onset)
 

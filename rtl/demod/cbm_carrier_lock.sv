@@ -37,6 +37,7 @@ module cbm_carrier_lock
   localparam int unsigned LockAvgW = NormW + LockFracW + 1;
   localparam int unsigned DropStrobes = 1024;
   localparam int unsigned MissW = $clog2(DropStrobes);
+  localparam int unsigned SeedStrobe = 32;
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -60,7 +61,7 @@ module cbm_carrier_lock
   logic [MissW-1:0] miss_q[NumChannels];
   logic [FloorW-1:0] floor_q[NumChannels];
   logic present_q[NumChannels];
-  logic seeded_q[NumChannels];
+  logic trial_q[NumChannels];
 
   // thresholds of the channel, read a stage ahead of use
   lock_cfg_t c7_cfg_q;
@@ -110,6 +111,7 @@ module cbm_carrier_lock
   logic [StepW-1:0] c7_twice_mean_q;
   logic [StepW-1:0] c7_base_q;
   logic [FloorW-1:0] c7_floor_q;
+  logic c7_floor_unknown_q;
 
   assign c6_floor = reset_c[6] ? '0 : floor_q[index_c[6]];
 
@@ -123,6 +125,7 @@ module cbm_carrier_lock
       c7_twice_mean_q <= '0;
       c7_base_q <= '0;
       c7_floor_q <= '0;
+      c7_floor_unknown_q <= 1'b0;
     end else begin
       c5_power_q <= power_i;
       c5_mean_q <= power_mean_i;
@@ -132,17 +135,14 @@ module cbm_carrier_lock
       c7_twice_mean_q <= StepW'(c6_mean_q) << 1;
       c7_base_q <= StepW'(c6_floor >> FloorFracW) * StepW'(5);
       c7_floor_q <= c6_floor;
+      c7_floor_unknown_q <= c6_floor == '0;
     end
   end
 
   // signal presence: the short power mean against 2.5 times the floor
-  // The floor stands still while a step is present, so that a carrier that has not locked
-  // passes again after its drop. A floor seeded at the reset's pass keeps learning instead,
-  // and a step during that presence passes again, because the reset's pass cannot tell a
-  // carrier from noise.
   logic c7_step;
 
-  assign c7_step = c7_twice_mean_q > c7_base_q;
+  assign c7_step = !c7_floor_unknown_q && c7_twice_mean_q > c7_base_q;
 
   logic [FloorW-1:0] c8_floor_seed_q;
   logic [FloorW-1:0] c8_floor_decay_q;
@@ -156,26 +156,34 @@ module cbm_carrier_lock
       c8_floor_keep_q <= '0;
       c8_floor_unknown_q <= 1'b0;
     end else begin
-      c8_floor_seed_q <= FloorW'(c7_twice_mean_q) << FloorFracW;
+      c8_floor_seed_q <= FloorW'(c7_twice_mean_q) << (FloorFracW - 1);
       c8_floor_decay_q <= c7_floor_q + FloorW'(c7_power_q) - (c7_floor_q >> FloorFracW);
       c8_floor_keep_q <= c7_floor_q;
-      c8_floor_unknown_q <= c7_floor_q == '0;
+      c8_floor_unknown_q <= c7_floor_unknown_q;
     end
   end
 
-  // presence, its drop and the hold of the loop
+  // presence, trials, the drop and the hold of the loop
   // Without a signal the frequency-locked aid walks the frequency integrator out of its
-  // pull-in range within a few thousand symbols, so an unlocked channel holds its loop at
-  // zero until a power step, and again once lock has not followed within DropStrobes.
+  // pull-in range within a few thousand symbols, so an unlocked channel without presence
+  // holds its loop at zero. The miss count also runs while held, so that a carrier hidden
+  // in the floor is released for a trial at most DropStrobes strobes after the drop. An
+  // unknown floor is seeded in the reset's trial, once the power mean has settled.
   logic [MissW-1:0] c7_miss;
   logic c7_car_lock;
   logic c7_present;
-  logic c7_seeded;
+  logic c7_trial;
   logic c7_last_miss;
+  logic c7_held;
   logic c7_pass;
+  logic c7_retry;
+  logic c7_release;
+  logic c7_drop;
   logic c8_present_q;
-  logic c8_seeded_q;
-  logic c8_pass_q;
+  logic c8_trial_q;
+  logic c8_release_q;
+  logic c8_retry_q;
+  logic c8_learn_q;
   logic c8_drop_q;
   logic c8_hold_q;
   logic [MissW-1:0] c8_miss_q;
@@ -183,25 +191,33 @@ module cbm_carrier_lock
   assign c7_miss = reset_c[7] ? '0 : miss_q[index_c[7]];
   assign c7_car_lock = !reset_c[7] && car_lock_q[index_c[7]];
   assign c7_present = !reset_c[7] && present_q[index_c[7]];
-  assign c7_seeded = !reset_c[7] && seeded_q[index_c[7]];
+  assign c7_trial = !reset_c[7] && trial_q[index_c[7]];
   assign c7_last_miss = c7_miss == MissW'(DropStrobes - 1);
-  assign c7_pass = !c7_car_lock && (!c7_present || c7_seeded) && c7_step;
+  assign c7_held = !c7_car_lock && !c7_present;
+  assign c7_pass = !c7_car_lock && (!c7_present || c7_trial) && c7_step;
+  assign c7_retry = c7_held && !c7_pass && (c7_floor_unknown_q || c7_last_miss);
+  assign c7_release = c7_pass || c7_retry;
+  assign c7_drop = !c7_car_lock && c7_present && !c7_pass && c7_last_miss;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c8_miss_q <= '0;
       c8_present_q <= 1'b0;
-      c8_seeded_q <= 1'b0;
-      c8_pass_q <= 1'b0;
+      c8_trial_q <= 1'b0;
+      c8_release_q <= 1'b0;
+      c8_retry_q <= 1'b0;
+      c8_learn_q <= 1'b0;
       c8_drop_q <= 1'b0;
       c8_hold_q <= 1'b0;
     end else begin
       c8_miss_q <= c7_miss;
       c8_present_q <= c7_present;
-      c8_seeded_q <= c7_seeded;
-      c8_pass_q <= c7_update_q && c7_pass;
-      c8_drop_q <= c7_update_q && !c7_car_lock && c7_present && c7_last_miss && !c7_pass;
-      c8_hold_q <= c7_update_q && !c7_car_lock && !c7_pass && (!c7_present || c7_last_miss);
+      c8_trial_q <= c7_trial;
+      c8_release_q <= c7_update_q && c7_release;
+      c8_retry_q <= c7_update_q && c7_retry;
+      c8_learn_q <= c7_update_q && c7_held && !c7_release;
+      c8_drop_q <= c7_update_q && c7_drop;
+      c8_hold_q <= c7_update_q && !c7_car_lock && !c7_release && (!c7_present || c7_drop);
     end
   end
 
@@ -249,8 +265,7 @@ module cbm_carrier_lock
   always_comb begin
     c8_miss_next = c8_miss_q;
     if (c8_update_q)
-      c8_miss_next = (c8_car_lock || !c8_present_q || c8_pass_q || c8_drop_q) ? '0
-          : c8_miss_q + 1'b1;
+      c8_miss_next = (c8_car_lock || c8_release_q || c8_drop_q) ? '0 : c8_miss_q + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,9 +280,9 @@ module cbm_carrier_lock
 
   always_comb begin
     c8_floor_next = c8_floor_keep_q;
-    if (c8_update_q && c8_pass_q && c8_floor_unknown_q) c8_floor_next = c8_floor_seed_q;
-    else if (c8_update_q && !c8_pass_q && (!c8_present_q || c8_seeded_q))
-      c8_floor_next = c8_floor_decay_q;
+    if (c8_update_q && c8_floor_unknown_q && c8_miss_q == MissW'(SeedStrobe - 1))
+      c8_floor_next = c8_floor_seed_q;
+    else if (c8_learn_q) c8_floor_next = c8_floor_decay_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,24 +294,25 @@ module cbm_carrier_lock
   end
 
   logic c8_present_next;
-  logic c8_seeded_next;
+  logic c8_trial_next;
 
   always_comb begin
     c8_present_next = c8_present_q;
-    c8_seeded_next  = c8_seeded_q;
-    if (c8_update_q) c8_present_next = c8_car_lock || c8_pass_q || (c8_present_q && !c8_drop_q);
-    if (c8_update_q && c8_pass_q) c8_seeded_next = c8_floor_unknown_q;
+    if (c8_update_q)
+      c8_present_next = c8_car_lock || c8_release_q || (c8_present_q && !c8_drop_q);
   end
+
+  assign c8_trial_next = c8_release_q ? c8_retry_q : c8_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         present_q[c] <= 1'b0;
-        seeded_q[c]  <= 1'b0;
+        trial_q[c]   <= 1'b0;
       end
     end else if (active_c[8]) begin
       present_q[index_c[8]] <= c8_present_next;
-      seeded_q[index_c[8]]  <= c8_seeded_next;
+      trial_q[index_c[8]]   <= c8_trial_next;
     end
   end
 
@@ -304,24 +320,59 @@ module cbm_carrier_lock
     assign car_lock_o[c] = car_lock_q[c];
   end
 
-  assign restart_o = c8_pass_q;
+  assign restart_o = c8_release_q;
   assign hold_o = c8_hold_q;
   assign lock_o = c8_car_lock;
   assign level_o = c8_lock_level;
 
   // assertions
+  logic c8_held;
+
+  assign c8_held = !c8_car_lock && !c8_present_q;
+
   `CBM_ASSERT(a_hold_unlocked, c8_hold_q |-> c8_update_q && !c8_car_lock, clk_i, rst_ni)
   `CBM_ASSERT(a_lock_changes_on_update, c8_car_lock_next != c8_car_lock |-> c8_update_q, clk_i,
               rst_ni)
   `CBM_ASSERT_NEVER(a_miss_while_locked, c8_update_q && c8_car_lock && c8_miss_next != '0, clk_i,
                     rst_ni)
-  `CBM_ASSERT(a_pass_released, c8_pass_q |-> !c8_hold_q && (!c8_present_q || c8_seeded_q), clk_i,
+  `CBM_ASSERT(a_release_from_held_or_trial,
+              c8_release_q |-> !c8_hold_q && (c8_held || (c8_present_q && c8_trial_q)), clk_i,
               rst_ni)
+  `CBM_ASSERT(a_retry_held, c8_retry_q |-> c8_release_q && c8_held, clk_i, rst_ni)
   `CBM_ASSERT(a_drop_held, c8_drop_q |-> c8_hold_q && c8_present_q, clk_i, rst_ni)
-  `CBM_ASSERT(a_absent_held, c8_update_q && !c8_car_lock && !c8_present_q && !c8_pass_q
-              |-> c8_hold_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_absent_held, c8_update_q && c8_held && !c8_release_q |-> c8_hold_q, clk_i,
+              rst_ni)
+  `CBM_ASSERT(a_floor_still_while_present,
+              (c8_present_q || c8_car_lock) && !c8_floor_unknown_q
+              |-> c8_floor_next == c8_floor_keep_q, clk_i,
+              rst_ni)
   `CBM_COVER(c_drop, c8_drop_q, clk_i, rst_ni)
-  `CBM_COVER(c_pass_after_drop, c8_pass_q && !c8_present_q && !c8_floor_unknown_q, clk_i, rst_ni)
-  `CBM_COVER(c_pass_while_seeded, c8_pass_q && c8_present_q, clk_i, rst_ni)
+  `CBM_COVER(c_floor_seeded, c8_update_q && c8_floor_unknown_q && c8_miss_q == MissW'(SeedStrobe - 1)
+             && c8_floor_seed_q != '0, clk_i, rst_ni)
+  `CBM_COVER(c_pass_while_held, c8_release_q && !c8_retry_q && c8_held, clk_i, rst_ni)
+  `CBM_COVER(c_trial_release, c8_retry_q, clk_i, rst_ni)
+  `CBM_COVER(c_pass_in_trial, c8_release_q && !c8_retry_q && c8_present_q && c8_trial_q, clk_i,
+             rst_ni)
+  `CBM_COVER(c_trial_drop, c8_drop_q && c8_trial_q, clk_i, rst_ni)
+  `CBM_COVER(c_retry_after_trial_drop, c8_retry_q && c8_trial_q, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // hold strobes of each channel since its last release, lock or unknown floor
+  int unsigned held_run_q[NumChannels];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumChannels; c++) held_run_q[c] <= 0;
+    end else if (active_c[8] && reset_c[8]) begin
+      held_run_q[index_c[8]] <= 0;
+    end else if (active_c[8] && c8_update_q) begin
+      if (c8_release_q || c8_car_lock || c8_floor_unknown_q) held_run_q[index_c[8]] <= 0;
+      else if (c8_hold_q) held_run_q[index_c[8]] <= held_run_q[index_c[8]] + 1;
+    end
+  end
+
+  `CBM_ASSERT(a_held_released, c8_update_q && c8_hold_q && !c8_floor_unknown_q
+              |-> held_run_q[index_c[8]] < DropStrobes, clk_i, rst_ni)
+`endif
 
 endmodule

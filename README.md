@@ -49,7 +49,8 @@ the cable between them.
   Costas loop with a frequency-locked aid and an optional third order, detectors
   normalized by a mantissa reciprocal of the signal power and rounded to nearest, soft
   symbols scaled to the signal level, carrier and symbol lock detectors that stay clear on
-  noise alone, a carrier loop held at zero until a power step shows a signal, M2M4 moments.
+  noise alone, a carrier loop held at zero on noise and released from zero by a step of the
+  channel's power or by a trial after 1,024 held symbols, M2M4 moments.
 - Frame sync with a soft 64-symbol correlator on both polarities, a threshold relative to
   the measured signal level, frame lock on a candidate's passing CRC or on its confirming
   sync word one epoch later, flywheel, slip detection and CRC-16 check. No epoch marker is
