@@ -230,19 +230,28 @@ Weaknesses
 - The sequencer's slot grid is set from the channelizer's delay constant. The
   ``c_off_grid`` cover point, which guards a mismatch of the two, cannot be reached in the
   block and is excluded from coverage with that reason.
-- The carrier loop's presence test cannot tell a carrier from noise at a channel's reset,
-  because the floor is then unknown, so the first ready strobe always passes and the loop
-  runs on noise for up to 1,024 strobes after each reset. A weak carrier starting in that
-  time may not step above the floor seeded at the reset, and is then acquired from the
-  state the aid walked to (``make rx-acq-study`` shows steps passing 18 to 28 strobes after onset
-  from walks of up to about 490 kHz in ``rx_large_acq_5m``).
-- A carrier already present at a channel's reset that does not lock within 1,024 strobes,
-  or a carrier that fades in more slowly than the floor follows, is held at zero until its
-  power steps again. The previous design retried every 1,024 strobes. A rise of the noise
-  level by 2.5 times while a signal is present passes the test again after every drop, and a
-  carrier that returns within 1,024 strobes of losing lock is acquired from the state the
-  loop reached on the noise. Only the kill bench (``kill_carrier_restart``) drives a carrier
-  that fails its first 1,024-strobe window.
+- On noise alone the carrier loop runs from zero in 1024-strobe trial windows between
+  holds of 1024 strobes, so the carrier corrections move on noise half of the time. A
+  carrier that starts in a trial window while the loop has walked so far that its power
+  stays below the presence test waits for the window's drop, up to 1024 strobes, before it
+  passes. At 1.25 MBd with 250-symbol epochs that can leave too little time for lock within
+  four epochs. This follows from the rule and was not seen in a run.
+- A carrier that the floor holds, because it was already there when the floor was seeded
+  and did not lock in the reset's trial, or because it faded in more slowly than the floor
+  follows, is released by the next trial, up to 1024 held strobes after the drop, which
+  can be more than four epochs after its onset. A noise level that rises 2.5 times while a
+  signal is present passes the presence test again after every drop, so the floor never
+  learns the new level and the loop keeps cycling through windows. A carrier that returns
+  within 1024 strobes of losing lock is acquired from the state the loop reached on the
+  noise.
+- No run reaches a trial that follows the drop of a window opened by a power step (a
+  signal that passes and goes away before lock), and no cover point watches for it.
+- Of the signal onset tests, only ``rx_onset_1m25`` and ``rx_fade_in`` fail on the block
+  before the trial rule. ``rx_onset_2m5_p0`` to ``_p6`` and ``rx_onset_sweep_s40`` to ``_s47``
+  pass on both, although failures of the same kind were reported at about one in 64 onsets,
+  and the onset case of ``rx_onset_1m25`` fails there only with seed 116 of 56 seeds tried.
+  Lock margins at the four-epoch limit are thin: one of the 64 sweep onsets locks in the last
+  allowed epoch.
 - At 5 MBd the carrier lock level can stay near -0.4 for hundreds of symbols while the
   Costas loop is held off its axis against the aid's bias.
 - A false candidate stronger than the real sync word holds a channel in the candidate

@@ -82,10 +82,10 @@ double precision without their roundings: the channelizer's bank with the stored
 (``dv/chz/cases/prototype.hex``) and DC removal, the fine mixer and the 33-tap matched filter
 with the programmed words, the interpolation schedule, Lagrange interpolator, Gardner loop
 and symbol lock detector of timing recovery, the Costas loop with its frequency-locked aid,
-its clear at a power step or after a long loss and its lock detector, the power
-normalization by a power of two, the loop delays (timing correction from the second token,
-carrier corrections from the third), frame sync with its candidate, confirmation and
-flywheel, the least-squares intercept and the conversion of a position to time. The one
+its signal presence test, its release at a power step or for a trial, its drop after a
+long loss and its lock detector, the power normalization by a power of two, the loop
+delays (timing correction from the second token, carrier corrections from the third), frame
+sync with its candidate, confirmation and flywheel, the least-squares intercept and the conversion of a position to time. The one
 rounding it keeps is that of the normalized detector outputs, which it rounds to the
 nearest Q3.12 value with halves up as the specification does, because a rounding there
 moves the timing loop's lock point. Its gains,
@@ -464,6 +464,26 @@ Cases
        -200 kHz (channel 1), at the default input level and 20 dB below
      - no lock flag on noise in the status register, read at least once a symbol, in the
        counters, the records and the model; then all three locks within four epochs
+   * - ``rx_onset_1m25``
+     - one channel, 1.25 MBd, noise RMS 1,800 codes, no echo, a carrier at 6 dB and
+       -190 kHz starting 781 symbols after the enable
+     - all three locks within four epochs of onset in the block and the model, status
+       ``111`` at the end, agreement with the model
+   * - ``rx_onset_2m5_p0`` to ``_p6``
+     - one channel, 2.5 MBd, no echo, equalizer off, a carrier at 6 dB and -184 kHz
+       starting 300 symbols after the enable, carrier phase k/7 cycle in ``_pk``, the same
+       noise in all seven
+     - as ``rx_onset_1m25``
+   * - ``rx_onset_sweep_s40`` to ``_s47``
+     - large build, 2.5 MBd, 6 dB, each channel's carrier starting at a random point of the
+       first 1,100 symbols after the enable, 150 to 200 kHz of random sign, 64 onsets in all
+     - as ``rx_onset_1m25`` on every channel
+   * - ``rx_fade_in``
+     - 2.5 MBd, +-200 kHz, both carriers present at the enable with their amplitude rising
+       linearly from zero to 6 dB over 3,000 symbols
+     - all three locks in the block and the model within four epochs of the end of the
+       second trial period after the ramp's end, status ``111`` at the end, agreement with
+       the model
    * - ``rx_large_acq_1m25``, ``rx_large_acq_2m5``, ``rx_large_acq_5m``
      - large build, eight channels over two inputs, 6 dB at 1.25, 2.5 and 5 MBd
      - as ``rx_acq_*`` on every channel
@@ -557,6 +577,37 @@ lock-loss and frame-lock-loss counters, every record before onset and the model'
 flags on every cycle must show no lock either.
 ``rx_noise_onset_m20db`` repeats the run with the whole input 20 dB lower.
 
+Signal onset cases
+^^^^^^^^^^^^^^^^^^
+
+The onset cases (``dv/rx/rx_cases_onset.svh``) place each carrier's start against the
+channels' enable rather than the start of the run. The carriers are planned silent, and once
+the enable has been written the first symbol of each is set to the symbol whose centre lies
+nearest the wanted number of symbols after it. The onset is therefore exact to half a
+symbol, and the log prints it. These onsets fall in the first trial window after the
+enable, or in the hold and the trial window that follow it, where the carrier loop has
+walked on noise and the floor may or may not have learned the carrier. Each run prints the
+model's loop frequency and presence flag at every onset, so that a run shows which of these
+states the carrier met.
+
+Lock is judged from the records as in the other acquisition cases. The block and the model
+must both give a record with all three locks within four epochs of onset, and the block's
+records are then checked against the transmitted frames and the model from the later of the
+two first locked records. ``CHAN_STATUS`` must read ``111`` at the end of the run. In
+``rx_onset_sweep_s*`` every channel's onset is drawn from the first 1,100 symbols after the
+enable and its offset from 150 to 200 kHz of either sign, with the seed of the run, and
+the log ends with the count of acquired onsets.
+
+In ``rx_fade_in`` the carriers are present from before the enable with zero amplitude, and
+the testbench raises the amplitude once a symbol along a straight line that reaches the 6 dB
+amplitude 3,000 symbols after the enable. The floor learns on held strobes and follows so
+slow a rise, so no step passes, and the presence rule acquires such a carrier at a trial. A
+trial window that begins just before the ramp's end can fail and ends 1024 strobes later,
+and the next trial follows 1024 held strobes after that drop. With one ready on-time
+strobe per symbol, the deadline is the epoch whose record completes within four epochs of
+the ramp's end plus 2,048 symbols. The log also states whether the lock came within four
+epochs of the ramp's end, which the rule does not promise.
+
 .. list-table:: Results
    :header-rows: 1
 
@@ -576,6 +627,19 @@ flags on every cycle must show no lock either.
      - 185,579 status reads per channel on noise without a lock flag, no lock flag in the
        model, no lock loss counted, both channels locked at epoch 1 in the block and the
        model (limit 2)
+   * - ``rx_onset_1m25``
+     - the model's loop at +311 kHz at onset, still released by the trial after the enable,
+       locked at epoch 3 in the block and the model (limit 4)
+   * - ``rx_onset_2m5_p0`` to ``_p6``
+     - the model's loop at +61 to +62 kHz at onset, locked at epoch 0 or 1 in the block
+       and the model (limit 2)
+   * - ``rx_onset_sweep_s40`` to ``_s47``
+     - 64 of 64 onsets locked within four epochs, 62 of them in a released loop that had
+       walked up to 717 kHz, the block one epoch ahead of its limit on 49 channels, two
+       ahead on 14 and at the limit on one, the model at its limit on one other
+   * - ``rx_fade_in``
+     - both channels locked at epoch 9 in the block and at 9 and 8 in the model, within
+       four epochs of the ramp's end (epoch 13) and well before the limit of epoch 21
 
 Cycle budget
 ^^^^^^^^^^^^
@@ -691,6 +755,23 @@ times of all ToA runs are not given.
    * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
      - 1,025,606
      - 16 to 18
+   * - ``rx_onset_1m25``
+     - 815,826
+     - not measured
+   * - ``rx_onset_2m5_p0`` to ``_p6``
+     - 337,231
+     - not measured
+   * - ``rx_onset_sweep_s40`` to ``_s47``
+     - 404,028 to 455,926
+     - not measured
+   * - ``rx_fade_in``
+     - 977,190
+     - not measured
+
+The onset runs were run four at a time beside other work, so their wall times are not
+given. Their CPU times were 28 s for ``rx_onset_1m25``, 15 to 18 s for each of
+``rx_onset_2m5_p*``, 25 to 35 s for each of ``rx_onset_sweep_s*`` and 31 s for
+``rx_fade_in``.
 
 The total of the receive tests' cycles and wall times has not been measured since the ToA
 runs were shortened.

@@ -27,6 +27,7 @@ package cbm_refmodel_pkg;
   localparam real IntegLimit = 1.0 / 4096.0;
   localparam real CorrLimit = 1.0;
   localparam int unsigned DropStrobes = 1024;
+  localparam int unsigned SeedMiss = 31;
   localparam int unsigned SettleStrobes = 1024;
   localparam real FloorLength = 256.0;
 
@@ -317,8 +318,8 @@ package cbm_refmodel_pkg;
     real car_level;
     bit car_lock;
     bit present;
-    bit floor_seeded;
-    int unsigned unlocked;
+    bit trial;
+    int unsigned miss;
     real power_floor;
     int unsigned clears;
 
@@ -384,8 +385,8 @@ package cbm_refmodel_pkg;
       car_level = 0.0;
       car_lock = 0;
       present = 0;
-      floor_seeded = 0;
-      unlocked = 0;
+      trial = 0;
+      miss = 0;
       power_floor = 0.0;
       clears = 0;
       foreach (soft_window[i]) soft_window[i] = 0.0;
@@ -589,30 +590,39 @@ package cbm_refmodel_pkg;
       real freq_error;
       real level;
       bit  near;
+      bit  unknown;
+      bit  step;
+      bit  held;
       bit  pass;
+      bit  retry;
+      bit  released;
       bit  drop;
       bit  hold;
-      bit  unknown;
       phase_error = normalize(y.re * y.im, scale);
       cross_product = carrier_last_on.re * y.im - carrier_last_on.im * y.re;
       freq_error = normalize((cmul(carrier_last_on, cconj(y)).re < 0.0) ? -cross_product :
                              cross_product, scale);
 
-      // signal presence: the short power average against the floor, both before this strobe,
-      // and its drop when carrier lock has not followed
-      pass = !lock_before && (!present || floor_seeded)
-          && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
-      drop = !lock_before && present && !pass && unlocked == DropStrobes - 1;
-      hold = !lock_before && !pass && (!present || drop);
-      unlocked = (lock_before || !present || pass || drop) ? 0 : unlocked + 1;
+      // signal presence: the short power average against the floor, both before this strobe
       unknown = power_floor == 0.0;
-      if (pass && unknown) power_floor = 2.0 * FloorLength * (power_avg / 16.0);
-      else if (!pass && (!present || floor_seeded))
+      step = !unknown && 2.0 * (power_avg / 16.0) > 5.0 * (power_floor / FloorLength);
+      held = !lock_before && !present;
+      pass = !lock_before && (!present || trial) && step;
+      retry = held && !pass && (unknown || miss == DropStrobes - 1);
+      released = pass || retry;
+      drop = !lock_before && present && !pass && miss == DropStrobes - 1;
+      hold = !lock_before && !released && (!present || drop);
+
+      // the floor is seeded once the short average has settled in the reset's trial, and
+      // then learns only while held, where the loop sits at the bin's nominal frequency
+      if (unknown && miss == SeedMiss) power_floor = FloorLength * (power_avg / 16.0);
+      else if (held && !released)
         power_floor = power_floor + cnorm(y) - power_floor / FloorLength;
-      if (pass) floor_seeded = unknown;
-      present = lock_before || pass || (present && !drop);
-      if (pass || drop) clears++;
-      if (pass) begin
+      miss = (lock_before || released || drop) ? 0 : miss + 1;
+      if (released) trial = retry;
+      present = lock_before || released || (present && !drop);
+      if (released || drop) clears++;
+      if (released) begin
         freq  = 0.0;
         phase = 0.0;
         drift = 0.0;

@@ -72,8 +72,8 @@
         sym[1] = model.channels[c].sym_lock;
         f[1] = model.channels[c].freq * BinRate;
 
-        // a presence pass or drop, each of which returns the loop to zero
-        restart[0] = (g_agent[0].g_dut.u_dut.u_carrier.u_lock.c8_pass_q
+        // a release or drop, each of which returns the loop to zero
+        restart[0] = (g_agent[0].g_dut.u_dut.u_carrier.u_lock.c8_release_q
                       || g_agent[0].g_dut.u_dut.u_carrier.u_lock.c8_drop_q)
             && int'(g_agent[0].g_dut.u_dut.u_carrier.token_q[8].channel) == c;
         restart[1] = model.channels[c].clears != probe_clears[c];

@@ -312,6 +312,7 @@ module tb_rx #(
   `include "rx_cases_lock.svh"
   `include "rx_cases_eq.svh"
   `include "rx_cases_eq_ctrl.svh"
+  `include "rx_cases_onset.svh"
 
 `ifdef ACQ_PROBE
   `include "rx_acq_probe.svh"
@@ -340,6 +341,7 @@ module tb_rx #(
       bit known;
       run_eq_case(test_case, known);
       if (!known) run_eq_ctrl_case(test_case, known);
+      if (!known) run_onset_case(test_case, known);
       if (!known) run_case(test_case);
     end
     $display("%0d cycles simulated", sample_count);

@@ -143,3 +143,33 @@ TESTS += rx_toa_model_pulse rx_toa_model_rrc
 rx_toa_model_pulse_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +tapered +profile +bias_limit=4)
 rx_toa_model_rrc_CMD = $(call sim_cmd,dv/rx/refmodel_tb.f,tb_refmodel,1,+seed=1 +esn0=40 +noise=0.002 +channels=1 +echo=0 +epochs=100 +settle=10 +offset=0 +ppm=0 +drift=0 +delay=0 +master_offset=-20000 +profile +bias_limit=4)
 
+
+# a carrier at 6 dB and -190 kHz on one channel, starting 781 symbols after the enable in the
+# trial window that the enable opens, on noise of 1,800 codes RMS
+TESTS += rx_onset_1m25
+rx_onset_1m25_CMD = $(call sim_cmd,$(RX_TB),tb_rx,116,+CASE=onset +seed=116 +channels=1 +esn0=6 +rate=1250000 +offset=-190000 +onset=781 +noise=0.219727 +echo=0 +watchdog=1500000)
+
+# a carrier at 6 dB and -184 kHz starting 300 symbols after the enable, without the echo and
+# with the equalizer off, at seven carrier phases on the same noise
+RX_ONSET_PHASES := 0 1 2 3 4 5 6
+
+define rx_onset_phase_run
+TESTS += rx_onset_2m5_p$(1)
+rx_onset_2m5_p$(1)_CMD = $$(call sim_cmd,$$(RX_TB),tb_rx,31,+CASE=onset +seed=31 +channels=1 +esn0=6 +rate=2500000 +offset=-184000 +onset=300 +phases=7 +phase_index=$(1) +echo=0 +watchdog=800000)
+endef
+$(foreach p,$(RX_ONSET_PHASES),$(eval $(call rx_onset_phase_run,$(p))))
+
+# eight onsets a run on the large build, at random within 1,100 symbols of the enable, 6 dB,
+# 150 to 200 kHz of either sign
+RX_ONSET_SWEEP_SEEDS := 40 41 42 43 44 45 46 47
+
+define rx_onset_sweep_run
+TESTS += rx_onset_sweep_s$(1)
+rx_onset_sweep_s$(1)_CMD = $$(call sim_cmd,$$(RX_TB),tb_rx_large,$(1),+CASE=onset +seed=$(1) +esn0=6 +onset_max=1100 +offset_low=150000 +offset_high=200000 +watchdog=900000)
+endef
+$(foreach s,$(RX_ONSET_SWEEP_SEEDS),$(eval $(call rx_onset_sweep_run,$(s))))
+
+# carriers at +-200 kHz present at the enable, their amplitude rising linearly to 6 dB over
+# 3,000 symbols
+TESTS += rx_fade_in
+rx_fade_in_CMD = $(call sim_cmd,$(RX_TB),tb_rx,32,+CASE=fade +seed=32 +esn0=6 +ramp=3000 +watchdog=1500000)
