@@ -1074,7 +1074,7 @@ MBd channels past 600 (seeds 12 and 27), and the aid at its own gain far from lo
 The doubled aid walks ``F`` further on noise alone. The receive testbench resets each
 channel 114 to 379 symbols ahead of its onset, so the reset's trial releases the loop on
 noise. In ``rx_large_acq_5m`` the channels then reach -443 to +493 kHz at onset, and their
-steps pass 18 to 28 strobes after it and restart the loop from zero (``make
+steps pass 12 to 20 strobes after it and restart the loop from zero (``make
 rx-acq-study``). Without a presence test, the doubled aid was not adopted because one
 channel of that test walked past 2 MHz and never locked. A step test against 1.5 times the
 64-strobe power average lengthened acquisition in both testbenches, because it passed on
