@@ -96,8 +96,10 @@ else
   # the moves hold only from reset, so the RTL is compared with the netlist before them from
   # reset as well: registers that synthesis joined or dropped from reset on have no partner
   # in a free start
+  # The stages guide this job, since they end at retime_in.v. The hints folder chains on past
+  # the moves to retime_out.v, which left the link back to retime_in.v open.
   write_job moves_in ref.v hints/retime_in.v "mode: reset" "coarse_cells: true" \
-    "fine_cells: both" "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints']"
+    "fine_cells: both" "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/stages']"
   write_job moves hints/retime_in.v hints/retime_out.v "mode: reset" "fine_cells: both" \
     "reset: {rst_ni: 0}" "reset_cycles: $cycles" "hints: ['in/hints/moves']"
   write_job mapping hints/retime_out.v synth.v "mode: strict" "fine_cells: golden"
