@@ -67,7 +67,8 @@ In the whole builds synthesis moved no register. It found none of these register
 ``rst_ni`` through the reset synchronizer, with three edges of reset and again with four
 in a second run, so ``make synth`` keeps these stages where the RTL writes them. The units that are
 synthesized alone for layout take ``rst_ni`` at their own port, and there the stages of the
-channelizer, the matched filter and the mixer moved (see Place and route).
+channelizer, the matched filter, the mixer, the frame sync and the transmitter moved (see
+Place and route).
 
 Results of ``make synth`` at 3000 ps, from the RTL of commit 78402bd, with these
 constraints (commit 56a63ec) and retiming. The slacks are measured with the 200 ps
@@ -1496,11 +1497,16 @@ channelizer, the equalizer and the timing unit changed in their RTL, and the car
 frame sync and the matched filter gained port budgets of their own (see Paths between
 units). Each of these units was laid out again with ``make pnr-<build>-<unit>`` from the
 commit in the RTL column and proved with ``make equivalence-<build>-<unit>``. The ``rtl/``
-trees of commits 56a63ec, 57be66e and 42c77ae are the same, and the loop's and the NCO's
-RTL at commits 479cbd4 and 328674e is the same as at 56a63ec. The loop and the NCO were laid
-out under the earlier ``flow/unit.sdc``, and the budgets added to it since apply to none of
-their ports.
-The sequencer, mixer, ToA, epoch, record and frame units keep the layouts above.
+trees of commits 56a63ec, 57be66e and 42c77ae are the same, and the loop's RTL at commit
+479cbd4 is the same as at 56a63ec. The loop was laid out under the earlier
+``flow/unit.sdc``, and the budgets added to it since apply to none of its ports.
+The time NCO and the carrier unit changed again in their RTL after these runs, the NCO
+with the jam taken back by a load and the carrier with the trial release of its presence
+test. Their rows give the layouts of commits d7b8854 (NCO) and 83c0a18 (carrier) under the
+current ``flow/unit.sdc``. The NCO's RTL at d7b8854 is that of commit 2276f00, and the
+``rtl/`` trees of d7b8854 and 83c0a18 differ only in the carrier's lock detector.
+The sequencer and record units keep the layouts above. The mixer, ToA, epoch and frame
+units were laid out again (see Units laid out again on the current RTL).
 
 .. list-table::
    :header-rows: 1
@@ -1533,16 +1539,16 @@ The sequencer, mixer, ToA, epoch, record and frame units keep the layouts above.
      - ``pnr-small-dpll``
    * - small
      - nco
-     - 24,616
-     - 4,364
-     - 3,562
-     - 53.9
-     - +272.2
-     - +8.9
+     - 22,745
+     - 3,684
+     - 3,262
+     - 53.5
+     - +270.6
+     - +8.2
      - 0
      - 0
      - equivalent
-     - 328674e
+     - d7b8854
      - ``pnr-small-nco``
    * - small
      - refsel
@@ -1585,16 +1591,16 @@ The sequencer, mixer, ToA, epoch, record and frame units keep the layouts above.
      - ``pnr-small-timing``
    * - small
      - carrier
-     - 23,202
-     - 2,203
-     - 3,486
-     - 50.2
-     - +212.8
-     - +9.1
+     - 23,607
+     - 1,948
+     - 3,511
+     - 50.1
+     - +215.3
+     - +8.4
      - 0
      - 0
      - equivalent
-     - 56a63ec
+     - 83c0a18
      - ``pnr-small-carrier``
    * - small
      - framesync
@@ -1632,7 +1638,7 @@ The sequencer, mixer, ToA, epoch, record and frame units keep the layouts above.
      - +7.6
      - 0
      - 0
-     - inconclusive (exit 2)
+     - equivalent
      - 56a63ec
      - ``pnr-small-tx``
    * - small
@@ -1645,7 +1651,7 @@ The sequencer, mixer, ToA, epoch, record and frame units keep the layouts above.
      - +7.4
      - 0
      - 0
-     - not run
+     - inconclusive (exit 2)
      - 42c77ae
      - ``pnr-small-chz``
    * - small
@@ -1702,16 +1708,16 @@ The sequencer, mixer, ToA, epoch, record and frame units keep the layouts above.
      - ``pnr-large-timing``
    * - large
      - carrier
-     - 33,064
-     - 2,269
-     - 5,038
+     - 33,166
+     - 2,262
+     - 5,045
      - 50.2
-     - +199.7
-     - +8.0
+     - +198.6
+     - +8.7
      - 0
      - 0
      - equivalent
-     - 56a63ec
+     - 83c0a18
      - ``pnr-large-carrier``
    * - large
      - framesync
@@ -1757,9 +1763,244 @@ Every unit passed the checker. The worst setup slack at WC is +76.6 ps in the sm
 timing unit and the worst hold slack at BC +7.4 ps in the small build's channelizer.
 Synthesis moved registers in the small build's frame sync, matched filter, transmitter and
 channelizer and in the large build's matched filter, so their proofs take four steps, the
-first from reset (see Equivalence). On a machine shared with the test suite, each unit took
-1 to 15 minutes from synthesis to the checker on two to four cores, and the large
-equalizer 36 minutes on four.
+first from reset (see Equivalence). The small transmitter's proof needed a budget of 2,400 s
+per step (``EQUIVALENCE_WALL_S=2400``). The small channelizer's first step ended without an
+answer at 1,200 s and at 2,400 s per step, both from power-up and from reset, and both units
+were laid out and proved again on the current RTL. On a machine shared with the test suite,
+each unit took 1 to 15 minutes from synthesis to the checker on two to four cores, and the large
+equalizer 36 minutes on four. The NCO and the two carrier units of the later commits took
+2.0 to 2.5 minutes each on four cores, and each of their proofs 24 to 32 s.
+
+Units laid out again on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ToA and epoch units of both builds and the channelizer's frame unit had been laid out
+before the last change of ``rtl/common/cbm_pkg.sv``, whose types they read. They were laid
+out again with ``make pnr-<build>-<unit>`` and proved with
+``make equivalence-<build>-<unit>``. The units that synthesis retimes were laid out and
+proved again in the same way, because the first step of a retimed unit's proof is now guided by the
+synthesis stages (see Equivalence). These are the small build's channelizer, matched filter,
+mixer, frame sync and transmitter and the large build's matched filter and mixer. The runs
+took the commits in the RTL column, whose ``rtl/`` trees differ only in the time NCO and the
+carrier's lock detector, and none of these units holds either. Every proof ran with the
+default budget of 1,200 s per step, and the proof column gives the wall time of all its
+steps together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Cells
+     - Hold buffers
+     - Area (um²)
+     - Utilization (%)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - DRC errors
+     - Unrouted nets
+     - Registers removed / made by retiming
+     - Equivalence
+     - Proof (s)
+     - RTL
+     - Make target
+   * - small
+     - chz
+     - 87,324
+     - 3,807
+     - 18,825
+     - 47.5
+     - +141.6
+     - +7.4
+     - 0
+     - 0
+     - 3,205 / 1,137
+     - equivalent (four steps, exit 0)
+     - 247
+     - 28d93e7
+     - ``pnr-small-chz``
+   * - small
+     - mf
+     - 31,957
+     - 1,869
+     - 4,838
+     - 49.2
+     - +584.8
+     - +8.4
+     - 0
+     - 0
+     - 1,128 / 330
+     - equivalent (four steps, exit 0)
+     - 36
+     - 28d93e7
+     - ``pnr-small-mf``
+   * - small
+     - mixer
+     - 8,835
+     - 966
+     - 1,222
+     - 51.6
+     - +462.5
+     - +9.5
+     - 0
+     - 0
+     - 148 / 32
+     - equivalent (four steps, exit 0)
+     - 28
+     - 3d6877e
+     - ``pnr-small-mixer``
+   * - small
+     - framesync
+     - 18,468
+     - 729
+     - 2,736
+     - 48.8
+     - +212.1
+     - +9.5
+     - 0
+     - 0
+     - 179 / 83
+     - equivalent (four steps, exit 0)
+     - 27
+     - 28d93e7
+     - ``pnr-small-framesync``
+   * - small
+     - tx
+     - 32,512
+     - 4,029
+     - 7,965
+     - 48.7
+     - +179.7
+     - +7.6
+     - 0
+     - 0
+     - 661 / 247
+     - equivalent (four steps, exit 0)
+     - 79
+     - 28d93e7
+     - ``pnr-small-tx``
+   * - small
+     - toa
+     - 14,341
+     - 3,310
+     - 2,613
+     - 55.0
+     - +287.8
+     - +10.5
+     - 0
+     - 0
+     - none
+     - equivalent (one step, exit 0)
+     - 7
+     - 2f2c37d
+     - ``pnr-small-toa``
+   * - small
+     - epoch
+     - 20,937
+     - 3,532
+     - 3,017
+     - 54.6
+     - +267.4
+     - +18.7
+     - 0
+     - 0
+     - none
+     - equivalent (one step, exit 0)
+     - 47
+     - 2f2c37d
+     - ``pnr-small-epoch``
+   * - small
+     - chz_frame
+     - 243
+     - 2
+     - 27
+     - 57.7
+     - +1704.2
+     - +20.3
+     - 0
+     - 0
+     - none
+     - equivalent (one step, exit 0)
+     - 2
+     - 2f2c37d
+     - ``pnr-small-chz_frame``
+   * - large
+     - mf
+     - 71,272
+     - 4,093
+     - 10,849
+     - 49.0
+     - +557.1
+     - +8.6
+     - 0
+     - 0
+     - 1,152 / 433
+     - equivalent (four steps, exit 0)
+     - 88
+     - 28d93e7
+     - ``pnr-large-mf``
+   * - large
+     - mixer
+     - 10,619
+     - 930
+     - 1,442
+     - 52.5
+     - +476.3
+     - +9.3
+     - 0
+     - 0
+     - 152 / 40
+     - equivalent (four steps, exit 0)
+     - 43
+     - 28d93e7
+     - ``pnr-large-mixer``
+   * - large
+     - toa
+     - 31,992
+     - 4,503
+     - 7,898
+     - 49.4
+     - +356.2
+     - +10.7
+     - 0
+     - 0
+     - none
+     - equivalent (one step, exit 0)
+     - 20
+     - 2f2c37d
+     - ``pnr-large-toa``
+   * - large
+     - epoch
+     - 45,299
+     - 7,683
+     - 6,455
+     - 53.4
+     - +383.9
+     - +11.8
+     - 0
+     - 0
+     - none
+     - equivalent (one step, exit 0)
+     - 114
+     - 2f2c37d
+     - ``pnr-large-epoch``
+
+Every unit in this table passes the checker, with all nets routed and no DRC error, and
+every one is proved equivalent. The worst slacks are +141.6 ps for setup at WC and +7.4 ps
+for hold at BC, both in the small build's channelizer. The retimed units repeat the figures
+of their rows above, from the same RTL and constraints. The small ToA unit has 17 cells
+more and the large one 376 fewer than their layouts of commit 73ca848, and the small and
+large epoch units 41 and 882 fewer than those of commits e987f9b and 4ef3f1f.
+
+The files of every unit that is not in this table are the same at commit 28d93e7 as at the
+commit of its latest row above. ``flow/unit.sdc`` gained its port budgets after the layouts
+of the sequencer, the record unit and the discipline loop, and none of those budgets applies
+to their ports. The time NCO and the carrier units are laid out from commits d7b8854 and
+83c0a18, as given above.
+
+On a machine shared with other simulations, each unit took 1.5 to 6 minutes from synthesis
+to the checker on four cores. The small channelizer's proof took 247 s, of which 212 s went
+to its first step while a second proof ran, and every other proof took under 2 minutes.
 
 Equivalence
 -----------
@@ -1777,8 +2018,9 @@ is first proved equal to the unit's netlist before the moves, from a reset held 
 clock edges, because the moves hold only from that reset and registers that synthesis
 joined from reset on have no partner in a free start. That netlist is then proved equal to
 the netlist after the moves from the same reset, guided by the record of the moves, and on
-to the synthesized and the routed netlist register by register. Retimed units proved
-before commit 1f11460 took that first step from power-up with registers matched freely. Only an exit code of 0 from every step is a pass. Each run leaves its
+to the synthesized and the routed netlist register by register. The first step is guided by
+the synthesis stages, which end at the netlist before the moves. Only an exit code of 0 from
+every step is a pass. Each run leaves its
 jobs, logs and exit code in ``$(BUILD)/pnr/<build>/<unit>/equivalence/``.
 
 Results of ``make equivalence``:
@@ -1790,151 +2032,179 @@ Results of ``make equivalence``:
      - Unit
      - Retimed
      - Result
+     - RTL
      - Make target
    * - small
      - chz
      - yes
      - equivalent (four steps, exit 0)
+     - 28d93e7
      - ``equivalence-small-chz``
    * - small
      - timing
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-small-timing``
    * - small
      - eq
      - no
      - equivalent (one step, exit 0)
+     - 42c77ae
      - ``equivalence-small-eq``
    * - small
      - carrier
      - no
      - equivalent (one step, exit 0)
+     - 83c0a18
      - ``equivalence-small-carrier``
    * - small
      - mf
      - yes
      - equivalent (four steps, exit 0)
+     - 28d93e7
      - ``equivalence-small-mf``
    * - small
      - mixer
      - yes
      - equivalent (four steps, exit 0)
+     - 3d6877e
      - ``equivalence-small-mixer``
    * - small
      - framesync
      - yes
      - equivalent (four steps, exit 0)
+     - 28d93e7
      - ``equivalence-small-framesync``
    * - small
      - toa
      - no
      - equivalent (one step, exit 0)
+     - 2f2c37d
      - ``equivalence-small-toa``
    * - small
      - nco
      - no
      - equivalent (one step, exit 0)
+     - d7b8854
      - ``equivalence-small-nco``
    * - small
      - dpll
      - no
      - equivalent (one step, exit 0)
+     - 479cbd4
      - ``equivalence-small-dpll``
    * - small
      - refsel
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-small-refsel``
    * - small
      - epoch
      - no
      - equivalent (one step, exit 0)
+     - 2f2c37d
      - ``equivalence-small-epoch``
    * - small
      - regs
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-small-regs``
    * - small
      - seq
      - no
      - equivalent (one step, exit 0)
+     - 289112b
      - ``equivalence-small-seq``
    * - small
      - record
      - no
      - equivalent (one step, exit 0)
+     - 018758a
      - ``equivalence-small-record``
    * - small
      - chz_frame
      - no
      - equivalent (one step, exit 0)
+     - 2f2c37d
      - ``equivalence-small-chz_frame``
    * - small
      - tx
      - yes
      - equivalent (four steps, exit 0)
+     - 28d93e7
      - ``equivalence-small-tx``
    * - large
      - timing
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-large-timing``
    * - large
      - eq
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-large-eq``
    * - large
      - carrier
      - no
      - equivalent (one step, exit 0)
+     - 83c0a18
      - ``equivalence-large-carrier``
    * - large
      - mf
      - yes
      - equivalent (four steps, exit 0)
+     - 28d93e7
      - ``equivalence-large-mf``
    * - large
      - mixer
      - yes
      - equivalent (four steps, exit 0)
+     - 28d93e7
      - ``equivalence-large-mixer``
    * - large
      - framesync
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-large-framesync``
    * - large
      - toa
      - no
      - equivalent (one step, exit 0)
+     - 2f2c37d
      - ``equivalence-large-toa``
    * - large
      - refsel
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-large-refsel``
    * - large
      - epoch
      - no
      - equivalent (one step, exit 0)
+     - 2f2c37d
      - ``equivalence-large-epoch``
    * - large
      - regs
      - no
      - equivalent (one step, exit 0)
+     - 56a63ec
      - ``equivalence-large-regs``
    * - large
      - seq
      - no
      - equivalent (one step, exit 0)
+     - 8fe4d79
      - ``equivalence-large-seq``
 
-Every routed unit of both builds is proved equivalent to its RTL. The rows of the timing, carrier, matched filter,
-frame sync and epoch units are those of their last layouts, whose RTL predates the one-echo
-equalizer's channel configuration. A unit whose
+Every routed unit of both builds is proved equivalent to its RTL. Each row is the proof of
+the unit's latest layout under Place and route, from the commit in the RTL column. A unit whose
 RTL changes between its synthesis and the check can end not equivalent or undecided, which
 is why each check reads the copy kept by ``make pnr``.
 
@@ -1956,7 +2226,8 @@ cycles after the synchronized release that every control output (``pready_o``,
 without reset may hold unknown data until they are first written.
 
 Results of ``make gate`` on the netlist of ``make synth-small`` from the RTL of commit
-1aef797:
+83c0a18. The two targets took 50 s together, and the synthesis before them 4 minutes on
+four cores.
 
 .. list-table::
    :header-rows: 1
