@@ -187,10 +187,9 @@ Targets and checks not met
 Weaknesses
 ----------
 
-- The epoch and ToA units, whose token ports gained or lost bits with the equalizer, keep
-  the layouts of the previous equalizer, and the mixer, sequencer, record and channelizer
-  frame units those of earlier commits whose RTL has not changed since. Every other unit
-  was laid out again from the current RTL and budgets (``doc/flow.rst``).
+- A unit whose files have not changed since its last layout keeps that layout, from an
+  earlier commit (``doc/flow.rst`` gives each unit's commit). Which files belong to a unit
+  was found by their names, not from the elaborated design.
 - The large equalizer's hold repair is near its limit: in its layout before the crossing
   budgets, after the clock tree 7,069 endpoints were short of hold, the worst by 409 ps at
   the pulse table's ``odd_q``. Its layout took 68 minutes on two cores then and 36 minutes
@@ -312,9 +311,10 @@ Weaknesses
 - At a steady half-symbol interval below 2.0 samples, outside the specified range, the
   equalizer drops a fraction 1 - T/2 of the interpolants (``eq_unit_hold``). A single short
   interval is held without a drop, but no test drives isolated short intervals.
-- The routed units are proved equal to their RTL with the registers matched freely from
-  power-up rather than from reset, and the equivalence step does not check the control of
-  clock gates or crossings (``doc/flow.rst``).
+- The units that synthesis does not retime are proved equal to their RTL in one step, with
+  the registers matched freely from power-up, and the retimed ones from reset. The
+  equivalence step does not check the control of clock gates or crossings
+  (``doc/flow.rst``).
 - The equalizer keeps its state in flops, about 93 kbit in the large build (taps and
   reference rows in two banks, accumulators in two banks, search sums), more area than
   the whole small build before it. A RAM would need a write mask or free port cycles that

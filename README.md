@@ -204,21 +204,16 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in the clean-clone run | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +76.6 ps and +7.4 ps (the small build's timing unit and channelizer) over the 18 layouts made again for the reset, time and crossing changes (refsel, regs, timing, carrier, framesync, mf and eq in both builds, dpll, nco, tx and chz), from the RTL of commits 479cbd4 to 42c77ae; the earlier layouts of mixer, seq, record and chz_frame, whose RTL and budgets have not changed, pass with the slacks that `doc/flow.rst` gives; epoch and toa, whose token ports changed width with the equalizer, keep their layouts of the previous equalizer (known issue); all nets routed, no DRC error | no negative slack | `make pnr` |
-| Routed units equal to their RTL | all 11 unit layouts made again for the one-echo equalizer, and the earlier layouts of the other units against their own RTL | all | `make equivalence` |
-| Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 1aef797 | | `make gate` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +76.6 ps and +7.4 ps (the small build's timing unit, commit 56a63ec, and channelizer, commit 28d93e7) over the latest layout of every unit of both builds: the time NCO and both carrier units from commits d7b8854 and 83c0a18, the ToA and epoch units of both builds, the channelizer's frame unit and the retimed units (the small build's channelizer, matched filter, mixer, frame sync and transmitter, the large build's matched filter and mixer) from commits 2f2c37d to 28d93e7, and the rest from earlier commits whose unit files have not changed since, as `doc/flow.rst` lists; all nets routed, no DRC error | no negative slack | `make pnr` |
+| Routed units equal to their RTL | the latest layout of every unit, 28 in all, exit 0 from every step; the seven retimed units in four steps, the first from reset and guided by the synthesis stages, each step within 1,200 s (the small channelizer 247 s in all) | all | `make equivalence` |
+| Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 83c0a18 | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds, from the RTL of commit 78402bd with the block constraints of commit 56a63ec
-(small 409,908 cells and 82,524 um2 at +1.5 ps, large 933,939 cells and 180,916 um2 at
-+57.2 ps). `make pnr` takes both builds unit by unit, because each is far past 40,000
-cells, from one `flow/config.mk` and one `flow/unit.sdc`, which give setup and hold their
-own clock uncertainty. The equalizer (177,952 cells small, 561,941 large) and every unit
-whose files changed with it were laid out again, the mixer and sequencer back on the common
-core now that they take only the fields they read. Two later changes of the equalizer's
-datapath (its adder trees as generate blocks with the block sums unsaturated, and the take
-of a result) and the units whose configuration ports changed width were not laid out
-again. The assembled block has not been laid out. `doc/flow.rst` gives the figures per
+both builds, from the RTL of commit 83c0a18 (small 411,153 cells and 82,471 um2 at +0.7 ps,
+large 931,446 cells and 180,544 um2 at +12.8 ps). `make pnr` takes both builds unit by unit,
+because each is far past 40,000 cells, from one `flow/config.mk` and one `flow/unit.sdc`,
+which give setup and hold their own clock uncertainty. Every unit's latest layout is of its
+current RTL. The assembled block has not been laid out. `doc/flow.rst` gives the figures per
 unit and the paths that still fail when timed with an ideal clock.
 
 Python checks use NumPy and SciPy from PyPI. Every other tool is preinstalled on the build
