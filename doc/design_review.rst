@@ -197,10 +197,13 @@ with the fix now in the design and the test or run that covers it.
      - medium
      - Carrier lock averages 128 strobes and symbol lock 64 transitions of a metric with
        zero mean on noise, each with a stated false-assert probability below 1e-9 per
-       decision. The carrier loop is cleared when the channel's power steps above its floor
-       while unlocked, so a new carrier is acquired from zero.
+       decision. The carrier loop is held at zero while no signal is present and released
+       from zero when the channel's power steps above its floor, or for a trial after 1024
+       held strobes, so a new carrier is acquired from zero and none stays held for good.
      - ``loops-lock-noise``, ``rx_noise_onset`` and ``rx_noise_onset_m20db`` (20 epochs of
-       noise, no lock flag, then onset at +200 and -200 kHz), ``loops_acq_*``
+       noise, no lock flag, then onset at +200 and -200 kHz), ``loops_acq_*``,
+       ``rx_onset_*`` and ``rx_fade_in`` (onsets within the reset's trial and a slow fade-in),
+       ``kill_carrier_*``
    * - 22
      - The pin delay was given in nominal cycles, but at a 5 ppm steered increment 90 cycles
        differ by 1.35 ps, which does not cancel in the two-way offset.
