@@ -70,7 +70,7 @@ synthesized alone for layout take ``rst_ni`` at their own port, and there the st
 channelizer, the matched filter, the mixer, the frame sync and the transmitter moved (see
 Place and route).
 
-Results of ``make synth`` at 3000 ps, from the RTL of commit 78402bd, with these
+Results of ``make synth`` at 3000 ps, from the RTL of commit 83c0a18, with these
 constraints (commit 56a63ec) and retiming. The slacks are measured with the 200 ps
 synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
 ``summary.txt`` counts the endpoints that would still fail against the sign-off
@@ -89,27 +89,27 @@ uncertainty, those below -140 ps.
      - Failing endpoints, ideal clock at sign-off uncertainty
      - Make target
    * - small
-     - 409,908
-     - 97,635
-     - 82,524
-     - +1.5
-     - -258.1
-     - 372
-     - 69
+     - 411,153
+     - 97,150
+     - 82,471
+     - +0.7
+     - -267.3
+     - 319
+     - 68
      - ``synth-small``
    * - large
-     - 933,939
-     - 231,342
-     - 180,916
-     - +57.2
-     - -333.3
-     - 393
-     - 77
+     - 931,446
+     - 230,855
+     - 180,544
+     - +12.8
+     - -380.8
+     - 599
+     - 131
      - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 1.5 ps to
+Both builds meet the clock by the layout estimate. The small build does so with 0.7 ps to
 spare, on a search sum of the equalizer (``u_eq.u_sum.search_q``), and the large build with
-57.2 ps on ``eligible_q`` of the selector's quality unit. The paths that fail with an ideal
+12.8 ps on ``eligible_q`` of the selector's quality unit. The paths that fail with an ideal
 clock end in these modules:
 
 .. list-table::
@@ -120,97 +120,120 @@ clock end in these modules:
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
    * - ``cbm_mul_pipe``
-     - 198 / 269
-     - 47 / 65
-     - -258.1 / -271.1
-   * - ``cbm_timing_detector``
-     - 20 / 12
-     - 7 / 0
-     - -239.3 / -122.7
-   * - ``cbm_carrier_detect``
-     - 20 / 21
-     - 4 / 2
-     - -189.8 / -175.1
-   * - ``cbm_refsel_marker``
-     - 10 / 15
-     - 0 / 5
-     - -128.6 / -333.3
-   * - ``cbm_chz_input``
-     - 4 / 9
-     - 2 / 3
-     - -184.8 / -257.5
+     - 159 / 288
+     - 44 / 87
+     - -267.3 / -380.8
+   * - ``cbm_nco``
+     - 24 / 27
+     - 13 / 18
+     - -175.0 / -181.2
    * - ``cbm_timing_interp``
-     - 16 / 10
-     - 3 / 0
-     - -168.7 / -102.0
-   * - ``cbm_epoch_arith``
-     - 20 / 4
-     - 3 / 0
-     - -155.5 / -82.5
+     - 16 / 22
+     - 4 / 9
+     - -162.7 / -317.8
    * - ``cbm_refsel_quality``
-     - 1 / 8
-     - 0 / 2
-     - -15.7 / -159.1
+     - 2 / 8
+     - 2 / 7
+     - -196.0 / -192.4
+   * - ``cbm_chz_input``
+     - 3 / 14
+     - 0 / 7
+     - -118.2 / -266.3
+   * - ``cbm_carrier_detect``
+     - 15 / 27
+     - 2 / 3
+     - -181.0 / -182.0
+   * - ``cbm_timing_detector``
+     - 18 / 5
+     - 3 / 0
+     - -221.4 / -107.5
    * - ``cbm_dpll``
-     - 18 / 11
-     - 1 / 0
-     - -145.1 / -77.7
+     - 38 / 52
+     - 0 / 0
+     - -138.9 / -129.5
    * - ``cbm_carrier_loop``
-     - 11 / 4
-     - 1 / 0
-     - -146.7 / -85.2
+     - 6 / 8
+     - 0 / 0
+     - -106.5 / -136.2
+   * - ``cbm_refsel_marker``
+     - 6 / 9
+     - 0 / 0
+     - -99.0 / -133.7
    * - ``cbm_tx_shape``
      - 4 / 2
-     - 1 / 0
-     - -148.7 / -116.3
-   * - ``cbm_tx_frame``
-     - 17 / 10
      - 0 / 0
-     - -104.5 / -79.2
-   * - ``cbm_nco``
-     - 15 / 8
-     - 0 / 0
-     - -54.9 / -49.4
+     - -77.3 / -123.4
    * - ``cbm_eq_engine_sums``
-     - 7 / 5
+     - 3 / 25
      - 0 / 0
-     - -35.4 / -60.0
+     - -16.0 / -109.8
+   * - ``cbm_epoch_arith``
+     - 16 / 5
+     - 0 / 0
+     - -107.2 / -105.6
    * - ``cbm_carrier_lock``
-     - 2 / 5
+     - 4 / 6
      - 0 / 0
-     - -9.9 / -56.8
-   * - ``cbm_eq_engine_update``
-     - 7 / 0
+     - -100.3 / -72.5
+   * - ``cbm_eq_sum``
+     - 0 / 86
      - 0 / 0
-     - -123.5 / none
+     - none / -90.4
+   * - ``cbm_tx_frame``
+     - 1 / 10
+     - 0 / 0
+     - -3.3 / -80.4
+   * - ``cbm_toa``
+     - 0 / 3
+     - 0 / 0
+     - none / -78.9
    * - ``cbm_add_pipe``
-     - 2 / 0
+     - 1 / 1
      - 0 / 0
-     - -101.0 / none
+     - -17.3 / -55.9
+   * - ``cbm_eq_engine_update``
+     - 3 / 0
+     - 0 / 0
+     - -44.8 / none
+   * - ``cbm_framesync``
+     - 0 / 1
+     - 0 / 0
+     - none / -11.7
 
-Against the sign-off uncertainty, 69 endpoints of the small build and 77 of the large one
-would still fail, down to -258.1 ps on a product of the transmitter's pulse-shaper argument
-in the small build and to -333.3 ps on ``excess_q`` of the selector's marker unit in the
-large one. The run from commit 1aef797 counted 109 and 129. The ``cbm_mul_pipe`` row
-includes the products of the equalizer engine's two multipliers (``u_eq.u_engine.u_mul``),
-14 endpoints in the small build and 11 in the large one, of which 4 and 1 are below
--140 ps, with the worst at -174.2 ps and -179.1 ps. The whole builds' ideal-clock figures
-move by 100 to 200 ps between runs after small RTL changes, so one run's endpoint list says
-little about a single path.
+Against the sign-off uncertainty, 68 endpoints of the small build and 131 of the large one
+would still fail, down to -267.3 ps and -380.8 ps, in both builds on a tap product of the
+transmitter's interpolator (``u_tx.u_interp``). The run from commit 78402bd counted 69 and
+77, and the one from commit 1aef797 109 and 129. The ``cbm_mul_pipe`` row includes the
+products of the equalizer engine's two multipliers (``u_eq.u_engine.u_mul``), 11 endpoints
+in the small build and 15 in the large one, of which 1 and 6 are below -140 ps, with the
+worst at -195.3 ps and -245.1 ps. The whole builds' ideal-clock figures move by 100 to
+200 ps between runs after small RTL changes, so one run's endpoint list says little about a
+single path.
+
+The time NCO's take-back sum (``plain_ns_q`` and ``plain_wrap_q``, a parallel sum without
+the jam that ``acc_jam_q`` selects) is new in this RTL and ends 22 of the ``cbm_nco``
+endpoints in each build, 13 and 18 of them at sign-off uncertainty and down to -175.0 ps and
+-181.2 ps, while the NCO's layout meets timing with +270.6 ps of setup slack
+(``make pnr-small-nco``), because the ideal-clock view times the sum's long carry chain
+before any repair and with wires estimated by fan-out, and fails it by 86.1 ps even in the
+NCO's own netlist for that layout.
 
 No failing endpoint lies on a path that crosses a unit boundary with logic on both sides
 (see Paths between units). The start module in ``summary.txt`` is that of the register
 that synthesis kept, and synthesis joins registers that hold equal values in different
-units. Most of the detector's failing endpoints, its shared reciprocal product
-(``s15_shared_q``) and its power decay (``s14_power_decay_q``), start at its own slot
-header of stages 13 and 14. That header equals the carrier's copy of the equalized token
-(``u_carrier.eq_q[2]`` and ``eq_q[3]``), which the summary names as the start. In the
-large build the products of the first input's FFT start at twiddle registers joined with
-those of the second input's, and a carrier loop path starts at the timing filter's copy of
-the slot header, in the same way. The paths that start at ``u_eq.eq_q`` (``eq_o``, into
-the detector's products) and ``u_dpll.freq_q`` leave their unit straight from a register. The detector's subtraction of
-the equalized real part (``s11_diff_re_q``), which the equalizer's per-slot select feeds in
-the same cycle, has +519.9 ps (small) and +438.5 ps (large) with an ideal clock.
+units. The detector's shared reciprocal product (``s15_shared_q``, 9 endpoints of the small
+build) and its power decay (``s14_power_decay_q``, 2 of the large build) start at its own
+slot header of stages 13 and 14. That header equals the carrier's copy of the equalized
+token (``u_carrier.eq_q[2]`` and ``eq_q[3]``), which the summary names as the start. In the
+same way the carrier's floor step (``u_carrier.u_lock.c7_base_q``) starts at the timing
+lock's header (``u_timing.u_lock.header_q[17]``), which equals the carrier's stage-6 token,
+in both builds. In the large build a carrier loop path starts at the timing filter's copy
+of the slot header, and the products of the first input's FFT start at twiddle registers
+joined with those of the second input's. The paths that start at ``u_eq.eq_q`` (``eq_o``,
+into the detector's products) and ``u_dpll.freq_q`` leave their unit straight from a
+register. The detector's subtraction of the equalized real part (``s11_diff_re_q``), which
+the equalizer's per-slot select feeds in the same cycle, is not among the failing endpoints
+with an ideal clock in either build.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -236,7 +259,7 @@ build:
 Place and route
 ---------------
 
-The small build holds about 410,000 cells and the large one about 934,000, so ``make pnr``
+The small build holds about 411,000 cells and the large one about 931,000, so ``make pnr``
 lays them out unit by unit. A unit is one module instance directly below ``cbm_top``. It
 is synthesized on its own as the top, with the build's ``NumInputs`` and ``NumChannels``
 where the module takes them, and then placed and routed from that netlist to GDS by the

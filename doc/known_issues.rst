@@ -165,18 +165,17 @@ Targets and checks not met
        at 12,000, and recommends 12,000.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +1.5 ps, large +57.2 ps, from the RTL of commit 78402bd). Timed with an ideal
-       clock, unbuffered wires and the 60 ps sign-off uncertainty, 69 endpoints of the small
-       build and 77 of the large build fail, worst -258.1 ps on a product of the transmit
-       pulse shaper's argument (small) and -333.3 ps on ``excess_q`` of the selector's marker
-       unit (large). Most are products of the shared pipelined multiplier (47 and 65), among
-       them the equalizer engine's, and the rest end in the timing and carrier detectors, the
-       channelizer's DC estimate, the selector's marker and quality units, the timing
-       interpolator, the epoch arithmetic, the carrier loop, the pulse shaper and the DPLL
-       (``doc/flow.rst`` lists them per module). None lies on a path that crosses a unit
-       boundary with logic on both sides. The whole builds' ideal-clock figures move by 100
-       to 200 ps between runs after small RTL changes. Every unit meets timing after layout
-       (``make pnr``).
+       (small +0.7 ps, large +12.8 ps, from the RTL of commit 83c0a18). Timed with an ideal
+       clock, unbuffered wires and the 60 ps sign-off uncertainty, 68 endpoints of the small
+       build and 131 of the large build fail, worst -267.3 ps and -380.8 ps, both on a tap
+       product of the transmitter's interpolator. Most are products of the shared pipelined
+       multiplier (44 and 87), among them the equalizer engine's, and 13 and 18 are the time
+       NCO's take-back sum, whose layout meets timing. The rest end in the timing
+       interpolator and detector, the selector's quality unit, the carrier detector and the
+       channelizer's DC estimate (``doc/flow.rst`` lists them per module). None lies on a
+       path that crosses a unit boundary with logic on both sides. The whole builds'
+       ideal-clock figures move by 100 to 200 ps between runs after small RTL changes. Every
+       unit meets timing after layout (``make pnr``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's residual offset on the frame, -0.30 ns with
        the transmitter's tapered pulse and -0.29 ns with the plain root-raised cosine at
