@@ -399,8 +399,8 @@ The interpolator's header, strobe and the fields that are zero off a strobe leav
 flops, and the Gardner detector looks up its per-channel state by the interpolator's own
 stage-10 header, which the equalized token repeats. So the only logic between the
 interpolator's registers and the detector's subtraction (``s11_diff_re_q``) is the
-equalizer's select above, whose whole-build slack with an ideal clock is given under
-Synthesis.
+equalizer's select above, which does not fail with an ideal clock in either build (see
+Synthesis).
 
 For hold, the flat 50 ps minimum input delay lets an input change 50 ps after an ideal
 clock edge, while the reader's registers are clocked later by its own tree, so hold repair
