@@ -25,23 +25,23 @@ Failing tests
    * - ``twoway_500ns_eq_10db``, ``twoway_500ns_eq_20db``, ``twoway_500ns_eq_10db_s5``,
        ``twoway_500ns_eq_10db_ratio``
      - The same exchange with the equalizer on in both blocks. At 20 dB the offset's mean is
-       0.461 ns (standard error 0.057 ns) and the delay's 0.471 ns (0.056 ns), and the
+       0.460 ns (standard error 0.057 ns) and the delay's 0.471 ns (0.056 ns), and the
        double-precision models give 0.335 and 0.537 ns, so the cause is the equalized path
        (its timing lock point, below), not the RTL. At 10 dB block B of seed 305 never jams,
        because it misses A's start-of-second epoch while its equalizer is still off, so that
-       run fails and the point has 499 of the 570 epochs that its target needs.
+       run fails and the point has 498 of the 570 epochs that its target needs.
    * - ``rx_eq_harm``, ``rx_eq_harm_rates``
      - Without an echo, with no track started and the gain at zero, the mean ToA moves by
-       +0.679 ns at 10 dB and +0.578 ns at 20 dB at 2.5 MBd (limits 0.139 and 0.115 ns),
+       +0.672 ns at 10 dB and +0.579 ns at 20 dB at 2.5 MBd (limits 0.128 and 0.114 ns),
        and at 1.25 MBd in ``rx_eq_harm_rates``, in the block and the model alike. The RMS
-       ratio is 0.985 and 0.970. The cause is the timing loop's lock point (below).
-   * - ``rx_eq_converge``
+       ratio is 0.983 and 0.970. The cause is the timing loop's lock point (below).
+   * - ``rx_eq_converge``, ``rx_eq_converge_6db_0``, ``rx_eq_converge_6db_m20``
      - 6 of 48 channels reach 20 dB below the echo within 5,000 adapted symbols. Residuals
-       are -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB and -15.8 to 0 dB at
-       6 dB, the block within 0.7 dB of the model (1.4 dB at 6 dB).
-   * - ``rx_eq_echo_wide``
-     - At roll-off 0.35, 31 of 32 echo cases meet the mean limit. The miss is 5 MBd, 5
-       symbols, 180 degrees and 10 dB, -0.673 ns against 0.566 ns.
+       are -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB and -16.5 to 0 dB at
+       6 dB, the block within 0.8 dB of the model (2.7 dB at 6 dB). Judged alone, at 6 dB
+       channel 0's search has not found its echo at 1.5 symbols after 5,000 adapted symbols
+       at the nominal level and 20 dB below it, and 20 dB below it channels 2 and 4 end
+       with delays 0.027 and 0.025 symbol from the model's.
    * - ``rx_eq_outside``
      - An echo half a symbol late at 270 degrees leaves +1.487 ns against the sizing
        document's stated bias, with a limit of 1.107 ns, and the sizing document states no
@@ -49,19 +49,21 @@ Failing tests
    * - ``rx_eq_two_echoes``
      - With echoes of 0.1 and 0.05, the search needs nine windows to find the stronger echo,
        and the channel, settled before it, leaves settled when its track starts.
-   * - ``eq_acq_5m``, ``eq_large_acq_2m5``, ``eq_large_acq_5m``, ``eq_acq_step1``,
+   * - ``eq_large_acq_1m25``, ``eq_large_acq_2m5``, ``eq_large_acq_5m``, ``eq_acq_step1``,
        ``eq_reset_channel``, ``eq_reset_retune``, ``eq_reset_lockloss``, ``eq_reset_block``,
-       ``eq_reset_channel_search``, ``eq_reset_retune_search``, ``eq_race_reset``,
+       ``eq_reset_channel_search``, ``eq_reset_retune_search``,
+       ``eq_reset_lockloss_search``, ``eq_race_reset``,
        ``eq_race_retune``, ``eq_race_lockloss``, ``eq_race_clear``, ``eq_race_write``,
        ``eq_false_start``
      - These compare the block's estimate with the model's at the top level, where the
        model's equalizer runs on the double-precision receiver's own interpolants and locks.
        Its blocks end up to 3 symbols away from the block's (the pipeline alone gives 26 to
-       40 cycles), so the amplitude differs by 1 to 2% and the delay by up to 0.07 symbol,
+       40 cycles), so the amplitude differs by 1 to 2% and the delay by up to 0.13 symbol,
        beyond the tests' tolerances, which were set without a rule of the specification. The
        delay also differs where the blocks align, near an octave of the gain's
-       normalization. ``eq_acq_5m`` ends its second search window after adapt-off in the
-       block only, ``eq_large_acq_5m`` locks two channels one epoch late against the model,
+       normalization. ``eq_large_acq_1m25`` tracks channel 2's echo in the block while the
+       model's search has not found it, ``eq_reset_lockloss_search`` ends channel 1's delay
+       0.125 symbol from the model's, ``eq_large_acq_5m`` locks two channels one epoch late,
        ``eq_reset_lockloss`` sees one record's slip flag differ after the relock, and
        ``eq_acq_step1`` finds the steps below 4 counted as changes where the step of 4 is
        not. The unit bench, whose block and model share their input, matches every output
@@ -86,7 +88,9 @@ Targets and checks not met
    * - Item
      - State
    * - Acquisition within four epochs at 6 dB
-     - Met by every acquisition run of both builds in ``make test``. The loop testbench's
+     - Met by every acquisition run of both builds in ``make test`` but ``eq_large_acq_5m``
+       (the echo and the equalizer on, 5 MBd), where two of eight channels lock one epoch
+       late. The loop testbench's
        seed sweep (``make loops-acq-seeds``, outside CI) fails 2 of 31 runs. On seed 35 the
        5 MBd channel at -200 kHz locks at symbol 601 against its 600-symbol bound, because
        the carrier pull-in at 5 MBd is slow and widely spread (about 95 symbols standard

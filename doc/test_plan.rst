@@ -299,7 +299,7 @@ equations.
 Register block and record stream
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The register testbenches (``dv/regs``) take the register map from ``sw/cbm_regs.h`` (87
+The register testbenches (``dv/regs``) take the register map from ``sw/cbm_regs.h`` (106
 registers).
 
 .. list-table::
@@ -327,7 +327,7 @@ registers).
        written holds its old or its new value, and every other word of the table reads
        back
    * - ``regs_header_doc``
-     - the header against the register tables of the specification (87 registers, no
+     - the header against the register tables of the specification (106 registers, no
        difference)
 
 In ``regs_top`` each record injected into the stream is set up at the falling edge before
@@ -387,12 +387,12 @@ reset's timing at the macros is checked by ``regs_top_table_reset``.
 
 The equalizer's receive and control tests on ``tb_rx``, its twin and its large build are
 described with their results in the receive test plan, under Equalizer. Their cycle budgets
-are below, as one run of each measured them three at a time on a shared machine whose load
-stayed near four runs per core. The cycles of a run are its budget, and each run's watchdog
-in ``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies about 1.35 to 2 times above them.
-The equalized ToA runs and the two-way exchanges end at their last measured epoch. At that
-end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB and of
-``twoway_500ns_eq_10db_s5`` were measured, so the other figures of these rows are not given.
+are below. The cycles and checks are those of one run of the whole of ``make test``, and the
+wall times those of one run of each, three at a time on a shared machine whose load stayed
+near four runs per core. The cycles of a run are its budget, and each run's watchdog in
+``dv/eq/rx_tests.mk`` and ``dv/eq/ctrl_tests.mk`` lies about 1.35 to 2 times above them.
+The equalized ToA runs and the two-way exchanges end at their last measured epoch, and
+their wall times at that end were not measured.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +404,7 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - Wall time (s)
    * - ``eq_acq_1m25``
      - 810,529
-     - 86
+     - 79
      - 0
      - 53
    * - ``eq_acq_2m5``
@@ -414,27 +414,27 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 29
    * - ``eq_acq_5m``
      - 199,041
-     - 87
-     - 1
+     - 88
+     - 0
      - 15
    * - ``eq_large_acq_1m25``
-     - 1,231,800
-     - 460
-     - 0
+     - 1,231,352
+     - 459
+     - 2
      - 122
    * - ``eq_large_acq_2m5``
      - 592,061
-     - 455
-     - 4
+     - 463
+     - 3
      - 74
    * - ``eq_large_acq_5m``
      - 303,213
-     - 452
-     - 8
+     - 446
+     - 10
      - 36
    * - ``eq_acq_step1``
      - 281,953
-     - 184
+     - 191
      - 2
      - 30
    * - ``eq_isolation``
@@ -449,36 +449,36 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 103
    * - ``eq_reset_channel``
      - 296,111
-     - 193
+     - 190
      - 1
      - 26
    * - ``eq_reset_channel_search``
      - 218,607
-     - 128
-     - 1
+     - 124
+     - 2
      - 17
    * - ``eq_reset_retune``
      - 296,111
-     - 192
+     - 189
      - 1
      - 28
    * - ``eq_reset_retune_search``
      - 218,607
-     - 127
-     - 1
+     - 123
+     - 2
      - 23
    * - ``eq_reset_lockloss``
-     - 316,552
-     - 203
-     - 4
+     - 316,632
+     - 202
+     - 2
      - 28
    * - ``eq_reset_lockloss_search``
      - 239,864
-     - 149
-     - 0
+     - 144
+     - 2
      - 19
    * - ``eq_reset_block``
-     - 300,416
+     - 300,432
      - 114
      - 1
      - 25
@@ -489,27 +489,27 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 22
    * - ``eq_race_reset``
      - 556,365
-     - 1494
+     - 1490
      - 1
      - 83
    * - ``eq_race_retune``
      - 556,365
-     - 1494
+     - 1490
      - 1
      - 86
    * - ``eq_race_lockloss``
      - 522,541
-     - 1198
+     - 1211
      - 1
      - 72
    * - ``eq_race_clear``
      - 551,965
-     - 1648
-     - 4
+     - 1645
+     - 3
      - 80
    * - ``eq_race_write``
      - 562,877
-     - 1718
+     - 1714
      - 1
      - 94
    * - ``eq_commit``
@@ -528,29 +528,29 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 0
      - 20
    * - ``rx_eq_toa_near_10db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 2,950,941
+     - 4,886
+     - 0
      - not measured
    * - ``rx_eq_toa_near_10db_s2``
-     - not measured
-     - not measured
-     - not measured
+     - 2,942,413
+     - 4,901
+     - 0
      - not measured
    * - ``rx_eq_toa_near_20db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 2,946,701
+     - 4,922
+     - 0
      - not measured
    * - ``rx_eq_toa_near_20db_s2``
-     - not measured
-     - not measured
-     - not measured
+     - 2,942,413
+     - 4,917
+     - 0
      - not measured
    * - ``rx_eq_toa_far_10db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 2,950,941
+     - 4,886
+     - 0
      - not measured
    * - ``rx_eq_toa_far_20db_s1``
      - 2,950,941
@@ -558,44 +558,44 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 0
      - not measured
    * - ``rx_eq_toa_fast_10db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 1,491,053
+     - 4,919
+     - 0
      - not measured
    * - ``rx_eq_toa_fast_20db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 1,495,309
+     - 4,928
+     - 0
      - not measured
    * - ``rx_eq_toa_wide_10db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 2,946,541
+     - 4,889
+     - 0
      - not measured
    * - ``rx_eq_toa_wide_20db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 2,950,813
+     - 4,916
+     - 0
      - not measured
    * - ``rx_eq_toa_fastwide_10db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 1,493,181
+     - 4,906
+     - 0
      - not measured
    * - ``rx_eq_toa_fastwide_20db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 1,480,381
+     - 4,913
+     - 0
      - not measured
    * - ``rx_eq_toa_edge_20db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 2,950,941
+     - 4,920
+     - 0
      - not measured
    * - ``rx_eq_toa_outside_20db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 3,117,341
+     - 4,601
+     - 0
      - not measured
    * - ``rx_eq_harm_10db_s3``
      - 2,357,853
@@ -609,12 +609,12 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 45
    * - ``rx_eq_harm_1m25_025``
      - 2,419,021
-     - 1748
+     - 1758
      - 0
      - 97
    * - ``rx_eq_harm_5m_025``
      - 624,765
-     - 1787
+     - 1793
      - 0
      - 56
    * - ``rx_eq_harm_1m25_035``
@@ -629,28 +629,28 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 73
    * - ``rx_eq_harm_5m_035``
      - 620,616
-     - 1797
+     - 1800
      - 0
      - 39
    * - ``rx_eq_converge_6db_0``
-     - 932,360
-     - 879
-     - 0
+     - 929,960
+     - 860
+     - 1
      - 80
    * - ``rx_eq_converge_6db_m20``
-     - 928,845
-     - 866
-     - 2
+     - 929,960
+     - 871
+     - 3
      - 76
    * - ``rx_eq_converge_10db_0``
      - 915,672
-     - 1093
+     - 1095
      - 0
      - 81
    * - ``rx_eq_converge_10db_m20``
      - 919,960
-     - 1100
-     - 1
+     - 1099
+     - 0
      - 62
    * - ``rx_eq_converge_20db_0``
      - 919,944
@@ -728,71 +728,71 @@ end only ``rx_eq_toa_far_20db_s1`` and the cycles of the two-way runs at 20 dB a
      - 0
      - 17
    * - ``twoway_500ns_eq_10db_s1``
-     - not measured
-     - not measured
-     - not measured
+     - 5,282,494
+     - 6,374
+     - 0
      - not measured
    * - ``twoway_500ns_eq_10db_s2``
-     - not measured
-     - not measured
-     - not measured
+     - 5,149,160
+     - 6,286
+     - 0
      - not measured
    * - ``twoway_500ns_eq_10db_s3``
-     - not measured
-     - not measured
-     - not measured
+     - 4,882,494
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_10db_s4``
-     - not measured
-     - not measured
-     - not measured
+     - 4,882,494
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_10db_s5``
      - 576,335
-     - not measured
-     - not measured
+     - 3,401
+     - 1
      - not measured
    * - ``twoway_500ns_eq_10db_s6``
-     - not measured
-     - not measured
-     - not measured
+     - 4,882,494
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_20db_s1``
      - 4,882,494
-     - not measured
-     - not measured
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_20db_s2``
      - 4,882,494
-     - not measured
-     - not measured
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_20db_s3``
      - 4,882,494
-     - not measured
-     - not measured
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_20db_s4``
      - 4,882,494
-     - not measured
-     - not measured
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_20db_s5``
      - 4,882,494
-     - not measured
-     - not measured
+     - 6,110
+     - 0
      - not measured
    * - ``twoway_500ns_eq_20db_s6``
      - 4,882,494
-     - not measured
-     - not measured
+     - 6,110
+     - 0
      - not measured
 
 The rows from ``regs_top`` on are the equalizer's register, selector, system and two-way
-runs, measured two at a time with ``make test-NAME``.
+runs, whose wall times were measured two at a time with ``make test-NAME``.
 
-The cycles and wall time summed over the 54 receive runs are not given, because most of
-the ToA runs were not measured at their end. The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
+The wall time summed over the 54 receive runs is not given, because the ToA runs' wall
+times were not measured at their end. The judging steps (``rx_eq_echo``, ``rx_eq_echo_wide``,
 ``rx_eq_edge``, ``rx_eq_outside``, ``rx_eq_harm``, ``rx_eq_harm_rates`` and
 ``rx_eq_converge``) take a second or two each.
 
@@ -941,7 +941,7 @@ flag at every call site, and the system testbench had about 4,400 of them, all t
 every edge. In a profile of ``sys_tx_jam`` they took half of the run time, and its first
 300,000 cycles took 33.4 s with them and 11.3 s without them on the same loaded machine. The
 whole case (16.1 million cycles) had exceeded the run limit of 1,800 s, and it now passes
-all 1,851,436 checks, the count of ``make test``.
+all 1,851,438 checks, the count of ``make test``.
 
 A cover point is a ``CBM_COVER`` property, counted once however many instances the unit has.
 The target fails when any of the following holds:

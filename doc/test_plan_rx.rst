@@ -180,8 +180,8 @@ both points fails the target.
 ``rx_toa_model_bins`` checks the model alone against the transmitter. Four carriers in bins
 3, 7, 11 and 15 of one input run at 10 dB without the echo, whose delay differs by bin, and
 each channel's mean error over the records after the tenth must lie within 4 ns of the
-on-time point, about three standard errors of a mean over 25 epochs. The means are 1.05,
-0.34, 2.47 and 1.98 ns. A model whose timing detectors took the scale of the strobe's own
+on-time point, about three standard errors of a mean over 25 epochs. The means are
+0.36, -0.71, 1.26 and 1.03 ns. A model whose timing detectors took the scale of the strobe's own
 average fails the check, with means of -5.7 to -7.2 ns.
 
 ``rx_delay_bin3`` and ``rx_delay_bin5`` measure the delay of the model's linear path
@@ -196,7 +196,7 @@ center must be within 0.1 ns of 721.5 ns and 1,489.5 ns. Both bins give 721.53 n
 40 dB without the echo, the first with the transmitter's tapered pulse and the second with
 the untapered root-raised-cosine, and also average the error of every on-time strobe by
 its symbol in the frame. Both check the mean ToA error within 4 ns, as above. The mean ToA
-error is -0.297 ns with the tapered pulse and -0.287 ns without the taper. The strobe
+error is -0.297 ns with the tapered pulse and -0.282 ns without the taper. The strobe
 error averages -0.40 ns over the sync word, -0.32 ns over the timecode and 0.08 ns over the
 fill with the tapered pulse, and -0.44, -0.32 and 0.09 ns without the taper. This is the
 timing loop's residual offset on the frame that the loops specification describes, and
@@ -222,54 +222,51 @@ the loop rules of the specification, so their errors follow each other closely.
      - MCRB, 200 symbols
    * - 10 dB
      - 0 (3)
-     - 6.25 ns
-     - 6.26 ns
-     - 0.999
-     - 1.26 ns
-     - 1.28 ns
+     - 5.46 ns
+     - 5.47 ns
+     - 0.998
+     - 0.32 ns
+     - 0.32 ns
      - 6.06 ns
      - 3.43 ns
    * - 10 dB
      - 1 (7)
-     - 5.53 ns
-     - 5.53 ns
-     - 1.000
-     - 1.29 ns
-     - 1.30 ns
+     - 4.75 ns
+     - 4.75 ns
+     - 0.999
+     - 0.91 ns
+     - 0.92 ns
      - 6.06 ns
      - 3.43 ns
    * - 20 dB
      - 0 (3)
-     - 2.39 ns
-     - 2.39 ns
-     - 1.000
-     - 0.35 ns
-     - 0.36 ns
+     - 1.84 ns
+     - 1.84 ns
+     - 1.003
+     - -0.22 ns
+     - -0.22 ns
      - 1.92 ns
      - 1.08 ns
    * - 20 dB
      - 1 (7)
-     - 2.15 ns
-     - 2.15 ns
-     - 0.999
-     - 1.87 ns
-     - 1.87 ns
+     - 1.58 ns
+     - 1.58 ns
+     - 0.998
+     - 1.28 ns
+     - 1.29 ns
      - 1.92 ns
      - 1.08 ns
 
-Over both channels the ratio is 1.000 at 10 dB and 1.000 at 20 dB, within the target of
-1.25. The block's error is 1.72 times the bound over the timing loop's 200 symbols at 10 dB
-and 2.09 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.906 and 0.585 ns
-and the model's by -0.928 and 0.570 ns. On channel 1 the difference of 0.015 ns lies within
-three standard errors (0.020 ns), but on channel 0 the difference of 0.022 ns exceeded them
-(0.020 ns, 3.1 standard errors) in this run. The block's mean lies 0.00 to 0.03 ns below the
-model's at every point. The figures of this section were measured before the symbol lock
-threshold under carrier lock was added. On the current tree both ToA targets pass, with the
-figures given under Open results.
+Over both channels the ratio is 0.999 at 10 dB and 1.001 at 20 dB, within the target of
+1.25. The block's error is 1.49 times the bound over the timing loop's 200 symbols at 10 dB
+and 1.58 times at 20 dB. From 10 dB to 20 dB the block's mean moves by -0.540 and 0.377 ns
+and the model's by -0.536 and 0.365 ns. The differences of -0.004 and 0.011 ns lie within
+three standard errors (0.039 and 0.030 ns), so the target passes. The block's mean lies
+0.00 to 0.01 ns below the model's at every point.
 
 On the eight channels of the large build, ``make test-rx_toa_large_target`` measures a pooled
-block RMS of 6.00 ns against the model's 6.00 ns at 10 dB (ratio 1.001) and 2.31 ns against
-2.31 ns at 20 dB (ratio 1.001). The change of the mean passes on every channel, so the target
+block RMS of 5.26 ns against the model's 5.26 ns at 10 dB (ratio 0.999) and 1.83 ns against
+1.83 ns at 20 dB (ratio 0.998). The change of the mean passes on every channel, so the target
 passes. ``rx_toa_large_ratio`` reads the same runs and judges the ratio alone.
 
 .. list-table::
@@ -283,64 +280,64 @@ passes. ``rx_toa_large_ratio`` reads the same runs and judges the ratio alone.
      - Change, block less model
      - Three standard errors
    * - 0 (3)
-     - 1.27 ns
-     - 1.28 ns
-     - 0.35 ns
-     - 0.36 ns
-     - 0.008 ns
-     - 0.025 ns
+     - 0.33 ns
+     - 0.32 ns
+     - -0.21 ns
+     - -0.21 ns
+     - -0.002 ns
+     - 0.056 ns
    * - 1 (3)
-     - 0.29 ns
-     - 0.29 ns
-     - 0.55 ns
-     - 0.55 ns
+     - -0.25 ns
+     - -0.25 ns
+     - -0.03 ns
+     - -0.02 ns
      - -0.008 ns
-     - 0.026 ns
+     - 0.053 ns
    * - 2 (7)
-     - 1.36 ns
-     - 1.37 ns
-     - 1.77 ns
-     - 1.77 ns
-     - 0.020 ns
-     - 0.022 ns
+     - 1.08 ns
+     - 1.09 ns
+     - 1.27 ns
+     - 1.29 ns
+     - -0.011 ns
+     - 0.034 ns
    * - 3 (7)
-     - 2.88 ns
-     - 2.90 ns
-     - 2.02 ns
-     - 2.02 ns
-     - 0.015 ns
-     - 0.022 ns
+     - 1.62 ns
+     - 1.63 ns
+     - 1.39 ns
+     - 1.38 ns
+     - 0.014 ns
+     - 0.055 ns
    * - 4 (11)
-     - -2.22 ns
-     - -2.20 ns
-     - -1.81 ns
-     - -1.81 ns
-     - 0.015 ns
-     - 0.020 ns
+     - -2.92 ns
+     - -2.91 ns
+     - -2.38 ns
+     - -2.39 ns
+     - 0.014 ns
+     - 0.054 ns
    * - 5 (11)
-     - -1.79 ns
-     - -1.79 ns
-     - -1.21 ns
-     - -1.21 ns
-     - -0.001 ns
-     - 0.020 ns
+     - -2.39 ns
+     - -2.40 ns
+     - -1.93 ns
+     - -1.93 ns
+     - -0.004 ns
+     - 0.030 ns
    * - 6 (15)
-     - -0.51 ns
-     - -0.50 ns
-     - 0.21 ns
-     - 0.21 ns
-     - 0.005 ns
-     - 0.022 ns
+     - -0.76 ns
+     - -0.74 ns
+     - -0.28 ns
+     - -0.27 ns
+     - 0.015 ns
+     - 0.034 ns
    * - 7 (15)
-     - 1.05 ns
-     - 1.06 ns
-     - 0.28 ns
-     - 0.28 ns
-     - 0.006 ns
-     - 0.024 ns
+     - 0.35 ns
+     - 0.35 ns
+     - -0.30 ns
+     - -0.31 ns
+     - 0.001 ns
+     - 0.034 ns
 
-Every channel's block RMS lies between 5.49 and 6.35 ns at 10 dB and between 2.16 and
-2.48 ns at 20 dB, within 0.4% of its model's. The block's mean lies within 0.015 ns of the
+Every channel's block RMS lies between 4.78 and 5.62 ns at 10 dB and between 1.70 and
+2.00 ns at 20 dB, within 2.4% of its model's. The block's mean lies within 0.021 ns of the
 model's at every point. Rounding the normalized detector outputs down instead put the
 block's mean 0.10 to 0.14 ns below the model's and moved it with Es/N0 by up to 0.033 ns
 more, beyond three standard errors on channels 0, 4 and 6.
@@ -625,7 +622,7 @@ epochs of the ramp's end, which the rule does not promise.
        the candidate and 0 at the confirmation in the block and the model
    * - ``rx_noise_onset``, ``rx_noise_onset_m20db``
      - 185,579 status reads per channel on noise without a lock flag, no lock flag in the
-       model, no lock loss counted, both channels locked at epoch 1 in the block and the
+       model, no lock loss counted, both channels locked at epoch 0 or 1 in the block and the
        model (limit 2)
    * - ``rx_onset_1m25``
      - the model's loop at +311 kHz at onset, still released by the trial after the enable,
@@ -977,8 +974,7 @@ The control tests run on ``tb_rx`` and its twin and large builds with the cases 
 Equalizer results
 ^^^^^^^^^^^^^^^^^
 
-The figures below are from one run of every equalizer test on the tree of the one-echo
-canceller, each test started with ``make test-NAME`` three at a time on a shared machine.
+The figures below are from one run of the whole of ``make test``.
 
 .. list-table:: Echo removal, mean ToA error against the truth, 100 epochs per case (``make test-rx_eq_echo``)
    :header-rows: 1
@@ -991,7 +987,7 @@ canceller, each test started with ``make test-NAME`` three at a time on a shared
    * - 2.5 MBd, 1.5 symbols
      - 10 dB
      - 4 of 4
-     - 0.700 ns (2.789 ns)
+     - 0.708 ns (2.792 ns)
      - 0.999 to 1.000
    * - 2.5 MBd, 1.5 symbols
      - 20 dB
@@ -1001,18 +997,18 @@ canceller, each test started with ``make test-NAME`` three at a time on a shared
    * - 2.5 MBd, 2.5 symbols
      - 10 dB
      - 4 of 4
-     - -0.860 ns (1.927 ns)
-     - 0.997 to 1.001
+     - -0.867 ns (1.927 ns)
+     - 0.998 to 1.003
    * - 2.5 MBd, 2.5 symbols
      - 20 dB
      - 4 of 4
      - 0.339 ns (0.685 ns)
-     - 0.998 to 1.002
+     - 0.998 to 1.000
    * - 2.5 MBd, 4 symbols
      - 10 dB
      - 4 of 4
-     - 1.468 ns (2.286 ns)
-     - 0.997 to 1.000
+     - 1.473 ns (2.295 ns)
+     - 0.995 to 1.000
    * - 2.5 MBd, 4 symbols
      - 20 dB
      - 4 of 4
@@ -1021,8 +1017,8 @@ canceller, each test started with ``make test-NAME`` three at a time on a shared
    * - 5 MBd, 1 us
      - 10 dB
      - 4 of 4
-     - 0.463 ns (0.920 ns)
-     - 0.996 to 1.028
+     - -0.464 ns (0.904 ns)
+     - 0.993 to 1.028
    * - 5 MBd, 1 us
      - 20 dB
      - 4 of 4
@@ -1030,9 +1026,8 @@ canceller, each test started with ``make test-NAME`` three at a time on a shared
      - 0.895 to 1.105
 
 ``make test-rx_eq_echo`` passes, every delay at every phase tracked in every measured epoch,
-and the model's means follow the block's within 0.045 ns. At roll-off 0.35 ``make
-test-rx_eq_echo_wide`` fails in 1 of 32 cases: at 5 MBd, 5 symbols, 180 degrees and 10 dB
-the mean is -0.673 ns against a limit of 0.566 ns (model -0.683 ns). ``make
+and the model's means follow the block's within 0.043 ns. At roll-off 0.35 ``make
+test-rx_eq_echo_wide`` passes in all 32 cases, with every measured epoch tracked. ``make
 test-rx_eq_edge`` passes at 1.0 and 12.5 symbols, with means of -0.515 to 1.261 ns against
 limits of 0.709 to 2.451 ns.
 
@@ -1054,23 +1049,23 @@ No track started in 264 status reads and every record of the adapting channels.
      - Mean moved
      - Three standard errors
    * - 10 dB
-     - 5.841 / 5.751 ns
-     - 0.985 (0.984)
-     - +0.679 ns
-     - 0.139 ns
+     - 5.845 / 5.747 ns
+     - 0.983 (0.984)
+     - +0.672 ns
+     - 0.128 ns
    * - 20 dB
      - 2.026 / 1.965 ns
      - 0.970 (0.969)
-     - +0.578 ns
-     - 0.115 ns
+     - +0.579 ns
+     - 0.114 ns
 
-``make test-rx_eq_harm_rates`` fails at 1.25 MBd on the mean (roll-off 0.25 at 20 dB -0.266
-ns against 0.146 ns, roll-off 0.35 at 10 dB +0.032 against 0.018 ns and at 20 dB -0.158
-against 0.019 ns) and passes at 2.5 and 5 MBd, with RMS ratios of 0.862 to 1.044 and no
-track at any rate or roll-off.
+``make test-rx_eq_harm_rates`` fails at 1.25 MBd and 20 dB on the mean, which moves by
+-0.266 ns against 0.146 ns at roll-off 0.25 and by -0.158 against 0.019 ns at roll-off 0.35.
+It passes at 10 dB and at 2.5 and 5 MBd. The RMS ratios lie between 0.824 and 1.044, and
+no track starts at any rate or roll-off.
 
 ``make test-rx_eq_converge`` fails on 42 of its 48 channels, in the block and the model
-alike: the block's residual lies within 0.7 dB of the model's except at 6 dB (1.4 dB at
+alike: the block's residual lies within 0.8 dB of the model's except at 6 dB (2.7 dB at
 most).
 
 .. list-table:: Convergence at 5,000 adapted symbols from a clear, eight channels per run (``make test-rx_eq_converge``)
@@ -1097,43 +1092,43 @@ most).
    * - 10 dB
      - nominal
      - 2 of 8
-     - -22.6 to -14.2 dB
-     - 0.178 of the echo
+     - -22.6 to -14.1 dB
+     - 0.179 of the echo
      - 0.089 symbol
    * - 10 dB
      - -20 dB
      - 0 of 8
-     - -19.0 to -13.9 dB
-     - 0.177 of the echo
+     - -18.8 to -13.9 dB
+     - 0.178 of the echo
      - 0.083 symbol
    * - 6 dB
      - nominal
      - 0 of 8
-     - -15.4 to -4.8 dB
-     - 0.273 of the echo
-     - 0.358 symbol
+     - -16.3 to 0.0 dB
+     - no echo found on one channel
+     - no echo found on one channel
    * - 6 dB
      - -20 dB
      - 0 of 8
-     - -15.8 to 0.0 dB
+     - -16.5 to 0.0 dB
      - no echo found on one channel
      - no echo found on one channel
 
-At 20 dB the echoes in quadrature at 1.5 symbols end with a gain of 0.088 to 0.091 of the
-direct wave, 11 % below the truth, in the model alike.
+At 20 dB the echoes in quadrature at 1.5 symbols end with a gain of 0.089 to 0.090 of the
+direct wave, 10 to 11 % below the truth, in the model alike.
 
-Of the control tests ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_large_acq_1m25``,
-``eq_isolation``, ``eq_large_isolation``, ``eq_reset_lockloss_search``,
-``eq_reset_block_search``, ``eq_commit``, ``eq_saturation`` and ``rx_eq_late_echo`` pass.
-The others fail for these causes:
+Of the control tests ``eq_acq_1m25``, ``eq_acq_2m5``, ``eq_acq_5m``, ``eq_isolation``,
+``eq_large_isolation``, ``eq_reset_block_search``, ``eq_commit``, ``eq_saturation`` and
+``rx_eq_late_echo`` pass. The others fail for these causes:
 
 * The block ends a channel's blocks up to about three symbols of data away from the model's
-  on some channels (the block's estimate changes between 182 cycles before and 154 cycles
+  on some channels (the block's estimate changes between 246 cycles before and 228 cycles
   after the model's, where the path alone gives 26 to 40 cycles at 5 MBd). On those
-  channels A differs from the model's by 1 to 2 %, the delay by up to 0.07 symbol and a
+  channels A differs from the model's by 1 to 2 %, the delay by up to 0.13 symbol and a
   search window ends a block apart. This fails ``eq_large_acq_2m5``, ``eq_reset_channel``,
   ``eq_reset_retune``, ``eq_reset_block``, ``eq_reset_channel_search``,
-  ``eq_reset_retune_search``, ``eq_false_start`` and part of ``eq_reset_lockloss``. In
+  ``eq_reset_retune_search``, ``eq_reset_lockloss_search`` (channel 1's delay 5.022 against
+  4.897 symbols), ``eq_false_start`` and part of ``eq_reset_lockloss``. In
   ``eq_race_clear`` A also differs by 1.2 to 1.9 % in the first blocks after the clear on
   channels aligned with the model.
 * On a channel aligned with the model the delay still parts from the model's while the
@@ -1141,13 +1136,13 @@ The others fail for these causes:
   which fails every ``eq_race_*`` test before its event.
 * The first estimate read after a block reset waits 39 cycles, within the 41 that the
   specification allows. ``eq_reset_block`` fails on the model comparison before its reset.
-* ``eq_acq_5m``: after the last search window the model tracks the 1 us echo and the block
-  reports no echo.
+* ``eq_large_acq_1m25``: the block tracks channel 2's echo at 1.145 symbols while the
+  model's search has not found it.
 * ``eq_large_acq_5m``: channels 4 and 6 lock one epoch late (channel 4 in the model too,
-  as without the equalizer).
-* ``eq_acq_step1``: steps 1, 2 and 3 do not act exactly as 4. In the run above the records
-  agree but the amplitude ends at -131072 and +131072, and in a run on a later tree one of
-  the 15 records of each channel differs.
+  as without the equalizer). The estimates of channels 1, 3, 6 and 7 also differ from the
+  model's, and on channels 6 and 7 only one of the two has found the echo.
+* ``eq_acq_step1``: steps 1, 2 and 3 do not act exactly as 4, and one of the 15 records
+  of each channel differs between the two blocks.
 * ``eq_reset_lockloss``: after the relock the block reports no slip where the model does.
 * ``rx_eq_two_echoes``: channel 0 reports no echo and settles before the search finds the
   stronger echo, nine windows after lock, and so leaves settled; both channels then follow
@@ -1193,10 +1188,9 @@ lock threshold is now lowered by a quarter while carrier lock is set, and the ti
 proportional gain is raised by three shifts instead of two while symbol lock is clear, in
 the block and the model alike. Both runs then lock in time on every channel, the slowest
 symbol lock over the 30 channels of the six acquisition runs coming 469 symbols after onset
-(932 before). Channels 4 and 6 of ``rx_large_acq_5m`` lock at their last allowed epoch, so
-that run has no margin. With these changes ``rx_toa_target`` passes again (ratios 1.001
-and 1.000, changes of mean 0.015 and 0.011 ns against limits of 0.027 and 0.028 ns), and
-``rx_toa_large_target`` passes on all eight channels.
+(932 before). Channel 3 of ``rx_large_acq_5m`` locks at its last allowed epoch, so that run
+has no margin. With these changes both ToA targets pass, with the figures given under ToA
+results.
 
 Under frame lock by confirmation the thirteen acquisition runs that were late when frame
 lock waited for a frame with a passing CRC (``rx_level_m4`` to ``rx_level_p4``,
@@ -1204,8 +1198,8 @@ lock waited for a frame with a passing CRC (``rx_level_m4`` to ``rx_level_p4``,
 all three locks in time. ``rx_false_hit`` still passes.
 
 The sync cases detect both signs of the correlation: polarity 1 on channel 1 of
-``rx_sync_m20db`` and channel 0 of ``rx_sync_0db``, polarity 0 on the other channels of the
-four runs. In ``rx_false_hit_crc_far`` the false word's own frame completes with a failing
+``rx_sync_0db``, ``rx_sync_0db_inv`` and ``rx_sync_m20db`` and on channel 0 of
+``rx_sync_m20db_inv``, polarity 0 on the other channels of the four runs. In ``rx_false_hit_crc_far`` the false word's own frame completes with a failing
 CRC and frame lock clear, in the block and the model, which shows that the false word
 crosses the reset threshold. A probe run of ``rx_large_retune_commit`` with the route write one cycle earlier
 found the 10 MHz strobe low in its setup cycle and the new route active after the first

@@ -290,19 +290,19 @@ next marker.
      - Limit
      - Target
    * - local time less master time, mean of the four epochs before the loss
-     - -1,695.414 ns
+     - -1,695.381 ns
      -
      - ``make test-sys_switch``
    * - local time less master time, mean of the four epochs after the switch
-     - -1,695.384 ns
+     - -1,695.346 ns
      -
      - ``make test-sys_switch``
    * - move of local time less master time across the switch
-     - 0.030 ns
+     - 0.035 ns
      - 2 ns
      - ``make test-sys_switch``
    * - local time step at the takeover, holdover to channel 1
-     - 0.004 ns
+     - 0.006 ns
      - 2 ns
      - ``make test-sys_buildout_switch``
    * - local time step at the takeover, holdover to channel 0
@@ -358,8 +358,8 @@ and drops the reference.
 In ``sys_drift_half_epoch`` both channels are soft-reset just before the carriers return
 after each 8 ms gap. The reset clears the channels' averages, so no outlier is expected
 there. ``sys_gap_reacquire`` checks a return after a gap of the same length without a reset,
-and both channels were locked, with a record, from epoch 171 on, the first epoch after the
-return.
+and channel 0 was locked, with a record, from epoch 171 on, the first epoch after the
+return, and channel 1 from epoch 172.
 
 The takeover in ``sys_buildout`` is the first of the reads, one per epoch, that finds the
 loop in track. The 2 ns bound applies between it and the last read in holdover.
@@ -505,9 +505,9 @@ watchdogs of ``sys_outputs``, ``sys_random_init``, ``sys_saturation``, ``sys_res
 ``sys_eq_marker`` are set below twice their cycles, so that a run that stalls ends soon.
 ``sys_jam`` has a watchdog of 5,000,000 cycles in ``dv/sys/tests.mk`` and in the extra
 coverage run list (``dv/coverage/runs_extra.txt``), and it ends after 4,400,092 cycles. It passed all
-148,549 checks in ``make test`` and again under Verilator 5.052 in
-``dv/coverage/run_coverage.py``, with the jam in the same cycle (3,029,155) and the same
-local time less master time after it (-1,694.222 ns).
+148,549 checks in ``make test``, with the jam in cycle 3,029,155 and local time less master
+time -1,693.077 ns after it. Under Verilator 5.052 in ``dv/coverage/run_coverage.py`` it
+passed on an earlier tree, with the jam in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -555,7 +555,7 @@ local time less master time after it (-1,694.222 ns).
    * - ``sys_switch``
      - 31 of 50 us
      - 516,756
-     - 3,877
+     - 67,388
      - 6
    * - ``sys_crc_bad``
      - 40 of 50 us
@@ -579,13 +579,13 @@ local time less master time after it (-1,694.222 ns).
      - 108
    * - ``sys_buildout``
      - 437 of 50 us
-     - 7,306,742
-     - 4,089
+     - 7,290,075
+     - 5,908
      - 29
    * - ``sys_drift_half_epoch``
      - 285 of 50 us
      - 4,740,102
-     - 9,200
+     - 12,296
      - 20
    * - ``sys_outlier_ref``
      - 21 of 50 us
@@ -595,7 +595,7 @@ local time less master time after it (-1,694.222 ns).
    * - ``sys_outlier_holdover``
      - 38 of 50 us
      - 640,082
-     - 3,862
+     - 5,694
      - 4
    * - ``sys_retune_pending``
      - 32 of 50 us
@@ -620,7 +620,7 @@ local time less master time after it (-1,694.222 ns).
    * - ``sys_buildout_switch``
      - 437 of 50 us
      - 7,290,075
-     - 4,082
+     - 5,918
      - 23
    * - ``sys_time_valid_4k``
      - 4,008 of 250 us
@@ -790,74 +790,74 @@ less the model's, with its own standard error.
      - B less M (SE)
    * - 5 ns, 10 dB, ``make test-twoway_5ns_10db``
      - offset
-     - 0.229 (0.222)
-     - 3.712
-     - 0.282
-     - 3.502
-     - 1.060
-     - -0.052 (0.199)
+     - 0.214 (0.221)
+     - 3.716
+     - 0.278
+     - 3.495
+     - 1.063
+     - -0.064 (0.191)
    * -
      - delay
-     - -0.192 (0.209)
-     - 3.325
-     - -0.167
-     - 3.224
-     - 1.031
-     - -0.025 (0.177)
+     - -0.183 (0.203)
+     - 3.335
+     - -0.159
+     - 3.218
+     - 1.036
+     - -0.024 (0.168)
    * - 5 ns, 20 dB, ``make test-twoway_5ns_20db``
      - offset
      - -0.011 (0.053)
-     - 1.122
+     - 1.123
      - -0.024
-     - 1.157
-     - 0.970
+     - 1.156
+     - 0.971
      - 0.013 (0.062)
    * -
      - delay
-     - -0.127 (0.057)
-     - 1.128
+     - -0.128 (0.057)
+     - 1.127
      - -0.118
-     - 1.185
-     - 0.952
+     - 1.186
+     - 0.950
      - -0.009 (0.055)
    * - 500 ns with echo, 10 dB, ``make test-twoway_500ns_10db``
      - offset
-     - -2.828 (0.182)
-     - 4.523
-     - -3.111
-     - 4.653
-     - 0.972
-     - 0.283 (0.189)
+     - -2.831 (0.180)
+     - 4.525
+     - -3.112
+     - 4.649
+     - 0.973
+     - 0.281 (0.183)
    * -
      - delay
-     - 2.578 (0.225)
-     - 4.434
-     - 2.849
-     - 4.538
-     - 0.977
-     - -0.271 (0.165)
+     - 2.579 (0.226)
+     - 4.426
+     - 2.846
+     - 4.535
+     - 0.976
+     - -0.268 (0.161)
    * - 500 ns with echo, 20 dB, ``make test-twoway_500ns_20db``
      - offset
-     - -2.903 (0.070)
+     - -2.904 (0.070)
      - 3.150
-     - -2.948
-     - 3.181
-     - 0.990
-     - 0.044 (0.068)
+     - -2.945
+     - 3.178
+     - 0.991
+     - 0.041 (0.068)
    * -
      - delay
-     - 2.865 (0.063)
-     - 3.059
-     - 2.898
-     - 3.104
-     - 0.986
-     - -0.033 (0.058)
+     - 2.866 (0.063)
+     - 3.061
+     - 2.895
+     - 3.100
+     - 0.987
+     - -0.028 (0.058)
 
 Every ratio is within 1.25 and every block mean is within three standard errors of the
 model's (``make test-twoway_5ns_10db_ratio`` and the other three ``_ratio`` targets pass).
 On the 5 ns cable the means against the truth are met at both levels, so
 ``twoway_5ns_10db`` and ``twoway_5ns_20db`` pass. The delay's margin at 20 dB is small
-(-0.127 ns against a limit of 0.171 ns), because the timing loop's residual offset of
+(-0.128 ns against a limit of 0.171 ns), because the timing loop's residual offset of
 about -0.3 ns at 40 dB (``make test-rx_toa_model_pulse``) is common to both directions and
 only mostly cancels. On the 500 ns cable the means are not met. The echo arrives 1 us late
 at 0.1 of the direct wave, in quadrature with the bin 3 carrier and 30 degrees from the
@@ -880,8 +880,8 @@ value of 5,000 symbols. The measurement starts two epochs after the epoch at whi
 blocks' ``CHAN_EQ_STATUS`` show the equalizer adapting, settled and tracking an echo, which
 must come within 80 epochs of B's jam, and every record of a measured epoch must show both
 equalizers settled. At 20 dB both tracked and settled 31 epochs after B's jam in every
-run, and at 10 dB after 31 to 55 epochs. The runs take 4,882,494 cycles at 20 dB and 4.88
-to 5.68 million at 10 dB, and their watchdog is 9,000,000. The run of seed 305 at 10 dB
+run, and at 10 dB after 31 to 43 epochs. The runs take 4,882,494 cycles at 20 dB and 4.88
+to 5.28 million at 10 dB, and their watchdog is 9,000,000. The run of seed 305 at 10 dB
 never jams and ends after 576,335 cycles.
 
 .. list-table::
@@ -897,48 +897,48 @@ never jams and ends after 576,335 cycles.
      - B less M (SE)
    * - equalized, 10 dB, ``make test-twoway_500ns_eq_10db``
      - offset
-     - -0.100 (0.228)
-     - 3.434
-     - 0.197
-     - 3.425
-     - 1.003
-     - -0.297 (0.193)
+     - -0.009 (0.210)
+     - 3.406
+     - 0.150
+     - 3.416
+     - 0.997
+     - -0.160 (0.181)
    * -
      - delay
-     - 0.615 (0.221)
-     - 3.478
-     - 0.246
-     - 3.397
-     - 1.024
-     - 0.368 (0.218)
+     - 0.594 (0.213)
+     - 3.419
+     - 0.367
+     - 3.364
+     - 1.016
+     - 0.227 (0.198)
    * - equalized, 20 dB, ``make test-twoway_500ns_eq_20db``
      - offset
-     - 0.461 (0.057)
+     - 0.460 (0.056)
      - 1.179
      - 0.335
-     - 1.152
-     - 1.024
-     - 0.126 (0.057)
+     - 1.151
+     - 1.025
+     - 0.125 (0.058)
    * -
      - delay
      - 0.471 (0.056)
      - 1.160
      - 0.537
      - 1.217
-     - 0.953
-     - -0.066 (0.057)
+     - 0.954
+     - -0.065 (0.057)
 
-Neither target passes. At 20 dB the equalizer takes the offset from -2.903 ns to 0.461 ns
-and the delay from 2.865 ns to 0.471 ns, but both stay beyond three standard errors of the
+Neither target passes. At 20 dB the equalizer takes the offset from -2.904 ns to 0.460 ns
+and the delay from 2.866 ns to 0.471 ns, but both stay beyond three standard errors of the
 truth, in block and model alike. The ToA of A's frames at B, on the bin 3 carrier, comes out
 0.931 ns late (model 0.872 ns) against 0.3 ns or less without the equalizer, and B's frames
-at A 0.010 ns (model 0.202 ns). The first and the last 50 epochs of the runs give the same
+at A 0.011 ns (model 0.202 ns). The first and the last 50 epochs of the runs give the same
 A to B error (1.009 ns and 0.853 ns), so it is a residual of the canceller and not a slow
 convergence. The ratios and the block's means against the model's pass
 (``make test-twoway_500ns_eq_20db_ratio``). At 10 dB the run of seed 305 fails, because B
 does not jam at A's start-of-second epoch, while B's equalizer is still off. The run of the
 plain point with the same seed jams, and the table writes move the noise against the signal.
-The five other runs put both means within three standard errors of the truth, but give 499
+The five other runs put both means within three standard errors of the truth, but give 498
 epochs where the target needs 570, so ``twoway_500ns_eq_10db`` and its ``_ratio`` target fail.
 
 The stated delays and the testbench's path are not the cause. The transmitter's DAC samples
@@ -1117,9 +1117,9 @@ The cases read the specification as follows where it leaves room.
 A frequency step of 1e-9 moves local time by 1 ps per millisecond if the loop does not
 follow it, so ``sys_tx_own_loop``, which runs 5.4 ms after its step, shows only that local
 time stays on the master while the own carrier is received and never taken.
-``sys_own_carrier`` shows the loop following the step. Its integrator took up 0.27, 0.67,
-0.81 and 0.89 of the step after one to four time constants and 1.0146 over the window, and
-the mean of local time less master time moved 0.004 ns, with the worst epoch 0.313 ns off
+``sys_own_carrier`` shows the loop following the step. Its integrator took up 0.26, 0.58,
+0.77 and 0.90 of the step after one to four time constants and 1.0136 over the window, and
+the mean of local time less master time moved 0.004 ns, with the worst epoch 0.121 ns off
 (``make test-sys_own_carrier``). The window's mean passes on this one fixed seed, and single
 epochs of the difference scatter by about a tenth of the step.
 
@@ -1131,11 +1131,11 @@ epochs of the difference scatter by about a tenth of the step.
      - Limit
      - Target
    * - local time less master time, mean of epochs 40 to 59
-     - -1,693.536 ns
+     - -1,693.402 ns
      -
      - ``make test-sys_tx_own_loop``
    * - local time less master time, mean of epochs 80 to 169
-     - -1,693.471 ns
+     - -1,693.337 ns
      -
      - ``make test-sys_tx_own_loop``
    * - move of the mean across the 1e-9 step
@@ -1147,11 +1147,11 @@ epochs of the difference scatter by about a tenth of the step.
      - 5 ns
      - ``make test-sys_tx_own_loop``
    * - channel 1's mean offset less channel 0's after the matching
-     - 1.669 ns
+     - 2.193 ns
      - 10 ns
      - ``make test-sys_tx_own_loop``
    * - commit armed at the jam, cycles from the status read that showed the jam
-     - 304,730
+     - 304,746
      - 333,716
      - ``make test-sys_tx_jam``
    * - first transmit record after the jam, cycles after ``tx_on_o`` fell
@@ -1160,7 +1160,7 @@ epochs of the difference scatter by about a tenth of the step.
      - ``make test-sys_tx_jam``
    * - first transmit record after the load 300 us before a tick, cycles after ``tx_on_o``
        fell
-     - 332,815
+     - 332,816
      -
      - ``make test-sys_tx_jam``
 
@@ -1180,12 +1180,12 @@ behind one 11 times, with no record lost.
    * - ``sys_tx_own_loop``
      - 169 of 50 us
      - 2,826,752
-     - 2,173
+     - 2,171
      - 52
    * - ``sys_tx_jam``
      - 48 of 1 ms
-     - 16,101,528
-     - 1,851,436
+     - 16,101,530
+     - 1,851,438
      - 134
    * - ``sys_tx_table``
      - 13 of 50 us

@@ -103,7 +103,7 @@ it, on the current RTL unless the row says otherwise.
 
 The equalizer is rebuilt on a one-echo model, wired into both builds, off at reset and
 followed by the reference model. It removes echoes of 0.1 from 1 to 12.5 symbols to the
-echo-removal target in every case at roll-off 0.25 and in 31 of 32 at roll-off 0.35. It
+echo-removal target in every case at both roll-offs, 0.25 and 0.35. It
 misses no harm, because the timing loop's lock point moves with the equalized path's three
 symbols of extra loop delay (about +0.6 ns at 2.5 MBd, in the block and the model alike
 and with the echo gain at zero), and it misses convergence to 20 dB below the echo within
@@ -183,23 +183,23 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Channelizer added RMS error, worst used bin, below 14-bit quantization noise | 19.8 dB (full-scale tone), 19.0 dB (-40 dBFS tone), 22.0 dB (white noise), on the release 1.0 channelizer, which has not changed since | at least 12 dB | `make chz-report` |
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
-| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 1.000 at 10 dB, 1.000 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
-| The same, large build, eight channels | 1.000 at 10 dB, 0.997 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
-| Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, and after 20 epochs of noise with onset at +200 and -200 kHz at two input levels | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db` |
+| Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 0.999 at 10 dB, 1.001 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
+| The same, large build, eight channels | 0.999 at 10 dB, 0.998 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
+| Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, after 20 epochs of noise with onset at +200 and -200 kHz at two input levels, and for 72 onsets within the first 1,100 symbols after a channel's enable and a slow fade-in (the latest in the last allowed epoch) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db`, `test-rx_onset_*`, `test-rx_fade_in` |
 | Lock detectors on noise alone, false-assert probability per decision | carrier lock 1.1e-12, symbol lock 1.4e-10 or less | at most 1e-9 | `make loops-lock-noise` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz, on the release 1.0 loop, which has not changed since | within 5% | `make dpll-report` |
-| Local time step at a reference switch | 0.029 ns between the four epochs before the loss and the four after the switch, and 0.003 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
+| Local time step at a reference switch | 0.035 ns between the four epochs before the loss and the four after the switch, and 0.006 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
 | Transmitter's added RMS error in the occupied band, below a 14-bit DAC's quantization noise | 20.0 to 22.9 dB over both roll-offs at 1.25, 2.5 and 5 MBd | at least 12 dB | `make test-tx_unit_wave_1m25_a25` and the five other `tx_unit_wave_*` |
 | Transmitter's images and spurs, worst channelizer bin other than the carrier's | -78.5 dB below the carrier's bin | at least 60 dB below | the same targets |
 | Two-way exchange, RMS error of the clock offset and the cable delay over the double-precision models' | 0.95 to 1.06 at 5 ns and 500 ns, 10 and 20 dB | at most 1.25 | `make test-twoway_5ns_10db_ratio` and the three other `twoway_*_ratio` |
-| Two-way exchange, means against the truth | 5 ns cable: offset 0.229 and -0.011 ns, delay -0.192 and -0.127 ns at 10 and 20 dB, within three standard errors; 500 ns cable with its echo: offset about -2.9 ns and delay +2.6 to +2.9 ns, in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db`, `test-twoway_5ns_20db` and the two 500 ns points |
-| Discipline loop's frequency word steered in the two-way exchange | integrator at -3.88 ppm against -4.00 ppm of offset | at a steered value | `make test-twoway_steer` |
-| Equalizer, echo removal after the settle count: mean ToA error against the truth, and ToA RMS over the model's | roll-off 0.25: 32 of 32 cases (1.5, 2.5 and 4 symbols at 2.5 MBd, 1 us at 5 MBd, four phases, 10 and 20 dB), worst mean 0.747 ns against its limit of 0.768 ns (4 symbols, 20 dB), RMS 0.895 to 1.105 of the model's; roll-off 0.35: 31 of 32 (known issue) | within three standard errors or 50 ps; at most 1.25 | `make test-rx_eq_echo`, `make test-rx_eq_echo_wide` |
-| Equalizer, no harm: ToA RMS adapting over off, and the mean's move, over 40,000 adapted symbols at 2.5 MBd | 0.985 and +0.679 ns (limit 0.139 ns) at 10 dB; 0.970 and +0.578 ns (limit 0.115 ns) at 20 dB, model alike, no track started (known issue) | at most 1.1; within three standard errors | `make test-rx_eq_harm` |
-| Equalizer, convergence from a clear: echo residual after 5,000 adapted symbols | 6 of 48 channels; -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB, -15.8 to 0 dB at 6 dB, the block within 0.7 dB of the model (1.4 dB at 6 dB) (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
-| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs and matching the model in `eq_acq_1m25`, `eq_acq_2m5` and `eq_large_acq_1m25`; `eq_acq_5m`, `eq_large_acq_2m5` and `eq_large_acq_5m` fail their comparison with the model (known issue) | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
+| Two-way exchange, means against the truth | 5 ns cable: offset 0.214 and -0.011 ns, delay -0.183 and -0.128 ns at 10 and 20 dB, within three standard errors; 500 ns cable with its echo: offset about -2.9 ns and delay +2.6 to +2.9 ns, in the block and the models alike (known issue) | within three standard errors | `make test-twoway_5ns_10db`, `test-twoway_5ns_20db` and the two 500 ns points |
+| Discipline loop's frequency word steered in the two-way exchange | integrator at -3.87 ppm against -4.00 ppm of offset | at a steered value | `make test-twoway_steer` |
+| Equalizer, echo removal after the settle count: mean ToA error against the truth, and ToA RMS over the model's | roll-off 0.25: 32 of 32 cases (1.5, 2.5 and 4 symbols at 2.5 MBd, 1 us at 5 MBd, four phases, 10 and 20 dB), worst mean 0.747 ns against its limit of 0.768 ns (4 symbols, 20 dB), RMS 0.895 to 1.105 of the model's; roll-off 0.35: 32 of 32, RMS 0.981 to 1.073 of the model's | within three standard errors or 50 ps; at most 1.25 | `make test-rx_eq_echo`, `make test-rx_eq_echo_wide` |
+| Equalizer, no harm: ToA RMS adapting over off, and the mean's move, over 40,000 adapted symbols at 2.5 MBd | 0.983 and +0.672 ns (limit 0.128 ns) at 10 dB; 0.970 and +0.579 ns (limit 0.114 ns) at 20 dB, model alike, no track started (known issue) | at most 1.1; within three standard errors | `make test-rx_eq_harm` |
+| Equalizer, convergence from a clear: echo residual after 5,000 adapted symbols | 6 of 48 channels; -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB, -16.5 to 0 dB at 6 dB, the block within 0.8 dB of the model (2.7 dB at 6 dB) (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
+| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs on every channel but two of `eq_large_acq_5m`, which lock one epoch late; `eq_acq_1m25`, `eq_acq_2m5` and `eq_acq_5m` match the model, and `eq_large_acq_1m25`, `eq_large_acq_2m5` and `eq_large_acq_5m` fail their comparison with it (known issue) | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
-| Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.461 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
+| Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.460 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
 | Line and branch coverage, worst RTL file | 99.2% of lines and 97.5% of branches over the block; at least 92.1% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 114 of 116 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
