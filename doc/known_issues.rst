@@ -136,17 +136,18 @@ Targets and checks not met
        cable whose double reflection lies under one symbol at the rate in use is outside the
        equalizer's range, and the sizing document gives the bias of such an echo.
    * - CI time
-     - A clean-clone run of ``.ci/run`` on 8 cores took 2,162 s (36 minutes) against the
-       aim of 30 minutes, with the test step the longest at 1,780 s from its start. Its work
-       adds up to about 16,100 CPU seconds (tests 10,762, coverage 3,795, mutants about
-       1,100, proofs about 400), so a run held to 2 cores needs at least 134 minutes, past
-       the limit of 110 minutes. No whole run was timed on 2 cores. The proofs now end by
-       k-induction, the simulator runs one thread a test, the coverage step compiles at
-       cheaper levels and keeps only the runs that reach something the others miss, and
-       the receive, equalizer and two-way runs end at their last measured epoch. The rest of
-       the cost is the simulated design itself: the two-way runs (about 4,000 CPU seconds
-       for 100 measured epochs of six seeds at six points) and the long system runs, whose
-       epochs are set by their targets.
+     - A clean-clone run of ``.ci/run`` of commit 0a3e03c on 8 cores took 4,010 s (67
+       minutes) against the aim of 30 minutes, with the coverage step the longest at 3,997 s
+       from its start and the test step at 3,044 s. On that machine every test took about
+       twice the CPU time of the run before, which took 2,162 s, and the landing run of
+       commit 2f20d0d passed in 1,960 s. The run's own count is 27,151 CPU seconds, so a run
+       held to 2 cores there needs at least 226 minutes, past the limit of 110 minutes. No
+       whole run was timed on 2 cores. The proofs end by k-induction, the simulator runs one
+       thread a test, the coverage step compiles at cheaper levels and keeps only the runs
+       that reach something the others miss, and the receive, equalizer and two-way runs end
+       at their last measured epoch. The rest of the cost is the simulated design itself: the
+       two-way runs, the long system runs, whose epochs are set by their targets, and the
+       system testbench's coverage build (1,633 CPU seconds to verilate).
    * - Estimate written into a running channel
      - A probe of the equalized ToA runs stopped adaptation on a tracking channel, wrote an
        estimate at the true echo over APB and restarted adaptation. The block's settle count
