@@ -219,10 +219,18 @@ strobe and code from it.
    * - ``nco_load_jam``
      - a software load from eight cycles before to 17 cycles after a loop jam, with four jam
        steps: one step, to the loaded value, one jam count and local time as without the jam
-       until the load's step cycle for a load in the cycle of ``jam_i`` or in the five cycles
+       until the load's step cycle for a load in the cycle of ``jam_i`` or in the nine cycles
        after it, both steps for any other, each in its own step cycle (10 cycles after
        ``jam_i``, 7 after ``load_i``), a jam held high for two cycles taken once, and
-       TIME_VALID at the next second only where the jam follows the load
+       TIME_VALID at the next second only where the jam follows the load. For a load six to
+       nine cycles after ``jam_i`` no generator strobes from the jam's step cycle to the
+       load's, and a strobe in the cycle before the jam's step cycle is missing exactly when
+       the jammed time's first edge falls in the cycle after it. Eight more such loads, with
+       a 16 ns programmable period, put local time without the jam across a second in the
+       cycle before the jam's step cycle and the jammed time 1 or 2.25 ns before a second in
+       the cycle after it, so that PPS, 10 MHz and the programmable output give way there.
+       The run counts the strobes silenced and given way at each of the four offsets and
+       fails if any count is zero (9 to 11 silenced and 6 given way at each offset)
    * - ``nco_step_edge``
      - 48 loads and 48 jams to a new time 1 or 2 ns before a second, each with an edge of
        the old time near the step cycle, and a 16 ns programmable period: a generator's

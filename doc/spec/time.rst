@@ -146,15 +146,19 @@ first PPS strobe that follows a loop jam's step cycle. A software load clears it
 cancels one that is pending, and so does ``valid_clear_i`` (the discipline loop's soft
 reset). A later loop jam while TIME_VALID is set leaves it set.
 
-A load presented in the cycle of ``jam_i`` or in the five cycles after it drops the jam.
-Local time then runs as it would have without the jam until the load's step cycle, steps
-once, to the loaded value, and ``jam_count_o`` increments once. The jam does not set
-TIME_VALID, and no generator sees it. A load presented six or more cycles after ``jam_i``
-leaves the jam in place, so local time steps twice, by the jam in its step cycle and to the
-loaded value in the load's. The window ends there because the generators take local time
-five cycles ahead of ``time_o``, and from the sixth cycle after ``jam_i`` they hold the
-jammed time. A jam presented after a load is a new jam. When ``jam_i`` is high in
-consecutive cycles, only the first of them presents a jam.
+A load presented in the cycle of ``jam_i`` or in any of the nine cycles after it, before the
+jam's step cycle, drops the jam. Local time then runs as it would have without the jam
+until the load's step cycle, steps once, to the loaded value, and ``jam_count_o``
+increments once. The jam does not set TIME_VALID. A load presented up to five cycles after
+``jam_i`` reaches the NCO before the generators take the jam, and they run as they would
+have without it. From the sixth cycle after ``jam_i`` the generators hold the jammed time,
+so for a load presented six to nine cycles after ``jam_i`` no generator strobes from the
+cycle in which the jam would have stepped to the load's step cycle, and a strobe that gave
+way in the cycle before the jam's step cycle, because the jammed time's first edge fell in
+the cycle after it, stays dropped. The generators then resume as after any step. A load
+presented in the jam's step cycle or later is a second step. A jam presented after a load
+is a new jam. When ``jam_i`` is high in consecutive cycles, only the first of them presents
+a jam.
 
 .. list-table:: Fixed latencies of the NCO
    :header-rows: 1

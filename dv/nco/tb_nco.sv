@@ -14,7 +14,10 @@ module tb_nco;
   localparam int unsigned JamLatency = 10;
   localparam int unsigned LoadLatency = 7;
   // a load presented this many cycles after jam_i, or fewer, drops the jam
-  localparam int unsigned LoadDropsJam = 5;
+  localparam int unsigned LoadDropsJam = 9;
+  // from this many cycles after jam_i the generators hold the jammed time
+  localparam int unsigned JamReachesEdges = 6;
+  localparam int unsigned LateDrops = LoadDropsJam - JamReachesEdges + 1;
   localparam logic [127:0] TimeRange = ((128'(1) << SecW) * Second) << FracUnit;
 
   logic clk;
@@ -148,6 +151,15 @@ module tb_nco;
     longint unsigned due;
   } step_request_t;
 
+  // a jam dropped after the generators took it: its step, the cycle in which it would have
+  // stepped, and the load's step cycle, which ends the silent cycles
+  typedef struct {
+    logic [127:0] step;
+    longint unsigned step_cycle;
+    longint unsigned quiet_end;
+    int offset;
+  } late_drop_t;
+
   // monitor state
   local_time_t previous_time;
   logic [IncW-1:0] previous_increment;
@@ -155,6 +167,9 @@ module tb_nco;
   logic previous_valid;
   logic [127:0] edge_floor[NumEdges];
   step_request_t requests[$];
+  late_drop_t late_drops[$];
+  int silenced[LateDrops];
+  int given_way_late[LateDrops];
   bit strobe_held[NumEdges];
   bit strobe_kept[NumEdges];
   int strobes_dropped[NumEdges];
@@ -186,6 +201,7 @@ module tb_nco;
     previous_valid = 1'b0;
     for (int g = 0; g < NumEdges; g++) edge_floor[g] = '0;
     requests.delete();
+    late_drops.delete();
     for (int g = 0; g < NumEdges; g++) strobe_held[g] = 1'b0;
     for (int g = 0; g < NumEdges; g++) strobe_kept[g] = 1'b0;
     expect_valid_after_pps = 1'b0;
@@ -209,19 +225,24 @@ module tb_nco;
 
   // a discontinuity restarts every generator at the next whole second, except the epoch tick,
   // which takes the first epoch boundary at least the lead after the new time
-  task automatic raise_floors(input local_time_t t);
+  task automatic first_edges(input local_time_t t, output logic [127:0] floors[NumEdges]);
     logic [127:0] target;
     logic [127:0] period;
-    for (int g = 0; g < NumEdges; g++) edge_floor[g] = 128'(t.sec + 1) * Second << FracUnit;
+    for (int g = 0; g < NumEdges; g++) floors[g] = 128'(t.sec + 1) * Second << FracUnit;
     target = 128'(t.sec) * Second + 128'(t.ns) + 128'(SeedLeadNs);
     period = 128'(epoch_in_force);
-    edge_floor[EdgeEpoch] = ((target + period - 1) / period * period) << FracUnit;
+    floors[EdgeEpoch] = ((target + period - 1) / period * period) << FracUnit;
   endtask
 
-  // strobes of the previous cycle, judged once its successor shows whether it was a step
+  task automatic raise_floors(input local_time_t t);
+    first_edges(t, edge_floor);
+  endtask
+
+  // strobes of the previous cycle, judged once its successor shows whether it was a step; no
+  // strobe is due from the step cycle of a jam dropped late to the load's step cycle
   task automatic judge_edges(input logic [127:0] start, input logic [IncW-1:0] length,
                              input edge_out_t seen[NumEdges], input epoch_tick_t tick,
-                             input bit step);
+                             input bit step, input int quiet_offset);
     for (int g = 0; g < NumEdges; g++) begin
       logic [127:0] unit;
       logic [127:0] candidate;
@@ -232,6 +253,10 @@ module tb_nco;
       if (candidate < edge_floor[g]) candidate = edge_floor[g];
       distance = candidate - start;
       expected = (distance < 128'(length)) && !step;
+      if (expected && quiet_offset >= 0) begin
+        silenced[quiet_offset-int'(JamReachesEdges)]++;
+        expected = 1'b0;
+      end
       if (seen[g].strobe) strobes_seen[g]++;
       // a missing strobe is judged with the next cycle, which may turn out to be a step
       strobe_held[g] = expected && !seen[g].strobe;
@@ -290,15 +315,21 @@ module tb_nco;
   endtask
 
   // the strobe of the cycle before a step gives way exactly when the generator's first edge
-  // of the new time falls in the cycle after the step
+  // of the new time falls in the cycle after the step; for a jam dropped late, the new time is
+  // the jammed time that the generators hold
   task automatic judge_before_step(input bit held[NumEdges], input bit kept[NumEdges],
-                                   input bit step, input logic [127:0] now);
+                                   input bit step, input logic [127:0] now,
+                                   input logic [127:0] floors[NumEdges], input int late_offset);
     for (int g = 0; g < NumEdges; g++) begin
       bit first_edge_now;
-      first_edge_now = step && (edge_floor[g] - now < 128'(increment));
+      first_edge_now = step && (floors[g] - now < 128'(increment));
       if (held[g]) begin
         check(first_edge_now, $sformatf("edge %0d strobe missing in cycle %0d", g, cycle - 2));
-        if (first_edge_now) strobes_dropped[g]++;
+        if (first_edge_now && late_offset >= 0) begin
+          given_way_late[late_offset-int'(JamReachesEdges)]++;
+        end else if (first_edge_now) begin
+          strobes_dropped[g]++;
+        end
       end
       if (kept[g]) begin
         check(!first_edge_now, $sformatf(
@@ -315,6 +346,9 @@ module tb_nco;
     logic wrapped;
     bit held_before[NumEdges];
     bit kept_before[NumEdges];
+    int quiet_offset;
+    int late_offset;
+    logic [127:0] late_step;
     now  = flat(time_value);
     live = (increment != '0);
     held_before = strobe_held;
@@ -375,8 +409,20 @@ module tb_nco;
         check(now > flat(previous_time) || wrapped, "local time monotonic");
         check(jam_count == previous_jam_count, "jam count steady");
       end
+      quiet_offset = -1;
+      late_offset = -1;
+      late_step = '0;
+      foreach (late_drops[i]) begin
+        if (cycle - 1 >= late_drops[i].step_cycle && cycle - 1 <= late_drops[i].quiet_end) begin
+          quiet_offset = late_drops[i].offset;
+        end
+        if (cycle - 1 == late_drops[i].step_cycle) begin
+          late_offset = late_drops[i].offset;
+          late_step = late_drops[i].step;
+        end
+      end
       judge_edges(flat(previous_time), previous_increment, previous_edges, previous_tick,
-                  discontinuity);
+                  discontinuity, quiet_offset);
       check(previous_stepped == discontinuity, "stepped marks the step cycle");
       if (wrapped) begin
         for (int g = 0; g < NumEdges; g++) begin
@@ -389,7 +435,18 @@ module tb_nco;
         step_time = now;
         awaiting_tick = 1'b1;
       end
-      judge_before_step(held_before, kept_before, discontinuity, now);
+      if (late_offset >= 0) begin
+        logic [127:0] jammed;
+        logic [127:0] jammed_floors[NumEdges];
+        jammed = now + late_step;
+        first_edges(unflat(jammed), jammed_floors);
+        judge_before_step(held_before, kept_before, 1'b1, jammed, jammed_floors, late_offset);
+      end else begin
+        judge_before_step(held_before, kept_before, discontinuity, now, edge_floor, -1);
+      end
+      for (int i = late_drops.size() - 1; i >= 0; i--) begin
+        if (cycle - 1 >= late_drops[i].quiet_end) late_drops.delete(i);
+      end
       if (requests.size() != 0 && cycle >= requests[0].due) begin
         check(1'b0, $sformatf("%s presented in cycle %0d has not stepped local time",
                               requests[0].load ? "load" : "jam", requests[0].presented));
@@ -498,11 +555,20 @@ module tb_nco;
     jam_presented = request.presented;
   endfunction
 
-  // a load drops every jam presented up to LoadDropsJam cycles before it
+  // a load drops every jam presented up to LoadDropsJam cycles before it, and silences the
+  // generators from the step cycle of a jam that they already took to its own
   function automatic void expect_load(input local_time_t value);
     step_request_t request;
     for (int i = requests.size() - 1; i >= 0; i--) begin
       if (!requests[i].load && cycle + 1 - requests[i].presented <= LoadDropsJam) begin
+        if (cycle + 1 - requests[i].presented >= JamReachesEdges) begin
+          late_drop_t late;
+          late.step = requests[i].step;
+          late.step_cycle = requests[i].presented + JamLatency;
+          late.quiet_end = cycle + 1 + LoadLatency;
+          late.offset = int'(cycle + 1 - requests[i].presented);
+          late_drops.push_back(late);
+        end
         requests.delete(i);
       end
     end
@@ -692,6 +758,63 @@ module tb_nco;
           "loads four and five cycles after a jam: %0d steps", steps_seen - steps_before));
   endtask
 
+  // A load 6 to 9 cycles after a jam that the generators have taken. Local time without the
+  // jam crosses a second in the cycle before the jam's step cycle, and the jammed time lies
+  // the given distance before a second in the cycle after it, so PPS, 10 MHz and the 16 ns
+  // programmable output give way before the jam's step cycle and stay silent until the load's.
+  task automatic late_drop_case(input int offset, input logic [63:0] jammed_distance);
+    logic [JamCountW-1:0] count_before;
+    int steps_before;
+    longint unsigned start_sec;
+    logic [127:0] second_edge;
+    logic [127:0] base;
+    longint unsigned base_cycle;
+    longint unsigned crossing_cycle;
+    logic [127:0] step;
+    logic [127:0] whole_second;
+    local_time_t at_crossing;
+    start_sec = 64'(200 + 10 * offset) + (jammed_distance >> FracUnit);
+    second_edge = 128'(start_sec + 1) * Second << FracUnit;
+    whole_second = 128'(Second) << FracUnit;
+    clear_valid();
+    run(50);
+    request_load(before_second(start_sec, 200, 64'd3 << (FracUnit - 1), NominalInc));
+    run(100);
+    count_before = jam_count;
+    steps_before = steps_seen;
+    valid_stays_low = 1'b1;
+
+    // cycle whose interval holds the second, and the jam so that it is the one before the
+    // jam's step cycle
+    @(negedge clk);
+    base = flat(time_value);
+    base_cycle = cycle + 1;
+    crossing_cycle = base_cycle;
+    while (base + 128'(crossing_cycle - base_cycle + 1) * 128'(NominalInc) <= second_edge) begin
+      crossing_cycle++;
+    end
+    step = second_edge + 128'(5) * whole_second - 128'(jammed_distance)
+        - (base + 128'(crossing_cycle + 2 - base_cycle) * 128'(NominalInc));
+    while (cycle + 11 < crossing_cycle) @(negedge clk);
+    present_jam_load(offset, before_second(64'(900 + offset), 300, 64'd0, NominalInc),
+                     64'(step / whole_second), 64'((step % whole_second) >> FracUnit),
+                     NsFracW'(step));
+    check(jam_presented + JamLatency == crossing_cycle + 1, $sformatf(
+          "late drop %0d: jam in cycle %0d, crossing in cycle %0d", offset, jam_presented,
+          crossing_cycle));
+    at_crossing = unflat(base + 128'(crossing_cycle - base_cycle) * 128'(NominalInc));
+    check(at_crossing.sec == SecW'(start_sec) && at_crossing.ns == NsW'(Second - 2),
+          $sformatf("late drop %0d: %0d s %0d ns before the jam's step cycle", offset,
+                    at_crossing.sec, at_crossing.ns));
+
+    run(700);
+    valid_stays_low = 1'b0;
+    check(jam_count == count_before + 1'b1 && steps_seen == steps_before + 1, $sformatf(
+          "late drop %0d: %0d steps, jam count %0d", offset, steps_seen - steps_before,
+          jam_count - count_before));
+    check(!time_valid, $sformatf("late drop %0d: TIME_VALID after the second", offset));
+  endtask
+
   task automatic run_load_jam();
     for (int offset = -8; offset <= 17; offset++) begin
       load_jam_case(offset, 0, 64'sd0, 64'd100, 48'h1234_5678_9ABC);
@@ -702,6 +825,23 @@ module tb_nco;
     held_jam_case(0);
     held_jam_case(5);
     two_loads_case();
+
+    // jams dropped after the generators took them
+    cfg.prog_period = PeriodW'(16);
+    run(20);
+    for (int offset = int'(JamReachesEdges); offset <= int'(LoadDropsJam); offset++) begin
+      late_drop_case(offset, 64'd1 << FracUnit);
+      late_drop_case(offset, (64'd2 << FracUnit) + (64'd1 << 46));
+    end
+    cfg.prog_period = PeriodW'(1000);
+    run(20);
+    for (int i = 0; i < int'(LateDrops); i++) begin
+      $display("load %0d cycles after a jam: %0d strobes silenced, %0d given way", i
+               + int'(JamReachesEdges), silenced[i], given_way_late[i]);
+      check(silenced[i] > 0 && given_way_late[i] > 0, $sformatf(
+            "load %0d cycles after a jam: strobes silenced and given way", i
+            + int'(JamReachesEdges)));
+    end
   endtask
 
   // steps to a time 1 or 2 ns before a second while an old edge falls near the step
@@ -870,6 +1010,8 @@ module tb_nco;
     jam_ticks_checked = 0;
     steps_seen = 0;
     for (int g = 0; g < NumEdges; g++) strobes_dropped[g] = 0;
+    for (int i = 0; i < LateDrops; i++) silenced[i] = 0;
+    for (int i = 0; i < LateDrops; i++) given_way_late[i] = 0;
     for (int g = 0; g < NumEdges; g++) strobes_seen[g] = 0;
     cfg.nominal_inc = NominalInc;
     cfg.code_scale = NominalScale;

@@ -10,6 +10,7 @@ module cbm_edge
     input local_time_t time_i,
     input logic [IncW-1:0] increment_i,
     input logic step_i,
+    input logic quiet_i,
     input logic [PeriodW-1:0] period_i,
     input logic [31:0] code_scale_i,
 
@@ -107,6 +108,7 @@ module cbm_edge
   // code product, registered twice
   logic hit4;
   logic keep4;
+  logic strobe;
   logic [ProductW-1:0] product4;
   // the bits below the code only carry into it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -311,8 +313,8 @@ module cbm_edge
     end else begin
       boundary3_q <= '{sec: edge_sec_q, ns: edge_ns_q, number: number_q};
       boundary4_q <= boundary3_q;
-      boundary_q.tick <= keep4;
-      if (keep4) begin
+      boundary_q.tick <= strobe;
+      if (strobe) begin
         boundary_q.sec <= boundary4_q.sec;
         boundary_q.ns <= boundary4_q.ns;
         boundary_q.number <= boundary4_q.number;
@@ -343,12 +345,13 @@ module cbm_edge
   // a strobe in the cycle before a step gives way when the first edge of the new time falls
   // in the cycle after it, to keep strobes three cycles apart
   assign keep4 = hit4 && !(hit && step3_q);
+  assign strobe = keep4 && !quiet_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edge_q <= '0;
     end else begin
-      edge_q.strobe <= keep4;
+      edge_q.strobe <= strobe;
       edge_q.code   <= code_saturated ? '1 : product[ProductFracW+:CodeW];
     end
   end

@@ -50,6 +50,7 @@ module cbm_nco
     logic loop_jam;
     logic load;
     logic live;
+    logic redo;
   } time_slot_t;
 
   // increment in force
@@ -113,6 +114,20 @@ module cbm_nco
   time_slot_t published_q[EdgeLatency];
   time_slot_t published;
 
+  // dropped jam in the delay line
+  logic [EdgeLatency-2:0] jam_dropped_at;
+  logic [EdgeLatency-2:0] behind_drop;
+  logic jam_dropped;
+  logic [1:0] dropped_q;
+
+  // time without the jam at the last stage
+  logic signed [WrapW-1:0] out_inc_wrap_q;
+  logic [NsW+NsFracW-1:0] out_sum;
+  logic signed [WrapW+NsFracW-1:0] out_wrap;
+  logic [SecW-1:0] out_sec_next;
+  local_time_t out_time;
+  local_time_t next_time_o;
+
   logic [EpochCountW-1:0] epoch_count_q;
   logic [JamCountW-1:0] jam_count_q;
   logic valid_pending_q;
@@ -125,6 +140,7 @@ module cbm_nco
   logic time_o_step;
   logic time_o_loop_jam;
   logic time_o_load;
+  logic time_o_redo;
   logic time_o_wraps;
   logic time_o_ahead;
 
@@ -355,6 +371,61 @@ module cbm_nco
     published.time_value.sec = sec_q;
     published.step = aligned_q.step && !(aligned_q.loop_jam && load_i);
     published.loop_jam = aligned_q.loop_jam && !load_i;
+    published.redo = jam_dropped || (dropped_q != '0);
+  end
+
+  // A load that finds the jam's step flag in the delay line clears it, silences the
+  // generators up to its own step flag and has the last stage rebuild the time without the
+  // jam, because the generators already run on the jammed time and cannot take it back.
+  for (genvar k = 0; k < EdgeLatency - 1; k++) begin : g_drop
+    assign jam_dropped_at[k] = load_i && published_q[k].loop_jam;
+  end
+
+  assign jam_dropped = jam_dropped_at != '0;
+
+  // slots after a dropped flag
+  always_comb begin
+    behind_drop = '0;
+    for (int k = EdgeLatency - 3; k >= 0; k--) begin
+      behind_drop[k] = behind_drop[k+1] || jam_dropped_at[k+1];
+    end
+  end
+
+  // published entries up to the load's step flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= {dropped_q[0], jam_dropped};
+    end
+  end
+
+  // previous time_o plus its increment, and the same less one second
+  assign out_sum = {time_o.ns, time_o.frac} + (NsW + NsFracW)'(increment_o);
+  assign out_wrap = $signed({2'b00, time_o.ns, time_o.frac}) +
+      $signed({out_inc_wrap_q, increment_o[NsFracW-1:0]});
+  assign out_sec_next = time_o.sec + 1'b1;
+
+  always_comb begin
+    if (out_wrap >= 0) begin
+      out_time.sec = out_sec_next;
+      {out_time.ns, out_time.frac} = out_wrap[NsW+NsFracW-1:0];
+    end else begin
+      out_time.sec = time_o.sec;
+      {out_time.ns, out_time.frac} = out_sum;
+    end
+  end
+
+  assign next_time_o = published_q[EdgeLatency-2].redo ? out_time :
+      published_q[EdgeLatency-2].time_value;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_inc_wrap_q <= -SecondNs;
+    end else begin
+      out_inc_wrap_q <= $signed(WrapW'(published_q[EdgeLatency-2].increment[IncW-1:NsFracW])) -
+          SecondNs;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,7 +437,15 @@ module cbm_nco
       published_q[0] <= published;
       for (int i = 1; i < EdgeLatency; i++) begin
         published_q[i] <= published_q[i-1];
+        if (jam_dropped_at[i-1]) begin
+          published_q[i].step <= 1'b0;
+          published_q[i].loop_jam <= 1'b0;
+        end
+        if (behind_drop[i-1]) begin
+          published_q[i].redo <= 1'b1;
+        end
       end
+      published_q[EdgeLatency-1].time_value <= next_time_o;
     end
   end
 
@@ -385,6 +464,7 @@ module cbm_nco
         .time_i      (published.time_value),
         .increment_i (published.increment),
         .step_i      (published.step),
+        .quiet_i     (published_q[EdgeLatency-2].redo),
         .period_i    (edge_period[g]),
         .code_scale_i(scale_delay_q[ScaleDelay-1]),
         .edge_o      (edges_o[g]),
@@ -424,6 +504,7 @@ module cbm_nco
   assign time_o_step = published_q[EdgeLatency-1].step;
   assign time_o_loop_jam = published_q[EdgeLatency-1].loop_jam;
   assign time_o_load = published_q[EdgeLatency-1].load;
+  assign time_o_redo = published_q[EdgeLatency-1].redo;
   assign epoch_count_o = epoch_count_q;
   assign jam_count_o = jam_count_q;
   assign time_valid_o = time_valid_q;
@@ -432,7 +513,7 @@ module cbm_nco
   assign epoch_o = boundary[EdgeEpoch];
 
   // the seconds wrap modulo 2^48, so the next time is only larger without a step or the wrap
-  assign time_o_wraps = (time_o.sec == '1) && (published_q[EdgeLatency-2].time_value.sec == '0);
+  assign time_o_wraps = (time_o.sec == '1) && (next_time_o.sec == '0);
   assign time_o_ahead = time_o_live && !time_o_step && !time_o_wraps;
 
   // only the epoch tick carries its boundary out
@@ -473,5 +554,37 @@ module cbm_nco
   `CBM_COVER(jam_cancelled_in_acc, acc_jam_q && load_i, clk_i, rst_ni)
   `CBM_COVER(taken_back_wrap, use_plain && plain_wrap_q, clk_i, rst_ni)
   `CBM_COVER(time_wrap, time_o_wraps, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // time one increment on, for the checks of a dropped jam
+  localparam logic [NsW+NsFracW:0] SecondFrac = (NsW + NsFracW + 1)'(NsPerSecond) << NsFracW;
+
+  function automatic local_time_t advanced(input local_time_t t, input logic [IncW-1:0] step);
+    logic [NsW+NsFracW:0] sum;
+    sum = {1'b0, t.ns, t.frac} + (NsW + NsFracW + 1)'(step);
+    advanced.sec = t.sec;
+    if (sum >= SecondFrac) begin
+      sum = sum - SecondFrac;
+      advanced.sec = t.sec + 1'b1;
+    end
+    {advanced.ns, advanced.frac} = sum[NsW+NsFracW-1:0];
+  endfunction
+`endif
+
+  `CBM_ASSERT(redo_after_drop, time_o_redo |-> $past(jam_dropped, 2) || $past(jam_dropped, 3)
+              || $past(jam_dropped, 4) || $past(jam_dropped, 5) || $past(jam_dropped, 6)
+              || $past(jam_dropped, 7), clk_i, rst_ni)
+  `CBM_ASSERT(redo_until_load, time_o_redo && !time_o_load |=> time_o_redo, clk_i, rst_ni)
+  `CBM_ASSERT(redo_time, time_o_redo |-> time_o == advanced($past(time_o), $past(increment_o)),
+              clk_i, rst_ni)
+  `CBM_ASSERT_NEVER(
+      strobe_after_drop,
+      time_o_redo && (edges_o[EdgePps].strobe || edges_o[Edge10M].strobe || edges_o[EdgeProg].strobe || edges_o[EdgeEpoch].strobe || epoch_o.tick),
+      clk_i, rst_ni)
+  `CBM_COVER(redo_wrap, published_q[EdgeLatency-2].redo && (out_wrap >= 0), clk_i, rst_ni)
+  `CBM_COVER(jam_dropped_at_0, jam_dropped_at[0], clk_i, rst_ni)
+  `CBM_COVER(jam_dropped_at_1, jam_dropped_at[1], clk_i, rst_ni)
+  `CBM_COVER(jam_dropped_at_2, jam_dropped_at[2], clk_i, rst_ni)
+  `CBM_COVER(jam_dropped_at_3, jam_dropped_at[3], clk_i, rst_ni)
 
 endmodule
