@@ -68,15 +68,6 @@ Failing tests
        ``eq_acq_step1`` finds the steps below 4 counted as changes where the step of 4 is
        not. The unit bench, whose block and model share their input, matches every output
        in all its cases.
-   * - ``sys_nco_load_jam_late``
-     - A software load presented 6 to 9 cycles after a loop jam's ``jam_i`` steps local time
-       twice and raises ``NCO_JAM_COUNT`` by two, where one step and one count are wanted for
-       every load before the jam's step cycle. The edge generators take local time five
-       cycles ahead of ``time_o``, and from the sixth cycle after ``jam_i`` they hold the
-       jammed time, which only a second set of generators could take back. A load up to five
-       cycles after ``jam_i`` drops the jam, with local time running as without it until the
-       load's step (``sys_nco_load_jam``, ``nco_load_jam``), and the time specification
-       states both windows.
 
 Targets and checks not met
 --------------------------

@@ -230,10 +230,11 @@ Cases
    * - ``sys_nco_load_jam``
      - 5 MBd, 250-symbol epochs, master epochs from n = 19,994, channel 1 disabled, the sink
        always ready; a jam at each start-of-second marker, the master's next second moved
-       three epochs on after each; two jams with ``irq_o`` enabled for the jam alone to find
-       the jam's step cycle from the start-of-second record, then a software load of
-       7 s 999,990,000 ns presented 0 to 5 and 10 to 12 cycles after ``jam_i``, each twice
-       with reads of either parity
+       three epochs on about 2,000 cycles after each record; two jams with ``irq_o`` enabled
+       for the jam alone to find the jam's step cycle from the start-of-second record, then a
+       software load presented 0 to 5 and 10 to 12 cycles after ``jam_i``, each twice with
+       reads of either parity, its value 5 to 55 us before a second and chosen so that the
+       next jam's time without the jam has an epoch boundary in a given cycle (below)
      - the step cycle 10 cycles after the loop's request, two cycles before ``irq_o`` rises;
        for a load 0 to 5 cycles after ``jam_i``, every read of local time's nanoseconds, one
        every two cycles from ``jam_i`` + 12 at the latest, on the model, which steps only with
@@ -241,13 +242,16 @@ Cases
        reads between the two step cycles off the model and one increment apart per cycle, the
        loaded time after the load's, and two increments; every strobe from 40 cycles before
        ``jam_i`` to the first step cycle on the model's grid with its code, none from there
-       to the loaded time's next second, where all three strobe; TIME_VALID low after that
-       PPS strobe; the jam interrupt; the jam's step cycle at the same distance from the
-       record at the end; no generator strobes twice within three cycles
+       to the loaded time's next second, where all three strobe; ``NCO_EPOCH_COUNT`` up by
+       the model's epoch boundaries before the first step cycle and the loaded time's from
+       the first one more than 1,023 ns after it; TIME_VALID low after that PPS strobe; the
+       jam interrupt; the jam's step cycle at the same distance from the record at the end;
+       no generator strobes twice within three cycles
    * - ``sys_nco_load_jam_late``
      - as ``sys_nco_load_jam``, with the loads presented 6 to 9 cycles after ``jam_i``
-     - as ``sys_nco_load_jam`` for a load 0 to 5 cycles after ``jam_i``, without the bound on
-       the first read; fails and is listed in ``dv/known_failing.txt`` (below)
+     - as ``sys_nco_load_jam`` for a load 0 to 5 cycles after ``jam_i``, except that strobes
+       and epoch ticks follow the model only up to the jam's step cycle, and none comes from
+       there to the loaded time's next second
    * - ``sys_nco_step_spacing``
      - no carrier; local time loaded so that an edge of the old time falls one or two
        cycles before a load's step cycle and the new time is 0, 1, 2 or 4 ns before a
@@ -383,27 +387,44 @@ parity and place every later load from its start-of-second record. In the calibr
 ``irq_o`` is enabled for the jam interrupt alone, so it rises two cycles after the loop's
 request, and the step cycle must follow that request by the jam latency of the time
 specification. In ``make test-sys_nco_load_jam`` the step cycle fell 1,031 cycles after the
-record, which puts ``jam_i`` 1,021 cycles after it. Each of the six loads 0 to 5 cycles after
-``jam_i`` dropped its jam in both runs, and each of the three loads 10 to 12 cycles after it
-stepped local time twice.
+record, which puts ``jam_i`` 1,021 cycles after it, and the start-of-second records came
+50,000 cycles apart. Each of the six loads 0 to 5 cycles after ``jam_i`` dropped its jam in
+both runs, and each of the three loads 10 to 12 cycles after it stepped local time twice.
 
-The loaded time lies 10 us before a second, so the three outputs resume at that second
-3,334 cycles after the load, within the trial, and TIME_VALID must still be low after that
-PPS strobe. Each load runs twice, with reads of either parity, so every cycle from
-``jam_i`` + 11, the first that could show the jammed time, to 20 cycles after the last step
-is read in one of the two runs. The load 9 cycles after ``jam_i`` is the exception. Its
-write of ``NCO_LOAD.GO`` ends so late that its first reads fall in ``jam_i`` + 10 and 13,
-and neither run reads ``jam_i`` + 11. The bound on the first read therefore applies to the
-loads 0 to 5 cycles after ``jam_i`` only.
+Each load runs twice, with reads of either parity. The first read of a run waits one cycle
+when its latch would have the other parity, so every cycle from ``jam_i`` + 11, the first
+that could show the jammed time, to 20 cycles after the last step is read in one of the two
+runs, and every load before the jam's step cycle is read from ``jam_i`` + 12 at the latest.
 
-``sys_nco_load_jam_late`` expects a load presented 6 to 9 cycles after ``jam_i``, before the
-jam's step cycle, to drop the jam as well. The time specification (Jam and software load)
-states that a load presented six or more cycles after ``jam_i`` leaves the jam in place,
-because the generators take local time five cycles ahead of ``time_o`` and hold the jammed
-time from the sixth cycle after ``jam_i``. The block behaves as stated. Local time steps
-twice and the jam count rises by two at each of the eight loads, so 25 of the 1,455 checks
-fail (``make test-sys_nco_load_jam_late``), and the test is listed in
-``dv/known_failing.txt``.
+No step comes between a load and the next jam, so each load's value sets the time without
+the jam at the next one. The value is raised from 7 s 999,945,000 ns by less than the
+50 us epoch period, so that an epoch boundary of that time falls 1 ns into a chosen cycle
+of the next trial. The programmable period is also 50 us in these runs, so the boundary is
+an edge of all three outputs and an epoch tick at once. The cycle is the jam's step cycle in
+runs of parity 0, or two cycles before the load's step cycle where that comes first, and the
+cycle before the load's step cycle in runs of parity 1. The second run of the load 6 cycles
+after ``jam_i`` has it in the cycle before the jam's step cycle instead, where every output
+must still strobe. The placement relies on the 50,000-cycle spacing of the records found in
+the calibration, and every trial checks that the boundary lies where it was put. The loaded
+time then lies 5 to 55 us before a second, so the three outputs resume at that second within
+the trial, and TIME_VALID must still be low after that PPS strobe. ``NCO_EPOCH_COUNT`` is
+read after the record and after that second, and no epoch boundary of the model lies within
+two cycles of either read.
+
+A load presented 6 to 9 cycles after ``jam_i`` comes after the generators have taken the
+jammed time, and no generator may strobe from the jam's step cycle to the load's. In seven of
+the eight runs of ``sys_nco_load_jam_late`` the boundary placed above lies in that window,
+so a generator that went on with the time without the jam there fails the test. In
+``make test-sys_nco_load_jam_late`` each of the four loads dropped its jam in both runs, with
+local time on the model, one jam count increment and no strobe or epoch tick in the window.
+
+The time specification (Jam and software load) also keeps dropped a strobe that gave way in
+the cycle before the jam's step cycle because the jammed time's first edge fell in the cycle
+after it. That can only happen when the jammed time lies within one increment of a whole
+second. The jam follows the start-of-second marker, so in these runs the jammed time lies
+about 50.8 us after a second (50,800 to 50,809 ns read between the two steps of the loads
+10 to 12 cycles after ``jam_i``), and neither test can place it there. That case is not
+tested at the system level.
 
 In ``make test-sys_held_updates`` channel 1's record came 514 cycles after channel 0's at the
 switch, and each change of the frequency word was seen within two cycles of its record +
@@ -645,13 +666,13 @@ passed on an earlier tree, with the jam in the same cycle.
    * - ``sys_nco_load_jam``
      - 67 of 50 us
      - 1,117,500
-     - 2,029
-     - 36
+     - 2,145
+     - 10
    * - ``sys_nco_load_jam_late``
      - 37 of 50 us
      - 617,500
-     - 1,430 (25 failed)
-     - 19
+     - 1,507
+     - 6
    * - ``sys_nco_step_spacing``
      - none
      - 6,645

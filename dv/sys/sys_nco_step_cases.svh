@@ -46,7 +46,7 @@ always @(negedge clk) begin
   local_time_t previous;
   if (nco_recording) begin
     nco_history[cycle] = model_time;
-    nco_history.delete(cycle - 20_000);
+    nco_history.delete(cycle - 30_000);
   end
   if (cycle == nco_step_cycle) begin
     previous  = nco_time_of(nco_units(nco_step_value) - 128'(model_inc));
@@ -204,6 +204,7 @@ localparam int NcoJamReadFrom = 800;
 localparam int NcoJamReadSpan = 600;
 localparam int NcoJamDropLast = 5;
 localparam int NcoJamStrobeLead = 40;
+localparam int NcoJamMoveAt = 2000;
 
 longint nco_record_cycle;
 longint nco_irq_rise = -1;
@@ -659,27 +660,72 @@ task automatic nco_strobes_follow(input string what, input longint from, input l
   end
 endtask
 
+int nco_read_cycles = -1;
+longint nco_record_spacing = -1;
+localparam logic [15:0] RegNcoEpochCount = 16'h0A68;
+
+task automatic nco_epoch_count(output logic [31:0] count, output longint latch);
+  reg_read(RegNcoEpochCount, count);
+  latch = cycle - read_offset_cycles;
+endtask
+
+// the cycle after jam_i that carries an epoch boundary of the time without the jam: the jam's
+// step cycle in runs of parity 0, or two cycles before the load's step cycle where that comes
+// first, and the cycle before the load's step cycle in those of parity 1. The second run of
+// the first load after the generators take the jam has it in the cycle before the jam's step
+// cycle instead, where the strobe must stay.
+function automatic int nco_edge_target(int d, int parity);
+  if (parity == 0 && d + NcoLoadStepCycles > nco_jam_step_cycles) return nco_jam_step_cycles;
+  if (parity == 1 && d == NcoJamDropLast + 1) return nco_jam_step_cycles - 1;
+  return d + NcoLoadStepCycles - 1 - (parity == 0 ? 1 : 0);
+endfunction
+
+// a loaded value less than one period above the base that puts an edge of that period 1 ns
+// into the interval of a later cycle, with no step between
+function automatic local_time_t nco_placed_value(local_time_t base, longint load_step,
+                                                 longint at, longint unsigned period_ns);
+  logic [127:0] grid;
+  logic [127:0] edge_units;
+  grid = 128'(period_ns) << NsFracW;
+  edge_units = nco_units(base) + 128'(model_inc) * 128'(at - load_step - 1) +
+      (128'(1) << NsFracW);
+  return nco_time_of(nco_units(base) + (grid - edge_units % grid) % grid);
+endfunction
+
 // one load presented d cycles after jam_i, with reads of local time in cycles of one parity
-// counted from jam_i. A load before the jam's step cycle drops the jam. A load in that cycle
-// or later comes after the jam, and local time steps twice.
+// counted from jam_i. A load before the jam's step cycle drops the jam. From six cycles after
+// jam_i the generators already hold the jammed time, so they stay quiet from the cycle in
+// which the jam would have stepped. A load in that cycle or later comes after the jam, and
+// local time steps twice. The loaded value puts an epoch boundary next_target cycles after the
+// next jam_i.
 task automatic nco_load_jam_trial(input int d, input int parity, input longint step_low,
-                                  input local_time_t value, input longint unsigned periods[3]);
+                                  input local_time_t base, input longint unsigned periods[3],
+                                  input longint unsigned epoch_period, input int next_target);
   string what;
+  local_time_t value;
   longint jam;
   longint jam_step;
   longint load_step;
-  longint first_step;
+  longint quiet_from;
   longint second_cycle;
   longint latch;
   longint first_latch;
   longint anchor_latch;
+  longint epoch_latch;
+  longint epoch_latch_after;
   logic [127:0] anchor_units;
+  logic [127:0] first_tick;
   logic [31:0] word;
+  logic [31:0] epochs;
+  logic [31:0] epochs_after;
   bit two_steps;
   bit on_load;
   bit agrees;
   int unsigned count;
   int unsigned count_after;
+  int unsigned quiet_edges;
+  int unsigned ticks;
+  int near_tick;
   logic [31:0] status;
 
   two_steps = d >= nco_jam_step_cycles;
@@ -688,15 +734,23 @@ task automatic nco_load_jam_trial(input int d, input int parity, input longint s
   if (nco_record_cycle < 0) return;
   nco_strobes.delete();
   nco_jam_count(count);
+  nco_epoch_count(epochs, epoch_latch);
   take_interrupts(status);
   check(time_valid === 1'b0, $sformatf("%s: TIME_VALID low before the jam", what));
   jam = nco_record_cycle + step_low - nco_jam_step_cycles;
   jam_step = jam + nco_jam_step_cycles;
   load_step = jam + d + NcoLoadStepCycles;
-  first_step = two_steps ? jam_step : load_step;
+  quiet_from = d > NcoJamDropLast ? jam_step : load_step;
+  value = base;
+  if (next_target >= 0)
+    value = nco_placed_value(base, load_step, nco_record_cycle + nco_record_spacing + step_low -
+                             nco_jam_step_cycles + next_target, epoch_period);
   nco_load_at(load_step, value, what);
 
-  // reads on the model, but for the jammed time between the two steps
+  // reads on the model, but for the jammed time between the two steps. The first read waits
+  // a cycle when its latch would have the other parity, so that both runs together read every
+  // cycle from jam_i + 11.
+  if ((cycle + nco_read_cycles - read_offset_cycles - jam) % 2 != parity) @(posedge clk);
   first_latch = -1;
   anchor_latch = -1;
   on_load = 1'b0;
@@ -726,25 +780,30 @@ task automatic nco_load_jam_trial(input int d, input int parity, input longint s
             "%s: local time in cycle jam_i + %0d is %s (%0d ns)",
             what,
             latch - jam,
-            on_load ? "the loaded time" : "the time before the load",
+            on_load ? "the loaded time" : "the time without the jam",
             word
             ));
     end
   end
-  if (d <= NcoJamDropLast)
+  if (!two_steps)
     check(first_latch <= jam_step + 2, $sformatf(
           "%s: reads from cycle jam_i + %0d, by the jam's step cycle + 2", what,
           first_latch - jam));
 
+  // the master's next second moves at the same distance from the record in every jam
+  while (cycle < nco_record_cycle + NcoJamMoveAt) @(posedge clk);
+  nco_next_second();
+
   // the outputs resume at the loaded time's next second
   nco_cycle_of(nco_time(value.sec + 1, 0), second_cycle);
   while (cycle < second_cycle + 4) @(posedge clk);
-  nco_strobes_follow($sformatf("%s, before the step", what), jam - NcoJamStrobeLead, first_step,
+  nco_strobes_follow($sformatf("%s, before the step", what), jam - NcoJamStrobeLead, quiet_from,
                      periods);
-  check(nco_strobe_count(0, first_step, second_cycle - 1) +
-        nco_strobe_count(1, first_step, second_cycle - 1) +
-        nco_strobe_count(2, first_step, second_cycle - 1) == 0, $sformatf(
-        "%s: no strobe from the first step cycle to the loaded time's next second", what));
+  check(nco_strobe_count(0, quiet_from, second_cycle - 1) +
+        nco_strobe_count(1, quiet_from, second_cycle - 1) +
+        nco_strobe_count(2, quiet_from, second_cycle - 1) == 0, $sformatf(
+        "%s: no strobe from cycle jam_i + %0d to the loaded time's next second", what,
+        quiet_from - jam));
   nco_strobes_follow($sformatf("%s, at the second", what), second_cycle, second_cycle + 4,
                      periods);
   for (int g = 0; g < 3; g++)
@@ -753,6 +812,41 @@ task automatic nco_load_jam_trial(input int d, input int parity, input longint s
           NcoGenerator[g], second_cycle - load_step));
   check(time_valid === 1'b0, $sformatf("%s: TIME_VALID low after the PPS strobe", what));
 
+  // the epoch boundary placed by the previous load
+  check(nco_has_edge(nco_units(nco_history[jam + nco_edge_target(d, parity)]), model_inc,
+                     epoch_period), $sformatf(
+        "%s: epoch boundary of the time without the jam in cycle jam_i + %0d", what,
+        nco_edge_target(d, parity)));
+  quiet_edges = 0;
+  for (longint c = quiet_from; c < load_step; c++)
+    for (int g = 0; g < 3; g++)
+      if (nco_has_edge(nco_units(nco_history[c]), model_inc, periods[g])) quiet_edges++;
+
+  // epoch ticks of the time without the jam up to the quiet window, none in it, and from the
+  // first epoch boundary more than 1,023 ns after the loaded time
+  nco_epoch_count(epochs_after, epoch_latch_after);
+  first_tick = nco_units(nco_time(value.sec, value.ns + 1024));
+  first_tick = (first_tick + (128'(epoch_period) << NsFracW) - 1) /
+      (128'(epoch_period) << NsFracW) * (128'(epoch_period) << NsFracW);
+  wait_cycles(3);
+  ticks = 0;
+  near_tick = 0;
+  for (longint c = epoch_latch - 2; c <= epoch_latch_after + 2; c++) begin
+    logic [127:0] at;
+    bit tick;
+    at = nco_units(nco_history[c]);
+    if (c > load_step)
+      tick = nco_has_edge(at, model_inc, epoch_period) && at + 128'(model_inc) > first_tick;
+    else tick = c < quiet_from && nco_has_edge(at, model_inc, epoch_period);
+    if (tick && c >= epoch_latch && c < epoch_latch_after) ticks++;
+    if (tick && (c >= epoch_latch - 2 && c <= epoch_latch + 2 ||
+                 c >= epoch_latch_after - 2 && c <= epoch_latch_after + 2))
+      near_tick++;
+  end
+  check(near_tick == 0, $sformatf("%s: no epoch tick within two cycles of a count read", what));
+  check(epochs_after - epochs == ticks, $sformatf(
+        "%s: epoch count %0d to %0d, %0d ticks expected", what, epochs, epochs_after, ticks));
+
   nco_jam_count(count_after);
   check(count_after == (count + (two_steps ? 2 : 1)) % 256, $sformatf(
         "%s: jam count %0d to %0d, %0d expected", what, count, count_after,
@@ -760,9 +854,12 @@ task automatic nco_load_jam_trial(input int d, input int parity, input longint s
   reg_read(RegIntStatus, status);
   check(status[IntJam], $sformatf("%s: the loop asked for the jam (status 0x%08h)", what, status
         ));
-  $display("%s: reads from jam_i + %0d, jam count %0d to %0d, outputs resumed %0d cycles after the load",
-           what, first_latch - jam, count, count_after, second_cycle - load_step);
-  nco_next_second();
+  $display("%s: reads from jam_i + %0d, jam count %0d to %0d, %0d epoch ticks, %0d edges of the time without the jam held back, outputs resumed %0d cycles after the load",
+           what, first_latch - jam, count, count_after, ticks, quiet_edges,
+           second_cycle - load_step);
+  if (anchor_latch >= 0)
+    $display("%s: jammed time %0d ns in cycle jam_i + %0d", what, anchor_units >> NsFracW,
+             anchor_latch - jam);
 endtask
 
 task automatic case_nco_load_jam(input bit late);
@@ -776,6 +873,9 @@ task automatic case_nco_load_jam(input bit late);
   int unsigned count_after;
   logic [31:0] status;
   logic [31:0] prog_period;
+  logic [31:0] epoch_period;
+  longint called;
+  longint first_record;
   int loads[$];
 
   void'($value$plusargs("JAM_STEP=%d", nco_jam_step_cycles));
@@ -784,15 +884,29 @@ task automatic case_nco_load_jam(input bit late);
   reg_write(chan_reg(1, ChanCtrl), 32'h0);
   reg_read(RegNcoProgPeriod, prog_period);
   periods = '{64'd1_000_000_000, 64'd100, 64'(prog_period)};
+  reg_read(RegNcoEpochPeriod, epoch_period);
   u_sink.ready_percent = 100;
   check_record_age = 1'b0;
   monitor_records = 1'b1;
   nco_recording = 1'b1;
   nco_spacing_on = 1'b1;
   nco_strobe_recording = 1'b1;
-  value = nco_time(48'd7, 999_990_000);
+  value = nco_time(48'd7, 999_945_000);
   wait_cycles(2);
+  #0.1;
+  called = cycle;
+  reg_read(RegNcoTimeNs, status);
+  nco_read_cycles = int'(cycle - called);
   nco_load_at(0, nco_time(48'd5, 0), "first load");
+
+  // loads up to NcoJamDropLast drop the jam before the generators take it, the later ones
+  // before its step cycle after they have
+  if (late) begin
+    for (int d = NcoJamDropLast + 1; d < nco_jam_step_cycles; d++) loads.push_back(d);
+  end else begin
+    for (int d = 0; d <= NcoJamDropLast; d++) loads.push_back(d);
+    for (int d = nco_jam_step_cycles; d <= nco_jam_step_cycles + 2; d++) loads.push_back(d);
+  end
 
   // calibration, with irq_o on the jam alone, which rises two cycles after the loop's request
   step_low  = -1;
@@ -826,7 +940,16 @@ task automatic case_nco_load_jam(input bit late);
     if (run == 0 || last_on - nco_record_cycle > step_low) step_low = last_on - nco_record_cycle;
     if (run == 0 || first_off - 1 - nco_record_cycle < step_high)
       step_high = first_off - 1 - nco_record_cycle;
-    nco_load_at(nco_record_cycle + 2000, value, $sformatf("calibration %0d", run));
+    if (run == 0 || step_low != step_high) begin
+      first_record = nco_record_cycle;
+      nco_load_at(nco_record_cycle + NcoJamMoveAt, value, $sformatf("calibration %0d", run));
+    end else begin
+      nco_record_spacing = nco_record_cycle - first_record;
+      nco_load_at(nco_record_cycle + NcoJamMoveAt, nco_placed_value(
+                  value, nco_record_cycle + NcoJamMoveAt, nco_record_cycle + nco_record_spacing +
+                  step_low - nco_jam_step_cycles + nco_edge_target(loads[0], 0),
+                  64'(epoch_period)), "calibration 1");
+    end
     nco_next_second();
   end
   reg_write(RegIntEnable, 32'h0);
@@ -834,19 +957,16 @@ task automatic case_nco_load_jam(input bit late);
   check(step_low == step_high, $sformatf(
         "jam step cycle found (%0d to %0d after the record)", step_low, step_high));
   if (step_low != step_high) return;
-  $display("jam step cycle %0d cycles after the start-of-second record, jam_i %0d", step_low,
-           step_low - nco_jam_step_cycles);
+  $display("jam step cycle %0d cycles after the start-of-second record, jam_i %0d, records %0d cycles apart, programmable period %0d ns, epoch period %0d ns",
+           step_low, step_low - nco_jam_step_cycles, nco_record_spacing, prog_period,
+           epoch_period);
 
-  // loads up to NcoJamDropLast drop the jam; the late ones fall between it and the step cycle
-  if (late) begin
-    for (int d = NcoJamDropLast + 1; d < nco_jam_step_cycles; d++) loads.push_back(d);
-  end else begin
-    for (int d = 0; d <= NcoJamDropLast; d++) loads.push_back(d);
-    for (int d = nco_jam_step_cycles; d <= nco_jam_step_cycles + 2; d++) loads.push_back(d);
-  end
+  // each load twice, the next trial's edge placed by the load before it
   foreach (loads[i]) begin
     for (int parity = 0; parity < 2; parity++)
-      nco_load_jam_trial(loads[i], parity, step_low, value, periods);
+      nco_load_jam_trial(loads[i], parity, step_low, value, periods, 64'(epoch_period),
+                         parity == 0 ? nco_edge_target(loads[i], 1) :
+                         i + 1 < loads.size() ? nco_edge_target(loads[i+1], 0) : -1);
   end
 
   // the step cycle found at first still holds

@@ -121,7 +121,8 @@ sys_held_updates_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,43,+CASE=held_updates +WA
 TESTS += sys_nco_load_jam
 sys_nco_load_jam_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,51,+CASE=nco_load_jam +WATCHDOG=1730000)
 
-# a load 6 to 9 cycles after jam_i, before the jam's step cycle, held to the single step
+# a load 6 to 9 cycles after jam_i, before the jam's step cycle, steps local time once, and no
+# output strobes from the jam's step cycle to the load's
 TESTS += sys_nco_load_jam_late
 sys_nco_load_jam_late_CMD = $(call sim_cmd,$(SYS_TB),tb_sys,52,+CASE=nco_load_jam_late +WATCHDOG=960000)
 
