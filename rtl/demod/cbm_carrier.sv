@@ -123,6 +123,7 @@ module cbm_carrier
   logic c8_hold;
   logic c8_car_lock;
   logic signed [LockLevelW-1:0] c8_lock_level;
+  logic c8_quarter;
 
   cbm_carrier_lock #(
       .NumChannels(NumChannels),
@@ -144,7 +145,8 @@ module cbm_carrier
       .restart_o(c8_restart),
       .hold_o(c8_hold),
       .lock_o(c8_car_lock),
-      .level_o(c8_lock_level)
+      .level_o(c8_lock_level),
+      .quarter_o(c8_quarter)
   );
 
   // loop filter and corrections
@@ -168,6 +170,7 @@ module cbm_carrier
       .hold_i(c8_hold),
       .car_lock_i(c8_car_lock),
       .lock_level_i(c8_lock_level),
+      .quarter_i(c8_quarter),
       .corr_o(corr_o)
   );
 

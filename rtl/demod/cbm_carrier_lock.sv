@@ -24,7 +24,8 @@ module cbm_carrier_lock
     output logic restart_o,
     output logic hold_o,
     output logic lock_o,
-    output logic signed [LockLevelW-1:0] level_o
+    output logic signed [LockLevelW-1:0] level_o,
+    output logic quarter_o
 );
 
   `include "cbm_assert.svh"
@@ -80,11 +81,12 @@ module cbm_carrier_lock
     end
   end
 
-  // lock average
+  // lock average, cleared a cycle after its update when the loop is turned a quarter cycle
   logic c7_update_q;
   logic signed [NormW-1:0] c7_balance_q;
   logic signed [LockAvgW-1:0] c7_lock_avg;
   logic signed [LockAvgW-1:0] c7_lock_avg_next;
+  logic c8_quarter;
 
   assign c7_update_q = update_i;
   assign c7_balance_q = balance_i;
@@ -98,6 +100,8 @@ module cbm_carrier_lock
       for (int unsigned c = 0; c < NumChannels; c++) lock_avg_q[c] <= '0;
     end else if (active_c[7]) begin
       lock_avg_q[index_c[7]] <= c7_lock_avg_next;
+    end else if (c8_quarter) begin
+      lock_avg_q[index_c[8]] <= '0;
     end
   end
 
@@ -242,6 +246,10 @@ module cbm_carrier_lock
   assign c8_lock_level = (LockAvgW - LockFracW)'(c8_lock_avg_q >>> LockFracW);
   assign c8_car_lock   = !reset_c[8] && car_lock_q[index_c[8]];
 
+  // a level this far below zero holds the phase on the quadrature axis
+  assign c8_quarter = c8_update_q
+      && c8_lock_level < -$signed({2'b0, c8_cfg_q.lock_off[LockThreshW-1:1]});
+
   always_comb begin
     c8_car_lock_next = c8_car_lock;
     if (c8_update_q) begin
@@ -324,6 +332,7 @@ module cbm_carrier_lock
   assign hold_o = c8_hold_q;
   assign lock_o = c8_car_lock;
   assign level_o = c8_lock_level;
+  assign quarter_o = c8_quarter;
 
   // assertions
   logic c8_held;
@@ -346,6 +355,11 @@ module cbm_carrier_lock
               (c8_present_q || c8_car_lock) && !c8_floor_unknown_q
               |-> c8_floor_next == c8_floor_keep_q, clk_i,
               rst_ni)
+  `CBM_ASSERT(a_quarter_slot, c8_quarter |-> active_c[8] && !active_c[7], clk_i, rst_ni)
+  `CBM_ASSERT(a_quarter_cleared, c8_quarter |=> lock_avg_q[index_c[9]] == '0, clk_i,
+              rst_ni)
+  `CBM_ASSERT_NEVER(a_quarter_locked, c8_quarter && c8_car_lock_next, clk_i, rst_ni)
+  `CBM_COVER(c_quarter, c8_quarter && !c8_hold_q, clk_i, rst_ni)
   `CBM_COVER(c_drop, c8_drop_q, clk_i, rst_ni)
   `CBM_COVER(c_floor_seeded, c8_update_q && c8_floor_unknown_q && c8_miss_q == MissW'(SeedStrobe - 1)
              && c8_floor_seed_q != '0, clk_i, rst_ni)

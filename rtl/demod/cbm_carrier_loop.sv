@@ -23,6 +23,7 @@ module cbm_carrier_loop
     input logic hold_i,
     input logic car_lock_i,
     input logic signed [LockLevelW-1:0] lock_level_i,
+    input logic quarter_i,
 
     output carrier_corr_t corr_o[NumChannels]
 );
@@ -36,6 +37,7 @@ module cbm_carrier_loop
   localparam int unsigned DriftSumW = LoopW + 1;
   localparam int unsigned FreqSumW = LoopW + 2;
   localparam int unsigned PhaseAccW = 40;
+  localparam logic [PhaseAccW-1:0] QuarterCycle = PhaseAccW'(1) << (PhaseAccW - 2);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -176,6 +178,7 @@ module cbm_carrier_loop
   end
 
   logic c9_update_q;
+  logic c9_quarter_q;
   logic c9_restart_q;
   logic c9_hold_q;
   logic c9_car_lock_q;
@@ -186,6 +189,7 @@ module cbm_carrier_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c9_update_q <= 1'b0;
+      c9_quarter_q <= 1'b0;
       c9_restart_q <= 1'b0;
       c9_hold_q <= 1'b0;
       c9_car_lock_q <= 1'b0;
@@ -194,6 +198,7 @@ module cbm_carrier_loop
       c9_drift_q <= '0;
     end else begin
       c9_update_q <= c8_update_q;
+      c9_quarter_q <= quarter_i;
       c9_restart_q <= c8_restart_q;
       c9_hold_q <= c8_hold_q;
       c9_car_lock_q <= c8_car_lock;
@@ -256,7 +261,7 @@ module cbm_carrier_loop
       c10_update_q <= c9_update_q;
       c10_restart_q <= c9_restart_q;
       c10_hold_q <= c9_hold_q;
-      c10_prop_q <= c9_prop_q;
+      c10_prop_q <= c9_prop_q + (c9_quarter_q ? QuarterCycle : '0);
       c10_integ_q <= apply_gain(c8_phase_gain_q, c9_integ_shift_q);
       c10_fll_q <= (c9_fll_enable_q && !c9_car_lock_q) ? apply_gain(c8_shared_q, c9_fll_shift_q)
           : '0;
@@ -408,6 +413,7 @@ module cbm_carrier_loop
   `CBM_ASSERT(a_drift_sum_aligned, c11_drift_valid == c11_drift_update_q, clk_i, rst_ni)
   `CBM_ASSERT(a_restart_on_update, c8_restart_q |-> c8_update_q && !c8_hold_q, clk_i, rst_ni)
   `CBM_ASSERT(a_hold_on_update, c8_hold_q |-> c8_update_q, clk_i, rst_ni)
+  `CBM_ASSERT(a_quarter_on_update, quarter_i |-> c8_update_q, clk_i, rst_ni)
   `CBM_ASSERT(a_hold_aligned, c13_hold_q |-> c13_update_q && active_c[13], clk_i, rst_ni)
   `CBM_ASSERT(a_aid_only_unlocked, c10_fll_q != '0 |-> $past(c9_fll_enable_q && !c9_car_lock_q),
               clk_i, rst_ni)
