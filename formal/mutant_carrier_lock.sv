@@ -31,6 +31,8 @@ module cbm_mutant_carrier_lock
   logic lock_gate;
   logic signed [LockLevelW-1:0] level_gold;
   logic signed [LockLevelW-1:0] level_gate;
+  logic quarter_gold;
+  logic quarter_gate;
 
   // the configuration binds u_gate to the faulted copy
   cbm_carrier_lock #(
@@ -53,7 +55,8 @@ module cbm_mutant_carrier_lock
       .restart_o   (restart_gold),
       .hold_o      (hold_gold),
       .lock_o      (lock_gold),
-      .level_o     (level_gold)
+      .level_o     (level_gold),
+      .quarter_o   (quarter_gold)
   );
 
   cbm_carrier_lock #(
@@ -76,7 +79,8 @@ module cbm_mutant_carrier_lock
       .restart_o   (restart_gate),
       .hold_o      (hold_gate),
       .lock_o      (lock_gate),
-      .level_o     (level_gate)
+      .level_o     (level_gate),
+      .quarter_o   (quarter_gate)
   );
 
 `ifdef FORMAL
@@ -176,6 +180,7 @@ module cbm_mutant_carrier_lock
       assert (hold_gold == hold_gate);
       assert (lock_gold == lock_gate);
       assert (level_gold == level_gate);
+      assert (quarter_gold == quarter_gate);
 
 `ifndef OUTPUTS_ONLY
       assert (same_pipeline);

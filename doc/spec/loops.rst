@@ -399,11 +399,12 @@ own lock update and ``level`` the carrier lock level after it:
 
 .. code-block:: text
 
-   near = level > floor(car_lock_off / 2)
-   D    = third_enable ? sat48(D + gain(ep, cr_k3)) : 0
-   fll  = (fll_enable && !car_lock) ? gain(ef, cr_kf, near ? -1 : 1) : 0
-   F    = sat48(F + gain(ep, cr_ki) + fll + D)
-   Ph   = (Ph + gain(ep, cr_kp)) mod 2^40
+   near    = level > floor(car_lock_off / 2)
+   quarter = level < -floor(car_lock_off / 2)
+   D       = third_enable ? sat48(D + gain(ep, cr_k3)) : 0
+   fll     = (fll_enable && !car_lock) ? gain(ef, cr_kf, near ? -1 : 1) : 0
+   F       = sat48(F + gain(ep, cr_ki) + fll + D)
+   Ph      = (Ph + gain(ep, cr_kp) + (quarter ? 2^38 : 0)) mod 2^40
 
 ``F`` and ``D`` are signed, in units of 2^-48 cycle per token, and the gains saturate to
 48 bits. ``Ph`` wraps and is in units of 2^-40 cycle. While ``third_enable`` is 0, ``D``
@@ -419,6 +420,17 @@ once the aid stopped. The lower gain near lock lets the integral path bring ``F`
 carrier before lock is declared. The higher gain far from lock shortens the pull-in, which
 the longer lock averages need. On noise alone it would also walk ``F`` further, which the
 hold (below) keeps out of the loop until a carrier is present.
+
+The frequency detector does not depend on the carrier phase and takes the proportional
+path's phase steps for frequency, so the aid opposes every phase motion of the Costas loop.
+With the aid running, the loop leaves the quadrature axis, its unstable point, only slowly,
+and noise can hold it there for hundreds of symbols with a negative lock level. A level
+below minus half of ``car_lock_off`` therefore turns ``Ph`` by a quarter cycle and clears
+the lock average (below). A negative level means that the phase lies on average more than
+45 degrees from the axis, and the turn brings any such phase within 45 degrees of it. The
+average is cleared rather than negated so that noise alone gains no head start towards
+``car_lock_on``. A turn leaves the level at zero, so the next turn needs a further fall of
+the level. A held strobe turns nothing, because its results are replaced by zero.
 
 .. code-block:: text
 
@@ -440,6 +452,11 @@ At every ready on-time strobe:
    Lf = Lf + eb - floor(Lf / 128)
    level = floor(Lf / 128)
    lock on when level > car_lock_on, lock off when level < car_lock_off
+   if level < -floor(car_lock_off / 2): Lf = 0
+
+The clear follows the strobe's lock decision and its loop update, which use ``level``
+before it. ``car_lock`` is always clear at such a strobe, because the level has passed
+``car_lock_off`` on its way down.
 
 Lock detectors on noise alone
 """""""""""""""""""""""""""""
@@ -459,6 +476,15 @@ decision, and the saddlepoint approximation of the exact weighted sum, with the 
 raised by the measured spread, gives 1.1e-12. A 64-strobe average would need a threshold of 0.69 for
 4e-11 and reaches it late at 6 dB, where the locked level is about 0.77.
 
+The clear at a level below -0.125 lifts the average on noise alone to a mean of +0.012,
+with a standard deviation of 0.058. The measured exceedances up to 0.3 are at most 2.1
+times those of the average without the clear. After a clear the level is the weighted sum of
+the strobes since then. The older strobes add a symmetric term that does not depend on it,
+so such a partial sum exceeds the threshold at most twice as often as the whole sum. A clear
+more than 7,680 strobes back leaves less than 2^-80 of the level. Summing over the strobe of
+the last clear, with the measured clear rate of 7.4e-4 per strobe, bounds the probability by
+2 * (1 + 7680 * 7.4e-4) times the saddlepoint figure, 1.4e-11 per decision.
+
 The symbol metric is a quadratic form of correlated samples, and its spread is measured. On
 matched-filter noise at roll-offs of 0.25 and 0.35 the 64-transition average has a
 standard deviation of 0.075 and 0.079, so 0.5 lies 6.7 and 6.3 standard deviations above
@@ -470,8 +496,9 @@ of 1.1e-12 per strobe and clears again once the carrier level falls below 0.25, 
 far less than 1e-9 per decision.
 
 ``make loops-lock-noise`` runs both averages on noise alone with the specification's
-normalization (2,000 channels of 20,000 symbols at each roll-off), prints the measured
-exceedances and both approximations, and fails when an approximation exceeds 1e-9.
+normalization (2,000 channels of 20,000 symbols at each roll-off). It runs the carrier
+average with and without the clear, prints the measured exceedances, both approximations,
+the clear rate and the bound, and fails when any of them exceeds 1e-9.
 
 Signal presence and hold
 """"""""""""""""""""""""
@@ -808,9 +835,16 @@ Recommended settings
 
 The interval is the half-symbol period in bin samples, (20.8333 MHz / symbol rate) / 2,
 as unsigned Q4.20. The gains were tuned with the loop testbench at an Es/N0 of 6 dB.
-They set a carrier loop noise bandwidth near 0.04 of the symbol rate (0.02 at 5 MBd,
-where the loop delay is longest in symbols) and a timing loop near 0.0015 in tracking and
-about sixteen times that while acquiring.
+They set a carrier loop noise bandwidth near 0.04 of the symbol rate and a timing loop
+near 0.0015 in tracking and about sixteen times that while acquiring.
+
+At 5 MBd the carrier words are those of 2.5 MBd, so the aid's gain per symbol there is half
+that of the other rates. The aid's gain must stay well below that of the proportional path.
+Otherwise each of its noise steps holds the loop off the BPSK axis until the integral path
+brings it back, which at 5 MBd takes about 65 strobes with a Costas bandwidth of 0.02 of
+the symbol rate and 16 strobes with the bandwidth of 0.04 used here. The wider bandwidth
+costs tracking phase noise: in ``make loops-acq-seeds`` the 5 MBd phase RMS is 6.7 degrees
+and the decision error rate after symbol 700 is 0.262%.
 
 .. list-table::
    :header-rows: 1
@@ -834,15 +868,15 @@ about sixteen times that while acquiring.
    * - ``cr_kp``
      - 0x6486
      - 0x6486
-     - 0x5C86
+     - 0x6486
    * - ``cr_ki``
      - 0x5F68
      - 0x6768
-     - 0x5F68
+     - 0x6768
    * - ``cr_kf``
      - 0x6E85
      - 0x7685
-     - 0x7E85
+     - 0x7685
    * - ``cr_k3``, ``third_enable``
      - 0, 0
      - 0, 0 (0x25ED, 1 under drift)
@@ -902,121 +936,123 @@ integrator. Each run checks, per channel:
      - Decision errors in the first 250 symbols after lock (of 1750)
      - Result
    * - ``loops_acq_0``
-     - 593
+     - 411
      - 7.72
-     - 0.0318
-     - 108
-     - 0.09
+     - 0.0339
+     - 66
+     - 0.01
      - 7
      - pass
    * - ``loops_acq_1``
-     - 341
-     - 7.95
-     - 0.0302
+     - 308
+     - 7.94
+     - 0.0249
      - 34
      - -0.06
      - 4
      - pass
    * - ``loops_acq_2``
-     - 280
-     - 8.25
-     - 0.0269
+     - 305
+     - 8.24
+     - 0.0251
      - 84
-     - 0.54
-     - 4
+     - 0.49
+     - 5
      - pass
    * - ``loops_acq_3``
-     - 341
-     - 6.94
-     - 0.0231
+     - 345
+     - 6.93
+     - 0.0209
      - 63
-     - 0.03
-     - 6
+     - 0.02
+     - 5
      - pass
    * - ``loops_acq_4``
-     - 445
-     - 7.16
-     - 0.0333
+     - 316
+     - 7.17
+     - 0.0302
      - 40
-     - -0.47
-     - 8
+     - -0.46
+     - 9
      - pass
    * - ``loops_acq_5``
      - 343
-     - 6.94
-     - 0.0263
-     - 89
+     - 6.93
+     - 0.0257
+     - 88
      - 0.39
-     - 7
+     - 5
      - pass
    * - ``loops_acq_6``
-     - 353
+     - 344
      - 8.06
-     - 0.0241
+     - 0.0212
      - 42
-     - 0.35
+     - 0.36
      - 10
      - pass
    * - ``loops_acq_7``
-     - 493
-     - 7.72
-     - 0.0309
+     - 329
+     - 7.73
+     - 0.0337
      - 28
      - -0.28
-     - 8
+     - 9
      - pass
    * - ``loops_acq_level_low``
-     - 299
+     - 291
      - 7.84
-     - 0.0291
-     - 47
-     - 0.62
+     - 0.0234
+     - 46
+     - 0.60
      - 8
      - pass
    * - ``loops_acq_level_high``
      - 336
-     - 7.44
-     - 0.0326
+     - 7.43
+     - 0.0372
      - 37
-     - 0.29
-     - 12
+     - 0.28
+     - 13
      - pass
    * - ``loops_acq_level_m30``
-     - 424
-     - 7.18
-     - 0.0336
+     - 433
+     - 7.17
+     - 0.0325
      - 71
      - -0.12
      - 9
      - pass
    * - ``loops_acq_random_timing``
-     - 334
+     - 309
      - 7.68
-     - 0.0228
+     - 0.0215
      - 74
-     - 0.18
+     - 0.17
      - 4
      - pass
    * - ``loops_acq_random_carrier``
-     - 441
-     - 7.82
-     - 0.0215
-     - 29
+     - 378
+     - 7.78
+     - 0.0185
+     - 33
      - 0.25
      - 8
      - pass
 
 The testbench also counts decision errors on the interpolant's real part against the sent
 symbols, taking the smaller of the two counts because the carrier phase is ambiguous by
-half a cycle. Over the seven channels of each run these were 0.26% to 0.42% from symbol
+half a cycle. Over the seven channels of each run these were 0.26% to 0.44% from symbol
 700 on, against 0.23% for ideal BPSK at 6 dB. In the first 250 symbols after lock they
-were 0.23% to 0.69%.
+were 0.23% to 0.74%.
 
 ``make loops-acq-seeds`` runs the testbench with model seeds 0 to 7 and 20 to 39 and the
 three level runs, and gives the mean and latest lock per rate over 62 channels at 1.25
-MBd, 93 at 2.5 MBd and 62 at 5 MBd. The last row below is the present design. The rows
-above it were run on the same seeds with the earlier lock detectors, a 64-strobe carrier
-average and an eye of the magnitudes over 32 transitions, which set symbol lock on noise.
+MBd, 93 at 2.5 MBd and 62 at 5 MBd. The last row below is the present design, and the
+row above it the same design without the quarter-cycle turn and with the earlier 5 MBd
+words (0x5C86, 0x5F68 and 0x7E85). The first four rows were run on the same seeds with the
+earlier lock detectors, a 64-strobe carrier average and an eye of the magnitudes over 32
+transitions, which set symbol lock on noise.
 
 .. list-table::
    :header-rows: 1
@@ -1051,6 +1087,12 @@ average and an eye of the magnitudes over 32 transitions, which set symbol lock 
      - 246, 396
      - 308, 601
      - 2
+   * - twice ``cr_kf`` far from lock, half near it, quarter-cycle turn, 5 MBd words of
+       2.5 MBd
+     - 317, 433
+     - 242, 336
+     - 288, 453
+     - 1
 
 With ``cr_kf`` until lock, seeds 4 and 32 lost carrier lock on a 5 MBd channel after it
 was declared within a swing of the aid, and seed 11 locked a 1.25 MBd channel at symbol
@@ -1063,11 +1105,12 @@ mean lock is 60 to 100 symbols later than with the earlier detectors. With a sym
 threshold of 0.5 in every state and a timing raise of 2, seeds 27, 35 and 38, and seed 25
 besides its phase error, locked a 5 MBd channel at 908, 655, 698, 653 and 662 symbols. The
 lower threshold under carrier lock and the timing raise of 3 bring the mean lock 50 to 100
-symbols earlier, and seed 35 now locks a 5 MBd channel at 601 symbols. In these runs the
-carrier lock level stays near -0.4 for several hundred symbols while the
-frequency is within 20 kHz, because the Costas loop holds the signal off the real axis
-against the bias of the doubled aid. Halving the aid at a level below minus half of
-``car_lock_off`` as well brought the latest 5 MBd lock to 717 symbols but moved two 1.25
+symbols earlier, and seed 35 locked a 5 MBd channel at 601 symbols. In these runs the
+carrier lock level stayed near -0.4 for several hundred symbols while the
+frequency was within 20 kHz, because the Costas loop held the signal off the real axis
+against the doubled aid. The 5 MBd words and the quarter-cycle turn (see the onset study
+below) remove this, and the present design fails only seed 25. Halving the aid at a level
+below minus half of ``car_lock_off`` as well brought the latest 5 MBd lock to 717 symbols but moved two 1.25
 MBd channels past 600 (seeds 12 and 27), and the aid at its own gain far from lock failed
 10 runs, mostly at 1.25 MBd, so neither was adopted.
 
@@ -1080,7 +1123,67 @@ channel of that test walked past 2 MHz and never locked. A step test against 1.5
 64-strobe power average lengthened acquisition in both testbenches, because it passed on
 noise and during acquisition, and the floor of the present test was chosen against it. Holding ``F``
 within 250 kHz while the aid runs changed only the 5 MBd receive runs and was not adopted.
-The loop testbench starts its signals at the first sample and does not show the walk.
+The acquisition runs of the loop testbench start their signals at the first sample and do
+not show the walk. Its onset runs do.
+
+The onset runs (``+onsets=N``) reset each channel, feed it noise alone for 250 to 550
+symbols and then a carrier 150 to 200 kHz from the bin centre (either sign) at 6 dB, with
+±5 ppm and a random timing and phase. Each channel is reset again 32 symbols after it
+locks, or 2,500 symbols after the onset. Every onset is recorded with the strobes from the
+onset to the pass, from the pass (or from the onset, when noise passed before it) to carrier
+lock, and from the onset to carrier and symbol lock. ``make test-loops_onset_5m`` runs 640
+onsets at 5 MBd and requires every lock within 600 symbols of the onset. ``make
+loops-onset-study`` runs 2,560 onsets at each rate (model seeds 200 to 215). The rows of
+the earlier design come from the same runs on the RTL without the quarter-cycle turn and with
+the earlier 5 MBd words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Rate (MBd)
+     - Carrier lock after the pass: mean, sd, latest (strobes)
+     - Lock after the onset: mean, sd, 99th percentile, latest (symbols)
+     - Onsets locked later than 600 symbols
+   * - earlier
+     - 5
+     - 312, 136, 1408
+     - 327, 138, 796, 1417
+     - 117
+   * - earlier
+     - 2.5
+     - 228, 43, 855
+     - 239, 44, 366, 855
+     - 1
+   * - earlier
+     - 1.25
+     - 271, 67, 1453
+     - 292, 69, 443, 1485
+     - 7
+   * - present
+     - 5
+     - 256, 47, 506
+     - 273, 53, 428, 549
+     - 0
+   * - present
+     - 2.5
+     - 222, 42, 1020
+     - 235, 44, 363, 1020
+     - 1
+   * - present
+     - 1.25
+     - 267, 63, 1426
+     - 291, 65, 437, 1447
+     - 5
+
+In the earlier design, 74% of the late 5 MBd onsets spent more than 50 strobes between the
+pass and carrier lock with the level below -0.125, against 18% of the others. Each late
+onset of the present design, all at 1.25 and 2.5 MBd, locked only after a drop. In three of
+the six, noise had passed the step test in the reset's trial window before the carrier
+started, and the loop had walked from that pass. The other three, all at 1.25 MBd, did not
+lock within 1024 strobes of their own pass. Noise passes ahead of the onset in 1.9% to 3.1%
+of the onsets, because the floor is seeded from a single 16-strobe mean and stands still
+while the loop is released.
 
 ``loops_acq_level_low``, ``loops_acq_level_high`` and ``loops_acq_level_m30`` repeat the
 run at matched-filter levels of 13,000, 21,299 and 518 per unit symbol instead of 16,384

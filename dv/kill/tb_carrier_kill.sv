@@ -166,9 +166,11 @@ module tb_carrier_kill
     bit drop;
     bit seed;
     bit near;
+    bit quarter;
     longint lock_off;
     longint floor;
     longint level;
+    longint stored_level;
     longint f_walked;
     longint f_before;
     longint f_expected;
@@ -219,6 +221,7 @@ module tb_carrier_kill
     bit hold;
     bit seed;
     bit near;
+    bit quarter;
     longint aid_full;
     longint aid_half;
     longint base;
@@ -246,6 +249,8 @@ module tb_carrier_kill
       level = model_lf >>> 7;
       level_still = (level == model_level) ? level_still + 1 : 0;
       model_level = level;
+      quarter = level < -(longint'(c.car_lock_off) >> 1);
+      if (quarter) model_lf = 0;
 
       // presence, trials, the drop and the hold, all from the state before this strobe
       unknown = model_fl == 0;
@@ -276,7 +281,8 @@ module tb_carrier_kill
       aid_half = (c.fll_enable && !model_car_lock) ? gain(ef, c.cr_kf, -1) : 0;
       base = model_f + gain(ep, c.cr_ki, 0) + model_d;
       model_f = sat(base + (near ? aid_half : aid_full), 48);
-      model_ph = (model_ph + gain(ep, c.cr_kp, 0)) & ((longint'(1) <<< 40) - 1);
+      model_ph = (model_ph + gain(ep, c.cr_kp, 0) + (quarter ? longint'(1) <<< 38 : 0))
+          & ((longint'(1) <<< 40) - 1);
       if (hold) begin
         model_f  = 0;
         model_d  = 0;
@@ -297,6 +303,8 @@ module tb_carrier_kill
       e.seed = seed;
       e.floor = model_fl;
       e.near = near;
+      e.quarter = quarter;
+      e.stored_level = model_lf >>> 7;
       e.lock_off = longint'(c.car_lock_off);
       e.level = level;
       e.f_expected = model_f;
@@ -355,6 +363,7 @@ module tb_carrier_kill
   int drop_strobes[$];
   int seed_strobes[$];
   int held_strobes = 0;
+  int quarter_strobes = 0;
 
   always @(posedge clk) begin
     if (expected.size() != 0 && expected[0].due == cycle) begin
@@ -374,8 +383,9 @@ module tb_carrier_kill
       step_full = (e.f_full >>> 16) - (e.f_before >>> 16);
       step_half = (e.f_half >>> 16) - (e.f_before >>> 16);
 
-      check(rtl_level == e.level, $sformatf("strobe %0d: lock level %0d, expected %0d", e.strobe,
-                                            rtl_level, e.level));
+      check(rtl_level == e.stored_level, $sformatf("strobe %0d: lock level %0d, expected %0d",
+                                                   e.strobe, rtl_level, e.stored_level));
+      if (e.quarter && !e.hold) quarter_strobes++;
       check(longint'(u_carrier.u_lock.floor_q[0]) == e.floor, $sformatf(
             "strobe %0d: power floor %0d, expected %0d", e.strobe, u_carrier.u_lock.floor_q[0],
             e.floor));
@@ -648,6 +658,8 @@ module tb_carrier_kill
     check(freq_after.size() >= FirstTrial + 2 * SaturateStrobes, $sformatf("only %0d ready strobes",
                                                               freq_after.size()));
     check(limit_high > 0 && limit_low > 0, "the frequency word did not reach both limits");
+    // car_lock_off of zero turns the phase at every negative level
+    check(quarter_strobes > 0, "no strobe turned the phase a quarter cycle");
     check(far_count[0] > 0 && near_count[1] > 0, $sformatf(
           "no far strobe at shift 31 (%0d) or no near strobe at shift 0 (%0d)", far_count[0],
           near_count[1]));
@@ -753,9 +765,9 @@ module tb_carrier_kill
       cfg[c].interval = IntervalW'(64'h215555);
       cfg[c].tr_kp = 16'h6471;
       cfg[c].tr_ki = 16'h1FAC;
-      cfg[c].cr_kp = 16'h5C86;
-      cfg[c].cr_ki = 16'h5F68;
-      cfg[c].cr_kf = 16'h7E85;
+      cfg[c].cr_kp = 16'h6486;
+      cfg[c].cr_ki = 16'h6768;
+      cfg[c].cr_kf = 16'h7685;
       cfg[c].fll_enable = 1'b1;
       cfg[c].sym_lock_on = 16'h0800;
       cfg[c].sym_lock_off = 16'h0400;
@@ -787,6 +799,7 @@ module tb_carrier_kill
     else if (saturate_case) run_saturate();
     else run_restart();
 
+    $display("%0d strobes turned a quarter cycle", quarter_strobes);
     check(cycle < Watchdog, "cycle watchdog");
     if (near_lock_case) u_check.report("carrier near-lock");
     else if (onset_case) u_check.report("carrier onset");

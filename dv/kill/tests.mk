@@ -46,6 +46,6 @@ kill_carrier_near_lock_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier
 TESTS += kill_carrier_onset
 kill_carrier_onset_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,3,+onset)
 
-# full-scale integral and aid gains on noise: the frequency word at both limits, the aid's shift held at 31 far from lock and at 0 near it
+# full-scale integral and aid gains on noise: the frequency word at both limits, the aid's shift held at 31 far from lock and at 0 near it, and the phase turned a quarter cycle at negative levels
 TESTS += kill_carrier_saturate
 kill_carrier_saturate_CMD = $(call sim_cmd,dv/kill/carrier_kill_tb.f,tb_carrier_kill,4,+saturate)

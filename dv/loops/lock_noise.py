@@ -9,6 +9,9 @@ RECIP = np.array([248, 234, 221, 210, 200, 191, 182, 174, 167, 161, 155, 149, 14
                  dtype=np.int64)
 WARM = 16
 NOISE_RMS = 8200.0
+CAR_LOCK_OFF = 1024
+# strobes after which a clear leaves less than 2^-80 of the level
+CLEAR_MEMORY = 60 << 7
 
 
 def q_function(x):
@@ -71,6 +74,8 @@ def run(channels, symbols, alpha, car_shift, sym_shift, floor_shift, seed):
     power_avg = np.zeros(channels, dtype=np.int64)
     warm = 0
     car_avg = np.zeros(channels, dtype=np.int64)
+    car_free = np.zeros(channels, dtype=np.int64)
+    clears = 0
     sym_avg = np.zeros(channels, dtype=np.int64)
     floor_avg = np.zeros(channels, dtype=np.int64)
     prev_exp = np.zeros(channels, dtype=np.int64)
@@ -79,7 +84,7 @@ def run(channels, symbols, alpha, car_shift, sym_shift, floor_shift, seed):
     prev_im = np.zeros(channels, dtype=np.int64)
     last_mid_re = np.zeros(channels, dtype=np.int64)
     last_mid_im = np.zeros(channels, dtype=np.int64)
-    car_levels, sym_levels, step_ratio = [], [], []
+    car_levels, free_levels, sym_levels, step_ratio = [], [], [], []
     settle = 8 << max(car_shift, sym_shift + 1, floor_shift)
     done = 0
     chunk = 1000
@@ -98,6 +103,8 @@ def run(channels, symbols, alpha, car_shift, sym_shift, floor_shift, seed):
                 # carrier lock metric with this strobe's scale
                 eb = norm(on_re * on_re - on_im * on_im, exponent, recip)
                 car_avg += eb - (car_avg >> car_shift)
+                car_free += eb - (car_free >> car_shift)
+                quarter = (car_avg >> car_shift) < -(CAR_LOCK_OFF >> 1)
                 # symbol lock metric on transitions with the previous strobe's scale
                 transition = (prev_re * on_re + prev_im * on_im) < 0
                 eye = ((prev_re * prev_re - prev_im * prev_im + on_re * on_re - on_im * on_im) >> 1) - (
@@ -107,9 +114,13 @@ def run(channels, symbols, alpha, car_shift, sym_shift, floor_shift, seed):
                 # power step against the slow floor, before the floor's own update
                 if done + j >= settle:
                     car_levels.append(car_avg >> car_shift)
+                    free_levels.append(car_free >> car_shift)
+                    clears += int(np.sum(quarter))
                     sym_levels.append(sym_avg >> sym_shift)
                     step_ratio.append((power_avg >> 4) / np.maximum(floor_avg >> floor_shift, 1))
                 floor_avg += power - (floor_avg >> floor_shift)
+                # the quarter-cycle turn clears the average after its decision
+                car_avg = np.where(quarter, 0, car_avg)
             else:
                 floor_avg = power << floor_shift
             prev_exp, prev_recip = exponent, recip
@@ -118,8 +129,9 @@ def run(channels, symbols, alpha, car_shift, sym_shift, floor_shift, seed):
             prev_re, prev_im = on_re, on_im
         last_mid_re, last_mid_im = re[:, -1], im[:, -1]
         done += chunk
-    return (np.concatenate(car_levels) / 4096.0, np.concatenate(sym_levels) / 4096.0,
-            np.concatenate(step_ratio))
+    car = np.concatenate(car_levels)
+    return (car / 4096.0, np.concatenate(free_levels) / 4096.0, clears / car.size,
+            np.concatenate(sym_levels) / 4096.0, np.concatenate(step_ratio))
 
 
 def saddlepoint_tail(cumulant, threshold, t_high):
@@ -187,10 +199,14 @@ def main():
     ideal_std = math.sqrt(1.0 / 255)
     fail = False
     for alpha in (0.25, 0.35):
-        car, sym, ratio = run(args.channels, args.symbols, alpha, 7, 6, 8, args.seed)
+        car, free, clear_rate, sym, ratio = run(args.channels, args.symbols, alpha, 7, 6, 8,
+                                                args.seed)
         print(f"alpha {alpha}")
-        _, car_std = report("carrier lock level, 128-strobe average", car,
+        _, car_std = report("carrier lock level, 128-strobe average without the clear", free,
                             (0.15, 0.2, 0.25, 0.3, car_on))
+        car_mean, cleared_std = report("carrier lock level with the clear below "
+                                       f"{-(CAR_LOCK_OFF >> 1) / 4096:.4f}", car,
+                                       (0.15, 0.2, 0.25, 0.3, car_on))
         _, sym_std = report("symbol lock level, 64-transition average", sym,
                             (0.2, 0.25, 0.3, 0.35, 0.4, sym_on))
         car_gauss = q_function(car_on / car_std)
@@ -200,8 +216,15 @@ def main():
         car_saddle = saddlepoint_tail(quadratic_form_cumulant(weights), car_on, 1 / weights[0])
         print(f"  carrier lock at {car_on:.4f}: Gaussian {car_gauss:.2e}, saddlepoint with the "
               f"measured spread {spread:.3f}: {car_saddle:.2e} per decision")
+        # the cleared level is the average since the last clear, and each partial sum exceeds
+        # the threshold at most twice as often as the whole sum, whose older terms are symmetric
+        cleared_gauss = q_function((car_on - car_mean) / cleared_std)
+        cleared_bound = 2 * (1 + CLEAR_MEMORY * clear_rate) * car_saddle
+        print(f"  with the clear: {clear_rate:.2e} clears per decision, Gaussian with the measured "
+              f"mean and spread {cleared_gauss:.2e}, bound over the last clear {cleared_bound:.2e} "
+              f"per decision")
         print(f"  symbol lock at {sym_on:.4f}: Gaussian {sym_gauss:.2e} per decision")
-        fail |= max(car_gauss, car_saddle, sym_gauss) > 1e-9
+        fail |= max(car_gauss, car_saddle, cleared_gauss, cleared_bound, sym_gauss) > 1e-9
         weights = average_weights(4)
         step_saddle = saddlepoint_tail(exponential_cumulant(weights, step_ratio), 0.0,
                                        1 / weights[0])

@@ -18,6 +18,7 @@ class loops_channel;
   real esn0_db;
   real start_delay;
   real start_phase;
+  real lead_symbols;
 
   real samples_per_symbol;
   real nominal_sps;
@@ -40,6 +41,7 @@ class loops_channel;
     this.ppm = ppm;
     this.offset_hz = offset_hz;
     this.drift_hz_per_s = 0.0;
+    this.lead_symbols = 0.0;
     this.alpha = alpha;
     this.esn0_db = esn0_db;
     rng_state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
@@ -54,7 +56,8 @@ class loops_channel;
     restart();
   endfunction
 
-  // signal onset: no symbols before it, a random timing and carrier phase
+  // restart at a channel reset: noise alone for lead_symbols, then the signal with a random
+  // timing and carrier phase
   function void restart();
     symbols.delete();
     sample_index = 0;
@@ -64,7 +67,7 @@ class loops_channel;
       line_re[k] = 0.0;
       line_im[k] = 0.0;
     end
-    start_delay = uniform() * samples_per_symbol;
+    start_delay = (lead_symbols + uniform()) * samples_per_symbol;
     start_phase = uniform() * 2.0 * Pi;
   endfunction
 

@@ -29,6 +29,11 @@ module tb_loops;
   localparam int MixerToMf = 14;
   localparam int CorrHoldTokens = 3;
 
+  // onset study: the channel is reset and hears noise alone before each onset
+  localparam int StudyTimeout = 2500;
+  localparam int StudySettle = 32;
+  localparam real QuarterLevel = 0.125;
+
   logic clk;
   logic rst_n;
   chan_cfg_t cfg[NumChannels];
@@ -164,9 +169,9 @@ module tb_loops;
     step = (rate < 2.0e6) ? 1 : (rate < 4.0e6) ? 0 : -1;
     c.tr_kp = gain_word(13 + step, 1137);
     c.tr_ki = gain_word(4 + step, 1964);
-    c.cr_kp = gain_word((step < 0) ? 11 : 12, 1158);
-    c.cr_ki = gain_word((step < 0) ? 11 : 12 - step, 1896);
-    c.cr_kf = gain_word(14 - step, 1669);
+    c.cr_kp = gain_word(12, 1158);
+    c.cr_ki = gain_word((step > 0) ? 11 : 12, 1896);
+    c.cr_kf = gain_word((step > 0) ? 13 : 14, 1669);
     c.cr_k3 = '0;
     c.fll_enable = 1'b1;
     c.third_enable = 1'b0;
@@ -225,6 +230,45 @@ module tb_loops;
   int failed;
   int cycle;
 
+  // onset study
+  bit study;
+  int study_onsets;
+  int study_started;
+  int study_done;
+  int study_trace;
+  real study_rate;
+  real study_offset_low;
+  real study_offset_high;
+  real study_lead_low;
+  real study_lead_high;
+  longint unsigned study_rng;
+  int onset_id[NumChannels];
+  int onset_strobe[NumChannels];
+  int pass_strobe[NumChannels];
+  int car_strobe[NumChannels];
+  int releases[NumChannels];
+  int drops[NumChannels];
+  int quadrature[NumChannels];
+  bit study_restart[NumChannels];
+  bit study_idle[NumChannels];
+  int reset_cycle[NumChannels];
+  int study_locked;
+  int study_late;
+  int study_stalled;
+  real study_lock_sum;
+  real study_lock_sum_sq;
+  int study_lock_max;
+  int study_car_count;
+  real study_car_sum;
+  real study_car_sum_sq;
+  int study_car_max;
+  real trace_timing[NumChannels];
+  real trace_phase[NumChannels];
+  int trace_ep[NumChannels];
+  int trace_ef[NumChannels];
+  int trace_level[NumChannels];
+  int watchdog_cycles;
+
   // cubic lagrange through the four samples around the interpolant
   function automatic real lagrange(real xm1, real x0, real x1, real x2, real mu);
     return -mu * (mu - 1.0) * (mu - 2.0) / 6.0 * xm1 + (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0 * x0
@@ -276,6 +320,89 @@ module tb_loops;
     end
   endtask
 
+  function automatic real study_uniform();
+    study_rng ^= study_rng >> 12;
+    study_rng ^= study_rng << 25;
+    study_rng ^= study_rng >> 27;
+    return (real'((study_rng * 64'h2545_F491_4F6C_DD1D) >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  // next onset of a study channel: a new offset and a noise lead drawn at random
+  function automatic void study_draw(int c);
+    real magnitude;
+    magnitude = study_offset_low + (study_offset_high - study_offset_low) * study_uniform();
+    model[c].offset_hz = (study_uniform() < 0.5) ? -magnitude : magnitude;
+    model[c].lead_symbols = study_lead_low + (study_lead_high - study_lead_low) * study_uniform();
+    model[c].ppm = (study_uniform() < 0.5) ? -5.0 : 5.0;
+    model[c].samples_per_symbol = model[c].nominal_sps / (1.0 + model[c].ppm * 1.0e-6);
+    onset_id[c] = study_started;
+    study_started++;
+    onset_strobe[c] = -1;
+    pass_strobe[c] = -1;
+    car_strobe[c] = -1;
+    releases[c] = 0;
+    drops[c] = 0;
+    quadrature[c] = 0;
+  endfunction
+
+  // clear a channel's measurements at its reset
+  function automatic void clear_channel(int c, int frame);
+    sent_re[c].delete();
+    sent_im[c].delete();
+    sent_frame[c].delete();
+    for (int k = 3; k > 0; k--) begin
+      sent_re[c].push_back(0.0);
+      sent_im[c].push_back(0.0);
+      sent_frame[c].push_back(frame - k);
+    end
+    model[c].restart();
+    start_frame[c] = frame;
+    symbol_count[c] = 0;
+    locked[c] = 0;
+    lock_symbol[c] = -1;
+    stat_count[c] = 0;
+    phase_sum_sq[c] = 0.0;
+    timing_sum_sq[c] = 0.0;
+    timing_sum[c] = 0.0;
+    freq_sum[c] = 0.0;
+    last_position[c] = -1.0;
+    agree_first[c] = 0;
+    differ_first[c] = 0;
+    agree_late[c] = 0;
+    differ_late[c] = 0;
+  endfunction
+
+  // record of one onset, and the next onset or the channel's end
+  function automatic void study_finish(int c);
+    int lock_after;
+    int car_after;
+    lock_after = locked[c] ? lock_symbol[c] - onset_strobe[c] : -1;
+    // from the pass, or from the onset when a false pass came ahead of it
+    car_after = (car_strobe[c] < 0 || pass_strobe[c] < 0) ? -1
+        : car_strobe[c] - ((pass_strobe[c] > onset_strobe[c]) ? pass_strobe[c] : onset_strobe[c]);
+    $display("onset %0d channel %0d offset %0.0f Hz lead %0.1f: pass %0d, carrier lock %0d after pass, lock %0d after onset, releases %0d, drops %0d, quadrature %0d",
+             onset_id[c], c, model[c].offset_hz, model[c].lead_symbols,
+             (pass_strobe[c] >= 0) ? pass_strobe[c] - onset_strobe[c] : -1, car_after,
+             lock_after, releases[c], drops[c], quadrature[c]);
+    if (locked[c]) begin
+      study_locked++;
+      study_lock_sum += real'(lock_after);
+      study_lock_sum_sq += real'(lock_after) * real'(lock_after);
+      if (lock_after > study_lock_max) study_lock_max = lock_after;
+    end
+    if (!locked[c] || lock_after > LockLimit) study_late++;
+    if (car_after >= 0) begin
+      study_car_count++;
+      study_car_sum += real'(car_after);
+      study_car_sum_sq += real'(car_after) * real'(car_after);
+      if (car_after > study_car_max) study_car_max = car_after;
+    end
+    if (car_after < 0 || car_after > LockLimit) study_stalled++;
+    study_done++;
+    if (study_started < study_onsets) study_restart[c] = 1'b1;
+    else study_idle[c] = 1'b1;
+  endfunction
+
   // token source, one slot per channel every 16 cycles
   always @(posedge clk) begin
     int  frame;
@@ -291,39 +418,23 @@ module tb_loops;
         mf.channel <= channel_t'(slot_index);
         mf.frame <= frame_t'(frame);
         mf.gen <= gen[slot_index];
-        if (slot_index == ResetChannel && frame == ResetFrame) begin
+        if ((!study && slot_index == ResetChannel && frame == ResetFrame)
+            || study_restart[slot_index]) begin
           gen[slot_index] = gen[slot_index] + 1'b1;
           reset_pending[slot_index] = 1'b1;
-          model[slot_index].offset_hz = -180.0e3;
-          sent_re[slot_index].delete();
-          sent_im[slot_index].delete();
-          sent_frame[slot_index].delete();
-          for (int k = 3; k > 0; k--) begin
-            sent_re[slot_index].push_back(0.0);
-            sent_im[slot_index].push_back(0.0);
-            sent_frame[slot_index].push_back(frame - k);
-          end
-          model[slot_index].restart();
-          start_frame[slot_index] = frame;
-          symbol_count[slot_index] = 0;
-          locked[slot_index] = 0;
-          lock_symbol[slot_index] = -1;
-          stat_count[slot_index] = 0;
-          phase_sum_sq[slot_index] = 0.0;
-          timing_sum_sq[slot_index] = 0.0;
-          timing_sum[slot_index] = 0.0;
-          freq_sum[slot_index] = 0.0;
-          last_position[slot_index] = -1.0;
-          agree_first[slot_index] = 0;
-          differ_first[slot_index] = 0;
-          agree_late[slot_index] = 0;
-          differ_late[slot_index] = 0;
+          if (study) study_draw(slot_index);
+          else model[slot_index].offset_hz = -180.0e3;
+          study_restart[slot_index] = 1'b0;
+          clear_channel(slot_index, frame);
           mf.gen <= gen[slot_index];
         end
         mf.channel_reset <= reset_pending[slot_index];
-        if (reset_pending[slot_index]) hold_tokens[slot_index] = CorrHoldTokens;
+        if (reset_pending[slot_index]) begin
+          hold_tokens[slot_index] = CorrHoldTokens;
+          reset_cycle[slot_index] = cycle;
+        end
         reset_pending[slot_index] = 1'b0;
-        if (slot_index != IdleChannel) begin
+        if (study ? !study_idle[slot_index] : slot_index != IdleChannel) begin
           if (hold_tokens[slot_index] > 0) begin
             corr_used[slot_index] = '0;
             hold_tokens[slot_index]--;
@@ -374,8 +485,13 @@ module tb_loops;
             latency_errors++;
         end
       end
-      if (cycle >= ResetFrame * 16 && cycle < ResetFrame * 16 + 64 && lock_loss[ResetChannel])
+      if (!study && cycle >= ResetFrame * 16 && cycle < ResetFrame * 16 + 64
+          && lock_loss[ResetChannel])
         reset_pulses++;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (study && lock_loss[c] && cycle >= reset_cycle[c] && cycle < reset_cycle[c] + 64)
+          reset_pulses++;
+      end
     end
     if (rst_n && cycle > CarrierLatency) begin
       source = interp_history[(cycle-CarrierLatency)%32];
@@ -426,7 +542,7 @@ module tb_loops;
     bit agree;
     if (rst_n && interp.slot) begin
       c = int'(interp.channel);
-      if (c == IdleChannel && interp.strobe) idle_strobes++;
+      if (c == IdleChannel && interp.strobe && !study) idle_strobes++;
       if (interp.strobe) strobe_count[c]++;
       if (interp.strobe && interp.gen == gen[c]) begin
         int  base;
@@ -506,7 +622,9 @@ module tb_loops;
         symbol_phase = model[c].symbol_phase(position);
         timing_error = symbol_phase - $floor(symbol_phase + 0.5);
         phase_error = model[c].residual_phase(position);
-        if (trace_fd != 0 && symbol_count[c] < TraceSymbols)
+        trace_timing[c] = timing_error;
+        trace_phase[c] = phase_error;
+        if (trace_fd != 0 && !study && symbol_count[c] < TraceSymbols)
           $fdisplay(trace_fd, "%0d %0d %0d %0d %0.5f %0.5f %0.1f %0d", c, symbol_count[c],
                     interp.sym_lock, u_carrier.u_lock.car_lock_q[c], timing_error, phase_error,
                     real'(corr[c].freq) / 4294967296.0 * loops_channel::SampleRate
@@ -553,6 +671,15 @@ module tb_loops;
       if (symbol.slot && symbol.gen == gen[int'(symbol.channel)]) begin
         c = int'(symbol.channel);
         if (symbol.strobe) symbol_count[c]++;
+        if (study && !study_idle[c] && symbol.strobe) begin
+          real position;
+          position = real'(int'(symbol.position.frame) - start_frame[c])
+              + real'(symbol.position.frac) / 1048576.0;
+          if (onset_strobe[c] < 0 && model[c].symbol_phase(position) >= 0.0)
+            onset_strobe[c] = symbol_count[c];
+          if (onset_strobe[c] >= 0 && car_strobe[c] < 0 && symbol.car_lock)
+            car_strobe[c] = symbol_count[c];
+        end
         if (symbol.car_lock && symbol.sym_lock) begin
           if (!locked[c]) begin
             locked[c] = 1;
@@ -560,6 +687,62 @@ module tb_loops;
           end
         end else if (locked[c] && !symbol.channel_reset) begin
           loss_count[c]++;
+        end
+        if (study && !study_idle[c] && !study_restart[c] && symbol.strobe && onset_strobe[c] >= 0
+            && ((locked[c] && symbol_count[c] >= lock_symbol[c] + StudySettle)
+                || symbol_count[c] >= onset_strobe[c] + StudyTimeout))
+          study_finish(c);
+      end
+    end
+  end
+
+  // releases and drops of the study channels, and the trace of one onset's loop
+  always @(posedge clk) begin
+    int c;
+    if (rst_n && study) begin
+      if (u_carrier.u_lock.c8_update_q && u_carrier.u_lock.active_c[8]) begin
+        c = int'(u_carrier.u_lock.index_c[8]);
+        // a pass may come on the first symbol's precursor, ahead of the onset
+        if (!study_idle[c] && pass_strobe[c] < 0 && u_carrier.u_lock.c8_release_q
+            && !u_carrier.u_lock.c8_retry_q)
+          pass_strobe[c] = symbol_count[c];
+        if (onset_strobe[c] >= 0 && !study_idle[c]) begin
+          if (u_carrier.u_lock.c8_release_q) releases[c]++;
+          if (u_carrier.u_lock.c8_drop_q) drops[c]++;
+          if (pass_strobe[c] >= 0 && car_strobe[c] < 0
+              && real'(u_carrier.u_lock.c8_lock_level) < -QuarterLevel * 4096.0)
+            quadrature[c]++;
+        end
+      end
+      if (trace_fd != 0) begin
+        if (u_carrier.u_loop.c7_update_q) begin
+          c = int'(u_carrier.u_loop.index_c[7]);
+          trace_ep[c] = int'(u_carrier.u_loop.c7_phase_error_q);
+        end
+        if (u_carrier.u_loop.c8_update_q) begin
+          c = int'(u_carrier.u_loop.index_c[8]);
+          trace_ef[c] = int'(u_carrier.u_loop.c8_freq_error_q);
+          trace_level[c] = int'(u_carrier.u_loop.c8_lock_level);
+        end
+        if (u_carrier.u_loop.c10_update_q) begin
+          c = int'(u_carrier.u_loop.index_c[10]);
+          if (onset_id[c] == study_trace && !study_idle[c])
+            $fdisplay(trace_fd,
+                      "%0d %0d %0.2f %0.2f %0.2f %0.4f %0.4f %0.4f %0d %0.1f %0.1f %0.2f %0d %0d %0d %0d %0.3f",
+                      c, symbol_count[c] - onset_strobe[c],
+                      (real'(u_carrier.u_loop.freq_q[c]) / 281474976710656.0
+                       * loops_channel::SampleRate - model[c].frequency_now()) / 1000.0,
+                      trace_phase[c] * 180.0 / loops_channel::Pi,
+                      real'($signed(u_carrier.u_loop.phase_q[c])) / 1099511627776.0 * 360.0,
+                      real'(trace_ep[c]) / 4096.0, real'(trace_ef[c]) / 4096.0,
+                      real'(trace_level[c]) / 4096.0, real'(trace_level[c]) / 4096.0 > QuarterLevel,
+                      real'(u_carrier.u_loop.c10_fll_q) / 281474976710656.0
+                      * loops_channel::SampleRate,
+                      real'(u_carrier.u_loop.c10_integ_q) / 281474976710656.0
+                      * loops_channel::SampleRate,
+                      real'($signed(u_carrier.u_loop.c10_prop_q)) / 1099511627776.0 * 360.0,
+                      u_carrier.u_lock.car_lock_q[c], u_carrier.u_lock.present_q[c],
+                      u_carrier.u_lock.trial_q[c], u_carrier.u_lock.miss_q[c], trace_timing[c]);
         end
       end
     end
@@ -570,14 +753,40 @@ module tb_loops;
     int model_seed;
     string dump_name;
     real level;
+    real gain_rate;
     if (!$value$plusargs("model_seed=%d", model_seed)) model_seed = 0;
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = EsN0Db;
     if ($value$plusargs("level=%f", level)) loops_channel::output_scale = level;
+    study = $value$plusargs("onsets=%d", study_onsets);
+    if (study) begin
+      if (!$value$plusargs("onset_rate=%f", study_rate)) study_rate = 5.0e6;
+      if (!$value$plusargs("offset_low=%f", study_offset_low)) study_offset_low = 150.0e3;
+      if (!$value$plusargs("offset_high=%f", study_offset_high)) study_offset_high = 200.0e3;
+      if (!$value$plusargs("lead_low=%f", study_lead_low)) study_lead_low = 250.0;
+      if (!$value$plusargs("lead_high=%f", study_lead_high)) study_lead_high = 550.0;
+      if (!$value$plusargs("onset_trace=%d", study_trace)) study_trace = -1;
+      study_rng = longint'(model_seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h0F0F_1357_2468_ACE1;
+      for (int c = 0; c < NumChannels; c++) rates[c] = study_rate;
+    end
     for (int c = 0; c < NumChannels; c++) begin
       model[c] =
           new(rates[c], ppms[c], offsets[c], alphas[c], esn0, longint'(c + 1 + 16 * model_seed));
-      cfg[c] = channel_cfg(rates[c], c != IdleChannel);
-      if (c == DriftChannel) begin
+      cfg[c] = channel_cfg(rates[c], study || c != IdleChannel);
+      if (study || ($value$plusargs("gain_rate=%f", gain_rate) && gain_rate == rates[c])) begin
+        int unsigned word;
+        if ($value$plusargs("cr_kp=%h", word)) cfg[c].cr_kp = GainW'(word);
+        if ($value$plusargs("cr_ki=%h", word)) cfg[c].cr_ki = GainW'(word);
+        if ($value$plusargs("cr_kf=%h", word)) cfg[c].cr_kf = GainW'(word);
+      end
+      onset_id[c] = -1;
+      if (study) begin
+        study_idle[c] = study_started >= study_onsets;
+        if (!study_idle[c]) begin
+          study_draw(c);
+          model[c].restart();
+        end
+      end
+      if (c == DriftChannel && !study) begin
         model[c].drift_hz_per_s = DriftHzPerS;
         cfg[c].third_enable = !$test$plusargs("no_third");
         cfg[c].cr_k3 = gain_word(4, 1517);
@@ -617,10 +826,16 @@ module tb_loops;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    wait (cycle >= RunFrames * 16);
-    repeat (40) @(posedge clk);
+    if (study) begin
+      wait (study_done >= study_onsets);
+      repeat (40) @(posedge clk);
+      study_summary();
+    end else begin
+      wait (cycle >= RunFrames * 16);
+      repeat (40) @(posedge clk);
+    end
 
-    for (int c = 0; c < NumChannels; c++) begin
+    for (int c = 0; c < NumChannels && !study; c++) begin
       real phase_rms;
       real timing_rms;
       real freq_error;
@@ -678,6 +893,9 @@ module tb_loops;
     $display("soft symbols checked %0d, mismatches %0d", soft_checked, soft_errors);
     check(soft_checked > 10000 && soft_errors == 0, "soft symbol or power mismatches");
     check(interp_checked > 10000 && interp_errors == 0, "interpolant mismatches");
+    if (study)
+      check(study_late == 0, $sformatf("%0d of %0d onsets not locked within %0d symbols",
+                                       study_late, study_done, LockLimit));
     if (dump_fd != 0) $fclose(dump_fd);
     if (trace_fd != 0) $fclose(trace_fd);
     $display("%0d passed, %0d failed", passed, failed);
@@ -685,8 +903,33 @@ module tb_loops;
     $finish;
   end
 
+  // mean, spread and latest lock over the study's onsets
+  task automatic study_summary();
+    real lock_mean;
+    real car_mean;
+    lock_mean = (study_locked > 0) ? study_lock_sum / study_locked : 0.0;
+    car_mean = (study_car_count > 0) ? study_car_sum / study_car_count : 0.0;
+    $display("onsets %0d at %0.2f MBd: %0d locked, lock after onset mean %0.1f sd %0.1f latest %0d symbols",
+             study_done, study_rate / 1.0e6, study_locked, lock_mean,
+             $sqrt(study_lock_sum_sq / ((study_locked > 0) ? study_locked : 1) - lock_mean * lock_mean),
+             study_lock_max);
+    $display("carrier lock after pass mean %0.1f sd %0.1f latest %0d strobes, %0d later than %0d or never",
+             car_mean,
+             $sqrt(study_car_sum_sq / ((study_car_count > 0) ? study_car_count : 1) - car_mean * car_mean),
+             study_car_max, study_stalled, LockLimit);
+    $display("%0d onsets not locked within %0d symbols of onset", study_late, LockLimit);
+  endtask
+
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
+    int unsigned frames_per_onset;
+    wait (rst_n);
+    watchdog_cycles = WatchdogCycles;
+    if (study) begin
+      frames_per_onset = $rtoi((study_lead_high + StudyTimeout + 2 * StudySettle)
+                               * loops_channel::SampleRate / study_rate) + 1;
+      watchdog_cycles = (study_onsets / NumChannels + 2) * frames_per_onset * 16 + 1000;
+    end
+    repeat (watchdog_cycles) @(posedge clk);
     $fatal(1, "watchdog: run did not finish");
   end
 

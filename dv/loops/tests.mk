@@ -42,3 +42,23 @@ loops-acq-seeds:
 .PHONY: loops-lock-noise
 loops-lock-noise:
 	$(PYTHON) dv/loops/lock_noise.py
+
+# carriers starting 250 to 550 symbols after a channel reset, at 5 MBd
+TESTS += loops_onset_5m
+loops_onset_5m_CMD = $(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=1 +onsets=640)
+
+ONSET_STUDY_SEEDS := $(shell seq 200 215)
+ONSET_STUDY_RATES := 5e6 2.5e6 1.25e6
+
+.PHONY: loops-onset-study
+loops-onset-study:
+	rm -rf $(BUILD)/onset_study
+	mkdir -p $(addprefix $(BUILD)/onset_study/,$(ONSET_STUDY_RATES))
+	$(MAKE) --no-print-directory -j$(JOBS) $(foreach rate,$(ONSET_STUDY_RATES),\
+	  $(foreach seed,$(ONSET_STUDY_SEEDS),$(BUILD)/onset_study/$(rate)/seed_$(seed).log))
+	$(PYTHON) dv/loops/onset_study.py $(addprefix $(BUILD)/onset_study/,$(ONSET_STUDY_RATES))
+
+# a run that fails its lock bound still counts in the summary
+$(BUILD)/onset_study/%.log:
+	$(call sim_cmd,dv/loops/tb_loops.f,tb_loops,1,+model_seed=$(subst seed_,,$(notdir $*)) \
+	  +onsets=160 +onset_rate=$(patsubst %/,%,$(dir $*))) > $@ 2>&1; true

@@ -38,7 +38,7 @@ typedef logic [15:0] loop_words_t[5];
 function automatic loop_words_t loop_words();
   if (symbol_rate < 2.0e6) return '{16'h7471, 16'h2FAC, 16'h6486, 16'h5F68, 16'h6E85};
   if (symbol_rate < 4.0e6) return '{16'h6C71, 16'h27AC, 16'h6486, 16'h6768, 16'h7685};
-  return '{16'h6471, 16'h1FAC, 16'h5C86, 16'h5F68, 16'h7E85};
+  return '{16'h6471, 16'h1FAC, 16'h6486, 16'h6768, 16'h7685};
 endfunction
 
 task automatic load_window(input int unsigned n);
