@@ -70,7 +70,7 @@ synthesized alone for layout take ``rst_ni`` at their own port, and there the st
 channelizer, the matched filter, the mixer, the frame sync and the transmitter moved (see
 Place and route).
 
-Results of ``make synth`` at 3000 ps, from the RTL of commit 83c0a18, with these
+Results of ``make synth`` at 3000 ps, from the RTL of commit 61d5578, with these
 constraints (commit 56a63ec) and retiming. The slacks are measured with the 200 ps
 synthesis uncertainty, so against the sign-off clock every path has 140 ps more.
 ``summary.txt`` counts the endpoints that would still fail against the sign-off
@@ -89,28 +89,28 @@ uncertainty, those below -140 ps.
      - Failing endpoints, ideal clock at sign-off uncertainty
      - Make target
    * - small
-     - 411,153
-     - 97,150
-     - 82,471
-     - +0.7
-     - -267.3
-     - 319
-     - 68
+     - 411,112
+     - 97,160
+     - 82,454
+     - +10.6
+     - -375.4
+     - 423
+     - 114
      - ``synth-small``
    * - large
-     - 931,446
-     - 230,855
-     - 180,544
-     - +12.8
-     - -380.8
-     - 599
-     - 131
+     - 940,335
+     - 230,876
+     - 181,082
+     - +1.6
+     - -373.5
+     - 554
+     - 129
      - ``synth-large``
 
-Both builds meet the clock by the layout estimate. The small build does so with 0.7 ps to
+Both builds meet the clock by the layout estimate. The small build does so with 10.6 ps to
 spare, on a search sum of the equalizer (``u_eq.u_sum.search_q``), and the large build with
-12.8 ps on ``eligible_q`` of the selector's quality unit. The paths that fail with an ideal
-clock end in these modules:
+1.6 ps on the equalizer's per-channel accumulator banks (``u_eq.u_sum.acc_q``). The paths
+that fail with an ideal clock end in these modules:
 
 .. list-table::
    :header-rows: 1
@@ -120,120 +120,138 @@ clock end in these modules:
      - At sign-off uncertainty (small / large)
      - Worst slack, ideal clock (ps, small / large)
    * - ``cbm_mul_pipe``
-     - 159 / 288
-     - 44 / 87
-     - -267.3 / -380.8
+     - 198 / 293
+     - 69 / 101
+     - -276.7 / -373.5
    * - ``cbm_nco``
-     - 24 / 27
-     - 13 / 18
-     - -175.0 / -181.2
-   * - ``cbm_timing_interp``
-     - 16 / 22
-     - 4 / 9
-     - -162.7 / -317.8
-   * - ``cbm_refsel_quality``
-     - 2 / 8
-     - 2 / 7
-     - -196.0 / -192.4
-   * - ``cbm_chz_input``
-     - 3 / 14
-     - 0 / 7
-     - -118.2 / -266.3
-   * - ``cbm_carrier_detect``
-     - 15 / 27
-     - 2 / 3
-     - -181.0 / -182.0
+     - 41 / 65
+     - 20 / 1
+     - -253.2 / -168.5
    * - ``cbm_timing_detector``
-     - 18 / 5
-     - 3 / 0
-     - -221.4 / -107.5
-   * - ``cbm_dpll``
-     - 38 / 52
-     - 0 / 0
-     - -138.9 / -129.5
-   * - ``cbm_carrier_loop``
-     - 6 / 8
-     - 0 / 0
-     - -106.5 / -136.2
-   * - ``cbm_refsel_marker``
-     - 6 / 9
-     - 0 / 0
-     - -99.0 / -133.7
-   * - ``cbm_tx_shape``
-     - 4 / 2
-     - 0 / 0
-     - -77.3 / -123.4
-   * - ``cbm_eq_engine_sums``
-     - 3 / 25
-     - 0 / 0
-     - -16.0 / -109.8
+     - 26 / 7
+     - 14 / 0
+     - -375.4 / -30.9
+   * - ``cbm_chz_input``
+     - 6 / 11
+     - 4 / 7
+     - -267.6 / -241.4
+   * - ``cbm_timing_interp``
+     - 12 / 20
+     - 2 / 8
+     - -162.5 / -184.9
+   * - ``cbm_carrier_detect``
+     - 13 / 22
+     - 3 / 5
+     - -208.6 / -182.1
+   * - ``cbm_refsel_quality``
+     - 0 / 8
+     - 0 / 7
+     - none / -169.0
    * - ``cbm_epoch_arith``
-     - 16 / 5
+     - 13 / 7
+     - 1 / 0
+     - -146.7 / -93.5
+   * - ``cbm_carrier_loop``
+     - 8 / 4
+     - 1 / 0
+     - -142.5 / -92.9
+   * - ``cbm_tx_shape``
+     - 4 / 4
      - 0 / 0
-     - -107.2 / -105.6
-   * - ``cbm_carrier_lock``
-     - 4 / 6
+     - -137.4 / -81.8
+   * - ``cbm_dpll``
+     - 15 / 31
      - 0 / 0
-     - -100.3 / -72.5
-   * - ``cbm_eq_sum``
-     - 0 / 86
-     - 0 / 0
-     - none / -90.4
-   * - ``cbm_tx_frame``
-     - 1 / 10
-     - 0 / 0
-     - -3.3 / -80.4
-   * - ``cbm_toa``
-     - 0 / 3
-     - 0 / 0
-     - none / -78.9
-   * - ``cbm_add_pipe``
-     - 1 / 1
-     - 0 / 0
-     - -17.3 / -55.9
+     - -91.5 / -130.4
    * - ``cbm_eq_engine_update``
-     - 3 / 0
+     - 6 / 0
      - 0 / 0
-     - -44.8 / none
-   * - ``cbm_framesync``
-     - 0 / 1
+     - -128.6 / none
+   * - ``cbm_refsel_marker``
+     - 12 / 16
      - 0 / 0
-     - none / -11.7
+     - -128.6 / -124.9
+   * - ``cbm_eq_engine_sums``
+     - 21 / 18
+     - 0 / 0
+     - -77.8 / -117.4
+   * - ``cbm_carrier_lock``
+     - 3 / 6
+     - 0 / 0
+     - -103.6 / -107.0
+   * - ``cbm_tx_frame``
+     - 38 / 25
+     - 0 / 0
+     - -104.7 / -90.2
+   * - ``cbm_add_pipe``
+     - 3 / 1
+     - 0 / 0
+     - -71.7 / -65.0
+   * - ``cbm_edge``
+     - 0 / 10
+     - 0 / 0
+     - none / -30.7
+   * - ``cbm_eq_sum``
+     - 4 / 0
+     - 0 / 0
+     - -27.6 / none
+   * - ``cbm_eq_engine_search``
+     - 0 / 6
+     - 0 / 0
+     - none / -7.4
 
-Against the sign-off uncertainty, 68 endpoints of the small build and 131 of the large one
-would still fail, down to -267.3 ps and -380.8 ps, in both builds on a tap product of the
-transmitter's interpolator (``u_tx.u_interp``). The run from commit 78402bd counted 69 and
-77, and the one from commit 1aef797 109 and 129. The ``cbm_mul_pipe`` row includes the
-products of the equalizer engine's two multipliers (``u_eq.u_engine.u_mul``), 11 endpoints
-in the small build and 15 in the large one, of which 1 and 6 are below -140 ps, with the
-worst at -195.3 ps and -245.1 ps. The whole builds' ideal-clock figures move by 100 to
-200 ps between runs after small RTL changes, so one run's endpoint list says little about a
-single path.
+Against the sign-off uncertainty, 114 endpoints of the small build and 129 of the large one
+would still fail, down to -375.4 ps and -373.5 ps. The small build's worst endpoint is the
+timing detector's power decay (``u_timing.u_detector.s14_power_decay_q``), on a path from
+the per-channel select of the stage-13 header into the decay's carry chain, where one
+inverter drives an unbuffered net of 29 loads in 215 ps. The large build's worst is a
+product of the first input's FFT (``g_chz[0].u_chz.u_fft``). The run from commit 83c0a18
+counted 68 and 131, the one from commit 78402bd 69 and 77, and the one from commit 1aef797
+109 and 129. The ``cbm_mul_pipe`` row includes the products of the equalizer engine's two
+multipliers (``u_eq.u_engine.u_mul``), 16 endpoints in the small build and 12 in the large
+one, of which 8 and 1 are below -140 ps, with the worst at -238.5 ps and -191.7 ps. The
+whole builds' ideal-clock figures move by 100 to 200 ps between runs after small RTL
+changes, so one run's endpoint list says little about a single path. The detector's RTL,
+for example, is the same as in the run from commit 83c0a18, whose worst detector endpoint
+in the small build was at -221.4 ps.
 
 The time NCO's take-back sum (``plain_ns_q`` and ``plain_wrap_q``, a parallel sum without
-the jam that ``acc_jam_q`` selects) is new in this RTL and ends 22 of the ``cbm_nco``
-endpoints in each build, 13 and 18 of them at sign-off uncertainty and down to -175.0 ps and
--181.2 ps, while the NCO's layout meets timing with +270.6 ps of setup slack
-(``make pnr-small-nco``), because the ideal-clock view times the sum's long carry chain
-before any repair and with wires estimated by fan-out, and fails it by 86.1 ps even in the
-NCO's own netlist for that layout.
+the jam that ``acc_jam_q`` selects) ends 22 of the 41 ``cbm_nco`` endpoints of the small
+build and 21 of the 65 of the large one, 20 and 1 of them at sign-off uncertainty and down
+to -253.2 ps and -168.5 ps. The last stage's sum, which rebuilds ``time_o`` from ``time_o``
+plus ``increment_o`` after a dropped jam (``published_q[4]``), ends 6 endpoints of the small
+build, down to -55.2 ps and none at sign-off uncertainty, and none of the large build. The
+other ``cbm_nco`` endpoints lie in the time accumulator and the seconds count, and none of
+them fails at sign-off uncertainty. The edge generators' code products
+(``g_edge[*].u_edge.u_code_product``), counted in the ``cbm_mul_pipe`` row, end 15
+endpoints in each build, 6 and 8 of them at sign-off uncertainty and down to -234.1 ps and
+-248.5 ps. The NCO's layout meets timing with +272.9 ps of setup slack
+(``make pnr-small-nco``), because the ideal-clock view times these long carry chains before
+any repair and with wires estimated by fan-out. The same view of the NCO's own netlist for
+that layout, with the 200 ps synthesis uncertainty, fails the take-back sum by 96.5 ps and
+the last stage's sum by 7.7 ps.
 
 No failing endpoint lies on a path that crosses a unit boundary with logic on both sides
 (see Paths between units). The start module in ``summary.txt`` is that of the register
 that synthesis kept, and synthesis joins registers that hold equal values in different
-units. The detector's shared reciprocal product (``s15_shared_q``, 9 endpoints of the small
-build) and its power decay (``s14_power_decay_q``, 2 of the large build) start at its own
-slot header of stages 13 and 14. That header equals the carrier's copy of the equalized
-token (``u_carrier.eq_q[2]`` and ``eq_q[3]``), which the summary names as the start. In the
-same way the carrier's floor step (``u_carrier.u_lock.c7_base_q``) starts at the timing
-lock's header (``u_timing.u_lock.header_q[17]``), which equals the carrier's stage-6 token,
-in both builds. In the large build a carrier loop path starts at the timing filter's copy
-of the slot header, and the products of the first input's FFT start at twiddle registers
-joined with those of the second input's. The paths that start at ``u_eq.eq_q`` (``eq_o``,
-into the detector's products) and ``u_dpll.freq_q`` leave their unit straight from a
-register. The detector's subtraction of the equalized real part (``s11_diff_re_q``), which
-the equalizer's per-slot select feeds in the same cycle, is not among the failing endpoints
-with an ideal clock in either build.
+units. The detector's dot product (``s13_dot_q``, 4 endpoints of the small build), its power
+decay (``s14_power_decay_q``, 10 of the small build and 3 of the large) and its shared
+reciprocal product (``s15_shared_q``, 6 and 3) start at its own registers of stages 12 to
+14, the stage-12 copy of the equalized sample (``s12_value_im_q``) and the slot header of
+stages 13 and 14. These equal the carrier's copies of the equalized token
+(``u_carrier.eq_q[1]`` to ``eq_q[3]``), which the summary names as the start. In the same
+way the carrier loop's frequency part (``u_carrier.u_loop.c12_freq_part_q``, 4 endpoints of
+the small build and 1 of the large) starts at the timing filter's copy of the slot header
+(``u_timing.u_filter.header_q[22]``), and in the large build the carrier's floor step
+(``u_carrier.u_lock.c7_base_q``) starts at the timing lock's header
+(``u_timing.u_lock.header_q[17]``), which equals the carrier's stage-6 token. In the large
+build the products of the first input's FFT start at twiddle registers joined with those of
+the second input's. The paths that start at ``u_eq.eq_q`` (``eq_o``, into the detector's
+cross product) and at the register block's active NCO configuration
+(``u_regs.u_shadow.nco_active_q``, into an edge generator of the large build) leave their
+unit straight from a register. The detector's subtraction of the equalized real part
+(``s11_diff_re_q``), which the equalizer's per-slot select feeds in the same cycle, is not
+among the failing endpoints with an ideal clock in either build.
 
 The timing and carrier loops share their multipliers over the two cycles of a slot. The
 area of each unit before and after the change was measured by synthesizing the unit
@@ -259,7 +277,7 @@ build:
 Place and route
 ---------------
 
-The small build holds about 411,000 cells and the large one about 931,000, so ``make pnr``
+The small build holds about 411,000 cells and the large one about 940,000, so ``make pnr``
 lays them out unit by unit. A unit is one module instance directly below ``cbm_top``. It
 is synthesized on its own as the top, with the build's ``NumInputs`` and ``NumChannels``
 where the module takes them, and then placed and routed from that netlist to GDS by the
@@ -1523,11 +1541,13 @@ commit in the RTL column and proved with ``make equivalence-<build>-<unit>``. Th
 trees of commits 56a63ec, 57be66e and 42c77ae are the same, and the loop's RTL at commit
 479cbd4 is the same as at 56a63ec. The loop was laid out under the earlier
 ``flow/unit.sdc``, and the budgets added to it since apply to none of its ports.
-The time NCO and the carrier unit changed again in their RTL after these runs, the NCO
-with the jam taken back by a load and the carrier with the trial release of its presence
-test. Their rows give the layouts of commits d7b8854 (NCO) and 83c0a18 (carrier) under the
-current ``flow/unit.sdc``. The NCO's RTL at d7b8854 is that of commit 2276f00, and the
-``rtl/`` trees of d7b8854 and 83c0a18 differ only in the carrier's lock detector.
+The time NCO and the carrier unit changed again in their RTL after these runs. The NCO now
+drops a loop jam when a load comes up to nine cycles after ``jam_i``, and the carrier loop
+turns its phase by a quarter cycle when the lock level falls below minus half of
+``car_lock_off``. Their rows give the layouts of commits f8efd8f (NCO) and 61d5578
+(carrier) under the current ``flow/unit.sdc``, and the ``rtl/`` trees of these two commits
+differ only in the carrier's files. Synthesis moved no register in either unit, so each
+proof took one step.
 The sequencer and record units keep the layouts above. The mixer, ToA, epoch and frame
 units were laid out again (see Units laid out again on the current RTL).
 
@@ -1562,16 +1582,16 @@ units were laid out again (see Units laid out again on the current RTL).
      - ``pnr-small-dpll``
    * - small
      - nco
-     - 22,745
-     - 3,684
-     - 3,262
-     - 53.5
-     - +270.6
-     - +8.2
+     - 23,638
+     - 3,869
+     - 3,368
+     - 53.8
+     - +272.9
+     - +8.8
      - 0
      - 0
      - equivalent
-     - d7b8854
+     - f8efd8f
      - ``pnr-small-nco``
    * - small
      - refsel
@@ -1614,16 +1634,16 @@ units were laid out again (see Units laid out again on the current RTL).
      - ``pnr-small-timing``
    * - small
      - carrier
-     - 23,607
-     - 1,948
-     - 3,511
-     - 50.1
-     - +215.3
-     - +8.4
+     - 23,198
+     - 2,128
+     - 3,482
+     - 50.0
+     - +218.7
+     - +9.1
      - 0
      - 0
      - equivalent
-     - 83c0a18
+     - 61d5578
      - ``pnr-small-carrier``
    * - small
      - framesync
@@ -1731,16 +1751,16 @@ units were laid out again (see Units laid out again on the current RTL).
      - ``pnr-large-timing``
    * - large
      - carrier
-     - 33,166
-     - 2,262
-     - 5,045
-     - 50.2
-     - +198.6
-     - +8.7
+     - 33,604
+     - 2,652
+     - 5,090
+     - 50.6
+     - +174.2
+     - +9.2
      - 0
      - 0
      - equivalent
-     - 83c0a18
+     - 61d5578
      - ``pnr-large-carrier``
    * - large
      - framesync
@@ -1792,7 +1812,7 @@ answer at 1,200 s and at 2,400 s per step, both from power-up and from reset, an
 were laid out and proved again on the current RTL. On a machine shared with the test suite,
 each unit took 1 to 15 minutes from synthesis to the checker on two to four cores, and the large
 equalizer 36 minutes on four. The NCO and the two carrier units of the later commits took
-2.0 to 2.5 minutes each on four cores, and each of their proofs 24 to 32 s.
+52 to 64 s each on four cores, and each of their proofs 7 to 10 s.
 
 Units laid out again on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2015,11 +2035,11 @@ of their rows above, from the same RTL and constraints. The small ToA unit has 1
 more and the large one 376 fewer than their layouts of commit 73ca848, and the small and
 large epoch units 41 and 882 fewer than those of commits e987f9b and 4ef3f1f.
 
-The files of every unit that is not in this table are the same at commit 28d93e7 as at the
+The files of every unit that is not in this table are the same at commit 61d5578 as at the
 commit of its latest row above. ``flow/unit.sdc`` gained its port budgets after the layouts
 of the sequencer, the record unit and the discipline loop, and none of those budgets applies
-to their ports. The time NCO and the carrier units are laid out from commits d7b8854 and
-83c0a18, as given above.
+to their ports. The time NCO and the carrier units are laid out from commits f8efd8f and
+61d5578, as given above.
 
 On a machine shared with other simulations, each unit took 1.5 to 6 minutes from synthesis
 to the checker on four cores. The small channelizer's proof took 247 s, of which 212 s went
@@ -2079,7 +2099,7 @@ Results of ``make equivalence``:
      - carrier
      - no
      - equivalent (one step, exit 0)
-     - 83c0a18
+     - 61d5578
      - ``equivalence-small-carrier``
    * - small
      - mf
@@ -2109,7 +2129,7 @@ Results of ``make equivalence``:
      - nco
      - no
      - equivalent (one step, exit 0)
-     - d7b8854
+     - f8efd8f
      - ``equivalence-small-nco``
    * - small
      - dpll
@@ -2175,7 +2195,7 @@ Results of ``make equivalence``:
      - carrier
      - no
      - equivalent (one step, exit 0)
-     - 83c0a18
+     - 61d5578
      - ``equivalence-large-carrier``
    * - large
      - mf
@@ -2249,8 +2269,8 @@ cycles after the synchronized release that every control output (``pready_o``,
 without reset may hold unknown data until they are first written.
 
 Results of ``make gate`` on the netlist of ``make synth-small`` from the RTL of commit
-83c0a18. The two targets took 50 s together, and the synthesis before them 4 minutes on
-four cores.
+61d5578. The two targets took 20 s together, and the synthesis before them 67 s on eight
+cores.
 
 .. list-table::
    :header-rows: 1

@@ -161,17 +161,18 @@ Targets and checks not met
        at 12,000, and recommends 12,000.
    * - Timing with an ideal clock
      - ``make synth`` meets 3.0 ns by the synthesis step's layout estimate in both builds
-       (small +0.7 ps, large +12.8 ps, from the RTL of commit 83c0a18). Timed with an ideal
-       clock, unbuffered wires and the 60 ps sign-off uncertainty, 68 endpoints of the small
-       build and 131 of the large build fail, worst -267.3 ps and -380.8 ps, both on a tap
-       product of the transmitter's interpolator. Most are products of the shared pipelined
-       multiplier (44 and 87), among them the equalizer engine's, and 13 and 18 are the time
-       NCO's take-back sum, whose layout meets timing. The rest end in the timing
-       interpolator and detector, the selector's quality unit, the carrier detector and the
-       channelizer's DC estimate (``doc/flow.rst`` lists them per module). None lies on a
-       path that crosses a unit boundary with logic on both sides. The whole builds'
-       ideal-clock figures move by 100 to 200 ps between runs after small RTL changes. Every
-       unit meets timing after layout (``make pnr``).
+       (small +10.6 ps, large +1.6 ps, from the RTL of commit 61d5578). Timed with an ideal
+       clock, unbuffered wires and the 60 ps sign-off uncertainty, 114 endpoints of the small
+       build and 129 of the large build fail, worst -375.4 ps on the timing detector's power
+       decay in the small build and -373.5 ps on a product of the first input's FFT in the
+       large one. Most are products of the shared pipelined multiplier (69 and 101), among
+       them the equalizer engine's and the time NCO's edge generators', and 20 and 1 are the
+       time NCO's take-back sum, whose layout meets timing. The rest end in the timing
+       detector and interpolator, the channelizer's DC estimate, the carrier detector and
+       loop, the selector's quality unit and the epoch arithmetic (``doc/flow.rst`` lists them
+       per module). None lies on a path that crosses a unit boundary with logic on both
+       sides. The whole builds' ideal-clock figures move by 100 to 200 ps between runs after
+       small RTL changes. Every unit meets timing after layout (``make pnr``).
    * - Absolute time of arrival
      - A record's ToA carries the timing loop's residual offset on the frame, -0.30 ns with
        the transmitter's tapered pulse and -0.29 ns with the plain root-raised cosine at

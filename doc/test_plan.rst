@@ -144,6 +144,12 @@ carry different data.
    * - ``loops_acq_level_low``, ``loops_acq_level_high``, ``loops_acq_level_m30``
      - the acquisition checks with the input scaled to 13,000, 21,299 and 518 against the
        nominal 16,384
+   * - ``loops_onset_5m``
+     - 640 carrier onsets at 5 MBd and 6 dB, each after 250 to 550 symbols of noise alone
+       from a channel reset, 150 to 200 kHz from the bin centre with either sign: carrier and
+       symbol lock within 600 symbols of every onset. It fails on the RTL before the
+       quarter-cycle turn with the earlier 5 MBd words (26 onsets late, the latest at 907
+       symbols)
 
 Frame sync, ToA and epoch unit
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -208,13 +208,13 @@ Each figure names the make target that measured it.
 | Line and branch coverage, worst RTL file | 99.3% of lines and 97.6% of branches over the block; at least 92.4% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 125 of 127 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in the clean-clone run | all, at most two waived | `make mutants` |
-| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +76.6 ps and +7.4 ps (the small build's timing unit, commit 56a63ec, and channelizer, commit 28d93e7) over the latest layout of every unit of both builds: the time NCO and both carrier units from commits d7b8854 and 83c0a18, the ToA and epoch units of both builds, the channelizer's frame unit and the retimed units (the small build's channelizer, matched filter, mixer, frame sync and transmitter, the large build's matched filter and mixer) from commits 2f2c37d to 28d93e7, and the rest from earlier commits whose unit files have not changed since, as `doc/flow.rst` lists; all nets routed, no DRC error | no negative slack | `make pnr` |
+| Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +76.6 ps and +7.4 ps (the small build's timing unit, commit 56a63ec, and channelizer, commit 28d93e7) over the latest layout of every unit of both builds: the time NCO and both carrier units from commits f8efd8f and 61d5578, the ToA and epoch units of both builds, the channelizer's frame unit and the retimed units (the small build's channelizer, matched filter, mixer, frame sync and transmitter, the large build's matched filter and mixer) from commits 2f2c37d to 28d93e7, and the rest from earlier commits whose unit files have not changed since, as `doc/flow.rst` lists; all nets routed, no DRC error | no negative slack | `make pnr` |
 | Routed units equal to their RTL | the latest layout of every unit, 28 in all, exit 0 from every step; the seven retimed units in four steps, the first from reset and guided by the synthesis stages, each step within 1,200 s (the small channelizer 247 s in all) | all | `make equivalence` |
-| Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 83c0a18 | | `make gate` |
+| Synthesized small build in the simulator | system case `outputs` 127 checks passed over 22,643 cycles; from unknown registers every control output known in the 2,000 cycles after reset, on the RTL of commit 61d5578 | | `make gate` |
 
 `make synth` meets 3.0 ns at ASAP7's slow corner by the synthesis step's layout estimate in
-both builds, from the RTL of commit 83c0a18 (small 411,153 cells and 82,471 um2 at +0.7 ps,
-large 931,446 cells and 180,544 um2 at +12.8 ps). `make pnr` takes both builds unit by unit,
+both builds, from the RTL of commit 61d5578 (small 411,112 cells and 82,454 um2 at +10.6 ps,
+large 940,335 cells and 181,082 um2 at +1.6 ps). `make pnr` takes both builds unit by unit,
 because each is far past 40,000 cells, from one `flow/config.mk` and one `flow/unit.sdc`,
 which give setup and hold their own clock uncertainty. Every unit's latest layout is of its
 current RTL. The assembled block has not been laid out. `doc/flow.rst` gives the figures per
