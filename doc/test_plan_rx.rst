@@ -82,7 +82,7 @@ double precision without their roundings: the channelizer's bank with the stored
 (``dv/chz/cases/prototype.hex``) and DC removal, the fine mixer and the 33-tap matched filter
 with the programmed words, the interpolation schedule, Lagrange interpolator, Gardner loop
 and symbol lock detector of timing recovery, the Costas loop with its frequency-locked aid,
-its signal presence test, its release at a power step or for a trial, its drop after a
+its quarter turn on a negative lock level, its signal presence test, its release at a power step or for a trial, its drop after a
 long loss and its lock detector, the power normalization by a power of two, the loop
 delays (timing correction from the second token, carrier corrections from the third), frame
 sync with its candidate, confirmation and flywheel, the least-squares intercept and the conversion of a position to time. The one
@@ -475,6 +475,16 @@ Cases
      - large build, 2.5 MBd, 6 dB, each channel's carrier starting at a random point of the
        first 1,100 symbols after the enable, 150 to 200 kHz of random sign, 64 onsets in all
      - as ``rx_onset_1m25`` on every channel
+   * - ``rx_onset_5m_s1000`` to ``_s1110``, ten runs
+     - large build, 5 MBd, noise RMS 1,800 codes, no echo, equalizer off, each channel's
+       carrier at 6 dB starting at a random point from 250 to 550 symbols after the enable,
+       150 to 200 kHz of random sign
+     - as ``rx_onset_1m25`` on every channel
+   * - ``rx_onset_5m_eq_s1000`` to ``_s1124``, eight runs
+     - as ``rx_onset_5m_s*``, with an echo of 0.1 at a random delay of 2 to 4 symbols on
+       every carrier and the equalizer on and adapting from the enable
+     - as ``rx_onset_1m25`` on every channel, and every record with the equalizer on and
+       adapting once locked
    * - ``rx_fade_in``
      - 2.5 MBd, +-200 kHz, both carriers present at the enable with their amplitude rising
        linearly from zero to 6 dB over 3,000 symbols
@@ -595,6 +605,39 @@ two first locked records. ``CHAN_STATUS`` must read ``111`` at the end of the ru
 enable and its offset from 150 to 200 kHz of either sign, with the seed of the run, and
 the log ends with the count of acquired onsets.
 
+The 5 MBd onset runs (``rx_onset_5m_*``) take the conditions of a fault seen in the field:
+250-symbol epochs, noise of 1,800 codes RMS (0.219727 of full scale), and on every channel
+of the large build a carrier at 6 dB, 150 to 200 kHz from its bin's centre with either sign,
+starting at a point drawn from 250 to 550 symbols after the enable (``+onset_min`` and
+``+onset_max``). Without an echo the equalizer stays off. The ``_eq`` runs give every
+carrier an echo of 0.1 at a delay drawn from 2 to 4 symbols (``+echo_low`` and
+``+echo_high``) and commit each channel's equalizer on and adapting, with the recommended
+pulse table, together with the other settings before the enable (``+equalizer``). Their
+records must then show the equalizer on, and adapting wherever the carrier and symbol locks
+are set. The echo delays are drawn after the onsets, so a seed places the same offsets and
+onsets in both forms. With ``+lock_times`` the testbench reads every channel's status every
+4 symbols and logs the first carrier and symbol lock after onset in the block and the model.
+Both are read at the same moments, so the block's times also hold its pipeline latency,
+which the model does not have.
+
+At 250-symbol epochs the limit is the fourth epoch after the one under way at onset when the
+onset falls at or after symbol 176 of its epoch, and the third when it falls earlier, since
+the fourth epoch's record then completes after onset plus four periods. Each run logs the
+onset's place in its epoch and the first locked epochs and the limit counted from that
+epoch.
+
+``make rx-onset-5m-sweep`` runs both forms with seeds 1000 to 1124, 1,000 onsets in each,
+outside ``make test``, and ``dv/rx/onset_sweep.py`` reports every onset whose first locked
+record comes after the limit in the block or the model, the spread of the carrier lock times
+and every other failed check. The ``rx_onset_5m_*`` tests repeat the sweep's command for
+chosen seeds. They are every seed whose block locked an onset in the fifth epoch after the
+one under way at onset or later (seven without the echo and four with it), the seeds where
+only the model did so and was latest against its limit (1064 without the echo, two epochs
+late, and 1006 and 1109 with it, in the eighth and seventh epoch), and in each form the
+first two seeds on which every onset was acquired in time, as controls. Seed 1090 with the
+echo also locked in the fifth epoch in the block, but it fails the comparison with the model
+on another channel as well (below), so it is not among the tests.
+
 In ``rx_fade_in`` the carriers are present from before the enable with zero amplitude, and
 the testbench raises the amplitude once a symbol along a straight line that reaches the 6 dB
 amplitude 3,000 symbols after the enable. The floor learns on held strobes and follows so
@@ -634,9 +677,121 @@ epochs of the ramp's end, which the rule does not promise.
      - 64 of 64 onsets locked within four epochs, 62 of them in a released loop that had
        walked up to 717 kHz, the block one epoch ahead of its limit on 49 channels, two
        ahead on 14 and at the limit on one, the model at its limit on one other
+   * - ``rx_onset_5m_s1000`` to ``_s1110``
+     - 80 of 80 onsets locked within four epochs in the block and the model, carrier lock at
+       most 391 symbols after onset in the block; before the quarter turn the eight seeds
+       chosen for late onsets failed, with eleven late records by one or two epochs
+   * - ``rx_onset_5m_eq_s1000`` to ``_s1122``, seven runs
+     - 56 of 56 onsets locked within four epochs in the block and the model; before the
+       quarter turn the five seeds chosen for late onsets failed, with eleven late records,
+       the model's up to four epochs late
+   * - ``rx_onset_5m_eq_s1124``
+     - fails: channel 7's onset falls 104 symbols into its epoch, so the limit is the third
+       epoch after it. The block sets carrier lock 416 and symbol lock 492 symbols after
+       onset, loses symbol lock again, and gives its first record with all three locks in
+       the fourth epoch, while the model locks in the second. The block's first four
+       records from carrier lock on fail their CRC where the model's pass.
    * - ``rx_fade_in``
      - both channels locked at epoch 9 in the block and at 9 and 8 in the model, within
        four epochs of the ramp's end (epoch 13) and well before the limit of epoch 21
+
+Onset sweep at 5 MBd
+^^^^^^^^^^^^^^^^^^^^
+
+``make rx-onset-5m-sweep`` gave the figures below, 125 runs of eight onsets in each form,
+first with the carrier loop and 5 MBd loop words that preceded the quarter turn and then on
+the present design. A late record is one after the limit above. The fifth epoch is counted
+from the epoch under way at onset, as epoch 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Carrier loop
+     - Form
+     - Onsets
+     - Late in the block
+     - Late in the model
+     - Block locked in the fifth epoch or later
+     - Carrier lock in the block, median, 99th percentile and largest (symbols after onset)
+     - Carrier lock in the model (symbols after onset)
+     - CPU (s)
+   * - before the quarter turn
+     - no echo, equalizer off
+     - 1,000
+     - 25
+     - 34
+     - 7
+     - 300, 841, 1,293
+     - 296, 855, 1,034
+     - 1,232
+   * - before the quarter turn
+     - echo 0.1 at 2 to 4 symbols, equalizer on
+     - 1,000
+     - 35
+     - 35
+     - 5
+     - 317, 819, 1,020
+     - 323, 973, 1,653
+     - 2,056
+   * - present
+     - no echo, equalizer off
+     - 1,000
+     - 0
+     - 0
+     - 0
+     - 270, 427, 495
+     - 268, 404, 473
+     - 1,273
+   * - present
+     - echo 0.1 at 2 to 4 symbols, equalizer on
+     - 1,000
+     - 2
+     - 0
+     - 0
+     - 278, 418, 517
+     - 273, 411, 517
+     - 1,722
+
+Before the quarter turn, 117 of the 129 late records came after a carrier lock more than 600
+symbols after onset in the same path. Only 11 onsets were late in both the block and the
+model, against 49 in the block alone and 58 in the model alone. The model's loop had walked
+to between -1,831 and +1,630 kHz on the noise before onset, and the block's loop is not
+read. Every onset locked by the eighth epoch counted from the one under way at onset.
+
+With the quarter turn no carrier lock in either path came later than 517 symbols after
+onset, and every first locked record came by the fourth epoch after the one under way at
+onset. The two late records are those of the block on channel 6 of seed 1014 and channel 7
+of seed 1124 with the echo. Their onsets fell 132 and 104 symbols into their epochs, so the
+limit was the third epoch after the one under way, and the block's first locked record was
+the fourth, after a carrier lock 243 and 416 symbols and a symbol lock 327 and 492 symbols
+after onset. In both the block's record before it shows carrier and frame lock without
+symbol lock, and the block counts two lock losses. The model locked both in the second.
+
+Every run ended with status ``111`` on every channel. Some runs also failed the comparison
+with the model, each on a channel that locked in time, in one of its first two locked
+records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Carrier loop
+     - Seeds without the echo
+     - Seeds with the echo
+     - Differences
+   * - before the quarter turn
+     - 1039, 1042, 1058, 1060, 1061, 1104
+     - 1061, 1084, 1090, 1106, 1112, 1115, 1123
+     - in eleven runs the block's first locked record fails its CRC where the model decided
+       the frame with margin and its CRC passes, and seed 1084 with the echo has the reverse
+       on a second channel; seed 1042 without the echo differs in ``slip`` in the block's
+       second locked record and seed 1061 in ``slip`` and ``toa_valid`` in its first
+   * - present
+     - 1033, 1042
+     - 1012, 1017, 1079, 1116
+     - in five runs a locked record of the block fails its CRC where the model decided the
+       frame with margin and its CRC passes, and seed 1012 with the echo also has a frame with
+       a different failing CRC on a second channel; seed 1017 differs in ``toa_valid``, and
+       so does seed 1079 in its failing record
 
 Cycle budget
 ^^^^^^^^^^^^
@@ -764,11 +919,19 @@ times of all ToA runs are not given.
    * - ``rx_fade_in``
      - 977,190
      - not measured
+   * - ``rx_onset_5m_s*``, each of 10
+     - 182,150 to 199,505
+     - 5 to 6
+   * - ``rx_onset_5m_eq_s*``, each of 8
+     - 198,996 to 216,084
+     - 7 to 9
 
 The onset runs were run four at a time beside other work, so their wall times are not
 given. Their CPU times were 28 s for ``rx_onset_1m25``, 15 to 18 s for each of
 ``rx_onset_2m5_p*``, 25 to 35 s for each of ``rx_onset_sweep_s*`` and 31 s for
-``rx_fade_in``.
+``rx_fade_in``. The ``rx_onset_5m_*`` runs were run three at a time, with wall times as
+given, and took 9.4 to 11.4 s of CPU each without the echo and 14.4 to 17.2 s with it,
+231 s for the eighteen.
 
 The total of the receive tests' cycles and wall times has not been measured since the ToA
 runs were shortened.

@@ -232,9 +232,9 @@ package cbm_refmodel_pkg;
       interval = 24'($rtoi(samples_per_symbol / 2.0 * 1048576.0 + 0.5));
       tr_kp = 16'h6C71 + 16'(step) * 16'h0800;
       tr_ki = 16'h27AC + 16'(step) * 16'h0800;
-      cr_kp = (step < 0) ? 16'h5C86 : 16'h6486;
-      cr_ki = (step == 0) ? 16'h6768 : 16'h5F68;
-      cr_kf = 16'h7685 - 16'(step) * 16'h0800;
+      cr_kp = 16'h6486;
+      cr_ki = (step > 0) ? 16'h5F68 : 16'h6768;
+      cr_kf = (step > 0) ? 16'h6E85 : 16'h7685;
       for (int k = 0; k < MfUnique; k++) mf_words[k] = mf_word(k, samples_per_symbol, roll_off);
     endfunction
 
@@ -598,6 +598,7 @@ package cbm_refmodel_pkg;
       bit  released;
       bit  drop;
       bit  hold;
+      bit  quarter;
       phase_error = normalize(y.re * y.im, scale);
       cross_product = carrier_last_on.re * y.im - carrier_last_on.im * y.re;
       freq_error = normalize((cmul(carrier_last_on, cconj(y)).re < 0.0) ? -cross_product :
@@ -634,11 +635,18 @@ package cbm_refmodel_pkg;
       level = car_level / 128.0;
       near = level > real'(cfg.car_lock_off >> 1) / 4096.0;
 
+      // A level below minus half the off threshold puts the phase more than 45 degrees off the
+      // axis on average, so the phase turns a quarter cycle and the lock average restarts from
+      // zero, which gives noise no head start towards lock.
+      quarter = level < -real'(cfg.car_lock_off >> 1) / 4096.0;
+
       drift = cfg.third_enable ? drift + gain(phase_error, cfg.cr_k3, 0) / FreqUnit : 0.0;
       freq += gain(phase_error, cfg.cr_ki, 0) / FreqUnit + drift;
       if (cfg.fll_enable && !lock_before)
         freq += gain(freq_error, cfg.cr_kf, near ? -1 : 1) / FreqUnit;
-      phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit);
+      phase = wrap_half(phase + gain(phase_error, cfg.cr_kp, 0) / PhaseUnit +
+                        (quarter ? 0.25 : 0.0));
+      if (quarter) car_level = 0.0;
       if (hold) begin
         freq  = 0.0;
         phase = 0.0;

@@ -109,22 +109,111 @@
     compare_channel(channel, rtl_locked, model_locked, last_done(channel));
   endtask
 
-  // carriers that start +onset symbols after the enable, or at random up to +onset_max
+  // With +echo_high every carrier gets one echo of +echo gain at a delay drawn from +echo_low
+  // to +echo_high symbols. The draws follow the onsets', so a seed places the same carriers
+  // and onsets with and without the echo.
+  task automatic plan_onset_echoes(input int unsigned channels);
+    real low;
+    real high;
+    if (!$value$plusargs("echo_high=%f", high)) return;
+    low = high;
+    void'($value$plusargs("echo_low=%f", low));
+    if (scenario.echo_gain == 0.0) $fatal(1, "+echo_high needs a nonzero +echo");
+    for (int c = 0; c < channels; c++) begin
+      cbm_tx_carrier carrier;
+      carrier = scenario.carrier_of[c];
+      carrier.echo_gain = scenario.echo_gain;
+      carrier.echo_delay_ns = (low + (high - low) * scenario.rng.uniform()) * scenario.symbol_ns();
+    end
+  endtask
+
+  // +equalizer loads the recommended pulse table and commits every channel's equalizer on and
+  // adapting with the rest of the settings, ahead of the enable
+  function automatic bit plan_onset_equalizer(int unsigned channels);
+    if (!$test$plusargs("equalizer")) return 1'b0;
+    eq_recommended = 1'b1;
+    for (int c = 0; c < channels; c++) eq_ctrl_word[c] = eq_ctrl(1, 1);
+    return 1'b1;
+  endfunction
+
+  // the epoch under way at a channel's onset, from which the log counts epochs
+  function automatic longint onset_epoch(int unsigned channel);
+    return scenario.carrier_of[channel].epoch_at_tb_ns(
+        scenario.onset_tb_ns(scenario.carrier_of[channel]));
+  endfunction
+
+  function automatic string onset_relative(int unsigned channel, longint epoch);
+    return (epoch == NoEpoch) ? "none" : $sformatf("%0d", epoch - onset_epoch(channel));
+  endfunction
+
+  // With +lock_times every channel's status is read every LockPollSymbols symbols, and the
+  // first carrier and symbol lock after each onset is logged for the block and the model. The
+  // model runs ahead of the block by the block's latency from the pins.
+  localparam int unsigned LockPollSymbols = 4;
+  real first_lock_symbols[2][2][NumChannels];
+  bit lock_polling = 1'b0;
+  bit lock_polled = 1'b0;
+
+  function automatic void note_lock(int unsigned source, int unsigned channel, bit car, bit sym,
+                                    real after);
+    if (car && first_lock_symbols[source][0][channel] < 0.0)
+      first_lock_symbols[source][0][channel] = after;
+    if (sym && first_lock_symbols[source][1][channel] < 0.0)
+      first_lock_symbols[source][1][channel] = after;
+  endfunction
+
+  task automatic poll_locks(input int unsigned channels);
+    foreach (first_lock_symbols[s, k, c]) first_lock_symbols[s][k][c] = -1.0;
+    lock_polling = 1'b1;
+    while (lock_polling) begin
+      real now_ns;
+      now_ns = real'(sample_count) * ClockNs;
+      for (int c = 0; c < channels; c++) begin
+        logic [31:0] status;
+        real after;
+        reg_read(0, chan_base(c) + ChanStatus, status);
+        after = (now_ns - scenario.onset_tb_ns(scenario.carrier_of[c])) / scenario.symbol_ns();
+        if (after < 0.0) continue;
+        note_lock(0, c, status[0], status[1], after);
+        note_lock(1, c, model.channels[c].car_lock, model.channels[c].sym_lock, after);
+      end
+      run_until_ns(now_ns + real'(LockPollSymbols) * scenario.symbol_ns());
+    end
+    lock_polled = 1'b1;
+  endtask
+
+  function automatic string lock_text(real after);
+    return (after < 0.0) ? "none" : $sformatf("%.0f", after);
+  endfunction
+
+  // carriers that start +onset symbols after the enable, or at random from +onset_min (zero
+  // unless given) up to +onset_max
   task automatic case_onset();
     int unsigned channels;
     int unsigned acquired;
     real fixed_onset;
+    real onset_min;
     real onset_max;
     bit fixed;
+    bit equalized;
+    longint enable_sample;
     longint deadline[NumChannels];
 
     channels = planned_channels();
     fixed = $value$plusargs("onset=%f", fixed_onset);
     if (!fixed && !$value$plusargs("onset_max=%f", onset_max))
       $fatal(1, "the onset case needs +onset or +onset_max");
+    onset_min = 0.0;
+    void'($value$plusargs("onset_min=%f", onset_min));
+    if (!fixed && onset_min > onset_max)
+      $fatal(1, "+onset_min=%.1f above +onset_max=%.1f", onset_min, onset_max);
     plan_silent(channels);
     for (int c = 0; c < channels; c++)
-      onset_symbols[c] = fixed ? fixed_onset : onset_max * scenario.rng.uniform();
+      onset_symbols[c] = fixed ? fixed_onset
+                               : onset_min + (onset_max - onset_min) * scenario.rng.uniform();
+    plan_onset_echoes(channels);
+    equalized = plan_onset_equalizer(channels);
+    enable_sample = sample_count;
     start_case();
     onset_enabled_ns = real'(sample_count) * ClockNs;
     $display("channels enabled at %.0f ns, noise RMS %.5f of full scale, carrier amplitude %.5f",
@@ -139,8 +228,18 @@
                carrier.carrier_phase / TwoPi,
                (scenario.onset_tb_ns(carrier) - onset_enabled_ns) / scenario.symbol_ns(),
                first_epoch(c));
+      $display("channel %0d: onset %.1f symbols into epoch %0d, echo %.3f at %.3f symbols, equalizer %0d",
+               c, (scenario.onset_tb_ns(carrier) - carrier.on_time_tb_ns(onset_epoch(c))) /
+               scenario.symbol_ns(), onset_epoch(c), carrier.echo_gain,
+               carrier.echo_delay_ns / scenario.symbol_ns(), equalized);
       check(scenario.onset_tb_ns(carrier) >= real'(sample_count) * ClockNs,
             $sformatf("channel %0d: onset placed in the past", c));
+    end
+
+    if ($test$plusargs("lock_times")) begin
+      fork
+        poll_locks(channels);
+      join_none
     end
 
     // the model's loop at each onset, which a held channel keeps at zero
@@ -157,11 +256,24 @@
     end
 
     run_past_deadlines(channels, deadline);
+    if (lock_polling) begin
+      lock_polling = 1'b0;
+      wait (lock_polled);
+      for (int c = 0; c < channels; c++)
+        $display("channel %0d: symbols from onset to carrier lock %s, symbol lock %s in the block, %s and %s in the model",
+                 c, lock_text(first_lock_symbols[0][0][c]), lock_text(first_lock_symbols[0][1][c]),
+                 lock_text(first_lock_symbols[1][0][c]), lock_text(first_lock_symbols[1][1][c]));
+    end
     report_status(0);
     acquired = 0;
     for (int c = 0; c < channels; c++) begin
       judge_lock(c, first_epoch(c) - 1, deadline[c], "carrier onset");
       if (first_locked(0, c, first_epoch(c) - 1, deadline[c]) != NoEpoch) acquired++;
+      $display("channel %0d: counted from the onset's epoch, block locked at %s, model at %s, deadline %s",
+               c, onset_relative(c, first_locked(0, c, first_epoch(c) - 1, last_done(c))),
+               onset_relative(c, first_model_locked(c, first_epoch(c) - 1, last_done(c))),
+               onset_relative(c, deadline[c]));
+      if (equalized) check_record_eq(c, enable_sample);
     end
     $display("%0d of %0d onsets acquired within four epochs", acquired, channels);
   endtask

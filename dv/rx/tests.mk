@@ -173,3 +173,18 @@ $(foreach s,$(RX_ONSET_SWEEP_SEEDS),$(eval $(call rx_onset_sweep_run,$(s))))
 # 3,000 symbols
 TESTS += rx_fade_in
 rx_fade_in_CMD = $(call sim_cmd,$(RX_TB),tb_rx,32,+CASE=fade +seed=32 +esn0=6 +ramp=3000 +watchdog=1500000)
+
+# onsets at 5 MBd, eight a run on the large build, with the commands of make
+# rx-onset-5m-sweep: the sweep's seeds whose onsets locked after the limit in the block or the
+# model, and in each form two seeds that acquired every onset in time
+RX_ONSET_5M_LATE := 1004 1008 1025 1032 1064 1077 1079 1110
+RX_ONSET_5M_TIMELY := 1000 1002
+RX_ONSET_5M_EQ_LATE := 1006 1053 1062 1109 1122 1124
+RX_ONSET_5M_EQ_TIMELY := 1000 1001
+
+define rx_onset_5m_run
+TESTS += rx_onset_5m_$(1)s$(2)
+rx_onset_5m_$(1)s$(2)_CMD = $$(call rx_onset_5m_cmd,$(3),$(2))
+endef
+$(foreach s,$(RX_ONSET_5M_LATE) $(RX_ONSET_5M_TIMELY),$(eval $(call rx_onset_5m_run,,$(s),plain)))
+$(foreach s,$(RX_ONSET_5M_EQ_LATE) $(RX_ONSET_5M_EQ_TIMELY),$(eval $(call rx_onset_5m_run,eq_,$(s),eq)))
