@@ -49,7 +49,7 @@ Failing tests
    * - ``rx_eq_two_echoes``
      - With echoes of 0.1 and 0.05, the search needs nine windows to find the stronger echo,
        and the channel, settled before it, leaves settled when its track starts.
-   * - ``eq_large_acq_1m25``, ``eq_large_acq_2m5``, ``eq_large_acq_5m``, ``eq_acq_step1``,
+   * - ``eq_large_acq_1m25``, ``eq_large_acq_5m``, ``eq_acq_5m``, ``eq_acq_step1``,
        ``eq_reset_channel``, ``eq_reset_retune``, ``eq_reset_lockloss``, ``eq_reset_block``,
        ``eq_reset_channel_search``, ``eq_reset_retune_search``,
        ``eq_reset_lockloss_search``, ``eq_race_reset``,
@@ -61,13 +61,22 @@ Failing tests
        40 cycles), so the amplitude differs by 1 to 2% and the delay by up to 0.13 symbol,
        beyond the tests' tolerances, which were set without a rule of the specification. The
        delay also differs where the blocks align, near an octave of the gain's
-       normalization. ``eq_large_acq_1m25`` tracks channel 2's echo in the block while the
-       model's search has not found it, ``eq_reset_lockloss_search`` ends channel 1's delay
-       0.125 symbol from the model's, ``eq_large_acq_5m`` locks two channels one epoch late,
+       normalization. ``eq_large_acq_1m25`` finds no echo on channel 1 in the block where the
+       model tracks one at 1.121 symbols, ``eq_large_acq_5m`` tracks channel 4's echo at
+       4.88 symbols where the model finds none, ``eq_acq_5m`` finds no echo on channel 0
+       where the model tracks one at 5.125 symbols, ``eq_reset_lockloss_search`` ends
+       channel 1's delay 0.125 symbol from the model's,
        ``eq_reset_lockloss`` sees one record's slip flag differ after the relock, and
        ``eq_acq_step1`` finds the steps below 4 counted as changes where the step of 4 is
        not. The unit bench, whose block and model share their input, matches every output
        in all its cases.
+   * - ``rx_onset_5m_eq_s1124``
+     - A 5 MBd onset with the echo and the equalizer on (channel 7, +152.6 kHz, echo 0.1 at
+       3.378 symbols) falls 104 symbols into its epoch, so the testbench's limit is the third
+       epoch after it. Carrier lock comes 416 symbols after the onset and symbol lock at 492,
+       but symbol lock is lost again, and the block's first four records from carrier lock
+       on fail their CRC where the model's pass. Its first record with all three locks is in
+       the fourth epoch after the onset, where the model's is in the second.
 
 Targets and checks not met
 --------------------------
@@ -79,15 +88,18 @@ Targets and checks not met
    * - Item
      - State
    * - Acquisition within four epochs at 6 dB
-     - Met by every acquisition run of both builds in ``make test`` but ``eq_large_acq_5m``
-       (the echo and the equalizer on, 5 MBd), where two of eight channels lock one epoch
-       late. The loop testbench's
-       seed sweep (``make loops-acq-seeds``, outside CI) fails 2 of 31 runs. On seed 35 the
-       5 MBd channel at -200 kHz locks at symbol 601 against its 600-symbol bound, because
-       the carrier pull-in at 5 MBd is slow and widely spread (about 95 symbols standard
-       deviation against about 40 at the lower rates). On seed 25 the 2.5 MBd drift channel's
-       mean phase error is 1.23 degrees against its 1.0 degree limit, about two standard
-       deviations of that mean over 2,180 symbols.
+     - Met by every acquisition run of both builds in ``make test`` but
+       ``rx_onset_5m_eq_s1124`` (above). The testbench judges the limit by the record's
+       completion, 176 symbols after its epoch's on-time point, before the onset plus four
+       epoch periods, which for an onset early in its epoch is the third epoch after it.
+       ``make rx-onset-5m-sweep`` (1,000 onsets at 5 MBd in each form, outside CI) gave no
+       late onset without the echo and two with it, both locked in the fourth epoch after an
+       onset early in its epoch. The loop testbench's seed sweep (``make loops-acq-seeds``,
+       outside CI) fails one of 31 runs: on seed 25 the 2.5 MBd drift channel's mean phase
+       error is 1.23 degrees against its 1.0 degree limit, about two standard deviations of
+       that mean over 2,180 symbols. In ``make loops-onset-study`` (outside CI) five of 2,560
+       onsets at 1.25 MBd and one at 2.5 MBd lock later than 600 symbols, the latest at 1,447
+       symbols, each after a drop (weaknesses below).
    * - Two-way exchange, means against the truth
      - Met on the 5 ns cable and missed on the 500 ns cable with its echo (above). At 5 ns
        and 20 dB the delay's mean is -0.127 ns against a limit of 0.171 ns
@@ -247,8 +259,17 @@ Weaknesses
   and the onset case of ``rx_onset_1m25`` fails there only with seed 116 of 56 seeds tried.
   Lock margins at the four-epoch limit are thin: one of the 64 sweep onsets locks in the last
   allowed epoch.
-- At 5 MBd the carrier lock level can stay near -0.4 for hundreds of symbols while the
-  Costas loop is held off its axis against the aid's bias.
+- In 1.9% to 3.1% of onsets, noise passes the presence test in the reset's trial window
+  before the carrier starts, because the floor is seeded from a single 16-strobe mean and
+  stands still while the loop is released. The loop then walks on noise until the carrier
+  arrives, and the carrier's own step cannot pass again in that window, so it is acquired
+  from the walked state or after the window's drop. Three of the six late onsets of ``make
+  loops-onset-study`` were of this kind. The other three, at 1.25 MBd, did not lock within
+  1024 strobes of their own pass and locked after the drop, up to 1,447 symbols after the
+  onset. No test in CI runs onsets at 1.25 or 2.5 MBd in numbers that show either.
+- The quarter-cycle turn clears the carrier lock average on noise alone about once in
+  1,350 strobes, which lifts the level's mean on noise to +0.012. The bound of the loops
+  specification covers it, and ``make loops-lock-noise`` measures it.
 - A false candidate stronger than the real sync word holds a channel in the candidate
   state for up to L + W strobes, so a weaker real sync word outside its window can be lost
   for up to about two epochs.

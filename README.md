@@ -189,7 +189,7 @@ Each figure names the make target that measured it.
 | Sine and cosine SFDR | 120.2 dBc | 90 dBc or better | `make test-front_sfdr` |
 | Epoch ToA RMS error about one calibration per channel, over the double-precision model's, small build | 0.999 at 10 dB, 1.001 at 20 dB Es/N0; change of mean from 10 to 20 dB within three standard errors of the model's on both channels | at most 1.25 | `make test-rx_toa_target` |
 | The same, large build, eight channels | 0.999 at 10 dB, 0.998 at 20 dB; change of mean within three standard errors of the model's on all eight channels | at most 1.25 | `make test-rx_toa_large_ratio`, `make test-rx_toa_large_target` |
-| Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, after 20 epochs of noise with onset at +200 and -200 kHz at two input levels, and for 72 onsets within the first 1,100 symbols after a channel's enable and a slow fade-in (the latest in the last allowed epoch) | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db`, `test-rx_onset_*`, `test-rx_fade_in` |
+| Carrier, symbol and frame lock at 6 dB Es/N0, judged by the record's three lock flags | within four epochs on every channel at 1.25, 2.5 and 5 MBd on both builds, in the nine level runs, the sync threshold runs, after 20 epochs of noise with onset at +200 and -200 kHz at two input levels, and for 72 onsets within the first 1,100 symbols after a channel's enable and a slow fade-in (the latest in the last allowed epoch); at 5 MBd for 80 onsets 250 to 550 symbols after the enable, 150 to 200 kHz from the bin centre, without the echo, and for 63 of 64 with an echo of 0.1 at 2 to 4 symbols and the equalizer on (`rx_onset_5m_eq_s1124` locks one epoch late, known issue); in the loop testbench every one of 640 onsets at 5 MBd within 600 symbols | within four epochs | `make test-rx_acq_1m25 test-rx_acq_2m5 test-rx_acq_5m`, `test-rx_large_acq_*`, `test-rx_level_*`, `test-rx_noise_onset`, `test-rx_noise_onset_m20db`, `test-rx_onset_*`, `test-rx_fade_in`, `test-loops_onset_5m` |
 | Lock detectors on noise alone, false-assert probability per decision | carrier lock 1.1e-12, symbol lock 1.4e-10 or less | at most 1e-9 | `make loops-lock-noise` |
 | Discipline loop steady-state RMS time error over the double-precision loop's | 1.0000 at 0.1, 1 and 10 Hz, on the release 1.0 loop, which has not changed since | within 5% | `make dpll-report` |
 | Local time step at a reference switch | 0.035 ns between the four epochs before the loss and the four after the switch, and 0.006 ns at the takeover after holdover with phase build-out | at most 2 ns | `make test-sys_switch`, `make test-sys_buildout_switch` |
@@ -201,7 +201,7 @@ Each figure names the make target that measured it.
 | Equalizer, echo removal after the settle count: mean ToA error against the truth, and ToA RMS over the model's | roll-off 0.25: 32 of 32 cases (1.5, 2.5 and 4 symbols at 2.5 MBd, 1 us at 5 MBd, four phases, 10 and 20 dB), worst mean 0.747 ns against its limit of 0.768 ns (4 symbols, 20 dB), RMS 0.895 to 1.105 of the model's; roll-off 0.35: 32 of 32, RMS 0.981 to 1.073 of the model's | within three standard errors or 50 ps; at most 1.25 | `make test-rx_eq_echo`, `make test-rx_eq_echo_wide` |
 | Equalizer, no harm: ToA RMS adapting over off, and the mean's move, over 40,000 adapted symbols at 2.5 MBd | 0.983 and +0.672 ns (limit 0.128 ns) at 10 dB; 0.970 and +0.579 ns (limit 0.114 ns) at 20 dB, model alike, no track started (known issue) | at most 1.1; within three standard errors | `make test-rx_eq_harm` |
 | Equalizer, convergence from a clear: echo residual after 5,000 adapted symbols | 6 of 48 channels; -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB, -16.5 to 0 dB at 6 dB, the block within 0.8 dB of the model (2.7 dB at 6 dB) (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
-| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs on every channel but two of `eq_large_acq_5m`, which lock one epoch late; `eq_acq_1m25`, `eq_acq_2m5` and `eq_acq_5m` match the model, and `eq_large_acq_1m25`, `eq_large_acq_2m5` and `eq_large_acq_5m` fail their comparison with it (known issue) | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
+| Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs on every channel; `eq_acq_1m25`, `eq_acq_2m5` and `eq_large_acq_2m5` match the model, and `eq_acq_5m`, `eq_large_acq_1m25` and `eq_large_acq_5m` fail their comparison of the equalizer's estimate with it (known issue) | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
 | Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.460 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
