@@ -169,12 +169,14 @@ module tb_refmodel;
       model.channels[c].cfg.epoch_len = 250;
       model.channels[c].cfg.recommended(symbol_rate, 0.25);
 
-      // the carrier loop would turn the phase within the pulse
+      // the carrier loop would turn the phase within the pulse, through its gains or by a
+      // quarter cycle at a negative lock level, which the largest off threshold never reaches
       if ($test$plusargs("lone_symbol")) begin
         model.channels[c].cfg.cr_kp = 16'h0000;
         model.channels[c].cfg.cr_ki = 16'h0000;
         model.channels[c].cfg.cr_kf = 16'h0000;
         model.channels[c].cfg.fll_enable = 0;
+        model.channels[c].cfg.car_lock_off = 16'hFFFF;
       end
       error_sum[c] = 0.0;
       error_square[c] = 0.0;
