@@ -22,14 +22,12 @@ Failing tests
        bin 3 carrier and 30 degrees from the bin 5 carrier, so the ToA of B's frames at A
        comes out 5.4 to 5.8 ns late while that of A's frames at B stays within 0.3 ns. The
        offset moves by about -2.9 ns and the delay by +2.6 to +2.9 ns.
-   * - ``twoway_500ns_eq_10db``, ``twoway_500ns_eq_20db``, ``twoway_500ns_eq_10db_s5``,
-       ``twoway_500ns_eq_10db_ratio``
+   * - ``twoway_500ns_eq_20db``
      - The same exchange with the equalizer on in both blocks. At 20 dB the offset's mean is
        0.460 ns (standard error 0.057 ns) and the delay's 0.471 ns (0.056 ns), and the
        double-precision models give 0.335 and 0.537 ns, so the cause is the equalized path
-       (its timing lock point, below), not the RTL. At 10 dB block B of seed 305 never jams,
-       because it misses A's start-of-second epoch while its equalizer is still off, so that
-       run fails and the point has 498 of the 570 epochs that its target needs.
+       (its timing lock point, below), not the RTL. At 10 dB the point passes (offset
+       0.078 ns and delay 0.481 ns, standard errors 0.213 ns, 597 epochs from six runs).
    * - ``rx_eq_harm``, ``rx_eq_harm_rates``
      - Without an echo, with no track started and the gain at zero, the mean ToA moves by
        +0.672 ns at 10 dB and +0.579 ns at 20 dB at 2.5 MBd (limits 0.128 and 0.114 ns),
@@ -51,10 +49,8 @@ Failing tests
        and the channel, settled before it, leaves settled when its track starts.
    * - ``eq_large_acq_1m25``, ``eq_large_acq_5m``, ``eq_acq_5m``, ``eq_acq_step1``,
        ``eq_reset_channel``, ``eq_reset_retune``, ``eq_reset_lockloss``, ``eq_reset_block``,
-       ``eq_reset_channel_search``, ``eq_reset_retune_search``,
-       ``eq_reset_lockloss_search``, ``eq_race_reset``,
-       ``eq_race_retune``, ``eq_race_lockloss``, ``eq_race_clear``, ``eq_race_write``,
-       ``eq_false_start``
+       ``eq_race_reset``, ``eq_race_retune``, ``eq_race_lockloss``, ``eq_race_clear``,
+       ``eq_race_write``
      - These compare the block's estimate with the model's at the top level, where the
        model's equalizer runs on the double-precision receiver's own interpolants and locks.
        Its blocks end up to 3 symbols away from the block's (the pipeline alone gives 26 to
@@ -64,12 +60,15 @@ Failing tests
        normalization. ``eq_large_acq_1m25`` finds no echo on channel 1 in the block where the
        model tracks one at 1.121 symbols, ``eq_large_acq_5m`` tracks channel 4's echo at
        4.88 symbols where the model finds none, ``eq_acq_5m`` finds no echo on channel 0
-       where the model tracks one at 5.125 symbols, ``eq_reset_lockloss_search`` ends
-       channel 1's delay 0.125 symbol from the model's,
+       where the model tracks one at 5.125 symbols,
        ``eq_reset_lockloss`` sees one record's slip flag differ after the relock, and
        ``eq_acq_step1`` finds the steps below 4 counted as changes where the step of 4 is
        not. The unit bench, whose block and model share their input, matches every output
        in all its cases.
+   * - ``eq_saturation``
+     - In the saturation case at 5 MBd, at the read after the delay limit, channel 1's delay
+       stands 0.0004 symbol below its 12.5-symbol limit with the echo state tracking, where
+       the check wants the limit's word and state. The estimate agrees with the model's.
    * - ``rx_onset_5m_eq_s1124``
      - A 5 MBd onset with the echo and the equalizer on (channel 7, +152.6 kHz, echo 0.1 at
        3.378 symbols) falls 104 symbols into its epoch, so the testbench's limit is the third

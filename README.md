@@ -203,7 +203,7 @@ Each figure names the make target that measured it.
 | Equalizer, convergence from a clear: echo residual after 5,000 adapted symbols | 6 of 48 channels; -30.7 to -18.4 dB at 20 dB, -22.6 to -13.9 dB at 10 dB, -16.5 to 0 dB at 6 dB, the block within 0.8 dB of the model (2.7 dB at 6 dB) (known issue) | at least 20 dB below | `make test-rx_eq_converge` |
 | Equalizer, acquisition at 6 dB with the echo and the equalizer on | within four epochs on every channel; `eq_acq_1m25`, `eq_acq_2m5` and `eq_large_acq_2m5` match the model, and `eq_acq_5m`, `eq_large_acq_1m25` and `eq_large_acq_5m` fail their comparison of the equalizer's estimate with it (known issue) | within four epochs | `make test-eq_acq_1m25` and the five other `eq_acq_*`, `eq_large_acq_*` |
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
-| Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.460 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns; one 10 dB seed never jams (known issue) | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
+| Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.460 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns (known issue); at 10 dB offset 0.078 ns and delay 0.481 ns (standard errors 0.213 ns), met | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
 | Line and branch coverage, worst RTL file | 99.3% of lines and 97.6% of branches over the block; at least 92.4% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 125 of 127 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
