@@ -138,18 +138,17 @@ Targets and checks not met
        cable whose double reflection lies under one symbol at the rate in use is outside the
        equalizer's range, and the sizing document gives the bias of such an echo.
    * - CI time
-     - A clean-clone run of ``.ci/run`` of commit 0a3e03c on 8 cores took 4,010 s (67
-       minutes) against the aim of 30 minutes, with the coverage step the longest at 3,997 s
-       from its start and the test step at 3,044 s. On that machine every test took about
-       twice the CPU time of the run before, which took 2,162 s, and the landing run of
-       commit 2f20d0d passed in 1,960 s. The run's own count is 27,151 CPU seconds, so a run
-       held to 2 cores there needs at least 226 minutes, past the limit of 110 minutes. No
-       whole run was timed on 2 cores. The proofs end by k-induction, the simulator runs one
+     - A clean-clone run of ``.ci/run`` of commit 632104d on 8 cores passed in 2,115 s (35
+       minutes) against the aim of 30 minutes, with the coverage step the longest at 2,115 s
+       from its start and the test step at 1,496 s. The tests and the coverage step count
+       13,392 CPU seconds between them, so a run held to 2 cores needs at least 112 minutes,
+       and more with the proofs and the mutant rows, past the limit of 110 minutes. No whole
+       run was timed on 2 cores. The proofs end by k-induction, the simulator runs one
        thread a test, the coverage step compiles at cheaper levels and keeps only the runs
        that reach something the others miss, and the receive, equalizer and two-way runs end
        at their last measured epoch. The rest of the cost is the simulated design itself: the
        two-way runs, the long system runs, whose epochs are set by their targets, and the
-       system testbench's coverage build (1,633 CPU seconds to verilate).
+       system testbench's coverage build.
    * - Estimate written into a running channel
      - A probe of the equalized ToA runs stopped adaptation on a tracking channel, wrote an
        estimate at the true echo over APB and restarted adaptation. The block's settle count

@@ -141,33 +141,29 @@ The simulator runs each test on one thread for the simulation and one for its bu
 which costs less CPU in a full pool than its default with the same logs. `make ci` writes
 each step's wall time from its start, and the whole run's, to `build/logs/ci_steps.txt`.
 
-A clean-clone run of `.ci/run` of commit 0a3e03c on 8 cores (empty HOME, `CI=true`, `JOBS`
-from `nproc`) took 4,010 s, which is 67 minutes against the aim of 30. Lint, elab, every
-proof, `make mutants` (81 rows, 70 killed, 9 proved equivalent) and the coverage step (every
-target met, below) passed. The test step gave 359 passed and 31 failed, and failed the run
-because three of the 31 were not yet listed: `eq_large_acq_1m25`, `eq_reset_lockloss_search`
-and `rx_eq_converge_6db_0` changed outcome with the carrier loop's new acquisition times, and
-three listed tests passed. The list was brought to that run in the next commit, and the
-summary of the same logs with it reports no unlisted failure. Later commits change documents,
-the known-failing list and the recorded test order only. On that machine every test took
-about twice the CPU time of the run before (commit 45d79f9, 2,162 s), and the landing run of
-commit 2f20d0d passed in 1,960 s. The run's own count is 27,151 CPU seconds, so a run held to
-2 cores on that machine needs at least 13,576 s (226 minutes), past the limit of 110 minutes.
-No whole run was timed on 2 cores. Both figures are listed in `doc/known_issues.rst`.
+A clean-clone run of `.ci/run` of commit 632104d on 8 cores (empty HOME, `CI=true`, `JOBS`
+from `nproc`) passed in 2,115 s, which is 35 minutes against the aim of 30. Lint, elab, every
+proof, `make mutants` (81 rows, 70 killed, 9 proved equivalent), the test step (384 passed,
+the 25 that failed all listed) and the coverage step (every target met, below) passed. An
+earlier run of this tree's RTL failed its test step on three unlisted tests, which the two
+commits before 632104d mended or listed. Later commits change documents and the recorded test
+order only. The whole run's CPU time was not counted. The tests' and the coverage step's own
+counts come to 13,392 CPU seconds, so a run held to 2 cores needs at least 112 minutes, and
+with the proofs and the mutant rows more, past the limit of 110 minutes. No whole run was
+timed on 2 cores. Both figures are listed in `doc/known_issues.rst`.
 
 | Step | Wall time from its start, 8 cores | CPU time | 2 cores |
 |---|---|---|---|
-| lint | 12 s | | not timed |
-| elab | 2 s | | not timed |
-| formal | 125 s | about 400 s in an earlier run, one proof at a time | not timed |
-| mutants | 879 s | about 1,100 s in an earlier run, row by row | not timed |
-| test | 3,044 s | 19,366 s for 390 tests by their `.cpu` files, `sys_own_carrier` the longest at 1,122 s | not timed |
-| coverage | 3,997 s | 12,492 s for its 21 builds and 42 runs by its own report, `sys_tx_jam` the longest run at 1,013 s | not timed |
-| whole run | 4,010 s | 27,151 s (user and system time of `.ci/run`) | at least 13,576 s, estimated |
+| lint | 6 s | | not timed |
+| elab | 0 s | | not timed |
+| formal | 47 s | not counted | not timed |
+| mutants | 378 s | not counted | not timed |
+| test | 1,496 s | 9,878 s for 409 tests by their `.cpu` files, `sys_own_carrier` the longest at 506 s | not timed |
+| coverage | 2,115 s | 3,514 s for its builds and 42 runs by its own report, `sys_tx_jam` the longest run at 586 s | not timed |
+| whole run | 2,115 s | not counted | at least 6,696 s, estimated |
 
-The wall times were read from `build/logs/ci_steps.txt` of that run. The tests' and the
-coverage step's own counts include time that the whole run's count does not, so they add
-up to more than it. The steps overlap in the pool, so their wall times do not add up.
+The wall times were read from `build/logs/ci_steps.txt` of that run. The steps overlap in the
+pool, so their wall times do not add up.
 
 Further targets: `make chz-report` (channelizer accuracy per bin), `make dpll-report`
 (discipline loop target), `make synth` (synthesis of both builds at 3.0 ns), `make pnr`
@@ -205,7 +201,7 @@ Each figure names the make target that measured it.
 | Equalizer switched on for the reference after the jam, echo present | holdover at once, the same channel resumed without build-out once settled, 8.853 ns of echo bias removed from local time, the settled estimate 0.098 of the amplitude at 2.4935 symbols against 0.1 at 2.48 | | `make test-sys_eq_reference` |
 | Two-way exchange on the 500 ns cable with the equalizer on, means against the truth | offset 0.460 ns (standard error 0.057 ns) and delay 0.471 ns (0.056 ns) at 20 dB, the models 0.335 and 0.537 ns (known issue); at 10 dB offset 0.078 ns and delay 0.481 ns (standard errors 0.213 ns), met | within three standard errors | `make test-twoway_500ns_eq_10db`, `make test-twoway_500ns_eq_20db` |
 | Loopback, ToA less scheduled on-time point | 0.26 ns below the stated 1,818.5 ns of pin delays and cable, within its tolerance of 1.29 ns | the stated delays | `make test-twoway_loopback` |
-| Line and branch coverage, worst RTL file | 99.3% of lines and 97.6% of branches over the block; at least 92.4% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 125 of 127 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
+| Line and branch coverage, worst RTL file | 99.3% of lines and 97.6% of branches over the block; at least 92.4% of lines (`cbm_eq_table.sv`) and 90.5% of branches (`cbm_tx_frame.sv`, the equalizer's worst 90.9% in `cbm_eq_estimate.sv`) per file; 131 of 133 cover points hit and two excluded with their reasons, in the clean-clone run (see Checks) | 90% per file | `make coverage` |
 | Formal proofs (sequencer isolation, also with one input stopped in one copy; FIFO order) | all nine proved, unbounded, and their simulation twins pass | | `make formal` |
 | Deliberate one-line faults killed or proved equivalent | 81 rows, the rebuilt equalizer's fifteen among them: 70 killed, 9 proved equivalent (four by eqy, five by sequential proofs), 2 waived with reasons, no survivor, in the clean-clone run | all, at most two waived | `make mutants` |
 | Worst setup slack (slow corner) and hold slack (fast corner) after layout, every unit of both builds | +76.6 ps and +7.4 ps (the small build's timing unit, commit 56a63ec, and channelizer, commit 28d93e7) over the latest layout of every unit of both builds: the time NCO and both carrier units from commits f8efd8f and 61d5578, the ToA and epoch units of both builds, the channelizer's frame unit and the retimed units (the small build's channelizer, matched filter, mixer, frame sync and transmitter, the large build's matched filter and mixer) from commits 2f2c37d to 28d93e7, and the rest from earlier commits whose unit files have not changed since, as `doc/flow.rst` lists; all nets routed, no DRC error | no negative slack | `make pnr` |
